@@ -1,0 +1,32 @@
+# Stimulus for the top-level testbench, regenerated from the test programs
+# Include from the top Makefile, or run: make -f dv/tests/cases/cases.mk stim
+
+CASES_DIR := dv/tests/cases
+CASES_BUILD := build/swflow
+CASES_CC := riscv64-unknown-elf-gcc
+CASES_QEMU := qemu-riscv64
+CASES_CFLAGS := -march=rv64gcv_zvfh -mabi=lp64d -nostdlib -nostartfiles -static \
+  -Wl,--no-relax
+
+CASES := $(basename $(notdir $(wildcard $(CASES_DIR)/*.S)))
+CASES_STIM := $(patsubst %,$(CASES_DIR)/gen/%.stim,$(CASES))
+
+.PHONY: stim stim-tools
+.SECONDARY:
+stim: $(CASES_STIM)
+
+stim-tools:
+	@command -v $(CASES_CC) >/dev/null || { echo "stim: $(CASES_CC) not found" >&2; exit 1; }
+	@command -v $(CASES_QEMU) >/dev/null || { echo "stim: $(CASES_QEMU) not found" >&2; exit 1; }
+	@command -v python3 >/dev/null || { echo "stim: python3 not found" >&2; exit 1; }
+
+$(CASES_BUILD)/%.elf: $(CASES_DIR)/%.S | stim-tools
+	@mkdir -p $(CASES_BUILD)
+	$(CASES_CC) $(CASES_CFLAGS) -o $@ $<
+
+# The QEMU log is several megabytes per program, so it stays in the build tree.
+$(CASES_DIR)/gen/%.stim: $(CASES_BUILD)/%.elf scripts/iss_trace.py | stim-tools
+	@mkdir -p $(CASES_DIR)/gen
+	python3 scripts/iss_trace.py $< --source $(CASES_DIR)/$*.S \
+	  --log $(CASES_BUILD)/$*.qemu.log -o $@.tmp
+	mv $@.tmp $@
