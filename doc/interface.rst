@@ -1,0 +1,510 @@
+Interface specification
+=======================
+
+bayadere-VPU sits beside one RV64 core. The core sends vector instructions through a
+decoupled dispatch port and gets one response for each, in program order. The unit reads
+and writes memory through its own AXI4 ports, translates virtual addresses through a
+translation port to the core's TLB, and reports accrued floating-point and fixed-point
+flags on a completion channel. This page defines every port of ``bv_top`` and the rules
+that a core, a TLB and an interconnect must follow to use it.
+
+All ports are synchronous to ``clk`` (one clock, about 400 MHz). A transfer on a
+valid/ready channel happens in a cycle where both are high. Unless a rule below says
+otherwise, a valid output never depends combinationally on the ready input of the same
+channel, and the payload is stable from the cycle valid rises until the transfer.
+
+Ports
+-----
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Unit reset, active low. Asserts asynchronously, deasserts through a two-stage
+       synchronizer.
+   * - ``axi_rst_n``
+     - in
+     - 1
+     - Bus-side reset, active low, tied to the interconnect's reset. It resets only the
+       trackers of AXI transactions. Asserts asynchronously, deasserts through a
+       two-stage synchronizer.
+
+Dispatch request
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``disp_req_valid``
+     - in
+     - 1
+     - The core presents a vector instruction.
+   * - ``disp_req_ready``
+     - out
+     - 1
+     - The unit takes it. Low while the dispatch queue is full, from a trap decision
+       until ``disp_trap_ack``, and while in reset.
+   * - ``disp_req_insn``
+     - in
+     - 32
+     - Instruction word (OP-V, LOAD-FP and STORE-FP vector forms, custom-2).
+   * - ``disp_req_rs1``
+     - in
+     - 64
+     - ``x[rs1]``, or ``f[rs1]`` for ``.vf`` forms and ``vfmv.s.f``. An FP value narrower
+       than 64 bits must be NaN-boxed as in the F extension; one that is not reads as
+       the canonical NaN.
+   * - ``disp_req_rs2``
+     - in
+     - 64
+     - ``x[rs2]``, used as the stride of strided accesses and as the new vtype of
+       ``vsetvl``.
+   * - ``disp_req_frm``
+     - in
+     - 3
+     - ``fcsr.frm`` at the instruction.
+   * - ``disp_req_vxrm``
+     - in
+     - 2
+     - ``vcsr.vxrm`` at the instruction.
+   * - ``disp_req_vstart``
+     - in
+     - 9
+     - ``vstart`` at the instruction.
+
+Dispatch response
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``disp_rsp_valid``
+     - out
+     - 1
+     - One response per request, in request order.
+   * - ``disp_rsp_ready``
+     - in
+     - 1
+     - The core takes the response.
+   * - ``disp_rsp_status``
+     - out
+     - 2
+     - 0 accept, 1 illegal instruction, 2 fault.
+   * - ``disp_rsp_cause``
+     - out
+     - 5
+     - Exception cause for illegal (2) and fault (see the table of causes), else 0.
+   * - ``disp_rsp_tval``
+     - out
+     - 64
+     - Fault: the virtual address of the faulting access. Illegal: the instruction word,
+       zero-extended. Accept: 0.
+   * - ``disp_rsp_vstart``
+     - out
+     - 9
+     - Fault: the index *k* of the faulting element (segment for segment accesses).
+       Otherwise 0.
+   * - ``disp_rsp_result``
+     - out
+     - 64
+     - Scalar result: the new vl of ``vsetvl``, ``vsetvli`` and ``vsetivli``; the result
+       of ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m`` and ``vfirst.m``. 0 otherwise.
+   * - ``disp_rsp_vl_valid``
+     - out
+     - 1
+     - vl and vtype were written: the vsetvl family, and a fault-only-first load trimmed
+       at element *k* > 0.
+   * - ``disp_rsp_vl``
+     - out
+     - 10
+     - New vl when ``disp_rsp_vl_valid`` is set.
+   * - ``disp_rsp_vtype``
+     - out
+     - 64
+     - New vtype when ``disp_rsp_vl_valid`` is set (``vill`` is bit 63).
+   * - ``disp_trap_ack``
+     - in
+     - 1
+     - One-cycle pulse from the core after it has taken an illegal or fault response.
+
+Completion and flags
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``cmpl_valid``
+     - out
+     - 1
+     - One pulse for each micro-op that finishes. Not backpressured.
+   * - ``cmpl_fflags``
+     - out
+     - 5
+     - fflags raised by the micro-op (NV, DZ, OF, UF, NX at bits 4 to 0). The core ORs
+       them into ``fcsr.fflags``.
+   * - ``cmpl_vxsat``
+     - out
+     - 1
+     - The micro-op saturated. The core ORs it into ``vcsr.vxsat``.
+
+Fence
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``fence_valid``
+     - in
+     - 1
+     - The core asks for a fence and holds the request until ``fence_ready``.
+   * - ``fence_flush_tlb``
+     - in
+     - 1
+     - Flush the micro-TLB as part of this fence. Stable while ``fence_valid`` is high.
+   * - ``fence_ready``
+     - out
+     - 1
+     - The fence is complete (one-cycle pulse, the transfer cycle).
+
+Bus error
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``buserr_valid``
+     - out
+     - 1
+     - An AXI read or write answered SLVERR or DECERR. The first error is held until it
+       is taken.
+   * - ``buserr_ready``
+     - in
+     - 1
+     - The system takes the error report.
+   * - ``buserr_write``
+     - out
+     - 1
+     - 1 for a write response, 0 for a read response.
+   * - ``buserr_resp``
+     - out
+     - 2
+     - The AXI response code (2 SLVERR, 3 DECERR).
+   * - ``buserr_addr``
+     - out
+     - 56
+     - Physical start address of the failing transaction.
+   * - ``buserr_overflow``
+     - out
+     - 1
+     - Another error arrived while this one was held. Those errors are not reported
+       individually.
+
+Translation
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``xlt_req_valid``
+     - out
+     - 1
+     - The unit asks for the translation of one virtual page.
+   * - ``xlt_req_ready``
+     - in
+     - 1
+     - The TLB takes the request.
+   * - ``xlt_req_vpn``
+     - out
+     - 52
+     - Virtual page number (address bits 63 to 12).
+   * - ``xlt_req_store``
+     - out
+     - 1
+     - The access is a store (write permission is checked).
+   * - ``xlt_rsp_valid``
+     - in
+     - 1
+     - The answer, one cycle pulse, in request order, at least one cycle after the
+       request. Never backpressured.
+   * - ``xlt_rsp_ppn``
+     - in
+     - 44
+     - Physical page number (physical address bits 55 to 12).
+   * - ``xlt_rsp_fault``
+     - in
+     - 2
+     - 0 no fault, 1 page fault, 2 access fault.
+
+AXI4 read and write
+~~~~~~~~~~~~~~~~~~~
+
+The AXI4 ports are manager ports with 56-bit addresses and 256-bit data. The signals are
+the standard ones:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+   * - AR
+     - ``axi_arvalid``, ``axi_arready``, ``axi_arid`` (5), ``axi_araddr`` (56),
+       ``axi_arlen`` (8), ``axi_arsize`` (3), ``axi_arburst`` (2), ``axi_arcache`` (4),
+       ``axi_arprot`` (3)
+   * - R
+     - ``axi_rvalid``, ``axi_rready``, ``axi_rid`` (5), ``axi_rdata`` (256),
+       ``axi_rresp`` (2), ``axi_rlast``
+   * - AW
+     - ``axi_awvalid``, ``axi_awready``, ``axi_awid`` (1), ``axi_awaddr`` (56),
+       ``axi_awlen`` (8), ``axi_awsize`` (3), ``axi_awburst`` (2), ``axi_awcache`` (4),
+       ``axi_awprot`` (3)
+   * - W
+     - ``axi_wvalid``, ``axi_wready``, ``axi_wdata`` (256), ``axi_wstrb`` (32),
+       ``axi_wlast``
+   * - B
+     - ``axi_bvalid``, ``axi_bready``, ``axi_bid`` (1), ``axi_bresp`` (2)
+
+Every burst is INCR with 32-byte beats (``AxSIZE`` = 5), ``AxCACHE`` = 0011 and
+``AxPROT`` = 000. Reads use up to 32 IDs, one read outstanding per ID, and each read
+stays inside one aligned 128-byte block (one to four beats). Read data may return in any
+order between IDs. Writes use the single ID 0 and stay inside one aligned 256-byte block
+(one to eight beats). At most 16 writes wait for their responses. No burst crosses a
+4 KB boundary.
+
+Status
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``bv_idle``
+     - out
+     - 1
+     - Nothing is queued, executing or outstanding on any port.
+
+Dispatch protocol
+-----------------
+
+The core sends vector instructions in program order. It sends an instruction only after
+every older scalar instruction that could trap has been resolved, and it reads the
+scalar operands at that point. A request may be sent while older vector instructions
+are still queued or executing; the unit holds up to 16 in its dispatch queue.
+
+Every request gets exactly one response, in request order, unless a trap discards it
+(see below). An arithmetic instruction is answered when it is decoded. A memory
+instruction is answered when its probe has translated and checked every page it
+touches, so an accept means that the instruction will complete without an exception.
+The vsetvl family and instructions that return a scalar are answered with their result.
+Instructions that write neither a register nor memory (vl = 0, or vstart >= vl) are
+accepted and do nothing.
+
+The core keeps ``vstart`` and sends it with every request. After an accept the core
+clears its ``vstart`` as RVV 1.0 requires. After a fault it writes
+``disp_rsp_vstart`` to ``vstart``, ``disp_rsp_tval`` to ``xtval`` and takes the trap.
+
+.. list-table:: Exception causes
+   :header-rows: 1
+
+   * - Cause
+     - Code
+     - When
+   * - Illegal instruction
+     - 2
+     - Reserved or unsupported encoding, vtype with vill set on an instruction that
+       depends on vtype, misaligned or overlapping register groups, a feature removed
+       from the build, nonzero vstart on an instruction that requires zero, an
+       instruction whose unit is not in this build.
+   * - Load address misaligned
+     - 4
+     - An active element of a load is not naturally aligned.
+   * - Load access fault
+     - 5
+     - The translation port answered an access fault for a load page.
+   * - Store address misaligned
+     - 6
+     - An active element of a store is not naturally aligned.
+   * - Store access fault
+     - 7
+     - The translation port answered an access fault for a store page.
+   * - Load page fault
+     - 13
+     - The translation port answered a page fault for a load page.
+   * - Store page fault
+     - 15
+     - The translation port answered a page fault for a store page.
+
+Traps
+~~~~~
+
+A trap is an illegal or fault response. In the cycle the unit decides a trap,
+``disp_req_ready`` goes low, and it stays low after the trap response until the core
+pulses ``disp_trap_ack``. The core may withdraw a request that it was presenting in that
+window. Every instruction that the unit had taken but not answered when it decided the
+trap is discarded without a response and without any effect: no register is written,
+no memory is accessed, no flag is reported. The core knows this and re-sends them after
+the handler, starting with the trapping instruction if the handler restarts it.
+
+A memory instruction that faults at element *k* completes elements [vstart, *k*): they
+are written to registers or memory, and nothing from element *k* on is. ``tval`` is
+the address of the first byte of element *k* (for a segment access, of the first field
+of segment *k* that touches the faulting page). A fault-only-first load that faults at
+*k* > 0 is accepted instead, with ``disp_rsp_vl_valid`` set and vl = *k*; at *k* = 0 it
+traps. The core restarts a faulting instruction with vstart = *k*, and it ends in the
+same architectural state as a run without the fault.
+
+Completion and flags
+~~~~~~~~~~~~~~~~~~~~
+
+Each micro-op (one per accepted vector instruction that does work) sends one pulse on
+``cmpl_valid`` when it finishes, with the floating-point flags and the saturation flag
+it raised. The order of these pulses is free. Discarded instructions send none.
+
+Fence
+~~~~~
+
+The fence orders the unit's work against the core. The core raises ``fence_valid`` and
+sends no dispatch request until ``fence_ready``. The unit answers when every request
+transferred before the fence has finished: answered, executed, every write acknowledged
+on B, every read returned, and every completion pulse sent. Requests still in the
+dispatch queue count, whether answered or not; requests discarded by a trap count as
+finished. With ``fence_flush_tlb`` set, the micro-TLB is emptied in the cycle of
+``fence_ready``, so every later access translates again.
+
+The core must use the fence:
+
+* before a scalar load or store that must be ordered after vector memory accesses, and
+  before a vector memory access that must be ordered after scalar stores that may still
+  be in the core's store buffer (the core drains its own buffer first);
+* before every read or write of ``fflags``, ``fcsr``, ``vxsat`` and ``vcsr``, so that
+  the flags of older instructions are all reported first;
+* with ``fence_flush_tlb``, around ``sfence.vma`` and on every change of effective
+  privilege, ``satp``, ``mstatus.SUM`` or ``mstatus.MXR``, because the micro-TLB entries
+  carry no privilege, address-space or permission context.
+
+Translation protocol
+--------------------
+
+The unit asks for one page at a time: after a request it waits for the answer before it
+sends the next. The TLB may answer differently for the same page from one request to the
+next. Every answer is used exactly once: the unit keeps each translation it needs for
+the execution of an instruction and never translates that page again for the same
+instruction, so a changed answer can only affect a later instruction. Store pages are
+requested with ``xlt_req_store`` set, and a page used by both a load and a store is
+requested separately for each kind.
+
+AXI protocol
+------------
+
+A read or write answered SLVERR or DECERR does not stop the unit. The bytes of a failing
+read are not written to the register file (the destination keeps its old bytes), the
+bytes of a failing write may or may not have been written by the subordinate, and every
+transaction still completes. The error is reported on the bus-error port; it is
+imprecise because the instruction was answered long before.
+
+Ordering
+--------
+
+The table gives the outcome wherever two requests can meet on one address or resource.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A vector load and an older vector store to the same bytes
+     - The load returns the store's data. No read of those bytes is issued before the
+       store's write response.
+   * - A vector store and an older vector load to the same bytes
+     - The load returns the old data. No write of those bytes is issued before the
+       load's read data has returned.
+   * - Two vector stores to one address
+     - Memory ends with the younger store's data. Writes are issued in program order on
+       one ID.
+   * - ``vsoxei`` with repeated indices
+     - Elements are written in element order, so the last active element with that
+       address wins.
+   * - ``vsuxei`` with repeated indices
+     - The order is free: memory ends with the data of one of the elements.
+   * - ``vloxei``
+     - Elements are read in element order: each element's read is issued after the
+       previous element's data has returned.
+   * - A fence against work in flight
+     - The fence is answered after everything transferred before it has finished.
+   * - A micro-TLB flush against a probe
+     - The flush happens in the fence's answer cycle, when no probe is active. A probe
+       after the fence translates again.
+   * - Scalar and vector accesses without a fence
+     - The order is free.
+   * - Scalar and vector accesses with a fence between them
+     - The access after the fence sees every effect of the accesses before it.
+   * - A request presented in the cycle of a trap decision
+     - It is not taken. The core may hold it or withdraw it, and it is taken only after
+       ``disp_trap_ack``.
+   * - The kept beat of a unit-stride stream
+     - A unit-stride load that starts in the last beat of the previous unit-stride load
+       may take those bytes from the earlier read instead of reading memory again. It
+       never does so when a store older than it wrote any byte of that beat after the
+       beat was read, or was still unacknowledged when the beat was read. A fence drops
+       the kept beat.
+
+Reset
+-----
+
+While ``rst_n`` is low every valid and ready output of the unit is low, except the AXI
+channels, which follow ``axi_rst_n`` as below. No port takes a transfer while the logic
+behind it is in reset. After ``rst_n`` deasserts (two clock edges after the
+synchronizer sees it high), vl is 0, vtype has ``vill`` set, the dispatch queue, the
+sequencer and the micro-TLB are empty, and the flags channel is quiet. The vector
+registers are not reset and read as unknown until written. The request channel may be
+taken in the first cycle after reset ends.
+
+``rst_n`` alone (the interconnect stays up) abandons every instruction in flight. The
+AXI trackers, which run on ``axi_rst_n``, finish what the interconnect is owed: an
+address handshake in progress is completed, a write burst in progress is completed with
+its remaining beats sent with all strobes low, and the responses of old transactions
+are taken and discarded. New AXI requests wait until no old transaction is
+outstanding, so a response is never matched to the wrong request.
+
+``axi_rst_n`` alone resets the AXI trackers and holds the AXI valid and ready outputs
+low. The interconnect is reset with it, so outstanding transactions are lost. The system
+must assert ``axi_rst_n`` only together with ``rst_n`` or while ``bv_idle`` is high.

@@ -1,0 +1,475 @@
+// bayadere-VPU top level. Instantiates the units and the reset synchronizers and wires
+// the register-file requesters, the scoreboard broadcasts and the completion ports.
+module bv_top (
+    input wire clk,
+    input wire rst_n,
+    input wire axi_rst_n,
+
+    // Dispatch request
+    input  wire        disp_req_valid,
+    output wire        disp_req_ready,
+    input  wire [31:0] disp_req_insn,
+    input  wire [63:0] disp_req_rs1,
+    input  wire [63:0] disp_req_rs2,
+    input  wire [ 2:0] disp_req_frm,
+    input  wire [ 1:0] disp_req_vxrm,
+    input  wire [ 8:0] disp_req_vstart,
+
+    // Dispatch response
+    output wire        disp_rsp_valid,
+    input  wire        disp_rsp_ready,
+    output wire [ 1:0] disp_rsp_status,
+    output wire [ 4:0] disp_rsp_cause,
+    output wire [63:0] disp_rsp_tval,
+    output wire [ 8:0] disp_rsp_vstart,
+    output wire [63:0] disp_rsp_result,
+    output wire        disp_rsp_vl_valid,
+    output wire [ 9:0] disp_rsp_vl,
+    output wire [63:0] disp_rsp_vtype,
+    input  wire        disp_trap_ack,
+
+    // Completion and flags
+    output wire       cmpl_valid,
+    output wire [4:0] cmpl_fflags,
+    output wire       cmpl_vxsat,
+
+    // Fence
+    input  wire fence_valid,
+    input  wire fence_flush_tlb,
+    output wire fence_ready,
+
+    // Bus error report
+    output wire        buserr_valid,
+    input  wire        buserr_ready,
+    output wire        buserr_write,
+    output wire [ 1:0] buserr_resp,
+    output wire [55:0] buserr_addr,
+    output wire        buserr_overflow,
+
+    // Translation port
+    output wire        xlt_req_valid,
+    input  wire        xlt_req_ready,
+    output wire [51:0] xlt_req_vpn,
+    output wire        xlt_req_store,
+    input  wire        xlt_rsp_valid,
+    input  wire [43:0] xlt_rsp_ppn,
+    input  wire [ 1:0] xlt_rsp_fault,
+
+    // AXI4 read
+    output wire         axi_arvalid,
+    input  wire         axi_arready,
+    output wire [  4:0] axi_arid,
+    output wire [ 55:0] axi_araddr,
+    output wire [  7:0] axi_arlen,
+    output wire [  2:0] axi_arsize,
+    output wire [  1:0] axi_arburst,
+    output wire [  3:0] axi_arcache,
+    output wire [  2:0] axi_arprot,
+    input  wire         axi_rvalid,
+    output wire         axi_rready,
+    input  wire [  4:0] axi_rid,
+    input  wire [255:0] axi_rdata,
+    input  wire [  1:0] axi_rresp,
+    input  wire         axi_rlast,
+
+    // AXI4 write
+    output wire         axi_awvalid,
+    input  wire         axi_awready,
+    output wire [  0:0] axi_awid,
+    output wire [ 55:0] axi_awaddr,
+    output wire [  7:0] axi_awlen,
+    output wire [  2:0] axi_awsize,
+    output wire [  1:0] axi_awburst,
+    output wire [  3:0] axi_awcache,
+    output wire [  2:0] axi_awprot,
+    output wire         axi_wvalid,
+    input  wire         axi_wready,
+    output wire [255:0] axi_wdata,
+    output wire [ 31:0] axi_wstrb,
+    output wire         axi_wlast,
+    input  wire         axi_bvalid,
+    output wire         axi_bready,
+    input  wire [  0:0] axi_bid,
+    input  wire [  1:0] axi_bresp,
+
+    output wire bv_idle
+);
+
+  `include "bv_defs.vh"
+  `include "bv_uop.vh"
+
+  // Register-file requesters and writers
+  localparam integer NUM_RD = 6;
+  localparam integer NUM_WR = 2;
+  localparam integer RD_FMA = 0;
+  localparam integer RD_LSU = 3;
+  localparam integer WR_FMA = 0;
+  localparam integer WR_LSU = 1;
+
+  // Scoreboard broadcast and completion ports
+  localparam integer NUM_RDB = 3;
+  localparam integer NUM_WRB = 2;
+  localparam integer NUM_CMP = 3;
+
+  localparam integer PERM_W = BV_NUM_TAGS * BV_NUM_SLICES;
+
+  wire rst_core_n;
+  wire rst_axi_n;
+
+  // Dispatch to sequencer and probe
+  wire disp_iss_valid;
+  wire seq_iss_ready;
+  wire [BV_UOP_W-1:0] disp_iss_uop;
+  wire [BV_TAG_W-1:0] seq_iss_tag;
+  wire disp_prb_valid;
+  wire lsu_prb_ready;
+  wire [BV_UOP_W-1:0] disp_prb_uop;
+  wire [BV_TAG_W-1:0] disp_prb_tag;
+  wire lsu_ans_valid;
+  wire lsu_ans_fault;
+  wire [BV_CAUSE_W-1:0] lsu_ans_cause;
+  wire [BV_XLEN-1:0] lsu_ans_tval;
+  wire [BV_VSTART_W-1:0] lsu_ans_vstart;
+  wire lsu_ans_trim;
+  wire disp_idle;
+
+  // Launch
+  wire [BV_NUM_ALU_UNITS-1:0] seq_alu_valid;
+  wire [BV_NUM_ALU_UNITS-1:0] alu_ready;
+  wire [BV_UOP_W-1:0] seq_alu_uop;
+  wire [BV_TAG_W-1:0] seq_alu_tag;
+  wire seq_ld_valid;
+  wire seq_st_valid;
+  wire lsu_ld_ready;
+  wire lsu_st_ready;
+  wire [BV_UOP_W-1:0] seq_mem_uop;
+  wire [BV_TAG_W-1:0] seq_mem_tag;
+  wire fma_ready;
+
+  // Scoreboard
+  wire [PERM_W-1:0] seq_rd_ok;
+  wire [PERM_W-1:0] seq_wr_ok;
+  wire [BV_TAG_W-1:0] seq_head_tag;
+  wire seq_idle;
+  wire lsu_idle;
+
+  // Register-file ports
+  wire [NUM_RD-1:0] unit_rd_valid;
+  wire [NUM_RD*BV_SLICE_IDX_W-1:0] unit_rd_slice;
+  wire [NUM_RD*BV_TAG_W-1:0] unit_rd_tag;
+  wire [NUM_RD-1:0] unit_rd_mask_en;
+  wire [NUM_RD*BV_ELEM_IDX_W-1:0] unit_rd_mask_idx;
+  wire [NUM_RD-1:0] vrf_rd_grant;
+  wire [NUM_RD-1:0] vrf_rd_valid;
+  wire [NUM_RD*BV_SLICE_W-1:0] vrf_rd_data;
+  wire [NUM_RD*BV_MASK_BITS_W-1:0] vrf_rd_mask;
+  wire [NUM_WR-1:0] unit_wr_valid;
+  wire [NUM_WR*BV_SLICE_IDX_W-1:0] unit_wr_slice;
+  wire [NUM_WR*BV_TAG_W-1:0] unit_wr_tag;
+  wire [NUM_WR*BV_SLICE_W-1:0] unit_wr_data;
+  wire [NUM_WR*BV_SLICE_BYTES-1:0] unit_wr_be;
+  wire [NUM_WR-1:0] vrf_wr_grant;
+
+  // Broadcasts and completions
+  wire [NUM_RDB-1:0] unit_rdb_valid;
+  wire [NUM_RDB*BV_TAG_W-1:0] unit_rdb_tag;
+  wire [NUM_RDB*BV_NUM_SLICES-1:0] unit_rdb_slices;
+  wire [NUM_WRB-1:0] unit_wrb_valid;
+  wire [NUM_WRB*BV_TAG_W-1:0] unit_wrb_tag;
+  wire [NUM_WRB*BV_NUM_SLICES-1:0] unit_wrb_slices;
+  wire [NUM_CMP-1:0] unit_cmp_valid;
+  wire [NUM_CMP*BV_TAG_W-1:0] unit_cmp_tag;
+  wire [NUM_CMP*BV_FFLAGS_W-1:0] unit_cmp_fflags;
+  wire [NUM_CMP-1:0] unit_cmp_vxsat;
+
+  // Unit-side broadcast and completion wires
+  wire fma_rdb_valid;
+  wire [BV_TAG_W-1:0] fma_rdb_tag;
+  wire [BV_NUM_SLICES-1:0] fma_rdb_slices;
+  wire fma_wrb_valid;
+  wire [BV_TAG_W-1:0] fma_wrb_tag;
+  wire [BV_NUM_SLICES-1:0] fma_wrb_slices;
+  wire fma_cmp_valid;
+  wire [BV_TAG_W-1:0] fma_cmp_tag;
+  wire [BV_FFLAGS_W-1:0] fma_cmp_fflags;
+  wire [1:0] lsu_rdb_valid;
+  wire [2*BV_TAG_W-1:0] lsu_rdb_tag;
+  wire [2*BV_NUM_SLICES-1:0] lsu_rdb_slices;
+  wire lsu_wrb_valid;
+  wire [BV_TAG_W-1:0] lsu_wrb_tag;
+  wire [BV_NUM_SLICES-1:0] lsu_wrb_slices;
+  wire [1:0] lsu_cmp_valid;
+  wire [2*BV_TAG_W-1:0] lsu_cmp_tag;
+
+  // Scalar results of XD micro-ops come from bv_perm, which is not part of this build
+  wire xres_valid = 1'b0;
+  wire [BV_XLEN-1:0] xres_data = {BV_XLEN{1'b0}};
+
+  assign alu_ready = {{(BV_NUM_ALU_UNITS - 3) {1'b0}}, fma_ready, 2'b00};
+
+  assign unit_rdb_valid = {lsu_rdb_valid, fma_rdb_valid};
+  assign unit_rdb_tag = {lsu_rdb_tag, fma_rdb_tag};
+  assign unit_rdb_slices = {lsu_rdb_slices, fma_rdb_slices};
+  assign unit_wrb_valid = {lsu_wrb_valid, fma_wrb_valid};
+  assign unit_wrb_tag = {lsu_wrb_tag, fma_wrb_tag};
+  assign unit_wrb_slices = {lsu_wrb_slices, fma_wrb_slices};
+  assign unit_cmp_valid = {lsu_cmp_valid, fma_cmp_valid};
+  assign unit_cmp_tag = {lsu_cmp_tag, fma_cmp_tag};
+  // Memory micro-ops raise no FP or fixed-point flags
+  assign unit_cmp_fflags = {{(2 * BV_FFLAGS_W) {1'b0}}, fma_cmp_fflags};
+  assign unit_cmp_vxsat = 3'b000;
+
+  assign bv_idle = disp_idle & seq_idle & lsu_idle;
+
+  bv_rst_sync u_rst_sync_core (
+      .clk        (clk),
+      .rst_async_n(rst_n),
+      .rst_sync_n (rst_core_n)
+  );
+
+  bv_rst_sync u_rst_sync_axi (
+      .clk        (clk),
+      .rst_async_n(axi_rst_n),
+      .rst_sync_n (rst_axi_n)
+  );
+
+  bv_disp u_disp (
+      .clk              (clk),
+      .rst_n            (rst_core_n),
+      .disp_req_valid   (disp_req_valid),
+      .disp_req_ready   (disp_req_ready),
+      .disp_req_insn    (disp_req_insn),
+      .disp_req_rs1     (disp_req_rs1),
+      .disp_req_rs2     (disp_req_rs2),
+      .disp_req_frm     (disp_req_frm),
+      .disp_req_vxrm    (disp_req_vxrm),
+      .disp_req_vstart  (disp_req_vstart),
+      .disp_rsp_valid   (disp_rsp_valid),
+      .disp_rsp_ready   (disp_rsp_ready),
+      .disp_rsp_status  (disp_rsp_status),
+      .disp_rsp_cause   (disp_rsp_cause),
+      .disp_rsp_tval    (disp_rsp_tval),
+      .disp_rsp_vstart  (disp_rsp_vstart),
+      .disp_rsp_result  (disp_rsp_result),
+      .disp_rsp_vl_valid(disp_rsp_vl_valid),
+      .disp_rsp_vl      (disp_rsp_vl),
+      .disp_rsp_vtype   (disp_rsp_vtype),
+      .disp_trap_ack    (disp_trap_ack),
+      .disp_iss_valid   (disp_iss_valid),
+      .seq_iss_ready    (seq_iss_ready),
+      .disp_iss_uop     (disp_iss_uop),
+      .seq_iss_tag      (seq_iss_tag),
+      .disp_prb_valid   (disp_prb_valid),
+      .lsu_prb_ready    (lsu_prb_ready),
+      .disp_prb_uop     (disp_prb_uop),
+      .disp_prb_tag     (disp_prb_tag),
+      .lsu_ans_valid    (lsu_ans_valid),
+      .lsu_ans_fault    (lsu_ans_fault),
+      .lsu_ans_cause    (lsu_ans_cause),
+      .lsu_ans_tval     (lsu_ans_tval),
+      .lsu_ans_vstart   (lsu_ans_vstart),
+      .lsu_ans_trim     (lsu_ans_trim),
+      .xres_valid       (xres_valid),
+      .xres_data        (xres_data),
+      .disp_idle        (disp_idle)
+  );
+
+  bv_seq #(
+      .NRDB(NUM_RDB),
+      .NWRB(NUM_WRB),
+      .NCMP(NUM_CMP)
+  ) u_seq (
+      .clk            (clk),
+      .rst_n          (rst_core_n),
+      .disp_iss_valid (disp_iss_valid),
+      .seq_iss_ready  (seq_iss_ready),
+      .disp_iss_uop   (disp_iss_uop),
+      .seq_iss_tag    (seq_iss_tag),
+      .seq_alu_valid  (seq_alu_valid),
+      .alu_ready      (alu_ready),
+      .seq_alu_uop    (seq_alu_uop),
+      .seq_alu_tag    (seq_alu_tag),
+      .seq_ld_valid   (seq_ld_valid),
+      .seq_st_valid   (seq_st_valid),
+      .lsu_ld_ready   (lsu_ld_ready),
+      .lsu_st_ready   (lsu_st_ready),
+      .seq_mem_uop    (seq_mem_uop),
+      .seq_mem_tag    (seq_mem_tag),
+      .unit_rdb_valid (unit_rdb_valid),
+      .unit_rdb_tag   (unit_rdb_tag),
+      .unit_rdb_slices(unit_rdb_slices),
+      .unit_wrb_valid (unit_wrb_valid),
+      .unit_wrb_tag   (unit_wrb_tag),
+      .unit_wrb_slices(unit_wrb_slices),
+      .unit_cmp_valid (unit_cmp_valid),
+      .unit_cmp_tag   (unit_cmp_tag),
+      .unit_cmp_fflags(unit_cmp_fflags),
+      .unit_cmp_vxsat (unit_cmp_vxsat),
+      .seq_rd_ok      (seq_rd_ok),
+      .seq_wr_ok      (seq_wr_ok),
+      .seq_head_tag   (seq_head_tag),
+      .cmpl_valid     (cmpl_valid),
+      .cmpl_fflags    (cmpl_fflags),
+      .cmpl_vxsat     (cmpl_vxsat),
+      .seq_idle       (seq_idle)
+  );
+
+  bv_vrf #(
+      .NRD(NUM_RD),
+      .NWR(NUM_WR)
+  ) u_vrf (
+      .clk             (clk),
+      .rst_n           (rst_core_n),
+      .unit_rd_valid   (unit_rd_valid),
+      .unit_rd_slice   (unit_rd_slice),
+      .unit_rd_tag     (unit_rd_tag),
+      .unit_rd_mask_en (unit_rd_mask_en),
+      .unit_rd_mask_idx(unit_rd_mask_idx),
+      .vrf_rd_grant    (vrf_rd_grant),
+      .vrf_rd_valid    (vrf_rd_valid),
+      .vrf_rd_data     (vrf_rd_data),
+      .vrf_rd_mask     (vrf_rd_mask),
+      .unit_wr_valid   (unit_wr_valid),
+      .unit_wr_slice   (unit_wr_slice),
+      .unit_wr_tag     (unit_wr_tag),
+      .unit_wr_data    (unit_wr_data),
+      .unit_wr_be      (unit_wr_be),
+      .vrf_wr_grant    (vrf_wr_grant),
+      .seq_head_tag    (seq_head_tag)
+  );
+
+  bv_fma u_fma (
+      .clk            (clk),
+      .rst_n          (rst_core_n),
+      .seq_fma_valid  (seq_alu_valid[BV_UNIT_FMA]),
+      .fma_ready      (fma_ready),
+      .seq_alu_uop    (seq_alu_uop),
+      .seq_alu_tag    (seq_alu_tag),
+      .seq_rd_ok      (seq_rd_ok),
+      .seq_wr_ok      (seq_wr_ok),
+      .fma_rd_valid   (unit_rd_valid[RD_FMA+:3]),
+      .fma_rd_mask_en (unit_rd_mask_en[RD_FMA+:3]),
+      .fma_rd_slice   (unit_rd_slice[RD_FMA*BV_SLICE_IDX_W+:3*BV_SLICE_IDX_W]),
+      .fma_rd_tag     (unit_rd_tag[RD_FMA*BV_TAG_W+:3*BV_TAG_W]),
+      .fma_rd_mask_idx(unit_rd_mask_idx[RD_FMA*BV_ELEM_IDX_W+:3*BV_ELEM_IDX_W]),
+      .vrf_rd_grant   (vrf_rd_grant[RD_FMA+:3]),
+      .vrf_rd_valid   (vrf_rd_valid[RD_FMA+:3]),
+      .vrf_rd_data    (vrf_rd_data[RD_FMA*BV_SLICE_W+:3*BV_SLICE_W]),
+      .vrf_rd_mask    (vrf_rd_mask[RD_FMA*BV_MASK_BITS_W+:3*BV_MASK_BITS_W]),
+      .fma_wr_valid   (unit_wr_valid[WR_FMA]),
+      .fma_wr_slice   (unit_wr_slice[WR_FMA*BV_SLICE_IDX_W+:BV_SLICE_IDX_W]),
+      .fma_wr_tag     (unit_wr_tag[WR_FMA*BV_TAG_W+:BV_TAG_W]),
+      .fma_wr_data    (unit_wr_data[WR_FMA*BV_SLICE_W+:BV_SLICE_W]),
+      .fma_wr_be      (unit_wr_be[WR_FMA*BV_SLICE_BYTES+:BV_SLICE_BYTES]),
+      .vrf_wr_grant   (vrf_wr_grant[WR_FMA]),
+      .fma_rdb_valid  (fma_rdb_valid),
+      .fma_rdb_tag    (fma_rdb_tag),
+      .fma_rdb_slices (fma_rdb_slices),
+      .fma_wrb_valid  (fma_wrb_valid),
+      .fma_wrb_tag    (fma_wrb_tag),
+      .fma_wrb_slices (fma_wrb_slices),
+      .fma_cmp_valid  (fma_cmp_valid),
+      .fma_cmp_tag    (fma_cmp_tag),
+      .fma_cmp_fflags (fma_cmp_fflags)
+  );
+
+  bv_lsu u_lsu (
+      .clk            (clk),
+      .rst_n          (rst_core_n),
+      .axi_rst_n      (rst_axi_n),
+      .disp_prb_valid (disp_prb_valid),
+      .lsu_prb_ready  (lsu_prb_ready),
+      .disp_prb_uop   (disp_prb_uop),
+      .disp_prb_tag   (disp_prb_tag),
+      .lsu_ans_valid  (lsu_ans_valid),
+      .lsu_ans_fault  (lsu_ans_fault),
+      .lsu_ans_cause  (lsu_ans_cause),
+      .lsu_ans_tval   (lsu_ans_tval),
+      .lsu_ans_vstart (lsu_ans_vstart),
+      .lsu_ans_trim   (lsu_ans_trim),
+      .seq_ld_valid   (seq_ld_valid),
+      .seq_st_valid   (seq_st_valid),
+      .lsu_ld_ready   (lsu_ld_ready),
+      .lsu_st_ready   (lsu_st_ready),
+      .seq_mem_uop    (seq_mem_uop),
+      .seq_mem_tag    (seq_mem_tag),
+      .seq_rd_ok      (seq_rd_ok),
+      .seq_wr_ok      (seq_wr_ok),
+      .lsu_rd_valid   (unit_rd_valid[RD_LSU+:3]),
+      .lsu_rd_mask_en (unit_rd_mask_en[RD_LSU+:3]),
+      .lsu_rd_slice   (unit_rd_slice[RD_LSU*BV_SLICE_IDX_W+:3*BV_SLICE_IDX_W]),
+      .lsu_rd_tag     (unit_rd_tag[RD_LSU*BV_TAG_W+:3*BV_TAG_W]),
+      .lsu_rd_mask_idx(unit_rd_mask_idx[RD_LSU*BV_ELEM_IDX_W+:3*BV_ELEM_IDX_W]),
+      .vrf_rd_grant   (vrf_rd_grant[RD_LSU+:3]),
+      .vrf_rd_valid   (vrf_rd_valid[RD_LSU+:3]),
+      .vrf_rd_data    (vrf_rd_data[RD_LSU*BV_SLICE_W+:3*BV_SLICE_W]),
+      .vrf_rd_mask    (vrf_rd_mask[RD_LSU*BV_MASK_BITS_W+:3*BV_MASK_BITS_W]),
+      .lsu_wr_valid   (unit_wr_valid[WR_LSU]),
+      .lsu_wr_slice   (unit_wr_slice[WR_LSU*BV_SLICE_IDX_W+:BV_SLICE_IDX_W]),
+      .lsu_wr_tag     (unit_wr_tag[WR_LSU*BV_TAG_W+:BV_TAG_W]),
+      .lsu_wr_data    (unit_wr_data[WR_LSU*BV_SLICE_W+:BV_SLICE_W]),
+      .lsu_wr_be      (unit_wr_be[WR_LSU*BV_SLICE_BYTES+:BV_SLICE_BYTES]),
+      .vrf_wr_grant   (vrf_wr_grant[WR_LSU]),
+      .lsu_rdb_valid  (lsu_rdb_valid),
+      .lsu_rdb_tag    (lsu_rdb_tag),
+      .lsu_rdb_slices (lsu_rdb_slices),
+      .lsu_wrb_valid  (lsu_wrb_valid),
+      .lsu_wrb_tag    (lsu_wrb_tag),
+      .lsu_wrb_slices (lsu_wrb_slices),
+      .lsu_cmp_valid  (lsu_cmp_valid),
+      .lsu_cmp_tag    (lsu_cmp_tag),
+      .xlt_req_valid  (xlt_req_valid),
+      .xlt_req_ready  (xlt_req_ready),
+      .xlt_req_vpn    (xlt_req_vpn),
+      .xlt_req_store  (xlt_req_store),
+      .xlt_rsp_valid  (xlt_rsp_valid),
+      .xlt_rsp_ppn    (xlt_rsp_ppn),
+      .xlt_rsp_fault  (xlt_rsp_fault),
+      .axi_arvalid    (axi_arvalid),
+      .axi_arready    (axi_arready),
+      .axi_arid       (axi_arid),
+      .axi_araddr     (axi_araddr),
+      .axi_arlen      (axi_arlen),
+      .axi_arsize     (axi_arsize),
+      .axi_arburst    (axi_arburst),
+      .axi_arcache    (axi_arcache),
+      .axi_arprot     (axi_arprot),
+      .axi_rvalid     (axi_rvalid),
+      .axi_rready     (axi_rready),
+      .axi_rid        (axi_rid),
+      .axi_rdata      (axi_rdata),
+      .axi_rresp      (axi_rresp),
+      .axi_rlast      (axi_rlast),
+      .axi_awvalid    (axi_awvalid),
+      .axi_awready    (axi_awready),
+      .axi_awid       (axi_awid),
+      .axi_awaddr     (axi_awaddr),
+      .axi_awlen      (axi_awlen),
+      .axi_awsize     (axi_awsize),
+      .axi_awburst    (axi_awburst),
+      .axi_awcache    (axi_awcache),
+      .axi_awprot     (axi_awprot),
+      .axi_wvalid     (axi_wvalid),
+      .axi_wready     (axi_wready),
+      .axi_wdata      (axi_wdata),
+      .axi_wstrb      (axi_wstrb),
+      .axi_wlast      (axi_wlast),
+      .axi_bvalid     (axi_bvalid),
+      .axi_bready     (axi_bready),
+      .axi_bid        (axi_bid),
+      .axi_bresp      (axi_bresp),
+      .fence_valid    (fence_valid),
+      .fence_flush_tlb(fence_flush_tlb),
+      .fence_ready    (fence_ready),
+      .disp_idle      (disp_idle),
+      .seq_idle       (seq_idle),
+      .buserr_valid   (buserr_valid),
+      .buserr_ready   (buserr_ready),
+      .buserr_write   (buserr_write),
+      .buserr_resp    (buserr_resp),
+      .buserr_addr    (buserr_addr),
+      .buserr_overflow(buserr_overflow),
+      .lsu_idle       (lsu_idle)
+  );
+
+endmodule
