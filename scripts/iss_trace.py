@@ -64,10 +64,11 @@ FVREG <n:2> <value:128>        final vector register n as a 512-bit number, byte
 FMEM <addr:16> <data:16>       final memory of the region, layout as MI
 END
 
-In a V record, op1 is x[rs1], except for the FP-scalar forms (OPFVF, funct3 5), where
-it is f[rs1] as held in the 64-bit f register, so narrower values are NaN-boxed. op2
-is x[rs2]. Operands that the instruction does not use still carry the value of the
-register the field names and must be ignored. frm, vxrm and vstart are the values at
+In a V record, op1 is x[rs1] for the forms that read it (vector loads and stores,
+OPIVX, OPMVX, vsetvli, vsetvl), and f[rs1] for the FP-scalar forms (OPFVF, funct3 5)
+as held in the 64-bit f register, so narrower values are NaN-boxed. op2 is x[rs2] for
+vsetvl and strided accesses. An operand the instruction does not read is zero, and
+the unit must ignore it whatever its value. frm, vxrm and vstart are the values at
 issue. kind is the expected response: 0 accept, 1 accept with an integer result
 (vsetvl family, vmv.x.s, vcpop.m, vfirst.m), 2 accept with an FP result (vfmv.f.s,
 64-bit f register), 3 illegal instruction, 4 fault. result is the scalar result for
@@ -204,7 +205,12 @@ def run_qemu(elf, log_path):
     except FileNotFoundError:
         raise TraceError(f"{QEMU} not found")
     if result.returncode != 0:
-        raise TraceError(f"{elf}: QEMU exit status {result.returncode}")
+        last_pc = "unknown"
+        with open(log_path) as log:
+            for line in log:
+                if line.startswith(" pc "):
+                    last_pc = line.split()[1]
+        raise TraceError(f"{elf}: QEMU exit status {result.returncode} at pc {last_pc}")
     return result.stdout
 
 
@@ -338,6 +344,27 @@ def vector_response(word, after):
     return KIND_ACCEPT, 0
 
 
+def scalar_operands(word, state):
+    """Return (op1, op2), zero where the instruction reads no scalar."""
+    rs1 = field(word, 15, 5)
+    rs2 = field(word, 20, 5)
+    funct3 = field(word, 12, 3)
+    if word & 0x7F != OPCODE_OP_V:
+        stride = state[f"x{rs2}"] if field(word, 26, 2) == 2 else 0
+        return state[f"x{rs1}"], stride
+    if funct3 == 5:
+        return state[f"f{rs1}"], 0
+    if funct3 in (4, 6):
+        return state[f"x{rs1}"], 0
+    if funct3 == 7:
+        if field(word, 30, 2) == 3:
+            return 0, 0
+        if field(word, 31, 1) == 1:
+            return state[f"x{rs1}"], state[f"x{rs2}"]
+        return state[f"x{rs1}"], 0
+    return 0, 0
+
+
 def vector_footprint(word, state):
     """Byte range [first, last) a vector load or store touches, or None."""
     opcode = word & 0x7F
@@ -412,11 +439,9 @@ def trace(elf, source_name, log_path):
                     raise TraceError(f"pc {before['pc']:#x}: vector access outside the region")
                 vector_memory_pending = True
             kind, result = vector_response(word, after)
-            op1 = before[f"f{field(word, 15, 5)}"] if (
-                word & 0x7F == OPCODE_OP_V and field(word, 12, 3) == 5) else \
-                before[f"x{field(word, 15, 5)}"]
+            op1, op2 = scalar_operands(word, before)
             emit("V", f"V {seq:08x} {before['pc']:016x} {word:08x} {op1:016x} "
-                 f"{before[f'x{field(word, 20, 5)}']:016x} {(before['fcsr'] >> 5) & 7:x} "
+                 f"{op2:016x} {(before['fcsr'] >> 5) & 7:x} "
                  f"{before['vxrm']:x} {before['vstart']:04x} {kind:x} {result:016x}")
             return
 
