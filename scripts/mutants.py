@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+"""Mutant table: draw one-line RTL faults and run each against its unit's test.
+
+  mutants.py draw UNIT COUNT TEST   add COUNT rows for rtl/UNIT (half control lines)
+  mutants.py run                    run every row whose unit is in dv/mutant_units.txt
+
+Lines are drawn with shuf from a fixed seed; the fault is the first applicable
+operator of OPERATORS, rotated by the line number. Rows are only ever added.
+"""
+
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+TABLE = "dv/mutants.tsv"
+UNITS = "dv/mutant_units.txt"
+SEED = "bayadere-mutants"
+COLUMNS = ["id", "unit", "file", "kind", "test", "old", "new", "waiver"]
+
+OPERATORS = [
+    (" == ", " != "),
+    (" != ", " == "),
+    (" && ", " || "),
+    (" || ", " && "),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" < ", " >= "),
+    (" > ", " <= "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("~", ""),
+    ("!(", "("),
+]
+
+CONTROL = re.compile(r"\b(if|else|case|valid|ready|grant|state|full|empty|ptr|count|head|tail|ok|busy|stall)")
+SKIP = re.compile(r"^\s*(//|`|input|output|inout|wire|reg|integer|localparam|parameter|module|endmodule|genvar|assert|$)")
+
+
+def read_table():
+    rows = []
+    if not os.path.exists(TABLE):
+        return rows
+    with open(TABLE) as f:
+        for line in f:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    return rows
+
+
+def candidates(unit):
+    out = []
+    folder = os.path.join("rtl", unit)
+    for name in sorted(os.listdir(folder)):
+        if not name.endswith(".v"):
+            continue
+        path = os.path.join(folder, name)
+        with open(path) as f:
+            lines = f.read().split("\n")
+        for number, text in enumerate(lines, 1):
+            if SKIP.match(text) or lines.count(text) != 1:
+                continue
+            ops = [op for op in OPERATORS if op[0] in text]
+            if ops:
+                kind = "control" if CONTROL.search(text) else "data"
+                out.append((path, number, text, kind, ops))
+    return out
+
+
+def shuffled(items):
+    seed_file = os.path.join(os.environ.get("TMPDIR", "/tmp"), "bv_mutant_seed")
+    with open(seed_file, "w") as f:
+        f.write(SEED * 4096)
+    keys = "\n".join(str(i) for i in range(len(items))) + "\n"
+    order = subprocess.run(["shuf", "--random-source=" + seed_file], input=keys,
+                           capture_output=True, text=True, check=True).stdout.split()
+    return [items[int(i)] for i in order]
+
+
+def draw(unit, count, test):
+    rows = read_table()
+    used = {(r["file"], r["old"]) for r in rows}
+    pool = [c for c in shuffled(candidates(unit)) if (c[0], c[2]) not in used]
+    want = {"control": count // 2, "data": count - count // 2}
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    new_rows = []
+    for path, number, text, kind, ops in pool:
+        if want[kind] == 0:
+            continue
+        old, new = ops[number % len(ops)]
+        mutated = text.replace(old, new, 1)
+        new_rows.append([str(next_id), unit, path, kind, test, text, mutated, ""])
+        next_id += 1
+        want[kind] -= 1
+    with open(TABLE, "a") as f:
+        if not rows:
+            f.write("# Deliberate test bugs. Each row is a one-line fault that the mutant run\n")
+            f.write("# applies to a copy of the RTL, never to the product. Columns:\n")
+            f.write("# " + "\t".join(COLUMNS) + "\n")
+        for r in new_rows:
+            f.write("\t".join(r) + "\n")
+    print(f"added {len(new_rows)} rows for {unit}")
+
+
+def run_one(row):
+    work = os.path.join("build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    files = subprocess.run(["git", "ls-files"], capture_output=True, text=True,
+                           check=True).stdout.split("\n")
+    for name in filter(None, files):
+        if os.path.exists(name):
+            os.makedirs(os.path.join(work, os.path.dirname(name)), exist_ok=True)
+            shutil.copy2(name, os.path.join(work, name))
+    target = os.path.join(work, row["file"])
+    with open(target) as f:
+        lines = f.read().split("\n")
+    if lines.count(row["old"]) != 1:
+        return row, "gone", "line no longer unique in " + row["file"]
+    lines[lines.index(row["old"])] = row["new"]
+    with open(target, "w") as f:
+        f.write("\n".join(lines))
+    log = os.path.join(work, "mutant.log")
+    with open(log, "w") as f:
+        rc = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"]],
+                            stdout=f, stderr=subprocess.STDOUT).returncode
+    text = open(log).read()
+    closing = re.findall(r"^\S+: (\d+) passed, (\d+) failed", text, re.M)
+    if not closing:
+        return row, "error", f"no closing line (exit {rc}): build error or crash is no kill"
+    failed = int(closing[-1][1])
+    if failed > 0:
+        shutil.rmtree(work, ignore_errors=True)
+        return row, "killed", f"{failed} failing test(s)"
+    return row, "survived", "tests passed"
+
+
+def run():
+    enabled = set()
+    if os.path.exists(UNITS):
+        enabled = {l.split()[0] for l in open(UNITS) if l.strip() and not l.startswith("#")}
+    rows = [r for r in read_table() if r["unit"] in enabled]
+    if not rows:
+        print("mutants: no unit enabled in " + UNITS)
+        print("mutants: 0 passed, 0 failed")
+        return 0
+    jobs = max(1, (os.cpu_count() or 2) // 2)
+    with ThreadPoolExecutor(jobs) as pool:
+        results = list(pool.map(run_one, rows))
+    killed = bad = 0
+    for row, status, note in results:
+        ok = status == "killed" or (status == "survived" and row["waiver"])
+        killed += ok
+        bad += not ok
+        print(f"{'PASS' if ok else 'FAIL'} mutants/{row['id']} {row['unit']} {status}: {note}")
+    print(f"mutants: {killed} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    if len(sys.argv) >= 2 and sys.argv[1] == "run":
+        sys.exit(run())
+    if len(sys.argv) == 5 and sys.argv[1] == "draw":
+        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
+        sys.exit(0)
+    print(__doc__)
+    sys.exit(2)

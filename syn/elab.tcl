@@ -1,0 +1,14 @@
+# Elaboration check: the design reads, and has no latch, loop, undriven or
+# multiply driven net. Called from the Makefile with ELAB_TOP and ELAB_F set.
+yosys -import
+
+set top $::env(ELAB_TOP)
+set flist $::env(ELAB_F)
+
+read_slang --top $top -f $flist
+hierarchy -check -top $top
+yosys proc
+flatten
+opt_clean
+check -assert
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
