@@ -21,9 +21,10 @@ ELF. QEMU user mode stops at the first trap, so the runs give only accepted
 instructions (response kinds 0 to 2).
 
 Program rules: all data sits in .data between the 64-byte aligned symbols
-data_begin and data_end, every vector memory access stays in that region, no scalar FP
-arithmetic changes fflags (only fmv and FP loads and stores), and vcpop.m, vfirst.m,
-vmv.x.s and vfmv.f.s never write x0. The script fails on any breach.
+data_begin and data_end, every vector access and scalar store stays in that region
+(so the stack is not used), no scalar FP arithmetic changes fflags (only fmv and FP
+loads and stores), and vcpop.m, vfirst.m, vmv.x.s and vfmv.f.s never write x0. The
+script fails on any breach.
 
 Stimulus format, version 1
 ==========================
@@ -73,6 +74,7 @@ issue. kind is the expected response: 0 accept, 1 accept with an integer result
 (vsetvl family, vmv.x.s, vcpop.m, vfirst.m), 2 accept with an FP result (vfmv.f.s,
 64-bit f register), 3 illegal instruction, 4 fault. result is the scalar result for
 kinds 1 and 2 and zero otherwise. The vsetvl family returns the new vl even with rd x0.
+For VLMAX < AVL < 2*VLMAX the ISS sets vl to VLMAX, and the unit must choose the same.
 
 The ISS starts with every vector register zero, vl 0, vtype 8000000000000000 (vill)
 and all of fflags, frm, vxrm, vxsat zero, so the testbench zeroes the register file by
@@ -455,6 +457,8 @@ def trace(elf, source_name, log_path):
                 vector_memory_pending = False
         if store is not None:
             address, nbytes, data = store
+            if address < region_base or address + nbytes > region_base + region_size:
+                raise TraceError(f"pc {before['pc']:#x}: scalar store outside the region")
             emit("S", f"S {seq:08x} {address:016x} {nbytes:x} {data:016x}")
 
         csr = csr_access(word, size)
