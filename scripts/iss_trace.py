@@ -199,13 +199,13 @@ def data_image(image, sections):
 
 # QEMU run and log parsing
 
-def run_qemu(elf, log_path):
-    command = [QEMU, "-cpu", QEMU_CPU, "-one-insn-per-tb",
+def run_qemu(qemu, elf, log_path):
+    command = [qemu, "-cpu", QEMU_CPU, "-one-insn-per-tb",
                "-d", "cpu,fpu,vpu,nochain", "-D", log_path, elf]
     try:
         result = subprocess.run(command, stdout=subprocess.PIPE, timeout=300)
     except FileNotFoundError:
-        raise TraceError(f"{QEMU} not found")
+        raise TraceError(f"{qemu} not found")
     if result.returncode != 0:
         last_pc = "unknown"
         with open(log_path) as log:
@@ -397,7 +397,7 @@ def hex_word(memory, address):
     return "".join(f"{memory.get(address + index, 0):02x}" for index in reversed(range(8)))
 
 
-def trace(elf, source_name, log_path):
+def trace(qemu, elf, source_name, log_path):
     image, sections, symbols = read_elf(elf)
     for name in ("data_begin", "data_end"):
         if name not in symbols:
@@ -409,7 +409,7 @@ def trace(elf, source_name, log_path):
     fetch = code_reader(image, sections)
     initial = data_image(image, sections)
 
-    stdout = run_qemu(elf, log_path)
+    stdout = run_qemu(qemu, elf, log_path)
     if len(stdout) != region_size:
         raise TraceError(f"program wrote {len(stdout)} bytes, data region is {region_size}")
 
@@ -503,14 +503,16 @@ def main():
     parser.add_argument("--source", required=True, help="source path named in the header")
     parser.add_argument("--log", required=True, help="QEMU log file to write")
     parser.add_argument("-o", "--output", required=True)
+    parser.add_argument("--qemu", default=QEMU)
     arguments = parser.parse_args()
     try:
-        lines, counts, executed = trace(arguments.elf, arguments.source, arguments.log)
+        lines, counts, executed = trace(arguments.qemu, arguments.elf, arguments.source,
+                                         arguments.log)
     except TraceError as error:
         sys.exit(f"iss_trace: {error}")
     with open(arguments.output, "w") as output:
         output.write("\n".join(lines) + "\n")
-    print(f"{arguments.output}: {executed} instructions, " +
+    print(f"{arguments.source}: {executed} instructions, " +
           ", ".join(f"{counts[k]} {k}" for k in "VSFC"))
 
 

@@ -27,6 +27,6 @@ $(CASES_BUILD)/%.elf: $(CASES_DIR)/%.S | stim-tools
 # The QEMU log is several megabytes per program, so it stays in the build tree.
 $(CASES_DIR)/gen/%.stim: $(CASES_BUILD)/%.elf scripts/iss_trace.py | stim-tools
 	@mkdir -p $(CASES_DIR)/gen
-	python3 scripts/iss_trace.py $< --source $(CASES_DIR)/$*.S \
+	python3 scripts/iss_trace.py $< --qemu $(CASES_QEMU) --source $(CASES_DIR)/$*.S \
 	  --log $(CASES_BUILD)/$*.qemu.log -o $@.tmp
 	mv $@.tmp $@
