@@ -5,12 +5,12 @@
 _start:
     la s0, buf
     li t1, 64
-    vsetvli t0, t1, e8, m4, ta, ma
+    vsetvli t0, t1, e32, m4, ta, ma
 
     # vector store, then scalar loads of the stored bytes feed the next vector op
-    vle8.v v4, (s0)
-    vadd.vi v4, v4, 3
-    vse8.v v4, (s0)
+    vle32.v v4, (s0)
+    vfsgnjn.vv v4, v4, v4
+    vse32.v v4, (s0)
     lw t2, 4(s0)
     ld t3, 8(s0)
     vsetvli t0, t2, e8, m1, tu, mu
@@ -50,7 +50,8 @@ _start:
     vle64.v v16, (s0)
     ld t5, 0(s0)
     vsetvli t0, zero, e64, m1, ta, ma
-    vadd.vx v16, v16, t5
+    fmv.d.x ft0, t5
+    vfsgnjx.vf v16, v16, ft0
     vs1r.v v16, (a0)
 
     # dump region and exit
