@@ -470,6 +470,9 @@ def trace(qemu, elf, source_name, log_path):
 
     for state in parse_states(log_path):
         if previous is not None:
+            # A repeated pc means QEMU logged one instruction twice (a restarted TB).
+            if state["pc"] == previous["pc"]:
+                raise TraceError(f"pc {state['pc']:#x} logged twice in a row")
             retire(previous, state, seq - 1)
         word, size = fetch(state["pc"])
         if word == 0x00000073 and state["x17"] == SYS_EXIT:
