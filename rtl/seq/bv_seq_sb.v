@@ -1,0 +1,131 @@
+// Sequencer scoreboard. Every tag holds a pending-read and a pending-write set of
+// absolute slices, loaded from the micro-op at issue, trimmed by the units' read and
+// write broadcasts and cleared at completion. A tag may read a slice that no older tag
+// still has to write, and may write a slice that no older tag still has to read or
+// write. Both permission arrays are registered.
+
+module bv_seq_sb #(
+    parameter integer TAGS  = 16,
+    parameter integer LANES = 4,
+    parameter integer VLEN  = 512,
+    parameter integer NRDB  = 3,
+    parameter integer NWRB  = 2,
+    parameter integer NCMP  = 3
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 alloc_valid,
+    input  wire [             $clog2(TAGS)-1:0] alloc_tag,
+    input  wire [       32*VLEN/(LANES*64)-1:0] alloc_rdset,
+    input  wire [       32*VLEN/(LANES*64)-1:0] alloc_wrset,
+    input  wire [                     NRDB-1:0] rdb_valid,
+    input  wire [        NRDB*$clog2(TAGS)-1:0] rdb_tag,
+    input  wire [NRDB*(32*VLEN/(LANES*64))-1:0] rdb_slices,
+    input  wire [                     NWRB-1:0] wrb_valid,
+    input  wire [        NWRB*$clog2(TAGS)-1:0] wrb_tag,
+    input  wire [NWRB*(32*VLEN/(LANES*64))-1:0] wrb_slices,
+    input  wire [                     NCMP-1:0] cmp_valid,
+    input  wire [        NCMP*$clog2(TAGS)-1:0] cmp_tag,
+    input  wire [             $clog2(TAGS)-1:0] head_tag,
+    output reg  [TAGS*(32*VLEN/(LANES*64))-1:0] rd_ok,
+    output reg  [TAGS*(32*VLEN/(LANES*64))-1:0] wr_ok
+);
+
+  localparam integer TAG_W = $clog2(TAGS);
+  localparam integer SLICES = 32 * VLEN / (LANES * 64);
+
+  reg [TAGS*SLICES-1:0] sb_pend_rd_q;
+  reg [TAGS*SLICES-1:0] sb_pend_wr_q;
+
+  // Broadcast and completion decode
+  reg [TAGS*SLICES-1:0] rd_clear;
+  reg [TAGS*SLICES-1:0] wr_clear;
+  reg [TAGS*SLICES-1:0] pend_rd_next;
+  reg [TAGS*SLICES-1:0] pend_wr_next;
+  integer t;
+  integer k;
+
+  always @* begin
+    rd_clear = {TAGS * SLICES{1'b0}};
+    wr_clear = {TAGS * SLICES{1'b0}};
+    for (t = 0; t < TAGS; t = t + 1) begin
+      for (k = 0; k < NRDB; k = k + 1) begin
+        if (rdb_valid[k] && rdb_tag[k*TAG_W+:TAG_W] == t[TAG_W-1:0]) begin
+          rd_clear[t*SLICES+:SLICES] = rd_clear[t*SLICES+:SLICES] | rdb_slices[k*SLICES+:SLICES];
+        end
+      end
+      for (k = 0; k < NWRB; k = k + 1) begin
+        if (wrb_valid[k] && wrb_tag[k*TAG_W+:TAG_W] == t[TAG_W-1:0]) begin
+          wr_clear[t*SLICES+:SLICES] = wr_clear[t*SLICES+:SLICES] | wrb_slices[k*SLICES+:SLICES];
+        end
+      end
+      for (k = 0; k < NCMP; k = k + 1) begin
+        if (cmp_valid[k] && cmp_tag[k*TAG_W+:TAG_W] == t[TAG_W-1:0]) begin
+          rd_clear[t*SLICES+:SLICES] = {SLICES{1'b1}};
+          wr_clear[t*SLICES+:SLICES] = {SLICES{1'b1}};
+        end
+      end
+    end
+  end
+
+  // Pending sets
+  always @* begin
+    for (t = 0; t < TAGS; t = t + 1) begin
+      if (alloc_valid && alloc_tag == t[TAG_W-1:0]) begin
+        pend_rd_next[t*SLICES+:SLICES] = alloc_rdset;
+        pend_wr_next[t*SLICES+:SLICES] = alloc_wrset;
+      end else begin
+        pend_rd_next[t*SLICES+:SLICES] = sb_pend_rd_q[t*SLICES+:SLICES] &
+            ~rd_clear[t*SLICES+:SLICES];
+        pend_wr_next[t*SLICES+:SLICES] = sb_pend_wr_q[t*SLICES+:SLICES] &
+            ~wr_clear[t*SLICES+:SLICES];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_pend_rd_q <= {TAGS * SLICES{1'b0}};
+      sb_pend_wr_q <= {TAGS * SLICES{1'b0}};
+    end else begin
+      sb_pend_rd_q <= pend_rd_next;
+      sb_pend_wr_q <= pend_wr_next;
+    end
+  end
+
+  // Older pending readers and writers
+  wire [TAGS*SLICES-1:0] older_wr;
+  wire [TAGS*SLICES-1:0] older_access;
+
+  bv_seq_older #(
+      .TAGS  (TAGS),
+      .TAG_W (TAG_W),
+      .SLICES(SLICES)
+  ) u_older_wr (
+      .pend     (sb_pend_wr_q),
+      .head_tag (head_tag),
+      .older_any(older_wr)
+  );
+
+  bv_seq_older #(
+      .TAGS  (TAGS),
+      .TAG_W (TAG_W),
+      .SLICES(SLICES)
+  ) u_older_access (
+      .pend     (sb_pend_rd_q | sb_pend_wr_q),
+      .head_tag (head_tag),
+      .older_any(older_access)
+  );
+
+  // Permissions
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ok <= {TAGS * SLICES{1'b0}};
+      wr_ok <= {TAGS * SLICES{1'b0}};
+    end else begin
+      rd_ok <= ~older_wr;
+      wr_ok <= ~older_access;
+    end
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/vrf/bv_vrf_bank.v
+rtl/vrf/bv_vrf.v

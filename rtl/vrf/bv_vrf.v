@@ -1,0 +1,249 @@
+// Vector register file: 64 slices of 256 bits in eight banks, slice a in bank a mod 8.
+// Reads and writes are arbitrated per bank in the request cycle, oldest tag first
+// (age is the tag minus seq_head_tag), ties to the lower requester index. The bank
+// word is read at the end of the grant cycle, routed to the requester in the next
+// cycle and presented on the cycle after that. A shadow copy of v0 supplies the mask
+// bits so that masked reads never occupy the bank ports of slices 0 and 1.
+
+module bv_vrf #(
+    parameter integer NRD = 6,
+    parameter integer NWR = 2
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire [  NRD-1:0] unit_rd_valid,
+    input  wire [NRD*6-1:0] unit_rd_slice,
+    input  wire [NRD*4-1:0] unit_rd_tag,
+    input  wire [  NRD-1:0] unit_rd_mask_en,
+    input  wire [NRD*9-1:0] unit_rd_mask_idx,
+    output reg  [  NRD-1:0] vrf_rd_grant,
+    output reg  [  NRD-1:0] vrf_rd_valid,
+
+    output reg  [NRD*256-1:0] vrf_rd_data,
+    output reg  [ NRD*32-1:0] vrf_rd_mask,
+    input  wire [    NWR-1:0] unit_wr_valid,
+    input  wire [  NWR*6-1:0] unit_wr_slice,
+    input  wire [  NWR*4-1:0] unit_wr_tag,
+    input  wire [NWR*256-1:0] unit_wr_data,
+    input  wire [ NWR*32-1:0] unit_wr_be,
+    output reg  [    NWR-1:0] vrf_wr_grant,
+    input  wire [        3:0] seq_head_tag
+);
+
+  // Shared constants, most of which this unit does not use
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer BANKS = 8;
+  localparam integer BANK_W = 3;
+  localparam integer WORD_W = BV_SLICE_IDX_W - BANK_W;
+  localparam integer WORDS = BV_NUM_SLICES / BANKS;
+  localparam integer MASK_W = BV_MASK_BITS_W;
+  localparam integer MASK_WORDS = 2 * BV_SLICE_W / MASK_W;
+  localparam integer MASK_WORD_IDX_W = 4;
+  localparam integer MASK_SHIFT_W = 5;
+  localparam [MASK_WORD_IDX_W-1:0] LAST_MASK_WORD = MASK_WORDS[MASK_WORD_IDX_W-1:0] - 1'b1;
+
+  integer i;
+  integer j;
+  integer b;
+
+  // Requester ages
+  reg [BV_TAG_W-1:0] rd_age[0:NRD-1];
+  reg [BV_TAG_W-1:0] wr_age[0:NWR-1];
+  reg [BANK_W-1:0] rd_bank[0:NRD-1];
+  reg [BANK_W-1:0] wr_bank[0:NWR-1];
+
+  always @* begin
+    for (i = 0; i < NRD; i = i + 1) begin
+      rd_age[i]  = unit_rd_tag[i*BV_TAG_W+:BV_TAG_W] - seq_head_tag;
+      rd_bank[i] = unit_rd_slice[i*BV_SLICE_IDX_W+:BANK_W];
+    end
+    for (i = 0; i < NWR; i = i + 1) begin
+      wr_age[i]  = unit_wr_tag[i*BV_TAG_W+:BV_TAG_W] - seq_head_tag;
+      wr_bank[i] = unit_wr_slice[i*BV_SLICE_IDX_W+:BANK_W];
+    end
+  end
+
+  // Read arbitration
+  // A requester wins when every other requester of its bank is younger, or equally
+  // old with a higher index. The pairwise age compares do not depend on the bank.
+  always @* begin
+    for (i = 0; i < NRD; i = i + 1) begin
+      vrf_rd_grant[i] = unit_rd_valid[i];
+      for (j = 0; j < NRD; j = j + 1) begin
+        if (j != i && unit_rd_valid[j] && rd_bank[j] == rd_bank[i]) begin
+          if (j < i ? rd_age[j] <= rd_age[i] : rd_age[j] < rd_age[i]) begin
+            vrf_rd_grant[i] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Write arbitration
+  always @* begin
+    for (i = 0; i < NWR; i = i + 1) begin
+      vrf_wr_grant[i] = unit_wr_valid[i];
+      for (j = 0; j < NWR; j = j + 1) begin
+        if (j != i && unit_wr_valid[j] && wr_bank[j] == wr_bank[i]) begin
+          if (j < i ? wr_age[j] <= wr_age[i] : wr_age[j] < wr_age[i]) begin
+            vrf_wr_grant[i] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Bank port selection
+  reg [       BANKS-1:0] bank_rd_en;
+  reg [BANKS*WORD_W-1:0] bank_rd_addr;
+  reg [       BANKS-1:0] bank_wr_en;
+  reg [BANKS*WORD_W-1:0] bank_wr_addr;
+  reg [   BANKS*256-1:0] bank_wr_data;
+  reg [    BANKS*32-1:0] bank_wr_be;
+
+  always @* begin
+    bank_rd_en   = {BANKS{1'b0}};
+    bank_rd_addr = {BANKS * WORD_W{1'b0}};
+    bank_wr_en   = {BANKS{1'b0}};
+    bank_wr_addr = {BANKS * WORD_W{1'b0}};
+    bank_wr_data = {BANKS * 256{1'b0}};
+    bank_wr_be   = {BANKS * 32{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      for (i = 0; i < NRD; i = i + 1) begin
+        if (vrf_rd_grant[i] && rd_bank[i] == b[BANK_W-1:0]) begin
+          bank_rd_en[b] = 1'b1;
+          bank_rd_addr[b*WORD_W+:WORD_W] = bank_rd_addr[b*WORD_W+:WORD_W] |
+              unit_rd_slice[i*BV_SLICE_IDX_W+BANK_W+:WORD_W];
+        end
+      end
+      for (i = 0; i < NWR; i = i + 1) begin
+        if (vrf_wr_grant[i] && wr_bank[i] == b[BANK_W-1:0]) begin
+          bank_wr_en[b] = 1'b1;
+          bank_wr_addr[b*WORD_W+:WORD_W] = bank_wr_addr[b*WORD_W+:WORD_W] |
+              unit_wr_slice[i*BV_SLICE_IDX_W+BANK_W+:WORD_W];
+          bank_wr_data[b*256+:256] = bank_wr_data[b*256+:256] | unit_wr_data[i*256+:256];
+          bank_wr_be[b*32+:32] = bank_wr_be[b*32+:32] | unit_wr_be[i*32+:32];
+        end
+      end
+    end
+  end
+
+  // Banks
+  wire [BANKS*256-1:0] bank_rd_data_s1;
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
+      bv_vrf_bank #(
+          .WORDS (WORDS),
+          .ADDR_W(WORD_W),
+          .DATA_W(BV_SLICE_W)
+      ) u_bank (
+          .clk    (clk),
+          .rd_en  (bank_rd_en[gb]),
+          .rd_addr(bank_rd_addr[gb*WORD_W+:WORD_W]),
+          .rd_data(bank_rd_data_s1[gb*256+:256]),
+          .wr_en  (bank_wr_en[gb]),
+          .wr_addr(bank_wr_addr[gb*WORD_W+:WORD_W]),
+          .wr_data(bank_wr_data[gb*256+:256]),
+          .wr_be  (bank_wr_be[gb*32+:32])
+      );
+    end
+  endgenerate
+
+  // v0 shadow
+  reg [2*BV_SLICE_W-1:0] vrf_v0_q;
+  integer byte_idx;
+
+  always @(posedge clk) begin
+    for (b = 0; b < 2; b = b + 1) begin
+      if (bank_wr_en[b] && bank_wr_addr[b*WORD_W+:WORD_W] == {WORD_W{1'b0}}) begin
+        for (byte_idx = 0; byte_idx < BV_SLICE_BYTES; byte_idx = byte_idx + 1) begin
+          if (bank_wr_be[b*32+byte_idx]) begin
+            vrf_v0_q[b*BV_SLICE_W+byte_idx*8+:8] <= bank_wr_data[b*256+byte_idx*8+:8];
+          end
+        end
+      end
+    end
+  end
+
+  // Grant stage: mask words picked from the shadow
+  reg [             NRD-1:0] rd_pend_s1;
+  reg [             NRD-1:0] rd_mask_en_s1;
+  reg [      NRD*BANK_W-1:0] rd_bank_s1;
+  reg [      NRD*MASK_W-1:0] rd_mask_lo_s1;
+  reg [      NRD*MASK_W-1:0] rd_mask_hi_s1;
+  reg [NRD*MASK_SHIFT_W-1:0] rd_mask_shift_s1;
+  reg [ MASK_WORD_IDX_W-1:0] mask_word;
+  reg [ MASK_WORD_IDX_W-1:0] mask_word_next;
+  reg [      NRD*MASK_W-1:0] mask_lo;
+  reg [      NRD*MASK_W-1:0] mask_hi;
+
+  always @* begin
+    for (i = 0; i < NRD; i = i + 1) begin
+      mask_word = unit_rd_mask_idx[i*BV_ELEM_IDX_W+MASK_SHIFT_W+:MASK_WORD_IDX_W];
+      mask_word_next = mask_word + 1'b1;
+      mask_lo[i*MASK_W+:MASK_W] = vrf_v0_q[mask_word*MASK_W+:MASK_W];
+      if (mask_word == LAST_MASK_WORD) begin
+        mask_hi[i*MASK_W+:MASK_W] = {MASK_W{1'b0}};
+      end else begin
+        mask_hi[i*MASK_W+:MASK_W] = vrf_v0_q[mask_word_next*MASK_W+:MASK_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_pend_s1    <= {NRD{1'b0}};
+      rd_mask_en_s1 <= {NRD{1'b0}};
+    end else begin
+      rd_pend_s1    <= vrf_rd_grant;
+      rd_mask_en_s1 <= vrf_rd_grant & unit_rd_mask_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < NRD; i = i + 1) begin
+      if (vrf_rd_grant[i]) begin
+        rd_bank_s1[i*BANK_W+:BANK_W] <= rd_bank[i];
+        rd_mask_shift_s1[i*MASK_SHIFT_W+:MASK_SHIFT_W] <=
+            unit_rd_mask_idx[i*BV_ELEM_IDX_W+:MASK_SHIFT_W];
+        rd_mask_lo_s1[i*MASK_W+:MASK_W] <= mask_lo[i*MASK_W+:MASK_W];
+        rd_mask_hi_s1[i*MASK_W+:MASK_W] <= mask_hi[i*MASK_W+:MASK_W];
+      end
+    end
+  end
+
+  // Crossbar stage
+  reg [  2*MASK_W-1:0] mask_pair;
+  reg [NRD*MASK_W-1:0] mask_bits;
+
+  always @* begin
+    for (i = 0; i < NRD; i = i + 1) begin
+      mask_pair = {rd_mask_hi_s1[i*MASK_W+:MASK_W], rd_mask_lo_s1[i*MASK_W+:MASK_W]};
+      mask_bits[i*MASK_W+:MASK_W] = rd_mask_en_s1[i] ?
+          mask_pair[{1'b0, rd_mask_shift_s1[i*MASK_SHIFT_W+:MASK_SHIFT_W]}+:MASK_W] : {MASK_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vrf_rd_valid <= {NRD{1'b0}};
+    end else begin
+      vrf_rd_valid <= rd_pend_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < NRD; i = i + 1) begin
+      if (rd_pend_s1[i]) begin
+        vrf_rd_data[i*256+:256] <= bank_rd_data_s1[rd_bank_s1[i*BANK_W+:BANK_W]*256+:256];
+        vrf_rd_mask[i*MASK_W+:MASK_W] <= mask_bits[i*MASK_W+:MASK_W];
+      end
+    end
+  end
+
+endmodule

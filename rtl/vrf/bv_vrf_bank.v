@@ -1,0 +1,39 @@
+// One register-file bank: eight 256-bit words, one read and one write port
+
+module bv_vrf_bank #(
+    parameter integer WORDS  = 8,
+    parameter integer ADDR_W = 3,
+    parameter integer DATA_W = 256
+) (
+    input  wire                clk,
+    input  wire                rd_en,
+    input  wire [  ADDR_W-1:0] rd_addr,
+    output reg  [  DATA_W-1:0] rd_data,
+    input  wire                wr_en,
+    input  wire [  ADDR_W-1:0] wr_addr,
+    input  wire [  DATA_W-1:0] wr_data,
+    input  wire [DATA_W/8-1:0] wr_be
+);
+
+  reg [DATA_W-1:0] mem_q[0:WORDS-1];
+
+  // Synchronous read of the old word, so a write in the same cycle is not seen
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_data <= mem_q[rd_addr];
+    end
+  end
+
+  // Byte-masked write
+  integer byte_idx;
+  always @(posedge clk) begin
+    if (wr_en) begin
+      for (byte_idx = 0; byte_idx < DATA_W / 8; byte_idx = byte_idx + 1) begin
+        if (wr_be[byte_idx]) begin
+          mem_q[wr_addr][byte_idx*8+:8] <= wr_data[byte_idx*8+:8];
+        end
+      end
+    end
+  end
+
+endmodule
