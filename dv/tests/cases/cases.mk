@@ -11,9 +11,16 @@ CASES_CFLAGS := -march=rv64gcv_zvfh -mabi=lp64d -nostdlib -nostartfiles -static 
 CASES := $(basename $(notdir $(wildcard $(CASES_DIR)/*.S)))
 CASES_STIM := $(patsubst %,$(CASES_DIR)/gen/%.stim,$(CASES))
 
-.PHONY: stim stim-tools
+.PHONY: stim stim-check stim-tools
 .SECONDARY:
 stim: $(CASES_STIM)
+
+# Regenerate into the build tree and compare with the committed files
+stim-check: $(patsubst %,$(CASES_BUILD)/%.stim,$(CASES))
+	@for name in $(CASES); do \
+	  cmp $(CASES_BUILD)/$$name.stim $(CASES_DIR)/gen/$$name.stim || exit 1; \
+	done
+	@echo "stim-check: $(words $(CASES)) files match their sources"
 
 stim-tools:
 	@command -v $(CASES_CC) >/dev/null || { echo "stim: $(CASES_CC) not found" >&2; exit 1; }
@@ -30,3 +37,7 @@ $(CASES_DIR)/gen/%.stim: $(CASES_BUILD)/%.elf scripts/iss_trace.py | stim-tools
 	python3 scripts/iss_trace.py $< --qemu $(CASES_QEMU) --source $(CASES_DIR)/$*.S \
 	  --log $(CASES_BUILD)/$*.qemu.log -o $@.tmp
 	mv $@.tmp $@
+
+$(CASES_BUILD)/%.stim: $(CASES_BUILD)/%.elf scripts/iss_trace.py | stim-tools
+	python3 scripts/iss_trace.py $< --qemu $(CASES_QEMU) --source $(CASES_DIR)/$*.S \
+	  --log $(CASES_BUILD)/$*.qemu.log -o $@
