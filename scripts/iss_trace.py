@@ -123,7 +123,6 @@ FENCE_MEMORY = 1
 FENCE_CSR = 2
 FENCE_END = 3
 
-SYS_WRITE = 64
 SYS_EXIT = 93
 
 
@@ -139,17 +138,12 @@ def read_elf(path):
     if image[:4] != b"\x7fELF" or image[4] != 2 or image[5] != 1:
         raise TraceError(f"{path}: not a little-endian ELF64 file")
     shoff, = struct.unpack_from("<Q", image, 0x28)
-    shentsize, shnum, shstrndx = struct.unpack_from("<HHH", image, 0x3A)
+    shentsize, shnum = struct.unpack_from("<HH", image, 0x3A)
     sections = []
     for index in range(shnum):
         fields = struct.unpack_from("<IIQQQQIIQQ", image, shoff + index * shentsize)
-        sections.append(dict(name_offset=fields[0], type=fields[1], flags=fields[2],
-                             addr=fields[3], offset=fields[4], size=fields[5],
-                             link=fields[6]))
-    names = sections[shstrndx]
-    for section in sections:
-        start = names["offset"] + section["name_offset"]
-        section["name"] = image[start:image.index(b"\0", start)].decode()
+        sections.append(dict(type=fields[1], flags=fields[2], addr=fields[3],
+                             offset=fields[4], size=fields[5], link=fields[6]))
 
     symbols = {}
     for section in sections:
@@ -447,6 +441,8 @@ def trace(qemu, elf, source_name, log_path):
                  f"{before['vxrm']:x} {before['vstart']:04x} {kind:x} {result:016x}")
             return
 
+        if size == 4 and word & 0x7F == OPCODE_AMO:
+            raise TraceError(f"pc {before['pc']:#x}: atomics are not traced")
         if before["fcsr"] & 0x1F != after["fcsr"] & 0x1F and csr_access(word, size) is None:
             raise TraceError(f"pc {before['pc']:#x}: scalar instruction changed fflags")
 
