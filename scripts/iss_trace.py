@@ -374,7 +374,7 @@ def vector_footprint(word, state):
     eew = {0: 1, 5: 2, 6: 4, 7: 8}[field(word, 12, 3)]
     base = state[f"x{field(word, 15, 5)}"]
     if lumop == 8:
-        return base + state["vstart"], base + nf * VLENB
+        return base + state["vstart"] * eew, base + nf * VLENB
     if lumop == 11:
         length = (state["vl"] + 7) // 8
         return base + state["vstart"], base + length
