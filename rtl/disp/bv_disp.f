@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/disp/bv_disp_queue.v
+rtl/disp/bv_disp_vcfg.v
+rtl/disp/bv_disp_decode.v
+rtl/disp/bv_disp_group.v
+rtl/disp/bv_disp_resp.v
+rtl/disp/bv_disp.v

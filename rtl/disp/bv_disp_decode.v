@@ -1,0 +1,965 @@
+// Instruction decode into micro-op fields and operand descriptors
+//
+// One combinational pass maps an instruction word to its unit, operation, micro-op
+// flags and, for each of vd, vs1 and vs2, the element width, EMUL and range kind that
+// bv_disp_group turns into alignment, overlap and slice-set results. Everything that
+// makes an encoding illegal without looking at register groups is collected here.
+module bv_disp_decode (
+    // The vd field is checked by bv_disp_group
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire       [31:0] dec_insn,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire       [63:0] dec_rs1,
+    input  wire       [ 2:0] dec_req_frm,
+    input  wire       [ 8:0] dec_vstart,
+    input  wire              cfg_vill,
+    input  wire       [ 1:0] cfg_sew,
+    input  wire       [ 2:0] cfg_lmul,
+    input  wire       [ 9:0] cfg_vl,
+    output reg               dec_cfg,
+    output reg               dec_mem,
+    output reg               dec_xd,
+    output reg               dec_bad,
+    output reg               dec_noop,
+    output reg        [63:0] dec_noop_result,
+    output reg        [ 2:0] dec_unit,
+    output reg        [ 5:0] dec_op,
+    output reg        [ 1:0] dec_sew,
+    output reg               dec_vd_wide,
+    output reg               dec_vs2_wide,
+    output reg               dec_vs1_en,
+    output reg               dec_vs2_en,
+    output reg               dec_vd_rd,
+    output reg               dec_vd_wr,
+    output reg               dec_masked,
+    output reg               dec_scalar_en,
+    output reg        [63:0] dec_scalar,
+    output reg        [ 2:0] dec_frm,
+    output reg        [ 1:0] dec_mop,
+    output reg        [ 4:0] dec_umop,
+    output reg        [ 2:0] dec_nf,
+    output reg        [ 1:0] dec_eew,
+    output reg        [ 9:0] dec_uvl,
+    output reg        [ 8:0] dec_uvstart,
+    output reg        [ 2:0] dec_vd_kind,
+    output reg        [ 2:0] dec_vs1_kind,
+    output reg        [ 2:0] dec_vs2_kind,
+    output reg        [ 2:0] dec_vd_u,
+    output reg        [ 2:0] dec_vs1_u,
+    output reg        [ 2:0] dec_vs2_u,
+    output reg signed [ 4:0] dec_vd_emul,
+    output reg signed [ 4:0] dec_vs1_emul,
+    output reg signed [ 4:0] dec_vs2_emul,
+    output reg        [ 2:0] dec_vd_ewb,
+    output reg        [ 2:0] dec_vs1_ewb,
+    output reg        [ 2:0] dec_vs2_ewb,
+    output reg        [ 3:0] dec_vd_fields,
+    output reg               dec_ovl_none1,
+    output reg               dec_ovl_none2,
+    output reg               dec_v0_check
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  `include "bv_uop.vh"
+  `include "bv_ops.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Units present in this build; enabling one is a one-line change
+  localparam integer BV_DISP_HAS_IALU = 0;
+  localparam integer BV_DISP_HAS_IMUL = 0;
+  localparam integer BV_DISP_HAS_FMA = 1;
+  localparam integer BV_DISP_HAS_FDIV = 0;
+  localparam integer BV_DISP_HAS_DOT = 0;
+  localparam integer BV_DISP_HAS_PERM = 0;
+  localparam integer BV_DISP_HAS_LSU = 1;
+  localparam integer BV_DISP_HAS_LSU_STRIDE = 0;
+  localparam integer BV_DISP_HAS_LSU_INDEX = 0;
+  localparam integer BV_DISP_HAS_LSU_SEGMENT = 0;
+  localparam integer BV_DISP_HAS_LSU_FF = 0;
+
+  // Major opcodes and OP-V operand forms
+  localparam [6:0] OPC_LOAD_FP = 7'h07;
+  localparam [6:0] OPC_STORE_FP = 7'h27;
+  localparam [6:0] OPC_OP_V = 7'h57;
+  localparam [6:0] OPC_CUSTOM2 = 7'h5b;
+  localparam [2:0] F3_IVV = 3'd0;
+  localparam [2:0] F3_FVV = 3'd1;
+  localparam [2:0] F3_MVV = 3'd2;
+  localparam [2:0] F3_IVI = 3'd3;
+  localparam [2:0] F3_IVX = 3'd4;
+  localparam [2:0] F3_FVF = 3'd5;
+  localparam [2:0] F3_MVX = 3'd6;
+  localparam [2:0] F3_CFG = 3'd7;
+
+  // Custom-2 encodings
+  localparam [5:0] F6_TRV4 = 6'b000000;
+  localparam [5:0] F6_DOT4 = 6'b000001;
+  localparam [2:0] F3_DOT_IEEE = 3'b001;
+  localparam [2:0] F3_DOT_BF16 = 3'b010;
+
+  // Instruction fields
+  wire [6:0] opcode = dec_insn[6:0];
+  wire [2:0] funct3 = dec_insn[14:12];
+  wire [5:0] funct6 = dec_insn[31:26];
+  wire vm = dec_insn[25];
+  wire [4:0] field_vs1 = dec_insn[19:15];
+  wire [4:0] field_vs2 = dec_insn[24:20];
+  wire [2:0] field_nf = dec_insn[31:29];
+  wire field_mew = dec_insn[28];
+  wire [1:0] field_mop = dec_insn[27:26];
+  wire [63:0] simm5 = {{59{dec_insn[19]}}, dec_insn[19:15]};
+  wire [63:0] uimm5 = {59'd0, dec_insn[19:15]};
+
+  wire form_v = (funct3 == F3_IVV) || (funct3 == F3_MVV) || (funct3 == F3_FVV);
+  wire form_x = (funct3 == F3_IVX) || (funct3 == F3_MVX) || (funct3 == F3_FVF);
+  wire form_i = (funct3 == F3_IVI);
+  wire [2:0] sew_p1 = {1'b0, cfg_sew} + 3'd1;
+
+  function fp_ok;
+    input [2:0] ew;
+    begin
+      case (ew)
+        3'd1: fp_ok = (BV_HAS_FP16 != 0);
+        3'd2: fp_ok = 1'b1;
+        3'd3: fp_ok = (BV_HAS_FP64 != 0);
+        default: fp_ok = 1'b0;
+      endcase
+    end
+  endfunction
+
+  function [9:0] whole_len;
+    input [2:0] nregs_m1;
+    input [1:0] ew;
+    begin
+      whole_len = ({7'd0, nregs_m1} + 10'd1) << (3'd6 - {1'b0, ew});
+    end
+  endfunction
+
+  // Working variables
+  reg known;
+  reg need_vtype;
+  reg need_vstart0;
+  reg uses_rm;
+  reg fp_fail;
+  reg wide_fail;
+  reg always_issue;
+  reg noop_first;
+  reg scalar_move;
+  reg dot4;
+  reg [2:0] vd_ew;
+  reg [2:0] vs1_ew;
+  reg [2:0] vs2_ew;
+  reg [1:0] src_adj;
+  reg [2:0] whole_log;
+  reg [9:0] chk_vl;
+  reg [8:0] chk_vstart;
+  reg unit_ok;
+  reg [1:0] mem_ew;
+  reg mem_whole;
+  reg mem_mask;
+  reg mem_ff;
+  reg mem_index;
+
+  always @* begin
+    // Defaults: an unmasked single-width vector operation at SEW
+    known = 1'b0;
+    need_vtype = 1'b1;
+    need_vstart0 = 1'b0;
+    uses_rm = 1'b0;
+    fp_fail = 1'b0;
+    wide_fail = 1'b0;
+    always_issue = 1'b0;
+    noop_first = 1'b0;
+    scalar_move = 1'b0;
+    dot4 = 1'b0;
+    vd_ew = {1'b0, cfg_sew};
+    vs1_ew = {1'b0, cfg_sew};
+    vs2_ew = {1'b0, cfg_sew};
+    src_adj = 2'd0;
+    whole_log = 3'd0;
+    mem_ew = 2'd0;
+    mem_whole = 1'b0;
+    mem_mask = 1'b0;
+    mem_ff = 1'b0;
+    mem_index = 1'b0;
+
+    dec_cfg = 1'b0;
+    dec_mem = 1'b0;
+    dec_xd = 1'b0;
+    dec_unit = BV_UNIT_IALU;
+    dec_op = 6'd0;
+    dec_sew = cfg_sew;
+    dec_vd_wide = 1'b0;
+    dec_vs2_wide = 1'b0;
+    dec_vs1_en = form_v;
+    dec_vs2_en = 1'b1;
+    dec_vd_rd = 1'b0;
+    dec_vd_wr = 1'b1;
+    dec_masked = !vm;
+    dec_scalar_en = form_x || form_i;
+    dec_scalar = form_i ? simm5 : dec_rs1;
+    dec_frm = dec_req_frm;
+    dec_mop = 2'd0;
+    dec_umop = 5'd0;
+    dec_nf = 3'd0;
+    dec_eew = 2'd0;
+    dec_uvl = cfg_vl;
+    dec_uvstart = dec_vstart;
+    dec_vd_kind = BV_RANGE_GROUP;
+    dec_vs1_kind = BV_RANGE_GROUP;
+    dec_vs2_kind = BV_RANGE_GROUP;
+    dec_vd_fields = 4'd1;
+    dec_ovl_none1 = 1'b0;
+    dec_ovl_none2 = 1'b0;
+    dec_v0_check = !vm;
+
+    case (opcode)
+      // Arithmetic and configuration
+      OPC_OP_V: begin
+        case (funct3)
+          F3_CFG: begin
+            known = !dec_insn[31] || dec_insn[30] || (dec_insn[29:25] == 5'd0);
+            dec_cfg = 1'b1;
+            need_vtype = 1'b0;
+            dec_vd_wr = 1'b0;
+            dec_vs2_en = 1'b0;
+            dec_scalar_en = 1'b0;
+            dec_masked = 1'b0;
+            dec_v0_check = 1'b0;
+          end
+
+          F3_IVV, F3_IVX, F3_IVI: begin
+            case (funct6)
+              6'b000000: begin
+                known  = 1'b1;
+                dec_op = BV_IALU_ADD;
+              end
+              6'b000010: begin
+                known  = !form_i;
+                dec_op = BV_IALU_SUB;
+              end
+              6'b000011: begin
+                known  = !form_v;
+                dec_op = BV_IALU_RSUB;
+              end
+              6'b000100, 6'b000101, 6'b000110, 6'b000111: begin
+                known  = !form_i;
+                dec_op = BV_IALU_MINU + {4'd0, funct6[1:0]};
+              end
+              6'b001001, 6'b001010, 6'b001011: begin
+                known  = 1'b1;
+                dec_op = BV_IALU_AND + {4'd0, funct6[1:0]} - 6'd1;
+              end
+              6'b001100: begin
+                known = 1'b1;
+                dec_unit = BV_UNIT_PERM;
+                dec_op = BV_PERM_RGATHER;
+                dec_scalar = form_i ? uimm5 : dec_rs1;
+                dec_vs2_kind = BV_RANGE_ALL;
+                dec_ovl_none1 = 1'b1;
+                dec_ovl_none2 = 1'b1;
+              end
+              6'b001110: begin
+                known = 1'b1;
+                dec_unit = BV_UNIT_PERM;
+                if (form_v) begin
+                  dec_op = BV_PERM_RGATHEREI16;
+                  vs1_ew = 3'd1;
+                  dec_vs2_kind = BV_RANGE_ALL;
+                  dec_ovl_none1 = 1'b1;
+                end else begin
+                  dec_op = BV_PERM_SLIDEUP;
+                  dec_scalar = form_i ? uimm5 : dec_rs1;
+                  dec_vs2_kind = BV_RANGE_PREFIX;
+                end
+                dec_ovl_none2 = 1'b1;
+              end
+              6'b001111: begin
+                known = !form_v;
+                dec_unit = BV_UNIT_PERM;
+                dec_op = BV_PERM_SLIDEDOWN;
+                dec_scalar = form_i ? uimm5 : dec_rs1;
+                dec_vs2_kind = BV_RANGE_ALL;
+              end
+              6'b010000: begin
+                known  = !vm;
+                dec_op = BV_IALU_ADC;
+              end
+              6'b010001: begin
+                known = 1'b1;
+                dec_op = BV_IALU_MADC;
+                dec_vd_kind = BV_RANGE_MASK;
+                dec_vd_rd = 1'b1;
+                dec_v0_check = 1'b0;
+              end
+              6'b010010: begin
+                known  = !vm && !form_i;
+                dec_op = BV_IALU_SBC;
+              end
+              6'b010011: begin
+                known = !form_i;
+                dec_op = BV_IALU_MSBC;
+                dec_vd_kind = BV_RANGE_MASK;
+                dec_vd_rd = 1'b1;
+                dec_v0_check = 1'b0;
+              end
+              6'b010111: begin
+                known = !vm || (field_vs2 == 5'd0);
+                dec_op = BV_IALU_MERGE;
+                dec_vs2_en = !vm;
+              end
+              6'b011000, 6'b011001, 6'b011100, 6'b011101: begin
+                known = 1'b1;
+                case (funct6[2:0])
+                  3'b000:  dec_op = BV_IALU_SEQ;
+                  3'b001:  dec_op = BV_IALU_SNE;
+                  3'b100:  dec_op = BV_IALU_SLEU;
+                  default: dec_op = BV_IALU_SLE;
+                endcase
+                dec_vd_kind = BV_RANGE_MASK;
+                dec_vd_rd = 1'b1;
+                dec_v0_check = 1'b0;
+              end
+              6'b011010, 6'b011011: begin
+                known = !form_i;
+                dec_op = BV_IALU_SLTU + {5'd0, funct6[0]};
+                dec_vd_kind = BV_RANGE_MASK;
+                dec_vd_rd = 1'b1;
+                dec_v0_check = 1'b0;
+              end
+              6'b011110, 6'b011111: begin
+                known = !form_v;
+                dec_op = BV_IALU_SGTU + {5'd0, funct6[0]};
+                dec_vd_kind = BV_RANGE_MASK;
+                dec_vd_rd = 1'b1;
+                dec_v0_check = 1'b0;
+              end
+              6'b100000, 6'b100001: begin
+                known  = 1'b1;
+                dec_op = BV_IALU_SADDU + {5'd0, funct6[0]};
+              end
+              6'b100010, 6'b100011: begin
+                known  = !form_i;
+                dec_op = BV_IALU_SSUBU + {5'd0, funct6[0]};
+              end
+              6'b100101: begin
+                known = 1'b1;
+                dec_op = BV_IALU_SLL;
+                dec_scalar = form_i ? uimm5 : dec_rs1;
+              end
+              6'b100111: begin
+                if (form_i) begin
+                  // vmv<nr>r.v copies whole registers and ignores vtype
+                  known = vm && (field_vs1 == 5'd0 || field_vs1 == 5'd1 ||
+                                 field_vs1 == 5'd3 || field_vs1 == 5'd7);
+                  need_vtype = 1'b0;
+                  dec_op = BV_IALU_MVNR;
+                  dec_sew = cfg_vill ? BV_SEW_8 : cfg_sew;
+                  vd_ew = {1'b0, dec_sew};
+                  vs2_ew = {1'b0, dec_sew};
+                  whole_log = {2'd0, field_vs1[0]} + {2'd0, field_vs1[1]} + {2'd0, field_vs1[2]};
+                  dec_vd_kind = BV_RANGE_WHOLE;
+                  dec_vs2_kind = BV_RANGE_WHOLE;
+                  dec_uvl = whole_len(field_vs1[2:0], dec_sew);
+                  dec_scalar_en = 1'b0;
+                end else begin
+                  known = 1'b1;
+                  dec_unit = BV_UNIT_IMUL;
+                  dec_op = BV_IMUL_SMUL;
+                end
+              end
+              6'b101000, 6'b101001, 6'b101010, 6'b101011: begin
+                known = 1'b1;
+                dec_op = BV_IALU_SRL + {4'd0, funct6[1:0]};
+                dec_scalar = form_i ? uimm5 : dec_rs1;
+              end
+              6'b101100, 6'b101101, 6'b101110, 6'b101111: begin
+                known = 1'b1;
+                dec_op = BV_IALU_NSRL + {4'd0, funct6[1:0]};
+                dec_scalar = form_i ? uimm5 : dec_rs1;
+                dec_vs2_wide = 1'b1;
+                vs2_ew = sew_p1;
+              end
+              6'b110000, 6'b110001: begin
+                known = form_v;
+                dec_unit = BV_UNIT_PERM;
+                dec_op = BV_PERM_WREDSUMU + {5'd0, funct6[0]};
+                need_vstart0 = 1'b1;
+                vd_ew = sew_p1;
+                vs1_ew = sew_p1;
+                dec_vd_kind = BV_RANGE_ELEM0;
+                dec_vs1_kind = BV_RANGE_ELEM0;
+                dec_v0_check = 1'b0;
+              end
+              default: known = 1'b0;
+            endcase
+          end
+
+          F3_MVV, F3_MVX: begin
+            case (funct6)
+              6'b000000, 6'b000001, 6'b000010, 6'b000011,
+              6'b000100, 6'b000101, 6'b000110, 6'b000111: begin
+                known = form_v;
+                dec_unit = BV_UNIT_PERM;
+                dec_op = BV_PERM_REDSUM + {3'd0, funct6[2:0]};
+                need_vstart0 = 1'b1;
+                dec_vd_kind = BV_RANGE_ELEM0;
+                dec_vs1_kind = BV_RANGE_ELEM0;
+                dec_v0_check = 1'b0;
+              end
+              6'b001000, 6'b001001, 6'b001010, 6'b001011: begin
+                known  = 1'b1;
+                dec_op = BV_IALU_AADDU + {4'd0, funct6[1:0]};
+              end
+              6'b001110, 6'b001111: begin
+                known = form_x;
+                dec_unit = BV_UNIT_PERM;
+                dec_op = BV_PERM_SLIDE1UP + {5'd0, funct6[0]};
+                dec_vs2_kind = funct6[0] ? BV_RANGE_GROUP : BV_RANGE_PREFIX;
+                dec_ovl_none2 = !funct6[0];
+              end
+              6'b010000: begin
+                dec_unit = BV_UNIT_PERM;
+                dec_v0_check = 1'b0;
+                if (form_v) begin
+                  dec_vs1_en = 1'b0;
+                  dec_vd_wr = 1'b0;
+                  dec_xd = 1'b1;
+                  dec_vs2_kind = BV_RANGE_MASK;
+                  case (field_vs1)
+                    5'b00000: begin
+                      known = vm;
+                      dec_op = BV_PERM_MV_X_S;
+                      dec_vs2_kind = BV_RANGE_ELEM0;
+                      always_issue = 1'b1;
+                      dec_uvl = 10'd1;
+                      dec_uvstart = 9'd0;
+                    end
+                    5'b10000: begin
+                      known = 1'b1;
+                      dec_op = BV_PERM_CPOP;
+                      need_vstart0 = 1'b1;
+                    end
+                    5'b10001: begin
+                      known = 1'b1;
+                      dec_op = BV_PERM_FIRST;
+                      need_vstart0 = 1'b1;
+                      noop_first = 1'b1;
+                    end
+                    default: known = 1'b0;
+                  endcase
+                end else begin
+                  known = vm && (field_vs2 == 5'd0);
+                  dec_op = BV_PERM_MV_S_X;
+                  scalar_move = 1'b1;
+                  dec_vs2_en = 1'b0;
+                  dec_vd_kind = BV_RANGE_ELEM0;
+                  dec_uvl = 10'd1;
+                  dec_uvstart = 9'd0;
+                end
+              end
+              6'b010010: begin
+                known = form_v && (field_vs1[4:3] == 2'b00) && (field_vs1[2:1] != 2'b00);
+                dec_vs1_en = 1'b0;
+                dec_op = BV_IALU_ZEXT2 + {5'd0, field_vs1[0]};
+                case (field_vs1[2:1])
+                  2'b01: begin
+                    dec_op = BV_IALU_ZEXT8 + {5'd0, field_vs1[0]};
+                    vs2_ew = {1'b0, cfg_sew} - 3'd3;
+                    wide_fail = (cfg_sew != BV_SEW_64);
+                  end
+                  2'b10: begin
+                    dec_op = BV_IALU_ZEXT4 + {5'd0, field_vs1[0]};
+                    vs2_ew = {1'b0, cfg_sew} - 3'd2;
+                    wide_fail = (cfg_sew < BV_SEW_32);
+                  end
+                  default: begin
+                    vs2_ew = {1'b0, cfg_sew} - 3'd1;
+                    wide_fail = (cfg_sew == BV_SEW_8);
+                  end
+                endcase
+              end
+              6'b010100: begin
+                dec_unit = BV_UNIT_PERM;
+                dec_vs1_en = 1'b0;
+                dec_vs2_kind = BV_RANGE_MASK;
+                dec_ovl_none2 = 1'b1;
+                case (field_vs1)
+                  5'b00001, 5'b00010, 5'b00011: begin
+                    known = form_v;
+                    dec_op = (field_vs1[1:0] == 2'b01) ? BV_PERM_MSBF
+                        : (field_vs1[1:0] == 2'b11) ? BV_PERM_MSIF : BV_PERM_MSOF;
+                    need_vstart0 = 1'b1;
+                    dec_vd_kind = BV_RANGE_MASK;
+                    dec_vd_rd = 1'b1;
+                  end
+                  5'b10000: begin
+                    known = form_v;
+                    dec_op = BV_PERM_IOTA;
+                    need_vstart0 = 1'b1;
+                  end
+                  5'b10001: begin
+                    known = form_v && (field_vs2 == 5'd0);
+                    dec_op = BV_PERM_ID;
+                    dec_vs2_en = 1'b0;
+                    dec_ovl_none2 = 1'b0;
+                  end
+                  default: known = 1'b0;
+                endcase
+              end
+              6'b010111: begin
+                known = form_v && vm;
+                dec_unit = BV_UNIT_PERM;
+                dec_op = BV_PERM_COMPRESS;
+                need_vstart0 = 1'b1;
+                dec_vs1_kind = BV_RANGE_MASK;
+                dec_ovl_none1 = 1'b1;
+                dec_ovl_none2 = 1'b1;
+              end
+              6'b011000, 6'b011001, 6'b011010, 6'b011011,
+              6'b011100, 6'b011101, 6'b011110, 6'b011111: begin
+                known = form_v && vm;
+                dec_unit = BV_UNIT_PERM;
+                dec_op = BV_PERM_MANDN + {3'd0, funct6[2:0]};
+                dec_vd_kind = BV_RANGE_MASK;
+                dec_vs1_kind = BV_RANGE_MASK;
+                dec_vs2_kind = BV_RANGE_MASK;
+                dec_vd_rd = 1'b1;
+              end
+              6'b100000, 6'b100001, 6'b100010, 6'b100011: begin
+                known = 1'b1;
+                dec_unit = BV_UNIT_IMUL;
+                dec_op = BV_IMUL_DIVU + {4'd0, funct6[1:0]};
+              end
+              6'b100100: begin
+                known = 1'b1;
+                dec_unit = BV_UNIT_IMUL;
+                dec_op = BV_IMUL_MULHU;
+              end
+              6'b100101: begin
+                known = 1'b1;
+                dec_unit = BV_UNIT_IMUL;
+                dec_op = BV_IMUL_MUL;
+              end
+              6'b100110: begin
+                known = 1'b1;
+                dec_unit = BV_UNIT_IMUL;
+                dec_op = BV_IMUL_MULHSU;
+              end
+              6'b100111: begin
+                known = 1'b1;
+                dec_unit = BV_UNIT_IMUL;
+                dec_op = BV_IMUL_MULH;
+              end
+              6'b101001, 6'b101011, 6'b101101, 6'b101111: begin
+                known = 1'b1;
+                dec_unit = BV_UNIT_IMUL;
+                dec_vd_rd = 1'b1;
+                case (funct6[2:1])
+                  2'b00:   dec_op = BV_IMUL_MADD;
+                  2'b01:   dec_op = BV_IMUL_NMSUB;
+                  2'b10:   dec_op = BV_IMUL_MACC;
+                  default: dec_op = BV_IMUL_NMSAC;
+                endcase
+              end
+              6'b110000, 6'b110001, 6'b110010, 6'b110011,
+              6'b110100, 6'b110101, 6'b110110, 6'b110111: begin
+                known = 1'b1;
+                dec_op = BV_IALU_WADDU + {4'd0, funct6[1:0]};
+                dec_vd_wide = 1'b1;
+                dec_vs2_wide = funct6[2];
+                vd_ew = sew_p1;
+                vs2_ew = funct6[2] ? sew_p1 : {1'b0, cfg_sew};
+                wide_fail = (cfg_sew == BV_SEW_64);
+              end
+              6'b111000, 6'b111010, 6'b111011: begin
+                known = 1'b1;
+                dec_unit = BV_UNIT_IMUL;
+                dec_op = (funct6[1:0] == 2'b00) ? BV_IMUL_WMULU
+                    : (funct6[1:0] == 2'b10) ? BV_IMUL_WMULSU : BV_IMUL_WMUL;
+                dec_vd_wide = 1'b1;
+                vd_ew = sew_p1;
+                wide_fail = (cfg_sew == BV_SEW_64);
+              end
+              6'b111100, 6'b111101, 6'b111110, 6'b111111: begin
+                known = form_x || (funct6[1:0] != 2'b10);
+                dec_unit = BV_UNIT_IMUL;
+                dec_op = BV_IMUL_WMACCU + {4'd0, funct6[1:0]};
+                if (funct6[1:0] == 2'b10) dec_op = BV_IMUL_WMACCUS;
+                if (funct6[1:0] == 2'b11) dec_op = BV_IMUL_WMACCSU;
+                dec_vd_wide = 1'b1;
+                dec_vd_rd = 1'b1;
+                vd_ew = sew_p1;
+                wide_fail = (cfg_sew == BV_SEW_64);
+              end
+              default: known = 1'b0;
+            endcase
+          end
+
+          default: begin
+            // OPFVV and OPFVF
+            dec_unit = BV_UNIT_FMA;
+            fp_fail  = !fp_ok({1'b0, cfg_sew});
+            uses_rm  = 1'b1;
+            case (funct6)
+              6'b000000: begin
+                known  = 1'b1;
+                dec_op = BV_FMA_ADD;
+              end
+              6'b000010: begin
+                known  = 1'b1;
+                dec_op = BV_FMA_SUB;
+              end
+              6'b000100: begin
+                known  = 1'b1;
+                dec_op = BV_FMA_MIN;
+              end
+              6'b000110: begin
+                known  = 1'b1;
+                dec_op = BV_FMA_MAX;
+              end
+              6'b000001, 6'b000011, 6'b000101, 6'b000111: begin
+                known = form_v;
+                dec_unit = BV_UNIT_PERM;
+                dec_op = (funct6[2:1] == 2'b00) ? BV_PERM_FREDUSUM
+                    : (funct6[2:1] == 2'b01) ? BV_PERM_FREDOSUM
+                    : (funct6[2:1] == 2'b10) ? BV_PERM_FREDMIN : BV_PERM_FREDMAX;
+                need_vstart0 = 1'b1;
+                dec_vd_kind = BV_RANGE_ELEM0;
+                dec_vs1_kind = BV_RANGE_ELEM0;
+                dec_v0_check = 1'b0;
+              end
+              6'b001000, 6'b001001, 6'b001010: begin
+                known  = 1'b1;
+                dec_op = BV_FMA_SGNJ + {4'd0, funct6[1:0]};
+              end
+              6'b001110, 6'b001111: begin
+                known = form_x;
+                dec_unit = BV_UNIT_PERM;
+                dec_op = BV_PERM_FSLIDE1UP + {5'd0, funct6[0]};
+                dec_vs2_kind = funct6[0] ? BV_RANGE_GROUP : BV_RANGE_PREFIX;
+                dec_ovl_none2 = !funct6[0];
+              end
+              6'b010000: begin
+                dec_unit = BV_UNIT_PERM;
+                dec_v0_check = 1'b0;
+                if (form_v) begin
+                  known = vm && (field_vs1 == 5'd0);
+                  dec_op = BV_PERM_FMV_F_S;
+                  dec_vd_wr = 1'b0;
+                  dec_xd = 1'b1;
+                  dec_vs2_kind = BV_RANGE_ELEM0;
+                  always_issue = 1'b1;
+                  dec_uvl = 10'd1;
+                  dec_uvstart = 9'd0;
+                end else begin
+                  known = vm && (field_vs2 == 5'd0);
+                  dec_op = BV_PERM_FMV_S_F;
+                  scalar_move = 1'b1;
+                  dec_vs2_en = 1'b0;
+                  dec_vd_kind = BV_RANGE_ELEM0;
+                  dec_uvl = 10'd1;
+                  dec_uvstart = 9'd0;
+                end
+              end
+              6'b010010: begin
+                // Conversions, sub-opcode in the vs1 field
+                known = form_v;
+                dec_vs1_en = 1'b0;
+                case (field_vs1)
+                  5'b00000: dec_op = BV_FMA_CVT_XU_F;
+                  5'b00001: dec_op = BV_FMA_CVT_X_F;
+                  5'b00010: dec_op = BV_FMA_CVT_F_XU;
+                  5'b00011: dec_op = BV_FMA_CVT_F_X;
+                  5'b00110: dec_op = BV_FMA_CVT_RTZ_XU_F;
+                  5'b00111: dec_op = BV_FMA_CVT_RTZ_X_F;
+                  5'b01000, 5'b01110: dec_op = field_vs1[2] ? BV_FMA_CVT_RTZ_XU_F : BV_FMA_CVT_XU_F;
+                  5'b01001, 5'b01111: dec_op = field_vs1[2] ? BV_FMA_CVT_RTZ_X_F : BV_FMA_CVT_X_F;
+                  5'b01010: dec_op = BV_FMA_CVT_F_XU;
+                  5'b01011: dec_op = BV_FMA_CVT_F_X;
+                  5'b01100: dec_op = BV_FMA_CVT_F_F;
+                  5'b10000, 5'b10110: dec_op = field_vs1[2] ? BV_FMA_CVT_RTZ_XU_F : BV_FMA_CVT_XU_F;
+                  5'b10001, 5'b10111: dec_op = field_vs1[2] ? BV_FMA_CVT_RTZ_X_F : BV_FMA_CVT_X_F;
+                  5'b10010: dec_op = BV_FMA_CVT_F_XU;
+                  5'b10011: dec_op = BV_FMA_CVT_F_X;
+                  5'b10100: dec_op = BV_FMA_CVT_F_F;
+                  5'b10101: dec_op = BV_FMA_CVT_ROD_F_F;
+                  default: known = 1'b0;
+                endcase
+                case (field_vs1[4:3])
+                  2'b01: begin
+                    // Widening: the FP side is the source, the destination or both
+                    dec_vd_wide = 1'b1;
+                    vd_ew = sew_p1;
+                    wide_fail = (cfg_sew == BV_SEW_64);
+                    case (field_vs1[2:0])
+                      3'b010, 3'b011: fp_fail = !fp_ok(sew_p1);
+                      3'b100: fp_fail = !fp_ok({1'b0, cfg_sew}) || !fp_ok(sew_p1);
+                      default: fp_fail = !fp_ok({1'b0, cfg_sew});
+                    endcase
+                  end
+                  2'b10: begin
+                    dec_vs2_wide = 1'b1;
+                    vs2_ew = sew_p1;
+                    wide_fail = (cfg_sew == BV_SEW_64);
+                    case (field_vs1[2:0])
+                      3'b010, 3'b011: fp_fail = !fp_ok({1'b0, cfg_sew});
+                      3'b100, 3'b101: fp_fail = !fp_ok({1'b0, cfg_sew}) || !fp_ok(sew_p1);
+                      default: fp_fail = !fp_ok(sew_p1);
+                    endcase
+                  end
+                  default: ;
+                endcase
+              end
+              6'b010011: begin
+                known = form_v && (field_vs1 == 5'b00000 || field_vs1 == 5'b10000);
+                dec_vs1_en = 1'b0;
+                if (field_vs1[4]) begin
+                  dec_op = BV_FMA_CLASS;
+                end else begin
+                  dec_unit = BV_UNIT_FDIV;
+                  dec_op   = BV_FDIV_SQRT;
+                end
+              end
+              6'b010111: begin
+                known = form_x && (!vm || field_vs2 == 5'd0);
+                dec_op = BV_FMA_MERGE;
+                dec_vs2_en = !vm;
+              end
+              6'b011000, 6'b011001, 6'b011011, 6'b011100: begin
+                known = 1'b1;
+                dec_vd_kind = BV_RANGE_MASK;
+                dec_vd_rd = 1'b1;
+                dec_v0_check = 1'b0;
+                case (funct6[2:0])
+                  3'b000:  dec_op = BV_FMA_FEQ;
+                  3'b001:  dec_op = BV_FMA_FLE;
+                  3'b011:  dec_op = BV_FMA_FLT;
+                  default: dec_op = BV_FMA_FNE;
+                endcase
+              end
+              6'b011101, 6'b011111: begin
+                known = form_x;
+                dec_op = funct6[1] ? BV_FMA_FGE : BV_FMA_FGT;
+                dec_vd_kind = BV_RANGE_MASK;
+                dec_vd_rd = 1'b1;
+                dec_v0_check = 1'b0;
+              end
+              6'b100000, 6'b100001: begin
+                known = form_x || !funct6[0];
+                dec_unit = BV_UNIT_FDIV;
+                dec_op = funct6[0] ? BV_FDIV_RDIV : BV_FDIV_DIV;
+              end
+              6'b100100: begin
+                known  = 1'b1;
+                dec_op = BV_FMA_MUL;
+              end
+              6'b100111: begin
+                known  = form_x;
+                dec_op = BV_FMA_RSUB;
+              end
+              6'b101000, 6'b101001, 6'b101010, 6'b101011,
+              6'b101100, 6'b101101, 6'b101110, 6'b101111: begin
+                known = 1'b1;
+                dec_vd_rd = 1'b1;
+                case (funct6[2:0])
+                  3'b000:  dec_op = BV_FMA_MADD;
+                  3'b001:  dec_op = BV_FMA_NMADD;
+                  3'b010:  dec_op = BV_FMA_MSUB;
+                  3'b011:  dec_op = BV_FMA_NMSUB;
+                  3'b100:  dec_op = BV_FMA_MACC;
+                  3'b101:  dec_op = BV_FMA_NMACC;
+                  3'b110:  dec_op = BV_FMA_MSAC;
+                  default: dec_op = BV_FMA_NMSAC;
+                endcase
+              end
+              6'b110000, 6'b110010, 6'b110100, 6'b110110: begin
+                known = 1'b1;
+                dec_op = funct6[1] ? BV_FMA_SUB : BV_FMA_ADD;
+                dec_vd_wide = 1'b1;
+                dec_vs2_wide = funct6[2];
+                vd_ew = sew_p1;
+                vs2_ew = funct6[2] ? sew_p1 : {1'b0, cfg_sew};
+                wide_fail = (cfg_sew == BV_SEW_64);
+                fp_fail = !fp_ok({1'b0, cfg_sew}) || !fp_ok(sew_p1);
+              end
+              6'b110001, 6'b110011: begin
+                known = form_v;
+                dec_unit = BV_UNIT_PERM;
+                dec_op = funct6[1] ? BV_PERM_FWREDOSUM : BV_PERM_FWREDUSUM;
+                need_vstart0 = 1'b1;
+                vd_ew = sew_p1;
+                vs1_ew = sew_p1;
+                dec_vd_kind = BV_RANGE_ELEM0;
+                dec_vs1_kind = BV_RANGE_ELEM0;
+                dec_v0_check = 1'b0;
+                wide_fail = (cfg_sew == BV_SEW_64);
+                fp_fail = !fp_ok({1'b0, cfg_sew}) || !fp_ok(sew_p1);
+              end
+              6'b111000: begin
+                known = 1'b1;
+                dec_op = BV_FMA_MUL;
+                dec_vd_wide = 1'b1;
+                vd_ew = sew_p1;
+                wide_fail = (cfg_sew == BV_SEW_64);
+                fp_fail = !fp_ok({1'b0, cfg_sew}) || !fp_ok(sew_p1);
+              end
+              6'b111100, 6'b111101, 6'b111110, 6'b111111: begin
+                known = 1'b1;
+                case (funct6[1:0])
+                  2'b00:   dec_op = BV_FMA_MACC;
+                  2'b01:   dec_op = BV_FMA_NMACC;
+                  2'b10:   dec_op = BV_FMA_MSAC;
+                  default: dec_op = BV_FMA_NMSAC;
+                endcase
+                dec_vd_wide = 1'b1;
+                dec_vd_rd = 1'b1;
+                vd_ew = sew_p1;
+                wide_fail = (cfg_sew == BV_SEW_64);
+                fp_fail = !fp_ok({1'b0, cfg_sew}) || !fp_ok(sew_p1);
+              end
+              default: known = 1'b0;
+            endcase
+          end
+        endcase
+      end
+
+      // Vector loads and stores
+      OPC_LOAD_FP, OPC_STORE_FP: begin
+        dec_mem = 1'b1;
+        dec_unit = opcode[5] ? BV_UNIT_ST : BV_UNIT_LD;
+        dec_op = 6'd0;
+        dec_vd_rd = opcode[5];
+        dec_vd_wr = !opcode[5];
+        dec_vs1_en = 1'b0;
+        dec_vs2_en = 1'b0;
+        dec_scalar_en = 1'b0;
+        dec_scalar = dec_rs1;
+        dec_v0_check = !vm && !opcode[5];
+        dec_mop = field_mop;
+        dec_nf = field_nf;
+        case (funct3)
+          3'b000:  mem_ew = 2'd0;
+          3'b101:  mem_ew = 2'd1;
+          3'b110:  mem_ew = 2'd2;
+          default: mem_ew = 2'd3;
+        endcase
+        dec_eew = mem_ew;
+        known = (funct3 == 3'b000 || funct3[2:1] == 2'b11 || funct3 == 3'b101) && !field_mew;
+        mem_index = field_mop[0];
+        if (field_mop == BV_MOP_UNIT) begin
+          dec_umop = field_vs2;
+          mem_whole = (field_vs2 == BV_UMOP_WHOLE);
+          mem_mask = (field_vs2 == BV_UMOP_MASK);
+          mem_ff = (field_vs2 == BV_UMOP_FF) && !opcode[5];
+          if (!(field_vs2 == BV_UMOP_NORMAL || mem_whole || mem_mask || mem_ff)) known = 1'b0;
+        end
+        if (mem_whole) begin
+          if (!vm || !(field_nf == 3'd0 || field_nf == 3'd1 || field_nf == 3'd3 || field_nf == 3'd7))
+            known = 1'b0;
+          if (opcode[5] && mem_ew != 2'd0) known = 1'b0;
+          need_vtype = 1'b0;
+          dec_sew = cfg_vill ? BV_SEW_8 : cfg_sew;
+          vd_ew = {1'b0, mem_ew};
+          whole_log = {2'd0, field_nf[0]} + {2'd0, field_nf[1]} + {2'd0, field_nf[2]};
+          dec_vd_kind = BV_RANGE_WHOLE;
+          dec_uvl = whole_len(field_nf, mem_ew);
+        end else if (mem_mask) begin
+          if (!vm || field_nf != 3'd0 || mem_ew != 2'd0) known = 1'b0;
+          vd_ew = 3'd0;
+          dec_vd_kind = BV_RANGE_MASKLS;
+          dec_uvl = {3'd0, cfg_vl[9:3]} + {9'd0, |cfg_vl[2:0]};
+        end else if (mem_index) begin
+          vs2_ew = {1'b0, mem_ew};
+          dec_vs2_en = 1'b1;
+          dec_vd_fields = {1'b0, field_nf} + 4'd1;
+          dec_ovl_none2 = (field_nf != 3'd0) && !opcode[5];
+        end else begin
+          vd_ew = {1'b0, mem_ew};
+          dec_vd_fields = {1'b0, field_nf} + 4'd1;
+        end
+      end
+
+      // Custom-2: vftrv4 and vfdot4
+      OPC_CUSTOM2: begin
+        dec_unit = BV_UNIT_DOT;
+        dec_frm = BV_RM_RNE;
+        dec_ovl_none1 = 1'b1;
+        dec_v0_check = 1'b0;
+        if (funct6 == F6_TRV4 && funct3 == F3_DOT_IEEE) begin
+          known = vm && (cfg_sew == BV_SEW_32) && (cfg_vl[1:0] == 2'd0) && (dec_vstart[1:0] == 2'd0);
+          dec_op = BV_DOT_TRV4;
+          dec_vs1_kind = BV_RANGE_REG;
+        end else if (funct6 == F6_DOT4 && funct3 == F3_DOT_IEEE) begin
+          known = vm && (cfg_sew == BV_SEW_32 || cfg_sew == BV_SEW_16);
+          fp_fail = !fp_ok({1'b0, cfg_sew});
+          dec_op = BV_DOT_DOT4;
+          dot4 = 1'b1;
+        end else if (funct6 == F6_DOT4 && funct3 == F3_DOT_BF16) begin
+          known = vm && (cfg_sew == BV_SEW_16);
+          fp_fail = (BV_HAS_FP16 == 0);
+          dec_op = BV_DOT_DOT4_BF16;
+          dot4 = 1'b1;
+        end
+        if (dot4) begin
+          vd_ew = 3'd2;
+          src_adj = 2'd2;
+          dec_ovl_none2 = 1'b1;
+        end
+      end
+
+      default: known = 1'b0;
+    endcase
+
+    // Unit availability
+    case (dec_unit)
+      BV_UNIT_IALU: unit_ok = (BV_DISP_HAS_IALU != 0);
+      BV_UNIT_IMUL: unit_ok = (BV_DISP_HAS_IMUL != 0);
+      BV_UNIT_FMA:  unit_ok = (BV_DISP_HAS_FMA != 0);
+      BV_UNIT_FDIV: unit_ok = (BV_DISP_HAS_FDIV != 0);
+      BV_UNIT_DOT:  unit_ok = (BV_DISP_HAS_DOT != 0) && (BV_HAS_DOT != 0);
+      BV_UNIT_PERM: unit_ok = (BV_DISP_HAS_PERM != 0);
+      default: begin
+        unit_ok = (BV_DISP_HAS_LSU != 0);
+        if (field_mop == BV_MOP_STRIDE && BV_DISP_HAS_LSU_STRIDE == 0) unit_ok = 1'b0;
+        if (mem_index && BV_DISP_HAS_LSU_INDEX == 0) unit_ok = 1'b0;
+        if (!mem_whole && field_nf != 3'd0 && BV_DISP_HAS_LSU_SEGMENT == 0) unit_ok = 1'b0;
+        if (mem_ff && BV_DISP_HAS_LSU_FF == 0) unit_ok = 1'b0;
+      end
+    endcase
+
+    // Issue or answer at once
+    // A scalar move runs on element 0 but only while vstart < vl
+    chk_vl = scalar_move ? cfg_vl : dec_uvl;
+    chk_vstart = scalar_move ? dec_vstart : dec_uvstart;
+    dec_noop = !dec_cfg && !always_issue && ({1'b0, chk_vstart} >= chk_vl);
+    dec_noop_result = {64{noop_first}};
+
+    // Verdict without register groups
+    dec_bad = !known || !unit_ok || (need_vtype && cfg_vill) || fp_fail || wide_fail
+        || (uses_rm && dec_req_frm > BV_RM_RMM) || (need_vstart0 && dec_vstart != 9'd0);
+
+    // Operand descriptors
+    dec_vd_u = vd_ew;
+    dec_vs1_u = vs1_ew + {1'b0, src_adj};
+    dec_vs2_u = vs2_ew + {1'b0, src_adj};
+    dec_vd_emul = $signed({2'b00, vd_ew}) - $signed({3'b000, cfg_sew}) +
+        $signed({{2{cfg_lmul[2]}}, cfg_lmul});
+    dec_vs1_emul = $signed({2'b00, vs1_ew}) - $signed({3'b000, cfg_sew}) +
+        $signed({{2{cfg_lmul[2]}}, cfg_lmul}) + $signed({3'b000, src_adj});
+    dec_vs2_emul = $signed({2'b00, vs2_ew}) - $signed({3'b000, cfg_sew}) +
+        $signed({{2{cfg_lmul[2]}}, cfg_lmul}) + $signed({3'b000, src_adj});
+    if (dec_vd_kind == BV_RANGE_WHOLE) dec_vd_emul = $signed({2'b00, whole_log});
+    if (dec_vs2_kind == BV_RANGE_WHOLE) dec_vs2_emul = $signed({2'b00, whole_log});
+    if (dec_vd_kind >= BV_RANGE_MASK) dec_vd_emul = 5'sd0;
+    if (dec_vs1_kind >= BV_RANGE_MASK) dec_vs1_emul = 5'sd0;
+    if (dec_vs2_kind >= BV_RANGE_MASK) dec_vs2_emul = 5'sd0;
+    if (vs2_ew[2]) wide_fail = 1'b1;
+    if (wide_fail) dec_bad = 1'b1;
+    dec_vd_ewb  = (dec_vd_kind == BV_RANGE_MASK) ? 3'd0 : vd_ew + 3'd3;
+    dec_vs1_ewb = (dec_vs1_kind == BV_RANGE_MASK) ? 3'd0 : vs1_ew + 3'd3;
+    dec_vs2_ewb = (dec_vs2_kind == BV_RANGE_MASK) ? 3'd0 : vs2_ew + 3'd3;
+  end
+
+endmodule

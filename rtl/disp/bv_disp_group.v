@@ -1,0 +1,256 @@
+// Register-group checks and slice sets of one decoded instruction
+//
+// Each operand is a range of absolute slices: the register number doubled, plus the
+// first and last slice that hold its elements between vstart and vl. The same operand
+// descriptors give the alignment, segment-span and overlap verdicts of RVV 1.0.
+module bv_disp_group (
+    input  wire        [ 4:0] grp_vd,
+    input  wire        [ 4:0] grp_vs1,
+    input  wire        [ 4:0] grp_vs2,
+    input  wire        [ 8:0] grp_vstart,
+    input  wire        [ 9:0] cfg_vl_m1,
+    input  wire               dec_vs1_en,
+    input  wire               dec_vs2_en,
+    input  wire               dec_vd_rd,
+    input  wire               dec_vd_wr,
+    input  wire               dec_masked,
+    input  wire        [ 2:0] dec_vd_kind,
+    input  wire        [ 2:0] dec_vs1_kind,
+    input  wire        [ 2:0] dec_vs2_kind,
+    input  wire        [ 2:0] dec_vd_u,
+    input  wire        [ 2:0] dec_vs1_u,
+    input  wire        [ 2:0] dec_vs2_u,
+    input  wire signed [ 4:0] dec_vd_emul,
+    input  wire signed [ 4:0] dec_vs1_emul,
+    input  wire signed [ 4:0] dec_vs2_emul,
+    input  wire        [ 2:0] dec_vd_ewb,
+    input  wire        [ 2:0] dec_vs1_ewb,
+    input  wire        [ 2:0] dec_vs2_ewb,
+    input  wire        [ 3:0] dec_vd_fields,
+    input  wire               dec_ovl_none1,
+    input  wire               dec_ovl_none2,
+    input  wire               dec_v0_check,
+    output wire               grp_bad,
+    output wire        [63:0] grp_rdset,
+    output wire        [63:0] grp_wrset
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_ops.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Offset tables shared by every element width, so no width uses all index bits
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // First slice of element vstart, relative to the group
+  function [3:0] first_off;
+    input [2:0] u;
+    input [8:0] vstart;
+    begin
+      case (u)
+        3'd0: first_off = vstart[8:5];
+        3'd1: first_off = vstart[7:4];
+        3'd2: first_off = vstart[6:3];
+        3'd3: first_off = vstart[5:2];
+        3'd4: first_off = vstart[4:1];
+        default: first_off = {3'd0, vstart[8]};
+      endcase
+    end
+  endfunction
+
+  // Last slice of element vl-1; vl = 0 never issues, so its wrapped value is unused
+  function [3:0] last_off;
+    input [2:0] u;
+    input [9:0] vl_m1;
+    begin
+      case (u)
+        3'd0: last_off = vl_m1[8:5];
+        3'd1: last_off = vl_m1[7:4];
+        3'd2: last_off = vl_m1[6:3];
+        3'd3: last_off = vl_m1[5:2];
+        3'd4: last_off = vl_m1[4:1];
+        default: last_off = {3'd0, vl_m1[8]};
+      endcase
+    end
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function [3:0] group_end;
+    input signed [4:0] emul;
+    begin
+      case (emul)
+        5'sd0:   group_end = 4'd1;
+        5'sd1:   group_end = 4'd3;
+        5'sd2:   group_end = 4'd7;
+        5'sd3:   group_end = 4'd15;
+        default: group_end = 4'd0;
+      endcase
+    end
+  endfunction
+
+  // Slice range of one operand as {first, last}, both absolute
+  function [13:0] slice_range;
+    input [4:0] reg_num;
+    input [2:0] kind;
+    input [2:0] u;
+    input signed [4:0] emul;
+    input [6:0] extra;
+    input [8:0] vstart;
+    input [9:0] vl_m1;
+    reg [3:0] first;
+    reg [3:0] last;
+    reg [6:0] lo;
+    reg [6:0] hi;
+    begin
+      case (kind)
+        BV_RANGE_GROUP: begin
+          first = first_off(u, vstart);
+          last  = last_off(u, vl_m1);
+        end
+        BV_RANGE_PREFIX: begin
+          first = 4'd0;
+          last  = last_off(u, vl_m1);
+        end
+        BV_RANGE_ALL: begin
+          first = 4'd0;
+          last  = group_end(emul);
+        end
+        BV_RANGE_WHOLE: begin
+          first = first_off(u, vstart);
+          last  = group_end(emul);
+        end
+        BV_RANGE_MASK: begin
+          first = first_off(3'd5, vstart);
+          last  = last_off(3'd5, vl_m1);
+        end
+        BV_RANGE_MASKLS: begin
+          first = first_off(3'd0, vstart);
+          last  = last_off(3'd5, vl_m1);
+        end
+        BV_RANGE_REG: begin
+          first = 4'd0;
+          last  = 4'd1;
+        end
+        default: begin
+          first = 4'd0;
+          last  = 4'd0;
+        end
+      endcase
+      lo = {1'b0, reg_num, 1'b0} + {3'd0, first};
+      hi = {1'b0, reg_num, 1'b0} + {3'd0, last} + extra;
+      if (hi[6]) hi = 7'd63;
+      slice_range = {lo, hi};
+    end
+  endfunction
+
+  function [63:0] range_set;
+    input [13:0] range;
+    integer a;
+    begin
+      for (a = 0; a < 64; a = a + 1) begin
+        range_set[a] = (a[6:0] >= range[13:7]) && (a[6:0] <= range[6:0]);
+      end
+    end
+  endfunction
+
+  function [3:0] group_regs;
+    input signed [4:0] emul;
+    begin
+      case (emul)
+        5'sd1:   group_regs = 4'd2;
+        5'sd2:   group_regs = 4'd4;
+        5'sd3:   group_regs = 4'd8;
+        default: group_regs = 4'd1;
+      endcase
+    end
+  endfunction
+
+  // Register group counts and the segment span of vd
+  wire [3:0] vd_regs = group_regs(dec_vd_emul);
+  wire [3:0] vs1_regs = group_regs(dec_vs1_emul);
+  wire [3:0] vs2_regs = group_regs(dec_vs2_emul);
+  wire [7:0] vd_span = {4'd0, dec_vd_fields} * {4'd0, vd_regs};
+  wire [6:0] vd_extra = {vd_span[5:0], 1'b0} - {2'd0, vd_regs, 1'b0};
+
+  // EMUL range and alignment
+  function group_fail;
+    input [3:0] reg_num;
+    input [2:0] kind;
+    input signed [4:0] emul;
+    input [3:0] nregs;
+    begin
+      group_fail = 1'b0;
+      if (kind <= BV_RANGE_WHOLE) begin
+        if (emul < -5'sd3 || emul > 5'sd3) group_fail = 1'b1;
+        if ((reg_num & (nregs - 4'd1)) != 4'd0) group_fail = 1'b1;
+      end
+    end
+  endfunction
+
+  // Overlap of vd with one source under the RVV 1.0 rules
+  function overlap_fail;
+    input [4:0] dst;
+    input [7:0] dst_regs;
+    input [2:0] dst_ewb;
+    input [4:0] src;
+    input [3:0] src_regs;
+    input [2:0] src_ewb;
+    input signed [4:0] src_emul;
+    input none;
+    reg [7:0] dst_end;
+    reg [7:0] src_end;
+    reg hit;
+    begin
+      dst_end = {3'd0, dst} + dst_regs;
+      src_end = {3'd0, src} + {4'd0, src_regs};
+      hit = ({3'd0, dst} < src_end) && ({3'd0, src} < dst_end);
+      if (!hit) overlap_fail = 1'b0;
+      else if (none) overlap_fail = 1'b1;
+      else if (dst_ewb == src_ewb) overlap_fail = 1'b0;
+      else if (dst_ewb < src_ewb) overlap_fail = (dst != src);
+      else overlap_fail = (src_emul < 5'sd0) || (src_end != dst_end);
+    end
+  endfunction
+
+  wire vd_used = dec_vd_rd || dec_vd_wr;
+  wire vd_dest = dec_vd_wr && (dec_vd_kind != BV_RANGE_ELEM0);
+  wire vs1_grp = dec_vs1_en && (dec_vs1_kind != BV_RANGE_ELEM0);
+  wire vs2_grp = dec_vs2_en && (dec_vs2_kind != BV_RANGE_ELEM0);
+
+  wire fail_align = (vd_used && group_fail(
+      grp_vd[3:0], dec_vd_kind, dec_vd_emul, vd_regs
+  )) || (dec_vs1_en && group_fail(
+      grp_vs1[3:0], dec_vs1_kind, dec_vs1_emul, vs1_regs
+  )) || (dec_vs2_en && group_fail(
+      grp_vs2[3:0], dec_vs2_kind, dec_vs2_emul, vs2_regs
+  ));
+  wire fail_span = vd_used && ((vd_span > 8'd8) || ({3'd0, grp_vd} + vd_span > 8'd32));
+  wire fail_overlap = vd_dest && ((vs1_grp && overlap_fail(
+      grp_vd, vd_span, dec_vd_ewb, grp_vs1, vs1_regs, dec_vs1_ewb, dec_vs1_emul, dec_ovl_none1
+  )) || (vs2_grp && overlap_fail(
+      grp_vd, vd_span, dec_vd_ewb, grp_vs2, vs2_regs, dec_vs2_ewb, dec_vs2_emul, dec_ovl_none2
+  )));
+  wire fail_v0 = dec_v0_check && (grp_vd == 5'd0);
+
+  assign grp_bad = fail_align || fail_span || fail_overlap || fail_v0;
+
+  // Slice sets
+  wire [63:0] set_vd = range_set(
+      slice_range(grp_vd, dec_vd_kind, dec_vd_u, dec_vd_emul, vd_extra, grp_vstart, cfg_vl_m1)
+  );
+  wire [63:0] set_vs1 = range_set(
+      slice_range(grp_vs1, dec_vs1_kind, dec_vs1_u, dec_vs1_emul, 7'd0, grp_vstart, cfg_vl_m1)
+  );
+  wire [63:0] set_vs2 = range_set(
+      slice_range(grp_vs2, dec_vs2_kind, dec_vs2_u, dec_vs2_emul, 7'd0, grp_vstart, cfg_vl_m1)
+  );
+  wire [63:0] set_v0 = range_set(
+      slice_range(5'd0, BV_RANGE_MASK, 3'd5, 5'sd0, 7'd0, grp_vstart, cfg_vl_m1)
+  );
+
+  assign grp_rdset = ({64{dec_vs1_en}} & set_vs1) | ({64{dec_vs2_en}} & set_vs2)
+      | ({64{dec_vd_rd}} & set_vd) | ({64{dec_masked}} & set_v0);
+  assign grp_wrset = {64{dec_vd_wr}} & set_vd;
+
+endmodule

@@ -1,0 +1,95 @@
+// vtype and vl registers with the vsetvl family rules
+//
+// The register holds vtype and vl and computes the result of the vsetvl-family
+// instruction in decode, so the next instruction decodes with the new values.
+// An unsupported vtype sets vill and vl to 0, and vl is min(AVL, VLMAX); with rs1 = x0
+// the AVL is VLMAX (rd != x0) or the current vl (rd = x0).
+module bv_disp_vcfg (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [31:15] dec_insn,
+    input  wire [  4:0] dec_rd,
+    input  wire [ 63:0] dec_rs1,
+    input  wire [ 63:0] dec_rs2,
+    input  wire         cfg_set,
+    input  wire         cfg_trim,
+    input  wire [  8:0] cfg_trim_vl,
+    output wire         cfg_vill,
+    output wire [  1:0] cfg_sew,
+    output wire [  2:0] cfg_lmul,
+    output wire [  9:0] cfg_vl,
+    output wire [  9:0] cfg_vl_m1,
+    output wire [ 63:0] cfg_vtype,
+    output wire [  9:0] cfg_new_vl,
+    output wire [ 63:0] cfg_new_vtype
+);
+
+  reg         vcfg_vill_q;
+  reg  [ 7:0] vcfg_vtype_q;
+  reg  [ 9:0] vcfg_vl_q;
+  reg  [ 9:0] vcfg_vl_m1_q;
+
+  // New vtype by form
+  wire        form_imm = (dec_insn[31:30] == 2'b11);
+  wire        form_reg = dec_insn[31];
+  reg  [63:0] new_raw;
+  always @* begin
+    if (!form_reg) new_raw = {53'd0, dec_insn[30:20]};
+    else if (form_imm) new_raw = {54'd0, dec_insn[29:20]};
+    else new_raw = dec_rs2;
+  end
+
+  // Legality of the new vtype
+  wire [2:0] new_vsew = new_raw[5:3];
+  wire [2:0] new_vlmul = new_raw[2:0];
+  wire new_frac_bad = (new_vlmul == 3'b111 && new_vsew > 3'd2)
+      || (new_vlmul == 3'b110 && new_vsew > 3'd1)
+      || (new_vlmul == 3'b101 && new_vsew > 3'd0);
+  wire new_vill = (new_raw[63:8] != 56'd0) || new_vsew[2] || (new_vlmul == 3'b100) || new_frac_bad;
+
+  // VLMAX as a power of two, log2 = 6 - vsew + lmul
+  wire [3:0] vlmax_log = 4'd6 - {2'd0, new_vsew[1:0]} + {new_vlmul[2], new_vlmul};
+  wire [9:0] new_vlmax = 10'd1 << vlmax_log;
+
+  // AVL
+  wire [4:0] field_rs1 = dec_insn[19:15];
+  reg [63:0] new_avl;
+  always @* begin
+    if (form_imm) new_avl = {59'd0, field_rs1};
+    else if (field_rs1 != 5'd0) new_avl = dec_rs1;
+    else if (dec_rd != 5'd0) new_avl = {64{1'b1}};
+    else new_avl = {54'd0, vcfg_vl_q};
+  end
+
+  // vl = min(AVL, VLMAX); AVL >= 2^k when any bit at k or above is set
+  wire [63:0] avl_high_mask = ~((64'd1 << vlmax_log) - 64'd1);
+  wire avl_big = |(new_avl & avl_high_mask);
+  assign cfg_new_vl = new_vill ? 10'd0 : (avl_big ? new_vlmax : new_avl[9:0]);
+  assign cfg_new_vtype = new_vill ? {1'b1, 63'd0} : {56'd0, new_raw[7:0]};
+
+  // State
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vcfg_vill_q  <= 1'b1;
+      vcfg_vtype_q <= 8'd0;
+      vcfg_vl_q    <= 10'd0;
+      vcfg_vl_m1_q <= 10'h3ff;
+    end else if (cfg_set) begin
+      vcfg_vill_q  <= new_vill;
+      vcfg_vtype_q <= new_vill ? 8'd0 : new_raw[7:0];
+      vcfg_vl_q    <= cfg_new_vl;
+      vcfg_vl_m1_q <= cfg_new_vl - 10'd1;
+    end else if (cfg_trim) begin
+      vcfg_vl_q    <= {1'b0, cfg_trim_vl};
+      vcfg_vl_m1_q <= {1'b0, cfg_trim_vl} - 10'd1;
+    end
+  end
+
+  assign cfg_vill = vcfg_vill_q;
+  assign cfg_sew = vcfg_vtype_q[4:3];
+  assign cfg_lmul = vcfg_vtype_q[2:0];
+  assign cfg_vl = vcfg_vl_q;
+  assign cfg_vl_m1 = vcfg_vl_m1_q;
+  assign cfg_vtype = {vcfg_vill_q, 55'd0, vcfg_vtype_q};
+
+endmodule
