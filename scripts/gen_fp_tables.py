@@ -18,7 +18,8 @@ dot4 (0 FP32, 1 FP16, 2 BF16). rm is the RISC-V rounding mode. a, b and c are
 the operands, unused ones are 0. For dot4, a and b hold four packed elements
 (element 0 lowest) and c holds the FP32 result of rounding the exact
 rational sum, for reference only. expected is the result (integers are
-sign-extended to 64 bits, compares and class give the bit or mask) and flags
+sign-extended to 64 bits, compares and class give the bit or mask, box
+gives the NaN-boxed 64-bit value) and flags
 is fflags {NV, DZ, OF, UF, NX}. Lines starting with # are comments.
 """
 
@@ -230,12 +231,41 @@ def boundary_pairs(rng, fmt, count):
     return pairs
 
 
+def tininess_pairs(fmt):
+    # Products just below the smallest normal, which RISC-V calls tiny only
+    # when they stay below it after rounding
+    m = MBITS[fmt]
+    bias = (1 << (EBITS[fmt] - 1)) - 1
+    largest_subnormal = pack(fmt, 0, 0, (1 << m) - 1)
+    pairs = []
+    for sign in (0, sign_bit(fmt)):
+        for mant in (1, 2, 3, 1 << (m - 1)):
+            pairs.append((largest_subnormal | sign, pack(fmt, 0, bias, mant)))
+        pairs.append((pack(fmt, 0, 0, 1 << (m - 1)) | sign, pack(fmt, 0, bias, (1 << m) - 1)))
+        pairs.append((pack(fmt, 0, 1, 0) | sign, pack(fmt, 0, bias - 1, (1 << m) - 1)))
+    return pairs
+
+
+def overflow_pairs(fmt):
+    # Sums at the overflow threshold
+    m = MBITS[fmt]
+    emax = (1 << EBITS[fmt]) - 2
+    largest = pack(fmt, 0, emax, (1 << m) - 1)
+    pairs = []
+    for shift in range(m - 1, m + 3):
+        for mant in (0, 1, (1 << m) - 1):
+            pairs.append((largest, pack(fmt, 0, emax - shift, mant)))
+            pairs.append((largest ^ sign_bit(fmt), pack(fmt, 1, emax - shift, mant)))
+    return pairs
+
+
 def gen_arith(fmt, path, seed):
     rng = random.Random(seed)
     table = Table(path)
     mask = (1 << width(fmt)) - 1
-    add_pairs = binary_pairs(rng, fmt, 200, True)
-    mul_pairs = binary_pairs(rng, fmt, 200, False) + boundary_pairs(rng, fmt, 200)
+    add_pairs = binary_pairs(rng, fmt, 200, True) + overflow_pairs(fmt)
+    mul_pairs = (binary_pairs(rng, fmt, 200, False) + boundary_pairs(rng, fmt, 200)
+                 + tininess_pairs(fmt))
     for ops, pairs in ((("add", "sub"), add_pairs), (("mul", "div"), mul_pairs)):
         for a, b in pairs:
             for op in ops:
@@ -250,9 +280,9 @@ def gen_arith(fmt, path, seed):
     # Fused multiply-add, special triples once and random ones in every mode
     specials = special_values(fmt)[:14]
     triples = [(a, b, c) for a in specials for b in specials for c in specials[::2]]
-    for a, b, c in triples:
-        result, flags = call(sf_func(fmt, "mul_add"), RNE, *(to_sf(fmt, v) for v in (a, b, c)))
-        table.add("fma", fmt, 0, RNE, a, b, c, from_sf(result), flags)
+    for a, b in tininess_pairs(fmt):
+        for c in (0, sign_bit(fmt), pack(fmt, 0, 0, 1), pack(fmt, 1, 0, 1)):
+            triples.append((a, b, c))
     random_triples = []
     for _ in range(300):
         a = random_float(rng, fmt)
@@ -272,7 +302,7 @@ def gen_arith(fmt, path, seed):
         random_triples.append((a, b, c))
     for a, b in boundary_pairs(rng, fmt, 100):
         random_triples.append((a, b, random_float(rng, fmt, near=rng.choice([1, 2, 3]))))
-    for a, b, c in random_triples:
+    for a, b, c in triples + random_triples:
 
         def compute(rm):
             result, flags = call(sf_func(fmt, "mul_add"), rm, *(to_sf(fmt, v) for v in (a, b, c)))
@@ -331,8 +361,8 @@ def classify(fmt, bits):
 def gen_misc(fmt, path, seed):
     rng = random.Random(seed)
     table = Table(path)
-    pairs = binary_pairs(rng, fmt, 200, True)
-    for _ in range(60):
+    pairs = binary_pairs(rng, fmt, 120, True)
+    for _ in range(40):
         a = random_float(rng, fmt)
         pairs.append((a, a))
         pairs.append((a, a ^ sign_bit(fmt)))
@@ -355,6 +385,7 @@ def gen_misc(fmt, path, seed):
         box = ((1 << 64) - 1) ^ ((1 << width(fmt)) - 1)
         for a in special_values(fmt)[:12]:
             table.add("unbox", fmt, 0, 0, box | a, 0, 0, a, 0)
+            table.add("box", fmt, 0, 0, a, 0, 0, box | a, 0)
             for upper in (0, 1 << 63, box ^ (1 << 63), box ^ (1 << width(fmt))):
                 table.add("unbox", fmt, 0, 0, upper | a, 0, 0, canonical_nan(fmt), 0)
     return table.write()

@@ -68,6 +68,7 @@ module tb_ref_fp;
       "lt": result = {63'd0, bv_fp_lt(fmt, a[63:0], b[63:0], flags)};
       "le": result = {63'd0, bv_fp_le(fmt, a[63:0], b[63:0], flags)};
       "unbox": result = bv_fp_nanbox_unbox(fmt, a[63:0]);
+      "box": result = bv_fp_nanbox(fmt, a[63:0]);
       "cvtff": result = bv_fp_cvt_f_f(fmt, aux[1:0], a[63:0], rm, flags);
       "cvtffrod": result = bv_fp_cvt_f_f_rod(fmt, aux[1:0], a[63:0], flags);
       "cvtxf": result = bv_fp_cvt_x_f(fmt, aux[1:0], aux[2], a[63:0], rm, flags);
