@@ -1,0 +1,121 @@
+// Protocol checks of bv_fma, bound into every instance
+module bv_fma_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic seq_fma_valid,
+    input logic fma_ready,
+    input logic [3:0] seq_alu_tag,
+    input logic [16*64-1:0] seq_rd_ok,
+    input logic [16*64-1:0] seq_wr_ok,
+    input logic [2:0] fma_rd_valid,
+    input logic [2:0] fma_rd_mask_en,
+    input logic [3*6-1:0] fma_rd_slice,
+    input logic [3*4-1:0] fma_rd_tag,
+    input logic [3*9-1:0] fma_rd_mask_idx,
+    input logic [2:0] vrf_rd_grant,
+    input logic fma_wr_valid,
+    input logic [5:0] fma_wr_slice,
+    input logic [3:0] fma_wr_tag,
+    input logic [255:0] fma_wr_data,
+    input logic [31:0] fma_wr_be,
+    input logic vrf_wr_grant,
+    input logic fma_rdb_valid,
+    input logic fma_wrb_valid,
+    input logic fma_cmp_valid,
+    input logic [3:0] fma_cmp_tag
+);
+
+  logic [3:0] accepted[$];
+
+  // Read requests
+  for (genvar q = 0; q < 3; q++) begin : g_rd
+    wire [5:0] slice = fma_rd_slice[q*6+:6];
+    wire [3:0] tag = fma_rd_tag[q*4+:4];
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fma_rd_valid[q] |-> seq_rd_ok[{tag, slice}])
+    else $error("fma: read of slice %0d by tag %0d without permission", slice, tag);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fma_rd_valid[q] && !vrf_rd_grant[q] |=> fma_rd_valid[q] && $stable(
+        fma_rd_slice[q*6+:6]
+    ) && $stable(
+        fma_rd_tag[q*4+:4]
+    ) && $stable(
+        fma_rd_mask_en[q]
+    ) && $stable(
+        fma_rd_mask_idx[q*9+:9]
+    ))
+    else $error("fma: read request %0d dropped or changed before its grant", q);
+  end
+
+  // Write requests
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fma_wr_valid |-> seq_wr_ok[{fma_wr_tag, fma_wr_slice}])
+  else $error("fma: write of slice %0d by tag %0d without permission", fma_wr_slice, fma_wr_tag);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fma_wr_valid && !vrf_wr_grant |=> fma_wr_valid && $stable(
+      fma_wr_slice
+  ) && $stable(
+      fma_wr_tag
+  ) && $stable(
+      fma_wr_data
+  ) && $stable(
+      fma_wr_be
+  ))
+  else $error("fma: write request dropped or changed before its grant");
+
+  // Quiet outputs in reset
+  assert property (@(posedge clk) !rst_n |-> !fma_ready && fma_rd_valid == 3'd0 && !fma_wr_valid &&
+                   !fma_rdb_valid && !fma_wrb_valid && !fma_cmp_valid)
+  else $error("fma: output active in reset");
+
+  // One completion per accepted micro-op, in order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted.delete();
+    end else begin
+      if (fma_cmp_valid) begin
+        if (accepted.size() == 0) begin
+          $error("fma: completion of tag %0d without a micro-op", fma_cmp_tag);
+        end else begin
+          if (accepted[0] != fma_cmp_tag) begin
+            $error("fma: completion of tag %0d, expected tag %0d", fma_cmp_tag, accepted[0]);
+          end
+          void'(accepted.pop_front());
+        end
+      end
+      if (seq_fma_valid && fma_ready) begin
+        accepted.push_back(seq_alu_tag);
+      end
+    end
+  end
+
+endmodule
+
+bind bv_fma bv_fma_chk u_fma_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_fma_valid(seq_fma_valid),
+    .fma_ready(fma_ready),
+    .seq_alu_tag(seq_alu_tag),
+    .seq_rd_ok(seq_rd_ok),
+    .seq_wr_ok(seq_wr_ok),
+    .fma_rd_valid(fma_rd_valid),
+    .fma_rd_mask_en(fma_rd_mask_en),
+    .fma_rd_slice(fma_rd_slice),
+    .fma_rd_tag(fma_rd_tag),
+    .fma_rd_mask_idx(fma_rd_mask_idx),
+    .vrf_rd_grant(vrf_rd_grant),
+    .fma_wr_valid(fma_wr_valid),
+    .fma_wr_slice(fma_wr_slice),
+    .fma_wr_tag(fma_wr_tag),
+    .fma_wr_data(fma_wr_data),
+    .fma_wr_be(fma_wr_be),
+    .vrf_wr_grant(vrf_wr_grant),
+    .fma_rdb_valid(fma_rdb_valid),
+    .fma_wrb_valid(fma_wrb_valid),
+    .fma_cmp_valid(fma_cmp_valid),
+    .fma_cmp_tag(fma_cmp_tag)
+);

@@ -1,0 +1,50 @@
+// bv_fma lane control encodings
+
+// Datapath kinds
+localparam integer FMA_KIND_W = 3;
+localparam [2:0] FMA_KIND_ARITH = 3'd0;
+localparam [2:0] FMA_KIND_I2F = 3'd1;
+localparam [2:0] FMA_KIND_F2I = 3'd2;
+localparam [2:0] FMA_KIND_MINMAX = 3'd3;
+localparam [2:0] FMA_KIND_SGNJ = 3'd4;
+localparam [2:0] FMA_KIND_CLASS = 3'd5;
+localparam [2:0] FMA_KIND_MERGE = 3'd6;
+localparam [2:0] FMA_KIND_CMP = 3'd7;
+
+// Formats and integer widths, log2 of bytes
+localparam integer FMA_FMT_W = 2;
+localparam [1:0] FMA_FMT_B = 2'd0;
+localparam [1:0] FMA_FMT_H = 2'd1;
+localparam [1:0] FMA_FMT_S = 2'd2;
+localparam [1:0] FMA_FMT_D = 2'd3;
+
+// Sub-operation of the simple kinds
+localparam integer FMA_MODE_W = 3;
+localparam [2:0] FMA_MODE_MIN = 3'd0;
+localparam [2:0] FMA_MODE_MAX = 3'd1;
+localparam [2:0] FMA_MODE_SGNJ = 3'd0;
+localparam [2:0] FMA_MODE_SGNJN = 3'd1;
+localparam [2:0] FMA_MODE_SGNJX = 3'd2;
+localparam [2:0] FMA_MODE_EQ = 3'd0;
+localparam [2:0] FMA_MODE_NE = 3'd1;
+localparam [2:0] FMA_MODE_LT = 3'd2;
+localparam [2:0] FMA_MODE_LE = 3'd3;
+localparam [2:0] FMA_MODE_GT = 3'd4;
+localparam [2:0] FMA_MODE_GE = 3'd5;
+
+// Lane control word
+localparam integer FMA_CTL_KIND_LSB = 0;
+localparam integer FMA_CTL_MODE_LSB = 3;
+localparam integer FMA_CTL_FMT_AB_LSB = 6;
+localparam integer FMA_CTL_FMT_C_LSB = 8;
+localparam integer FMA_CTL_FMT_R_LSB = 10;
+localparam integer FMA_CTL_RM_LSB = 12;
+localparam integer FMA_CTL_ROD_BIT = 15;
+localparam integer FMA_CTL_USE_PROD_BIT = 16;
+localparam integer FMA_CTL_USE_ADD_BIT = 17;
+localparam integer FMA_CTL_B_ONE_BIT = 18;
+localparam integer FMA_CTL_NEG_PROD_BIT = 19;
+localparam integer FMA_CTL_NEG_ADD_BIT = 20;
+localparam integer FMA_CTL_SIGNED_BIT = 21;
+localparam integer FMA_CTL_LW_LSB = 22;
+localparam integer FMA_CTL_W = 24;

@@ -1,0 +1,190 @@
+// Min/max, sign injection, classify, merge and compares of one element
+module bv_fma_misc #(
+    parameter integer CW = 64,
+    parameter integer HAS_H = 1,
+    parameter integer HAS_S = 1,
+    parameter integer HAS_D = 1
+) (
+    input wire [CW-1:0] a,
+    input wire [CW-1:0] b,
+    input wire [1:0] fmt,
+    input wire [2:0] kind,
+    input wire [2:0] mode,
+    input wire sel,
+    input wire a_zero,
+    input wire a_inf,
+    input wire a_nan,
+    input wire a_snan,
+    input wire a_sub,
+    input wire b_zero,
+    input wire b_nan,
+    input wire b_snan,
+    output reg [CW-1:0] misc_res,
+    output reg misc_nv,
+    output reg misc_cmp
+);
+
+  `include "bv_fma_defs.vh"
+
+  wire [63:0] aw = {{(64 - CW) {1'b0}}, a};
+  wire [63:0] bw = {{(64 - CW) {1'b0}}, b};
+
+  reg sa;
+  reg sb;
+  reg [62:0] mag_a;
+  reg [62:0] mag_b;
+  reg [63:0] canon_nan;
+  reg [63:0] sign_bit;
+  reg lt_ab;
+  reg lt_ba;
+  reg both_zero;
+  reg any_nan;
+  reg any_snan;
+  reg feq;
+  reg flt;
+  reg fgt;
+  reg new_sign;
+  reg [63:0] res_w;
+  reg [9:0] class_bits;
+
+  always @(*) begin
+    sa = 1'b0;
+    sb = 1'b0;
+    mag_a = 63'd0;
+    mag_b = 63'd0;
+    canon_nan = 64'd0;
+    sign_bit = 64'd0;
+
+    // Sign and magnitude per format
+    case (fmt)
+      FMA_FMT_H: begin
+        if (HAS_H != 0) begin
+          sa = aw[15];
+          sb = bw[15];
+          mag_a = {48'd0, aw[14:0]};
+          mag_b = {48'd0, bw[14:0]};
+          canon_nan = 64'h7e00;
+          sign_bit = 64'h8000;
+        end
+      end
+      FMA_FMT_S: begin
+        if (HAS_S != 0) begin
+          sa = aw[31];
+          sb = bw[31];
+          mag_a = {32'd0, aw[30:0]};
+          mag_b = {32'd0, bw[30:0]};
+          canon_nan = 64'h7fc0_0000;
+          sign_bit = 64'h8000_0000;
+        end
+      end
+      FMA_FMT_D: begin
+        if (HAS_D != 0) begin
+          sa = aw[63];
+          sb = bw[63];
+          mag_a = aw[62:0];
+          mag_b = bw[62:0];
+          canon_nan = 64'h7ff8_0000_0000_0000;
+          sign_bit = 64'h8000_0000_0000_0000;
+        end
+      end
+      default: ;
+    endcase
+
+    // Ordering with -0 below +0
+    if (sa != sb) begin
+      lt_ab = sa;
+      lt_ba = sb;
+    end else if (sa) begin
+      lt_ab = mag_a > mag_b;
+      lt_ba = mag_b > mag_a;
+    end else begin
+      lt_ab = mag_a < mag_b;
+      lt_ba = mag_b < mag_a;
+    end
+    both_zero = a_zero & b_zero;
+    any_nan = a_nan | b_nan;
+    any_snan = a_snan | b_snan;
+    feq = ~any_nan & ((sa == sb && mag_a == mag_b) | both_zero);
+    flt = ~any_nan & lt_ab & ~both_zero;
+    fgt = ~any_nan & lt_ba & ~both_zero;
+
+    // Class mask
+    class_bits = 10'd0;
+    class_bits[0] = sa & a_inf;
+    class_bits[1] = sa & ~a_inf & ~a_nan & ~a_zero & ~a_sub;
+    class_bits[2] = sa & a_sub;
+    class_bits[3] = sa & a_zero;
+    class_bits[4] = ~sa & a_zero;
+    class_bits[5] = ~sa & a_sub;
+    class_bits[6] = ~sa & ~a_inf & ~a_nan & ~a_zero & ~a_sub;
+    class_bits[7] = ~sa & a_inf;
+    class_bits[8] = a_snan;
+    class_bits[9] = a_nan & ~a_snan;
+
+    res_w = 64'd0;
+    misc_nv = 1'b0;
+    misc_cmp = 1'b0;
+    new_sign = sb;
+    case (kind)
+      FMA_KIND_MINMAX: begin
+        misc_nv = any_snan;
+        if (a_nan & b_nan) begin
+          res_w = canon_nan;
+        end else if (a_nan) begin
+          res_w = bw;
+        end else if (b_nan) begin
+          res_w = aw;
+        end else if (lt_ab ^ (mode == FMA_MODE_MAX)) begin
+          res_w = aw;
+        end else begin
+          res_w = bw;
+        end
+      end
+      FMA_KIND_SGNJ: begin
+        case (mode)
+          FMA_MODE_SGNJN: new_sign = ~sb;
+          FMA_MODE_SGNJX: new_sign = sa ^ sb;
+          default: new_sign = sb;
+        endcase
+        res_w = {1'b0, mag_a} | (new_sign ? sign_bit : 64'd0);
+      end
+      FMA_KIND_CLASS: begin
+        res_w = {54'd0, class_bits};
+      end
+      FMA_KIND_MERGE: begin
+        res_w = sel ? bw : aw;
+      end
+      FMA_KIND_CMP: begin
+        case (mode)
+          FMA_MODE_EQ: begin
+            misc_cmp = feq;
+            misc_nv  = any_snan;
+          end
+          FMA_MODE_NE: begin
+            misc_cmp = ~feq;
+            misc_nv  = any_snan;
+          end
+          FMA_MODE_LT: begin
+            misc_cmp = flt;
+            misc_nv  = any_nan;
+          end
+          FMA_MODE_LE: begin
+            misc_cmp = flt | feq;
+            misc_nv  = any_nan;
+          end
+          FMA_MODE_GT: begin
+            misc_cmp = fgt;
+            misc_nv  = any_nan;
+          end
+          default: begin
+            misc_cmp = fgt | feq;
+            misc_nv  = any_nan;
+          end
+        endcase
+      end
+      default: ;
+    endcase
+    misc_res = res_w[CW-1:0];
+  end
+
+endmodule

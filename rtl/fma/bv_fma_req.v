@@ -1,0 +1,140 @@
+// Operand requester with its slice queue
+//
+// A job is one operand of one micro-op: a run of absolute slices read in order.
+// A request is raised only with a free queue place counted against reads in
+// flight and with read permission for the slice (and for v0 when the mask is
+// returned with it), and is then held until granted.
+module bv_fma_req #(
+    parameter integer DEPTH = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Job
+    input wire job_valid,
+    input wire job_need,
+    input wire [5:0] job_first,
+    input wire [5:0] job_last,
+    input wire [3:0] job_tag,
+    input wire job_mask_en,
+    input wire [5:0] job_base,
+    input wire [2:0] job_mask_shift,
+    input wire [1:0] job_v0_set,
+    output wire job_done,
+
+    // Permissions
+    input wire [16*64-1:0] seq_rd_ok,
+
+    // Register file read port
+    output wire req_valid,
+    output wire [5:0] req_slice,
+    output wire [3:0] req_tag,
+    output wire req_mask_en,
+    output wire [8:0] req_mask_idx,
+    input wire vrf_grant,
+    input wire vrf_valid,
+    input wire [255:0] vrf_data,
+    input wire [31:0] vrf_mask,
+
+    // Queue
+    input wire opq_pop,
+    output wire [255:0] opq_data,
+    output wire [31:0] opq_mask,
+    output wire [2:0] opq_count
+);
+
+  localparam integer PTR_W = $clog2(DEPTH);
+
+  reg busy;
+  reg [5:0] cur;
+  reg [5:0] last;
+  reg [3:0] tag;
+  reg mask_en;
+  reg [5:0] base;
+  reg [2:0] mask_shift;
+  reg [1:0] v0_set;
+  reg hold;
+  reg [2:0] in_flight;
+  reg [2:0] count;
+  reg [PTR_W-1:0] rd_ptr;
+  reg [PTR_W-1:0] wr_ptr;
+  reg [255:0] data_q[0:DEPTH-1];
+  reg [31:0] mask_q[0:DEPTH-1];
+
+  wire [63:0] ok_row = seq_rd_ok[tag*64+:64];
+  wire v0_ok = (~v0_set[0] | ok_row[0]) & (~v0_set[1] | ok_row[1]);
+  wire room = ({1'b0, count} + {1'b0, in_flight}) < DEPTH;
+  wire grant = req_valid & vrf_grant;
+
+  assign req_valid = busy & (hold | (room & ok_row[cur] & (~mask_en | v0_ok)));
+  assign req_slice = cur;
+  assign req_tag = tag;
+  assign req_mask_en = mask_en;
+  assign req_mask_idx = {3'd0, cur - base} << mask_shift;
+  assign job_done = (~busy & job_valid & ~job_need) | (grant & (cur == last));
+
+  // Job walk
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      cur <= 6'd0;
+      last <= 6'd0;
+      tag <= 4'd0;
+      mask_en <= 1'b0;
+      base <= 6'd0;
+      mask_shift <= 3'd0;
+      v0_set <= 2'd0;
+      hold <= 1'b0;
+    end else begin
+      hold <= req_valid & ~vrf_grant;
+      if (!busy) begin
+        if (job_valid && job_need) begin
+          busy <= 1'b1;
+          cur <= job_first;
+          last <= job_last;
+          tag <= job_tag;
+          mask_en <= job_mask_en;
+          base <= job_base;
+          mask_shift <= job_mask_shift;
+          v0_set <= job_v0_set;
+        end
+      end else if (grant) begin
+        cur <= cur + 6'd1;
+        if (cur == last) begin
+          busy <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Slice queue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= 3'd0;
+      count <= 3'd0;
+      rd_ptr <= {PTR_W{1'b0}};
+      wr_ptr <= {PTR_W{1'b0}};
+    end else begin
+      in_flight <= in_flight + {2'd0, grant} - {2'd0, vrf_valid};
+      count <= count + {2'd0, vrf_valid} - {2'd0, opq_pop};
+      if (vrf_valid) begin
+        wr_ptr <= wr_ptr + 1'b1;
+      end
+      if (opq_pop) begin
+        rd_ptr <= rd_ptr + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vrf_valid) begin
+      data_q[wr_ptr] <= vrf_data;
+      mask_q[wr_ptr] <= vrf_mask;
+    end
+  end
+
+  assign opq_data  = data_q[rd_ptr];
+  assign opq_mask  = mask_q[rd_ptr];
+  assign opq_count = count;
+
+endmodule
