@@ -52,6 +52,13 @@ PREFIX = {H: "f16", S: "f32", D: "f64"}
 
 NV, DZ, OF, UF, NX = 16, 8, 4, 2, 1
 
+# Multiplies every random count, for deeper runs outside the committed tables
+SCALE = 1
+
+
+def n(count):
+    return count * SCALE
+
 
 # SoftFloat access
 def to_sf(fmt, bits):
@@ -263,8 +270,8 @@ def gen_arith(fmt, path, seed):
     rng = random.Random(seed)
     table = Table(path)
     mask = (1 << width(fmt)) - 1
-    add_pairs = binary_pairs(rng, fmt, 200, True) + overflow_pairs(fmt)
-    mul_pairs = (binary_pairs(rng, fmt, 200, False) + boundary_pairs(rng, fmt, 200)
+    add_pairs = binary_pairs(rng, fmt, n(200), True) + overflow_pairs(fmt)
+    mul_pairs = (binary_pairs(rng, fmt, n(200), False) + boundary_pairs(rng, fmt, n(200))
                  + tininess_pairs(fmt))
     for ops, pairs in ((("add", "sub"), add_pairs), (("mul", "div"), mul_pairs)):
         for a, b in pairs:
@@ -284,7 +291,7 @@ def gen_arith(fmt, path, seed):
         for c in (0, sign_bit(fmt), pack(fmt, 0, 0, 1), pack(fmt, 1, 0, 1)):
             triples.append((a, b, c))
     random_triples = []
-    for _ in range(300):
+    for _ in range(n(300)):
         a = random_float(rng, fmt)
         b = random_float(rng, fmt)
         pick = rng.random()
@@ -300,7 +307,7 @@ def gen_arith(fmt, path, seed):
         else:
             c = random_float(rng, fmt)
         random_triples.append((a, b, c))
-    for a, b in boundary_pairs(rng, fmt, 100):
+    for a, b in boundary_pairs(rng, fmt, n(100)):
         random_triples.append((a, b, random_float(rng, fmt, near=rng.choice([1, 2, 3]))))
     for a, b, c in triples + random_triples:
 
@@ -311,7 +318,7 @@ def gen_arith(fmt, path, seed):
         sweep(table, "fma", fmt, 0, (a, b, c), compute, fmt)
 
     # Square root
-    for a in special_values(fmt) + [random_float(rng, fmt) for _ in range(150)]:
+    for a in special_values(fmt) + [random_float(rng, fmt) for _ in range(n(150))]:
 
         def compute(rm):
             result, flags = call(sf_func(fmt, "sqrt"), rm, to_sf(fmt, a))
@@ -361,8 +368,8 @@ def classify(fmt, bits):
 def gen_misc(fmt, path, seed):
     rng = random.Random(seed)
     table = Table(path)
-    pairs = binary_pairs(rng, fmt, 120, True)
-    for _ in range(40):
+    pairs = binary_pairs(rng, fmt, n(120), True)
+    for _ in range(n(40)):
         a = random_float(rng, fmt)
         pairs.append((a, a))
         pairs.append((a, a ^ sign_bit(fmt)))
@@ -377,7 +384,7 @@ def gen_misc(fmt, path, seed):
         for op, name in (("eq", "eq"), ("lt", "lt"), ("le", "le")):
             result, flags = call(sf_func(fmt, name), RNE, to_sf(fmt, a), to_sf(fmt, b))
             table.add(op, fmt, 0, 0, a, b, 0, int(result), flags)
-    for a in special_values(fmt) + [random_float(rng, fmt) for _ in range(200)]:
+    for a in special_values(fmt) + [random_float(rng, fmt) for _ in range(n(200))]:
         table.add("class", fmt, 0, 0, a, 0, 0, classify(fmt, a), 0)
 
     # NaN boxing of scalar operands
@@ -437,8 +444,8 @@ def int_values(rng, bits):
     for shift in (11, 12, 24, 25, 53, 54):
         if shift < bits:
             values += [(1 << shift) + 1, (1 << shift) - 1, (3 << (shift - 1)) + 1]
-    values += [rng.getrandbits(bits) for _ in range(16)]
-    values += [rng.getrandbits(rng.randint(1, bits)) for _ in range(12)]
+    values += [rng.getrandbits(bits) for _ in range(n(16))]
+    values += [rng.getrandbits(rng.randint(1, bits)) for _ in range(n(12))]
     return [v & ((1 << bits) - 1) for v in values]
 
 
@@ -460,8 +467,8 @@ def float_near_ints(rng, fmt, int_bits):
             exp = bias + num.bit_length() - 1 - (den.bit_length() - 1)
             mant = (num << m >> (num.bit_length() - 1)) & ((1 << m) - 1)
             values.append(pack(fmt, sign, exp, mant))
-    values += [random_float(rng, fmt) for _ in range(10)]
-    for _ in range(30):
+    values += [random_float(rng, fmt) for _ in range(n(10))]
+    for _ in range(n(30)):
         exp = bias + rng.randint(-2, min(int_bits + 2, (1 << EBITS[fmt]) - 2 - bias))
         values.append(pack(fmt, rng.getrandbits(1), exp, rng.getrandbits(m)))
     return values
@@ -471,7 +478,7 @@ def gen_cvt(path, seed):
     rng = random.Random(seed)
     table = Table(path)
     for src in (H, S, D):
-        values = special_values(src) + [random_float(rng, src) for _ in range(60)]
+        values = special_values(src) + [random_float(rng, src) for _ in range(n(60))]
         # Values that are narrowed to the boundaries of the smaller formats
         for dst in (H, S):
             if dst < src:
@@ -754,7 +761,7 @@ def gen_dot(path, seed):
     rng = random.Random(seed)
     table = Table(path)
     for src in (0, 1, 2):
-        for a, b in dot_groups(rng, src, 700):
+        for a, b in dot_groups(rng, src, n(700)):
             exact, _ = dot_exact(src, a, b)
             result, flags = dot_window(src, a, b)
             table.add("dot4", 2, src, 0, dot_pack(src, a), dot_pack(src, b), exact, result, flags)
@@ -783,19 +790,24 @@ def check_helpers(seed):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", default=os.path.join("dv", "tests", "cases", "fp"))
+    parser.add_argument("--scale", type=int, default=1,
+                        help="random vector multiplier, 1 for the committed tables")
+    parser.add_argument("--seed", type=int, default=0, help="added to every seed")
     args = parser.parse_args()
+    global SCALE
+    SCALE = args.scale
     os.makedirs(args.out, exist_ok=True)
     sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
     check_helpers(11)
 
     counts = {}
-    for fmt, seed in ((H, 101), (S, 102), (D, 103)):
+    for fmt, seed in ((H, 101 + args.seed), (S, 102 + args.seed), (D, 103 + args.seed)):
         name = "arith_%s.txt" % NAME[fmt]
         counts[name] = gen_arith(fmt, os.path.join(args.out, name), seed)
         name = "misc_%s.txt" % NAME[fmt]
         counts[name] = gen_misc(fmt, os.path.join(args.out, name), seed + 10)
-    counts["cvt.txt"] = gen_cvt(os.path.join(args.out, "cvt.txt"), 201)
-    counts["dot4.txt"] = gen_dot(os.path.join(args.out, "dot4.txt"), 301)
+    counts["cvt.txt"] = gen_cvt(os.path.join(args.out, "cvt.txt"), 201 + args.seed)
+    counts["dot4.txt"] = gen_dot(os.path.join(args.out, "dot4.txt"), 301 + args.seed)
     for name, count in counts.items():
         print("%-12s %6d vectors" % (name, count))
 
