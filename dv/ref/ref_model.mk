@@ -11,8 +11,15 @@ refmodel_define_nofp64 := +define+BV_NO_FP64
 refmodel_define_nofp16 := +define+BV_NO_FP16
 refmodel_define_nodot := +define+BV_NO_DOT
 
-.PHONY: test-ref-model $(addprefix test-ref-model-,$(REFMODEL_VARIANTS))
-test-ref-model: $(addprefix test-ref-model-,$(REFMODEL_VARIANTS))
+.PHONY: test-ref-model test-ref-model-stim $(addprefix test-ref-model-,$(REFMODEL_VARIANTS))
+test-ref-model: $(addprefix test-ref-model-,$(REFMODEL_VARIANTS)) test-ref-model-stim
+
+# Whole programs against the final state of their reference ISS run
+REFMODEL_STIM := $(wildcard dv/tests/cases/gen/*.stim)
+
+test-ref-model-stim: $(REFMODEL_BUILD)/default/Vtb_ref_model
+	@test -n "$(REFMODEL_STIM)" || { echo "test-ref-model-stim: no stimulus files" >&2; exit 1; }
+	@for f in $(REFMODEL_STIM); do echo "$$f"; $< +stim=$$f || exit 1; done
 
 $(addprefix test-ref-model-,$(REFMODEL_VARIANTS)): test-ref-model-%: $(REFMODEL_BUILD)/%/Vtb_ref_model
 	$<

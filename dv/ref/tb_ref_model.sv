@@ -757,16 +757,124 @@ module tb_ref_model;
     check("vfredosum", 512'(get_el(6, 0, 4)), 512'(32'h40f0_0000));
   endfunction
 
+  // Replay of a reference ISS run, checked against its final state
+  function automatic void replay(string path);
+    int fd;
+    string line;
+    string kw;
+    string name;
+    int n;
+    logic [63:0] seq;
+    logic [63:0] pc;
+    logic [63:0] insn;
+    logic [63:0] op1;
+    logic [63:0] op2;
+    logic [63:0] frm;
+    logic [63:0] vxrm;
+    logic [63:0] vstart;
+    logic [63:0] kind;
+    logic [63:0] result;
+    logic [63:0] addr;
+    logic [63:0] data;
+    logic [63:0] csr;
+    logic [511:0] vreg;
+    logic [4:0] fflags;
+    bit vxsat;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      failed++;
+      $display("FAIL cannot open %s", path);
+      return;
+    end
+    model.clear_state();
+    fflags = '0;
+    vxsat = 0;
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      void'($sscanf(line, "%s", kw));
+      case (kw)
+        "MI": begin
+          void'($sscanf(line, "MI %h %h", addr, data));
+          model.load_image(addr, data);
+        end
+        "S": begin
+          void'($sscanf(line, "S %h %h %h %h", seq, addr, n, data));
+          for (int b = 0; b < n; b++) model.write_byte(addr + b, data[8*b+:8]);
+        end
+        "C": begin
+          void'($sscanf(line, "C %h %h %h %h", seq, csr, op1, op2));
+          name = $sformatf("%s seq %0h csr %0h", path, seq, csr);
+          case (csr)
+            'h001, 'h003: begin
+              check({name, " fflags"}, 512'(op1[4:0]), 512'(fflags));
+              fflags = op2[4:0];
+            end
+            'h009, 'h00f: begin
+              check({name, " vxsat"}, 512'(op1[0]), 512'(vxsat));
+              vxsat = op2[0];
+            end
+            'hc20: check({name, " vl"}, 512'(op1), 512'(model.get_vl()));
+            'hc21: check({name, " vtype"}, 512'(op1), 512'(model.get_vtype()));
+            default: ;
+          endcase
+        end
+        "V": begin
+          void'($sscanf(line, "V %h %h %h %h %h %h %h %h %h %h", seq, pc, insn, op1, op2, frm,
+                        vxrm, vstart, kind, result));
+          model.execute(insn[31:0], op1, op2, frm[2:0], vxrm[1:0], vstart[8:0], rsp);
+          name = $sformatf("%s seq %0h insn %h", path, seq, insn[31:0]);
+          fflags |= rsp.fflags;
+          vxsat |= rsp.vxsat;
+          if (kind <= 2) check({name, " accepted"}, 512'(rsp.status), 0);
+          if (kind == 1 || kind == 2) check({name, " result"}, 512'(rsp.result), 512'(result));
+        end
+        "FVL": begin
+          void'($sscanf(line, "FVL %h", data));
+          check({path, " final vl"}, 512'(model.get_vl()), 512'(data));
+        end
+        "FVTYPE": begin
+          void'($sscanf(line, "FVTYPE %h", data));
+          check({path, " final vtype"}, 512'(model.get_vtype()), 512'(data));
+        end
+        "FFLAGS": begin
+          void'($sscanf(line, "FFLAGS %h", data));
+          check({path, " final fflags"}, 512'(fflags), 512'(data[4:0]));
+        end
+        "FVXSAT": begin
+          void'($sscanf(line, "FVXSAT %h", data));
+          check({path, " final vxsat"}, 512'(vxsat), 512'(data[0]));
+        end
+        "FVREG": begin
+          void'($sscanf(line, "FVREG %h %h", n, vreg));
+          check($sformatf("%s final v%0d", path, n), model.get_vreg(n), vreg);
+        end
+        "FMEM": begin
+          void'($sscanf(line, "FMEM %h %h", addr, data));
+          check($sformatf("%s final mem %h", path, addr), 512'(model.read_dword(addr)),
+                512'(data));
+        end
+        default: ;
+      endcase
+    end
+    $fclose(fd);
+  endfunction
+
   initial begin
+    string stim;
     passed = 0;
     failed = 0;
     model = new();
-    test_vset();
-    test_legal();
-    test_policy();
-    test_mem();
-    test_int();
-    test_fp();
+    if ($value$plusargs("stim=%s", stim)) begin
+      replay(stim);
+    end else begin
+      test_vset();
+      test_legal();
+      test_policy();
+      test_mem();
+      test_int();
+      test_fp();
+    end
     $display("refmodel: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "refmodel self-test failed");
     $finish;
