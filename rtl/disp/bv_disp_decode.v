@@ -913,7 +913,8 @@ module bv_disp_decode (
     endcase
 
     // Unit availability
-    case (dec_unit)
+    if (dec_cfg) unit_ok = 1'b1;
+    else case (dec_unit)
       BV_UNIT_IALU: unit_ok = (BV_DISP_HAS_IALU != 0);
       BV_UNIT_IMUL: unit_ok = (BV_DISP_HAS_IMUL != 0);
       BV_UNIT_FMA:  unit_ok = (BV_DISP_HAS_FMA != 0);

@@ -1,0 +1,566 @@
+// bv_disp testbench: random instruction streams checked against the reference model
+
+module tb_disp;
+  import bv_ref_pkg::*;
+
+  `include "bv_defs.vh"
+  `include "bv_uop.vh"
+
+  localparam int NUM_INSNS = 30000;
+  localparam int TIMEOUT = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  initial #1 rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // DUT ports
+  logic         disp_req_valid;
+  logic         disp_req_ready;
+  logic [ 31:0] disp_req_insn;
+  logic [ 63:0] disp_req_rs1;
+  logic [ 63:0] disp_req_rs2;
+  logic [  2:0] disp_req_frm;
+  logic [  1:0] disp_req_vxrm;
+  logic [  8:0] disp_req_vstart;
+  logic         disp_rsp_valid;
+  logic         disp_rsp_ready;
+  logic [  1:0] disp_rsp_status;
+  logic [  4:0] disp_rsp_cause;
+  logic [ 63:0] disp_rsp_tval;
+  logic [  8:0] disp_rsp_vstart;
+  logic [ 63:0] disp_rsp_result;
+  logic         disp_rsp_vl_valid;
+  logic [  9:0] disp_rsp_vl;
+  logic [ 63:0] disp_rsp_vtype;
+  logic         disp_trap_ack;
+  logic         disp_iss_valid;
+  logic         seq_iss_ready;
+  logic [329:0] disp_iss_uop;
+  logic [  3:0] seq_iss_tag;
+  logic         disp_prb_valid;
+  logic         lsu_prb_ready;
+  logic [329:0] disp_prb_uop;
+  logic [  3:0] disp_prb_tag;
+  logic         lsu_ans_valid;
+  logic         lsu_ans_fault;
+  logic [  4:0] lsu_ans_cause;
+  logic [ 63:0] lsu_ans_tval;
+  logic [  8:0] lsu_ans_vstart;
+  logic         lsu_ans_trim;
+  logic         xres_valid;
+  logic [ 63:0] xres_data;
+  logic         disp_idle;
+
+  bv_disp u_dut (.*);
+
+  // Stimulus record
+  typedef struct {
+    logic [31:0] insn;
+    logic [63:0] rs1;
+    logic [63:0] rs2;
+    logic [2:0]  frm;
+    logic [1:0]  vxrm;
+    logic [8:0]  vstart;
+    bit          absent;
+  } req_t;
+
+  bv_ref_model model;
+  req_t sent[$];
+  logic [329:0] issued[$];
+  int errors;
+  int checked;
+  int n_sent;
+  int n_gen;
+  int n_illegal;
+  int n_accept;
+  int n_fault;
+  int n_issue;
+  int n_vset;
+  int injected_faults;
+  int got_faults;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR %0t: %s", $time, msg);
+  endtask
+
+  // Register numbers biased toward aligned groups
+  function automatic logic [4:0] rand_reg();
+    case ($urandom_range(
+        3
+    ))
+      0: return 5'($urandom_range(3) * 8);
+      1: return 5'($urandom_range(7) * 4);
+      2: return 5'($urandom_range(15) * 2);
+      default: return 5'($urandom_range(31));
+    endcase
+  endfunction
+
+  function automatic logic [31:0] opv(int f6, bit vm, logic [4:0] vs2, logic [4:0] vs1, int f3,
+                                      logic [4:0] vd);
+    return {6'(f6), vm, vs2, vs1, 3'(f3), vd, 7'h57};
+  endfunction
+
+  // Instructions of bv_fma, with their allowed operand forms (bit 0 V, bit 1 F)
+  int fma_f6[$] = '{
+      'h00,
+      'h02,
+      'h04,
+      'h06,
+      'h08,
+      'h09,
+      'h0a,
+      'h12,
+      'h13,
+      'h17,
+      'h18,
+      'h19,
+      'h1b,
+      'h1c,
+      'h1d,
+      'h1f,
+      'h24,
+      'h27,
+      'h28,
+      'h29,
+      'h2a,
+      'h2b,
+      'h2c,
+      'h2d,
+      'h2e,
+      'h2f,
+      'h30,
+      'h32,
+      'h34,
+      'h36,
+      'h38,
+      'h3c,
+      'h3d,
+      'h3e,
+      'h3f
+  };
+  int cvt_codes[$] = '{0, 1, 2, 3, 6, 7, 8, 9, 10, 11, 12, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23};
+
+  // Instructions executed by units that bv_top does not have yet
+  int absent_f6[$] = '{'h01, 'h03, 'h05, 'h07, 'h0e, 'h0f, 'h10, 'h20, 'h21, 'h31, 'h33};
+
+  function automatic req_t gen_req();
+    req_t r;
+    int pick;
+    int f6;
+    int f3;
+    logic [4:0] vs1;
+    logic [10:0] vtypei;
+    r.absent = 0;
+    r.frm = ($urandom_range(19) == 0) ? 3'($urandom_range(5, 7)) : 3'($urandom_range(4));
+    r.vxrm = 2'($urandom);
+    r.vstart = ($urandom_range(7) == 0) ? 9'($urandom_range(70)) : 9'd0;
+    r.rs1 = {$urandom, $urandom};
+    r.rs2 = {$urandom, $urandom};
+    pick = $urandom_range(99);
+    if (pick < 18) begin
+      // vsetvl family
+      vtypei = {3'b000, 1'($urandom), 1'($urandom), 3'($urandom_range(3)), 3'($urandom)};
+      if ($urandom_range(9) == 0) vtypei = 11'($urandom);
+      r.rs1 = ($urandom_range(3) == 0) ? {$urandom, $urandom} : 64'($urandom_range(600));
+      r.vstart = 9'd0;
+      case ($urandom_range(
+          2
+      ))
+        0: r.insn = {1'b0, vtypei, rand_reg(), 3'b111, rand_reg(), 7'h57};
+        1: r.insn = {2'b11, vtypei[9:0], 5'($urandom), 3'b111, rand_reg(), 7'h57};
+        default: begin
+          r.insn = {7'b1000000, 5'($urandom), rand_reg(), 3'b111, rand_reg(), 7'h57};
+          if ($urandom_range(9) == 0) r.insn[29:25] = 5'($urandom);
+          r.rs2 = {56'd0, vtypei[7:0]};
+          if ($urandom_range(9) == 0) r.rs2 = {$urandom, $urandom};
+        end
+      endcase
+    end else if (pick < 63) begin
+      // bv_fma instructions, mostly well formed
+      f6  = fma_f6[$urandom_range(fma_f6.size()-1)];
+      f3  = $urandom_range(1) ? 1 : 5;
+      vs1 = rand_reg();
+      if (f6 == 'h12) begin
+        f3  = 1;
+        vs1 = 5'(cvt_codes[$urandom_range(cvt_codes.size()-1)]);
+      end else if (f6 == 'h13) begin
+        f3  = 1;
+        vs1 = $urandom_range(3) ? 5'b10000 : 5'($urandom_range(4, 5));
+      end else if (f6 == 'h17 || f6 == 'h1d || f6 == 'h1f || f6 == 'h27) begin
+        f3 = 5;
+      end
+      if ($urandom_range(19) == 0) f3 = 5 - f3 + 1;
+      r.insn = opv(f6, 1'($urandom), rand_reg(), vs1, f3, rand_reg());
+      if (f6 == 'h17 && r.insn[25]) r.insn[24:20] = 5'd0;
+      r.rs1 = 64'hffff_ffff_3f80_0000;
+    end else if (pick < 90) begin
+      // Unit-stride, whole-register and mask accesses on aligned addresses
+      logic [2:0] width;
+      logic [2:0] nf;
+      logic [4:0] umop;
+      logic store;
+      width = 3'($urandom_range(3) == 0 ? 0 : $urandom_range(5, 7));
+      if ($urandom_range(29) == 0) width = 3'($urandom);
+      store = 1'($urandom);
+      nf = 3'd0;
+      umop = 5'd0;
+      case ($urandom_range(
+          5
+      ))
+        0: begin
+          umop = 5'h08;
+          nf   = 3'($urandom_range(3) == 0 ? $urandom : (1 << $urandom_range(3)) - 1);
+          if (store && $urandom_range(3)) width = 3'd0;
+        end
+        1: begin
+          umop  = 5'h0b;
+          width = $urandom_range(5) ? 3'd0 : width;
+        end
+        default: ;
+      endcase
+      r.insn = {
+        nf,
+        1'b0,
+        2'b00,
+        1'($urandom_range(3) != 0),
+        umop,
+        5'($urandom),
+        width,
+        rand_reg(),
+        store ? 7'h27 : 7'h07
+      };
+      if (umop != 5'h0 && $urandom_range(3)) r.insn[25] = 1'b1;
+      r.rs1 = 64'h10000 + 64'($urandom_range(255)) * 64;
+    end else if (pick < 96) begin
+      // Classes with no unit yet: answered illegal whatever their form
+      r.absent = 1;
+      case ($urandom_range(
+          3
+      ))
+        0:
+        r.insn = opv(
+            absent_f6[$urandom_range(
+                absent_f6.size()-1
+            )],
+            1'($urandom),
+            rand_reg(),
+            rand_reg(),
+            $urandom_range(
+                1
+            ) ? 1 : 5,
+            rand_reg()
+        );
+        1:
+        r.insn = opv(
+            $urandom_range(
+                63
+            ),
+            1'($urandom),
+            rand_reg(),
+            rand_reg(),
+            $urandom_range(
+                1
+            ) ? 0 : 4,
+            rand_reg()
+        );
+        2:
+        r.insn = opv(
+            $urandom_range(
+                63
+            ),
+            1'($urandom),
+            rand_reg(),
+            rand_reg(),
+            $urandom_range(
+                1
+            ) ? 2 : 6,
+            rand_reg()
+        );
+        default:
+        r.insn = {
+          3'($urandom),
+          1'b0,
+          2'($urandom_range(1, 3)),
+          1'($urandom),
+          rand_reg(),
+          5'($urandom),
+          3'b110,
+          rand_reg(),
+          7'h07
+        };
+      endcase
+      if (r.insn[6:0] == 7'h57 && r.insn[31:26] == 6'h10 && r.insn[14:12] == 3'd1)
+        r.insn[19:15] = 5'd0;
+    end else begin
+      // Custom-2 and unknown major opcodes
+      r.absent = 1;
+      r.insn   = {$urandom} | 32'h3;
+      if ($urandom_range(1)) r.insn[6:0] = 7'h5b;
+      else if (r.insn[6:0] == 7'h57 || r.insn[6:0] == 7'h07 || r.insn[6:0] == 7'h27)
+        r.insn[6:0] = 7'h0b;
+    end
+    return r;
+  endfunction
+
+  // Slices of the bytes the model wrote
+  function automatic logic [63:0] written_slices();
+    logic [63:0] s;
+    logic [63:0] m;
+    s = '0;
+    for (int rg = 0; rg < 32; rg++) begin
+      m = model.get_wr_mask(rg);
+      if (|m[31:0]) s[2*rg] = 1'b1;
+      if (|m[63:32]) s[2*rg+1] = 1'b1;
+    end
+    return s;
+  endfunction
+
+  function automatic bit uop_matches(logic [329:0] u, logic [31:0] insn);
+    return u[BV_UOP_VD_LSB+:5] == insn[11:7] && u[BV_UOP_VS1_LSB+:5] == insn[19:15]
+        && u[BV_UOP_VS2_LSB+:5] == insn[24:20] && u[BV_UOP_VM_BIT] == insn[25];
+  endfunction
+
+  // Check one response against the model
+  task automatic check_response();
+    req_t r;
+    bv_ref_rsp exp;
+    logic [63:0] wr;
+    logic [329:0] u;
+    bit did_issue;
+    if (sent.size() == 0) begin
+      fail("response without a request");
+      return;
+    end
+    r = sent.pop_front();
+    checked++;
+
+    if (disp_rsp_status == BV_RSP_FAULT) begin
+      got_faults++;
+      n_fault++;
+      if (!(r.insn[6:0] == 7'h07 || r.insn[6:0] == 7'h27))
+        fail("fault on a non-memory instruction");
+      if (disp_rsp_cause != 5'd13 || disp_rsp_tval != 64'hdead_0000 + 64'(disp_rsp_vstart))
+        fail($sformatf(
+             "fault fields cause %0d tval %h vstart %0d",
+             disp_rsp_cause,
+             disp_rsp_tval,
+             disp_rsp_vstart
+             ));
+      if (issued.size() == 0 || !uop_matches(issued[0], r.insn)) fail("faulting op not issued");
+      else void'(issued.pop_front());
+      return;
+    end
+
+    if (r.absent) begin
+      n_illegal++;
+      if (disp_rsp_status != BV_RSP_ILLEGAL)
+        fail($sformatf("insn %h of an absent unit answered %0d", r.insn, disp_rsp_status));
+      return;
+    end
+
+    model.execute(r.insn, r.rs1, r.rs2, r.frm, r.vxrm, r.vstart, exp);
+    if (model.get_unmodeled()) return;
+
+    if (exp.status != disp_rsp_status || exp.cause != disp_rsp_cause || exp.tval != disp_rsp_tval
+        || exp.vl_valid != disp_rsp_vl_valid
+        || (exp.vl_valid && (exp.vl != disp_rsp_vl || exp.vtype != disp_rsp_vtype
+                             || exp.result != disp_rsp_result))) begin
+      fail($sformatf(
+           "insn %h vstart %0d frm %0d: expected status %0d vl %0d/%0d vtype %h, got status %0d vl %0d/%0d vtype %h result %0d",
+           r.insn,
+           r.vstart,
+           r.frm,
+           exp.status,
+           exp.vl_valid,
+           exp.vl,
+           exp.vtype,
+           disp_rsp_status,
+           disp_rsp_vl_valid,
+           disp_rsp_vl,
+           disp_rsp_vtype,
+           disp_rsp_result
+           ));
+      // Keep the model on the design's vl and vtype so one mismatch does not cascade
+      if (disp_rsp_status == BV_RSP_ACCEPT && disp_rsp_vl_valid)
+        model.set_vl_vtype(disp_rsp_vl, disp_rsp_vtype);
+      if (issued.size() != 0 && uop_matches(issued[0], r.insn)) void'(issued.pop_front());
+      return;
+    end
+
+    if (exp.status == BV_RSP_ILLEGAL) begin
+      n_illegal++;
+      return;
+    end
+    n_accept++;
+    if (exp.vl_valid) n_vset++;
+
+    // The micro-op of this instruction, if it issued
+    wr = written_slices();
+    did_issue = (issued.size() != 0) && uop_matches(issued[0], r.insn) &&
+        !(r.insn[6:0] == 7'h57 && r.insn[14:12] == 3'b111);
+    if (did_issue) begin
+      u = issued.pop_front();
+      if ((wr & ~u[BV_UOP_WRSET_LSB+:64]) != 64'd0)
+        fail($sformatf(
+             "insn %h: written slices %h outside WRSET %h", r.insn, wr, u[BV_UOP_WRSET_LSB+:64]));
+      if (r.insn[25] && r.insn[6:0] != 7'h27 && wr != u[BV_UOP_WRSET_LSB+:64])
+        fail($sformatf(
+             "insn %h vstart %0d vl %0d: written slices %h, WRSET %h",
+             r.insn,
+             r.vstart,
+             model.get_vl(),
+             wr,
+             u[BV_UOP_WRSET_LSB+:64]
+             ));
+      if (r.insn[6:0] == 7'h27 && model.store_count() == 0 && r.insn[25])
+        fail($sformatf("insn %h: issued store that stores nothing", r.insn));
+    end else if (wr != 64'd0 || model.store_count() != 0) begin
+      fail($sformatf("insn %h vstart %0d: accepted with effects but not issued", r.insn, r.vstart));
+    end
+  endtask
+
+  // Core model
+  req_t cur;
+  int gap;
+  int ack_delay;
+  bit trap_wait;
+  int cycle;
+
+  // Sequencer and probe models
+  int ans_delay[$];
+  bit ans_fault_q[$];
+  logic [8:0] ans_k_q[$];
+  int ans_timer;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      disp_req_valid <= 1'b0;
+      disp_rsp_ready <= 1'b0;
+      disp_trap_ack <= 1'b0;
+      seq_iss_ready <= 1'b0;
+      seq_iss_tag <= '0;
+      lsu_prb_ready <= 1'b0;
+      lsu_ans_valid <= 1'b0;
+      xres_valid <= 1'b0;
+    end else begin
+      // Requests, back to back unless a gap is drawn; a request stays up across a trap
+      if (disp_req_valid && disp_req_ready) begin
+        sent.push_back(cur);
+        n_sent++;
+        gap = ($urandom_range(3) == 0) ? $urandom_range(3) : 0;
+      end
+      if ((disp_req_valid && disp_req_ready) || !disp_req_valid) begin
+        if (gap == 0 && n_gen < NUM_INSNS) begin
+          cur = gen_req();
+          n_gen++;
+          disp_req_valid <= 1'b1;
+          disp_req_insn <= cur.insn;
+          disp_req_rs1 <= cur.rs1;
+          disp_req_rs2 <= cur.rs2;
+          disp_req_frm <= cur.frm;
+          disp_req_vxrm <= cur.vxrm;
+          disp_req_vstart <= cur.vstart;
+        end else begin
+          disp_req_valid <= 1'b0;
+          if (gap > 0) gap--;
+        end
+      end
+
+      // Responses
+      disp_rsp_ready <= ($urandom_range(4) != 0);
+      disp_trap_ack  <= 1'b0;
+      if (disp_rsp_valid && disp_rsp_ready) begin
+        check_response();
+        if (disp_rsp_status != BV_RSP_ACCEPT) begin
+          sent.delete();
+          trap_wait = 1;
+          ack_delay = $urandom_range(1, 6);
+        end
+      end else if (trap_wait) begin
+        if (ack_delay == 0) begin
+          disp_trap_ack <= 1'b1;
+          trap_wait = 0;
+        end else ack_delay--;
+      end
+
+      // Sequencer
+      seq_iss_ready <= ($urandom_range(3) != 0);
+      if (disp_iss_valid && seq_iss_ready) begin
+        issued.push_back(disp_iss_uop);
+        seq_iss_tag <= seq_iss_tag + 1'b1;
+        n_issue++;
+      end
+
+      // Probe: one answer per probe after a few cycles, sometimes a fault
+      lsu_prb_ready <= ($urandom_range(3) != 0);
+      lsu_ans_valid <= 1'b0;
+      if (disp_prb_valid && lsu_prb_ready) begin
+        if (disp_prb_uop != disp_iss_uop || disp_prb_tag != seq_iss_tag)
+          fail("probe and issue differ");
+        ans_delay.push_back($urandom_range(1, 8));
+        ans_fault_q.push_back($urandom_range(14) == 0);
+        ans_k_q.push_back(disp_prb_uop[BV_UOP_VSTART_LSB+:9]);
+      end
+      if (ans_delay.size() != 0) begin
+        if (ans_timer >= ans_delay[0]) begin
+          lsu_ans_valid  <= 1'b1;
+          lsu_ans_fault  <= ans_fault_q[0];
+          lsu_ans_cause  <= 5'd13;
+          lsu_ans_vstart <= ans_k_q[0];
+          lsu_ans_tval   <= 64'hdead_0000 + 64'(ans_k_q[0]);
+          lsu_ans_trim   <= 1'b0;
+          if (ans_fault_q[0]) injected_faults++;
+          void'(ans_delay.pop_front());
+          void'(ans_fault_q.pop_front());
+          void'(ans_k_q.pop_front());
+          ans_timer <= 0;
+        end else ans_timer <= ans_timer + 1;
+      end
+    end
+  end
+
+  initial begin
+    model = new();
+    errors = 0;
+    cycle = 0;
+    gap = 0;
+    trap_wait = 0;
+    ans_timer = 0;
+    xres_data = '0;
+    lsu_ans_fault = 1'b0;
+    lsu_ans_cause = '0;
+    lsu_ans_tval = '0;
+    lsu_ans_vstart = '0;
+    lsu_ans_trim = 1'b0;
+    disp_req_insn = '0;
+    disp_req_rs1 = '0;
+    disp_req_rs2 = '0;
+    disp_req_frm = '0;
+    disp_req_vxrm = '0;
+    disp_req_vstart = '0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    while ((n_gen < NUM_INSNS || !disp_idle || sent.size() != 0 || disp_req_valid)
+           && cycle < TIMEOUT)
+    @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (cycle >= TIMEOUT) fail("timeout");
+    if (issued.size() != 0)
+      fail($sformatf("%0d issued micro-ops without an instruction", issued.size()));
+    if (got_faults != injected_faults)
+      fail($sformatf("%0d faults injected, %0d reported", injected_faults, got_faults));
+    $display(
+        "disp: %0d responses checked, %0d accepted (%0d vset), %0d illegal, %0d faults, %0d issued, %0d cycles",
+        checked, n_accept, n_vset, n_illegal, n_fault, n_issue, cycle);
+    if (errors == 0) $display("disp: 1 passed, 0 failed");
+    else begin
+      $display("FAIL disp/random");
+      $display("disp: 0 passed, 1 failed");
+    end
+    $finish;
+  end
+
+endmodule
