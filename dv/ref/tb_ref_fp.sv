@@ -18,18 +18,18 @@ module tb_ref_fp;
   int dot_rounding_differs;
   string case_dir;
 
-  function automatic void record(input logic ok, input string what);
+  function automatic void record(input logic ok, input string name, input string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
-      if (reported < MAX_REPORTS) $display("fpref: FAIL %s", what);
+      if (reported < MAX_REPORTS) $display("FAIL fpref/%s %s", name, what);
       reported++;
     end
   endfunction
 
   // One table line
-  function automatic void check_line(input string line);
+  function automatic void check_line(input string name, input string line);
     string op;
     logic [1:0] fmt;
     logic [2:0] aux;
@@ -45,7 +45,7 @@ module tb_ref_fp;
     fields = $sscanf(line, "%s %h %h %h %h %h %h %h %h", op, fmt, aux, rm, a, b, c, expected,
                      expected_flags);
     if (fields != 9) begin
-      record(1'b0, {"unreadable line: ", line});
+      record(1'b0, name, {"unreadable line: ", line});
       return;
     end
 
@@ -78,37 +78,40 @@ module tb_ref_fp;
         if (c[31:0] != expected[31:0]) dot_rounding_differs++;
       end
       default: begin
-        record(1'b0, {"unknown operation: ", line});
+        record(1'b0, name, {"unknown operation: ", line});
         return;
       end
     endcase
 
-    record(result == expected && flags == expected_flags, $sformatf(
+    record(result == expected && flags == expected_flags, name, $sformatf(
            "%s got %h flags %b", line, result, flags));
   endfunction
 
   task automatic run_table(input string name);
     int fd;
     int lines;
+    int line_number;
     string line;
 
     fd = $fopen({case_dir, "/", name}, "r");
     if (fd == 0) begin
-      record(1'b0, {"missing table ", case_dir, "/", name});
+      record(1'b0, name, {"missing table in ", case_dir});
       return;
     end
     lines = 0;
+    line_number = 0;
     while ($fgets(
         line, fd
     ) > 0) begin
+      line_number++;
       if (line.len() > 0 && line[line.len()-1] == "\n") line = line.substr(0, line.len() - 2);
       if (line.len() == 0 || line[0] == "#") continue;
-      check_line(line);
       lines++;
+      check_line($sformatf("%s:%0d", name, line_number), line);
     end
     $fclose(fd);
     $display("fpref: %s %0d vectors", name, lines);
-    if (lines == 0) record(1'b0, {"empty table ", name});
+    if (lines == 0) record(1'b0, name, "empty table");
   endtask
 
   // Exact value of one element, the groups here are finite
@@ -285,10 +288,12 @@ module tb_ref_fp;
       result = bv_fp_dot4_fp32(src_fmt, a, b, flags);
       if ((result[30:23] == 8'hff && result[22:0] != 0) || flags[BV_FLAG_NV] || flags[BV_FLAG_DZ])
       begin
-        record(1'b0, $sformatf("dot4 bound: NaN, NV or DZ from finite group %h %h", a, b));
+        record(1'b0, $sformatf("dot4_bound:%0d", group), $sformatf(
+               "NaN, NV or DZ from finite group %h %h", a, b));
       end else if (!dot_within_bound(src_fmt, a, b, result)) begin
         misses++;
-        record(1'b0, $sformatf("dot4 bound: fmt %0d a %h b %h result %h", src_fmt, a, b, result));
+        record(1'b0, $sformatf("dot4_bound:%0d", group), $sformatf(
+               "fmt %0d a %h b %h result %h", src_fmt, a, b, result));
       end else begin
         passed++;
       end
@@ -308,8 +313,8 @@ module tb_ref_fp;
         {4{32'h3f80_0000}},
         flags
     );
-    record(result == 32'h3f80_0000 && flags == 5'd0, $sformatf(
-           "dot4 products 2, -2, 1, 0 gave %h flags %b", result, flags));
+    record(result == 32'h3f80_0000 && flags == 5'd0, "dot4_cancellation", $sformatf(
+           "products 2, -2, 1, 0 gave %h flags %b", result, flags));
   endtask
 
   initial begin
