@@ -49,8 +49,8 @@ module bv_seq_chk #(
   logic st_valid_q;
   logic [UOP_W-1:0] alu_uop_q;
   logic [UOP_W-1:0] mem_uop_q;
-  logic reclaim_q;
   logic exp_move_q;
+  logic run_q;
 
   wire iss_fire = disp_iss_valid && seq_iss_ready;
   wire [2:0] iss_unit = disp_iss_uop[2:0];
@@ -70,7 +70,9 @@ module bv_seq_chk #(
     cur_done  = chk_done_q;
     if (head_moved) cur_done[chk_head_q] = 1'b0;
     for (int t = 0; t < TAGS; t++) begin
-      live[t] = 5'(4'(t) - seq_head_tag) < cur_count;
+      logic [3:0] age;
+      age = 4'(t) - seq_head_tag;
+      live[t] = {1'b0, age} < cur_count;
     end
     cmp_bad = 1'b0;
     for (int k = 0; k < NCMP; k++) begin
@@ -98,8 +100,8 @@ module bv_seq_chk #(
       alu_valid_q <= '0;
       ld_valid_q  <= 1'b0;
       st_valid_q  <= 1'b0;
-      reclaim_q   <= 1'b0;
       exp_move_q  <= 1'b0;
+      run_q       <= 1'b0;
     end else begin
       if (iss_fire) begin
         chk_tail_q <= chk_tail_q + 1'b1;
@@ -113,8 +115,8 @@ module bv_seq_chk #(
         chk_done_q[chk_head_q] <= 1'b0;
       end
       chk_count_q <= cur_count + 5'(iss_fire);
-      reclaim_q   <= head_moved;
       exp_move_q  <= cur_count != '0 && cur_done[seq_head_tag];
+      run_q       <= 1'b1;
 
       // Queue shadows
       if (alu_fire) begin
@@ -148,10 +150,11 @@ module bv_seq_chk #(
   seq_tag_order :
   assert property (@(posedge clk) disable iff (!rst_n) !iss_fire || seq_iss_tag == chk_tail_q);
 
-  // Ready exactly when a tag is free and the target queue has room
+  // Ready exactly when a tag is free and the target queue has room, from the second
+  // cycle after reset
   seq_ready_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_iss_ready == (cur_count < 5'(TAGS) &&
+      seq_iss_ready == (run_q && cur_count < 5'(TAGS) &&
       (iss_mem ? mem_count_q < 4'(DEPTH) : alu_count_q < 4'(DEPTH))));
 
   // Queues never overflow
@@ -175,7 +178,7 @@ module bv_seq_chk #(
 
   // Every reclaim is reported once on the completion channel
   seq_cmpl_once :
-  assert property (@(posedge clk) disable iff (!rst_n) cmpl_valid == reclaim_q);
+  assert property (@(posedge clk) disable iff (!rst_n) cmpl_valid == head_moved);
 
   // Launch: one unit at a time, the oldest queued micro-op of its queue, unchanged
   seq_alu_onehot :
