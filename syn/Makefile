@@ -1,22 +1,33 @@
-# Implementation on ASAP7 with the OpenROAD flow.
-#   make synth            synthesizes and times the whole default build
-#   make pnr              takes each unit of PNR_UNITS through placement and routing
+# Implementation on ASAP7 with the OpenROAD flow
 ROOT := $(abspath ..)
-NUM_CORES ?= $(shell nproc)
-PNR_UNITS ?= bv_vrf bv_seq bv_disp bv_fma bv_lsu
-WORK := $(ROOT)/build/orfs
-FLOW := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
+NUM_CORES ?= 4
+PNR_UNITS ?= bv_vrf bv_seq bv_fma bv_disp bv_lsu
+WORK ?= $(ROOT)/build/orfs
+FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
+
+# Last flow step per unit
+# The register file is too large to detail-route in about an hour, so it stops
+# after global routing and its check fails.
+PNR_STAGE ?= finish
+PNR_STAGE_bv_vrf ?= grt
+stage = $(or $(PNR_STAGE_$(1)),$(PNR_STAGE))
 
 .PHONY: synth pnr $(addprefix pnr-,$(PNR_UNITS))
 
+# Whole default build, timed at the slow corner before placement
 synth:
 	$(FLOW) DESIGN_NAME=bv_top synth
 	$(FLOW) DESIGN_NAME=bv_top floorplan
-	@grep -h -A3 -E "^(tns|wns)" $(WORK)/reports/asap7/bv_top/base/2_floorplan_final.rpt 2>/dev/null || \
-	  (echo "synth: no timing report" && exit 1)
+	cat $(WORK)/reports/asap7/bv_top/base/2_bv_synth_timing.rpt
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Units one by one, then one table for all of them
+pnr:
+	@status=0; \
+	$(foreach unit,$(PNR_UNITS),$(FLOW) DESIGN_NAME=$(unit) $(call stage,$(unit)) || status=1;) \
+	bash $(ROOT)/scripts/pnr_check.sh $(WORK) $(PNR_UNITS) || status=1; \
+	exit $$status
 
-pnr-%:
-	$(FLOW) DESIGN_NAME=$* finish
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	$(FLOW) DESIGN_NAME=$* $(call stage,$*)
 	bash $(ROOT)/scripts/pnr_check.sh $(WORK) $*

@@ -1,4 +1,4 @@
-# OpenROAD flow configuration, shared by every unit. DESIGN_NAME selects the unit.
+# OpenROAD flow configuration shared by every unit, DESIGN_NAME selects the unit
 export PLATFORM = asap7
 export DESIGN_NAME ?= bv_top
 export DESIGN_NICKNAME = $(DESIGN_NAME)
@@ -6,29 +6,46 @@ export FLOW_VARIANT ?= base
 
 BV_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
-export VERILOG_FILES = $(addprefix $(BV_ROOT)/,$(shell grep -E '\.v$$' $(BV_ROOT)/rtl/bv_top_default.f))
+# Sources
+# The top level reads its build file list. A unit reads its own folder and the
+# shared wrappers, so it builds before the top-level list names it.
+ifeq ($(DESIGN_NAME),bv_top)
+BV_FILELIST ?= $(BV_ROOT)/rtl/bv_top_default.f
+export VERILOG_FILES = $(addprefix $(BV_ROOT)/,$(shell grep -E '^[^-+/#].*\.v$$' $(BV_FILELIST)))
+else
+export VERILOG_FILES = $(sort $(wildcard $(BV_ROOT)/rtl/$(patsubst bv_%,%,$(DESIGN_NAME))/*.v \
+                                        $(BV_ROOT)/rtl/lib/*.v))
+endif
 export VERILOG_INCLUDE_DIRS = $(BV_ROOT)/rtl/include
-export VERILOG_DEFINES = -D SYNTHESIS
 export SDC_FILE = $(BV_ROOT)/syn/bv.sdc
 
+# Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL ?= 1
 
+# Corners
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# The load reorder buffer maps to four register-file macros
-ifneq ($(filter bv_lsu bv_lsu_lrb bv_top,$(DESIGN_NAME)),)
+# Register-file macros
+# Under SYNTHESIS the load reorder buffer maps to fakeregfile_128x64, because the
+# flow refuses memories over 4,096 bits. Every unit reads the macro views so that
+# the shared wrappers elaborate everywhere, and units without one stay macro free.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
-endif
 
+# Floorplan and placement
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP ?= 1
+
+# Reports for make synth and scripts/pnr_check.sh
+export POST_FLOORPLAN_TCL = $(BV_ROOT)/syn/synth_timing.tcl
+export POST_GLOBAL_ROUTE_TCL = $(BV_ROOT)/syn/corner_report.tcl
+export POST_FINAL_REPORT_TCL = $(BV_ROOT)/syn/corner_report.tcl
