@@ -190,6 +190,7 @@ module tb_fma;
 
   always_ff @(posedge clk) begin
     if (vrf_wr_grant) begin
+      if ($test$plusargs("trace")) $display("%0d write slice %0d tag %0d be %h data %h", cycle, fma_wr_slice, fma_wr_tag, fma_wr_be, fma_wr_data);
       for (int b = 0; b < 32; b++) begin
         if (fma_wr_be[b]) vrf[fma_wr_slice][b*8+:8] <= fma_wr_data[b*8+:8];
       end
@@ -198,6 +199,11 @@ module tb_fma;
 
   // Sequencer bookkeeping
   always_ff @(posedge clk) begin
+    if ($test$plusargs("trace"))
+      $display("%0d iv %b fire %b k %0d cnt %0d %0d %0d wres %0d rdv %b grant %b slices %h %h %h qv %b%b", cycle,
+               u_dut.i_valid, u_dut.i_fire, u_dut.i_k, u_dut.opq_count[0], u_dut.opq_count[1],
+               u_dut.opq_count[2], u_dut.wres, fma_rd_valid, vrf_rd_grant, fma_rd_slice[5:0],
+               fma_rd_slice[11:6], fma_rd_slice[17:12], u_dut.q_valid[0], u_dut.q_valid[1]);
     cycle <= cycle + 1;
     if (rst_n) begin
       for (int q = 0; q < 3; q++) begin

@@ -246,7 +246,7 @@ module bv_fma #(
   generate
     for (g = 0; g < NREQ; g = g + 1) begin : g_req
       bv_fma_req #(
-          .DEPTH(4)
+          .DEPTH(6)
       ) u_req (
           .clk(clk),
           .rst_n(rst_n),
@@ -620,9 +620,13 @@ module bv_fma #(
     if (!rst_n) begin
       asm_be <= 32'd0;
       flag_acc <= 5'd0;
+      cmp_wr <= 256'd0;
     end else if (m_valid) begin
       asm_be <= (m_nout & ~m_write) ? m_be : 32'd0;
       flag_acc <= m_last ? 5'd0 : (flag_acc | step_flags);
+      if (m_cmp) begin
+        cmp_wr <= m_last ? 256'd0 : cmp_wr_next;
+      end
     end
   end
 
@@ -630,8 +634,7 @@ module bv_fma #(
     if (m_valid) begin
       asm_data <= pack_data & {{128{m_half}}, {128{~m_half}}};
       if (m_cmp) begin
-        cmp_bits <= m_last ? 256'd0 : cmp_bits_next;
-        cmp_wr   <= m_last ? 256'd0 : cmp_wr_next;
+        cmp_bits <= cmp_bits_next;
       end
     end
   end

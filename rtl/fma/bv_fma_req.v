@@ -3,9 +3,11 @@
 // A job is one operand of one micro-op: a run of absolute slices read in order.
 // A request is raised only with a free queue place counted against reads in
 // flight and with read permission for the slice (and for v0 when the mask is
-// returned with it), and is then held until granted.
+// returned with it), and is then held until granted. Six places let the three
+// requesters of one micro-op run two slices apart on top of the two-cycle read
+// latency, so after a first bank conflict they never meet in one bank again.
 module bv_fma_req #(
-    parameter integer DEPTH = 4
+    parameter integer DEPTH = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -44,6 +46,7 @@ module bv_fma_req #(
 );
 
   localparam integer PTR_W = $clog2(DEPTH);
+  localparam [PTR_W-1:0] LAST_PTR = DEPTH - 1;
 
   reg busy;
   reg [5:0] cur;
@@ -61,17 +64,29 @@ module bv_fma_req #(
   reg [255:0] data_q[0:DEPTH-1];
   reg [31:0] mask_q[0:DEPTH-1];
 
-  wire [63:0] ok_row = seq_rd_ok[tag*64+:64];
-  wire v0_ok = (~v0_set[0] | ok_row[0]) & (~v0_set[1] | ok_row[1]);
+  // An idle requester works straight from the presented job, so consecutive
+  // jobs leave no gap
+  wire start = ~busy & job_valid & job_need;
+  wire active = busy | start;
+  wire [5:0] cur_now = busy ? cur : job_first;
+  wire [5:0] last_now = busy ? last : job_last;
+  wire [3:0] tag_now = busy ? tag : job_tag;
+  wire mask_en_now = busy ? mask_en : job_mask_en;
+  wire [5:0] base_now = busy ? base : job_base;
+  wire [2:0] shift_now = busy ? mask_shift : job_mask_shift;
+  wire [1:0] v0_set_now = busy ? v0_set : job_v0_set;
+
+  wire [63:0] ok_row = seq_rd_ok[tag_now*64+:64];
+  wire v0_ok = (~v0_set_now[0] | ok_row[0]) & (~v0_set_now[1] | ok_row[1]);
   wire room = ({1'b0, count} + {1'b0, in_flight}) < DEPTH;
   wire grant = req_valid & vrf_grant;
 
-  assign req_valid = busy & (hold | (room & ok_row[cur] & (~mask_en | v0_ok)));
-  assign req_slice = cur;
-  assign req_tag = tag;
-  assign req_mask_en = mask_en;
-  assign req_mask_idx = {3'd0, cur - base} << mask_shift;
-  assign job_done = (~busy & job_valid & ~job_need) | (grant & (cur == last));
+  assign req_valid = active & (hold | (room & ok_row[cur_now] & (~mask_en_now | v0_ok)));
+  assign req_slice = cur_now;
+  assign req_tag = tag_now;
+  assign req_mask_en = mask_en_now;
+  assign req_mask_idx = {3'd0, cur_now - base_now} << shift_now;
+  assign job_done = (~busy & job_valid & ~job_need) | (grant & (cur_now == last_now));
 
   // Job walk
   always @(posedge clk or negedge rst_n) begin
@@ -87,22 +102,20 @@ module bv_fma_req #(
       hold <= 1'b0;
     end else begin
       hold <= req_valid & ~vrf_grant;
-      if (!busy) begin
-        if (job_valid && job_need) begin
-          busy <= 1'b1;
-          cur <= job_first;
-          last <= job_last;
-          tag <= job_tag;
-          mask_en <= job_mask_en;
-          base <= job_base;
-          mask_shift <= job_mask_shift;
-          v0_set <= job_v0_set;
-        end
-      end else if (grant) begin
-        cur <= cur + 6'd1;
-        if (cur == last) begin
-          busy <= 1'b0;
-        end
+      if (start) begin
+        last <= job_last;
+        tag <= job_tag;
+        mask_en <= job_mask_en;
+        base <= job_base;
+        mask_shift <= job_mask_shift;
+        v0_set <= job_v0_set;
+      end
+      if (grant) begin
+        cur  <= cur_now + 6'd1;
+        busy <= (cur_now != last_now);
+      end else if (start) begin
+        cur  <= job_first;
+        busy <= 1'b1;
       end
     end
   end
@@ -118,10 +131,10 @@ module bv_fma_req #(
       in_flight <= in_flight + {2'd0, grant} - {2'd0, vrf_valid};
       count <= count + {2'd0, vrf_valid} - {2'd0, opq_pop};
       if (vrf_valid) begin
-        wr_ptr <= wr_ptr + 1'b1;
+        wr_ptr <= (wr_ptr == LAST_PTR) ? {PTR_W{1'b0}} : wr_ptr + 1'b1;
       end
       if (opq_pop) begin
-        rd_ptr <= rd_ptr + 1'b1;
+        rd_ptr <= (rd_ptr == LAST_PTR) ? {PTR_W{1'b0}} : rd_ptr + 1'b1;
       end
     end
   end

@@ -188,7 +188,7 @@ module bv_fma_slot #(
   always @(*) begin
     kill_prod = 1'b0;
     prod_sticky = 1'b0;
-    kill_add = 1'b0;
+    kill_add = add_zero;
     shift = {SHW{1'b0}};
     shift_big = 1'b0;
     if (prod_zero) begin
@@ -196,7 +196,6 @@ module bv_fma_slot #(
       kill_prod = 1'b1;
     end else if (add_zero) begin
       frame_top = prod_top;
-      kill_add  = 1'b1;
     end else if (shift_raw < 0) begin
       frame_top   = add_exp;
       prod_sticky = 1'b1;
