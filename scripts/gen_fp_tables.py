@@ -623,9 +623,10 @@ def dot_exact(src, a, b):
 
 
 def dot_window(src, a, b):
+    """Windowed result and flags, and whether any product lost bits."""
     special = dot_special(src, a, b)
     if special:
-        return special
+        return special + (False,)
     m = DOT_FMT[src][1]
     live = []
     signs = []
@@ -641,7 +642,7 @@ def dot_window(src, a, b):
         prod = (mx << (m + 1 - mx.bit_length())) * (my << (m + 1 - my.bit_length()))
         live.append((sx ^ sy, ax + ay, prod << (46 - 2 * m)))
     if not live:
-        return (0x80000000 if all(signs) else 0), 0
+        return (0x80000000 if all(signs) else 0), 0, False
     anchor = max(item[1] for item in live)
     total = 0
     sticky_any = False
@@ -654,8 +655,8 @@ def dot_window(src, a, b):
         sticky_any = sticky_any or sticky
         total += -term if sign else term
     if total == 0:
-        return 0, NX if sticky_any else 0
-    return round_fp32(Fraction(total) * Fraction(2) ** (anchor - 95), sticky_any)
+        return 0, NX if sticky_any else 0, sticky_any
+    return round_fp32(Fraction(total) * Fraction(2) ** (anchor - 95), sticky_any) + (sticky_any,)
 
 
 def dot_pack(src, elements):
@@ -762,8 +763,10 @@ def gen_dot(path, seed):
     table = Table(path)
     for src in (0, 1, 2):
         for a, b in dot_groups(rng, src, n(700)):
-            exact, _ = dot_exact(src, a, b)
-            result, flags = dot_window(src, a, b)
+            exact, exact_flags = dot_exact(src, a, b)
+            result, flags, truncated = dot_window(src, a, b)
+            # Without truncation the window holds the exact sum
+            assert truncated or (result, flags) == (exact, exact_flags), (a, b)
             table.add("dot4", 2, src, 0, dot_pack(src, a), dot_pack(src, b), exact, result, flags)
     return table.write()
 
