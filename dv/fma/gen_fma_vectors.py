@@ -366,7 +366,8 @@ def make_uop(rng, op, sew, lmul, form, regs, vm, vstart_frac, frm, dest_of=None)
         u["vdw"] = 1
     if form in ("wv", "wf", "n"):
         u["vs2w"] = 1
-    scalar_form = form in ("vf", "wf") or (form == "w" and rng.random() < 0.4)
+    scalar_form = not op.startswith("CVT") and (
+        form in ("vf", "wf") or (form == "w" and rng.random() < 0.4))
     if op in ARITH or op in ("MIN", "MAX", "SGNJ", "SGNJN", "SGNJX") or op in CMPS:
         if scalar_form:
             u["scen"] = 1

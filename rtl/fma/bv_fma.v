@@ -605,8 +605,10 @@ module bv_fma #(
       out_data = (opq_data[REQ_VD] & ~cmp_wr_next) | (cmp_bits_next & cmp_wr_next);
       out_be   = 32'hffff_ffff;
     end else if (m_nout) begin
-      out_data = asm_data | (pack_data & {{128{m_half}}, {128{~m_half}}});
-      out_be   = asm_be | m_be;
+      for (j = 0; j < 32; j = j + 1) begin
+        out_data[j*8+:8] = asm_be[j] ? asm_data[j*8+:8] : pack_data[j*8+:8];
+      end
+      out_be = asm_be | m_be;
     end else begin
       out_data = res_s5;
       out_be   = m_be;
@@ -632,7 +634,7 @@ module bv_fma #(
 
   always @(posedge clk) begin
     if (m_valid) begin
-      asm_data <= pack_data & {{128{m_half}}, {128{~m_half}}};
+      asm_data <= pack_data;
       if (m_cmp) begin
         cmp_bits <= cmp_bits_next;
       end
