@@ -7,6 +7,11 @@ module tb_disp;
   `include "bv_uop.vh"
 
   localparam int NUM_INSNS = 30000;
+`ifdef BV_DISP_ALL_UNITS
+  localparam bit ALL_UNITS = 1'b1;
+`else
+  localparam bit ALL_UNITS = 1'b0;
+`endif
   localparam int TIMEOUT = 400000;
 
   logic clk = 1'b0;
@@ -78,6 +83,10 @@ module tb_disp;
   int n_issue;
   int n_vset;
   int injected_faults;
+  int n_trim;
+  int n_xres;
+  logic [9:0] trim_expect[$];
+  logic [63:0] xres_expect[$];
   int got_faults;
 
   task automatic fail(string msg);
@@ -233,9 +242,9 @@ module tb_disp;
       };
       if (umop != 5'h0 && $urandom_range(3)) r.insn[25] = 1'b1;
       r.rs1 = 64'h10000 + 64'($urandom_range(255)) * 64;
-    end else if (pick < 96) begin
+    end else if (pick < (ALL_UNITS ? 99 : 96)) begin
       // Classes with no unit yet: answered illegal whatever their form
-      r.absent = 1;
+      r.absent = !ALL_UNITS;
       case ($urandom_range(
           3
       ))
@@ -353,6 +362,19 @@ module tb_disp;
       return;
     end
 
+    if (disp_rsp_status == BV_RSP_ACCEPT && disp_rsp_vl_valid && r.insn[6:0] == 7'h07) begin
+      // Trimmed fault-only-first load: the model runs it whole, then takes the new vl
+      n_trim++;
+      if (trim_expect.size() == 0 || trim_expect[0] != disp_rsp_vl) fail("unexpected trim");
+      if (trim_expect.size() != 0) void'(trim_expect.pop_front());
+      if (disp_rsp_vtype != model.get_vtype()) fail("trim changed vtype");
+      model.execute(r.insn, r.rs1, r.rs2, r.frm, r.vxrm, r.vstart, exp);
+      model.set_vl_vtype(disp_rsp_vl, disp_rsp_vtype);
+      if (issued.size() == 0 || !uop_matches(issued[0], r.insn)) fail("trimmed op not issued");
+      else void'(issued.pop_front());
+      return;
+    end
+
     if (r.absent) begin
       n_illegal++;
       if (disp_rsp_status != BV_RSP_ILLEGAL)
@@ -361,7 +383,16 @@ module tb_disp;
     end
 
     model.execute(r.insn, r.rs1, r.rs2, r.frm, r.vxrm, r.vstart, exp);
-    if (model.get_unmodeled()) return;
+    if (model.get_unmodeled()) begin
+      if (issued.size() != 0 && uop_matches(issued[0], r.insn)) void'(issued.pop_front());
+      return;
+    end
+
+    // Addresses from indices or strides may fault in the model; the probe model never faults
+    if (exp.status == BV_RSP_FAULT && disp_rsp_status == BV_RSP_ACCEPT) begin
+      if (issued.size() != 0 && uop_matches(issued[0], r.insn)) void'(issued.pop_front());
+      return;
+    end
 
     if (exp.status != disp_rsp_status || exp.cause != disp_rsp_cause || exp.tval != disp_rsp_tval
         || exp.vl_valid != disp_rsp_vl_valid
@@ -405,7 +436,11 @@ module tb_disp;
       if ((wr & ~u[BV_UOP_WRSET_LSB+:64]) != 64'd0)
         fail($sformatf(
              "insn %h: written slices %h outside WRSET %h", r.insn, wr, u[BV_UOP_WRSET_LSB+:64]));
-      if (r.insn[25] && r.insn[6:0] != 7'h27 && wr != u[BV_UOP_WRSET_LSB+:64])
+      // vcompress writes only as many elements as the mask selects, vslideup none below
+      // its offset
+      if (r.insn[25] && r.insn[6:0] != 7'h27 && wr != u[BV_UOP_WRSET_LSB+:64]
+          && !(r.insn[6:0] == 7'h57 && r.insn[14:12] == 3'd2 && r.insn[31:26] == 6'h17)
+          && !(r.insn[6:0] == 7'h57 && r.insn[14:12] != 3'd0 && r.insn[31:26] == 6'h0e))
         fail($sformatf(
              "insn %h vstart %0d vl %0d: written slices %h, WRSET %h",
              r.insn,
@@ -416,8 +451,18 @@ module tb_disp;
              ));
       if (r.insn[6:0] == 7'h27 && model.store_count() == 0 && r.insn[25])
         fail($sformatf("insn %h: issued store that stores nothing", r.insn));
+      if (u[BV_UOP_XD_BIT]) begin
+        n_xres++;
+        if (xres_expect.size() == 0 || xres_expect[0] != disp_rsp_result)
+          fail($sformatf("insn %h: scalar result %h", r.insn, disp_rsp_result));
+        if (xres_expect.size() != 0) void'(xres_expect.pop_front());
+      end else if (exp.has_result && !exp.vl_valid) begin
+        fail($sformatf("insn %h: scalar result expected from an issued op", r.insn));
+      end
     end else if (wr != 64'd0 || model.store_count() != 0) begin
       fail($sformatf("insn %h vstart %0d: accepted with effects but not issued", r.insn, r.vstart));
+    end else if (exp.has_result && !exp.vl_valid && exp.result != disp_rsp_result) begin
+      fail($sformatf("insn %h: result %h, expected %h", r.insn, disp_rsp_result, exp.result));
     end
   endtask
 
@@ -433,6 +478,9 @@ module tb_disp;
   bit ans_fault_q[$];
   logic [8:0] ans_k_q[$];
   int ans_timer;
+  bit ans_trim_q[$];
+  int xres_delay[$];
+  int xres_timer;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -488,6 +536,20 @@ module tb_disp;
 
       // Sequencer
       seq_iss_ready <= ($urandom_range(3) != 0);
+      xres_valid <= 1'b0;
+      if (disp_iss_valid && seq_iss_ready && disp_iss_uop[BV_UOP_XD_BIT])
+        xres_delay.push_back($urandom_range(1, 6));
+      if (xres_delay.size() != 0) begin
+        if (xres_timer >= xres_delay[0]) begin
+          logic [63:0] data;
+          data = {$urandom, $urandom};
+          xres_valid <= 1'b1;
+          xres_data  <= data;
+          xres_expect.push_back(data);
+          void'(xres_delay.pop_front());
+          xres_timer <= 0;
+        end else xres_timer <= xres_timer + 1;
+      end
       if (disp_iss_valid && seq_iss_ready) begin
         issued.push_back(disp_iss_uop);
         seq_iss_tag <= seq_iss_tag + 1'b1;
@@ -501,8 +563,26 @@ module tb_disp;
         if (disp_prb_uop != disp_iss_uop || disp_prb_tag != seq_iss_tag)
           fail("probe and issue differ");
         ans_delay.push_back($urandom_range(1, 8));
-        ans_fault_q.push_back($urandom_range(14) == 0);
-        ans_k_q.push_back(disp_prb_uop[BV_UOP_VSTART_LSB+:9]);
+        begin
+          int first;
+          int len;
+          bit ff;
+          first = int'(disp_prb_uop[BV_UOP_VSTART_LSB+:9]);
+          len = int'(disp_prb_uop[BV_UOP_VL_LSB+:10]);
+          ff = disp_prb_uop[BV_UOP_UNIT_LSB+:3] == BV_UNIT_LD
+              && disp_prb_uop[BV_UOP_MOP_LSB+:2] == 2'b00
+              && disp_prb_uop[BV_UOP_UMOP_LSB+:5] == 5'h10;
+          if (ff && len - first > 1 && $urandom_range(2) == 0) begin
+            ans_fault_q.push_back(1'b0);
+            ans_trim_q.push_back(1'b1);
+            ans_k_q.push_back(9'($urandom_range(first + 1, len - 1)));
+            trim_expect.push_back(10'(ans_k_q[$]));
+          end else begin
+            ans_fault_q.push_back(!ff && $urandom_range(14) == 0);
+            ans_trim_q.push_back(1'b0);
+            ans_k_q.push_back(9'(first));
+          end
+        end
       end
       if (ans_delay.size() != 0) begin
         if (ans_timer >= ans_delay[0]) begin
@@ -529,6 +609,7 @@ module tb_disp;
     gap = 0;
     trap_wait = 0;
     ans_timer = 0;
+    xres_timer = 0;
     xres_data = '0;
     lsu_ans_fault = 1'b0;
     lsu_ans_cause = '0;

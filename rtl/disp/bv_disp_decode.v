@@ -65,18 +65,24 @@ module bv_disp_decode (
   `include "bv_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Units present in this build; enabling one is a one-line change
-  localparam integer BV_DISP_HAS_IALU = 0;
-  localparam integer BV_DISP_HAS_IMUL = 0;
-  localparam integer BV_DISP_HAS_FMA = 1;
-  localparam integer BV_DISP_HAS_FDIV = 0;
-  localparam integer BV_DISP_HAS_DOT = 0;
-  localparam integer BV_DISP_HAS_PERM = 0;
-  localparam integer BV_DISP_HAS_LSU = 1;
-  localparam integer BV_DISP_HAS_LSU_STRIDE = 0;
-  localparam integer BV_DISP_HAS_LSU_INDEX = 0;
-  localparam integer BV_DISP_HAS_LSU_SEGMENT = 0;
-  localparam integer BV_DISP_HAS_LSU_FF = 0;
+  // Units present in bv_top; enabling one is a one-line change. The dispatch testbench
+  // defines BV_DISP_ALL_UNITS to check the decode of every class before its unit exists.
+`ifdef BV_DISP_ALL_UNITS
+  localparam integer BV_DISP_ALL = 1;
+`else
+  localparam integer BV_DISP_ALL = 0;
+`endif
+  localparam integer BV_DISP_HAS_IALU = BV_DISP_ALL | 0;
+  localparam integer BV_DISP_HAS_IMUL = BV_DISP_ALL | 0;
+  localparam integer BV_DISP_HAS_FMA = BV_DISP_ALL | 1;
+  localparam integer BV_DISP_HAS_FDIV = BV_DISP_ALL | 0;
+  localparam integer BV_DISP_HAS_DOT = BV_DISP_ALL | 0;
+  localparam integer BV_DISP_HAS_PERM = BV_DISP_ALL | 0;
+  localparam integer BV_DISP_HAS_LSU = BV_DISP_ALL | 1;
+  localparam integer BV_DISP_HAS_LSU_STRIDE = BV_DISP_ALL | 0;
+  localparam integer BV_DISP_HAS_LSU_INDEX = BV_DISP_ALL | 0;
+  localparam integer BV_DISP_HAS_LSU_SEGMENT = BV_DISP_ALL | 0;
+  localparam integer BV_DISP_HAS_LSU_FF = BV_DISP_ALL | 0;
 
   // Major opcodes and OP-V operand forms
   localparam [6:0] OPC_LOAD_FP = 7'h07;
@@ -914,21 +920,22 @@ module bv_disp_decode (
 
     // Unit availability
     if (dec_cfg) unit_ok = 1'b1;
-    else case (dec_unit)
-      BV_UNIT_IALU: unit_ok = (BV_DISP_HAS_IALU != 0);
-      BV_UNIT_IMUL: unit_ok = (BV_DISP_HAS_IMUL != 0);
-      BV_UNIT_FMA:  unit_ok = (BV_DISP_HAS_FMA != 0);
-      BV_UNIT_FDIV: unit_ok = (BV_DISP_HAS_FDIV != 0);
-      BV_UNIT_DOT:  unit_ok = (BV_DISP_HAS_DOT != 0) && (BV_HAS_DOT != 0);
-      BV_UNIT_PERM: unit_ok = (BV_DISP_HAS_PERM != 0);
-      default: begin
-        unit_ok = (BV_DISP_HAS_LSU != 0);
-        if (field_mop == BV_MOP_STRIDE && BV_DISP_HAS_LSU_STRIDE == 0) unit_ok = 1'b0;
-        if (mem_index && BV_DISP_HAS_LSU_INDEX == 0) unit_ok = 1'b0;
-        if (!mem_whole && field_nf != 3'd0 && BV_DISP_HAS_LSU_SEGMENT == 0) unit_ok = 1'b0;
-        if (mem_ff && BV_DISP_HAS_LSU_FF == 0) unit_ok = 1'b0;
-      end
-    endcase
+    else
+      case (dec_unit)
+        BV_UNIT_IALU: unit_ok = (BV_DISP_HAS_IALU != 0);
+        BV_UNIT_IMUL: unit_ok = (BV_DISP_HAS_IMUL != 0);
+        BV_UNIT_FMA:  unit_ok = (BV_DISP_HAS_FMA != 0);
+        BV_UNIT_FDIV: unit_ok = (BV_DISP_HAS_FDIV != 0);
+        BV_UNIT_DOT:  unit_ok = (BV_DISP_HAS_DOT != 0) && (BV_HAS_DOT != 0);
+        BV_UNIT_PERM: unit_ok = (BV_DISP_HAS_PERM != 0);
+        default: begin
+          unit_ok = (BV_DISP_HAS_LSU != 0);
+          if (field_mop == BV_MOP_STRIDE && BV_DISP_HAS_LSU_STRIDE == 0) unit_ok = 1'b0;
+          if (mem_index && BV_DISP_HAS_LSU_INDEX == 0) unit_ok = 1'b0;
+          if (!mem_whole && field_nf != 3'd0 && BV_DISP_HAS_LSU_SEGMENT == 0) unit_ok = 1'b0;
+          if (mem_ff && BV_DISP_HAS_LSU_FF == 0) unit_ok = 1'b0;
+        end
+      endcase
 
     // Issue or answer at once
     // A scalar move runs on element 0 but only while vstart < vl
@@ -956,7 +963,7 @@ module bv_disp_decode (
     if (dec_vd_kind >= BV_RANGE_MASK) dec_vd_emul = 5'sd0;
     if (dec_vs1_kind >= BV_RANGE_MASK) dec_vs1_emul = 5'sd0;
     if (dec_vs2_kind >= BV_RANGE_MASK) dec_vs2_emul = 5'sd0;
-    if (vs2_ew[2]) wide_fail = 1'b1;
+    if (vd_ew[2] || vs1_ew[2] || vs2_ew[2]) wide_fail = 1'b1;
     if (wide_fail) dec_bad = 1'b1;
     dec_vd_ewb  = (dec_vd_kind == BV_RANGE_MASK) ? 3'd0 : vd_ew + 3'd3;
     dec_vs1_ewb = (dec_vs1_kind == BV_RANGE_MASK) ? 3'd0 : vs1_ew + 3'd3;

@@ -89,67 +89,45 @@ module bv_disp_group (
     end
   endfunction
 
-  // Slice range of one operand as {first, last}, both absolute
-  function [13:0] slice_range;
-    input [4:0] reg_num;
+  // First and last slice of one field group, relative to its first register
+  function [7:0] slice_offsets;
     input [2:0] kind;
     input [2:0] u;
     input signed [4:0] emul;
-    input [6:0] extra;
     input [8:0] vstart;
     input [9:0] vl_m1;
-    reg [3:0] first;
-    reg [3:0] last;
-    reg [6:0] lo;
-    reg [6:0] hi;
     begin
       case (kind)
-        BV_RANGE_GROUP: begin
-          first = first_off(u, vstart);
-          last  = last_off(u, vl_m1);
-        end
-        BV_RANGE_PREFIX: begin
-          first = 4'd0;
-          last  = last_off(u, vl_m1);
-        end
-        BV_RANGE_ALL: begin
-          first = 4'd0;
-          last  = group_end(emul);
-        end
-        BV_RANGE_WHOLE: begin
-          first = first_off(u, vstart);
-          last  = group_end(emul);
-        end
-        BV_RANGE_MASK: begin
-          first = first_off(3'd5, vstart);
-          last  = last_off(3'd5, vl_m1);
-        end
-        BV_RANGE_MASKLS: begin
-          first = first_off(3'd0, vstart);
-          last  = last_off(3'd5, vl_m1);
-        end
-        BV_RANGE_REG: begin
-          first = 4'd0;
-          last  = 4'd1;
-        end
-        default: begin
-          first = 4'd0;
-          last  = 4'd0;
-        end
+        BV_RANGE_GROUP: slice_offsets = {first_off(u, vstart), last_off(u, vl_m1)};
+        BV_RANGE_PREFIX: slice_offsets = {4'd0, last_off(u, vl_m1)};
+        BV_RANGE_ALL: slice_offsets = {4'd0, group_end(emul)};
+        BV_RANGE_WHOLE: slice_offsets = {first_off(u, vstart), group_end(emul)};
+        BV_RANGE_MASK: slice_offsets = {first_off(3'd5, vstart), last_off(3'd5, vl_m1)};
+        BV_RANGE_MASKLS: slice_offsets = {first_off(3'd0, vstart), last_off(3'd5, vl_m1)};
+        BV_RANGE_REG: slice_offsets = {4'd0, 4'd1};
+        default: slice_offsets = 8'd0;
       endcase
-      lo = {1'b0, reg_num, 1'b0} + {3'd0, first};
-      hi = {1'b0, reg_num, 1'b0} + {3'd0, last} + extra;
-      if (hi[6]) hi = 7'd63;
-      slice_range = {lo, hi};
     end
   endfunction
 
-  function [63:0] range_set;
-    input [13:0] range;
+  // Slices of every field group. The groups of a segment access repeat every
+  // 2^field_log2 slices, and each holds its slices first to last.
+  function [63:0] field_set;
+    input [4:0] reg_num;
+    input [7:0] offsets;
+    input [2:0] field_log2;
+    input [3:0] fields;
     integer a;
+    reg [6:0] rel;
+    reg [3:0] inner;
+    reg [6:0] index;
     begin
       for (a = 0; a < 64; a = a + 1) begin
-        range_set[a] = (a[6:0] >= range[13:7]) && (a[6:0] <= range[6:0]);
+        rel = a[6:0] - {1'b0, reg_num, 1'b0};
+        inner = rel[3:0] & ((4'd1 << field_log2) - 4'd1);
+        index = rel >> field_log2;
+        field_set[a] = !rel[6] && (index < {3'd0, fields}) && (inner >= offsets[7:4])
+            && (inner <= offsets[3:0]);
       end
     end
   endfunction
@@ -171,7 +149,6 @@ module bv_disp_group (
   wire [3:0] vs1_regs = group_regs(dec_vs1_emul);
   wire [3:0] vs2_regs = group_regs(dec_vs2_emul);
   wire [7:0] vd_span = {4'd0, dec_vd_fields} * {4'd0, vd_regs};
-  wire [6:0] vd_extra = {vd_span[5:0], 1'b0} - {2'd0, vd_regs, 1'b0};
 
   // EMUL range and alignment
   function group_fail;
@@ -236,17 +213,50 @@ module bv_disp_group (
   assign grp_bad = fail_align || fail_span || fail_overlap || fail_v0;
 
   // Slice sets
-  wire [63:0] set_vd = range_set(
-      slice_range(grp_vd, dec_vd_kind, dec_vd_u, dec_vd_emul, vd_extra, grp_vstart, cfg_vl_m1)
+  function [2:0] field_log2;
+    input signed [4:0] emul;
+    begin
+      case (emul)
+        5'sd1:   field_log2 = 3'd2;
+        5'sd2:   field_log2 = 3'd3;
+        5'sd3:   field_log2 = 3'd4;
+        default: field_log2 = 3'd1;
+      endcase
+    end
+  endfunction
+
+  wire [63:0] set_vd = field_set(
+      grp_vd,
+      slice_offsets(
+          dec_vd_kind, dec_vd_u, dec_vd_emul, grp_vstart, cfg_vl_m1
+      ),
+      field_log2(
+          dec_vd_emul
+      ),
+      dec_vd_fields
   );
-  wire [63:0] set_vs1 = range_set(
-      slice_range(grp_vs1, dec_vs1_kind, dec_vs1_u, dec_vs1_emul, 7'd0, grp_vstart, cfg_vl_m1)
+  wire [63:0] set_vs1 = field_set(
+      grp_vs1,
+      slice_offsets(
+          dec_vs1_kind, dec_vs1_u, dec_vs1_emul, grp_vstart, cfg_vl_m1
+      ),
+      field_log2(
+          dec_vs1_emul
+      ),
+      4'd1
   );
-  wire [63:0] set_vs2 = range_set(
-      slice_range(grp_vs2, dec_vs2_kind, dec_vs2_u, dec_vs2_emul, 7'd0, grp_vstart, cfg_vl_m1)
+  wire [63:0] set_vs2 = field_set(
+      grp_vs2,
+      slice_offsets(
+          dec_vs2_kind, dec_vs2_u, dec_vs2_emul, grp_vstart, cfg_vl_m1
+      ),
+      field_log2(
+          dec_vs2_emul
+      ),
+      4'd1
   );
-  wire [63:0] set_v0 = range_set(
-      slice_range(5'd0, BV_RANGE_MASK, 3'd5, 5'sd0, 7'd0, grp_vstart, cfg_vl_m1)
+  wire [63:0] set_v0 = field_set(
+      5'd0, slice_offsets(BV_RANGE_MASK, 3'd5, 5'sd0, grp_vstart, cfg_vl_m1), 3'd1, 4'd1
   );
 
   assign grp_rdset = ({64{dec_vs1_en}} & set_vs1) | ({64{dec_vs2_en}} & set_vs2)
