@@ -146,12 +146,12 @@ module tb_fma;
   logic [2:0] grant_coin;
   always_ff @(posedge clk) begin
     bank_blocked <= random_delays ? 8'($urandom) & 8'($urandom) : 8'd0;
-    grant_coin <= random_delays ? 3'($urandom) | 3'($urandom) : 3'b111;
+    grant_coin   <= random_delays ? 3'($urandom) | 3'($urandom) : 3'b111;
   end
 
   always_comb begin
     logic [7:0] used;
-    logic [3:0] age[3];
+    logic [3:0] age  [3];
     used = bank_blocked;
     vrf_rd_grant = 3'd0;
     for (int q = 0; q < 3; q++) begin
@@ -169,9 +169,9 @@ module tb_fma;
     end
   end
 
-  logic [2:0] rd_v1;
-  logic [255:0] rd_d1[3];
-  logic [31:0] rd_m1[3];
+  logic [  2:0] rd_v1;
+  logic [255:0] rd_d1 [3];
+  logic [ 31:0] rd_m1 [3];
   always_ff @(posedge clk) begin
     for (int q = 0; q < 3; q++) begin
       rd_v1[q] <= rst_n && vrf_rd_grant[q];
@@ -190,7 +190,15 @@ module tb_fma;
 
   always_ff @(posedge clk) begin
     if (vrf_wr_grant) begin
-      if ($test$plusargs("trace")) $display("%0d write slice %0d tag %0d be %h data %h", cycle, fma_wr_slice, fma_wr_tag, fma_wr_be, fma_wr_data);
+      if ($test$plusargs("trace"))
+        $display(
+            "%0d write slice %0d tag %0d be %h data %h",
+            cycle,
+            fma_wr_slice,
+            fma_wr_tag,
+            fma_wr_be,
+            fma_wr_data
+        );
       for (int b = 0; b < 32; b++) begin
         if (fma_wr_be[b]) vrf[fma_wr_slice][b*8+:8] <= fma_wr_data[b*8+:8];
       end
@@ -200,10 +208,24 @@ module tb_fma;
   // Sequencer bookkeeping
   always_ff @(posedge clk) begin
     if ($test$plusargs("trace"))
-      $display("%0d iv %b fire %b k %0d cnt %0d %0d %0d wres %0d rdv %b grant %b slices %h %h %h qv %b%b", cycle,
-               u_dut.i_valid, u_dut.i_fire, u_dut.i_k, u_dut.opq_count[0], u_dut.opq_count[1],
-               u_dut.opq_count[2], u_dut.wres, fma_rd_valid, vrf_rd_grant, fma_rd_slice[5:0],
-               fma_rd_slice[11:6], fma_rd_slice[17:12], u_dut.q_valid[0], u_dut.q_valid[1]);
+      $display(
+          "%0d iv %b fire %b k %0d cnt %0d %0d %0d wres %0d rdv %b grant %b slices %h %h %h qv %b%b",
+          cycle,
+          u_dut.i_valid,
+          u_dut.i_fire,
+          u_dut.i_k,
+          u_dut.opq_count[0],
+          u_dut.opq_count[1],
+          u_dut.opq_count[2],
+          u_dut.wres,
+          fma_rd_valid,
+          vrf_rd_grant,
+          fma_rd_slice[5:0],
+          fma_rd_slice[11:6],
+          fma_rd_slice[17:12],
+          u_dut.q_valid[0],
+          u_dut.q_valid[1]
+      );
     cycle <= cycle + 1;
     if (rst_n) begin
       for (int q = 0; q < 3; q++) begin
@@ -259,7 +281,7 @@ module tb_fma;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seq_fma_valid <= 1'b0;
-      launch_wait <= 0;
+      launch_wait   <= 0;
     end else if (seq_fma_valid && !fma_ready) begin
       seq_fma_valid <= 1'b1;
     end else begin
@@ -270,8 +292,8 @@ module tb_fma;
         launch_wait <= launch_wait - 1;
       end else if (next < n_uops && (live + (seq_fma_valid && fma_ready ? 1 : 0)) < 16) begin
         seq_fma_valid <= 1'b1;
-        seq_alu_uop <= uops[next];
-        seq_alu_tag <= 4'(head_tag + 4'(live + ((seq_fma_valid && fma_ready) ? 1 : 0)));
+        seq_alu_uop   <= uops[next];
+        seq_alu_tag   <= 4'(head_tag + 4'(live + ((seq_fma_valid && fma_ready) ? 1 : 0)));
         if (random_delays && $urandom % 3 == 0) launch_wait <= $urandom % 6;
       end
     end
@@ -294,7 +316,9 @@ module tb_fma;
     logic [255:0] value;
     got = 0;
     n_uops = 0;
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       void'($fgets(line, fd));
       if (line.len() < 1 || line[0] == "#") continue;
       if (line[0] == "G") begin
@@ -308,9 +332,29 @@ module tb_fma;
         expect_vrf[s] = value;
       end else if (line[0] == "U") begin
         logic [BV_UOP_W-1:0] u;
-        void'($sscanf(line, "U %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %h %d", op, sew, vd,
-                      vs1, vs2, vm, vdw, vs2w, vs1en, vs2en, vdrd, scen, vl, vstart, frm, scalar,
-                      rdset, wrset, flags));
+        void'($sscanf(
+            line,
+            "U %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %h %d",
+            op,
+            sew,
+            vd,
+            vs1,
+            vs2,
+            vm,
+            vdw,
+            vs2w,
+            vs1en,
+            vs2en,
+            vdrd,
+            scen,
+            vl,
+            vstart,
+            frm,
+            scalar,
+            rdset,
+            wrset,
+            flags
+        ));
         u = '0;
         u[BV_UOP_UNIT_LSB+:BV_UNIT_W] = BV_UNIT_FMA;
         u[BV_UOP_OP_LSB+:BV_UOP_OP_W] = 6'(op);
@@ -352,8 +396,8 @@ module tb_fma;
     #1 rst_n = 1'b0;
     for (int t = 0; t < 16; t++) begin
       live_tag[t] = 1'b0;
-      pend_rd[t] = '0;
-      pend_wr[t] = '0;
+      pend_rd[t]  = '0;
+      pend_wr[t]  = '0;
     end
     head_tag = 4'($urandom % 16);
     repeat (3) @(posedge clk);
@@ -362,8 +406,7 @@ module tb_fma;
     while (completed < n_uops && cycle - start < GROUP_CYCLES) @(posedge clk);
     repeat (4) @(posedge clk);
     if (completed < n_uops) begin
-      $display("ERROR %s: watchdog, %0d of %0d micro-ops completed", group_name, completed,
-               n_uops);
+      $display("ERROR %s: watchdog, %0d of %0d micro-ops completed", group_name, completed, n_uops);
       group_errors++;
     end
     for (int s = 0; s < 64; s++) begin
@@ -376,7 +419,7 @@ module tb_fma;
       end
     end
     if (perf) begin
-      int slices;
+      int  slices;
       real rate;
       slices = 0;
       for (int u = 0; u < n_uops; u++) slices += $countones(uop_wrset[u]);

@@ -66,6 +66,7 @@ module bv_fma #(
   localparam integer REQ_VS2 = 1;
   localparam integer REQ_VD = 2;
   localparam integer WBUF_DEPTH = 8;
+  localparam [3:0] WBUF_LIMIT = 4'd8;
   localparam [1:0] SRC_VS1 = 2'd0;
   localparam [1:0] SRC_VS2 = 2'd1;
 
@@ -134,8 +135,11 @@ module bv_fma #(
   // First and last step
   wire [2:0] dec_step_shift = 3'd5 - {1'b0, dec_lw};
   wire [9:0] dec_vl_last = uop_vl - 10'd1;
+  // A legal group has at most 16 steps, so the upper bits of the step index are zero
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [9:0] dec_k0_full = {1'b0, uop_vstart} >> dec_step_shift;
   wire [9:0] dec_kn_full = dec_vl_last >> dec_step_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [4:0] dec_k0 = dec_k0_full[4:0];
   wire [4:0] dec_kn = dec_kn_full[4:0];
 
@@ -310,10 +314,10 @@ module bv_fma #(
       if (job_done[REQ_VS2] && req_ptr[REQ_VS2] == j[0]) begin
         v0_rem_next[j] = 64'd0;
       end
-      union_now = v0_rem[j];
+      union_now  = v0_rem[j];
       union_next = v0_rem_next[j];
       for (i = 0; i < NREQ; i = i + 1) begin
-        union_now = union_now | rem[i][j];
+        union_now  = union_now | rem[i][j];
         union_next = union_next | rem_next[i][j];
       end
       rdb_new[j] = union_now & ~union_next;
@@ -345,7 +349,7 @@ module bv_fma #(
   wire vd_ok = i_cmp ? (~i_last | ({1'b0, opq_count[REQ_VD]} > {1'b0, cmp_old_pend})) :
       (~need_vd | (opq_count[REQ_VD] != 3'd0 && cmp_old_pend == 3'd0));
   wire i_fire = i_valid & (~need_vs1 | (opq_count[REQ_VS1] != 3'd0)) &
-      (~need_vs2 | (opq_count[REQ_VS2] != 3'd0)) & vd_ok & (~i_write | (wres < WBUF_DEPTH));
+      (~need_vs2 | (opq_count[REQ_VS2] != 3'd0)) & vd_ok & (~i_write | (wres < WBUF_LIMIT));
 
   assign opq_pop[REQ_VS1] = i_fire & need_vs1 & (~q_vs1_narrow[iss_ptr] | i_half | i_last);
   assign opq_pop[REQ_VS2] = i_fire & need_vs2 & (~q_vs2_narrow[iss_ptr] | i_half | i_last);
@@ -357,13 +361,16 @@ module bv_fma #(
   reg [15:0] slot_sel;
   reg [31:0] i_be;
   reg [31:0] i_mask_bits;
-  reg [9:0] elem_idx;
-  reg [4:0] n_elem;
-  reg [3:0] lane_of;
-  reg [3:0] slot_of;
-  reg [5:0] byte_pos;
-  reg [4:0] ebytes;
-  reg [8:0] cmp_base;
+  reg [ 9:0] elem_idx;
+  reg [ 4:0] n_elem;
+  reg [ 1:0] lane_of;
+  reg [ 1:0] slot_of;
+  // Byte positions and compare bases stay below 32 and 256 for legal groups
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [ 5:0] byte_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [ 4:0] ebytes;
+  reg [ 8:0] cmp_base;
 
   always @(*) begin
     n_elem = 5'd16 >> (i_lw - 2'd1);
@@ -387,21 +394,21 @@ module bv_fma #(
       // Lane slot of element j
       case (i_lw)
         FMA_FMT_D: begin
-          lane_of = j[3:0];
-          slot_of = 4'd0;
+          lane_of = j[1:0];
+          slot_of = 2'd0;
         end
         FMA_FMT_S: begin
-          lane_of = {1'b0, j[3:1]};
-          slot_of = {3'd0, j[0]};
+          lane_of = j[2:1];
+          slot_of = {1'b0, j[0]};
         end
         default: begin
-          lane_of = {2'd0, j[3:2]};
-          slot_of = {2'd0, j[1:0]};
+          lane_of = j[3:2];
+          slot_of = j[1:0];
         end
       endcase
       if (j < n_elem) begin
-        slot_act[{lane_of[1:0], slot_of[1:0]}] = elem_act[j];
-        slot_sel[{lane_of[1:0], slot_of[1:0]}] = elem_sel[j];
+        slot_act[{lane_of, slot_of}] = elem_act[j];
+        slot_sel[{lane_of, slot_of}] = elem_sel[j];
       end
       // Destination bytes
       if (i_nout) begin
@@ -411,7 +418,7 @@ module bv_fma #(
       end
       for (i = 0; i < 8; i = i + 1) begin
         if (i < ebytes && elem_act[j]) begin
-          i_be[byte_pos+i] = 1'b1;
+          i_be[byte_pos[4:0]+i[4:0]] = 1'b1;
         end
       end
     end
@@ -461,9 +468,9 @@ module bv_fma #(
   reg [255:0] opa_s0;
   reg [255:0] opb_s0;
   reg [255:0] opc_s0;
-  reg [23:0] ctl_s0;
-  reg [15:0] act_s0;
-  reg [15:0] sel_s0;
+  reg [ 23:0] ctl_s0;
+  reg [ 15:0] act_s0;
+  reg [ 15:0] sel_s0;
 
   always @(posedge clk) begin
     if (i_fire) begin
@@ -485,8 +492,8 @@ module bv_fma #(
 
   // Lanes
   wire [255:0] res_s5;
-  wire [4:0] lane_flags[0:4-1];
-  wire [3:0] lane_cmp[0:4-1];
+  wire [  4:0] lane_flags[0:4-1];
+  wire [  3:0] lane_cmp  [0:4-1];
 
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_lane
@@ -548,7 +555,9 @@ module bv_fma #(
   wire m_nout = m5[META_W-46];
   wire m_half = m5[META_W-47];
   wire m_cmp = m5[META_W-48];
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [8:0] m_base = m5[META_W-49-:9];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] m_lw = m5[META_W-58-:2];
   wire [15:0] m_act = m5[15:0];
 
@@ -571,17 +580,17 @@ module bv_fma #(
     case (m_lw)
       FMA_FMT_D: begin
         for (j = 0; j < 4; j = j + 1) begin
-          pack_data[({1'b0, m_half, 2'd0}+j)*32+:32] = res_s5[j*64+:32];
+          pack_data[{1'b0, m_half, j[1:0]}*32+:32] = res_s5[j*64+:32];
         end
       end
       FMA_FMT_S: begin
         for (j = 0; j < 8; j = j + 1) begin
-          pack_data[({m_half, 3'd0}+j)*16+:16] = res_s5[j*32+:16];
+          pack_data[{m_half, j[2:0]}*16+:16] = res_s5[j*32+:16];
         end
       end
       default: begin
         for (j = 0; j < 16; j = j + 1) begin
-          pack_data[({m_half, 4'd0}+j)*8+:8] = res_s5[j*16+:8];
+          pack_data[{m_half, j[3:0]}*8+:8] = res_s5[j*16+:8];
         end
       end
     endcase
@@ -594,11 +603,11 @@ module bv_fma #(
       endcase
     end
     cmp_bits_next = cmp_bits;
-    cmp_wr_next = cmp_wr;
+    cmp_wr_next   = cmp_wr;
     for (j = 0; j < 16; j = j + 1) begin
       if (m_act[j]) begin
-        cmp_bits_next[m_base+j] = step_cmp[j];
-        cmp_wr_next[m_base+j]   = 1'b1;
+        cmp_bits_next[m_base[7:0]+j[7:0]] = step_cmp[j];
+        cmp_wr_next[m_base[7:0]+j[7:0]]   = 1'b1;
       end
     end
     if (m_cmp) begin
@@ -620,11 +629,11 @@ module bv_fma #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      asm_be <= 32'd0;
+      asm_be   <= 32'd0;
       flag_acc <= 5'd0;
-      cmp_wr <= 256'd0;
+      cmp_wr   <= 256'd0;
     end else if (m_valid) begin
-      asm_be <= (m_nout & ~m_write) ? m_be : 32'd0;
+      asm_be   <= (m_nout & ~m_write) ? m_be : 32'd0;
       flag_acc <= m_last ? 5'd0 : (flag_acc | step_flags);
       if (m_cmp) begin
         cmp_wr <= m_last ? 256'd0 : cmp_wr_next;
@@ -745,7 +754,7 @@ module bv_fma #(
         for (j = 0; j < NREQ; j = j + 1) begin
           rem[j][i] <= rem_next[j][i];
         end
-        v0_rem[i] <= v0_rem_next[i];
+        v0_rem[i]   <= v0_rem_next[i];
         rdb_pend[i] <= ((fma_rdb_valid && rdb_sel == i[0]) ? 64'd0 : rdb_pend[i]) | rdb_new[i];
       end
       for (i = 0; i < NREQ; i = i + 1) begin
@@ -779,17 +788,19 @@ module bv_fma #(
         q_issued[q_wr_ptr] <= 1'b0;
         q_req_done[q_wr_ptr] <= {NREQ{1'b0}};
         q_wr_ptr <= ~q_wr_ptr;
-        rem[REQ_VS1][q_wr_ptr] <= uop_vs1_en ?
-            range_mask({uop_vs1, 1'b0} + (dec_vs1_narrow ? {2'd0, dec_k0[4:1]} : {1'b0, dec_k0}),
-                       {uop_vs1, 1'b0} + (dec_vs1_narrow ? {2'd0, dec_kn[4:1]} : {1'b0, dec_kn})) :
-            64'd0;
-        rem[REQ_VS2][q_wr_ptr] <= uop_vs2_en ?
-            range_mask({uop_vs2, 1'b0} + (dec_vs2_narrow ? {2'd0, dec_k0[4:1]} : {1'b0, dec_k0}),
-                       {uop_vs2, 1'b0} + (dec_vs2_narrow ? {2'd0, dec_kn[4:1]} : {1'b0, dec_kn})) :
-            64'd0;
-        rem[REQ_VD][q_wr_ptr] <= ~uop_vd_rd ? 64'd0 :
-            (dec_cmp ? range_mask({uop_vd, 1'b0}, {uop_vd, 1'b0}) :
-                       range_mask({uop_vd, 1'b0} + {1'b0, dec_k0}, {uop_vd, 1'b0} + {1'b0, dec_kn}));
+        rem[REQ_VS1][q_wr_ptr] <= uop_vs1_en ? range_mask(
+            {uop_vs1, 1'b0} + (dec_vs1_narrow ? {2'd0, dec_k0[4:1]} : {1'b0, dec_k0}),
+            {uop_vs1, 1'b0} + (dec_vs1_narrow ? {2'd0, dec_kn[4:1]} : {1'b0, dec_kn})
+        ) : 64'd0;
+        rem[REQ_VS2][q_wr_ptr] <= uop_vs2_en ? range_mask(
+            {uop_vs2, 1'b0} + (dec_vs2_narrow ? {2'd0, dec_k0[4:1]} : {1'b0, dec_k0}),
+            {uop_vs2, 1'b0} + (dec_vs2_narrow ? {2'd0, dec_kn[4:1]} : {1'b0, dec_kn})
+        ) : 64'd0;
+        rem[REQ_VD][q_wr_ptr] <= ~uop_vd_rd ? 64'd0 : (dec_cmp ? range_mask(
+            {uop_vd, 1'b0}, {uop_vd, 1'b0}
+        ) : range_mask(
+            {uop_vd, 1'b0} + {1'b0, dec_k0}, {uop_vd, 1'b0} + {1'b0, dec_kn}
+        ));
         v0_rem[q_wr_ptr] <= uop_vm ? 64'd0 : {62'd0, uop_v0_set};
       end
     end

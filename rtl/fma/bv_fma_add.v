@@ -17,7 +17,7 @@ module bv_fma_add #(
   wire add_wins = eff_sub & diff_pa[SW];
 
   // The larger operand sets the sign of a difference
-  assign mag = ~eff_sub ? total : (add_wins ? diff_ap : diff_pa[SW-1:0]);
+  assign mag  = ~eff_sub ? total : (add_wins ? diff_ap : diff_pa[SW-1:0]);
   assign sign = add_wins ? sign_add : sign_prod;
 
 endmodule

@@ -1,7 +1,7 @@
 // Addend alignment against the product frame, with sticky
 module bv_fma_align #(
-    parameter integer AW = 64,
-    parameter integer SW = 162,
+    parameter integer AW  = 64,
+    parameter integer SW  = 162,
     parameter integer SHW = 8
 ) (
     input wire [AW-1:0] mc,

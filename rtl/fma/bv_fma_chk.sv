@@ -32,8 +32,9 @@ module bv_fma_chk (
     wire [5:0] slice = fma_rd_slice[q*6+:6];
     wire [3:0] tag = fma_rd_tag[q*4+:4];
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        fma_rd_valid[q] |-> seq_rd_ok[{tag, slice}])
+    assert property (@(posedge clk) disable iff (!rst_n) fma_rd_valid[q] |-> seq_rd_ok[{
+      tag, slice
+    }])
     else $error("fma: read of slice %0d by tag %0d without permission", slice, tag);
 
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -50,8 +51,9 @@ module bv_fma_chk (
   end
 
   // Write requests
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fma_wr_valid |-> seq_wr_ok[{fma_wr_tag, fma_wr_slice}])
+  assert property (@(posedge clk) disable iff (!rst_n) fma_wr_valid |-> seq_wr_ok[{
+    fma_wr_tag, fma_wr_slice
+  }])
   else $error("fma: write of slice %0d by tag %0d without permission", fma_wr_slice, fma_wr_tag);
 
   assert property (@(posedge clk) disable iff (!rst_n)

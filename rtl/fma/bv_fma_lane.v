@@ -6,8 +6,11 @@ module bv_fma_lane (
     input wire [63:0] lane_b_s0,
     input wire [63:0] lane_c_s0,
     input wire [23:0] lane_ctl_s0,
+    // Slots 2 and 3 are absent without FP16
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [3:0] lane_act_s0,
     input wire [3:0] lane_sel_s0,
+    /* verilator lint_on UNUSEDSIGNAL */
     output reg [63:0] lane_res_s5,
     output wire [4:0] lane_flags_s5,
     output wire [3:0] lane_cmp_s5
@@ -19,11 +22,11 @@ module bv_fma_lane (
   localparam integer CW0 = (BV_HAS_FP64 != 0) ? 64 : 32;
 
   wire [1:0] lw_s0 = lane_ctl_s0[FMA_CTL_LW_LSB+:2];
-  reg [1:0] lw_s1;
-  reg [1:0] lw_s2;
-  reg [1:0] lw_s3;
-  reg [1:0] lw_s4;
-  reg [1:0] lw_s5;
+  reg  [1:0] lw_s1;
+  reg  [1:0] lw_s2;
+  reg  [1:0] lw_s3;
+  reg  [1:0] lw_s4;
+  reg  [1:0] lw_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -44,7 +44,10 @@ module bv_fma_misc #(
   reg flt;
   reg fgt;
   reg new_sign;
+  // Formed at 64 bits, only the slot width leaves
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [63:0] res_w;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [9:0] class_bits;
 
   always @(*) begin

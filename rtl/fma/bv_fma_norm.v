@@ -5,7 +5,7 @@
 // negative room shifts right with sticky instead, which gives subnormal results
 // and the integer position of conversions.
 module bv_fma_norm #(
-    parameter integer SW = 162,
+    parameter integer SW  = 162,
     parameter integer EXW = 14
 ) (
     input wire [SW-1:0] mag,
@@ -16,6 +16,8 @@ module bv_fma_norm #(
 );
 
   localparam integer LZW = $clog2(SW + 1);
+  localparam [LZW-1:0] SW_LZ = SW[LZW-1:0];
+  localparam [EXW:0] SW_EX = SW[EXW:0];
 
   reg [LZW-1:0] lzc;
   reg found;
@@ -29,11 +31,11 @@ module bv_fma_norm #(
 
   // Leading zeros
   always @(*) begin
-    lzc = SW[LZW-1:0];
+    lzc   = SW_LZ;
     found = 1'b0;
     for (i = SW - 1; i >= 0; i = i - 1) begin
       if (!found && mag[i]) begin
-        lzc = (SW - 1 - i);
+        lzc   = SW_LZ - 1'b1 - i[LZW-1:0];
         found = 1'b1;
       end
     end
@@ -42,8 +44,8 @@ module bv_fma_norm #(
   // Shift
   always @(*) begin
     right = -room;
-    if (right > SW) begin
-      right = SW;
+    if (right > SW_EX) begin
+      right = SW_EX;
     end
     right_sh = mag >> right;
     right_sticky = |(mag & ~({SW{1'b1}} << right));

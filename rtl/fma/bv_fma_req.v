@@ -46,7 +46,8 @@ module bv_fma_req #(
 );
 
   localparam integer PTR_W = $clog2(DEPTH);
-  localparam [PTR_W-1:0] LAST_PTR = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST_PTR = DEPTH[PTR_W-1:0] - 1'b1;
+  localparam [3:0] DEPTH_W = DEPTH[3:0];
 
   reg busy;
   reg [5:0] cur;
@@ -78,7 +79,7 @@ module bv_fma_req #(
 
   wire [63:0] ok_row = seq_rd_ok[tag_now*64+:64];
   wire v0_ok = (~v0_set_now[0] | ok_row[0]) & (~v0_set_now[1] | ok_row[1]);
-  wire room = ({1'b0, count} + {1'b0, in_flight}) < DEPTH;
+  wire room = ({1'b0, count} + {1'b0, in_flight}) < DEPTH_W;
   wire grant = req_valid & vrf_grant;
 
   assign req_valid = active & (hold | (room & ok_row[cur_now] & (~mask_en_now | v0_ok)));

@@ -30,21 +30,24 @@ module bv_fma_round #(
 
   localparam integer NW = SW + 64;
 
+  // Results are formed at 64 bits and only the slot width leaves
+  /* verilator lint_off UNUSEDSIGNAL */
+
   wire [NW-1:0] np = {norm, 64'd0};
 
   function automatic round_up;
-    input [2:0] mode;
+    input [2:0] rmode;
     input s;
     input lsb;
     input g;
     input st;
     begin
-      case (mode)
+      case (rmode)
         BV_RM_RNE: round_up = g & (st | lsb);
         BV_RM_RDN: round_up = s & (g | st);
         BV_RM_RUP: round_up = ~s & (g | st);
         BV_RM_RMM: round_up = g;
-        default: round_up = 1'b0;
+        default:   round_up = 1'b0;
       endcase
     end
   endfunction
@@ -95,6 +98,7 @@ module bv_fma_round #(
   reg int_nv;
   reg [4:0] int_flags;
   integer pw;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
     mant = 64'd0;
@@ -208,22 +212,22 @@ module bv_fma_round #(
     end
     inf_val = 64'd0;
     max_val = 64'd0;
-    fp_res = 64'd0;
+    fp_res  = 64'd0;
     case (fmt)
       FMA_FMT_H: begin
         inf_val = {48'd0, sign, 15'h7c00};
         max_val = {48'd0, sign, 15'h7bff};
-        fp_res = {48'd0, sign, biased[4:0], frac[9:0]};
+        fp_res  = {48'd0, sign, biased[4:0], frac[9:0]};
       end
       FMA_FMT_S: begin
         inf_val = {32'd0, sign, 31'h7f80_0000};
         max_val = {32'd0, sign, 31'h7f7f_ffff};
-        fp_res = {32'd0, sign, biased[7:0], frac[22:0]};
+        fp_res  = {32'd0, sign, biased[7:0], frac[22:0]};
       end
       default: begin
         inf_val = {sign, 63'h7ff0_0000_0000_0000};
         max_val = {sign, 63'h7fef_ffff_ffff_ffff};
-        fp_res = {sign, biased[10:0], frac[51:0]};
+        fp_res  = {sign, biased[10:0], frac[51:0]};
       end
     endcase
 

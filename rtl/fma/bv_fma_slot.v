@@ -34,6 +34,10 @@ module bv_fma_slot #(
   localparam integer FW = 3 * MW + 2;
   localparam integer SW = FW + 1;
   localparam integer SHW = $clog2(SW + AW + 1);
+  localparam signed [EXW-1:0] INT_TOP = AW[EXW-1:0] - 1'b1;
+  localparam integer PROD_BIAS_I = MW + 3;
+  localparam signed [EXW-1:0] PROD_BIAS = PROD_BIAS_I[EXW-1:0];
+  localparam signed [EXW-1:0] SHIFT_MAX = SW[EXW-1:0] + AW[EXW-1:0];
 
   // Control fields
   wire [2:0] kind = slot_ctl_s0[FMA_CTL_KIND_LSB+:3];
@@ -53,7 +57,11 @@ module bv_fma_slot #(
   wire is_f2i = (kind == FMA_KIND_F2I);
   wire is_misc = (kind != FMA_KIND_ARITH) & ~is_i2f & ~is_f2i;
 
-  // Unpack
+  // Unpack. Only the first operand's subnormal flag is used (classify)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire b_sub_unused;
+  wire c_sub_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire a_sign;
   wire signed [EXW-1:0] a_exp;
   wire [MW-1:0] a_mant;
@@ -69,7 +77,6 @@ module bv_fma_slot #(
   wire b_inf_raw;
   wire b_nan_raw;
   wire b_snan_raw;
-  wire b_sub_raw;
   wire c_sign;
   wire signed [EXW-1:0] c_exp;
   wire [MW-1:0] c_mant;
@@ -77,7 +84,6 @@ module bv_fma_slot #(
   wire c_inf;
   wire c_nan;
   wire c_snan;
-  wire c_sub;
 
   bv_fma_unpack #(
       .CW(CW),
@@ -116,7 +122,7 @@ module bv_fma_slot #(
       .is_inf(b_inf_raw),
       .is_nan(b_nan_raw),
       .is_snan(b_snan_raw),
-      .is_sub(b_sub_raw)
+      .is_sub(b_sub_unused)
   );
 
   bv_fma_unpack #(
@@ -136,7 +142,7 @@ module bv_fma_slot #(
       .is_inf(c_inf),
       .is_nan(c_nan),
       .is_snan(c_snan),
-      .is_sub(c_sub)
+      .is_sub(c_sub_unused)
   );
 
   // The add forms multiply by exactly one
@@ -173,8 +179,8 @@ module bv_fma_slot #(
   wire prod_zero = ~use_prod | a_zero | b_zero;
   wire add_zero = ~use_add | (is_i2f ? (int_abs == 64'd0) : c_zero);
   wire [AW-1:0] add_mant = is_i2f ? int_abs[AW-1:0] : {c_mant, {(AW - MW) {1'b0}}};
-  wire signed [EXW-1:0] add_exp = is_i2f ? AW - 1 : c_exp;
-  wire signed [EXW-1:0] prod_top = a_exp + b_exp + MW + 3;
+  wire signed [EXW-1:0] add_exp = is_i2f ? INT_TOP : c_exp;
+  wire signed [EXW-1:0] prod_top = a_exp + b_exp + PROD_BIAS;
   wire signed [EXW-1:0] shift_raw = prod_top - add_exp;
 
   reg signed [EXW-1:0] frame_top;
@@ -201,8 +207,8 @@ module bv_fma_slot #(
       prod_sticky = 1'b1;
     end else begin
       frame_top = prod_top;
-      if (shift_raw >= SW + AW) begin
-        shift = SW + AW;
+      if (shift_raw >= SHIFT_MAX) begin
+        shift = SHIFT_MAX[SHW-1:0];
         shift_big = 1'b1;
       end else begin
         shift = shift_raw[SHW-1:0];

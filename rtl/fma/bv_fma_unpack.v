@@ -28,7 +28,10 @@ module bv_fma_unpack #(
   reg frac_zero;
   reg quiet_bit;
   reg signed [EXW-1:0] bias;
+  // Narrow slots keep only the top of the FP64-sized significand
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [52:0] mant_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg fmt_ok;
   wire [63:0] xw = {{(64 - CW) {1'b0}}, x};
 

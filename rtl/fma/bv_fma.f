@@ -1,0 +1,13 @@
+rtl/fma/bv_fma_unpack.v
+rtl/fma/bv_fma_mul.v
+rtl/fma/bv_fma_misc.v
+rtl/fma/bv_fma_align.v
+rtl/fma/bv_fma_add.v
+rtl/fma/bv_fma_norm.v
+rtl/fma/bv_fma_round.v
+rtl/fma/bv_fma_slot.v
+rtl/fma/bv_fma_lane.v
+rtl/fma/bv_fma_decode.v
+rtl/fma/bv_fma_route.v
+rtl/fma/bv_fma_req.v
+rtl/fma/bv_fma.v
