@@ -1,0 +1,49 @@
+# Top-level testbench: make test-top, or make test-top TOP_TESTS="smoke dr8"
+
+TB_BUILD := build/tb
+TB_DUT_F ?= rtl/bv_top.f
+TB_SRC := dv/ref/bv_ref_model.sv dv/tb/bv_tb_pkg.sv dv/tb/bv_tb_ref.sv dv/tb/bv_tb_tlb.sv \
+  dv/tb/bv_tb_axi_mem.sv dv/tb/bv_tb_core.sv dv/tb/tb_top.sv
+TB_DEPS := $(TB_SRC) dv/tb/bv_tb_tests.svh $(wildcard dv/ref/*.svh rtl/include/*.vh)
+TB_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique --unroll-count 4 -Idv/ref -Idv/tb -Irtl/include --top-module tb_top
+TB_CASES := dv/tests/cases/gen
+
+# Each entry is test:seed; ISS programs find their stimulus by name
+TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 whole_reg:1 \
+  copy_stream:1 fmacc_chain:1 fp_mix:1 mask_ops:1 scalar_order:1 scalar_results:1 \
+  perf_vfmacc:1 perf_copy:1 perf_copy_unaligned:1 \
+  fault_copy:1 fault_copy:2 fault_load_fmacc_store:3 fault_random:4 fault_random:5 \
+  dr1:1 dr2:1 dr6:1 dr7:1 dr8:1 dr10:1 vl0_vstart:1 slverr:1 fence_stores:1 \
+  reset_unit:1 reset_unit:2 reset_both:3 reset_bus:1 random_mix:1 random_mix:2 random_mix:3
+
+tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
+
+.PHONY: test-top tb-build
+tb-build: $(TB_BUILD)/Vtb_top
+
+$(TB_BUILD)/Vtb_top: $(TB_DEPS) $(TB_DUT_F) $(shell cat $(TB_DUT_F) 2>/dev/null)
+	@mkdir -p $(TB_BUILD)
+	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o ../Vtb_top -f $(TB_DUT_F) $(TB_SRC)
+
+test-top:
+	@mkdir -p $(TB_BUILD)/logs
+	@$(MAKE) --no-print-directory tb-build >$(TB_BUILD)/logs/build.log 2>&1 || \
+	  { tail -n 30 $(TB_BUILD)/logs/build.log; echo "FAIL top/build"; echo "top: 0 passed, 1 failed"; exit 1; }
+	@pass=0; fail=0; \
+	for entry in $(TOP_TESTS); do \
+	  test=$${entry%%:*}; seed=$${entry##*:}; \
+	  log=$(TB_BUILD)/logs/$$test.$$seed.log; \
+	  stim=$(TB_CASES)/$${test#fault_}.stim; \
+	  timeout 600 $(TB_BUILD)/Vtb_top +test=$$test +seed=$$seed +stim=$$stim \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 >$$log 2>&1; \
+	  grep -E '^figure:' $$log; \
+	  if grep -qE "^PASS top/$$test " $$log; then \
+	    pass=$$((pass + 1)); echo "PASS top/$$test seed $$seed"; \
+	  else \
+	    fail=$$((fail + 1)); \
+	    echo "FAIL top/$$test seed $$seed ($$(grep -m1 -E '^ERROR|^%Error' $$log || echo 'no verdict, see '$$log))"; \
+	  fi; \
+	done; \
+	echo "top: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
