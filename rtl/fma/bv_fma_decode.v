@@ -17,9 +17,12 @@ module bv_fma_decode (
     output wire is_merge
 );
 
+  // Shared constants, most of which this module does not use
+  /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_uop.vh"
   `include "bv_fma_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam [1:0] SRC_VS1 = 2'd0;
   localparam [1:0] SRC_VS2 = 2'd1;

@@ -16,8 +16,11 @@ module bv_fma_lane (
     output wire [3:0] lane_cmp_s5
 );
 
+  // Shared constants, most of which this module does not use
+  /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_fma_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer CW0 = (BV_HAS_FP64 != 0) ? 64 : 32;
 

@@ -24,7 +24,10 @@ module bv_fma_misc #(
     output reg misc_cmp
 );
 
+  // Shared constants, most of which this module does not use
+  /* verilator lint_off UNUSEDPARAM */
   `include "bv_fma_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   wire [63:0] aw = {{(64 - CW) {1'b0}}, a};
   wire [63:0] bw = {{(64 - CW) {1'b0}}, b};

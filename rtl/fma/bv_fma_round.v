@@ -25,8 +25,11 @@ module bv_fma_round #(
     output reg [4:0] flags
 );
 
+  // Shared constants, most of which this module does not use
+  /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_fma_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NW = SW + 64;
 

@@ -9,7 +9,10 @@ module bv_fma_route (
     output reg [255:0] lanes
 );
 
+  // Shared constants, most of which this module does not use
+  /* verilator lint_off UNUSEDPARAM */
   `include "bv_fma_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   integer j;
 

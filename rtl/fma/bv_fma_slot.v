@@ -25,8 +25,11 @@ module bv_fma_slot #(
     output reg slot_cmp_s5
 );
 
+  // Shared constants, most of which this module does not use
+  /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_fma_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer MW = (HAS_D != 0) ? 53 : ((HAS_S != 0) ? 24 : 11);
   localparam integer AW = CW;

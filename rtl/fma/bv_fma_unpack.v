@@ -19,7 +19,10 @@ module bv_fma_unpack #(
     output reg is_sub
 );
 
+  // Shared constants, most of which this module does not use
+  /* verilator lint_off UNUSEDPARAM */
   `include "bv_fma_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   reg [10:0] exp_field;
   reg [51:0] frac_field;
