@@ -1,0 +1,222 @@
+Instruction set
+===============
+
+The unit implements RVV 1.0 with VLEN = 512 and ELEN = 64, the Zvfh half-precision
+extension, and the custom ``vftrv4`` and ``vfdot4`` instructions described on the custom
+instructions page. ``vfrec7`` and ``vfrsqrt7`` are not implemented. Instructions reach
+the unit through the dispatch port, where bv_disp decodes each one into a single
+micro-op for a whole register group, checks it, and answers it in program order.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - VLEN
+     - 512 bits (``vlenb`` = 64)
+   * - ELEN
+     - 64
+   * - SEW
+     - 8, 16, 32, 64
+   * - LMUL
+     - 1/8 to 8, with SEW <= LMUL x ELEN for fractional LMUL
+   * - FP formats
+     - FP16 (SEW 16), FP32 (SEW 32), FP64 (SEW 64)
+   * - Largest vl
+     - 512 (SEW 8, LMUL 8)
+
+Supported instructions
+----------------------
+
+Every RVV 1.0 instruction is supported apart from ``vfrec7.v`` and ``vfrsqrt7.v``, which
+raise an illegal-instruction exception. The table shows which unit executes each class.
+A class whose unit is not yet in the build is answered as an illegal instruction (see
+the last section).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Instructions
+     - Unit
+   * - Configuration
+     - ``vsetvli``, ``vsetivli``, ``vsetvl``
+     - bv_disp
+   * - Loads and stores
+     - unit-stride, whole-register, mask, strided, indexed (ordered and unordered),
+       segment, fault-only-first
+     - bv_lsu
+   * - Integer and fixed point
+     - add, subtract, reverse subtract, min/max, logic, shifts, carries and compares
+       into masks, merge and moves, widening and narrowing forms, extension,
+       saturating, averaging and scaling arithmetic, ``vnclip``, ``vmv<nr>r.v``
+     - bv_ialu
+   * - Integer multiply and divide
+     - ``vmul``, ``vmulh*``, multiply-add, widening multiplies, ``vsmul``, divide and
+       remainder
+     - bv_imul
+   * - FP arithmetic
+     - add, subtract, multiply, fused multiply-add, min/max, sign injection, classify,
+       compares, ``vfmerge``/``vfmv.v.f``, all conversions, widening forms
+     - bv_fma
+   * - FP divide and square root
+     - ``vfdiv``, ``vfrdiv``, ``vfsqrt``
+     - bv_fdiv
+   * - Permutation and reductions
+     - slides, ``vrgather``, ``vrgatherei16``, ``vcompress``, integer and FP reductions,
+       mask logic, ``vcpop``, ``vfirst``, ``vmsbf``/``vmsif``/``vmsof``, ``viota``,
+       ``vid``, ``vmv.x.s``, ``vmv.s.x``, ``vfmv.f.s``, ``vfmv.s.f``
+     - bv_perm
+   * - Custom
+     - ``vftrv4``, ``vfdot4``, ``vfdot4bf``
+     - bv_dot
+
+vtype and vl
+------------
+
+vtype and vl live in the unit and change only through the vsetvl family and a trimmed
+fault-only-first load. After reset vl is 0 and vtype has ``vill`` set, so the vtype
+value read back is 0x8000_0000_0000_0000.
+
+A new vtype is unsupported, and sets ``vill`` with vl = 0 and every other vtype bit 0,
+when any of these holds: a bit from 8 to 63 is set, ``vsew`` is above 3, ``vlmul`` is
+100, or SEW > LMUL x ELEN for a fractional LMUL (for example e64 with mf2, e32 with
+mf4, e16 with mf8). Otherwise VLMAX = LMUL x VLEN/SEW and vl is chosen as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - AVL
+     - New vl
+   * - ``vsetivli``
+     - the 5-bit immediate
+     - min(AVL, VLMAX)
+   * - ``vsetvli``/``vsetvl``, rs1 != x0
+     - x[rs1], all 64 bits
+     - min(AVL, VLMAX)
+   * - rs1 = x0, rd != x0
+     - infinite
+     - VLMAX
+   * - rs1 = x0, rd = x0
+     - the current vl
+     - min(vl, VLMAX)
+
+We always take vl = min(AVL, VLMAX), which RVV 1.0 allows for every AVL, including
+VLMAX < AVL < 2 x VLMAX. With rd = rs1 = x0 and an unchanged SEW/LMUL ratio, vl keeps
+its value. Each vsetvl-family instruction is answered with the new vl as its scalar
+result and with the new vl and vtype, also when the new vtype is unsupported. The
+encoding with bits 31:30 = 10 and bits 29:25 not zero is reserved.
+
+A fault-only-first load whose first faulting element *k* is above 0 sets vl = *k* and
+leaves vtype unchanged. The response carries the new vl and vtype.
+
+Instructions that do no work
+----------------------------
+
+Every element-wise instruction acts on elements from ``vstart`` to vl - 1. An instruction
+with vl = 0 or ``vstart`` >= vl is still checked, then accepted without writing anything.
+For whole-register loads, stores and moves the length is the whole group
+(NFIELDS x VLEN/EEW) and for mask loads and stores ceil(vl/8) bytes. Some instructions
+differ:
+
+* ``vmv.x.s`` and ``vfmv.f.s`` read element 0 whatever vl and ``vstart`` are.
+* ``vmv.s.x`` and ``vfmv.s.f`` write element 0 when ``vstart`` < vl, and do nothing
+  otherwise.
+* ``vcpop.m`` with vl = 0 returns 0, ``vfirst.m`` with vl = 0 returns -1.
+
+Legality
+--------
+
+An instruction raises an illegal-instruction exception (cause 2, ``tval`` = the
+instruction word) in any of these cases. The check happens before anything is written.
+
+* The encoding is reserved, or it is ``vfrec7.v`` or ``vfrsqrt7.v``.
+* ``vill`` is set and the instruction depends on vtype. The vsetvl family, whole-register
+  loads and stores and ``vmv<nr>r.v`` do not depend on vtype and run while ``vill`` is
+  set (``vmv<nr>r.v`` then uses EEW 8).
+* An operand's EMUL = (EEW/SEW) x LMUL is below 1/8 or above 8, or its register number is
+  not a multiple of EMUL when EMUL > 1. The EEW is the element width of that operand:
+  2 x SEW for wide operands, SEW/2, SEW/4 or SEW/8 for the sources of ``vzext`` and
+  ``vsext``, 16 for the index of ``vrgatherei16``, and the encoded width for memory
+  data and indices.
+* A widening or narrowing instruction, a widening reduction or a ``.w`` form at SEW 64,
+  or an extension whose source would be narrower than 8 bits.
+* A destination group overlaps a source group with a different EEW, other than in the
+  cases RVV 1.0 allows: a narrower destination (including a mask) that starts at the
+  first register of the source, or a wider destination whose last registers hold a
+  source with EMUL >= 1.
+* The destination overlaps a source it must not overlap: ``vslideup``, ``vslide1up``,
+  ``vfslide1up``, ``vrgather``, ``vrgatherei16``, ``vcompress``, ``viota``, ``vmsbf``,
+  ``vmsif`` and ``vmsof`` (their vector sources), indexed segment loads (the index
+  group), and the custom instructions as their page states.
+* A masked instruction whose destination is a vector group (not a mask and not the
+  scalar of a reduction) has ``vd`` = v0. ``vadc``, ``vsbc`` and ``vmerge`` count as
+  masked. ``vmsbf``, ``vmsif`` and ``vmsof`` also must not write v0 when masked.
+* A mandatory mask field is wrong: ``vadc``/``vsbc`` with ``vm`` = 1; mask logic,
+  ``vcompress``, the scalar moves, ``vmv<nr>r.v``, whole-register and mask loads and
+  stores with ``vm`` = 0; ``vmv.v.*``, ``vfmv.v.f`` and ``vid`` with a nonzero ``vs2``
+  field.
+* A nonzero ``vstart`` on a reduction, ``vcompress``, ``viota``, ``vcpop.m``,
+  ``vfirst.m``, ``vmsbf``, ``vmsif`` or ``vmsof``.
+* An FP element width that the build does not have: 8 always, 16 without the FP16
+  option, 64 without the FP64 option. Every FP width an instruction uses is checked, so
+  ``vfwcvt.f.f.v`` at SEW 32 needs FP64 and ``vfwcvt.f.x.v`` at SEW 8 needs FP16.
+* An FP instruction (``funct3`` OPFVV or OPFVF) while ``frm`` holds a reserved value
+  (5, 6 or 7). The custom instructions ignore ``frm``.
+* Memory: ``mew`` = 1, a width field that is not a vector width, a reserved ``lumop`` or
+  ``sumop``, a fault-only-first store, NFIELDS x EMUL above 8, or a segment group that
+  runs past v31. Whole-register accesses need NFIELDS of 1, 2, 4 or 8 and ``vd`` aligned
+  to it, and whole-register stores the EEW 8 encoding. Mask loads and stores need
+  NFIELDS = 1 and the EEW 8 encoding.
+* The instruction's unit or feature is not in the build.
+
+Memory accesses
+---------------
+
+The data of unit-stride and strided accesses has the encoded EEW and
+EMUL = (EEW/SEW) x LMUL. Indexed accesses take the data at SEW and LMUL and the index at
+the encoded EEW. Every active element must be naturally aligned, otherwise the access
+faults with cause 4 (load) or 6 (store) at that element. A faulting access completes
+the elements below the faulting element *k* and reports *k* as the new ``vstart``.
+
+Scalar results
+--------------
+
+The response to the vsetvl family carries the new vl. ``vmv.x.s``, ``vfmv.f.s``,
+``vcpop.m`` and ``vfirst.m`` are answered with their result once the executing unit has
+returned it; ``vfmv.f.s`` returns the element NaN-boxed to 64 bits and ``vmv.x.s`` the
+element sign-extended. Younger instructions wait in the dispatch queue until then.
+
+Build options and units
+-----------------------
+
+The localparams ``BV_HAS_FP64``, ``BV_HAS_FP16`` and ``BV_HAS_DOT`` remove FP64, FP16 and
+BF16, and the custom instructions. Their instructions then raise illegal-instruction
+exceptions as listed above. Integer loads, stores and arithmetic at SEW 16 and 64 are
+not affected.
+
+The decoder also keeps one flag per executing unit. In the current build only bv_fma
+and part of bv_lsu exist, so these classes are answered as illegal instructions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Reason
+   * - Integer and fixed-point arithmetic, integer moves and merges, ``vmv<nr>r.v``
+     - bv_ialu not present
+   * - Integer multiply, multiply-add, ``vsmul``, divide, remainder
+     - bv_imul not present
+   * - ``vfdiv``, ``vfrdiv``, ``vfsqrt``
+     - bv_fdiv not present
+   * - Slides, gathers, ``vcompress``, reductions, mask logic, ``vcpop``, ``vfirst``,
+       ``vmsbf``/``vmsif``/``vmsof``, ``viota``, ``vid``, scalar moves
+     - bv_perm not present
+   * - ``vftrv4``, ``vfdot4``, ``vfdot4bf``
+     - bv_dot not present
+   * - Strided, indexed, segment and fault-only-first accesses
+     - not yet executed by bv_lsu
+
+Unit-stride, whole-register and mask loads and stores, the vsetvl family and every
+bv_fma instruction are executed.
