@@ -5,7 +5,7 @@ yosys -import
 set top $::env(ELAB_TOP)
 set flist $::env(ELAB_F)
 
-read_slang --top $top -f $flist
+read_slang --top $top -f $flist -f rtl/bv_models.f
 hierarchy -check -top $top
 yosys proc
 flatten

@@ -7,7 +7,11 @@ module bv_rst_sync #(
     output wire rst_sync_n
 );
 
+  // The last stage drives asynchronous resets downstream while the chain itself is
+  // clocked, which is the point of the synchronizer.
+  /* verilator lint_off SYNCASYNCNET */
   reg [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_async_n) begin
     if (!rst_async_n) begin

@@ -1,0 +1,201 @@
+Microarchitecture
+=================
+
+bayadere-VPU is a four-lane vector unit with VLEN 512 and ELEN 64. Instructions come
+from the core in program order, are decoded into one micro-op per instruction (covering
+the whole register group), and are launched in order from two queues, one for
+arithmetic and one for memory. Every unit streams its register groups through the
+register file one 256-bit slice a cycle. A consumer may read a slice as soon as its
+producer has written it, so dependent instructions overlap. Completion is out of order.
+
+.. code-block:: text
+
+                 dispatch port                         completion, fence, bus error
+                      |                                          ^
+                +-----v------+   probe / answer   +-----------------------------+
+                |  bv_disp   |<------------------>|            bv_lsu           |
+                | queue, vl, |                    | probe, micro-TLB, page queue|<--> translation
+                | decode     |                    | load pipe + reorder buffer  |<--> AXI4 read
+                +-----+------+                    | store pipe                  |<--> AXI4 write
+                      | micro-ops                 +------^-----------+----------+
+                +-----v------+  launch (memory queue)    |           |
+                |  bv_seq    +---------------------------+           |
+                | tags,      |  launch (ALU queue)  +-----------+     |
+                | scoreboard +--------------------->|  bv_fma   |     |
+                +-----+------+                      +-----+-----+     |
+                      | read/write permissions            |           |
+                +-----v--------------------------------------v-----------v--+
+                |             bv_vrf: 8 banks, read and write crossbars       |
+                +-------------------------------------------------------------+
+
+Data layout
+-----------
+
+A vector register is 512 bits, held as two slices of 256 bits. Slice *s* of register
+*r* holds architectural bytes 32\ *s* to 32\ *s* + 31, and lane *l* holds bytes
+32\ *s* + 8\ *l* to 32\ *s* + 8\ *l* + 7 of it. We number slices absolutely, 2\ *r* + *s*
+(0 to 63), and the sequencer tracks every hazard on these numbers. The layout does not
+depend on SEW, so a register written at one element width and read at another needs no
+reshuffle, and one AXI beat of an aligned unit-stride access is exactly one slice.
+
+Element *i* of width *w* bytes in a group that starts at register *r* is in absolute
+slice 2\ *r* + (*i*\ *w*) / 32. For example vle32 into v8 at LMUL 8 with vl = 128 writes
+slices 16 to 31, eight elements each.
+
+Widening instructions read half a source slice for each destination slice, and
+narrowing instructions write half a destination slice for each source slice. A narrowing
+unit assembles the destination slice and writes it once. Masks come from a shadow copy
+of v0 kept in the register file. Tail and masked-off elements keep their old values
+through per-byte write enables, so an elementwise unit never reads the old destination
+just to keep it. Mask-producing instructions write their destination once, at the end,
+merged with the old value, which they read as an operand.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Role
+     - Rate
+   * - ``bv_disp``
+     - 16-entry dispatch queue, vtype and vl, decode and legality checks, probe request
+       for memory instructions, in-order responses with scalar results, discard of
+       younger entries on a trap
+     - one instruction a cycle
+   * - ``bv_seq``
+     - ALU and memory queues, sixteen tags, scoreboard, launch, completion and flag
+       collection
+     - one launch per queue a cycle
+   * - ``bv_vrf``
+     - 32 x 512 bits in eight banks of 8 x 256-bit flops, one read and one write port a
+       bank, read and write crossbars with oldest-first arbitration, v0 shadow
+     - eight reads and eight writes a cycle
+   * - ``bv_fma``
+     - four lanes of a five-stage FMA (1 x FP64, 2 x FP32 or 4 x FP16 per lane), add,
+       multiply, min/max, sign injection, classify, compares, merge and every conversion
+     - one slice a cycle
+   * - ``bv_lsu``
+     - probe with a 16-entry micro-TLB and a 16-entry page queue, load pipe with a
+       32-entry reorder buffer, store pipe with 16 outstanding writes, ordering, fence
+     - 32 bytes a cycle each way
+
+The integer, multiply, divide, dot-product and permutation units (``bv_ialu``,
+``bv_imul``, ``bv_fdiv``, ``bv_dot``, ``bv_perm``) have fixed places in the micro-op
+format and the sequencer's launch ports but are not part of this build. Their
+instructions are answered illegal.
+
+Micro-ops
+---------
+
+``bv_disp`` turns each instruction into one micro-op of 330 bits. The layout is in
+``rtl/include/bv_uop.vh``. Besides the operation and the register numbers, a micro-op
+carries everything a unit needs to run without looking back at the dispatcher: vl and
+vstart, the resolved rounding mode, the scalar operands, the memory fields, and two
+64-bit slice sets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``UNIT``, ``OP``
+     - Executing unit and its operation code
+   * - ``SEW``, ``VD_WIDE``, ``VS2_WIDE``
+     - Element width and which operands are twice as wide (widening, ``.w`` forms,
+       narrowing)
+   * - ``VD``, ``VS1``, ``VS2``, ``VM``
+     - Register numbers and the mask flag (1 = unmasked)
+   * - ``VS1_EN``, ``VS2_EN``, ``VD_RD``, ``VD_WR``, ``SCALAR_EN``, ``XD``
+     - Which operands are read and written, whether vs1 is replaced by the scalar, and
+       whether the instruction returns a scalar
+   * - ``VL``, ``VSTART``
+     - In elements of the micro-op (SEW for arithmetic, EEW for memory; the effective
+       length for whole-register and mask accesses)
+   * - ``FRM``, ``VXRM``
+     - Rounding modes, with a dynamic frm already resolved
+   * - ``MOP``, ``UMOP``, ``NF``, ``EEW``
+     - Memory addressing fields
+   * - ``SCALAR``, ``SCALAR2``
+     - rs1 (or the NaN-boxed FP scalar) and rs2
+   * - ``RDSET``, ``WRSET``
+     - The absolute slices read and written, limited to the elements from vstart to vl
+
+Sequencing and chaining
+-----------------------
+
+``bv_seq`` gives each micro-op one of sixteen tags, allocated in order, so tag age is
+program order. The oldest live tag is the head, and the age of any tag is its distance
+from the head. The ALU queue and the memory queue each launch their head in order when
+the target unit can take it, and the two queues launch independently.
+
+The scoreboard keeps two 64-bit sets per live tag: the slices it still has to read, and
+the slices it still has to write. Both start as ``RDSET`` and ``WRSET``. A unit clears
+bits by broadcasting the slices it has finished with, and all of a tag's bits clear when
+it completes. The permissions given to the units follow directly:
+
+* a tag may read slice *a* when no older tag still has to write *a* (RAW);
+* a tag may write slice *a* when no older tag still has to read or write *a* (WAR and
+  WAW).
+
+A unit broadcasts a source slice only at its last use: the second half of a widening
+source, the second of two operands that name one register, and v0 after the last data
+slice when it is the mask. A destination slice is broadcast only when all of its bytes
+for the micro-op are written. Units that produce or consume out of slice order simply
+keep those bits until they complete. Permissions are registered, so a slice written in
+cycle *c* can be read by a request in cycle *c* + 2 at the earliest.
+
+Every wait is on an older micro-op and register-file arbitration favours the oldest tag,
+so the oldest micro-op always makes progress. This is the argument against deadlock.
+
+Register file
+-------------
+
+``bv_vrf`` holds absolute slice *a* in bank *a* mod 8. Each bank has one read and one
+write port. A request names a slice and its tag, and the grant comes in the same cycle;
+data follows exactly two cycles after the grant. A slice written in one cycle is read by
+a request granted in the next. Each requester of a unit has a queue of at least three
+slices, so the three operands of vfmacc.vv on aligned groups, which all start in one
+bank, settle one slice apart after the first conflict.
+
+Memory instructions and traps
+-----------------------------
+
+A memory instruction is issued into ``bv_seq`` and handed to the probe in ``bv_lsu`` in
+the same cycle, and decode of every younger instruction waits for the probe's answer. So
+no younger instruction can be decoded, issued or change vl before an older memory
+instruction is known to complete. The probe walks the active elements from vstart in
+element order, checks natural alignment, and translates every page through the micro-TLB
+and, on a miss, the translation port. Each translation goes into a page queue that the
+address generators read, so the execution pass never translates again and cannot see a
+different answer. The probe runs at most the queue depth (16 pages) ahead of execution.
+
+When element *k* faults, the probe puts a stop marker into the page queue, the op
+completes with elements below *k* done, and ``bv_disp`` answers with the fault and
+discards every younger queued instruction. From the trap decision the request channel
+stays closed until the core acknowledges the trap.
+
+Loads and stores
+----------------
+
+The load pipe splits an access into reads of the needed beats of aligned 128-byte blocks
+and gives each read one of 32 reorder-buffer entries, whose index is the ARID.
+Responses arrive in any order; the buffer drains in allocation order through the
+aligner, one slice a cycle. The aligner keeps the last beat of a unit-stride load so
+that an unaligned stream reads each beat once. The store pipe reads store data from the
+register file, aligns it into beats with strobes, and writes aligned blocks of up to 256
+bytes on a single write ID, so writes complete in order. The two pipes compare address
+ranges so that a load never reads bytes that an older store has not had acknowledged,
+and a store never writes bytes that an older load has not yet received.
+
+Reset and build options
+-----------------------
+
+``rst_n`` resets the unit and ``axi_rst_n`` resets the AXI transaction trackers, each
+through its own synchronizer. The rules for each, and for an access right after reset,
+are in the interface specification. FP64, FP16/BF16 and the dot-product extension each
+come out of the build when ``BV_NO_FP64``, ``BV_NO_FP16`` or ``BV_NO_DOT`` is defined;
+the file lists ``rtl/bv_top_no_fp64.f``, ``rtl/bv_top_no_fp16.f`` and
+``rtl/bv_top_no_dot.f`` set them. A removed feature's instructions are illegal and its
+hardware is not generated.

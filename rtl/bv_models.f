@@ -1,0 +1,1 @@
+rtl/lib/fakeregfile_128x64_model.v
