@@ -1,0 +1,237 @@
+// bv_lsu directed and random tests
+
+localparam longint unsigned REGION_A = 64'h0000_0000_1001_0000;
+localparam longint unsigned REGION_B = 64'h0000_0000_1003_0000;
+
+// Aligned and unaligned unit-stride at every EEW
+task automatic t_basic();
+  begin_test("basic", 1);
+  prog.push_back(op(0, 2, 8, REGION_A, 128));
+  prog.push_back(op(1, 2, 8, REGION_B, 128));
+  prog.push_back(op(0, 0, 16, REGION_A + 5, 200));
+  prog.push_back(op(1, 0, 16, REGION_B + 1000, 200));
+  prog.push_back(op(0, 1, 24, REGION_A + 66, 100, 7));
+  prog.push_back(op(1, 3, 24, REGION_B + 8, 20, 3));
+  prog.push_back(op(0, 3, 4, REGION_B + 8, 16));
+  run_prog();
+  end_test();
+endtask
+
+// Every EEW, masked and unmasked, loads and stores meeting on the same bytes
+task automatic t_random(string name, int seed, int count, bit masks, longint unsigned span);
+  begin_test(name, seed);
+  mem.lat_max = 30;
+  for (int i = 0; i < count; i++) begin
+    prog.push_back(random_op(REGION_A, span, masks));
+    if ($urandom_range(99) < 3) prog.push_back(fence($urandom_range(1)));
+  end
+  run_prog(200000);
+  end_test();
+endtask
+
+// Whole-register loads and stores, vlm.v and vsm.v
+task automatic t_whole_mask();
+  begin_test("whole_mask", 3);
+  for (int i = 0; i < 40; i++) begin
+    int nf = 1 << $urandom_range(3);
+    int eew = $urandom_range(3);
+    int vd = $urandom_range(31 / nf) * nf;
+    longint unsigned base = (REGION_A + $urandom_range(8191)) & ~longint'((1 << eew) - 1);
+    bit store = $urandom_range(1);
+    if (!store && vd == 0) vd = nf;
+    prog.push_back(op(store, eew, vd, base, nf * 64 >> eew, 0, 1, BV_UMOP_WHOLE));
+    if (i % 5 == 0) begin
+      int vl = 1 + $urandom_range(511);
+      prog.push_back(op($urandom_range(1), 0, 2 + 2 * $urandom_range(14),
+                        REGION_A + $urandom_range(8191), (vl + 7) / 8, 0, 1, BV_UMOP_MASK));
+    end
+  end
+  // a new mask, then masked accesses under it
+  prog.push_back(op(0, 0, 0, REGION_B, 64, 0, 1, BV_UMOP_MASK));
+  for (int i = 0; i < 20; i++) begin
+    item_t it = random_op(REGION_A, 8192, 1);
+    it.vm = 0;
+    prog.push_back(it);
+  end
+  run_prog(100000);
+  end_test();
+endtask
+
+// Page and access faults at random elements, restarted from the fault
+task automatic t_faults(int seed);
+  begin_test($sformatf("faults_%0d", seed), seed);
+  for (int p = 0; p < 16; p++) begin
+    if ($urandom_range(99) < 40) begin
+      fault_pct[(REGION_A >> 12) + p]  = 50;
+      fault_kind[(REGION_A >> 12) + p] = $urandom_range(1) ? BV_XLT_PAGE_FAULT : BV_XLT_ACCESS_FAULT;
+    end
+  end
+  for (int i = 0; i < 120; i++) begin
+    item_t it = random_op(REGION_A, 65536, 1);
+    it.restart = 1;
+    if (!it.store && $urandom_range(99) < 25) it.umop = BV_UMOP_FF;
+    prog.push_back(it);
+    if ($urandom_range(99) < 5) prog.push_back(fence(1));
+  end
+  run_prog(300000);
+  end_test();
+endtask
+
+// A load takes the kept beat that an earlier load read before an older store
+// to the beat was written (model counterexample, kept beat older than a store)
+task automatic t_kept_store();
+  begin_test("kept_beat_store", 11);
+  mem.lat_min = 10;
+  mem.lat_max = 40;
+  mem.b_lat_max = 30;
+  for (int i = 0; i < 40; i++) begin
+    longint unsigned x = REGION_A + 64 * i + 32;
+    prog.push_back(op(1, 0, 2, x, 1));
+    prog.push_back(op(0, 0, 4, x + 1, 31));
+    prog.push_back(op(0, 0, 6, x, 32));
+  end
+  run_prog(100000);
+  end_test();
+endtask
+
+// A younger store must not overwrite kept-beat bytes before the read that
+// filled the beat has returned (model counterexample, store ahead of a load)
+task automatic t_kept_source();
+  begin_test("kept_beat_source", 12);
+  mem.lat_min = 10;
+  mem.lat_max = 50;
+  for (int i = 0; i < 40; i++) begin
+    longint unsigned x = REGION_A + 128 * i;
+    prog.push_back(op(0, 0, 2, x, 1));
+    prog.push_back(op(0, 0, 4, x, 64));
+    prog.push_back(op(1, 0, 6, x + 1, 1));
+  end
+  run_prog(100000);
+  end_test();
+endtask
+
+// More pages in flight than the page queue holds, behind a slow store that
+// overlaps them (model counterexample, op waiting for its own range)
+task automatic t_pages();
+  begin_test("page_queue_full", 13);
+  mem.b_lat_max = 60;
+  xlt_lat_max = 1;
+  prog.push_back(op(1, 0, 16, REGION_A + 4096 - 200, 400));
+  for (int i = 0; i < 24; i++) prog.push_back(op(i % 3 == 0, 0, 2 * (i % 15) + 2,
+                                                   REGION_A + 4096 * (i % 6) + 4000, 200));
+  run_prog(100000);
+  end_test();
+endtask
+
+// Changing translations: without a flush the micro-TLB may keep the old one,
+// after a fence with flush every page is translated again
+task automatic t_tlb_change();
+  item_t remap;
+  begin_test("tlb_change", 14);
+  remap.kind = ITEM_REMAP;
+  for (int i = 0; i < 6; i++) begin
+    prog.push_back(op(1, 2, 8, REGION_A + 256 * i, 64));
+    prog.push_back(op(0, 2, 16, REGION_A + 256 * i, 64));
+    prog.push_back(remap);
+    prog.push_back(fence(1));
+    prog.push_back(op(0, 2, 24, REGION_A + 256 * i, 64));
+    prog.push_back(remap);
+    prog.push_back(op(0, 2, 24, REGION_A + 256 * i, 64));
+  end
+  run_prog(100000);
+  end_test();
+endtask
+
+// SLVERR and DECERR: bytes not written, error reported, every transaction completes
+task automatic t_buserr();
+  begin_test("bus_error", 15);
+  mem.err_page[ppn_of((REGION_A >> 12) + 1)] = 2'd2;
+  mem.err_page[ppn_of((REGION_A >> 12) + 3)] = 2'd3;
+  for (int i = 0; i < 80; i++) prog.push_back(random_op(REGION_A, 16384, 1));
+  run_prog(200000);
+  if (bus_errors == 0) fail("no bus error reported");
+  end_test();
+endtask
+
+// Unit reset in mid-traffic, then a new access in the first cycle after it
+task automatic t_reset_mid(int seed);
+  int cycles = 0;
+  begin_test($sformatf("reset_mid_%0d", seed), seed);
+  mem.lat_min = 20;
+  mem.lat_max = 60;
+  for (int i = 0; i < 60; i++) prog.push_back(random_op(REGION_A, 16384, 1));
+  repeat (300 + $urandom_range(300)) @(posedge clk);
+  if (mem.reads.size() == 0 && mem.writes.size() == 0) fail("no traffic at the reset");
+  rst_n = 0;
+  repeat (2) @(posedge clk);
+  // The unit must hold every ready and valid output low in reset
+  if (lsu_prb_ready || lsu_ld_ready || lsu_st_ready || lsu_ans_valid || lsu_wr_valid ||
+      |lsu_rd_valid || xlt_req_valid || fence_ready || |lsu_cmp_valid)
+    fail("unit output active in reset");
+  clear_state();
+  rst_n = 1;
+  // the first access right after reset; results are checked against a state
+  // taken once the abandoned transactions have finished
+  prog.push_back(op(0, 0, 30, REGION_B, 1));
+  while (!(lsu_idle && mem.reads.size() == 0 && mem.writes.size() == 0) && cycles < 5000) begin
+    @(posedge clk);
+    cycles++;
+  end
+  if (cycles >= 5000) fail("transactions abandoned by the reset never finished");
+  run_prog();
+  ref_mem.delete();
+  foreach (mem.mem[a]) ref_mem[a] = mem.mem[a];
+  for (int s = 0; s < 64; s++) ref_vrf[s] = vrf[s];
+  prog.delete();
+  ops.delete();
+  clear_state();
+  for (int i = 0; i < 40; i++) prog.push_back(random_op(REGION_A, 16384, 1));
+  run_prog(100000);
+  end_test();
+endtask
+
+// Copy loop at the latency and stall figures of the requirements
+task automatic t_copy_rate();
+  longint unsigned first, last;
+  int bytes = 0;
+  begin_test("copy_rate", 21);
+  mem.lat_min = 40;
+  mem.lat_max = 60;
+  mem.r_stall_pct = 10;
+  mem.ready_pct = 100;
+  mem.switch_pct = 0;
+  grant_pct = 100;
+  xlt_ready_pct = 100;
+  launch_pct = 100;
+  for (int i = 0; i < 48; i++) begin
+    prog.push_back(op(0, 2, 8 * (i % 3) + 8, REGION_A + 512 * i + 4, 128));
+    prog.push_back(op(1, 2, 8 * (i % 3) + 8, REGION_B + 512 * i, 128));
+    bytes += 512;
+  end
+  first = $time;
+  run_prog(100000);
+  last = $time;
+  $display("figure: lsu copy (vle32/vse32, 512 B, unaligned source) %0.1f B/cycle each way",
+           real'(bytes) / (real'(last - first) / 10.0));
+  end_test();
+endtask
+
+task automatic run_tests();
+  string only = "";
+  void'($value$plusargs("test=%s", only));
+  if (only == "" || only == "t_basic") t_basic();
+  if (only == "" || only == "t_random") t_random("random_nomask", 2, 150, 0, 4096);
+  if (only == "" || only == "t_random") t_random("random_masked", 4, 150, 1, 8192);
+  if (only == "" || only == "t_random") t_random("random_dense", 5, 200, 1, 1024);
+  if (only == "" || only == "t_whole_mask") t_whole_mask();
+  if (only == "" || only == "t_faults") t_faults(6);
+  if (only == "" || only == "t_faults") t_faults(7);
+  if (only == "" || only == "t_kept_store") t_kept_store();
+  if (only == "" || only == "t_kept_source") t_kept_source();
+  if (only == "" || only == "t_pages") t_pages();
+  if (only == "" || only == "t_tlb_change") t_tlb_change();
+  if (only == "" || only == "t_buserr") t_buserr();
+  if (only == "" || only == "t_reset_mid") t_reset_mid(8);
+  if (only == "" || only == "t_reset_mid") t_reset_mid(9);
+  if (only == "" || only == "t_copy_rate") t_copy_rate();
+endtask

@@ -1,0 +1,199 @@
+// AXI transaction trackers, reset by the bus-side reset only
+//
+// Every AXI output is registered here. While the unit is in reset, or after it
+// until every old transaction is finished, the trackers are stale: they keep a
+// presented address until it is taken, complete every owed write burst with all
+// strobes low, take and discard old responses, and hold off new requests, so a
+// response is never matched to a request issued after the unit reset.
+module bv_lsu_axi (
+    input  wire         clk,
+    input  wire         axi_rst_n,
+    input  wire         lsu_alive,
+    // read requests from the load pipe
+    input  wire         ar_req_valid,
+    output wire         ar_req_ready,
+    input  wire [  4:0] ar_req_id,
+    input  wire [ 55:0] ar_req_addr,
+    input  wire [  7:0] ar_req_len,
+    output wire         r_out_valid,
+    output wire [  4:0] r_out_id,
+    output wire [255:0] r_out_data,
+    output wire [  1:0] r_out_resp,
+    // writes from the store pipe
+    input  wire         aw_req_valid,
+    output wire         aw_req_ready,
+    input  wire [ 55:0] aw_req_addr,
+    input  wire [  7:0] aw_req_len,
+    input  wire         w_req_valid,
+    output wire         w_req_ready,
+    input  wire [255:0] w_req_data,
+    input  wire [ 31:0] w_req_strb,
+    output wire         b_out_valid,
+    output wire [  1:0] b_out_resp,
+    output wire         axi_idle,
+    // AXI4 manager
+    output reg          axi_arvalid,
+    input  wire         axi_arready,
+    output reg  [  4:0] axi_arid,
+    output reg  [ 55:0] axi_araddr,
+    output reg  [  7:0] axi_arlen,
+    output wire [  2:0] axi_arsize,
+    output wire [  1:0] axi_arburst,
+    output wire [  3:0] axi_arcache,
+    output wire [  2:0] axi_arprot,
+    input  wire         axi_rvalid,
+    output wire         axi_rready,
+    input  wire [  4:0] axi_rid,
+    input  wire [255:0] axi_rdata,
+    input  wire [  1:0] axi_rresp,
+    input  wire         axi_rlast,
+    output reg          axi_awvalid,
+    input  wire         axi_awready,
+    output wire [  0:0] axi_awid,
+    output reg  [ 55:0] axi_awaddr,
+    output reg  [  7:0] axi_awlen,
+    output wire [  2:0] axi_awsize,
+    output wire [  1:0] axi_awburst,
+    output wire [  3:0] axi_awcache,
+    output wire [  2:0] axi_awprot,
+    output reg          axi_wvalid,
+    input  wire         axi_wready,
+    output reg  [255:0] axi_wdata,
+    output reg  [ 31:0] axi_wstrb,
+    output reg          axi_wlast,
+    input  wire         axi_bvalid,
+    output wire         axi_bready,
+    // One write ID, so the response ID carries nothing
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [  0:0] axi_bid,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire [  1:0] axi_bresp
+);
+
+  reg        axi_alive_q;
+  reg        stale_q;
+  reg  [5:0] reads_q;
+  reg  [4:0] writes_q;
+
+  // write bursts whose beats are owed
+  reg  [7:0] owed_len_q    [0:3];
+  reg  [1:0] owed_rd_q;
+  reg  [1:0] owed_wr_q;
+  reg  [2:0] owed_count_q;
+  reg  [7:0] owed_beat_q;
+
+  wire       stale = stale_q || !lsu_alive;
+  wire       ar_free = !axi_arvalid || axi_arready;
+  wire       aw_free = !axi_awvalid || axi_awready;
+  wire       w_free = !axi_wvalid || axi_wready;
+  wire       ar_take = ar_req_valid && ar_req_ready;
+  wire       aw_take = aw_req_valid && aw_req_ready;
+  wire       w_take = w_req_valid && w_req_ready;
+  wire       owed_head_last = owed_beat_q == owed_len_q[owed_rd_q];
+  wire       flush_beat = stale && w_free && owed_count_q != 3'd0;
+  wire       w_load = w_take || flush_beat;
+  wire       r_done = axi_rvalid && axi_rready && axi_rlast;
+  wire       b_done = axi_bvalid && axi_bready;
+
+  assign ar_req_ready = axi_alive_q && !stale && ar_free;
+  assign aw_req_ready = axi_alive_q && !stale && aw_free && owed_count_q != 3'd4 &&
+      writes_q != 5'd16;
+  assign w_req_ready  = axi_alive_q && !stale && w_free && owed_count_q != 3'd0;
+
+  assign axi_rready   = axi_alive_q;
+  assign axi_bready   = axi_alive_q;
+  assign r_out_valid  = axi_rvalid && axi_rready && !stale;
+  assign r_out_id     = axi_rid;
+  assign r_out_data   = axi_rdata;
+  assign r_out_resp   = axi_rresp;
+  assign b_out_valid  = b_done && !stale;
+  assign b_out_resp   = axi_bresp;
+
+  assign axi_arsize   = 3'd5;
+  assign axi_arburst  = 2'd1;
+  assign axi_arcache  = 4'b0011;
+  assign axi_arprot   = 3'b000;
+  assign axi_awid     = 1'b0;
+  assign axi_awsize   = 3'd5;
+  assign axi_awburst  = 2'd1;
+  assign axi_awcache  = 4'b0011;
+  assign axi_awprot   = 3'b000;
+
+  assign axi_idle = reads_q == 6'd0 && writes_q == 5'd0 && owed_count_q == 3'd0 && !axi_arvalid &&
+      !axi_awvalid && !axi_wvalid && !stale_q;
+
+  integer i;
+  always @(posedge clk or negedge axi_rst_n) begin
+    if (!axi_rst_n) begin
+      axi_alive_q  <= 1'b0;
+      stale_q      <= 1'b0;
+      reads_q      <= 6'd0;
+      writes_q     <= 5'd0;
+      owed_rd_q    <= 2'd0;
+      owed_wr_q    <= 2'd0;
+      owed_count_q <= 3'd0;
+      owed_beat_q  <= 8'd0;
+      axi_arvalid  <= 1'b0;
+      axi_awvalid  <= 1'b0;
+      axi_wvalid   <= 1'b0;
+      axi_wlast    <= 1'b0;
+      for (i = 0; i < 4; i = i + 1) begin
+        owed_len_q[i] <= 8'd0;
+      end
+    end else begin
+      axi_alive_q <= 1'b1;
+
+      // stale until every old transaction is finished
+      stale_q <= !lsu_alive || (stale_q && !(reads_q == 6'd0 && writes_q == 5'd0 &&
+          owed_count_q == 3'd0 && !axi_arvalid && !axi_awvalid && !axi_wvalid));
+
+      // read address
+      if (ar_take) begin
+        axi_arvalid <= 1'b1;
+      end else if (axi_arready) begin
+        axi_arvalid <= 1'b0;
+      end
+      reads_q <= reads_q + {5'd0, ar_take} - {5'd0, r_done};
+
+      // write address
+      if (aw_take) begin
+        axi_awvalid <= 1'b1;
+        owed_len_q[owed_wr_q] <= aw_req_len;
+        owed_wr_q   <= owed_wr_q + 2'd1;
+      end else if (axi_awready) begin
+        axi_awvalid <= 1'b0;
+      end
+      writes_q <= writes_q + {4'd0, aw_take} - {4'd0, b_done};
+
+      // write data, from the store pipe or owed
+      if (w_load) begin
+        axi_wvalid  <= 1'b1;
+        axi_wlast   <= owed_head_last;
+        owed_beat_q <= owed_head_last ? 8'd0 : owed_beat_q + 8'd1;
+        if (owed_head_last) begin
+          owed_rd_q <= owed_rd_q + 2'd1;
+        end
+      end else if (axi_wready) begin
+        axi_wvalid <= 1'b0;
+      end
+      owed_count_q <= owed_count_q + {2'd0, aw_take} - {2'd0, w_load && owed_head_last};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_take) begin
+      axi_arid   <= ar_req_id;
+      axi_araddr <= ar_req_addr;
+      axi_arlen  <= ar_req_len;
+    end
+    if (aw_take) begin
+      axi_awaddr <= aw_req_addr;
+      axi_awlen  <= aw_req_len;
+    end
+    if (w_load) begin
+      axi_wdata <= w_take ? w_req_data : 256'd0;
+      axi_wstrb <= w_take ? w_req_strb : 32'd0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,524 @@
+// Load pipe: op queue, address generator and load reorder buffer
+//
+// Ops enter in program order and wait for their page slots from the page queue.
+// The address generator walks the current op in 128-byte blocks and issues one
+// read per block into the next reorder buffer entry, after checking the block's
+// bytes against the complete ranges of older unacknowledged stores. The last
+// beat of a load is the kept beat candidate; the next load may take it instead
+// of reading it again unless a store that overlaps the beat was unacknowledged
+// at the read or has its page distributed since. Ops count as received, in
+// order, once every read has returned, and the drain writes the register file.
+module bv_lsu_ld #(
+    parameter integer UOP_W = 330
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    // launch
+    input  wire                         ld_launch_valid,
+    input  wire [         UOP_W-1:0] ld_launch_uop,
+    input  wire [         3:0] ld_launch_tag,
+    output wire                         ld_launch_ready,
+    output wire [                  2:0] ld_launch_entry,
+    // page slots
+    input  wire                         ld_dist_valid,
+    input  wire [                  2:0] ld_dist_entry,
+    input  wire                         ld_dist_page,
+    input  wire [                  1:0] ld_dist_state,
+    input  wire [                 43:0] ld_dist_ppn,
+    // store side
+    input  wire [                  7:0] st_live,
+    input  wire [                  7:0] st_retire,
+    input  wire [                 15:0] st_piece_valid,
+    input  wire [             16*44-1:0] st_piece_ppn,
+    input  wire [             16*12-1:0] st_piece_lo,
+    input  wire [             16*12-1:0] st_piece_hi,
+    input  wire                         st_dist_valid,
+    input  wire [                 43:0] st_dist_ppn,
+    input  wire [                 11:0] st_dist_lo,
+    input  wire [                 11:0] st_dist_hi,
+    // load side for the store pipe
+    output wire [                  7:0] ld_live,
+    output reg  [                  7:0] ld_recv,
+    output wire [                 15:0] ld_piece_valid,
+    output wire [             16*44-1:0] ld_piece_ppn,
+    output wire [             16*12-1:0] ld_piece_lo,
+    output wire [             16*12-1:0] ld_piece_hi,
+    // read address
+    output wire                         ld_ar_valid,
+    input  wire                         ld_ar_ready,
+    output wire [                  4:0] ld_ar_id,
+    output wire [                 55:0] ld_ar_addr,
+    output wire [                  7:0] ld_ar_len,
+    // read data
+    input  wire                         ld_r_valid,
+    input  wire [                  4:0] ld_r_id,
+    input  wire [       255:0] ld_r_data,
+    input  wire [                  1:0] ld_r_resp,
+    output wire                         ld_err_valid,
+    output wire [                  1:0] ld_err_resp,
+    output wire [                 55:0] ld_err_addr,
+    // register file
+    input  wire [1023:0] seq_rd_ok,
+    input  wire [1023:0] seq_wr_ok,
+    output wire                         ld_rd_valid,
+    output wire [                  5:0] ld_rd_slice,
+    output wire [         3:0] ld_rd_tag,
+    output wire [                  8:0] ld_rd_mask_idx,
+    input  wire                         ld_rd_grant,
+    input  wire                         ld_rd_data_valid,
+    input  wire [                 31:0] ld_rd_mask,
+    output wire                         ld_wr_valid,
+    output wire [                  5:0] ld_wr_slice,
+    output wire [         3:0] ld_wr_tag,
+    output wire [       255:0] ld_wr_data,
+    output wire [                 31:0] ld_wr_be,
+    input  wire                         ld_wr_grant,
+    output wire                         ld_wrb_valid,
+    output wire [         3:0] ld_wrb_tag,
+    output wire [                 63:0] ld_wrb_slices,
+    output wire                         ld_cmp_valid,
+    output wire [         3:0] ld_cmp_tag,
+    // fence
+    input  wire                         ld_fence_drop,
+    output wire                         ld_idle
+);
+
+  `include "bv_defs.vh"
+  `include "bv_uop.vh"
+  `include "bv_lsu_defs.vh"
+
+  // Op queue
+  reg  [                 7:0] op_valid_q;
+  reg  [         BV_TAG_W-1:0] op_tag_q      [0:7];
+  reg  [                 4:0] op_vd_q       [0:7];
+  reg  [                 1:0] op_eew_q      [0:7];
+  reg  [                 7:0] op_vm_q;
+  reg  [       LSU_BYTES_W-1:0] op_lo_q       [0:7];
+  reg  [       LSU_BYTES_W-1:0] op_bytes_q    [0:7];
+  reg  [                11:0] op_start_q    [0:7];
+  reg  [                11:0] op_end_q      [0:7];
+  reg  [                 7:0] op_two_q;
+  reg  [                 4:0] op_rot_q      [0:7];
+  reg  [                 1:0] op_slot_q     [0:15];
+  reg  [                43:0] op_ppn_q      [0:15];
+  reg  [                 7:0] op_older_q    [0:7];
+  reg  [                 7:0] op_gen_q;
+  reg  [                 2:0] op_issued_q   [0:7];
+  reg  [                 2:0] op_done_q     [0:7];
+  reg  [                 2:0] op_tail_q;
+  reg  [                 2:0] op_recv_q;
+
+  // Address generator
+  reg  [                 2:0] ag_ptr_q;
+  reg  [       LSU_BYTES_W-1:0] ag_off_q;
+  reg                          ag_kept_q;
+
+  // Kept beat candidate
+  reg                          cand_valid_q;
+  reg                          cand_usable_q;
+  reg  [                43:0] cand_ppn_q;
+  reg  [                 6:0] cand_beat_q;
+
+  // Reorder buffer owner of each entry
+  reg  [                 2:0] lrb_owner_q   [0:31];
+
+  // launch fields
+  wire [                 1:0] launch_eew = ld_launch_uop[BV_UOP_EEW_LSB+:2];
+  wire [          BV_VL_W-1:0] launch_vl = ld_launch_uop[BV_UOP_VL_LSB+:BV_VL_W];
+  wire [      BV_VSTART_W-1:0] launch_vstart = ld_launch_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W];
+  wire [                11:0] launch_base = ld_launch_uop[BV_UOP_SCALAR_LSB+:12];
+  wire [                12:0] launch_lo = {4'd0, launch_vstart} << launch_eew;
+  wire [                12:0] launch_hi = {3'd0, launch_vl} << launch_eew;
+  wire [                12:0] launch_bytes = launch_hi - launch_lo;
+  wire [                11:0] launch_start = launch_base[11:0] + launch_lo[11:0];
+  wire [                12:0] launch_stop = {1'b0, launch_start} + launch_bytes;
+  wire [                12:0] launch_last = launch_stop - 13'd1;
+  wire                         launch_fire = ld_launch_valid && ld_launch_ready;
+
+  // current op of the address generator
+  wire [                 2:0] ag_e = ag_ptr_q;
+  wire                         ag_active = op_valid_q[ag_e] && !op_gen_q[ag_e];
+  wire [                12:0] ag_va = {1'b0, op_start_q[ag_e]} + {3'd0, ag_off_q};
+  wire                         ag_page = ag_va[12];
+  wire [                 1:0] ag_slot = op_slot_q[{ag_e, ag_page}];
+  wire [                43:0] ag_ppn = op_ppn_q[{ag_e, ag_page}];
+  wire [                12:0] ag_op_stop = {1'b0, op_start_q[ag_e]} + {3'd0, op_bytes_q[ag_e]};
+  wire [                13:0] ag_blk_stop = {1'b0, ag_va[12:7] + 6'd1, 7'd0};
+  wire [                12:0] ag_req_stop = ag_blk_stop < {1'b0, ag_op_stop} ?
+      ag_blk_stop[12:0] : ag_op_stop;
+  wire [                12:0] ag_req_last = ag_req_stop - 13'd1;
+  wire [                 7:0] ag_beats_m1 = ag_req_last[12:5] - ag_va[12:5];
+  wire                         ag_req_final = ag_req_stop == ag_op_stop;
+  // offset arithmetic keeps only the low bits
+  // verilator lint_off UNUSEDSIGNAL
+  wire [                13:0] ag_kept_stop = {1'b0, ag_va[12:5] + 8'd1, 5'd0};
+  wire                         ag_kept_final = ag_kept_stop >= {1'b0, ag_op_stop};
+  wire [                12:0] ag_kept_next = ag_kept_final ? ag_op_stop : ag_kept_stop[12:0];
+  // verilator lint_on UNUSEDSIGNAL
+  wire                         ag_take = ag_off_q == {LSU_BYTES_W{1'b0}} && cand_valid_q &&
+      cand_usable_q && cand_ppn_q == ag_ppn && cand_beat_q == ag_va[11:5];
+
+  // descriptors to the drain
+  wire                         desc_room;
+  wire                         mdesc_room;
+  wire                         ag_room = desc_room && mdesc_room;
+
+  // ordering against older stores
+  reg  [                 7:0] ag_st_match;
+  reg                          cand_conflict;
+  wire                         ag_hazard = |(op_older_q[ag_e] & ag_st_match);
+
+  wire                         lrb_alloc_ready;
+  wire [                 4:0] lrb_alloc_id;
+  wire                         lrb_done_valid;
+  wire [                 4:0] lrb_done_id;
+
+  // actions
+  wire                         ag_stop = ag_active && ag_room && ag_slot == LSU_SLOT_STOP;
+  wire                         ag_null = ag_active && ag_room && ag_slot == LSU_SLOT_SKIP &&
+      lrb_alloc_ready;
+  wire                         ag_kept = ag_active && ag_room && ag_slot == LSU_SLOT_OK && ag_take;
+  wire                         ag_read = ag_active && ag_room && ag_slot == LSU_SLOT_OK &&
+      !ag_take && lrb_alloc_ready && ld_ar_ready && !ag_hazard;
+  wire                         ag_step = ag_null || ag_read;
+  wire                         ag_finish = ag_stop || (ag_step && ag_req_final) ||
+      (ag_kept && ag_kept_final);
+  wire [       LSU_BYTES_W-1:0] ag_eff = ag_stop ? ag_off_q : op_bytes_q[ag_e];
+
+  // received in order
+  wire [                 2:0] recv_e = op_recv_q;
+  wire                         recv_fire = op_valid_q[recv_e] && op_gen_q[recv_e] &&
+      op_issued_q[recv_e] == op_done_q[recv_e];
+
+  function automatic overlap;
+    input [43:0] ppn_a;
+    input [11:0] lo_a;
+    input [11:0] hi_a;
+    input [43:0] ppn_b;
+    input [11:0] lo_b;
+    input [11:0] hi_b;
+    begin
+      overlap = ppn_a == ppn_b && lo_a <= hi_b && lo_b <= hi_a;
+    end
+  endfunction
+
+  // Store overlap compares
+  integer s;
+  always @(*) begin
+    ag_st_match   = 8'd0;
+    cand_conflict = 1'b0;
+    for (s = 0; s < 16; s = s + 1) begin
+      if (st_piece_valid[s] && overlap(
+              st_piece_ppn[s*44+:44],
+              st_piece_lo[s*12+:12],
+              st_piece_hi[s*12+:12],
+              ag_ppn,
+              ag_va[11:0],
+              ag_req_last[11:0]
+          )) begin
+        ag_st_match[s/2] = 1'b1;
+      end
+      if (st_piece_valid[s] && st_live[s/2] && overlap(
+              st_piece_ppn[s*44+:44],
+              st_piece_lo[s*12+:12],
+              st_piece_hi[s*12+:12],
+              ag_ppn,
+              {ag_req_last[11:5], 5'd0},
+              {ag_req_last[11:5], 5'h1f}
+          )) begin
+        cand_conflict = 1'b1;
+      end
+    end
+    if (st_dist_valid && overlap(
+            st_dist_ppn, st_dist_lo, st_dist_hi, ag_ppn, {ag_req_last[11:5], 5'd0},
+            {ag_req_last[11:5], 5'h1f}
+        )) begin
+      cand_conflict = 1'b1;
+    end
+  end
+
+  // Pieces for the store pipe
+  genvar g;
+  generate
+    for (g = 0; g < 8; g = g + 1) begin : g_piece
+      assign ld_piece_valid[2*g] = op_valid_q[g] && op_slot_q[2*g] == LSU_SLOT_OK;
+      assign ld_piece_ppn[2*g*44+:44] = op_ppn_q[2*g];
+      assign ld_piece_lo[2*g*12+:12] = op_start_q[g];
+      assign ld_piece_hi[2*g*12+:12] = op_two_q[g] ? 12'hfff : op_end_q[g];
+      assign ld_piece_valid[2*g+1] = op_valid_q[g] && op_two_q[g] &&
+          op_slot_q[2*g+1] == LSU_SLOT_OK;
+      assign ld_piece_ppn[(2*g+1)*44+:44] = op_ppn_q[2*g+1];
+      assign ld_piece_lo[(2*g+1)*12+:12] = 12'd0;
+      assign ld_piece_hi[(2*g+1)*12+:12] = op_end_q[g];
+    end
+  endgenerate
+
+  assign ld_live = op_valid_q;
+  assign ld_launch_ready = !op_valid_q[op_tail_q];
+  assign ld_launch_entry = op_tail_q;
+
+  // Read request
+  assign ld_ar_valid = ag_active && ag_room && ag_slot == LSU_SLOT_OK && !ag_take &&
+      lrb_alloc_ready && !ag_hazard;
+  assign ld_ar_id = lrb_alloc_id;
+  assign ld_ar_addr = {ag_ppn, ag_va[11:5], 5'd0};
+  assign ld_ar_len = ag_beats_m1;
+
+  // Op queue state
+  integer e;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_q    <= 8'd0;
+      op_gen_q      <= 8'd0;
+      op_tail_q     <= 3'd0;
+      op_recv_q     <= 3'd0;
+      ag_ptr_q      <= 3'd0;
+      ag_off_q      <= {LSU_BYTES_W{1'b0}};
+      ag_kept_q     <= 1'b0;
+      cand_valid_q  <= 1'b0;
+      cand_usable_q <= 1'b0;
+      ld_recv       <= 8'd0;
+      for (e = 0; e < 8; e = e + 1) begin
+        op_older_q[e]  <= 8'd0;
+        op_issued_q[e] <= 3'd0;
+        op_done_q[e]   <= 3'd0;
+        op_slot_q[2*e]   <= LSU_SLOT_PEND;
+        op_slot_q[2*e+1] <= LSU_SLOT_PEND;
+      end
+    end else begin
+      ld_recv <= 8'd0;
+
+      // launch
+      if (launch_fire) begin
+        op_valid_q[op_tail_q]      <= 1'b1;
+        op_gen_q[op_tail_q]        <= 1'b0;
+        op_older_q[op_tail_q]      <= st_live & ~st_retire;
+        op_issued_q[op_tail_q]     <= 3'd0;
+        op_done_q[op_tail_q]       <= 3'd0;
+        op_slot_q[{op_tail_q, 1'b0}] <= LSU_SLOT_PEND;
+        op_slot_q[{op_tail_q, 1'b1}] <= LSU_SLOT_PEND;
+        op_tail_q                  <= op_tail_q + 3'd1;
+      end
+
+      // older stores retire
+      for (e = 0; e < 8; e = e + 1) begin
+        if (!(launch_fire && op_tail_q == e[2:0])) begin
+          op_older_q[e] <= op_older_q[e] & ~st_retire;
+        end
+      end
+
+      // page slots
+      if (ld_dist_valid) begin
+        op_slot_q[{ld_dist_entry, ld_dist_page}] <= ld_dist_state;
+      end
+
+      // address generator
+      if (ag_step || ag_kept) begin
+        ag_off_q <= ag_kept ? ag_kept_next[LSU_BYTES_W-1:0] - op_start_q[ag_e][LSU_BYTES_W-1:0] :
+            ag_req_stop[LSU_BYTES_W-1:0] - op_start_q[ag_e][LSU_BYTES_W-1:0];
+      end
+      if (ag_kept) begin
+        ag_kept_q <= 1'b1;
+      end
+      if (ag_read) begin
+        op_issued_q[ag_e] <= op_issued_q[ag_e] + 3'd1;
+      end
+      if (ag_finish) begin
+        op_gen_q[ag_e] <= 1'b1;
+        ag_ptr_q       <= ag_ptr_q + 3'd1;
+        ag_off_q       <= {LSU_BYTES_W{1'b0}};
+        ag_kept_q      <= 1'b0;
+      end
+
+      // kept beat candidate
+      if (ld_fence_drop) begin
+        cand_valid_q <= 1'b0;
+      end else if (ag_read && ag_req_final) begin
+        cand_valid_q  <= 1'b1;
+        cand_usable_q <= !cand_conflict;
+        cand_ppn_q    <= ag_ppn;
+        cand_beat_q   <= ag_req_last[11:5];
+      end else if (st_dist_valid && cand_valid_q && overlap(
+              st_dist_ppn, st_dist_lo, st_dist_hi, cand_ppn_q, {cand_beat_q, 5'd0},
+              {cand_beat_q, 5'h1f}
+          )) begin
+        cand_usable_q <= 1'b0;
+      end
+
+      // reads returned
+      if (lrb_done_valid) begin
+        op_done_q[lrb_owner_q[lrb_done_id]] <= op_done_q[lrb_owner_q[lrb_done_id]] + 3'd1;
+      end
+
+      // received, entry freed
+      if (recv_fire) begin
+        op_valid_q[recv_e] <= 1'b0;
+        ld_recv[recv_e]    <= 1'b1;
+        op_recv_q          <= op_recv_q + 3'd1;
+      end
+    end
+  end
+
+  // Op fields
+  always @(posedge clk) begin
+    if (launch_fire) begin
+      op_tag_q[op_tail_q]   <= ld_launch_tag;
+      op_vd_q[op_tail_q]    <= ld_launch_uop[BV_UOP_VD_LSB+:5];
+      op_eew_q[op_tail_q]   <= launch_eew;
+      op_vm_q[op_tail_q]    <= ld_launch_uop[BV_UOP_VM_BIT];
+      op_lo_q[op_tail_q]    <= launch_lo[LSU_BYTES_W-1:0];
+      op_bytes_q[op_tail_q] <= launch_bytes[LSU_BYTES_W-1:0];
+      op_start_q[op_tail_q] <= launch_start;
+      op_end_q[op_tail_q]   <= launch_last[11:0];
+      op_two_q[op_tail_q]   <= launch_last[12];
+      op_rot_q[op_tail_q]   <= launch_base[4:0];
+    end
+    if (ld_dist_valid) begin
+      op_ppn_q[{ld_dist_entry, ld_dist_page}] <= ld_dist_ppn;
+    end
+    if (ag_read) begin
+      lrb_owner_q[lrb_alloc_id] <= ag_e;
+    end
+  end
+
+  // Drain descriptors
+  wire [LSU_DESC_W-1:0] desc_push_data = {
+    op_tag_q[ag_e],
+    op_vd_q[ag_e],
+    op_eew_q[ag_e],
+    op_vm_q[ag_e],
+    op_lo_q[ag_e],
+    ag_eff,
+    op_rot_q[ag_e],
+    ag_kept_q || ag_kept
+  };
+  // verilator lint_off UNUSEDSIGNAL
+  wire [LSU_BYTES_W:0] desc_hi = {1'b0, op_lo_q[ag_e]} + {1'b0, ag_eff} - 1'b1;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [LSU_MDESC_W-1:0] mdesc_push_data = {
+    op_tag_q[ag_e], op_eew_q[ag_e], op_lo_q[ag_e][8:5], desc_hi[8:5]
+  };
+  wire mdesc_push = ag_finish && !op_vm_q[ag_e] && ag_eff != {LSU_BYTES_W{1'b0}};
+
+  wire desc_valid;
+  wire [LSU_DESC_W-1:0] desc_data;
+  wire desc_pop;
+  wire [3:0] desc_count;
+  wire mdesc_valid;
+  wire [LSU_MDESC_W-1:0] mdesc_data;
+  wire mdesc_pop;
+  wire [3:0] mdesc_count;
+
+  assign desc_room  = desc_count != 4'd8;
+  assign mdesc_room = mdesc_count != 4'd8;
+
+  bv_lsu_fifo #(
+      .DEPTH(8),
+      .WIDTH(LSU_DESC_W)
+  ) u_desc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (ag_finish),
+      .push_data (desc_push_data),
+      .pop       (desc_pop),
+      .head_valid(desc_valid),
+      .head_data (desc_data),
+      .count     (desc_count)
+  );
+
+  bv_lsu_fifo #(
+      .DEPTH(8),
+      .WIDTH(LSU_MDESC_W)
+  ) u_mdesc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (mdesc_push),
+      .push_data (mdesc_push_data),
+      .pop       (mdesc_pop),
+      .head_valid(mdesc_valid),
+      .head_data (mdesc_data),
+      .count     (mdesc_count)
+  );
+
+  // Reorder buffer
+  wire                  lrb_beat_valid;
+  wire [BV_SLICE_W-1:0] lrb_beat_data;
+  wire                  lrb_beat_off;
+  wire                  lrb_beat_pop;
+  wire                  lrb_empty;
+  wire                  lrb_done_err;
+
+  bv_lsu_lrb #(
+      .LANES  (BV_LANES),
+      .ENTRIES(LSU_LRB_ENTRIES),
+      .BEATS  (4),
+      .ADDR_W (56)
+  ) u_lrb (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lrb_alloc_valid   (ag_step),
+      .lrb_alloc_null    (ag_null),
+      .lrb_alloc_beats_m1(ag_beats_m1[1:0]),
+      .lrb_alloc_addr    (ld_ar_addr),
+      .lrb_alloc_ready   (lrb_alloc_ready),
+      .lrb_alloc_id      (lrb_alloc_id),
+      .lrb_fill_valid    (ld_r_valid),
+      .lrb_fill_id       (ld_r_id),
+      .lrb_fill_data     (ld_r_data),
+      .lrb_fill_resp     (ld_r_resp),
+      .lrb_done_valid    (lrb_done_valid),
+      .lrb_done_id       (lrb_done_id),
+      .lrb_done_err      (lrb_done_err),
+      .lrb_done_resp     (ld_err_resp),
+      .lrb_done_addr     (ld_err_addr),
+      .lrb_beat_valid    (lrb_beat_valid),
+      .lrb_beat_data     (lrb_beat_data),
+      .lrb_beat_off      (lrb_beat_off),
+      .lrb_beat_pop      (lrb_beat_pop),
+      .lrb_empty         (lrb_empty)
+  );
+
+  assign ld_err_valid = lrb_done_valid && lrb_done_err;
+
+  // Drain
+  wire drain_idle;
+
+  bv_lsu_ld_drain u_drain (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .desc_valid      (desc_valid),
+      .desc_data       (desc_data),
+      .desc_pop        (desc_pop),
+      .mdesc_valid     (mdesc_valid),
+      .mdesc_data      (mdesc_data),
+      .mdesc_pop       (mdesc_pop),
+      .beat_valid      (lrb_beat_valid),
+      .beat_data       (lrb_beat_data),
+      .beat_off        (lrb_beat_off),
+      .beat_pop        (lrb_beat_pop),
+      .seq_rd_ok       (seq_rd_ok),
+      .seq_wr_ok       (seq_wr_ok),
+      .dr_rd_valid     (ld_rd_valid),
+      .dr_rd_slice     (ld_rd_slice),
+      .dr_rd_tag       (ld_rd_tag),
+      .dr_rd_mask_idx  (ld_rd_mask_idx),
+      .dr_rd_grant     (ld_rd_grant),
+      .dr_rd_data_valid(ld_rd_data_valid),
+      .dr_rd_mask      (ld_rd_mask),
+      .dr_wr_valid     (ld_wr_valid),
+      .dr_wr_slice     (ld_wr_slice),
+      .dr_wr_tag       (ld_wr_tag),
+      .dr_wr_data      (ld_wr_data),
+      .dr_wr_be        (ld_wr_be),
+      .dr_wr_grant     (ld_wr_grant),
+      .dr_wrb_valid    (ld_wrb_valid),
+      .dr_wrb_tag      (ld_wrb_tag),
+      .dr_wrb_slices   (ld_wrb_slices),
+      .dr_cmp_valid    (ld_cmp_valid),
+      .dr_cmp_tag      (ld_cmp_tag),
+      .dr_idle         (drain_idle)
+  );
+
+  assign ld_idle = op_valid_q == 8'd0 && lrb_empty && drain_idle && !desc_valid && !mdesc_valid;
+
+endmodule

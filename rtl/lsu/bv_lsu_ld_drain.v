@@ -1,0 +1,274 @@
+// Load drain: aligner from reorder buffer beats to register slices
+//
+// Ops drain in order, one destination slice a cycle. Slice j of an op with the
+// base address rotated by rot bytes takes its low part from beat j and its high
+// part from beat j+1 (beats counted from the base address's beat), so in steady
+// state every new beat completes one slice. The last beat popped stays in the
+// previous-beat register; it is the kept beat that the next load may start in.
+// Masked ops read their mask bits from v0 ahead of the data on their own port.
+module bv_lsu_ld_drain (
+    input  wire             clk,
+    input  wire             rst_n,
+    // descriptors
+    input  wire             desc_valid,
+    input  wire [     37:0] desc_data,
+    output wire             desc_pop,
+    input  wire             mdesc_valid,
+    input  wire [     13:0] mdesc_data,
+    output wire             mdesc_pop,
+    // beats in order
+    input  wire             beat_valid,
+    input  wire [    255:0] beat_data,
+    input  wire             beat_off,
+    output wire             beat_pop,
+    // register file
+    input  wire [   1023:0] seq_rd_ok,
+    input  wire [   1023:0] seq_wr_ok,
+    output wire             dr_rd_valid,
+    output wire [      5:0] dr_rd_slice,
+    output wire [      3:0] dr_rd_tag,
+    output wire [      8:0] dr_rd_mask_idx,
+    input  wire             dr_rd_grant,
+    input  wire             dr_rd_data_valid,
+    input  wire [     31:0] dr_rd_mask,
+    output wire             dr_wr_valid,
+    output wire [      5:0] dr_wr_slice,
+    output wire [      3:0] dr_wr_tag,
+    output wire [    255:0] dr_wr_data,
+    output wire [     31:0] dr_wr_be,
+    input  wire             dr_wr_grant,
+    output wire             dr_wrb_valid,
+    output wire [      3:0] dr_wrb_tag,
+    output wire [     63:0] dr_wrb_slices,
+    output wire             dr_cmp_valid,
+    output wire [      3:0] dr_cmp_tag,
+    output wire             dr_idle
+);
+
+  // descriptor fields
+  wire [3:0] d_tag = desc_data[37:34];
+  wire [4:0] d_vd = desc_data[33:29];
+  wire [1:0] d_eew = desc_data[28:27];
+  wire       d_vm = desc_data[26];
+  wire [9:0] d_lo = desc_data[25:16];
+  wire [9:0] d_eff = desc_data[15:6];
+  wire [4:0] d_rot = desc_data[5:1];
+  wire       d_kept = desc_data[0];
+  wire [10:0] d_hi = {1'b0, d_lo} + {1'b0, d_eff};
+  wire [10:0] d_hi_m1 = d_hi - 11'd1;
+  wire [3:0] d_jlast = d_hi_m1[8:5];
+  wire       d_first_carry = ({1'b0, d_rot} + {1'b0, d_lo[4:0]}) >= 6'd32;
+  wire [4:0] d_first_idx = {1'b0, d_lo[8:5]} + {4'd0, d_first_carry};
+
+  // drain state
+  reg         dr_active_q;
+  reg  [3:0]  dr_j_q;
+  reg         dr_prev_ok_q;
+  reg  [4:0]  dr_prev_idx_q;
+  reg  [255:0] dr_prev_q;
+  reg         dr_prev_off_q;
+
+  // write register and completion
+  reg         wr_valid_q;
+  reg  [5:0]  wr_slice_q;
+  reg  [3:0]  wr_tag_q;
+  reg  [255:0] wr_data_q;
+  reg  [31:0] wr_be_q;
+  reg         wr_last_q;
+  reg         wrb_valid_q;
+  reg  [3:0]  wrb_tag_q;
+  reg  [5:0]  wrb_slice_q;
+  reg         cmp_stage_q;
+  reg  [3:0]  cmp_stage_tag_q;
+  reg         cmp_valid_q;
+  reg  [3:0]  cmp_tag_q;
+
+  // mask reads
+  reg         m_active_q;
+  reg  [3:0]  m_j_q;
+  reg  [2:0]  m_inflight_q;
+  wire        mask_valid;
+  wire [31:0] mask_bits;
+  wire [2:0]  mask_count;
+
+  // mask requester fields
+  wire [3:0] m_tag = mdesc_data[13:10];
+  wire [1:0] m_eew = mdesc_data[9:8];
+  wire [3:0] m_j0 = mdesc_data[7:4];
+  wire [3:0] m_jlast = mdesc_data[3:0];
+  wire [3:0] m_cur_j = m_active_q ? m_j_q : m_j0;
+  wire [8:0] m_idx = {m_cur_j, 5'd0} >> m_eew;
+  wire       m_credit = ({1'b0, mask_count} + {1'b0, m_inflight_q}) < 4'd4;
+
+  // current slice
+  wire        run = dr_active_q || (desc_valid && d_eff != 10'd0);
+  wire        zero_op = !dr_active_q && desc_valid && d_eff == 10'd0;
+  wire [3:0]  cur_j = dr_active_q ? dr_j_q : d_lo[8:5];
+  wire        cur_prev_ok = dr_active_q ? dr_prev_ok_q : d_kept;
+  wire [4:0]  cur_prev_idx = dr_active_q ? dr_prev_idx_q : d_first_idx;
+  wire [10:0] slice_base = {2'd0, cur_j, 5'd0};
+  wire [10:0] lo_part_stop = slice_base + 11'd31 - {6'd0, d_rot};
+  wire [10:0] hi_part_start = slice_base + 11'd32 - {6'd0, d_rot};
+  wire [10:0] slice_stop = slice_base + 11'd31;
+  wire [10:0] lo_first = slice_base > {1'b0, d_lo} ? slice_base : {1'b0, d_lo};
+  wire [10:0] lo_last = lo_part_stop < d_hi_m1 ? lo_part_stop : d_hi_m1;
+  wire [10:0] hi_first = hi_part_start > {1'b0, d_lo} ? hi_part_start : {1'b0, d_lo};
+  wire [10:0] hi_last = slice_stop < d_hi_m1 ? slice_stop : d_hi_m1;
+  wire        need_lo = lo_first <= lo_last;
+  wire        need_hi = d_rot != 5'd0 && hi_first <= hi_last;
+  wire        lo_in_prev = cur_prev_ok && cur_prev_idx == {1'b0, cur_j};
+  wire        pop_lo = need_lo && !lo_in_prev;
+  wire        prime = pop_lo && need_hi;
+  wire        emit_pop = pop_lo || need_hi;
+  wire        wr_free = !wr_valid_q || (dr_wr_valid && dr_wr_grant);
+  wire        mask_ok = d_vm || mask_valid;
+  wire        do_prime = run && prime && beat_valid;
+  wire        do_emit = run && !prime && (!emit_pop || beat_valid) && wr_free && mask_ok;
+  wire        last_slice = cur_j == d_jlast;
+
+  // slice data and byte enables
+  wire [255:0] lo_data = lo_in_prev ? dr_prev_q : beat_data;
+  wire         lo_off = lo_in_prev ? dr_prev_off_q : beat_off;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [511:0] pair = {beat_data, lo_data} >> {d_rot, 3'd0};
+  // verilator lint_on UNUSEDSIGNAL
+  reg  [31:0]  slice_be;
+  reg  [31:0]  mask_bytes;
+  integer b;
+  always @(*) begin
+    for (b = 0; b < 32; b = b + 1) begin
+      case (d_eew)
+        2'd0: mask_bytes[b] = mask_bits[b];
+        2'd1: mask_bytes[b] = mask_bits[b/2];
+        2'd2: mask_bytes[b] = mask_bits[b/4];
+        default: mask_bytes[b] = mask_bits[b/8];
+      endcase
+      slice_be[b] = (slice_base + b[10:0]) >= {1'b0, d_lo} && (slice_base + b[10:0]) < d_hi &&
+          (d_vm || mask_bytes[b]) &&
+          ((b[5:0] < 6'd32 - {1'b0, d_rot}) ? !lo_off : !beat_off);
+    end
+  end
+
+  assign desc_pop = (do_emit && last_slice) || (zero_op && !cmp_stage_q &&
+      !(dr_wr_valid && dr_wr_grant && wr_last_q));
+  assign beat_pop = do_prime || (do_emit && emit_pop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dr_active_q     <= 1'b0;
+      dr_j_q          <= 4'd0;
+      dr_prev_ok_q    <= 1'b0;
+      dr_prev_idx_q   <= 5'd0;
+      dr_prev_off_q   <= 1'b0;
+      wr_valid_q      <= 1'b0;
+      wr_last_q       <= 1'b0;
+      wrb_valid_q     <= 1'b0;
+      cmp_stage_q     <= 1'b0;
+      cmp_valid_q     <= 1'b0;
+      m_active_q      <= 1'b0;
+      m_j_q           <= 4'd0;
+      m_inflight_q    <= 3'd0;
+    end else begin
+      // beat register
+      if (beat_pop) begin
+        dr_prev_ok_q  <= 1'b1;
+        dr_prev_idx_q <= pop_lo ? {1'b0, cur_j} : {1'b0, cur_j} + 5'd1;
+        dr_prev_off_q <= beat_off;
+      end else if (!dr_active_q && run) begin
+        dr_prev_ok_q  <= cur_prev_ok;
+        dr_prev_idx_q <= cur_prev_idx;
+      end
+
+      // slice walk
+      if (do_prime) begin
+        dr_active_q <= 1'b1;
+        dr_j_q      <= cur_j;
+      end else if (do_emit) begin
+        dr_active_q <= !last_slice;
+        dr_j_q      <= cur_j + 4'd1;
+      end
+
+      // write register
+      if (do_emit) begin
+        wr_valid_q <= 1'b1;
+        wr_last_q  <= last_slice;
+      end else if (dr_wr_valid && dr_wr_grant) begin
+        wr_valid_q <= 1'b0;
+      end
+
+      // write broadcast, then completion
+      wrb_valid_q <= dr_wr_valid && dr_wr_grant;
+      if (dr_wr_valid && dr_wr_grant) begin
+        wrb_tag_q   <= wr_tag_q;
+        wrb_slice_q <= wr_slice_q;
+      end
+      if (dr_wr_valid && dr_wr_grant && wr_last_q) begin
+        cmp_stage_q     <= 1'b1;
+        cmp_stage_tag_q <= wr_tag_q;
+      end else if (zero_op && !cmp_stage_q) begin
+        cmp_stage_q     <= 1'b1;
+        cmp_stage_tag_q <= d_tag;
+      end else begin
+        cmp_stage_q <= 1'b0;
+      end
+      cmp_valid_q <= cmp_stage_q;
+      cmp_tag_q   <= cmp_stage_tag_q;
+
+      // mask requests
+      if (dr_rd_valid && dr_rd_grant) begin
+        m_active_q <= m_cur_j != m_jlast;
+        m_j_q      <= m_cur_j + 4'd1;
+      end
+      m_inflight_q <= m_inflight_q + {2'd0, dr_rd_valid && dr_rd_grant} -
+          {2'd0, dr_rd_data_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_pop) begin
+      dr_prev_q <= beat_data;
+    end
+    if (do_emit) begin
+      wr_slice_q <= {d_vd, 1'b0} + {2'd0, cur_j};
+      wr_tag_q   <= d_tag;
+      wr_data_q  <= pair[255:0];
+      wr_be_q    <= slice_be;
+    end
+  end
+
+  assign dr_wr_valid   = wr_valid_q && seq_wr_ok[{wr_tag_q, wr_slice_q}];
+  assign dr_wr_slice   = wr_slice_q;
+  assign dr_wr_tag     = wr_tag_q;
+  assign dr_wr_data    = wr_data_q;
+  assign dr_wr_be      = wr_be_q;
+  assign dr_wrb_valid  = wrb_valid_q;
+  assign dr_wrb_tag    = wrb_tag_q;
+  assign dr_wrb_slices = 64'd1 << wrb_slice_q;
+  assign dr_cmp_valid  = cmp_valid_q;
+  assign dr_cmp_tag    = cmp_tag_q;
+
+  // Mask requester
+  assign dr_rd_valid    = mdesc_valid && m_credit && seq_rd_ok[{m_tag, 5'd0, m_idx[8]}];
+  assign dr_rd_slice    = {5'd0, m_idx[8]};
+  assign dr_rd_tag      = m_tag;
+  assign dr_rd_mask_idx = m_idx;
+  assign mdesc_pop      = dr_rd_valid && dr_rd_grant && m_cur_j == m_jlast;
+
+  bv_lsu_fifo #(
+      .DEPTH(4),
+      .WIDTH(32)
+  ) u_mask (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (dr_rd_data_valid),
+      .push_data (dr_rd_mask),
+      .pop       (do_emit && !d_vm),
+      .head_valid(mask_valid),
+      .head_data (mask_bits),
+      .count     (mask_count)
+  );
+
+  assign dr_idle = !dr_active_q && !desc_valid && !mdesc_valid && !wr_valid_q && !wrb_valid_q &&
+      !cmp_stage_q && !cmp_valid_q && m_inflight_q == 3'd0 && !mask_valid;
+
+endmodule

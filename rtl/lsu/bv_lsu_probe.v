@@ -1,0 +1,353 @@
+// Probe engine: checks and translates every page of a memory op before its answer
+//
+// The probe takes one op at a time in program order. It finds the first active
+// element of each page from vstart (reading v0 in 32-bit chunks for a masked op),
+// checks natural alignment, and translates each page that holds an active element
+// through the micro-TLB and, on a miss, the translation port. Each page goes into
+// the page queue as a translation, a skip (no active element) or a stop marker at
+// the faulting page; the answer leaves with the last entry. Unit-stride, whole-
+// register and mask accesses span at most two pages.
+module bv_lsu_probe #(
+    parameter integer UOP_W = 330
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             prb_alive,
+    // probe request and answer
+    input  wire             disp_prb_valid,
+    output wire             lsu_prb_ready,
+    input  wire [UOP_W-1:0] disp_prb_uop,
+    input  wire [      3:0] disp_prb_tag,
+    output reg              lsu_ans_valid,
+    output reg              lsu_ans_fault,
+    output reg  [      4:0] lsu_ans_cause,
+    output reg  [     63:0] lsu_ans_tval,
+    output reg  [      8:0] lsu_ans_vstart,
+    output reg              lsu_ans_trim,
+    // translation port
+    output wire             xlt_req_valid,
+    input  wire             xlt_req_ready,
+    output wire [     51:0] xlt_req_vpn,
+    output wire             xlt_req_store,
+    input  wire             xlt_rsp_valid,
+    input  wire [     43:0] xlt_rsp_ppn,
+    input  wire [      1:0] xlt_rsp_fault,
+    // mask reads of v0
+    input  wire [   1023:0] seq_rd_ok,
+    output wire             prb_rd_valid,
+    output wire [      5:0] prb_rd_slice,
+    output wire [      3:0] prb_rd_tag,
+    output wire [      8:0] prb_rd_mask_idx,
+    input  wire             prb_rd_grant,
+    input  wire             prb_rd_data_valid,
+    input  wire [     31:0] prb_rd_mask,
+    // page queue
+    output wire             pageq_push,
+    output wire [     46:0] pageq_push_data,
+    input  wire             pageq_room,
+    // fence
+    input  wire             prb_flush,
+    output wire             prb_idle
+);
+
+  `include "bv_defs.vh"
+  `include "bv_uop.vh"
+  `include "bv_lsu_defs.vh"
+
+  localparam [3:0] PS_IDLE = 4'd0;
+  localparam [3:0] PS_PLAN = 4'd1;
+  localparam [3:0] PS_SCAN = 4'd2;
+  localparam [3:0] PS_CHECK = 4'd3;
+  localparam [3:0] PS_PAGE = 4'd4;
+  localparam [3:0] PS_LOOK = 4'd5;
+  localparam [3:0] PS_XREQ = 4'd6;
+  localparam [3:0] PS_XWAIT = 4'd7;
+  localparam [3:0] PS_PUSH = 4'd8;
+
+  reg  [ 3:0] ps_q;
+
+  // op
+  reg  [ 3:0] p_tag_q;
+  reg         p_store_q;
+  reg  [ 1:0] p_eew_q;
+  reg         p_vm_q;
+  reg         p_ff_q;
+  reg  [63:0] p_base_q;
+  reg  [ 9:0] p_vstart_q;
+  reg  [ 9:0] p_vl_q;
+  reg  [63:0] p_start_q;
+  reg  [51:0] p_last_q;
+  reg  [ 9:0] p_e1_q;
+  reg         p_page_q;
+
+  // active elements per page
+  reg  [ 1:0] act_q;
+  reg  [ 9:0] first_q     [0:1];
+
+  // mask scan
+  reg  [ 4:0] scan_req_q;
+  reg  [ 4:0] scan_rsp_q;
+
+  // staged page queue entry and answer
+  reg  [ 1:0] push_state_q;
+  reg  [43:0] push_ppn_q;
+  reg         push_last_q;
+  reg  [ 4:0] fault_cause_q;
+  reg  [ 9:0] fault_k_q;
+
+  wire [ 1:0] uop_eew = disp_prb_uop[BV_UOP_EEW_LSB+:2];
+  wire [ 2:0] uop_unit = disp_prb_uop[BV_UOP_UNIT_LSB+:3];
+  wire [ 1:0] uop_mop = disp_prb_uop[BV_UOP_MOP_LSB+:2];
+  wire [ 4:0] uop_umop = disp_prb_uop[BV_UOP_UMOP_LSB+:5];
+  wire        prb_fire = disp_prb_valid && lsu_prb_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [63:0] uop_last = disp_prb_uop[BV_UOP_SCALAR_LSB+:64] +
+      ({54'd0, disp_prb_uop[BV_UOP_VL_LSB+:BV_VL_W]} << uop_eew) - 64'd1;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // plan
+  wire        p_two = p_start_q[63:12] != p_last_q;
+  wire [12:0] p_room0 = 13'h1000 - {1'b0, p_start_q[11:0]};
+  // Only meaningful when the op spans two pages, and then it fits ten bits
+  // verilator lint_off WIDTHTRUNC
+  wire [ 9:0] p_page0_elems = p_room0 >> p_eew_q;
+  // verilator lint_on WIDTHTRUNC
+  wire        p_misaligned = (p_base_q[2:0] & ((3'd1 << p_eew_q) - 3'd1)) != 3'd0;
+  wire [ 9:0] p_end0 = p_two ? p_e1_q : p_vl_q;
+
+  // mask scan of one 32-element chunk
+  wire [ 4:0] scan_last = p_vl_q[9:5] - ((p_vl_q[4:0] == 5'd0) ? 5'd1 : 5'd0);
+  wire        scan_issue = ps_q == PS_SCAN && scan_req_q <= scan_last &&
+      seq_rd_ok[{p_tag_q, 5'd0, scan_req_q[3]}];
+  reg  [31:0] scan_in0;
+  reg  [31:0] scan_in1;
+  reg  [ 4:0] scan_first0;
+  reg  [ 4:0] scan_first1;
+  reg         scan_any0;
+  reg         scan_any1;
+  integer i;
+  always @(*) begin
+    scan_any0   = 1'b0;
+    scan_any1   = 1'b0;
+    scan_first0 = 5'd0;
+    scan_first1 = 5'd0;
+    for (i = 0; i < 32; i = i + 1) begin
+      scan_in0[i] = prb_rd_mask[i] && {scan_rsp_q[3:0], i[4:0]} >= p_vstart_q[8:0] &&
+          {1'b0, scan_rsp_q[3:0], i[4:0]} < p_end0;
+      scan_in1[i] = prb_rd_mask[i] && p_two && {scan_rsp_q[3:0], i[4:0]} >= p_e1_q[8:0] &&
+          {1'b0, scan_rsp_q[3:0], i[4:0]} < p_vl_q;
+    end
+    for (i = 31; i >= 0; i = i - 1) begin
+      if (scan_in0[i]) begin
+        scan_any0   = 1'b1;
+        scan_first0 = i[4:0];
+      end
+      if (scan_in1[i]) begin
+        scan_any1   = 1'b1;
+        scan_first1 = i[4:0];
+      end
+    end
+  end
+
+  assign prb_rd_valid    = scan_issue;
+  assign prb_rd_slice    = {5'd0, scan_req_q[3]};
+  assign prb_rd_tag      = p_tag_q;
+  assign prb_rd_mask_idx = {scan_req_q[3:0], 5'd0};
+
+  // current page
+  wire [51:0] page_vpn = p_page_q ? p_last_q : p_start_q[63:12];
+  wire        page_final = p_page_q || !p_two;
+  wire        page_active = act_q[p_page_q];
+  wire [ 9:0] page_first = first_q[p_page_q];
+
+  wire        look_start = ps_q == PS_PAGE && page_active;
+  wire        result_valid;
+  wire        result_hit;
+  wire [43:0] result_ppn;
+
+  bv_lsu_utlb u_utlb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lookup_valid(look_start),
+      .lookup_vpn  (page_vpn),
+      .lookup_store(p_store_q),
+      .result_valid(result_valid),
+      .result_hit  (result_hit),
+      .result_ppn  (result_ppn),
+      .fill_valid  (ps_q == PS_XWAIT && xlt_rsp_valid && xlt_rsp_fault == BV_XLT_OK),
+      .fill_vpn    (page_vpn),
+      .fill_store  (p_store_q),
+      .fill_ppn    (xlt_rsp_ppn),
+      .flush       (prb_flush)
+  );
+
+  assign xlt_req_valid = ps_q == PS_XREQ;
+  assign xlt_req_vpn   = page_vpn;
+  assign xlt_req_store = p_store_q;
+
+  wire        push_stop = push_state_q == LSU_SLOT_STOP;
+  wire        push_fire = ps_q == PS_PUSH && pageq_room;
+  assign pageq_push      = push_fire;
+  assign pageq_push_data = {push_state_q, push_ppn_q, push_last_q || push_stop};
+
+  assign lsu_prb_ready = ps_q == PS_IDLE && prb_alive;
+  assign prb_idle      = ps_q == PS_IDLE;
+
+  wire [ 4:0] cause_page = p_store_q ? BV_CAUSE_STORE_PAGE : BV_CAUSE_LOAD_PAGE;
+  wire [ 4:0] cause_access = p_store_q ? BV_CAUSE_STORE_ACCESS : BV_CAUSE_LOAD_ACCESS;
+  wire [ 4:0] cause_misaligned = p_store_q ? BV_CAUSE_STORE_MISALIGNED :
+      BV_CAUSE_LOAD_MISALIGNED;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ps_q          <= PS_IDLE;
+      p_page_q      <= 1'b0;
+      act_q         <= 2'd0;
+      scan_req_q    <= 5'd0;
+      scan_rsp_q    <= 5'd0;
+      push_state_q  <= LSU_SLOT_PEND;
+      push_last_q   <= 1'b0;
+      lsu_ans_valid <= 1'b0;
+      lsu_ans_fault <= 1'b0;
+      lsu_ans_trim  <= 1'b0;
+    end else begin
+      lsu_ans_valid <= 1'b0;
+      case (ps_q)
+        PS_IDLE: begin
+          if (prb_fire) begin
+            ps_q <= PS_PLAN;
+          end
+        end
+
+        PS_PLAN: begin
+          p_e1_q   <= p_vstart_q + p_page0_elems;
+          p_page_q <= 1'b0;
+          if (p_vm_q) begin
+            act_q      <= {p_two, 1'b1};
+            first_q[0] <= p_vstart_q;
+            first_q[1] <= p_vstart_q + p_page0_elems;
+            ps_q       <= PS_CHECK;
+          end else begin
+            act_q      <= 2'd0;
+            scan_req_q <= {1'b0, p_vstart_q[8:5]};
+            scan_rsp_q <= {1'b0, p_vstart_q[8:5]};
+            ps_q       <= PS_SCAN;
+          end
+        end
+
+        PS_SCAN: begin
+          if (scan_issue && prb_rd_grant) begin
+            scan_req_q <= scan_req_q + 5'd1;
+          end
+          if (prb_rd_data_valid) begin
+            scan_rsp_q <= scan_rsp_q + 5'd1;
+            if (scan_any0 && !act_q[0]) begin
+              act_q[0]   <= 1'b1;
+              first_q[0] <= {scan_rsp_q[4:0], scan_first0};
+            end
+            if (scan_any1 && !act_q[1]) begin
+              act_q[1]   <= 1'b1;
+              first_q[1] <= {scan_rsp_q[4:0], scan_first1};
+            end
+            if (scan_rsp_q == scan_last) begin
+              ps_q <= PS_CHECK;
+            end
+          end
+        end
+
+        PS_CHECK: begin
+          if (p_misaligned && act_q != 2'd0) begin
+            push_state_q  <= LSU_SLOT_STOP;
+            push_last_q   <= 1'b1;
+            fault_cause_q <= cause_misaligned;
+            fault_k_q     <= act_q[0] ? first_q[0] : first_q[1];
+            ps_q          <= PS_PUSH;
+          end else begin
+            ps_q <= PS_PAGE;
+          end
+        end
+
+        PS_PAGE: begin
+          if (page_active) begin
+            ps_q <= PS_LOOK;
+          end else begin
+            push_state_q <= LSU_SLOT_SKIP;
+            push_last_q  <= page_final;
+            ps_q         <= PS_PUSH;
+          end
+        end
+
+        PS_LOOK: begin
+          if (result_valid) begin
+            if (result_hit) begin
+              push_state_q <= LSU_SLOT_OK;
+              push_ppn_q   <= result_ppn;
+              push_last_q  <= page_final;
+              ps_q         <= PS_PUSH;
+            end else begin
+              ps_q <= PS_XREQ;
+            end
+          end
+        end
+
+        PS_XREQ: begin
+          if (xlt_req_ready) begin
+            ps_q <= PS_XWAIT;
+          end
+        end
+
+        PS_XWAIT: begin
+          if (xlt_rsp_valid) begin
+            push_ppn_q  <= xlt_rsp_ppn;
+            push_last_q <= page_final;
+            ps_q        <= PS_PUSH;
+            if (xlt_rsp_fault == BV_XLT_OK) begin
+              push_state_q <= LSU_SLOT_OK;
+            end else begin
+              push_state_q  <= LSU_SLOT_STOP;
+              fault_cause_q <= xlt_rsp_fault == BV_XLT_PAGE_FAULT ? cause_page : cause_access;
+              fault_k_q     <= page_first;
+            end
+          end
+        end
+
+        PS_PUSH: begin
+          if (push_fire) begin
+            if (push_stop || push_last_q) begin
+              lsu_ans_valid  <= 1'b1;
+              lsu_ans_fault  <= push_stop && !(p_ff_q && fault_k_q != 10'd0);
+              lsu_ans_trim   <= push_stop && p_ff_q && fault_k_q != 10'd0;
+              lsu_ans_cause  <= push_stop ? fault_cause_q : 5'd0;
+              lsu_ans_vstart <= push_stop ? fault_k_q[8:0] : 9'd0;
+              lsu_ans_tval   <= push_stop ? p_base_q + ({54'd0, fault_k_q} << p_eew_q) : 64'd0;
+              ps_q           <= PS_IDLE;
+            end else begin
+              p_page_q <= 1'b1;
+              ps_q     <= PS_PAGE;
+            end
+          end
+        end
+
+        default: ps_q <= PS_IDLE;
+      endcase
+    end
+  end
+
+  // Op fields
+  always @(posedge clk) begin
+    if (prb_fire) begin
+      p_tag_q    <= disp_prb_tag;
+      p_store_q  <= uop_unit == BV_UNIT_ST;
+      p_eew_q    <= uop_eew;
+      p_vm_q     <= disp_prb_uop[BV_UOP_VM_BIT];
+      p_ff_q     <= uop_unit == BV_UNIT_LD && uop_mop == BV_MOP_UNIT && uop_umop == BV_UMOP_FF;
+      p_base_q   <= disp_prb_uop[BV_UOP_SCALAR_LSB+:64];
+      p_vstart_q <= {1'b0, disp_prb_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]};
+      p_vl_q     <= disp_prb_uop[BV_UOP_VL_LSB+:BV_VL_W];
+      p_start_q  <= disp_prb_uop[BV_UOP_SCALAR_LSB+:64] +
+          ({55'd0, disp_prb_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]} << uop_eew);
+      p_last_q   <= uop_last[63:12];
+    end
+  end
+
+endmodule
