@@ -219,12 +219,13 @@ module tb_lsu;
     return idx > 511 ? 32'd0 : 32'(v0 >> idx);
   endfunction
 
+  // The register file is reset with the unit, so its read pipeline empties
   always @(posedge clk) begin
     for (int k = 0; k < 3; k++) begin
-      rd_s2_valid[k] <= rd_s1_valid[k];
+      rd_s2_valid[k] <= rd_s1_valid[k] && rst_n;
       rd_s2_data[k]  <= rd_s1_data[k];
       rd_s2_mask[k]  <= rd_s1_mask[k];
-      rd_s1_valid[k] <= vrf_rd_grant[k];
+      rd_s1_valid[k] <= vrf_rd_grant[k] && rst_n;
       if (vrf_rd_grant[k]) begin
         rd_s1_data[k] <= vrf[lsu_rd_slice[k*6+:6]];
         rd_s1_mask[k] <= v0_bits(lsu_rd_mask_idx[k*9+:9], vrf);
@@ -681,7 +682,8 @@ module tb_lsu;
             ref_answer(cur_op, lsu_ans_fault, lsu_ans_trim, lsu_ans_vstart, lsu_ans_cause,
                        lsu_ans_tval);
             prog_idx <= prog_idx + 1;
-            if (lsu_ans_fault && it.restart) begin
+            if (lsu_ans_fault && it.restart && lsu_ans_cause != BV_CAUSE_LOAD_MISALIGNED &&
+                lsu_ans_cause != BV_CAUSE_STORE_MISALIGNED) begin
               automatic item_t again = it;
               again.vstart = lsu_ans_vstart;
               fault_pct[(it.base + longint'(lsu_ans_vstart) * (1 << it.eew)) >> 12] = 0;

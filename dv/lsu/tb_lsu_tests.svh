@@ -177,7 +177,12 @@ task automatic t_reset_mid(int seed);
     @(posedge clk);
     cycles++;
   end
-  if (cycles >= 5000) fail("transactions abandoned by the reset never finished");
+  if (cycles >= 5000) begin
+    fail("transactions abandoned by the reset never finished");
+    $display("stale %0d reads %0d writes %0d owed %0d idle %0d ld %0d st %0d mem reads %0d writes %0d",
+             dut.u_axi.stale_q, dut.u_axi.reads_q, dut.u_axi.writes_q, dut.u_axi.owed_count_q,
+             lsu_idle, dut.ld_idle, dut.st_idle, mem.reads.size(), mem.writes.size());
+  end
   run_prog();
   ref_mem.delete();
   foreach (mem.mem[a]) ref_mem[a] = mem.mem[a];

@@ -166,11 +166,15 @@ module bv_lsu_st #(
   wire              rd_credit = ({1'b0, data_count} + {1'b0, rd_inflight_q}) < 4'd4;
   wire              rd_fire = st_rd_valid && st_rd_grant;
 
-  assign st_rd_valid    = rd_run && rd_credit && seq_rd_ok[{op_tag_q[rd_e], rd_slice}];
+  // Mask bits come from v0, so a masked read also waits for the v0 slice that holds them
+  wire [       8:0] rd_mask_idx = {rd_j, 5'd0} >> op_eew_q[rd_e];
+  wire              rd_mask_ok = op_vm_q[rd_e] || seq_rd_ok[{op_tag_q[rd_e], 5'd0, rd_mask_idx[8]}];
+
+  assign st_rd_valid    = rd_run && rd_credit && seq_rd_ok[{op_tag_q[rd_e], rd_slice}] && rd_mask_ok;
   assign st_rd_slice    = rd_slice;
   assign st_rd_tag      = op_tag_q[rd_e];
   assign st_rd_mask_en  = !op_vm_q[rd_e];
-  assign st_rd_mask_idx = {rd_j, 5'd0} >> op_eew_q[rd_e];
+  assign st_rd_mask_idx = rd_mask_idx;
 
   // Assembler
   wire [       2:0] asm_e = asm_ptr_q;
