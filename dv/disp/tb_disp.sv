@@ -68,6 +68,7 @@ module tb_disp;
     logic [1:0]  vxrm;
     logic [8:0]  vstart;
     bit          absent;
+    bit          custom;
   } req_t;
 
   bv_ref_model model;
@@ -84,6 +85,8 @@ module tb_disp;
   int n_vset;
   int injected_faults;
   int n_trim;
+  int n_custom;
+  int n_resets;
   int n_xres;
   logic [9:0] trim_expect[$];
   logic [63:0] xres_expect[$];
@@ -162,6 +165,7 @@ module tb_disp;
     logic [4:0] vs1;
     logic [10:0] vtypei;
     r.absent = 0;
+    r.custom = 0;
     r.frm = ($urandom_range(19) == 0) ? 3'($urandom_range(5, 7)) : 3'($urandom_range(4));
     r.vxrm = 2'($urandom);
     r.vstart = ($urandom_range(7) == 0) ? 9'($urandom_range(70)) : 9'd0;
@@ -242,7 +246,15 @@ module tb_disp;
       };
       if (umop != 5'h0 && $urandom_range(3)) r.insn[25] = 1'b1;
       r.rs1 = 64'h10000 + 64'($urandom_range(255)) * 64;
-    end else if (pick < (ALL_UNITS ? 99 : 96)) begin
+      r.rs2 = 64'($urandom_range(64)) * 8;
+      if (ALL_UNITS && $urandom_range(1)) begin
+        // Strided, indexed, segment and fault-only-first forms
+        r.insn[27:26] = 2'($urandom);
+        r.insn[31:29] = $urandom_range(1) ? 3'd0 : 3'($urandom);
+        if (r.insn[27:26] == 2'b00) r.insn[24:20] = $urandom_range(1) ? 5'h10 : 5'h00;
+        else r.insn[24:20] = rand_reg();
+      end
+    end else if (pick < (ALL_UNITS ? 93 : 96)) begin
       // Classes with no unit yet: answered illegal whatever their form
       r.absent = !ALL_UNITS;
       case ($urandom_range(
@@ -302,13 +314,39 @@ module tb_disp;
       endcase
       if (r.insn[6:0] == 7'h57 && r.insn[31:26] == 6'h10 && r.insn[14:12] == 3'd1)
         r.insn[19:15] = 5'd0;
+      if (ALL_UNITS && $urandom_range(3) == 0) begin
+        // Scalar results: vmv.x.s, vcpop.m, vfirst.m, vfmv.f.s
+        case ($urandom_range(
+            3
+        ))
+          0: r.insn = opv('h10, 1'b1, rand_reg(), 5'd0, 2, rand_reg());
+          1: r.insn = opv('h10, 1'($urandom), rand_reg(), 5'd16, 2, rand_reg());
+          2: r.insn = opv('h10, 1'($urandom), rand_reg(), 5'd17, 2, rand_reg());
+          default: r.insn = opv('h10, 1'b1, rand_reg(), 5'd0, 1, rand_reg());
+        endcase
+      end
     end else begin
       // Custom-2 and unknown major opcodes
       r.absent = 1;
       r.insn   = {$urandom} | 32'h3;
-      if ($urandom_range(1)) r.insn[6:0] = 7'h5b;
-      else if (r.insn[6:0] == 7'h57 || r.insn[6:0] == 7'h07 || r.insn[6:0] == 7'h27)
+      if ($urandom_range(1) && !ALL_UNITS) r.insn[6:0] = 7'h5b;
+      else if (r.insn[6:0] == 7'h57 || r.insn[6:0] == 7'h07 || r.insn[6:0] == 7'h27
+               || r.insn[6:0] == 7'h5b)
         r.insn[6:0] = 7'h0b;
+      if (ALL_UNITS && $urandom_range(4) != 0) begin
+        r.absent = 0;
+        r.custom = 1;
+        r.insn = {
+          $urandom_range(7) == 0 ? 6'($urandom_range(2)) : 6'($urandom_range(1)),
+          1'($urandom_range(7) != 0),
+          rand_reg(),
+          rand_reg(),
+          $urandom_range(7) == 0 ? 3'($urandom) : 3'($urandom_range(1, 2)),
+          rand_reg(),
+          7'h5b
+        };
+        if ($urandom_range(1)) r.vstart = 9'($urandom_range(3) * 4);
+      end
     end
     return r;
   endfunction
@@ -330,6 +368,99 @@ module tb_disp;
     return u[BV_UOP_VD_LSB+:5] == insn[11:7] && u[BV_UOP_VS1_LSB+:5] == insn[19:15]
         && u[BV_UOP_VS2_LSB+:5] == insn[24:20] && u[BV_UOP_VM_BIT] == insn[25];
   endfunction
+
+  // Expected slices of elements [first, last) of width bytes in the group at reg
+  function automatic logic [63:0] elem_slices(int rg, int first, int last, int bytes);
+    logic [63:0] m;
+    m = '0;
+    for (int i = first; i < last; i++) m[2*rg+(i*bytes)/32] = 1'b1;
+    return m;
+  endfunction
+
+  // Legality and slice sets of vftrv4 and vfdot4 as the custom-instruction page gives them
+  task automatic check_custom(req_t r);
+    logic [63:0] vt;
+    int vl;
+    int sew_log;
+    int lmul_log;
+    int vd;
+    int vs1;
+    int vs2;
+    int f6;
+    int f3;
+    bit legal;
+    int d_emul;
+    int s_emul;
+    int d_regs;
+    int s_regs;
+    logic [63:0] exp_wr;
+    logic [63:0] exp_rd;
+    logic [329:0] u;
+    n_custom++;
+    vt = model.get_vtype();
+    vl = int'(model.get_vl());
+    sew_log = int'(vt[5:3]);
+    lmul_log = int'($signed(vt[2:0]));
+    vd = int'(r.insn[11:7]);
+    vs1 = int'(r.insn[19:15]);
+    vs2 = int'(r.insn[24:20]);
+    f6 = int'(r.insn[31:26]);
+    f3 = int'(r.insn[14:12]);
+    legal = r.insn[25] && !vt[63] && BV_HAS_DOT != 0;
+    exp_wr = '0;
+    exp_rd = '0;
+    if (f6 == 0 && f3 == 1) begin
+      d_emul = lmul_log;
+      d_regs = (d_emul > 0) ? (1 << d_emul) : 1;
+      if (sew_log != 2 || vl % 4 != 0 || r.vstart % 4 != 0) legal = 0;
+      if (vd % d_regs != 0 || vs2 % d_regs != 0) legal = 0;
+      if (vs1 >= vd && vs1 < vd + d_regs) legal = 0;
+      exp_wr = elem_slices(vd, r.vstart, vl, 4);
+      exp_rd = elem_slices(vs2, r.vstart, vl, 4) | elem_slices(vs1, 0, 16, 4);
+    end else if (f6 == 1 && (f3 == 1 || f3 == 2)) begin
+      if (!(sew_log == 2 && f3 == 1) && sew_log != 1) legal = 0;
+      if (sew_log == 1 && BV_HAS_FP16 == 0) legal = 0;
+      s_emul = lmul_log + 2;
+      d_emul = lmul_log + 2 - sew_log;
+      s_regs = (s_emul > 0) ? (1 << s_emul) : 1;
+      d_regs = (d_emul > 0) ? (1 << d_emul) : 1;
+      if (s_emul > 3 || d_emul < -3 || d_emul > 3) legal = 0;
+      if (vd % d_regs != 0 || vs1 % s_regs != 0 || vs2 % s_regs != 0) legal = 0;
+      if ((vd < vs1 + s_regs && vs1 < vd + d_regs) || (vd < vs2 + s_regs && vs2 < vd + d_regs))
+        legal = 0;
+      exp_wr = elem_slices(vd, r.vstart, vl, 4);
+      exp_rd = elem_slices(vs2, 4 * r.vstart, 4 * vl, 1 << sew_log) |
+          elem_slices(vs1, 4 * r.vstart, 4 * vl, 1 << sew_log);
+    end else begin
+      legal = 0;
+    end
+    if (legal != (disp_rsp_status == BV_RSP_ACCEPT))
+      fail($sformatf(
+           "custom %h vtype %h vl %0d vstart %0d: legal %0d, status %0d",
+           r.insn,
+           vt,
+           vl,
+           r.vstart,
+           legal,
+           disp_rsp_status
+           ));
+    if (issued.size() != 0 && uop_matches(issued[0], r.insn)) begin
+      u = issued.pop_front();
+      if (u[BV_UOP_WRSET_LSB+:64] != exp_wr || u[BV_UOP_RDSET_LSB+:64] != exp_rd)
+        fail($sformatf(
+             "custom %h vl %0d vstart %0d: WRSET %h RDSET %h, expected %h %h",
+             r.insn,
+             vl,
+             r.vstart,
+             u[BV_UOP_WRSET_LSB+:64],
+             u[BV_UOP_RDSET_LSB+:64],
+             exp_wr,
+             exp_rd
+             ));
+    end else if (legal && r.vstart < vl) begin
+      fail($sformatf("custom %h: accepted but not issued", r.insn));
+    end
+  endtask
 
   // Check one response against the model
   task automatic check_response();
@@ -372,6 +503,11 @@ module tb_disp;
       model.set_vl_vtype(disp_rsp_vl, disp_rsp_vtype);
       if (issued.size() == 0 || !uop_matches(issued[0], r.insn)) fail("trimmed op not issued");
       else void'(issued.pop_front());
+      return;
+    end
+
+    if (r.custom) begin
+      check_custom(r);
       return;
     end
 
@@ -493,6 +629,23 @@ module tb_disp;
       lsu_prb_ready <= 1'b0;
       lsu_ans_valid <= 1'b0;
       xres_valid <= 1'b0;
+
+      // A reset abandons everything in flight, in the environment as in the unit
+      sent.delete();
+      issued.delete();
+      ans_delay.delete();
+      ans_fault_q.delete();
+      ans_trim_q.delete();
+      ans_k_q.delete();
+      xres_delay.delete();
+      xres_expect.delete();
+      trim_expect.delete();
+      injected_faults = got_faults;
+      trap_wait = 0;
+      gap = 0;
+      ans_timer  <= 0;
+      xres_timer <= 0;
+      model.reset();
     end else begin
       // Requests, back to back unless a gap is drawn; a request stays up across a trap
       if (disp_req_valid && disp_req_ready) begin
@@ -591,8 +744,9 @@ module tb_disp;
           lsu_ans_cause  <= 5'd13;
           lsu_ans_vstart <= ans_k_q[0];
           lsu_ans_tval   <= 64'hdead_0000 + 64'(ans_k_q[0]);
-          lsu_ans_trim   <= 1'b0;
+          lsu_ans_trim   <= ans_trim_q[0];
           if (ans_fault_q[0]) injected_faults++;
+          void'(ans_trim_q.pop_front());
           void'(ans_delay.pop_front());
           void'(ans_fault_q.pop_front());
           void'(ans_k_q.pop_front());
@@ -624,6 +778,18 @@ module tb_disp;
     disp_req_vstart = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    fork
+      begin
+        for (int k = 1; k <= 3; k++) begin
+          while (n_gen < k * NUM_INSNS / 4) @(posedge clk);
+          repeat ($urandom_range(40)) @(posedge clk);
+          #3 rst_n = 1'b0;
+          n_resets++;
+          repeat ($urandom_range(1, 3)) @(posedge clk);
+          #3 rst_n = 1'b1;
+        end
+      end
+    join_none
     while ((n_gen < NUM_INSNS || !disp_idle || sent.size() != 0 || disp_req_valid)
            && cycle < TIMEOUT)
     @(posedge clk);
@@ -633,6 +799,9 @@ module tb_disp;
       fail($sformatf("%0d issued micro-ops without an instruction", issued.size()));
     if (got_faults != injected_faults)
       fail($sformatf("%0d faults injected, %0d reported", injected_faults, got_faults));
+    if (trim_expect.size() != 0) fail("trims not reported");
+    $display("disp: %0d trims, %0d scalar results from units, %0d custom, %0d resets", n_trim,
+             n_xres, n_custom, n_resets);
     $display(
         "disp: %0d responses checked, %0d accepted (%0d vset), %0d illegal, %0d faults, %0d issued, %0d cycles",
         checked, n_accept, n_vset, n_illegal, n_fault, n_issue, cycle);
