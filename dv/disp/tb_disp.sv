@@ -377,6 +377,77 @@ module tb_disp;
     return m;
   endfunction
 
+  // Slices holding mask bits [first, last) of register rg
+  function automatic logic [63:0] bit_slices(int rg, int first, int last);
+    logic [63:0] m;
+    m = '0;
+    for (int i = first; i < last; i++) m[2*rg+i/256] = 1'b1;
+    return m;
+  endfunction
+
+  // Read set of bv_fma instructions and of unit-stride, whole-register and mask accesses,
+  // from RVV 1.0 operand widths; returns 0 where the class is not covered
+  function automatic bit expected_rdset(req_t r, output logic [63:0] rd);
+    int vl;
+    int sb;
+    int f6;
+    int vd;
+    int vs1;
+    int vs2;
+    int eb;
+    int len;
+    int w2;
+    int w1;
+    int wd;
+    bit vv;
+    vl  = int'(model.get_vl());
+    sb  = 1 << int'(model.get_vtype() >> 3 & 3);
+    f6  = int'(r.insn[31:26]);
+    vd  = int'(r.insn[11:7]);
+    vs1 = int'(r.insn[19:15]);
+    vs2 = int'(r.insn[24:20]);
+    rd  = '0;
+    if (r.insn[6:0] == 7'h07 || r.insn[6:0] == 7'h27) begin
+      if (r.insn[31:26] != 6'd0 && r.insn[24:20] != 5'h08) return 0;
+      case (r.insn[14:12])
+        3'b000:  eb = 1;
+        3'b101:  eb = 2;
+        3'b110:  eb = 4;
+        default: eb = 8;
+      endcase
+      if (r.insn[24:20] == 5'h08) len = (int'(r.insn[31:29]) + 1) * 64 / eb;
+      else if (r.insn[24:20] == 5'h0b) len = (vl + 7) / 8;
+      else len = vl;
+      if (r.insn[6:0] == 7'h27) rd |= elem_slices(vd, r.vstart, len, eb);
+      if (!r.insn[25]) rd |= bit_slices(0, r.vstart, vl);
+      return 1;
+    end
+    if (r.insn[6:0] != 7'h57 || !(r.insn[14:12] == 3'd1 || r.insn[14:12] == 3'd5)) return 0;
+    vv = (r.insn[14:12] == 3'd1);
+    w2 = sb;
+    w1 = sb;
+    wd = 0;
+    case (f6)
+      'h12: begin
+        vv = 0;
+        if (vs1 >= 16) w2 = 2 * sb;
+      end
+      'h13: vv = 0;
+      'h17: if (r.insn[25]) w2 = 0;
+      'h18, 'h19, 'h1b, 'h1c, 'h1d, 'h1f: wd = -1;
+      'h28, 'h29, 'h2a, 'h2b, 'h2c, 'h2d, 'h2e, 'h2f: wd = sb;
+      'h34, 'h36: w2 = 2 * sb;
+      'h3c, 'h3d, 'h3e, 'h3f: wd = 2 * sb;
+      default: ;
+    endcase
+    if (w2 != 0) rd |= elem_slices(vs2, r.vstart, vl, w2);
+    if (vv) rd |= elem_slices(vs1, r.vstart, vl, w1);
+    if (wd > 0) rd |= elem_slices(vd, r.vstart, vl, wd);
+    if (wd < 0) rd |= bit_slices(vd, r.vstart, vl);
+    if (!r.insn[25]) rd |= bit_slices(0, r.vstart, vl);
+    return 1;
+  endfunction
+
   // Legality and slice sets of vftrv4 and vfdot4 as the custom-instruction page gives them
   task automatic check_custom(req_t r);
     logic [63:0] vt;
@@ -465,6 +536,8 @@ module tb_disp;
   // Check one response against the model
   task automatic check_response();
     req_t r;
+    logic [63:0] exp_rd;
+    bit rd_known;
     bv_ref_rsp exp;
     logic [63:0] wr;
     logic [329:0] u;
@@ -565,10 +638,21 @@ module tb_disp;
 
     // The micro-op of this instruction, if it issued
     wr = written_slices();
+    rd_known = expected_rdset(r, exp_rd);
     did_issue = (issued.size() != 0) && uop_matches(issued[0], r.insn) &&
         !(r.insn[6:0] == 7'h57 && r.insn[14:12] == 3'b111);
     if (did_issue) begin
       u = issued.pop_front();
+      if (rd_known && u[BV_UOP_RDSET_LSB+:64] != exp_rd)
+        fail($sformatf(
+             "insn %h vstart %0d vl %0d vtype %h: RDSET %h, expected %h",
+             r.insn,
+             r.vstart,
+             model.get_vl(),
+             model.get_vtype(),
+             u[BV_UOP_RDSET_LSB+:64],
+             exp_rd
+             ));
       if ((wr & ~u[BV_UOP_WRSET_LSB+:64]) != 64'd0)
         fail($sformatf(
              "insn %h: written slices %h outside WRSET %h", r.insn, wr, u[BV_UOP_WRSET_LSB+:64]));
