@@ -194,7 +194,7 @@ package bv_ref_pkg;
       data = st_data[n];
     endfunction
 
-    // The last instruction has no defined single outcome in the model
+    // The last instruction has no single defined outcome (vsuxei writing one byte twice)
     function bit get_unmodeled();
       return unmodeled;
     endfunction
@@ -451,6 +451,7 @@ package bv_ref_pkg;
       longint unsigned addr;
       longint unsigned fault_addr;
       int fault_kind;
+      bit seen[longint unsigned];
 
       nf = int'(insn[31:29]) + 1;
       mop = int'(insn[27:26]);
@@ -542,11 +543,18 @@ package bv_ref_pkg;
         end
       end
 
-      // Elements below the fault
+      // Elements below the fault. vsuxei leaves the order of writes to one byte free.
+      seen.delete();
       for (int i = vstart; i < k; i++) begin
         if (whole || maskls || active(i)) begin
           for (int f = 0; f < nf; f++) begin
             addr = elem_addr(mop, i, f, nf, eb, idx_log);
+            if (is_store && mop == BV_MOP_INDEX_UNORD) begin
+              for (int b = 0; b < eb; b++) begin
+                if (seen.exists(addr + b)) unmodeled = 1;
+                seen[addr+b] = 1'b1;
+              end
+            end
             if (is_store) store_el(addr, rd_el(vd + f * fregs, i, eb), eb);
             else wr_el(vd + f * fregs, i, eb, load_el(addr, eb));
           end
@@ -1806,14 +1814,111 @@ package bv_ref_pkg;
       wr_el(vd, 0, aeb, acc);
     endfunction
 
-    // Unordered FP sum
+    // Unordered FP sum in the fixed pairwise tree over element positions
     function void fred_tree(bit widen, int acc_log);
-      unmodeled = 1;
+      logic [63:0] node[$];
+      bit full[$];
+      logic [63:0] next_node[$];
+      bit next_full[$];
+      logic [63:0] e;
+      int aeb;
+
+      aeb = 1 << acc_log;
+      for (int i = 0; i < vl; i++) begin
+        full.push_back(active(i));
+        e = rd_el(vs2, i, sew_b);
+        if (active(i) && widen) e = fwiden(sew_log, e);
+        node.push_back(e);
+      end
+      while (node.size() > 1) begin
+        next_node.delete();
+        next_full.delete();
+        for (int j = 0; j < node.size(); j += 2) begin
+          if (j + 1 >= node.size() || !full[j+1]) begin
+            next_node.push_back(node[j]);
+            next_full.push_back(full[j]);
+          end else if (!full[j]) begin
+            next_node.push_back(node[j+1]);
+            next_full.push_back(1'b1);
+          end else begin
+            next_node.push_back(fbin('h00, acc_log, node[j], node[j+1]));
+            next_full.push_back(1'b1);
+          end
+        end
+        node = next_node;
+        full = next_full;
+      end
+      if (full[0]) wr_el(vd, 0, aeb, fbin('h00, acc_log, rd_el(vs1, 0, aeb), node[0]));
+      else wr_el(vd, 0, aeb, rd_el(vs1, 0, aeb));
     endfunction
 
-    // custom-2: vfdot4, vftrv4
+    // custom-2: vftrv4, vfdot4, vfdot4bf
     function void do_custom();
-      ill = 1;
+      if (!vm || BV_HAS_DOT == 0) ill = 1;
+      need_vtype();
+      if (ill) return;
+      if (funct6 == 0 && funct3 == 1) op_vftrv4();
+      else if (funct6 == 1 && (funct3 == 1 || funct3 == 2)) op_vfdot4();
+      else ill = 1;
+    endfunction
+
+    function logic [127:0] rd_quad(int rg, int k, int eb);
+      logic [127:0] v;
+      logic [63:0] e;
+      v = '0;
+      for (int i = 0; i < 4; i++) begin
+        e = rd_el(rg, 4 * k + i, eb);
+        for (int b = 0; b < eb; b++) v[8*(i*eb+b)+:8] = e[8*b+:8];
+      end
+      return v;
+    endfunction
+
+    // The matrix is taken from the old register file, so vs1 inside vs2 is harmless
+    function void op_vftrv4();
+      logic [127:0] vertex;
+      logic [127:0] row;
+      logic [4:0] fl;
+      if (sew_log != 2 || vl % 4 != 0 || vstart % 4 != 0) ill = 1;
+      chk_group(vd, lmul_log);
+      chk_group(vs2, lmul_log);
+      if (overlap(vd, nregs(lmul_log), vs1, 1)) ill = 1;
+      if (ill) return;
+      for (int k = vstart / 4; k < vl / 4; k++) begin
+        vertex = rd_quad(vs2, k, 4);
+        for (int m = 0; m < 4; m++) begin
+          row = rd_quad(vs1, m, 4);
+          wr_el(vd, 4 * k + m, 4, 64'(bv_fp_dot4_fp32(BV_DOT_FP32, row, vertex, fl)));
+          r.fflags |= fl;
+        end
+      end
+    endfunction
+
+    function void op_vfdot4();
+      logic [1:0] src;
+      int src_emul;
+      int dst_emul;
+      logic [4:0] fl;
+      if (funct3 == 2) begin
+        src = BV_DOT_BF16;
+        if (sew_log != 1 || BV_HAS_FP16 == 0) ill = 1;
+      end else begin
+        src = (sew_log == 1) ? BV_DOT_FP16 : BV_DOT_FP32;
+        if (sew_log != 2 && !(sew_log == 1 && BV_HAS_FP16 != 0)) ill = 1;
+      end
+      src_emul = lmul_log + 2;
+      dst_emul = lmul_log + 2 - sew_log;
+      chk_group(vs2, src_emul);
+      chk_group(vs1, src_emul);
+      chk_group(vd, dst_emul);
+      if (ill) return;
+      chk_no_ovl(vd, dst_emul, vs2, src_emul);
+      chk_no_ovl(vd, dst_emul, vs1, src_emul);
+      if (ill) return;
+      for (int k = vstart; k < vl; k++) begin
+        wr_el(vd, k, 4, 64'(bv_fp_dot4_fp32(src, rd_quad(vs2, k, sew_b), rd_quad(vs1, k, sew_b),
+                                            fl)));
+        r.fflags |= fl;
+      end
     endfunction
 
   endclass
