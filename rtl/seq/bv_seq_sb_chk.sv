@@ -31,6 +31,7 @@ module bv_seq_sb_chk #(
 
   localparam int TAG_W = $clog2(TAGS);
   localparam int SLICES = 32 * VLEN / (LANES * 64);
+  localparam logic [TAG_W:0] ALL_TAGS = TAGS[TAG_W:0];
 
   typedef logic [SLICES-1:0] set_t;
 
@@ -64,9 +65,9 @@ module bv_seq_sb_chk #(
   // The head register moved at the last edge, so its old tag is free in this cycle
   always_comb begin
     head_moved = head_tag != chk_head_q;
-    count_now  = chk_count_q - (TAG_W + 1)'(head_moved);
+    count_now  = chk_count_q - {{TAG_W{1'b0}}, head_moved};
     for (int t = 0; t < TAGS; t++) begin
-      chk_live[t] = (TAG_W + 1)'(age(TAG_W'(t), head_tag)) < count_now;
+      chk_live[t] = {1'b0, age(TAG_W'(t), head_tag)} < count_now;
     end
   end
 
@@ -95,6 +96,37 @@ module bv_seq_sb_chk #(
     end
   end
 
+  // Shadow next state
+  set_t shadow_rd_next[TAGS];
+  set_t shadow_wr_next[TAGS];
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      shadow_rd_next[t] = shadow_rd_q[t];
+      shadow_wr_next[t] = shadow_wr_q[t];
+      for (int k = 0; k < NRDB; k++) begin
+        if (rdb_valid[k] && rdb_tag[k*TAG_W+:TAG_W] == TAG_W'(t)) begin
+          shadow_rd_next[t] &= ~rdb_slices[k*SLICES+:SLICES];
+        end
+      end
+      for (int k = 0; k < NWRB; k++) begin
+        if (wrb_valid[k] && wrb_tag[k*TAG_W+:TAG_W] == TAG_W'(t)) begin
+          shadow_wr_next[t] &= ~wrb_slices[k*SLICES+:SLICES];
+        end
+      end
+      for (int k = 0; k < NCMP; k++) begin
+        if (cmp_valid[k] && cmp_tag[k*TAG_W+:TAG_W] == TAG_W'(t)) begin
+          shadow_rd_next[t] = '0;
+          shadow_wr_next[t] = '0;
+        end
+      end
+      if (alloc_valid && alloc_tag == TAG_W'(t)) begin
+        shadow_rd_next[t] = alloc_rdset;
+        shadow_wr_next[t] = alloc_wrset;
+      end
+    end
+  end
+
   // Shadow update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,38 +144,14 @@ module bv_seq_sb_chk #(
       end
     end else begin
       for (int t = 0; t < TAGS; t++) begin
-        set_t rd_next;
-        set_t wr_next;
-        rd_next = shadow_rd_q[t];
-        wr_next = shadow_wr_q[t];
-        for (int k = 0; k < NRDB; k++) begin
-          if (rdb_valid[k] && rdb_tag[k*TAG_W+:TAG_W] == TAG_W'(t)) begin
-            rd_next &= ~rdb_slices[k*SLICES+:SLICES];
-          end
-        end
-        for (int k = 0; k < NWRB; k++) begin
-          if (wrb_valid[k] && wrb_tag[k*TAG_W+:TAG_W] == TAG_W'(t)) begin
-            wr_next &= ~wrb_slices[k*SLICES+:SLICES];
-          end
-        end
-        for (int k = 0; k < NCMP; k++) begin
-          if (cmp_valid[k] && cmp_tag[k*TAG_W+:TAG_W] == TAG_W'(t)) begin
-            rd_next = '0;
-            wr_next = '0;
-          end
-        end
-        if (alloc_valid && alloc_tag == TAG_W'(t)) begin
-          rd_next = alloc_rdset;
-          wr_next = alloc_wrset;
-        end
-        shadow_rd_q[t] <= rd_next;
-        shadow_wr_q[t] <= wr_next;
+        shadow_rd_q[t] <= shadow_rd_next[t];
+        shadow_wr_q[t] <= shadow_wr_next[t];
       end
       if (alloc_valid) begin
         chk_tail_q <= chk_tail_q + 1'b1;
       end
       chk_head_q <= head_tag;
-      chk_count_q <= count_now + (TAG_W + 1)'(alloc_valid);
+      chk_count_q <= count_now + {{TAG_W{1'b0}}, alloc_valid};
       prev_alloc_q <= alloc_valid ? TAGS'(1) << alloc_tag : '0;
       prev_pend_rd_q <= sb_pend_rd_q;
       prev_pend_wr_q <= sb_pend_wr_q;
@@ -155,17 +163,17 @@ module bv_seq_sb_chk #(
   // Environment: allocation in order into a free tag, and the head steps over one
   // tag at a time once its sets are empty. Simulation checks these against the
   // sequencer; a proof assumes them.
-  wire env_alloc_order = !alloc_valid ||
-      (alloc_tag == chk_tail_q && count_now < (TAG_W + 1)'(TAGS));
+  wire env_alloc_order = !alloc_valid || (alloc_tag == chk_tail_q && count_now < ALL_TAGS);
   wire env_head_step = !head_moved || (head_tag == chk_head_q + 1'b1 && chk_count_q != '0 &&
       shadow_rd_q[chk_head_q] == '0 && shadow_wr_q[chk_head_q] == '0);
 
 `ifdef FORMAL
-  sb_env_alloc_order :
-  assume property (@(posedge clk) disable iff (!rst_n) env_alloc_order);
-
-  sb_env_head_step :
-  assume property (@(posedge clk) disable iff (!rst_n) env_head_step);
+  always_comb begin
+    if (rst_n) begin
+      sb_env_alloc_order : assume (env_alloc_order);
+      sb_env_head_step : assume (env_head_step);
+    end
+  end
 `else
   sb_env_alloc_order :
   assert property (@(posedge clk) disable iff (!rst_n) env_alloc_order);
@@ -201,7 +209,7 @@ module bv_seq_sb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wr_ok == exp_wr_ok_q);
 
   sb_live_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_count_q <= (TAG_W + 1)'(TAGS));
+  assert property (@(posedge clk) disable iff (!rst_n) chk_count_q <= ALL_TAGS);
 
 endmodule
 

@@ -1,0 +1,269 @@
+Sequencer and register file
+===========================
+
+bv_seq takes micro-ops from bv_disp in program order, gives each one a tag and launches
+it from one of two in-order queues. Its scoreboard tracks, for every live tag, which
+register-file slices the micro-op still has to read and to write, and turns that into
+per-tag read and write permissions for the units. bv_vrf holds the 64 slices and
+arbitrates the units' reads and writes per bank, oldest tag first.
+
+Tags and queues
+---------------
+
+There are sixteen tags. The next free tag is offered on ``seq_iss_tag`` and is taken by
+the micro-op transferred on the issue channel, so tags are allocated in program order and
+the age of a tag is ``(tag - seq_head_tag) mod 16``. Arithmetic micro-ops (units 0 to 5)
+enter the ALU queue, loads and stores the memory queue. Each queue holds eight micro-ops
+and launches its head as soon as the target unit is ready, independently of the other
+queue. ``seq_iss_ready`` is high when a tag is free and the queue that the presented
+micro-op's UNIT field selects has room. It is derived from registered state and the UNIT
+field only, and it is low in the first cycle after reset.
+
+Eight entries are enough because the tag pool, not the queue, limits what is in flight.
+An arithmetic unit buffers two micro-ops and each LSU pipe eight, so a full queue already
+means that its units are backed up. A deeper queue would only let the stalled queue hold
+tags that the other queue could use.
+
+A unit reports completion once the micro-op has made its last register-file access. The
+tag is then marked done, and the head advances over done tags one per cycle. Every
+reclaimed tag is reported on the completion channel in the next cycle, with the flags
+that its unit sent, so completions reach the core in program order. A tag is reused only
+after the head has passed it.
+
+.. list-table:: Issue and launch timing
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - micro-op transferred on the issue channel
+     - *c*
+   * - head of its queue, ``seq_*_valid`` high
+     - *c* + 1 at the earliest
+   * - permissions of the new tag include every older micro-op
+     - *c* + 1
+   * - completion on ``unit_cmp_*``
+     - *d*
+   * - tag reclaimed, ``seq_head_tag`` advances
+     - end of *d* + 1 at the earliest
+   * - ``cmpl_valid`` for the micro-op
+     - *d* + 2 at the earliest
+
+Scoreboard
+----------
+
+Every tag holds a pending-read and a pending-write set of absolute slices. At issue they
+are loaded from the micro-op's RDSET and WRSET. A read broadcast clears bits of the
+pending-read set, a write broadcast bits of the pending-write set, and a completion
+clears both sets of its tag. The sets of a live tag therefore only shrink.
+
+The permissions for tag *t* and slice *a* are:
+
+- ``seq_rd_ok[t*64+a]`` is high when no tag older than *t* has *a* in its pending-write
+  set (read after write).
+- ``seq_wr_ok[t*64+a]`` is high when no tag older than *t* has *a* in its pending-read or
+  pending-write set (write after read, write after write).
+
+Both arrays are registered and computed from the registered pending sets, so a broadcast
+in cycle *c* shows in the permissions of cycle *c* + 2. A permission bit of a live tag
+only ever rises, so a unit may act on it in the cycle it sees it. v0 used as a mask is
+simply slices 0 and 1 of RDSET. The unit broadcasts them after its last data slice,
+which keeps a younger writer of v0 waiting until then.
+
+For example, take a vfmacc.vv at LMUL 8 with vd = v8 followed by a vse32.v of v8. The
+store's tag sees ``seq_rd_ok`` for slice 16 two cycles after the FMA broadcasts its write
+of slice 16, long before the FMA writes slice 31, so the store streams behind the FMA.
+
+"Older than *t*" runs circularly from the head. We split the tags at the head into those
+at or above it and those below it, and form two log-depth prefix ORs over the tag index.
+A tag at or above the head sees the prefix of the upper group up to itself. A tag below
+the head has wrapped, so it sees the whole upper group and the prefix of the lower group.
+This avoids rotating the 16 x 64-bit sets by the head, and the path from the pending
+registers to the permission registers is a mask, four OR levels and a multiplexer.
+
+The scoreboard is its own module, ``bv_seq_sb``, parameterized by TAGS, LANES and VLEN
+with ``32*VLEN/(LANES*64)`` slices, so that it can be proved at two lanes and VLEN 128.
+
+Register file
+-------------
+
+Slice *a* lives in bank *a* mod 8 at word *a* / 8. Each bank (``bv_vrf_bank``) has one
+read and one write port and a synchronous read of the old word, which is what a 1R1W
+register-file macro provides. Writes carry 32 byte enables. A shadow copy of v0 is
+updated by every write to slices 0 and 1 and supplies the mask bits, so mask reads do not
+use the bank ports.
+
+Reads and writes are arbitrated per bank in the request cycle. Among the requesters of
+one bank, the oldest tag relative to ``seq_head_tag`` wins and equal tags go to the lower
+requester index. Grants are combinational. A granted read samples the bank word and the
+mask bits at the end of the grant cycle, is routed to its requester in the next cycle,
+and is presented two cycles after the grant. A write granted in cycle *c* is stored at
+the end of *c*, so a read granted in the same cycle returns the old value and a read
+granted in *c* + 1 returns the new one.
+
+.. list-table:: Read timing
+   :header-rows: 1
+
+   * - Cycle
+     - Read port
+   * - *c*
+     - ``unit_rd_valid`` and ``vrf_rd_grant`` high, bank word and v0 words sampled
+   * - *c* + 1
+     - bank-to-requester crossbar and mask shift
+   * - *c* + 2
+     - ``vrf_rd_valid``, ``vrf_rd_data``, ``vrf_rd_mask``
+
+``vrf_rd_mask`` holds v0 bits ``[mask_idx +: 32]``, zero past bit 511, when
+``unit_rd_mask_en`` was set and zero otherwise.
+
+Ports
+-----
+
+.. list-table:: bv_seq parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - NRDB
+     - 3
+     - read broadcast ports
+   * - NWRB
+     - 2
+     - write broadcast ports
+   * - NCMP
+     - 3
+     - completion ports
+   * - LANES, VLEN
+     - 4, 512
+     - scoreboard geometry
+   * - UOP_W
+     - 330
+     - micro-op width, equal to BV_UOP_W
+
+.. list-table:: bv_seq ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``disp_iss_valid``, ``seq_iss_ready``
+     - in, out
+     - 1
+     - issue handshake
+   * - ``disp_iss_uop``
+     - in
+     - UOP_W
+     - micro-op
+   * - ``seq_iss_tag``
+     - out
+     - 4
+     - tag of the micro-op transferred this cycle
+   * - ``seq_alu_valid``, ``alu_ready``
+     - out, in
+     - 6
+     - ALU queue launch, one bit per unit code
+   * - ``seq_alu_uop``, ``seq_alu_tag``
+     - out
+     - UOP_W, 4
+     - ALU queue head
+   * - ``seq_ld_valid``, ``seq_st_valid``
+     - out
+     - 1
+     - memory queue launch to the load or store pipe
+   * - ``lsu_ld_ready``, ``lsu_st_ready``
+     - in
+     - 1
+     - pipe ready
+   * - ``seq_mem_uop``, ``seq_mem_tag``
+     - out
+     - UOP_W, 4
+     - memory queue head
+   * - ``unit_rdb_valid``, ``unit_rdb_tag``, ``unit_rdb_slices``
+     - in
+     - NRDB x (1, 4, 64)
+     - slices read for the last time
+   * - ``unit_wrb_valid``, ``unit_wrb_tag``, ``unit_wrb_slices``
+     - in
+     - NWRB x (1, 4, 64)
+     - slices written completely
+   * - ``unit_cmp_valid``, ``unit_cmp_tag``
+     - in
+     - NCMP x (1, 4)
+     - completion, at most one per micro-op, after its broadcasts
+   * - ``unit_cmp_fflags``, ``unit_cmp_vxsat``
+     - in
+     - NCMP x (5, 1)
+     - flags of the micro-op
+   * - ``seq_rd_ok``, ``seq_wr_ok``
+     - out
+     - 16 x 64
+     - registered permissions
+   * - ``seq_head_tag``
+     - out
+     - 4
+     - oldest live tag
+   * - ``cmpl_valid``, ``cmpl_fflags``, ``cmpl_vxsat``
+     - out
+     - 1, 5, 1
+     - one completed micro-op a pulse, in program order
+   * - ``seq_idle``
+     - out
+     - 1
+     - no live tag, both queues empty, no report pending
+
+.. list-table:: bv_vrf ports (parameters NRD = 6, NWR = 2)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``unit_rd_valid``, ``unit_rd_slice``, ``unit_rd_tag``
+     - in
+     - NRD x (1, 6, 4)
+     - read request
+   * - ``unit_rd_mask_en``, ``unit_rd_mask_idx``
+     - in
+     - NRD x (1, 9)
+     - also return v0 bits from this element index
+   * - ``vrf_rd_grant``
+     - out
+     - NRD
+     - combinational grant in the request cycle
+   * - ``vrf_rd_valid``, ``vrf_rd_data``, ``vrf_rd_mask``
+     - out
+     - NRD x (1, 256, 32)
+     - read result two cycles after the grant
+   * - ``unit_wr_valid``, ``unit_wr_slice``, ``unit_wr_tag``
+     - in
+     - NWR x (1, 6, 4)
+     - write request, held until granted
+   * - ``unit_wr_data``, ``unit_wr_be``
+     - in
+     - NWR x (256, 32)
+     - write data and byte enables
+   * - ``vrf_wr_grant``
+     - out
+     - NWR
+     - written at the end of this cycle
+   * - ``seq_head_tag``
+     - in
+     - 4
+     - age reference for arbitration
+
+Verification
+------------
+
+``make test-seq`` runs the sequencer against behavioural units that obey the permissions,
+read and write in slice order or at random, broadcast at once, later or only at
+completion, and release v0 after their last data slice. A hazard model written from the
+rules above flags any read of a slice with a pending older writer and any write past a
+pending older reader or writer, by program order rather than by tag. The tests cover a
+dependent chain, v0 masks, a full tag pool, a full queue, the issue rate of an
+independent stream (one micro-op a cycle), reset in mid-traffic and twelve random
+streams. ``make test-vrf`` checks data, byte enables, same-cycle and next-cycle reads
+after a write, v0 mask bits at every offset and the arbitration order against a model.
+The bound checkers ``bv_seq_chk``, ``bv_seq_sb_chk`` and ``bv_vrf_chk`` run in both.
+Every checker property is one boolean expression under a clock, so it can also be used
+by a proof.
