@@ -25,8 +25,10 @@ module bv_disp_chk (
     input logic [  4:0] queue_count
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_uop.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   wire req_fire = disp_req_valid && disp_req_ready;
   wire rsp_fire = disp_rsp_valid && disp_rsp_ready;
@@ -59,10 +61,12 @@ module bv_disp_chk (
     end
   end
 
-  // Reset
+  // Reset, sampled on the clock on purpose to see the outputs while rst_n is low
+  /* verilator lint_off SYNCASYNCNET */
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !disp_req_ready && !disp_rsp_valid && !disp_iss_valid
                                              && !disp_prb_valid);
+  /* verilator lint_on SYNCASYNCNET */
 
   // Exactly one response per request, in order
   a_rsp_has_req :
@@ -115,7 +119,8 @@ module bv_disp_chk (
   // The issued micro-op does work
   a_iss_has_work :
   assert property (@(posedge clk) disable iff (!rst_n)
-      iss_fire |-> disp_iss_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W] < disp_iss_uop[BV_UOP_VL_LSB+:BV_VL_W]);
+      iss_fire |-> {1'b0, disp_iss_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]}
+                   < disp_iss_uop[BV_UOP_VL_LSB+:BV_VL_W]);
 
   c_trap_then_req :
   cover property (@(posedge clk) disable iff (!rst_n) rsp_trap ##[1:20] disp_trap_ack ##[1:5] req_fire);
