@@ -58,6 +58,7 @@ module tb_vrf;
   bit expect_known[NRD][3];
   bit expect_mask_en[NRD][3];
   logic [NWR-1:0] wr_granted;
+  bit model_run;
   int errors;
   int reads_checked;
   int masks_checked;
@@ -93,7 +94,7 @@ module tb_vrf;
   task automatic check_grants();
     for (int i = 0; i < NRD; i++) begin
       bit win;
-      win = unit_rd_valid[i];
+      win = unit_rd_valid[i] && model_run;
       for (int j = 0; j < NRD; j++) begin
         if (j != i && unit_rd_valid[j] && unit_rd_slice[j*6+:3] == unit_rd_slice[i*6+:3] && beats(
                 unit_rd_tag[j*4+:4], unit_rd_tag[i*4+:4], j, i
@@ -106,7 +107,7 @@ module tb_vrf;
     end
     for (int i = 0; i < NWR; i++) begin
       bit win;
-      win = unit_wr_valid[i];
+      win = unit_wr_valid[i] && model_run;
       for (int j = 0; j < NWR; j++) begin
         if (j != i && unit_wr_valid[j] && unit_wr_slice[j*6+:3] == unit_wr_slice[i*6+:3] && beats(
                 unit_wr_tag[j*4+:4], unit_wr_tag[i*4+:4], j, i
@@ -226,6 +227,7 @@ module tb_vrf;
     rst_n = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
+    model_run = 1'b1;
   endtask
 
   task automatic finish_test(string name, int min_reads, int min_masks);
@@ -369,34 +371,80 @@ module tb_vrf;
   endtask
 
   // Random traffic on every port, writers held until granted
-  task automatic test_random(string name, longint unsigned seed);
-    start_test(seed);
+  task automatic random_requests();
+    if (rnd(8) == 0) seq_head_tag = 4'(rnd(16));
+    for (int i = 0; i < NRD; i++) begin
+      unit_rd_valid[i]   = 1'b0;
+      unit_rd_mask_en[i] = 1'b0;
+      if (rnd(100) < 60) set_read(i, rnd(SLICES), rnd(16), rnd(3) == 0, 4 * rnd(128));
+    end
+    for (int i = 0; i < NWR; i++) begin
+      if (!unit_wr_valid[i] || wr_granted[i]) begin
+        unit_wr_valid[i] = 1'b0;
+        if (rnd(100) < 50) begin
+          set_write(i, rnd(4) == 0 ? rnd(2) : rnd(SLICES), rnd(16), rnd_word(), rnd(4
+                    ) == 0 ? '1 : rnd(32'hffff_ffff));
+        end
+      end
+    end
+  endtask
+
+  task automatic fill_all();
     for (int s = 0; s < SLICES; s++) begin
       cycle_begin();
       idle_inputs();
       set_write(0, s, 0, rnd_word(), '1);
       cycle_end();
     end
+  endtask
+
+  task automatic test_random(string name, longint unsigned seed);
+    start_test(seed);
+    fill_all();
+    wr_granted = '0;
     for (int n = 0; n < 3000; n++) begin
       cycle_begin();
-      if (rnd(8) == 0) seq_head_tag = 4'(rnd(16));
-      for (int i = 0; i < NRD; i++) begin
-        unit_rd_valid[i]   = 1'b0;
-        unit_rd_mask_en[i] = 1'b0;
-        if (rnd(100) < 60) set_read(i, rnd(SLICES), rnd(16), rnd(3) == 0, 4 * rnd(128));
-      end
-      for (int i = 0; i < NWR; i++) begin
-        if (!unit_wr_valid[i] || wr_granted[i]) begin
-          unit_wr_valid[i] = 1'b0;
-          if (rnd(100) < 50) begin
-            set_write(i, rnd(4) == 0 ? rnd(2) : rnd(SLICES), rnd(16), rnd_word(), rnd(4
-                      ) == 0 ? '1 : rnd(32'hffff_ffff));
-          end
-        end
-      end
+      random_requests();
       cycle_end();
     end
     finish_test(name, 5000, 1000);
+  endtask
+
+  // Reset with reads in flight and requests held: nothing is granted in reset or in the
+  // first cycle after it, reads in flight are dropped, and traffic then resumes
+  task automatic test_reset_mid_traffic();
+    start_test(20);
+    fill_all();
+    wr_granted = '0;
+    for (int round = 0; round < 3; round++) begin
+      for (int n = 0; n < 100; n++) begin
+        cycle_begin();
+        random_requests();
+        cycle_end();
+      end
+      cycle_begin();
+      rst_n = 1'b0;
+      model_run = 1'b0;
+      for (int i = 0; i < NRD; i++) for (int s = 0; s < 3; s++) expect_valid[i][s] = 1'b0;
+      random_requests();
+      cycle_end();
+      repeat (2) begin
+        cycle_begin();
+        random_requests();
+        cycle_end();
+      end
+      cycle_begin();
+      rst_n = 1'b1;
+      random_requests();
+      cycle_end();
+      model_run = 1'b1;
+      for (int n = 0; n < 100; n++) begin
+        cycle_begin();
+        random_requests();
+        cycle_end();
+      end
+    end
+    finish_test("reset_mid_traffic", 500, 100);
   endtask
 
   initial begin
@@ -414,6 +462,7 @@ module tb_vrf;
     test_random("random_0", 10);
     test_random("random_1", 11);
     test_random("random_2", 12);
+    test_reset_mid_traffic();
     $display("vrf: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vrf test failed");
     $finish;

@@ -66,12 +66,24 @@ module bv_vrf #(
     end
   end
 
+  // No grant in reset or in the first cycle after it, so nothing is accepted while the
+  // requesters may still be in reset
+  reg vrf_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vrf_run_q <= 1'b0;
+    end else begin
+      vrf_run_q <= 1'b1;
+    end
+  end
+
   // Read arbitration
   // A requester wins when every other requester of its bank is younger, or equally
   // old with a higher index. The pairwise age compares do not depend on the bank.
   always @* begin
     for (i = 0; i < NRD; i = i + 1) begin
-      vrf_rd_grant[i] = unit_rd_valid[i];
+      vrf_rd_grant[i] = unit_rd_valid[i] && vrf_run_q;
       for (j = 0; j < NRD; j = j + 1) begin
         if (j != i && unit_rd_valid[j] && rd_bank[j] == rd_bank[i]) begin
           if (j < i ? rd_age[j] <= rd_age[i] : rd_age[j] < rd_age[i]) begin
@@ -85,7 +97,7 @@ module bv_vrf #(
   // Write arbitration
   always @* begin
     for (i = 0; i < NWR; i = i + 1) begin
-      vrf_wr_grant[i] = unit_wr_valid[i];
+      vrf_wr_grant[i] = unit_wr_valid[i] && vrf_run_q;
       for (j = 0; j < NWR; j = j + 1) begin
         if (j != i && unit_wr_valid[j] && wr_bank[j] == wr_bank[i]) begin
           if (j < i ? wr_age[j] <= wr_age[i] : wr_age[j] < wr_age[i]) begin

@@ -26,6 +26,7 @@ module bv_vrf_chk #(
   logic wr_not_oldest;
   logic wr_bank_idle;
   logic [NRD-1:0] grant_d1_q;
+  logic run_q;
   logic [NRD-1:0] grant_d2_q;
 
   function automatic logic beats(input logic [3:0] tag_a, input logic [3:0] tag_b,
@@ -55,7 +56,7 @@ module bv_vrf_chk #(
           if (vrf_rd_grant[j]) served = 1'b1;
         end
       end
-      if (unit_rd_valid[i] && !vrf_rd_grant[i] && !served) rd_bank_idle = 1'b1;
+      if (run_q && unit_rd_valid[i] && !vrf_rd_grant[i] && !served) rd_bank_idle = 1'b1;
     end
     wr_bank_clash = 1'b0;
     wr_not_oldest = 1'b0;
@@ -74,7 +75,7 @@ module bv_vrf_chk #(
           if (vrf_wr_grant[j]) served = 1'b1;
         end
       end
-      if (unit_wr_valid[i] && !vrf_wr_grant[i] && !served) wr_bank_idle = 1'b1;
+      if (run_q && unit_wr_valid[i] && !vrf_wr_grant[i] && !served) wr_bank_idle = 1'b1;
     end
   end
 
@@ -82,14 +83,22 @@ module bv_vrf_chk #(
     if (!rst_n) begin
       grant_d1_q <= '0;
       grant_d2_q <= '0;
+      run_q <= 1'b0;
     end else begin
+      run_q <= 1'b1;
       grant_d1_q <= vrf_rd_grant;
       grant_d2_q <= grant_d1_q;
     end
   end
 
   vrf_reset_quiet :
-  assert property (@(posedge clk) rst_n || vrf_rd_valid == '0);
+  assert property (@(posedge clk)
+      rst_n || (vrf_rd_valid == '0 && vrf_rd_grant == '0 && vrf_wr_grant == '0));
+
+  // Nothing granted in the first cycle after reset
+  vrf_first_cycle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_q || (vrf_rd_grant == '0 && vrf_wr_grant == '0));
 
   // At most one grant per bank and port kind
   vrf_rd_one_per_bank :
