@@ -2,14 +2,14 @@
 
 // The FP library repeats some names of bv_defs.vh, so it gets a package of its own.
 package bv_ref_fp_pkg;
-`include "bv_ref_fp.svh"
+  `include "bv_ref_fp.svh"
 endpackage
 
 package bv_ref_pkg;
   import bv_ref_fp_pkg::*;
 
-`include "bv_defs.vh"
-`include "bv_uop.vh"
+  `include "bv_defs.vh"
+  `include "bv_uop.vh"
 
   localparam int BV_REF_VLENB = BV_VLEN / 8;
   localparam int BV_REF_VRF_BYTES = BV_NUM_VREGS * BV_REF_VLENB;
@@ -336,9 +336,9 @@ package bv_ref_pkg;
           if (funct3 == F_CFG) do_vset();
           else do_opv();
         end
-        7'h07: do_mem(1'b0);
-        7'h27: do_mem(1'b1);
-        7'h5b: do_custom();
+        7'h07:   do_mem(1'b0);
+        7'h27:   do_mem(1'b1);
+        7'h5b:   do_custom();
         default: ill = 1;
       endcase
 
@@ -354,10 +354,10 @@ package bv_ref_pkg;
       rsp = r;
     endfunction
 
-    static function void decode_vtype(logic [63:0] vt, output bit bad, output int sl,
-                                      output int ll, output int vmax);
+    static function void decode_vtype(logic [63:0] vt, output bit bad, output int sl, output int ll,
+                                      output int vmax);
       bad = vt[63];
-      sl = int'(vt[5:3]);
+      sl  = int'(vt[5:3]);
       case (vt[2:0])
         3'b000: ll = 0;
         3'b001: ll = 1;
@@ -367,15 +367,15 @@ package bv_ref_pkg;
         3'b110: ll = -2;
         3'b111: ll = -1;
         default: begin
-          ll = 0;
+          ll  = 0;
           bad = 1;
         end
       endcase
       if (vt[62:8] != '0 || sl > 3) bad = 1;
       if (!bad && sl + 3 > 6 + ll) bad = 1;
       if (bad) begin
-        sl = 0;
-        ll = 0;
+        sl   = 0;
+        ll   = 0;
         vmax = 0;
       end else begin
         vmax = 1 << (6 - sl + ll);
@@ -453,8 +453,8 @@ package bv_ref_pkg;
       int fault_kind;
       bit seen[longint unsigned];
 
-      nf = int'(insn[31:29]) + 1;
-      mop = int'(insn[27:26]);
+      nf   = int'(insn[31:29]) + 1;
+      mop  = int'(insn[27:26]);
       umop = vs2;
       case (funct3)
         0: eew_log = 0;
@@ -500,13 +500,13 @@ package bv_ref_pkg;
         need_vtype();
         if (ill) return;
         if (mop == BV_MOP_UNIT || mop == BV_MOP_STRIDE) begin
-          data_log = eew_log;
+          data_log  = eew_log;
           data_emul = eew_log - sew_log + lmul_log;
         end else begin
-          data_log = sew_log;
+          data_log  = sew_log;
           data_emul = lmul_log;
-          idx_log = eew_log;
-          idx_emul = eew_log - sew_log + lmul_log;
+          idx_log   = eew_log;
+          idx_emul  = eew_log - sew_log + lmul_log;
           chk_group(vs2, idx_emul);
         end
         chk_group(vd, data_emul);
@@ -571,7 +571,7 @@ package bv_ref_pkg;
       end
       r.status = BV_RSP_FAULT;
       r.vstart = 9'(k);
-      r.tval = fault_addr;
+      r.tval   = fault_addr;
       case (fault_kind)
         1: r.cause = is_store ? BV_CAUSE_STORE_PAGE : BV_CAUSE_LOAD_PAGE;
         2: r.cause = is_store ? BV_CAUSE_STORE_ACCESS : BV_CAUSE_LOAD_ACCESS;
@@ -626,8 +626,8 @@ package bv_ref_pkg;
     static function logic [63:0] clamp_s(logic signed [129:0] v, int w, output bit sat);
       logic signed [129:0] hi;
       logic signed [129:0] lo;
-      hi = (130'sd1 <<< (w - 1)) - 130'sd1;
-      lo = -(130'sd1 <<< (w - 1));
+      hi  = (130'sd1 <<< (w - 1)) - 130'sd1;
+      lo  = -(130'sd1 <<< (w - 1));
       sat = 0;
       if (v > hi) begin
         sat = 1;
@@ -642,7 +642,7 @@ package bv_ref_pkg;
 
     static function logic [63:0] clamp_u(logic signed [129:0] v, int w, output bit sat);
       logic signed [129:0] hi;
-      hi = (130'sd1 <<< w) - 130'sd1;
+      hi  = (130'sd1 <<< w) - 130'sd1;
       sat = 0;
       if (v > hi) begin
         sat = 1;
@@ -662,7 +662,7 @@ package bv_ref_pkg;
     endfunction
 
     static function logic signed [129:0] ws(logic [63:0] v, int eb);
-      logic signed [63:0] s;
+      logic signed [ 63:0] s;
       logic signed [129:0] t;
       s = sx(v, eb);
       t = s;
@@ -680,14 +680,14 @@ package bv_ref_pkg;
       logic signed [129:0] sb;
       logic signed [129:0] t;
 
-      w = 8 * eb;
-      sh = int'(b[5:0]) & (w - 1);
-      au = zx(a, eb);
-      bu = zx(b, eb);
-      ua = wu(a, eb);
-      ub = wu(b, eb);
-      sa = ws(a, eb);
-      sb = ws(b, eb);
+      w   = 8 * eb;
+      sh  = int'(b[5:0]) & (w - 1);
+      au  = zx(a, eb);
+      bu  = zx(b, eb);
+      ua  = wu(a, eb);
+      ub  = wu(b, eb);
+      sa  = ws(a, eb);
+      sb  = ws(b, eb);
       sat = 0;
       case (key)
         K_ADD: return a + b;
@@ -938,7 +938,7 @@ package bv_ref_pkg;
       if (ill) return;
       for (int i = vstart; i < vl; i++) begin
         if (active(i)) begin
-          b = is_vv() ? rd_el(vs1, i, sew_b) : xop(uimm);
+          b   = is_vv() ? rd_el(vs1, i, sew_b) : xop(uimm);
           res = alu(key, rd_el(vs2, i, sew_b), b, sew_b, sat);
           r.vxsat |= sat;
           wr_el(vd, i, sew_b, res);
@@ -1071,14 +1071,14 @@ package bv_ref_pkg;
       if (ill) return;
       for (int i = vstart; i < vl; i++) begin
         if (active(i)) begin
-          b = is_vv() ? rd_el(vs1, i, sew_b) : xop(1);
+          b  = is_vv() ? rd_el(vs1, i, sew_b) : xop(1);
           sh = int'(b[6:0]) & (16 * sew_b - 1);
           if (funct6 == 'h2c || funct6 == 'h2e) a = wu(rd_el(vs2, i, 2 * sew_b), 2 * sew_b);
           else a = ws(rd_el(vs2, i, 2 * sew_b), 2 * sew_b);
           sat = 0;
           case (funct6)
             'h2c, 'h2d: begin
-              t = a >>> sh;
+              t   = a >>> sh;
               res = t[63:0];
             end
             'h2e: res = clamp_u(rnd(a, sh), 8 * sew_b, sat);
@@ -1101,7 +1101,7 @@ package bv_ref_pkg;
       int weeb;
       forms(1, 1, 0);
       wide2 = funct6 >= 'h34 && funct6 <= 'h37;
-      weeb = 2 * sew_b;
+      weeb  = 2 * sew_b;
       need_vtype();
       if (sew_log == 3) ill = 1;
       chk_group(vd, lmul_log + 1);
@@ -1193,7 +1193,7 @@ package bv_ref_pkg;
       logic [63:0] e;
       bit sat;
       widen = funct3 == F_IVV;
-      aeb = widen ? 2 * sew_b : sew_b;
+      aeb   = widen ? 2 * sew_b : sew_b;
       need_vtype();
       if (vstart != 0) ill = 1;
       if (widen && sew_log == 3) ill = 1;
@@ -1269,7 +1269,7 @@ package bv_ref_pkg;
       int idx_emul;
       logic [63:0] idx;
       need_vtype();
-      idx_log = ei16 ? 1 : sew_log;
+      idx_log  = ei16 ? 1 : sew_log;
       idx_emul = ei16 ? 1 - sew_log + lmul_log : lmul_log;
       chk_group(vd, lmul_log);
       chk_group(vs2, lmul_log);
@@ -1316,7 +1316,7 @@ package bv_ref_pkg;
       if (!(nr == 1 || nr == 2 || nr == 4 || nr == 8) || !vm) ill = 1;
       if (vd % nr != 0 || vs2 % nr != 0) ill = 1;
       if (ill) return;
-      eb = vill ? 1 : sew_b;
+      eb  = vill ? 1 : sew_b;
       evl = nr * BV_REF_VLENB / eb;
       for (int i = vstart; i < evl; i++) wr_el(vd, i, eb, rd_el(vs2, i, eb));
     endfunction
@@ -1455,7 +1455,7 @@ package bv_ref_pkg;
     endfunction
 
     function logic [63:0] fwiden(int fmt, logic [63:0] v);
-      logic [4:0] fl;
+      logic [ 4:0] fl;
       logic [63:0] res;
       res = bv_fp_cvt_f_f(2'(fmt), 2'(fmt + 1), v, rm, fl);
       r.fflags |= fl;
@@ -1507,10 +1507,10 @@ package bv_ref_pkg;
     endfunction
 
     function logic [63:0] fbin(int f6, int fmt, logic [63:0] a, logic [63:0] b);
-      logic [4:0] fl;
+      logic [ 4:0] fl;
       logic [63:0] res;
-      logic [1:0] f;
-      f = 2'(fmt);
+      logic [ 1:0] f;
+      f  = 2'(fmt);
       fl = '0;
       case (f6)
         'h00: res = bv_fp_add(f, a, b, rm, fl);
@@ -1547,9 +1547,9 @@ package bv_ref_pkg;
 
     // Multiply-add with vd as addend (macc forms) or multiplicand (madd forms)
     function logic [63:0] ffma(int f6, int fmt, logic [63:0] a, logic [63:0] b, logic [63:0] d);
-      logic [4:0] fl;
+      logic [ 4:0] fl;
       logic [63:0] res;
-      logic [1:0] f;
+      logic [ 1:0] f;
       f = 2'(fmt);
       case (f6 & 'h0f)
         'h08: res = bv_fp_fma(f, b, d, a, rm, fl);
@@ -1576,8 +1576,7 @@ package bv_ref_pkg;
       for (int i = vstart; i < vl; i++) begin
         if (active(i)) begin
           b = is_vv() ? rd_el(vs1, i, sew_b) : fscalar(sew_log);
-          wr_el(vd, i, sew_b, ffma(funct6, sew_log, rd_el(vs2, i, sew_b), b,
-                                   rd_el(vd, i, sew_b)));
+          wr_el(vd, i, sew_b, ffma(funct6, sew_log, rd_el(vs2, i, sew_b), b, rd_el(vd, i, sew_b)));
         end
       end
     endfunction
@@ -1589,7 +1588,7 @@ package bv_ref_pkg;
       logic [63:0] b;
       logic [63:0] res;
       wide2 = funct6 == 'h34 || funct6 == 'h36;
-      weeb = 2 * sew_b;
+      weeb  = 2 * sew_b;
       need_fp(sew_log);
       if (!fp_ok(sew_log + 1)) ill = 1;
       chk_group(vd, lmul_log + 1);
@@ -1680,7 +1679,7 @@ package bv_ref_pkg;
     // vfsqrt.v and vfclass.v; vfrsqrt7.v and vfrec7.v are not implemented
     function void op_funary1();
       logic [63:0] res;
-      logic [4:0] fl;
+      logic [ 4:0] fl;
       forms(1, 0, 0);
       need_fp(sew_log);
       if (vs1 != 'h00 && vs1 != 'h10) ill = 1;
@@ -1713,7 +1712,7 @@ package bv_ref_pkg;
 
       forms(1, 0, 0);
       kind = vs1 >> 3;
-      op = vs1 & 7;
+      op   = vs1 & 7;
       if (kind > 2) ill = 1;
       if (kind == 0 && (op == 4 || op == 5)) ill = 1;
       if (kind == 1 && op == 5) ill = 1;
@@ -1759,7 +1758,7 @@ package bv_ref_pkg;
       crm = (op == 6 || op == 7) ? BV_RM_RTZ : rm;
       for (int i = vstart; i < vl; i++) begin
         if (active(i)) begin
-          a = rd_el(vs2, i, src_eb);
+          a  = rd_el(vs2, i, src_eb);
           fl = '0;
           case (op)
             0, 1, 6, 7: begin
@@ -1864,7 +1863,7 @@ package bv_ref_pkg;
 
     function logic [127:0] rd_quad(int rg, int k, int eb);
       logic [127:0] v;
-      logic [63:0] e;
+      logic [ 63:0] e;
       v = '0;
       for (int i = 0; i < 4; i++) begin
         e = rd_el(rg, 4 * k + i, eb);
@@ -1877,7 +1876,7 @@ package bv_ref_pkg;
     function void op_vftrv4();
       logic [127:0] vertex;
       logic [127:0] row;
-      logic [4:0] fl;
+      logic [  4:0] fl;
       if (sew_log != 2 || vl % 4 != 0 || vstart % 4 != 0) ill = 1;
       chk_group(vd, lmul_log);
       chk_group(vs2, lmul_log);
@@ -1915,8 +1914,8 @@ package bv_ref_pkg;
       chk_no_ovl(vd, dst_emul, vs1, src_emul);
       if (ill) return;
       for (int k = vstart; k < vl; k++) begin
-        wr_el(vd, k, 4, 64'(bv_fp_dot4_fp32(src, rd_quad(vs2, k, sew_b), rd_quad(vs1, k, sew_b),
-                                            fl)));
+        wr_el(vd, k, 4, 64'(bv_fp_dot4_fp32(src, rd_quad(vs2, k, sew_b), rd_quad(vs1, k, sew_b), fl
+              )));
         r.fflags |= fl;
       end
     endfunction

@@ -45,10 +45,10 @@ module tb_ref_model;
       return {7'b1000000, 5'(rs2), 5'(rs1), 3'b111, 5'(rd), 7'h57};
     endfunction
 
-    function logic [31:0] vmem(bit store, int nf, int mop, bit vm, int umop, int width,
-                                         int vd);
-      return {3'(nf - 1), 1'b0, 2'(mop), vm, 5'(umop), 5'd10, 3'(width), 5'(vd),
-              store ? 7'h27 : 7'h07};
+    function logic [31:0] vmem(bit store, int nf, int mop, bit vm, int umop, int width, int vd);
+      return {
+        3'(nf - 1), 1'b0, 2'(mop), vm, 5'(umop), 5'd10, 3'(width), 5'(vd), store ? 7'h27 : 7'h07
+      };
     endfunction
 
     // Checks
@@ -62,27 +62,26 @@ module tb_ref_model;
       end
     endfunction
 
-    function void check_rsp(string name, int status, int cause, logic [63:0] tval,
-                                      int vstart);
+    function void check_rsp(string name, int status, int cause, logic [63:0] tval, int vstart);
       check({name, " status"}, 512'(rsp.status), 512'(status));
       check({name, " cause"}, 512'(rsp.cause), 512'(cause));
       check({name, " tval"}, 512'(rsp.tval), 512'(tval));
       check({name, " vstart"}, 512'(rsp.vstart), 512'(vstart));
     endfunction
 
-    function void run(logic [31:0] insn, logic [63:0] rs1 = 0, logic [63:0] rs2 = 0,
-                                int frm = 0, int vxrm = 0, int vstart = 0);
+    function void run(logic [31:0] insn, logic [63:0] rs1 = 0, logic [63:0] rs2 = 0, int frm = 0,
+                      int vxrm = 0, int vstart = 0);
       model.execute(insn, rs1, rs2, 3'(frm), 2'(vxrm), 9'(vstart), rsp);
     endfunction
 
-    function void expect_illegal(string name, logic [31:0] insn, logic [63:0] rs1 = 0,
-                                           int frm = 0, int vstart = 0);
+    function void expect_illegal(string name, logic [31:0] insn, logic [63:0] rs1 = 0, int frm = 0,
+                                 int vstart = 0);
       run(insn, rs1, 0, frm, 0, vstart);
       check_rsp(name, 1, 2, {32'd0, insn}, 0);
     endfunction
 
-    function void expect_accept(string name, logic [31:0] insn, logic [63:0] rs1 = 0,
-                                          int frm = 0, int vstart = 0);
+    function void expect_accept(string name, logic [31:0] insn, logic [63:0] rs1 = 0, int frm = 0,
+                                int vstart = 0);
       run(insn, rs1, 0, frm, 0, vstart);
       check({name, " accepted"}, 512'(rsp.status), 512'(0));
     endfunction
@@ -101,7 +100,7 @@ module tb_ref_model;
 
     function logic [63:0] get_el(int rg, int i, int eb);
       logic [511:0] r;
-      logic [63:0] v;
+      logic [ 63:0] v;
       r = model.get_vreg(rg);
       v = '0;
       for (int b = 0; b < eb; b++) v[8*b+:8] = r[8*(i*eb+b)+:8];
@@ -267,27 +266,27 @@ module tb_ref_model;
       expect_illegal("unknown opcode", 32'h0000_0077);
 
       // Removed features
-  `ifdef BV_NO_FP64
+`ifdef BV_NO_FP64
       setvl(3, 0, 8);
       expect_illegal("vfadd e64 without FP64", opv('h00, 1, 4, 6, 1, 8));
       setvl(2, 0, 8);
       expect_illegal("vfwadd e32 without FP64", opv('h30, 1, 4, 6, 1, 8));
-  `else
+`else
       setvl(3, 0, 8);
       expect_accept("vfadd e64", opv('h00, 1, 4, 6, 1, 8));
-  `endif
-  `ifdef BV_NO_FP16
+`endif
+`ifdef BV_NO_FP16
       setvl(1, 0, 8);
       expect_illegal("vfadd e16 without FP16", opv('h00, 1, 4, 6, 1, 8));
       setvl(0, 0, 8);
       expect_illegal("vfwcvt.f.x.v e8 without FP16", opv('h12, 1, 4, 'h0b, 1, 8));
-  `else
+`else
       setvl(1, 0, 8);
       expect_accept("vfadd e16", opv('h00, 1, 4, 6, 1, 8));
       setvl(0, 0, 8);
       expect_accept("vfwcvt.f.x.v e8", opv('h12, 1, 4, 'h0b, 1, 8));
       expect_illegal("vfwcvt.x.f.v e8", opv('h12, 1, 4, 'h09, 1, 8));
-  `endif
+`endif
     endfunction
 
     // vl = 0, vstart, tail and mask policy
@@ -306,16 +305,16 @@ module tb_ref_model;
       setvl(2, 0, 5);
       run(opv('h00, 0, 2, 1, 0, 3));
       check("masked vadd status", 512'(rsp.status), 0);
-      check("masked vadd v3", model.get_vreg(3),
-            {{11{32'hdead_beef}}, 32'd44, 32'hdead_beef, 32'd22, 32'd11, 32'hdead_beef});
+      check("masked vadd v3", model.get_vreg(3), {
+            {11{32'hdead_beef}}, 32'd44, 32'hdead_beef, 32'd22, 32'd11, 32'hdead_beef});
       check("masked vadd write mask", 512'(model.get_wr_mask(3)), 512'(64'h0000_0000_000f_0ff0));
       check("masked vadd other regs untouched", 512'(model.get_wr_mask(2)), 0);
 
       // vstart 3 unmasked: elements 3 and 4
       model.set_vreg(3, fill32(32'hdead_beef));
       run(opv('h00, 1, 2, 1, 0, 3), 0, 0, 0, 0, 3);
-      check("vstart 3 vadd v3", model.get_vreg(3),
-            {{11{32'hdead_beef}}, 32'd44, 32'd33, {3{32'hdead_beef}}});
+      check("vstart 3 vadd v3", model.get_vreg(3), {
+            {11{32'hdead_beef}}, 32'd44, 32'd33, {3{32'hdead_beef}}});
 
       // vstart = vl and vl = 0 write nothing
       model.set_vreg(3, fill32(32'hdead_beef));
@@ -367,9 +366,15 @@ module tb_ref_model;
       model.set_vreg(8, fill32(32'hcafe_f00d));
       run(vmem(0, 1, 0, 1, 0, 6, 8), 64'h1010);
       check("vle32 status", 512'(rsp.status), 0);
-      check("vle32 v8", model.get_vreg(8),
-            {{10{32'hcafe_f00d}}, 32'h2726_2524, 32'h2322_2120, 32'h1f1e_1d1c, 32'h1b1a_1918,
-             32'h1716_1514, 32'h1312_1110});
+      check("vle32 v8", model.get_vreg(8), {
+            {10{32'hcafe_f00d}},
+            32'h2726_2524,
+            32'h2322_2120,
+            32'h1f1e_1d1c,
+            32'h1b1a_1918,
+            32'h1716_1514,
+            32'h1312_1110
+            });
 
       // Masked vle8 at e8: mask 0b0101 over vl 4
       setvl(0, 0, 4);
@@ -463,8 +468,8 @@ module tb_ref_model;
       model.set_vreg(26, '0);
       run(vmem(0, 1, 0, 1, 0, 6, 26), 64'h2ff0);
       check_rsp("vle32 page fault", 2, 13, 64'h3000, 4);
-      check("vle32 page fault v26", model.get_vreg(26),
-            {32'h8f8e_8d8c, 32'h8b8a_8988, 32'h8786_8584, 32'h8382_8180});
+      check("vle32 page fault v26", model.get_vreg(26), {
+            32'h8f8e_8d8c, 32'h8b8a_8988, 32'h8786_8584, 32'h8382_8180});
 
       // Restart with vstart 4 after the page is mapped
       model.page_fault.delete(3);
@@ -487,8 +492,8 @@ module tb_ref_model;
       check("vle32ff vl_valid", 512'(rsp.vl_valid), 1);
       check("vle32ff vl", 512'(rsp.vl), 4);
       check("vle32ff model vl", 512'(model.get_vl()), 4);
-      check("vle32ff v27", model.get_vreg(27),
-            {32'h8f8e_8d8c, 32'h8b8a_8988, 32'h8786_8584, 32'h8382_8180});
+      check("vle32ff v27", model.get_vreg(27), {
+            32'h8f8e_8d8c, 32'h8b8a_8988, 32'h8786_8584, 32'h8382_8180});
       setvl(2, 0, 8);
       run(vmem(0, 1, 0, 1, 'h10, 6, 27), 64'h3000);
       check_rsp("vle32ff element 0", 2, 13, 64'h3000, 0);
@@ -632,7 +637,8 @@ module tb_ref_model;
       setvl(0, 0, 6);
       model.set_vreg(1, 512'b101101);
       run(opv('h14, 1, 1, 'h10, 2, 4));
-      check("viota", 512'(model.get_vreg(4) & {464'd0, 48'hffff_ffff_ffff}), 512'h03_03_02_01_01_00);
+      check("viota", 512'(model.get_vreg(4) & {464'd0, 48'hffff_ffff_ffff}),
+            512'h03_03_02_01_01_00);
       run(opv('h14, 1, 0, 'h11, 2, 4));
       check("vid", 512'(model.get_vreg(4) & {464'd0, 48'hffff_ffff_ffff}), 512'h05_04_03_02_01_00);
 
@@ -708,17 +714,17 @@ module tb_ref_model;
       check("vfadd RUP", 512'(get_el(3, 0, 4)), 512'(32'h3f80_0001));
 
       // vfmacc.vv e64: 3.0 * 0.5 + 1.0 = 2.5
-  `ifndef BV_NO_FP64
+`ifndef BV_NO_FP64
       setvl(3, 0, 1);
       model.set_vreg(1, 512'h4008_0000_0000_0000);
       model.set_vreg(2, 512'h3fe0_0000_0000_0000);
       model.set_vreg(3, 512'h3ff0_0000_0000_0000);
       run(opv('h2c, 1, 2, 1, 1, 3));
       check("vfmacc e64", 512'(get_el(3, 0, 8)), 512'(64'h4004_0000_0000_0000));
-  `endif
+`endif
 
       // FP16: vfmacc 1.0 * 1.0 + 1.0 = 2.0, vfwmacc into FP32, vfmv.f.s boxes
-  `ifndef BV_NO_FP16
+`ifndef BV_NO_FP16
       setvl(1, 0, 1);
       model.set_vreg(1, 512'h3c00);
       model.set_vreg(2, 512'h3c00);
@@ -730,7 +736,7 @@ module tb_ref_model;
       check("vfwmacc e16 to e32", 512'(get_el(4, 0, 4)), 512'(32'h4040_0000));
       run(opv('h10, 1, 3, 0, 1, 0));
       check("vfmv.f.s e16", 512'(rsp.result), 512'(64'hffff_ffff_ffff_4000));
-  `endif
+`endif
 
       // Compares into a mask: 1.0 < 2.0, NaN compare raises NV for vmflt
       setvl(2, 0, 2);
@@ -871,14 +877,14 @@ module tb_ref_model;
       check("vfredusum none active", 512'(get_el(3, 0, 4)), 512'(32'h7f80_0001));
       check("vfredusum none active flags", 512'(rsp.fflags), 0);
 
-  `ifndef BV_NO_FP16
+`ifndef BV_NO_FP16
       // vfwredusum at e16: 1 + 2 + 3 in FP32 from FP16 elements
       setvl(1, 0, 3);
       model.set_vreg(1, {16'h4200, 16'h4000, 16'h3c00});
       model.set_vreg(2, 512'h3f80_0000);
       run(opv('h31, 1, 1, 2, 1, 4));
       check("vfwredusum e16", 512'(get_el(4, 0, 4)), 512'(32'h40e0_0000));
-  `endif
+`endif
     endfunction
 
     // vftrv4, vfdot4, vfdot4bf
@@ -890,22 +896,54 @@ module tb_ref_model;
       check("vftrv4 encoding", 512'(cust('h00, 1, 8, 12, 1, 4)), 512'(32'h0286_125b));
       check("vfdot4 encoding", 512'(cust('h01, 1, 8, 16, 1, 2)), 512'(32'h0688_115b));
 
-      matrix = {32'h3f80_0000, 32'h0, 32'h0, 32'h0,
-                32'h40e0_0000, 32'h3f80_0000, 32'h0, 32'h0,
-                32'h40c0_0000, 32'h0, 32'h3f80_0000, 32'h0,
-                32'h40a0_0000, 32'h0, 32'h0, 32'h3f80_0000};
-      vertices = {{8{32'h0}}, 32'h3f80_0000, 32'h0, 32'h0, 32'h0,
-                  32'h3f80_0000, 32'h4040_0000, 32'h4000_0000, 32'h3f80_0000};
-      result = {{8{32'hdead_beef}}, 32'h3f80_0000, 32'h40e0_0000, 32'h40c0_0000, 32'h40a0_0000,
-                32'h3f80_0000, 32'h4120_0000, 32'h4100_0000, 32'h40c0_0000};
+      matrix = {
+        32'h3f80_0000,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h40e0_0000,
+        32'h3f80_0000,
+        32'h0,
+        32'h0,
+        32'h40c0_0000,
+        32'h0,
+        32'h3f80_0000,
+        32'h0,
+        32'h40a0_0000,
+        32'h0,
+        32'h0,
+        32'h3f80_0000
+      };
+      vertices = {
+        {8{32'h0}},
+        32'h3f80_0000,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h3f80_0000,
+        32'h4040_0000,
+        32'h4000_0000,
+        32'h3f80_0000
+      };
+      result = {
+        {8{32'hdead_beef}},
+        32'h3f80_0000,
+        32'h40e0_0000,
+        32'h40c0_0000,
+        32'h40a0_0000,
+        32'h3f80_0000,
+        32'h4120_0000,
+        32'h4100_0000,
+        32'h40c0_0000
+      };
       model.set_vreg(12, matrix);
       model.set_vreg(8, vertices);
       model.set_vreg(4, fill32(32'hdead_beef));
       setvl(2, 0, 8);
-  `ifdef BV_NO_DOT
+`ifdef BV_NO_DOT
       expect_illegal("vftrv4 without DOT", cust('h00, 1, 8, 12, 1, 4));
       expect_illegal("vfdot4 without DOT", cust('h01, 1, 8, 16, 1, 2));
-  `else
+`else
       run(cust('h00, 1, 8, 12, 1, 4), 0, 0, 7);
       check("vftrv4 status, frm ignored", 512'(rsp.status), 0);
       check("vftrv4 two vertices", model.get_vreg(4), result);
@@ -917,8 +955,8 @@ module tb_ref_model;
       model.set_vreg(8, vertices);
       model.set_vreg(4, fill32(32'hdead_beef));
       run(cust('h00, 1, 8, 12, 1, 4), 0, 0, 0, 0, 4);
-      check("vftrv4 vstart 4", model.get_vreg(4), {{8{32'hdead_beef}}, result[255:128],
-                                                  {4{32'hdead_beef}}});
+      check("vftrv4 vstart 4", model.get_vreg(4), {
+            {8{32'hdead_beef}}, result[255:128], {4{32'hdead_beef}}});
 
       expect_illegal("vftrv4 vstart 2", cust('h00, 1, 8, 12, 1, 4), 0, 0, 2);
       expect_illegal("vftrv4 masked", cust('h00, 0, 8, 12, 1, 4));
@@ -934,8 +972,16 @@ module tb_ref_model;
 
       // vfdot4 e32: products 2, -2, 1, 0 give exactly 1, then 1 + 2 + 3 + 4
       setvl(2, 0, 2);
-      model.set_vreg(8, {32'h4080_0000, 32'h4040_0000, 32'h4000_0000, 32'h3f80_0000,
-                         32'h0, 32'h3f80_0000, 32'hc000_0000, 32'h4000_0000});
+      model.set_vreg(8, {
+                     32'h4080_0000,
+                     32'h4040_0000,
+                     32'h4000_0000,
+                     32'h3f80_0000,
+                     32'h0,
+                     32'h3f80_0000,
+                     32'hc000_0000,
+                     32'h4000_0000
+                     });
       model.set_vreg(16, fill32(32'h3f80_0000));
       model.set_vreg(2, fill32(32'hdead_beef));
       run(cust('h01, 1, 8, 16, 1, 2), 0, 0, 5);
@@ -956,18 +1002,18 @@ module tb_ref_model;
       model.set_vreg(8, {16'h4400, 16'h4200, 16'h4000, 16'h3c00});
       model.set_vreg(16, {4{16'h3c00}});
       model.set_vreg(2, '0);
-  `ifdef BV_NO_FP16
+`ifdef BV_NO_FP16
       expect_illegal("vfdot4 e16 without FP16", cust('h01, 1, 8, 16, 1, 2));
       expect_illegal("vfdot4bf without FP16", cust('h01, 1, 8, 16, 2, 2));
-  `else
+`else
       run(cust('h01, 1, 8, 16, 1, 2));
       check("vfdot4 e16", model.get_vreg(2), 512'h4120_0000);
       model.set_vreg(8, {16'h4080, 16'h4040, 16'h4000, 16'h3f80});
       model.set_vreg(16, {4{16'h3f00}});
       run(cust('h01, 1, 8, 16, 2, 2));
       check("vfdot4bf", model.get_vreg(2), 512'h40a0_0000);
-  `endif
-  `endif
+`endif
+`endif
     endfunction
 
     // Replay of a reference ISS run, checked against its final state
@@ -1002,8 +1048,10 @@ module tb_ref_model;
       end
       model.clear_state();
       fflags = '0;
-      vxsat = 0;
-      while ($fgets(line, fd) > 0) begin
+      vxsat  = 0;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
         if (line.len() < 2 || line[0] == "#") continue;
         void'($sscanf(line, "%s", kw));
         case (kw)
@@ -1027,14 +1075,26 @@ module tb_ref_model;
                 check({name, " vxsat"}, 512'(op1[0]), 512'(vxsat));
                 vxsat = op2[0];
               end
-              'hc20: check({name, " vl"}, 512'(op1), 512'(model.get_vl()));
-              'hc21: check({name, " vtype"}, 512'(op1), 512'(model.get_vtype()));
+              'hc20:   check({name, " vl"}, 512'(op1), 512'(model.get_vl()));
+              'hc21:   check({name, " vtype"}, 512'(op1), 512'(model.get_vtype()));
               default: ;
             endcase
           end
           "V": begin
-            void'($sscanf(line, "V %h %h %h %h %h %h %h %h %h %h", seq, pc, insn, op1, op2, frm,
-                          vxrm, vstart, kind, result));
+            void'($sscanf(
+                line,
+                "V %h %h %h %h %h %h %h %h %h %h",
+                seq,
+                pc,
+                insn,
+                op1,
+                op2,
+                frm,
+                vxrm,
+                vstart,
+                kind,
+                result
+            ));
             model.execute(insn[31:0], op1, op2, frm[2:0], vxrm[1:0], vstart[8:0], rsp);
             name = $sformatf("%s seq %0h insn %h", path, seq, insn[31:0]);
             fflags |= rsp.fflags;
@@ -1075,7 +1135,7 @@ module tb_ref_model;
   endclass
 
   initial begin
-    string stim;
+    string   stim;
     ref_test t;
     t = new();
     t.passed = 0;
