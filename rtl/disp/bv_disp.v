@@ -352,6 +352,10 @@ module bv_disp (
     end
   end
 
+  // vl and vtype only with the vl flag, zero otherwise
+  wire [9:0] push_vl = ans_trim ? {1'b0, lsu_ans_vstart} : (disp_vl_valid_s2 ? disp_vl_s2 : 10'd0);
+  wire [63:0] push_vtype = ans_trim ? cfg_vtype : (disp_vl_valid_s2 ? disp_vtype_s2 : 64'd0);
+
   // Trap decision and stage 1 advance; a trimmed vl is taken before the next decode
   wire s2_free = !disp_valid_s2 || (rsp_push && !ans_fault && !ans_trim);
   wire s1_adv = disp_valid_s1 && s2_free;
@@ -420,8 +424,8 @@ module bv_disp (
       .rsp_push_vstart  (ans_fault ? lsu_ans_vstart : 9'd0),
       .rsp_push_result  (xres_take ? xres_data : disp_result_s2),
       .rsp_push_vl_valid(disp_vl_valid_s2 || ans_trim),
-      .rsp_push_vl      (ans_trim ? {1'b0, lsu_ans_vstart} : disp_vl_s2),
-      .rsp_push_vtype   (ans_trim ? cfg_vtype : disp_vtype_s2),
+      .rsp_push_vl      (push_vl),
+      .rsp_push_vtype   (push_vtype),
       .rsp_space        (rsp_space),
       .rsp_empty        (rsp_empty),
       .rsp_trap_set     (disp_flush),

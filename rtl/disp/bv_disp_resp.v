@@ -73,8 +73,14 @@ module bv_disp_resp (
     end
   end
 
-  always @(posedge clk) begin
-    if (rsp_push) rsp_entry_q[rsp_tail_q] <= rsp_push_data;
+  // Payload reset too, so the response port is never unknown after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_entry_q[0] <= {RSP_W{1'b0}};
+      rsp_entry_q[1] <= {RSP_W{1'b0}};
+    end else if (rsp_push) begin
+      rsp_entry_q[rsp_tail_q] <= rsp_push_data;
+    end
   end
 
   // Trap window
