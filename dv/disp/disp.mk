@@ -1,26 +1,30 @@
-# bv_disp testbench against the reference model
-DISP_DIR := $(BUILD_DIR)/disp
+# bv_disp testbench against the reference model, one run per build
 DISP_SRC := -f rtl/disp/bv_disp.f rtl/disp/bv_disp_chk.sv dv/ref/bv_ref_model.sv dv/disp/tb_disp.sv
+DISP_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique +incdir+rtl/include -Idv/ref --top-module tb_disp
 
-.PHONY: test-disp
+disp_define_default :=
+disp_define_nofp64 := +define+BV_NO_FP64
+disp_define_nofp16 := +define+BV_NO_FP16
+disp_define_nodot := +define+BV_NO_DOT
 
-test-disp:
-	@mkdir -p $(DISP_DIR)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique +incdir+rtl/include -Idv/ref $(DISP_SRC) \
-	  --top-module tb_disp -Mdir $(DISP_DIR) -o tb_disp >$(DISP_DIR)/build.log 2>&1 || \
-	  { cat $(DISP_DIR)/build.log; echo "FAIL disp/build"; echo "disp: 0 passed, 1 failed"; exit 1; }
-	$(DISP_DIR)/tb_disp +verilator+rand+reset+2 +verilator+seed+11
+# test-disp runs the units of this build; test-disp-all enables every unit in decode so
+# that the whole instruction set is checked before its units exist
+.PHONY: test-disp test-disp-all test-disp-nofp64 test-disp-nofp16 test-disp-nodot
 
-# Every unit enabled in decode, so the whole instruction set is checked today
-DISP_ALL_DIR := $(BUILD_DIR)/disp_all
+test-disp: test-disp-default
 
-.PHONY: test-disp-all
+test-disp-default test-disp-nofp64 test-disp-nofp16 test-disp-nodot: test-disp-%:
+	@mkdir -p $(BUILD_DIR)/disp/$*
+	$(VERILATOR) $(DISP_VFLAGS) $(disp_define_$*) $(DISP_SRC) -Mdir $(BUILD_DIR)/disp/$* \
+	  -o tb_disp >$(BUILD_DIR)/disp/$*/build.log 2>&1 || \
+	  { cat $(BUILD_DIR)/disp/$*/build.log; echo "FAIL disp/build"; echo "disp: 0 passed, 1 failed"; exit 1; }
+	$(BUILD_DIR)/disp/$*/tb_disp +verilator+rand+reset+2 +verilator+seed+11
 
 test-disp-all:
-	@mkdir -p $(DISP_ALL_DIR)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique +incdir+rtl/include -Idv/ref +define+BV_DISP_ALL_UNITS \
-	  $(DISP_SRC) --top-module tb_disp -Mdir $(DISP_ALL_DIR) -o tb_disp >$(DISP_ALL_DIR)/build.log 2>&1 || \
-	  { cat $(DISP_ALL_DIR)/build.log; echo "FAIL disp-all/build"; echo "disp-all: 0 passed, 1 failed"; exit 1; }
-	$(DISP_ALL_DIR)/tb_disp +verilator+rand+reset+2 +verilator+seed+13 | sed 's/^disp:/disp-all:/; s/FAIL disp\//FAIL disp-all\//'
+	@mkdir -p $(BUILD_DIR)/disp/all
+	$(VERILATOR) $(DISP_VFLAGS) +define+BV_DISP_ALL_UNITS $(DISP_SRC) -Mdir $(BUILD_DIR)/disp/all \
+	  -o tb_disp >$(BUILD_DIR)/disp/all/build.log 2>&1 || \
+	  { cat $(BUILD_DIR)/disp/all/build.log; echo "FAIL disp-all/build"; echo "disp-all: 0 passed, 1 failed"; exit 1; }
+	$(BUILD_DIR)/disp/all/tb_disp +verilator+rand+reset+2 +verilator+seed+13 | \
+	  sed 's/^disp:/disp-all:/; s/^FAIL disp\//FAIL disp-all\//'
