@@ -8,12 +8,17 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # Port budgets
 # Every input and output gets a quarter of the period for the logic outside the
-# unit, and a 50 ps minimum so that hold is checked across the boundary.
+# unit, and 50 ps at least so that hold is checked across the boundary.
+# The port delays are taken from the clock pin of one register of the unit, so
+# the registers outside see the same clock tree delay as the ones inside. Without
+# it every input arrives a whole tree delay early once the clock is propagated,
+# and hold repair buffers thousands of paths that meet hold at the top level.
+set clock_reference [lindex [all_registers -clock_pins] 0]
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max $io_max $inputs
-set_input_delay -clock clk -min $io_min $inputs
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $io_min [all_outputs]
+set_input_delay -clock clk -reference_pin $clock_reference -max $io_max $inputs
+set_input_delay -clock clk -reference_pin $clock_reference -min $io_min $inputs
+set_output_delay -clock clk -reference_pin $clock_reference -max $io_max [all_outputs]
+set_output_delay -clock clk -reference_pin $clock_reference -min $io_min [all_outputs]
 
 # At the top level the reset pins feed only the reset synchronizers, which assert
 # asynchronously and release through two flops, so these paths are not timed.
