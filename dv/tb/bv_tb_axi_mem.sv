@@ -263,7 +263,7 @@ module bv_tb_axi_mem
 
       // Read data, whole bursts, any order between IDs
       if (axi_rvalid && axi_rready) begin
-        read_t read = reads_by_id[read_cur_id][0];
+        automatic read_t read = reads_by_id[read_cur_id][0];
         if (r_first_cycle == 0) r_first_cycle = cycle;
         r_last_cycle = cycle;
         r_beats++;
@@ -278,7 +278,7 @@ module bv_tb_axi_mem
       end
       if (!axi_rvalid || axi_rready) begin
         if (!read_busy) begin
-          int unsigned candidates[$];
+          automatic int unsigned candidates[$];
           for (int i = 0; i < 32; i++)
           if (reads_by_id[i].size() != 0 && reads_by_id[i][0].ready_cycle <= cycle)
             candidates.push_back(i);
@@ -288,7 +288,7 @@ module bv_tb_axi_mem
           end
         end
         if (read_busy && !chance(r_stall_pct)) begin
-          read_t read = reads_by_id[read_cur_id][0];
+          automatic read_t read = reads_by_id[read_cur_id][0];
           axi_rvalid <= 1'b1;
           axi_rid <= read.id;
           axi_rdata <= read.data[read.next_beat];

@@ -140,7 +140,7 @@ module bv_tb_core
     int fd;
     string line;
     string keyword;
-    int unsigned count;
+    int unsigned count = 0;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       tb_error($sformatf("cannot open stimulus %s", path));
@@ -479,7 +479,7 @@ module bv_tb_core
 
   always @(posedge clk) begin
     while (observed_writes.size() != 0) begin
-      byte_write_t write = observed_writes.pop_front();
+      automatic byte_write_t write = observed_writes.pop_front();
       if (!ignore_writes) observe_store_byte(write.pa, write.data);
     end
   end
@@ -502,6 +502,10 @@ module bv_tb_core
           write.be = vrf_wr_be[32*p+:32];
           write.data = vrf_wr_data[256*p+:256];
           write.at_cycle = cycle;
+          if (trace)
+            tb_note(
+                $sformatf(
+                "vrf write port %0d tag %0d slice %0d be %h", p, write.tag, write.slice, write.be));
           if (tag_record[write.tag].valid && !record_complete(write.tag)) check_vrf_write(write);
           else early_writes.push_back(write);
         end
@@ -511,6 +515,7 @@ module bv_tb_core
 
   // Completion channel
   always @(posedge clk) begin
+    if (rst_n && cmpl_valid && trace) tb_note($sformatf("cmpl fflags %b", cmpl_fflags));
     if (rst_n && cmpl_valid) begin
       cmpl_count++;
       dut_fflags |= cmpl_fflags;
@@ -545,7 +550,8 @@ module bv_tb_core
     RUN,
     TRAP_WAIT,
     TRAP_ACK,
-    FENCE
+    FENCE,
+    FENCE_DONE
   } state_e;
 
   task automatic run_program(input longint unsigned max_cycles = 2000000);
@@ -609,6 +615,18 @@ module bv_tb_core
           sent_t sent = outstanding.pop_front();
           bv_ref_rsp wanted;
           int unsigned vl_before = model.get_vl();
+          if (trace)
+            tb_note($sformatf(
+                    "rsp #%0d status %0d cause %0d tval %h vstart %0d result %h vl %0d/%0d",
+                    sent.index,
+                    disp_rsp_status,
+                    disp_rsp_cause,
+                    disp_rsp_tval,
+                    disp_rsp_vstart,
+                    disp_rsp_result,
+                    disp_rsp_vl_valid,
+                    disp_rsp_vl
+                    ));
           responses++;
           last_rsp_cycle = cycle;
           model.execute(sent.item.insn, sent.item.op1, sent.item.op2, sent.item.frm, sent.item.vxrm,
@@ -699,15 +717,19 @@ module bv_tb_core
           if (fence_valid && fence_ready) begin
             fence_valid <= 1'b0;
             fence_flush_tlb <= 1'b0;
-            if (!fence_after_trap) begin
-              after_fence(program_items[ptr]);
-              ptr++;
-            end
-            state = RUN;
+            state = FENCE_DONE;
           end else if (!fence_valid && outstanding.size() == 0) begin
             fence_valid <= 1'b1;
             fence_flush_tlb <= fence_after_trap ? 1'b1 : chance(20);
           end
+        end
+        // One cycle later, so that a completion in the answer cycle is counted
+        FENCE_DONE: begin
+          if (!fence_after_trap) begin
+            after_fence(program_items[ptr]);
+            ptr++;
+          end
+          state = RUN;
         end
         default: ;
       endcase

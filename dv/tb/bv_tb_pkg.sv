@@ -28,6 +28,9 @@ package bv_tb_pkg;
     bv_tb_log::note(message);
   endfunction
 
+  // Transaction trace (+trace)
+  bit trace;
+
   // Physical memory, never reset with the unit
   logic [7:0] phys_mem[longint unsigned];
 

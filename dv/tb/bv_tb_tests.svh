@@ -142,9 +142,9 @@ task automatic test_illegal();
   add_vsetvli(8, 1, 16);
   u_core.add(item_vec(enc_opfvv(F6_VFADD, 4, 8, 12)));
 
-  // vsetvl with nonzero bits 29:25, unused funct3 of loads, reserved frm
+  // vsetvl with nonzero bits 29:25, mew set, reserved frm
   u_core.add(item_vec(enc_vsetvl(XT, XN, XA) | 32'h0200_0000, 8, 64'h10));
-  u_core.add(item_vec(enc_vle(32, 8, XA) & ~32'h0000_7000 | 32'h0000_1000, BUF_A));
+  u_core.add(item_vec(enc_vle(32, 8, XA) | 32'h1000_0000, BUF_A));
   add_vsetvli(32, 1, 16);
   u_core.add(item_vec(enc_opfvv(F6_VFADD, 4, 8, 12), 0, 0, 0, 3'd5));
 

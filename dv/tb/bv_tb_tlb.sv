@@ -40,7 +40,7 @@ module bv_tb_tlb
 
       xlt_rsp_valid <= 1'b0;
       if (xlt_req_valid && xlt_req_ready) begin
-        longint unsigned vpn = xlt_req_vpn;
+        automatic longint unsigned vpn = xlt_req_vpn;
         int unsigned fault;
         if (pending) tb_error("xlt: second request before the answer to the first");
         fault = table_fault(vpn, xlt_req_store);

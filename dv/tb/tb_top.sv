@@ -7,8 +7,8 @@ module tb_top;
 
   // Clock and resets
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic axi_rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  logic axi_rst_n = 1'b1;
 
   always #1.25 clk = ~clk;
 
@@ -267,6 +267,23 @@ module tb_top;
 
   always @(posedge clk) if (u_core.ignore_writes && u_mem.quiet()) u_core.ignore_writes = 0;
 
+  always @(posedge clk) begin
+    if (trace) begin
+      if (xlt_req_valid && xlt_req_ready)
+        tb_note($sformatf("xlt req vpn %h store %0d", xlt_req_vpn, xlt_req_store));
+      if (xlt_rsp_valid) tb_note($sformatf("xlt rsp ppn %h fault %0d", xlt_rsp_ppn, xlt_rsp_fault));
+      if (axi_arvalid && axi_arready)
+        tb_note($sformatf("ar id %0d addr %h len %0d", axi_arid, axi_araddr, axi_arlen));
+      if (axi_rvalid && axi_rready)
+        tb_note($sformatf("r id %0d resp %0d last %0d", axi_rid, axi_rresp, axi_rlast));
+      if (axi_awvalid && axi_awready)
+        tb_note($sformatf("aw addr %h len %0d", axi_awaddr, axi_awlen));
+      if (axi_wvalid && axi_wready) tb_note($sformatf("w strb %h last %0d", axi_wstrb, axi_wlast));
+      if (axi_bvalid && axi_bready) tb_note($sformatf("b resp %0d", axi_bresp));
+      if (fence_valid && fence_ready) tb_note("fence done");
+    end
+  end
+
   // Watchdog: no port moves for too long while a program runs
   longint unsigned last_activity;
   int unsigned stall_limit = 20000;
@@ -328,10 +345,12 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    trace = $test$plusargs("trace");
     void'($urandom(seed));
     $display("test %s seed %0d", test_name, seed);
 
-    // Power-on reset, both domains
+    // Power-on reset, both domains, with a falling edge for the asynchronous flops
+    #0.1;
     rst_n = 1'b0;
     axi_rst_n = 1'b0;
     repeat (5) @(posedge clk);

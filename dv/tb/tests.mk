@@ -4,7 +4,9 @@ TB_BUILD := build/tb
 TB_DUT_F ?= rtl/bv_top.f
 TB_SRC := dv/ref/bv_ref_model.sv dv/tb/bv_tb_pkg.sv dv/tb/bv_tb_ref.sv dv/tb/bv_tb_tlb.sv \
   dv/tb/bv_tb_axi_mem.sv dv/tb/bv_tb_core.sv dv/tb/tb_top.sv
-TB_DEPS := $(TB_SRC) dv/tb/bv_tb_tests.svh $(wildcard dv/ref/*.svh rtl/include/*.vh)
+TB_CHK ?= $(wildcard rtl/*/bv_*_chk.sv)
+TB_DEPS := $(TB_SRC) dv/tb/bv_tb_tests.svh $(wildcard dv/ref/*.svh rtl/include/*.vh rtl/*/*.v \
+  rtl/*/*.vh) $(TB_CHK)
 TB_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --unroll-count 4 -Idv/ref -Idv/tb -Irtl/include --top-module tb_top
 TB_CASES := dv/tests/cases/gen
@@ -22,9 +24,9 @@ tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
 .PHONY: test-top tb-build
 tb-build: $(TB_BUILD)/Vtb_top
 
-$(TB_BUILD)/Vtb_top: $(TB_DEPS) $(TB_DUT_F) $(shell cat $(TB_DUT_F) 2>/dev/null)
+$(TB_BUILD)/Vtb_top: $(TB_DEPS) $(TB_DUT_F)
 	@mkdir -p $(TB_BUILD)
-	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o ../Vtb_top -f $(TB_DUT_F) $(TB_SRC)
+	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o ../Vtb_top -f $(TB_DUT_F) $(TB_CHK) $(TB_SRC)
 
 test-top:
 	@mkdir -p $(TB_BUILD)/logs
