@@ -69,8 +69,6 @@ module bv_seq #(
   localparam integer COUNT_W = BV_TAG_W + 1;
   localparam [COUNT_W-1:0] ALL_TAGS = BV_NUM_TAGS[COUNT_W-1:0];
 
-  integer k;
-
   // Tag pool
   reg [BV_TAG_W-1:0] seq_tail_q;
   reg [BV_TAG_W-1:0] seq_head_q;
@@ -158,7 +156,8 @@ module bv_seq #(
   assign reclaim = seq_live_q != {COUNT_W{1'b0}} && seq_done_q[seq_head_q];
   assign live_next = seq_live_q + {{BV_TAG_W{1'b0}}, iss_fire} - {{BV_TAG_W{1'b0}}, reclaim};
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : p_tag_pool
+    integer k;
     if (!rst_n) begin
       seq_tail_q     <= {BV_TAG_W{1'b0}};
       seq_head_q     <= {BV_TAG_W{1'b0}};
@@ -186,7 +185,8 @@ module bv_seq #(
   end
 
   // Flags wait in a per-tag table until the tag is reclaimed
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_flag_table
+    integer k;
     for (k = 0; k < NCMP; k = k + 1) begin
       if (unit_cmp_valid[k]) begin
         seq_fflags_q[unit_cmp_tag[k*BV_TAG_W+:BV_TAG_W]] <= unit_cmp_fflags[k*BV_FFLAGS_W+:BV_FFLAGS_W];

@@ -18,9 +18,9 @@ module bv_seq_older #(
   // Split at the head
   reg [TAGS*SLICES-1:0] above_head;
   reg [TAGS*SLICES-1:0] below_head;
-  integer t;
 
-  always @* begin
+  always @* begin : p_split
+    integer t;
     for (t = 0; t < TAGS; t = t + 1) begin
       if (t >= head_tag) begin
         above_head[t*SLICES+:SLICES] = pend[t*SLICES+:SLICES];
@@ -64,7 +64,8 @@ module bv_seq_older #(
   // Exclusive prefix per tag
   // A tag at or above the head sees the older tags between the head and itself. A tag
   // below the head has wrapped, so it sees every tag from the head up plus those below it.
-  always @* begin
+  always @* begin : p_select
+    integer t;
     for (t = 0; t < TAGS; t = t + 1) begin
       if (t == 0) begin
         older_any[t*SLICES+:SLICES] = head_tag == {TAG_W{1'b0}} ? {SLICES{1'b0}} :

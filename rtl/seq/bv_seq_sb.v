@@ -42,10 +42,10 @@ module bv_seq_sb #(
   reg [TAGS*SLICES-1:0] wr_clear;
   reg [TAGS*SLICES-1:0] pend_rd_next;
   reg [TAGS*SLICES-1:0] pend_wr_next;
-  integer t;
-  integer k;
 
-  always @* begin
+  always @* begin : p_clear
+    integer t;
+    integer k;
     rd_clear = {TAGS * SLICES{1'b0}};
     wr_clear = {TAGS * SLICES{1'b0}};
     for (t = 0; t < TAGS; t = t + 1) begin
@@ -69,7 +69,8 @@ module bv_seq_sb #(
   end
 
   // Pending sets
-  always @* begin
+  always @* begin : p_next
+    integer t;
     for (t = 0; t < TAGS; t = t + 1) begin
       if (alloc_valid && alloc_tag == t[TAG_W-1:0]) begin
         pend_rd_next[t*SLICES+:SLICES] = alloc_rdset;

@@ -45,17 +45,14 @@ module bv_vrf #(
   localparam integer MASK_SHIFT_W = 5;
   localparam [MASK_WORD_IDX_W-1:0] LAST_MASK_WORD = MASK_WORDS[MASK_WORD_IDX_W-1:0] - 1'b1;
 
-  integer i;
-  integer j;
-  integer b;
-
   // Requester ages
-  reg [BV_TAG_W-1:0] rd_age[0:NRD-1];
-  reg [BV_TAG_W-1:0] wr_age[0:NWR-1];
-  reg [BANK_W-1:0] rd_bank[0:NRD-1];
-  reg [BANK_W-1:0] wr_bank[0:NWR-1];
+  reg [BV_TAG_W-1:0] rd_age [0:NRD-1];
+  reg [BV_TAG_W-1:0] wr_age [0:NWR-1];
+  reg [  BANK_W-1:0] rd_bank[0:NRD-1];
+  reg [  BANK_W-1:0] wr_bank[0:NWR-1];
 
-  always @* begin
+  always @* begin : p_age
+    integer i;
     for (i = 0; i < NRD; i = i + 1) begin
       rd_age[i]  = unit_rd_tag[i*BV_TAG_W+:BV_TAG_W] - seq_head_tag;
       rd_bank[i] = unit_rd_slice[i*BV_SLICE_IDX_W+:BANK_W];
@@ -81,7 +78,9 @@ module bv_vrf #(
   // Read arbitration
   // A requester wins when every other requester of its bank is younger, or equally
   // old with a higher index. The pairwise age compares do not depend on the bank.
-  always @* begin
+  always @* begin : p_rd_arb
+    integer i;
+    integer j;
     for (i = 0; i < NRD; i = i + 1) begin
       vrf_rd_grant[i] = unit_rd_valid[i] && vrf_run_q;
       for (j = 0; j < NRD; j = j + 1) begin
@@ -95,7 +94,9 @@ module bv_vrf #(
   end
 
   // Write arbitration
-  always @* begin
+  always @* begin : p_wr_arb
+    integer i;
+    integer j;
     for (i = 0; i < NWR; i = i + 1) begin
       vrf_wr_grant[i] = unit_wr_valid[i] && vrf_run_q;
       for (j = 0; j < NWR; j = j + 1) begin
@@ -116,7 +117,9 @@ module bv_vrf #(
   reg [   BANKS*256-1:0] bank_wr_data;
   reg [    BANKS*32-1:0] bank_wr_be;
 
-  always @* begin
+  always @* begin : p_bank_sel
+    integer i;
+    integer b;
     bank_rd_en   = {BANKS{1'b0}};
     bank_rd_addr = {BANKS * WORD_W{1'b0}};
     bank_wr_en   = {BANKS{1'b0}};
@@ -168,9 +171,10 @@ module bv_vrf #(
 
   // v0 shadow
   reg [2*BV_SLICE_W-1:0] vrf_v0_q;
-  integer byte_idx;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_v0
+    integer b;
+    integer byte_idx;
     for (b = 0; b < 2; b = b + 1) begin
       if (bank_wr_en[b] && bank_wr_addr[b*WORD_W+:WORD_W] == {WORD_W{1'b0}}) begin
         for (byte_idx = 0; byte_idx < BV_SLICE_BYTES; byte_idx = byte_idx + 1) begin
@@ -194,7 +198,8 @@ module bv_vrf #(
   reg [      NRD*MASK_W-1:0] mask_lo;
   reg [      NRD*MASK_W-1:0] mask_hi;
 
-  always @* begin
+  always @* begin : p_mask_word
+    integer i;
     for (i = 0; i < NRD; i = i + 1) begin
       mask_word = unit_rd_mask_idx[i*BV_ELEM_IDX_W+MASK_SHIFT_W+:MASK_WORD_IDX_W];
       mask_word_next = mask_word + 1'b1;
@@ -217,7 +222,8 @@ module bv_vrf #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_grant_data
+    integer i;
     for (i = 0; i < NRD; i = i + 1) begin
       if (vrf_rd_grant[i]) begin
         rd_bank_s1[i*BANK_W+:BANK_W] <= rd_bank[i];
@@ -233,7 +239,8 @@ module bv_vrf #(
   reg [  2*MASK_W-1:0] mask_pair;
   reg [NRD*MASK_W-1:0] mask_bits;
 
-  always @* begin
+  always @* begin : p_mask_shift
+    integer i;
     for (i = 0; i < NRD; i = i + 1) begin
       mask_pair = {rd_mask_hi_s1[i*MASK_W+:MASK_W], rd_mask_lo_s1[i*MASK_W+:MASK_W]};
       mask_bits[i*MASK_W+:MASK_W] = rd_mask_en_s1[i] ?
@@ -249,7 +256,8 @@ module bv_vrf #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_xbar
+    integer i;
     for (i = 0; i < NRD; i = i + 1) begin
       if (rd_pend_s1[i]) begin
         vrf_rd_data[i*256+:256] <= bank_rd_data_s1[rd_bank_s1[i*BANK_W+:BANK_W]*256+:256];

@@ -25,8 +25,8 @@ module bv_vrf_bank #(
   end
 
   // Byte-masked write
-  integer byte_idx;
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_write
+    integer byte_idx;
     if (wr_en) begin
       for (byte_idx = 0; byte_idx < DATA_W / 8; byte_idx = byte_idx + 1) begin
         if (wr_be[byte_idx]) begin
