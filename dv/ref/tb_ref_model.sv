@@ -831,6 +831,16 @@ module tb_ref_model;
       run(vmem(0, 1, 2, 1, 0, 7, 10), 64'h2fe0, 64'd16);
       check_rsp("vlse64 fault", 2, 13, 64'h3000, 2);
 
+      // Strided and indexed segment loads at e16
+      setvl(1, 0, 2);
+      run(vmem(0, 2, 2, 1, 0, 5, 20), 64'h1000, 64'd8);
+      check("vlsseg2e16 field 0", model.get_vreg(20) & 512'hffff_ffff, 512'h0908_0100);
+      check("vlsseg2e16 field 1", model.get_vreg(21) & 512'hffff_ffff, 512'h0b0a_0302);
+      model.set_vreg(22, 512'h04_10);
+      run(vmem(0, 2, 1, 1, 22, 0, 24), 64'h1000);
+      check("vluxseg2ei8 field 0", model.get_vreg(24) & 512'hffff_ffff, 512'h0504_1110);
+      check("vluxseg2ei8 field 1", model.get_vreg(25) & 512'hffff_ffff, 512'h0706_1312);
+
       // Fault-only-first segment load trimmed at segment 2
       setvl(2, 0, 4);
       model.set_vreg(12, '0);
