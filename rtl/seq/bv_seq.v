@@ -156,8 +156,19 @@ module bv_seq #(
   assign reclaim = seq_live_q != {COUNT_W{1'b0}} && seq_done_q[seq_head_q];
   assign live_next = seq_live_q + {{BV_TAG_W{1'b0}}, iss_fire} - {{BV_TAG_W{1'b0}}, reclaim};
 
-  always @(posedge clk or negedge rst_n) begin : p_tag_pool
+  reg [BV_NUM_TAGS-1:0] cmp_done;
+
+  always @* begin : p_cmp_decode
     integer k;
+    cmp_done = {BV_NUM_TAGS{1'b0}};
+    for (k = 0; k < NCMP; k = k + 1) begin
+      if (unit_cmp_valid[k]) begin
+        cmp_done[unit_cmp_tag[k*BV_TAG_W+:BV_TAG_W]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_tail_q     <= {BV_TAG_W{1'b0}};
       seq_head_q     <= {BV_TAG_W{1'b0}};
@@ -171,16 +182,9 @@ module bv_seq #(
       if (reclaim) begin
         seq_head_q <= seq_head_q + 1'b1;
       end
-      seq_live_q     <= live_next;
+      seq_live_q <= live_next;
       seq_tag_room_q <= live_next != ALL_TAGS;
-      for (k = 0; k < NCMP; k = k + 1) begin
-        if (unit_cmp_valid[k]) begin
-          seq_done_q[unit_cmp_tag[k*BV_TAG_W+:BV_TAG_W]] <= 1'b1;
-        end
-      end
-      if (reclaim) begin
-        seq_done_q[seq_head_q] <= 1'b0;
-      end
+      seq_done_q <= (seq_done_q | cmp_done) & ~({{(BV_NUM_TAGS - 1) {1'b0}}, reclaim} << seq_head_q);
     end
   end
 
