@@ -98,7 +98,9 @@ requester index. Grants are combinational. A granted read samples the bank word 
 mask bits at the end of the grant cycle, is routed to its requester in the next cycle,
 and is presented two cycles after the grant. A write granted in cycle *c* is stored at
 the end of *c*, so a read granted in the same cycle returns the old value and a read
-granted in *c* + 1 returns the new one.
+granted in *c* + 1 returns the new one. Nothing is granted while reset is asserted or in
+the first cycle after it, and reads in flight at a reset are dropped. The banks and the
+v0 shadow are not reset, so register contents survive a reset.
 
 .. list-table:: Read timing
    :header-rows: 1
