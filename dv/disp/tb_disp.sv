@@ -408,7 +408,7 @@ module tb_disp;
     vs2 = int'(r.insn[24:20]);
     rd  = '0;
     if (r.insn[6:0] == 7'h07 || r.insn[6:0] == 7'h27) begin
-      if (r.insn[31:26] != 6'd0 && r.insn[24:20] != 5'h08) return 0;
+      if (r.insn[27:26] != 2'b00 || (r.insn[31:29] != 3'd0 && r.insn[24:20] != 5'h08)) return 0;
       case (r.insn[14:12])
         3'b000:  eb = 1;
         3'b101:  eb = 2;
@@ -423,6 +423,7 @@ module tb_disp;
       return 1;
     end
     if (r.insn[6:0] != 7'h57 || !(r.insn[14:12] == 3'd1 || r.insn[14:12] == 3'd5)) return 0;
+    if (!(f6 inside {fma_f6})) return 0;
     vv = (r.insn[14:12] == 3'd1);
     w2 = sb;
     w1 = sb;
