@@ -376,12 +376,12 @@ clears its ``vstart`` as RVV 1.0 requires. After a fault it writes
 Traps
 ~~~~~
 
-A trap is an illegal or fault response. In the cycle the unit decides a trap,
-``disp_req_ready`` goes low, and it stays low after the trap response until the core
+A trap is an illegal or fault response. From the cycle after the unit decides a trap,
+``disp_req_ready`` is low, and it stays low after the trap response until the core
 pulses ``disp_trap_ack``. The core may withdraw a request that it was presenting in that
-window. Every instruction that the unit had taken but not answered when it decided the
-trap is discarded without a response and without any effect: no register is written,
-no memory is accessed, no flag is reported. The core knows this and re-sends them after
+window. Every instruction younger than the trapping one that the unit has taken, up to
+and including the cycle of the decision, is discarded without a response and without
+any effect: no register is written, no memory is accessed, no flag is reported. The core knows this and re-sends them after
 the handler, starting with the trapping instruction if the handler restarts it.
 
 A memory instruction that faults at element *k* completes elements [vstart, *k*): they
@@ -478,8 +478,9 @@ The table gives the outcome wherever two requests can meet on one address or res
    * - Scalar and vector accesses with a fence between them
      - The access after the fence sees every effect of the accesses before it.
    * - A request presented in the cycle of a trap decision
-     - It is not taken. The core may hold it or withdraw it, and it is taken only after
-       ``disp_trap_ack``.
+     - If ``disp_req_ready`` is high in that cycle it is taken and then discarded
+       without a response, like every younger queued request. Otherwise it is not taken
+       until ``disp_trap_ack``, and the core may hold it or withdraw it.
    * - The kept beat of a unit-stride stream
      - A unit-stride load that starts in the last beat of the previous unit-stride load
        may take those bytes from the earlier read instead of reading memory again. It
