@@ -9,5 +9,5 @@ rtl/fma/bv_fma_slot.v
 rtl/fma/bv_fma_lane.v
 rtl/fma/bv_fma_decode.v
 rtl/fma/bv_fma_route.v
-rtl/fma/bv_fma_req.v
+rtl/lib/bv_vrf_req.v
 rtl/fma/bv_fma.v

@@ -249,7 +249,7 @@ module bv_fma #(
   genvar g;
   generate
     for (g = 0; g < NREQ; g = g + 1) begin : g_req
-      bv_fma_req #(
+      bv_vrf_req #(
           .DEPTH(6)
       ) u_req (
           .clk(clk),

@@ -6,7 +6,7 @@
 // returned with it), and is then held until granted. Six places let the three
 // requesters of one micro-op run two slices apart on top of the two-cycle read
 // latency, so after a first bank conflict they never meet in one bank again.
-module bv_fma_req #(
+module bv_vrf_req #(
     parameter integer DEPTH = 6
 ) (
     input wire clk,
