@@ -161,7 +161,11 @@ instruction word) in any of these cases. The check happens before anything is wr
   ``vfirst.m``, ``vmsbf``, ``vmsif`` or ``vmsof``.
 * An FP element width that the build does not have: 8 always, 16 without the FP16
   option, 64 without the FP64 option. Every FP width an instruction uses is checked, so
-  ``vfwcvt.f.f.v`` at SEW 32 needs FP64 and ``vfwcvt.f.x.v`` at SEW 8 needs FP16.
+  ``vfwcvt.f.f.v`` at SEW 32 needs FP64 and ``vfwcvt.f.x.v`` at SEW 8 needs FP16. The
+  integer side of a conversion follows the same rule, because the lane slots that
+  convert 64-bit and 16-bit integers are removed with FP64 and FP16: without FP64,
+  ``vfwcvt.x.f.v`` and ``vfncvt.f.x.w`` at SEW 32 are illegal, and without FP16,
+  ``vfwcvt.f.x.v`` and ``vfncvt.x.f.w`` at SEW 16 are illegal.
 * An FP instruction (``funct3`` OPFVV or OPFVF) while ``frm`` holds a reserved value
   (5, 6 or 7). The custom instructions ignore ``frm``.
 * Memory: ``mew`` = 1, a width field that is not a vector width, a reserved ``lumop`` or

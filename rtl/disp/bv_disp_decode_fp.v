@@ -84,6 +84,19 @@ module bv_disp_decode_fp (
     end
   endfunction
 
+  // Integer side of a conversion. The trimmed builds drop the 64-bit and 16-bit
+  // lane slots together with FP64 and FP16, so those integer widths go too.
+  function int_ok;
+    input [2:0] ew;
+    begin
+      case (ew)
+        3'd1: int_ok = (BV_HAS_FP16 != 0);
+        3'd3: int_ok = (BV_HAS_FP64 != 0);
+        default: int_ok = 1'b1;
+      endcase
+    end
+  endfunction
+
   always @* begin
     // Defaults: an unmasked single-width vector operation at SEW
     known = 1'b0;
@@ -216,9 +229,9 @@ module bv_disp_decode_fp (
             vd_ew = sew_p1;
             wide_fail = (cfg_sew == BV_SEW_64);
             case (field_vs1[2:0])
-              3'b010, 3'b011: fp_fail = !fp_ok(sew_p1);
+              3'b010, 3'b011: fp_fail = !fp_ok(sew_p1) || !int_ok({1'b0, cfg_sew});
               3'b100: fp_fail = !fp_ok({1'b0, cfg_sew}) || !fp_ok(sew_p1);
-              default: fp_fail = !fp_ok({1'b0, cfg_sew});
+              default: fp_fail = !fp_ok({1'b0, cfg_sew}) || !int_ok(sew_p1);
             endcase
           end
           2'b10: begin
@@ -226,9 +239,9 @@ module bv_disp_decode_fp (
             vs2_ew = sew_p1;
             wide_fail = (cfg_sew == BV_SEW_64);
             case (field_vs1[2:0])
-              3'b010, 3'b011: fp_fail = !fp_ok({1'b0, cfg_sew});
+              3'b010, 3'b011: fp_fail = !fp_ok({1'b0, cfg_sew}) || !int_ok(sew_p1);
               3'b100, 3'b101: fp_fail = !fp_ok({1'b0, cfg_sew}) || !fp_ok(sew_p1);
-              default: fp_fail = !fp_ok(sew_p1);
+              default: fp_fail = !fp_ok(sew_p1) || !int_ok({1'b0, cfg_sew});
             endcase
           end
           default: ;
