@@ -58,7 +58,7 @@ module tb_ref_model;
         passed++;
       end else begin
         failed++;
-        $display("FAIL %s: got %h expected %h", name, got, exp);
+        $display("FAIL refmodel/%s: got %h expected %h", name, got, exp);
       end
     endfunction
 
@@ -1053,7 +1053,7 @@ module tb_ref_model;
       fd = $fopen(path, "r");
       if (fd == 0) begin
         failed++;
-        $display("FAIL cannot open %s", path);
+        $display("FAIL refmodel/replay: cannot open %s", path);
         return;
       end
       model.clear_state();
