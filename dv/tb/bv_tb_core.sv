@@ -456,7 +456,7 @@ module bv_tb_core
       pa = va_to_pa(va);
       if (store_early.exists(pa) && store_early[pa].size() != 0) begin
         logic [7:0] seen = store_early[pa].pop_front();
-        if (seen != data)
+        if (seen != data && !excused_pa.exists(pa))
           tb_error($sformatf("store to pa %h (va %h): %h, model %h", pa, va, seen, data));
       end else begin
         store_expect[pa].push_back(data);
@@ -468,7 +468,8 @@ module bv_tb_core
   function automatic void observe_store_byte(longint unsigned pa, logic [7:0] data);
     if (store_expect.exists(pa) && store_expect[pa].size() != 0) begin
       logic [7:0] wanted = store_expect[pa].pop_front();
-      if (data != wanted) tb_error($sformatf("store to pa %h: %h, model %h", pa, data, wanted));
+      if (data != wanted && !excused_pa.exists(pa))
+        tb_error($sformatf("store to pa %h: %h, model %h", pa, data, wanted));
     end else begin
       store_early[pa].push_back(data);
     end
@@ -720,7 +721,7 @@ module bv_tb_core
             state = FENCE_DONE;
           end else if (!fence_valid && outstanding.size() == 0) begin
             fence_valid <= 1'b1;
-            fence_flush_tlb <= fence_after_trap ? 1'b1 : chance(20);
+            fence_flush_tlb <= fence_after_trap || program_items[ptr].data == 4 ? 1'b1 : chance(20);
           end
         end
         // One cycle later, so that a completion in the answer cycle is counted
@@ -837,6 +838,12 @@ module bv_tb_core
 
   // ---------------------------------------------------------------------------------------
   // Final state
+
+  // Register bytes whose value is free; their dumped copies are free too
+  function automatic void excuse_vreg(int r, logic [63:0] bytes);
+    excused_vreg[r] |= bytes;
+    for (int b = 0; b < 64; b++) if (bytes[b]) excused_pa[va_to_pa(DUMP_BASE+64*r+b)] = 1;
+  endfunction
 
   function automatic logic [511:0] dumped_vreg(int r);
     logic [511:0] value;

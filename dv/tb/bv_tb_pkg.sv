@@ -324,6 +324,14 @@ package bv_tb_pkg;
     return item;
   endfunction
 
+  // Fence that also empties the micro-TLB, as after a page-table change
+  function automatic item_t item_fence_flush();
+    item_t item;
+    item = '{kind: ITEM_F, default: 0};
+    item.data = 4;
+    return item;
+  endfunction
+
   function automatic item_t item_store(longint unsigned addr, int unsigned size, logic [63:0] data);
     item_t item;
     item = '{kind: ITEM_S, default: 0};

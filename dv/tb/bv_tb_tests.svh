@@ -337,7 +337,7 @@ task automatic test_dr8();
     add_vsetvli(8, 1, 16);
     u_core.add(item_vec(enc_opfvv(F6_VFADD, 4, 8, 12)));
     for (int i = 0; i < 24; i++) add_vsetvli(32, 1, 1 + i);
-    add_fence();
+    u_core.add(item_fence_flush());
     run_part();
     u_core.hold_across_trap = 0;
   end
@@ -389,7 +389,9 @@ task automatic test_slverr();
 
   read_error_beat[va_to_pa(BUF_A+32)] = BV_AXI_RESP_SLVERR;
   write_error_beat[va_to_pa(BUF_B+256+64)] = BV_AXI_RESP_SLVERR;
-  u_core.excused_vreg[8][63:32] = '1;
+  // The whole failing read may be dropped, not only its failing beat
+  u_core.excuse_vreg(8, '1);
+  u_core.excuse_vreg(9, '1);
   u_core.add(item_vec(enc_vle(32, 8, XA), BUF_A));
   u_core.add(item_vec(enc_vse(32, 16, XB), BUF_B + 256));
   add_fence();
