@@ -12,11 +12,12 @@ BV_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 ifeq ($(DESIGN_NAME),bv_top)
 BV_FILELIST ?= $(BV_ROOT)/rtl/bv_top_default.f
 export VERILOG_FILES = $(addprefix $(BV_ROOT)/,$(shell grep -E '^[^-+/#].*\.v$$' $(BV_FILELIST)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(BV_ROOT)/,$(shell sed -n 's/^+incdir+//p' $(BV_FILELIST)))
 else
-export VERILOG_FILES = $(sort $(wildcard $(BV_ROOT)/rtl/$(patsubst bv_%,%,$(DESIGN_NAME))/*.v \
-                                        $(BV_ROOT)/rtl/lib/*.v))
+BV_UNIT_DIR = $(BV_ROOT)/rtl/$(patsubst bv_%,%,$(DESIGN_NAME))
+export VERILOG_FILES = $(sort $(wildcard $(BV_UNIT_DIR)/*.v $(BV_ROOT)/rtl/lib/*.v))
+export VERILOG_INCLUDE_DIRS = $(BV_ROOT)/rtl/include $(BV_UNIT_DIR)
 endif
-export VERILOG_INCLUDE_DIRS = $(BV_ROOT)/rtl/include
 export SDC_FILE = $(BV_ROOT)/syn/bv.sdc
 
 # Synthesis
