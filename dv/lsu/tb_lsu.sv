@@ -733,6 +733,9 @@ module tb_lsu;
   endtask
 
   task automatic reset_all();
+    rst_n     = 1;
+    axi_rst_n = 1;
+    #1;
     rst_n     = 0;
     axi_rst_n = 0;
     repeat (3) @(posedge clk);
@@ -863,7 +866,11 @@ module tb_lsu;
 
   `include "tb_lsu_tests.svh"
 
+  // Both resets start high so that their assertion is an edge for the flops
   initial begin
+    rst_n = 1;
+    axi_rst_n = 1;
+    #1;
     rst_n = 0;
     axi_rst_n = 0;
     disp_prb_valid = 0;

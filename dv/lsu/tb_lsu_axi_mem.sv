@@ -54,6 +54,8 @@ module tb_lsu_axi_mem (
     int unsigned seen;
     logic [1:0] resp;
     longint unsigned due;
+    logic [255:0] data[8];
+    logic [31:0] strb[8];
   } write_t;
 
   typedef struct {
@@ -181,9 +183,8 @@ module tb_lsu_axi_mem (
         foreach (writes[i]) if (k < 0 && writes[i].seen < writes[i].beats) k = i;
         if (k < 0) break;
         begin
-          automatic longint unsigned a = writes[k].addr + 32 * writes[k].seen;
-          if (writes[k].resp == 2'd0)
-            for (int i = 0; i < 32; i++) if (wq[0].strb[i]) mem[a+longint'(i)] = wq[0].data[i*8+:8];
+          writes[k].data[writes[k].seen] = wq[0].data;
+          writes[k].strb[writes[k].seen] = wq[0].strb;
           writes[k].seen++;
           assert (wq[0].last == (writes[k].seen == writes[k].beats))
           else $error("wlast on the wrong beat");
@@ -201,8 +202,14 @@ module tb_lsu_axi_mem (
         axi_bvalid <= 0;
       end else if (!axi_bvalid && writes.size() > 0 && writes[0].seen == writes[0].beats &&
                    writes[0].due <= cycle) begin
+        // the write becomes visible with its response, so reads race with it
         axi_bvalid <= 1;
         axi_bresp  <= writes[0].resp;
+        if (writes[0].resp == 2'd0)
+          for (int n = 0; n < int'(writes[0].beats); n++)
+          for (int i = 0; i < 32; i++)
+          if (writes[0].strb[n][i])
+            mem[writes[0].addr+longint'(32*n+i)] = writes[0].data[n][i*8+:8];
       end
     end
   end

@@ -214,7 +214,29 @@ task automatic t_copy_rate();
     bytes += 512;
   end
   first = $time;
-  run_prog(100000);
+  fork
+    run_prog(100000);
+    begin
+      int kept = 0, drain_stall = 0, perm_stall = 0, samples = 0, rd_sum = 0, lrb_full = 0, ar_stall = 0, prb_busy = 0, ldq = 0;
+      while (prog_idx < prog.size() || ops_completed != ops_issued) begin
+        @(posedge clk);
+        samples++;
+        rd_sum += mem.reads.size();
+        if (!dut.u_ld.lrb_alloc_ready) lrb_full++;
+        if (dut.u_ld.ag_active && !dut.u_ld.ag_read && !dut.u_ld.ag_kept) ar_stall++;
+        if (!dut.u_probe.prb_idle) prb_busy++;
+        ldq += $countones(dut.u_ld.op_valid_q);
+        if (dut.u_ld.ag_kept) kept++;
+        if (dut.u_ld.lrb_beat_valid && !dut.u_ld.lrb_beat_pop) drain_stall++;
+        if (dut.u_ld.u_drain.wr_valid_q && !dut.lsu_wr_valid) perm_stall++;
+      end
+      if ($test$plusargs("debug"))
+        $display("kept %0d, drain stalled %0d, write permission stalled %0d", kept, drain_stall, perm_stall);
+      if ($test$plusargs("debug"))
+        $display("reads in flight %0.1f, lrb full %0d, ag stalled %0d, probe busy %0d, load ops %0.1f of %0d cycles",
+                 real'(rd_sum) / samples, lrb_full, ar_stall, prb_busy, real'(ldq) / samples, samples);
+    end
+  join
   last = $time;
   $display("figure: lsu copy (vle32/vse32, 512 B, unaligned source) %0.1f B/cycle each way",
            real'(bytes) / (real'(last - first) / 10.0));

@@ -160,7 +160,9 @@ module bv_lsu_probe #(
   wire        page_active = act_q[p_page_q];
   wire [ 9:0] page_first = first_q[p_page_q];
 
-  wire        look_start = ps_q == PS_PAGE && page_active;
+  // An unmasked, aligned op starts its first lookup in the plan cycle
+  wire        plan_look = ps_q == PS_PLAN && p_vm_q && !p_misaligned;
+  wire        look_start = (ps_q == PS_PAGE && page_active) || plan_look;
   wire        result_valid;
   wire        result_hit;
   wire [43:0] result_ppn;
@@ -185,10 +187,13 @@ module bv_lsu_probe #(
   assign xlt_req_vpn   = page_vpn;
   assign xlt_req_store = p_store_q;
 
+  // A micro-TLB hit goes into the page queue in its result cycle when there is room
   wire        push_stop = push_state_q == LSU_SLOT_STOP;
   wire        push_fire = ps_q == PS_PUSH && pageq_room;
-  assign pageq_push      = push_fire;
-  assign pageq_push_data = {push_state_q, push_ppn_q, push_last_q || push_stop};
+  wire        hit_push = ps_q == PS_LOOK && result_valid && result_hit && pageq_room;
+  assign pageq_push      = push_fire || hit_push;
+  assign pageq_push_data = hit_push ? {LSU_SLOT_OK, result_ppn, page_final} :
+      {push_state_q, push_ppn_q, push_last_q || push_stop};
 
   assign lsu_prb_ready = ps_q == PS_IDLE && prb_alive;
   assign prb_idle      = ps_q == PS_IDLE;
@@ -215,18 +220,18 @@ module bv_lsu_probe #(
       case (ps_q)
         PS_IDLE: begin
           if (prb_fire) begin
-            ps_q <= PS_PLAN;
+            ps_q     <= PS_PLAN;
+            p_page_q <= 1'b0;
           end
         end
 
         PS_PLAN: begin
-          p_e1_q   <= p_vstart_q + p_page0_elems;
-          p_page_q <= 1'b0;
+          p_e1_q <= p_vstart_q + p_page0_elems;
           if (p_vm_q) begin
             act_q      <= {p_two, 1'b1};
             first_q[0] <= p_vstart_q;
             first_q[1] <= p_vstart_q + p_page0_elems;
-            ps_q       <= PS_CHECK;
+            ps_q       <= p_misaligned ? PS_CHECK : PS_LOOK;
           end else begin
             act_q      <= 2'd0;
             scan_req_q <= {1'b0, p_vstart_q[8:5]};
@@ -279,7 +284,20 @@ module bv_lsu_probe #(
 
         PS_LOOK: begin
           if (result_valid) begin
-            if (result_hit) begin
+            if (hit_push) begin
+              if (page_final) begin
+                lsu_ans_valid  <= 1'b1;
+                lsu_ans_fault  <= 1'b0;
+                lsu_ans_trim   <= 1'b0;
+                lsu_ans_cause  <= 5'd0;
+                lsu_ans_vstart <= 9'd0;
+                lsu_ans_tval   <= 64'd0;
+                ps_q           <= PS_IDLE;
+              end else begin
+                p_page_q <= 1'b1;
+                ps_q     <= PS_PAGE;
+              end
+            end else if (result_hit) begin
               push_state_q <= LSU_SLOT_OK;
               push_ppn_q   <= result_ppn;
               push_last_q  <= page_final;
