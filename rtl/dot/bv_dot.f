@@ -1,0 +1,8 @@
++incdir+rtl/include
++incdir+rtl/dot
+rtl/dot/bv_dot_unpack.v
+rtl/dot/bv_dot_align.v
+rtl/dot/bv_dot_round.v
+rtl/dot/bv_dot_tree.v
+rtl/lib/bv_vrf_req.v
+rtl/dot/bv_dot.v
