@@ -12,8 +12,8 @@ module tb_lsu;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
-  logic rst_n;
-  logic axi_rst_n;
+  logic             rst_n;
+  logic             axi_rst_n;
 
   // ---------------------------------------------------------------------------
   // DUT ports
@@ -112,11 +112,7 @@ module tb_lsu;
   logic             buserr_overflow;
   logic             lsu_idle;
 
-  bv_lsu #(
-      .UOP_W(UOP_W)
-  ) dut (
-      .*
-  );
+  bv_lsu #(.UOP_W(UOP_W)) dut (.*);
 
   tb_lsu_axi_mem mem (
       .clk        (clk),
@@ -344,16 +340,16 @@ module tb_lsu;
       xlt_rsp_valid <= 0;
       if (xlt_req_valid && xlt_req_ready) begin
         if (xlt_busy) fail("second translation request outstanding");
-        xlt_busy  <= 1;
+        xlt_busy <= 1;
         xlt_vpn_q <= xlt_req_vpn;
         xlt_store_q <= xlt_req_store;
-        xlt_due   <= 1 + $urandom_range(xlt_lat_max);
+        xlt_due <= 1 + $urandom_range(xlt_lat_max);
       end else if (xlt_busy) begin
         if (xlt_due <= 1) begin
           xlt_rec_t r;
-          r.vpn = xlt_vpn_q;
+          r.vpn   = xlt_vpn_q;
           r.store = xlt_store_q;
-          r.ppn = ppn_of(xlt_vpn_q);
+          r.ppn   = ppn_of(xlt_vpn_q);
           r.fault = 0;
           if (fault_pct.exists(xlt_vpn_q) && $urandom_range(99) < fault_pct[xlt_vpn_q])
             r.fault = fault_kind[xlt_vpn_q];
@@ -445,11 +441,20 @@ module tb_lsu;
       bit exp_fault = exp_k >= 0 && !(ff && exp_k > 0);
       bit exp_trim = exp_k >= 0 && ff && exp_k > 0;
       if (fault != exp_fault || trim != exp_trim)
-        fail($sformatf("op %0d answer fault %0d trim %0d, expected %0d %0d (k %0d)", oi, fault,
-                       trim, exp_fault, exp_trim, exp_k));
+        fail($sformatf(
+             "op %0d answer fault %0d trim %0d, expected %0d %0d (k %0d)",
+             oi,
+             fault,
+             trim,
+             exp_fault,
+             exp_trim,
+             exp_k
+             ));
       else if (exp_k >= 0 && (vstart_k != exp_k || (exp_fault && cause != exp_cause)))
-        fail($sformatf("op %0d answer k %0d cause %0d, expected %0d %0d", oi, vstart_k, cause,
-                       exp_k, exp_cause));
+        fail(
+            $sformatf(
+            "op %0d answer k %0d cause %0d, expected %0d %0d", oi, vstart_k, cause, exp_k, exp_cause
+            ));
       else if (exp_fault && tval != it.base + longint'(exp_k) * eb)
         fail($sformatf("op %0d tval %h", oi, tval));
     end
@@ -467,7 +472,7 @@ module tb_lsu;
       if (!elem_active(it, i)) continue;
       for (int b = 0; b < eb; b++) begin
         longint unsigned va = it.base + longint'(i) * eb + b;
-        longint unsigned pa = (page_ppn[va >> 12] << 12) | (va & 12'hfff);
+        longint unsigned pa = (page_ppn[va>>12] << 12) | (va & 12'hfff);
         int g = i * eb + b;
         int slice = (2 * it.vd + g / 32) % 64;
         bit bad = mem.err_page.exists(pa >> 12);
@@ -498,9 +503,16 @@ module tb_lsu;
       if (!ops[oi].exp_be[slice][b])
         fail($sformatf("op %0d wrote byte %0d of slice %0d that it must not write", oi, b, slice));
       else if (data[b*8+:8] !== ops[oi].exp_val[slice][b*8+:8])
-        fail($sformatf("op %0d slice %0d byte %0d: %h, expected %h", oi, slice, b, data[b*8+:8],
-                       ops[oi].exp_val[slice][b*8+:8]));
-      if (ops[oi].got_be[slice][b]) fail($sformatf("op %0d wrote slice %0d byte %0d twice", oi, slice, b));
+        fail($sformatf(
+             "op %0d slice %0d byte %0d: %h, expected %h",
+             oi,
+             slice,
+             b,
+             data[b*8+:8],
+             ops[oi].exp_val[slice][b*8+:8]
+             ));
+      if (ops[oi].got_be[slice][b])
+        fail($sformatf("op %0d wrote slice %0d byte %0d twice", oi, slice, b));
       ops[oi].got_be[slice][b] = 1;
     end
   endtask
@@ -550,20 +562,21 @@ module tb_lsu;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dstate          <= D_IDLE;
-      disp_prb_valid  <= 0;
-      fence_valid     <= 0;
-      seq_ld_valid    <= 0;
-      seq_st_valid    <= 0;
-      buserr_ready    <= 0;
-      launch_wait     <= 0;
+      dstate         <= D_IDLE;
+      disp_prb_valid <= 0;
+      fence_valid    <= 0;
+      seq_ld_valid   <= 0;
+      seq_st_valid   <= 0;
+      buserr_ready   <= 0;
+      launch_wait    <= 0;
     end else begin
       // completions and broadcasts
       for (int p = 0; p < 2; p++) begin
         if (lsu_cmp_valid[p]) begin
           automatic int t = lsu_cmp_tag[p*4+:4];
           if (debug) $display("%0t cmp port %0d tag %0d", $time, p, t);
-          if (!tag_live[t] || tag_done[t]) fail($sformatf("completion for tag %0d not in flight", t));
+          if (!tag_live[t] || tag_done[t])
+            fail($sformatf("completion for tag %0d not in flight", t));
           else begin
             automatic int oi = tag_op[t];
             tag_done[t] = 1;
@@ -575,8 +588,13 @@ module tb_lsu;
             if (!ops[oi].it.store && ops[oi].answered)
               for (int s = 0; s < 64; s++)
               if (ops[oi].got_be[s] != ops[oi].exp_be[s])
-                fail($sformatf("op %0d slice %0d bytes written %h, expected %h", oi, s,
-                               ops[oi].got_be[s], ops[oi].exp_be[s]));
+                fail($sformatf(
+                     "op %0d slice %0d bytes written %h, expected %h",
+                     oi,
+                     s,
+                     ops[oi].got_be[s],
+                     ops[oi].exp_be[s]
+                     ));
           end
         end
       end
@@ -586,7 +604,8 @@ module tb_lsu;
         automatic int t = lsu_wr_tag;
         if (!tag_live[t] || tag_done[t]) fail("write from a tag not in flight");
         else if (!seq_wr_ok[t*64+lsu_wr_slice]) fail("write without permission");
-        else if (ops[tag_op[t]].answered) check_write(tag_op[t], lsu_wr_slice, lsu_wr_data, lsu_wr_be);
+        else if (ops[tag_op[t]].answered)
+          check_write(tag_op[t], lsu_wr_slice, lsu_wr_data, lsu_wr_be);
         else early_writes.push_back('{tag_op[t], lsu_wr_slice, lsu_wr_data, lsu_wr_be});
       end
       for (int k = 0; k < 3; k++)
@@ -661,9 +680,9 @@ module tb_lsu;
             disp_prb_valid <= 0;
             tag_live[t] = 1;
             tag_done[t] = 0;
-            tag_op[t] = cur_op;
-            rd_pend[t] = u[BV_UOP_RDSET_LSB+:64];
-            wr_pend[t] = u[BV_UOP_WRSET_LSB+:64];
+            tag_op[t]   = cur_op;
+            rd_pend[t]  = u[BV_UOP_RDSET_LSB+:64];
+            wr_pend[t]  = u[BV_UOP_WRSET_LSB+:64];
             tag_count++;
             memq.push_back(cur_op);
             ops_issued++;
@@ -674,8 +693,14 @@ module tb_lsu;
         end
         D_ANS: begin
           if (lsu_ans_valid && debug)
-            $display("%0t answer op %0d fault %0d trim %0d k %0d", $time, cur_op, lsu_ans_fault,
-                     lsu_ans_trim, lsu_ans_vstart);
+            $display(
+                "%0t answer op %0d fault %0d trim %0d k %0d",
+                $time,
+                cur_op,
+                lsu_ans_fault,
+                lsu_ans_trim,
+                lsu_ans_vstart
+            );
           if (lsu_ans_valid) begin
             automatic item_t it = ops[cur_op].it;
             ops[cur_op].trim = lsu_ans_trim;
@@ -686,7 +711,7 @@ module tb_lsu;
                 lsu_ans_cause != BV_CAUSE_STORE_MISALIGNED) begin
               automatic item_t again = it;
               again.vstart = lsu_ans_vstart;
-              fault_pct[(it.base + longint'(lsu_ans_vstart) * (1 << it.eew)) >> 12] = 0;
+              fault_pct[(it.base+longint'(lsu_ans_vstart)*(1<<it.eew))>>12] = 0;
               prog.insert(prog_idx + 1, again);
             end
             dstate <= D_IDLE;
@@ -760,8 +785,8 @@ module tb_lsu;
     for (int t = 0; t < 16; t++) begin
       tag_live[t] = 0;
       tag_done[t] = 0;
-      rd_pend[t] = 0;
-      wr_pend[t] = 0;
+      rd_pend[t]  = 0;
+      wr_pend[t]  = 0;
     end
   endtask
 
@@ -784,7 +809,7 @@ module tb_lsu;
 
   function automatic item_t fence(bit flush);
     item_t it;
-    it.kind = ITEM_FENCE;
+    it.kind  = ITEM_FENCE;
     it.flush = flush;
     return it;
   endfunction
@@ -814,15 +839,20 @@ module tb_lsu;
       cycles++;
     end
     if (cycles >= limit)
-      fail($sformatf("hang: %0d of %0d items, %0d of %0d ops complete", prog_idx, prog.size(),
-                     ops_completed, ops_issued));
+      fail($sformatf(
+           "hang: %0d of %0d items, %0d of %0d ops complete",
+           prog_idx,
+           prog.size(),
+           ops_completed,
+           ops_issued
+           ));
   endtask
 
   task automatic final_check();
     prog.push_back(fence(1));
     run_prog();
     for (int s = 0; s < 64; s++)
-    if (vrf[s] !== ref_vrf[s]) fail($sformatf("register slice %0d differs", s));
+      if (vrf[s] !== ref_vrf[s]) fail($sformatf("register slice %0d differs", s));
     foreach (touched[a]) begin
       byte unsigned d = mem.rd_byte(a);
       if (!mem.err_page.exists(a >> 12) && d != ref_rd(a)) begin
@@ -831,14 +861,14 @@ module tb_lsu;
       end
     end
     foreach (ops[i])
-    if (!ops[i].completed) begin
-      fail($sformatf("op %0d never completed", i));
-      break;
-    end
+      if (!ops[i].completed) begin
+        fail($sformatf("op %0d never completed", i));
+        break;
+      end
   endtask
 
   task automatic begin_test(string name, int seed);
-    test_name = name;
+    test_name   = name;
     test_errors = 0;
     void'($urandom(seed));
     defaults();

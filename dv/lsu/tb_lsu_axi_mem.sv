@@ -150,7 +150,7 @@ module tb_lsu_axi_mem (
         automatic int due[$];
         if (cur < 0) begin
           foreach (reads[i]) if (reads[i].due <= cycle) due.push_back(i);
-          if (due.size() > 0) cur = due[$urandom_range(due.size() - 1)];
+          if (due.size() > 0) cur = due[$urandom_range(due.size()-1)];
         end
         if (cur >= 0 && $urandom_range(99) >= r_stall_pct) begin
           automatic longint unsigned a = reads[cur].addr + 32 * reads[cur].next;
@@ -167,11 +167,11 @@ module tb_lsu_axi_mem (
       // write address and data
       if (axi_awvalid && axi_awready) begin
         write_t w;
-        w.addr = axi_awaddr;
+        w.addr  = axi_awaddr;
         w.beats = axi_awlen + 1;
-        w.seen = 0;
-        w.resp = page_resp(axi_awaddr);
-        w.due = 0;
+        w.seen  = 0;
+        w.resp  = page_resp(axi_awaddr);
+        w.due   = 0;
         assert (axi_awaddr[4:0] == 0 && ((axi_awaddr & 56'hfff) + w.beats * 32) <= 4096)
         else $error("write crosses a page or is unaligned: %h len %0d", axi_awaddr, axi_awlen);
         writes.push_back(w);
@@ -188,7 +188,8 @@ module tb_lsu_axi_mem (
           writes[k].seen++;
           assert (wq[0].last == (writes[k].seen == writes[k].beats))
           else $error("wlast on the wrong beat");
-          if (writes[k].seen == writes[k].beats) writes[k].due = cycle + 1 + $urandom_range(b_lat_max);
+          if (writes[k].seen == writes[k].beats)
+            writes[k].due = cycle + 1 + $urandom_range(b_lat_max);
           void'(wq.pop_front());
         end
       end

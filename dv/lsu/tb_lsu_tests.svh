@@ -42,8 +42,22 @@ task automatic t_whole_mask();
     prog.push_back(op(store, eew, vd, base, nf * 64 >> eew, 0, 1, BV_UMOP_WHOLE));
     if (i % 5 == 0) begin
       int vl = 1 + $urandom_range(511);
-      prog.push_back(op($urandom_range(1), 0, 2 + 2 * $urandom_range(14),
-                        REGION_A + $urandom_range(8191), (vl + 7) / 8, 0, 1, BV_UMOP_MASK));
+      prog.push_back(op(
+                     $urandom_range(
+                         1
+                     ),
+                     0,
+                     2 + 2 * $urandom_range(
+                         14
+                     ),
+                     REGION_A + $urandom_range(
+                         8191
+                     ),
+                     (vl + 7) / 8,
+                     0,
+                     1,
+                     BV_UMOP_MASK
+                     ));
     end
   end
   // a new mask, then masked accesses under it
@@ -62,8 +76,8 @@ task automatic t_faults(int seed);
   begin_test($sformatf("faults_%0d", seed), seed);
   for (int p = 0; p < 16; p++) begin
     if ($urandom_range(99) < 40) begin
-      fault_pct[(REGION_A >> 12) + p]  = 50;
-      fault_kind[(REGION_A >> 12) + p] = $urandom_range(1) ? BV_XLT_PAGE_FAULT : BV_XLT_ACCESS_FAULT;
+      fault_pct[(REGION_A>>12)+p]  = 50;
+      fault_kind[(REGION_A>>12)+p] = $urandom_range(1) ? BV_XLT_PAGE_FAULT : BV_XLT_ACCESS_FAULT;
     end
   end
   for (int i = 0; i < 120; i++) begin
@@ -81,8 +95,8 @@ endtask
 // to the beat was written (model counterexample, kept beat older than a store)
 task automatic t_kept_store();
   begin_test("kept_beat_store", 11);
-  mem.lat_min = 10;
-  mem.lat_max = 40;
+  mem.lat_min   = 10;
+  mem.lat_max   = 40;
   mem.b_lat_max = 30;
   for (int i = 0; i < 40; i++) begin
     longint unsigned x = REGION_A + 64 * i + 32;
@@ -115,10 +129,10 @@ endtask
 task automatic t_pages();
   begin_test("page_queue_full", 13);
   mem.b_lat_max = 60;
-  xlt_lat_max = 1;
+  xlt_lat_max   = 1;
   prog.push_back(op(1, 0, 16, REGION_A + 4096 - 200, 400));
-  for (int i = 0; i < 24; i++) prog.push_back(op(i % 3 == 0, 0, 2 * (i % 15) + 2,
-                                                   REGION_A + 4096 * (i % 6) + 4000, 200));
+  for (int i = 0; i < 24; i++)
+    prog.push_back(op(i % 3 == 0, 0, 2 * (i % 15) + 2, REGION_A + 4096 * (i % 6) + 4000, 200));
   run_prog(100000);
   end_test();
 endtask
@@ -145,8 +159,8 @@ endtask
 // SLVERR and DECERR: bytes not written, error reported, every transaction completes
 task automatic t_buserr();
   begin_test("bus_error", 15);
-  mem.err_page[ppn_of((REGION_A >> 12) + 1)] = 2'd2;
-  mem.err_page[ppn_of((REGION_A >> 12) + 3)] = 2'd3;
+  mem.err_page[ppn_of((REGION_A>>12)+1)] = 2'd2;
+  mem.err_page[ppn_of((REGION_A>>12)+3)] = 2'd3;
   for (int i = 0; i < 80; i++) prog.push_back(random_op(REGION_A, 16384, 1));
   run_prog(200000);
   if (bus_errors == 0) fail("no bus error reported");
@@ -179,9 +193,10 @@ task automatic t_reset_mid(int seed);
   end
   if (cycles >= 5000) begin
     fail("transactions abandoned by the reset never finished");
-    $display("stale %0d reads %0d writes %0d owed %0d idle %0d ld %0d st %0d mem reads %0d writes %0d",
-             dut.u_axi.stale_q, dut.u_axi.reads_q, dut.u_axi.writes_q, dut.u_axi.owed_count_q,
-             lsu_idle, dut.ld_idle, dut.st_idle, mem.reads.size(), mem.writes.size());
+    $display(
+        "stale %0d reads %0d writes %0d owed %0d idle %0d ld %0d st %0d mem reads %0d writes %0d",
+        dut.u_axi.stale_q, dut.u_axi.reads_q, dut.u_axi.writes_q, dut.u_axi.owed_count_q, lsu_idle,
+        dut.ld_idle, dut.st_idle, mem.reads.size(), mem.writes.size());
   end
   run_prog();
   ref_mem.delete();
@@ -217,7 +232,16 @@ task automatic t_copy_rate();
   fork
     run_prog(100000);
     begin
-      int kept = 0, drain_stall = 0, perm_stall = 0, samples = 0, rd_sum = 0, lrb_full = 0, ar_stall = 0, prb_busy = 0, ldq = 0;
+      int
+          kept = 0,
+          drain_stall = 0,
+          perm_stall = 0,
+          samples = 0,
+          rd_sum = 0,
+          lrb_full = 0,
+          ar_stall = 0,
+          prb_busy = 0,
+          ldq = 0;
       while (prog_idx < prog.size() || ops_completed != ops_issued) begin
         @(posedge clk);
         samples++;
@@ -231,10 +255,22 @@ task automatic t_copy_rate();
         if (dut.u_ld.u_drain.wr_valid_q && !dut.lsu_wr_valid) perm_stall++;
       end
       if ($test$plusargs("debug"))
-        $display("kept %0d, drain stalled %0d, write permission stalled %0d", kept, drain_stall, perm_stall);
+        $display(
+            "kept %0d, drain stalled %0d, write permission stalled %0d",
+            kept,
+            drain_stall,
+            perm_stall
+        );
       if ($test$plusargs("debug"))
-        $display("reads in flight %0.1f, lrb full %0d, ag stalled %0d, probe busy %0d, load ops %0.1f of %0d cycles",
-                 real'(rd_sum) / samples, lrb_full, ar_stall, prb_busy, real'(ldq) / samples, samples);
+        $display(
+            "reads in flight %0.1f, lrb full %0d, ag stalled %0d, probe busy %0d, load ops %0.1f of %0d cycles",
+            real'(rd_sum) / samples,
+            lrb_full,
+            ar_stall,
+            prb_busy,
+            real'(ldq) / samples,
+            samples
+        );
     end
   join
   last = $time;

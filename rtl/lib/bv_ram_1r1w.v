@@ -4,8 +4,8 @@
 // fakeregfile_128x64 macros side by side, and any other shape onto flops.
 // A read of a row in the cycle it is written returns the old contents.
 module bv_ram_1r1w #(
-    parameter integer DEPTH = 128,
-    parameter integer WIDTH = 256,
+    parameter integer DEPTH  = 128,
+    parameter integer WIDTH  = 256,
     parameter integer ADDR_W = 7
 ) (
     input  wire              clk,

@@ -127,9 +127,9 @@ module bv_lsu #(
   end
 
   // Fence
-  reg  fence_ready_q;
-  wire fence_drop = fence_ready_q;
-  wire fence_flush = fence_ready_q && fence_flush_tlb;
+  reg         fence_ready_q;
+  wire        fence_drop = fence_ready_q;
+  wire        fence_flush = fence_ready_q && fence_flush_tlb;
 
   // Probe and page queue
   wire        pageq_push;
@@ -414,7 +414,7 @@ module bv_lsu #(
   // The load side and probe report their reads at completion only
   assign lsu_rd_mask_en[1] = 1'b1;
   assign lsu_rd_mask_en[2] = 1'b1;
-  assign lsu_rdb_valid[0]  = 1'b0;
+  assign lsu_rdb_valid[0] = 1'b0;
   assign lsu_rdb_tag[0+:4] = 4'd0;
   assign lsu_rdb_slices[0+:64] = 64'd0;
 
@@ -478,13 +478,13 @@ module bv_lsu #(
   );
 
   // Bus error report
-  reg        err_valid_q;
-  reg        err_write_q;
-  reg [ 1:0] err_resp_q;
-  reg [55:0] err_addr_q;
-  reg        err_overflow_q;
-  wire       err_new = ld_err_valid || st_err_valid;
-  wire       err_take = err_valid_q && buserr_ready;
+  reg         err_valid_q;
+  reg         err_write_q;
+  reg  [ 1:0] err_resp_q;
+  reg  [55:0] err_addr_q;
+  reg         err_overflow_q;
+  wire        err_new = ld_err_valid || st_err_valid;
+  wire        err_take = err_valid_q && buserr_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -76,7 +76,7 @@ module bv_lsu_axi (
   reg  [4:0] writes_q;
 
   // write bursts whose beats are owed
-  reg  [7:0] owed_len_q    [0:3];
+  reg  [7:0] owed_len_q                                            [0:3];
   reg  [1:0] owed_rd_q;
   reg  [1:0] owed_wr_q;
   reg  [2:0] owed_count_q;
@@ -98,26 +98,26 @@ module bv_lsu_axi (
   assign ar_req_ready = axi_alive_q && !stale && ar_free;
   assign aw_req_ready = axi_alive_q && !stale && aw_free && owed_count_q != 3'd4 &&
       writes_q != 5'd16;
-  assign w_req_ready  = axi_alive_q && !stale && w_free && owed_count_q != 3'd0;
+  assign w_req_ready = axi_alive_q && !stale && w_free && owed_count_q != 3'd0;
 
-  assign axi_rready   = axi_alive_q;
-  assign axi_bready   = axi_alive_q;
-  assign r_out_valid  = axi_rvalid && axi_rready && !stale;
-  assign r_out_id     = axi_rid;
-  assign r_out_data   = axi_rdata;
-  assign r_out_resp   = axi_rresp;
-  assign b_out_valid  = b_done && !stale;
-  assign b_out_resp   = axi_bresp;
+  assign axi_rready = axi_alive_q;
+  assign axi_bready = axi_alive_q;
+  assign r_out_valid = axi_rvalid && axi_rready && !stale;
+  assign r_out_id = axi_rid;
+  assign r_out_data = axi_rdata;
+  assign r_out_resp = axi_rresp;
+  assign b_out_valid = b_done && !stale;
+  assign b_out_resp = axi_bresp;
 
-  assign axi_arsize   = 3'd5;
-  assign axi_arburst  = 2'd1;
-  assign axi_arcache  = 4'b0011;
-  assign axi_arprot   = 3'b000;
-  assign axi_awid     = 1'b0;
-  assign axi_awsize   = 3'd5;
-  assign axi_awburst  = 2'd1;
-  assign axi_awcache  = 4'b0011;
-  assign axi_awprot   = 3'b000;
+  assign axi_arsize = 3'd5;
+  assign axi_arburst = 2'd1;
+  assign axi_arcache = 4'b0011;
+  assign axi_arprot = 3'b000;
+  assign axi_awid = 1'b0;
+  assign axi_awsize = 3'd5;
+  assign axi_awburst = 2'd1;
+  assign axi_awcache = 4'b0011;
+  assign axi_awprot = 3'b000;
 
   assign axi_idle = reads_q == 6'd0 && writes_q == 5'd0 && owed_count_q == 3'd0 && !axi_arvalid &&
       !axi_awvalid && !axi_wvalid && !stale_q;
@@ -159,7 +159,7 @@ module bv_lsu_axi (
       if (aw_take) begin
         axi_awvalid <= 1'b1;
         owed_len_q[owed_wr_q] <= aw_req_len;
-        owed_wr_q   <= owed_wr_q + 2'd1;
+        owed_wr_q <= owed_wr_q + 2'd1;
       end else if (axi_awready) begin
         axi_awvalid <= 1'b0;
       end

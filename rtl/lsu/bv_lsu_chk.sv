@@ -56,13 +56,13 @@ module bv_lsu_chk (
   // Reads in flight per ID, writes in flight, burst lengths seen on AW and W
   logic [31:0] rd_out_q;
   logic [ 4:0] wr_out_q;
-  int          aw_lens       [$];
-  int          w_lens        [$];
+  int          aw_lens      [$];
+  int          w_lens       [$];
   int          w_beat_q;
   logic        prb_open_q;
   logic [15:0] tag_live_q;
   logic        xlt_open_q;
-  logic [ 2:0] rd_inflight_q [3];
+  logic [ 2:0] rd_inflight_q[3];
 
   // Write data may go out before its address, so each burst's beat count is
   // matched with its AW length whichever comes first
@@ -81,16 +81,14 @@ module bv_lsu_chk (
         w_beat_q = w_beat_q + 1;
         if (axi_wlast) begin
           if (aw_lens.size() > 0) begin
-            wlast_on_length :
-            assert (aw_lens.pop_front() == w_beat_q);
+            wlast_on_length : assert (aw_lens.pop_front() == w_beat_q);
           end else w_lens.push_back(w_beat_q);
           w_beat_q = 0;
         end
       end
       if (axi_awvalid && axi_awready) begin
         if (w_lens.size() > 0) begin
-          wlast_before_address :
-          assert (w_lens.pop_front() == int'(axi_awlen) + 1);
+          wlast_before_address : assert (w_lens.pop_front() == int'(axi_awlen) + 1);
         end else aw_lens.push_back(int'(axi_awlen) + 1);
       end
     end
@@ -121,13 +119,19 @@ module bv_lsu_chk (
   // AXI: valid held and payload stable until the handshake
   ar_stable :
   assert property (@(posedge clk) disable iff (!axi_rst_n)
-      axi_arvalid && !axi_arready |=> axi_arvalid && $stable({axi_arid, axi_araddr, axi_arlen}));
+      axi_arvalid && !axi_arready |=> axi_arvalid && $stable(
+      {axi_arid, axi_araddr, axi_arlen}
+  ));
   aw_stable :
   assert property (@(posedge clk) disable iff (!axi_rst_n)
-      axi_awvalid && !axi_awready |=> axi_awvalid && $stable({axi_awaddr, axi_awlen}));
+      axi_awvalid && !axi_awready |=> axi_awvalid && $stable(
+      {axi_awaddr, axi_awlen}
+  ));
   w_stable :
   assert property (@(posedge clk) disable iff (!axi_rst_n)
-      axi_wvalid && !axi_wready |=> axi_wvalid && $stable({axi_wdata, axi_wstrb, axi_wlast}));
+      axi_wvalid && !axi_wready |=> axi_wvalid && $stable(
+      {axi_wdata, axi_wstrb, axi_wlast}
+  ));
 
   // AXI: no ID reused while in flight, every response belongs to a request
   ar_id_free :
@@ -156,8 +160,9 @@ module bv_lsu_chk (
   answer_known :
   assert property (@(posedge clk) disable iff (!rst_n) lsu_ans_valid |-> prb_open_q);
   answer_after_last_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_ans_valid |-> $past(pageq_push && pageq_push_data[0]));
+  assert property (@(posedge clk) disable iff (!rst_n) lsu_ans_valid |-> $past(
+      pageq_push && pageq_push_data[0]
+  ));
   last_page_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
       pageq_push && pageq_push_data[0] |=> lsu_ans_valid);

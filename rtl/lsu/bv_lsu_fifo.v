@@ -3,22 +3,22 @@ module bv_lsu_fifo #(
     parameter integer DEPTH = 4,
     parameter integer WIDTH = 8
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             push,
-    input  wire [WIDTH-1:0] push_data,
-    input  wire             pop,
-    output wire             head_valid,
-    output wire [WIDTH-1:0] head_data,
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   push,
+    input  wire [      WIDTH-1:0] push_data,
+    input  wire                   pop,
+    output wire                   head_valid,
+    output wire [      WIDTH-1:0] head_data,
     output wire [$clog2(DEPTH):0] count
 );
 
   localparam integer PTR_W = $clog2(DEPTH);
 
-  reg  [WIDTH-1:0] fifo_data_q [0:DEPTH-1];
-  reg  [PTR_W-1:0] fifo_rd_q;
-  reg  [PTR_W-1:0] fifo_wr_q;
-  reg  [  PTR_W:0] fifo_count_q;
+  reg [WIDTH-1:0] fifo_data_q  [0:DEPTH-1];
+  reg [PTR_W-1:0] fifo_rd_q;
+  reg [PTR_W-1:0] fifo_wr_q;
+  reg [  PTR_W:0] fifo_count_q;
 
   assign head_valid = fifo_count_q != {(PTR_W + 1) {1'b0}};
   assign head_data  = fifo_data_q[fifo_rd_q];

@@ -11,76 +11,76 @@
 module bv_lsu_ld #(
     parameter integer UOP_W = 330
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
+    input  wire             clk,
+    input  wire             rst_n,
     // launch
-    input  wire                         ld_launch_valid,
-    input  wire [         UOP_W-1:0] ld_launch_uop,
-    input  wire [         3:0] ld_launch_tag,
-    output wire                         ld_launch_ready,
-    output wire [                  2:0] ld_launch_entry,
+    input  wire             ld_launch_valid,
+    input  wire [UOP_W-1:0] ld_launch_uop,
+    input  wire [      3:0] ld_launch_tag,
+    output wire             ld_launch_ready,
+    output wire [      2:0] ld_launch_entry,
     // page slots
-    input  wire                         ld_dist_valid,
-    input  wire [                  2:0] ld_dist_entry,
-    input  wire                         ld_dist_page,
-    input  wire [                  1:0] ld_dist_state,
-    input  wire [                 43:0] ld_dist_ppn,
+    input  wire             ld_dist_valid,
+    input  wire [      2:0] ld_dist_entry,
+    input  wire             ld_dist_page,
+    input  wire [      1:0] ld_dist_state,
+    input  wire [     43:0] ld_dist_ppn,
     // store side
-    input  wire [                  7:0] st_live,
-    input  wire [                  7:0] st_retire,
-    input  wire [                 15:0] st_piece_valid,
-    input  wire [             16*44-1:0] st_piece_ppn,
-    input  wire [             16*12-1:0] st_piece_lo,
-    input  wire [             16*12-1:0] st_piece_hi,
-    input  wire                         st_dist_valid,
-    input  wire [                 43:0] st_dist_ppn,
-    input  wire [                 11:0] st_dist_lo,
-    input  wire [                 11:0] st_dist_hi,
+    input  wire [      7:0] st_live,
+    input  wire [      7:0] st_retire,
+    input  wire [     15:0] st_piece_valid,
+    input  wire [16*44-1:0] st_piece_ppn,
+    input  wire [16*12-1:0] st_piece_lo,
+    input  wire [16*12-1:0] st_piece_hi,
+    input  wire             st_dist_valid,
+    input  wire [     43:0] st_dist_ppn,
+    input  wire [     11:0] st_dist_lo,
+    input  wire [     11:0] st_dist_hi,
     // load side for the store pipe
-    output wire [                  7:0] ld_live,
-    output reg  [                  7:0] ld_recv,
-    output wire [                 15:0] ld_piece_valid,
-    output wire [             16*44-1:0] ld_piece_ppn,
-    output wire [             16*12-1:0] ld_piece_lo,
-    output wire [             16*12-1:0] ld_piece_hi,
+    output wire [      7:0] ld_live,
+    output reg  [      7:0] ld_recv,
+    output wire [     15:0] ld_piece_valid,
+    output wire [16*44-1:0] ld_piece_ppn,
+    output wire [16*12-1:0] ld_piece_lo,
+    output wire [16*12-1:0] ld_piece_hi,
     // read address
-    output wire                         ld_ar_valid,
-    input  wire                         ld_ar_ready,
-    output wire [                  4:0] ld_ar_id,
-    output wire [                 55:0] ld_ar_addr,
-    output wire [                  7:0] ld_ar_len,
+    output wire             ld_ar_valid,
+    input  wire             ld_ar_ready,
+    output wire [      4:0] ld_ar_id,
+    output wire [     55:0] ld_ar_addr,
+    output wire [      7:0] ld_ar_len,
     // read data
-    input  wire                         ld_r_valid,
-    input  wire [                  4:0] ld_r_id,
-    input  wire [       255:0] ld_r_data,
-    input  wire [                  1:0] ld_r_resp,
-    output wire                         ld_err_valid,
-    output wire [                  1:0] ld_err_resp,
-    output wire [                 55:0] ld_err_addr,
+    input  wire             ld_r_valid,
+    input  wire [      4:0] ld_r_id,
+    input  wire [    255:0] ld_r_data,
+    input  wire [      1:0] ld_r_resp,
+    output wire             ld_err_valid,
+    output wire [      1:0] ld_err_resp,
+    output wire [     55:0] ld_err_addr,
     // register file
-    input  wire [1023:0] seq_rd_ok,
-    input  wire [1023:0] seq_wr_ok,
-    output wire                         ld_rd_valid,
-    output wire [                  5:0] ld_rd_slice,
-    output wire [         3:0] ld_rd_tag,
-    output wire [                  8:0] ld_rd_mask_idx,
-    input  wire                         ld_rd_grant,
-    input  wire                         ld_rd_data_valid,
-    input  wire [                 31:0] ld_rd_mask,
-    output wire                         ld_wr_valid,
-    output wire [                  5:0] ld_wr_slice,
-    output wire [         3:0] ld_wr_tag,
-    output wire [       255:0] ld_wr_data,
-    output wire [                 31:0] ld_wr_be,
-    input  wire                         ld_wr_grant,
-    output wire                         ld_wrb_valid,
-    output wire [         3:0] ld_wrb_tag,
-    output wire [                 63:0] ld_wrb_slices,
-    output wire                         ld_cmp_valid,
-    output wire [         3:0] ld_cmp_tag,
+    input  wire [   1023:0] seq_rd_ok,
+    input  wire [   1023:0] seq_wr_ok,
+    output wire             ld_rd_valid,
+    output wire [      5:0] ld_rd_slice,
+    output wire [      3:0] ld_rd_tag,
+    output wire [      8:0] ld_rd_mask_idx,
+    input  wire             ld_rd_grant,
+    input  wire             ld_rd_data_valid,
+    input  wire [     31:0] ld_rd_mask,
+    output wire             ld_wr_valid,
+    output wire [      5:0] ld_wr_slice,
+    output wire [      3:0] ld_wr_tag,
+    output wire [    255:0] ld_wr_data,
+    output wire [     31:0] ld_wr_be,
+    input  wire             ld_wr_grant,
+    output wire             ld_wrb_valid,
+    output wire [      3:0] ld_wrb_tag,
+    output wire [     63:0] ld_wrb_slices,
+    output wire             ld_cmp_valid,
+    output wire [      3:0] ld_cmp_tag,
     // fence
-    input  wire                         ld_fence_drop,
-    output wire                         ld_idle
+    input  wire             ld_fence_drop,
+    output wire             ld_idle
 );
 
   `include "bv_defs.vh"
@@ -88,105 +88,102 @@ module bv_lsu_ld #(
   `include "bv_lsu_defs.vh"
 
   // Op queue
-  reg  [                 7:0] op_valid_q;
-  reg  [         BV_TAG_W-1:0] op_tag_q      [0:7];
-  reg  [                 4:0] op_vd_q       [0:7];
-  reg  [                 1:0] op_eew_q      [0:7];
-  reg  [                 7:0] op_vm_q;
-  reg  [       LSU_BYTES_W-1:0] op_lo_q       [0:7];
-  reg  [       LSU_BYTES_W-1:0] op_bytes_q    [0:7];
-  reg  [                11:0] op_start_q    [0:7];
-  reg  [                11:0] op_end_q      [0:7];
-  reg  [                 7:0] op_two_q;
-  reg  [                 4:0] op_rot_q      [0:7];
-  reg  [                 1:0] op_slot_q     [0:15];
-  reg  [                43:0] op_ppn_q      [0:15];
-  reg  [                 7:0] op_older_q    [0:7];
-  reg  [                 7:0] op_gen_q;
-  reg  [                 2:0] op_issued_q   [0:7];
-  reg  [                 2:0] op_done_q     [0:7];
-  reg  [                 2:0] op_tail_q;
-  reg  [                 2:0] op_recv_q;
+  reg [7:0] op_valid_q;
+  reg [BV_TAG_W-1:0] op_tag_q[0:7];
+  reg [4:0] op_vd_q[0:7];
+  reg [1:0] op_eew_q[0:7];
+  reg [7:0] op_vm_q;
+  reg [LSU_BYTES_W-1:0] op_lo_q[0:7];
+  reg [LSU_BYTES_W-1:0] op_bytes_q[0:7];
+  reg [11:0] op_start_q[0:7];
+  reg [11:0] op_end_q[0:7];
+  reg [7:0] op_two_q;
+  reg [4:0] op_rot_q[0:7];
+  reg [1:0] op_slot_q[0:15];
+  reg [43:0] op_ppn_q[0:15];
+  reg [7:0] op_older_q[0:7];
+  reg [7:0] op_gen_q;
+  reg [2:0] op_issued_q[0:7];
+  reg [2:0] op_done_q[0:7];
+  reg [2:0] op_tail_q;
+  reg [2:0] op_recv_q;
 
   // Address generator
-  reg  [                 2:0] ag_ptr_q;
-  reg  [       LSU_BYTES_W-1:0] ag_off_q;
-  reg                          ag_kept_q;
+  reg [2:0] ag_ptr_q;
+  reg [LSU_BYTES_W-1:0] ag_off_q;
+  reg ag_kept_q;
 
   // Kept beat candidate
-  reg                          cand_valid_q;
-  reg                          cand_usable_q;
-  reg  [                43:0] cand_ppn_q;
-  reg  [                 6:0] cand_beat_q;
+  reg cand_valid_q;
+  reg cand_usable_q;
+  reg [43:0] cand_ppn_q;
+  reg [6:0] cand_beat_q;
 
   // Reorder buffer owner of each entry
-  reg  [                 2:0] lrb_owner_q   [0:31];
+  reg [2:0] lrb_owner_q[0:31];
 
   // launch fields
-  wire [                 1:0] launch_eew = ld_launch_uop[BV_UOP_EEW_LSB+:2];
-  wire [          BV_VL_W-1:0] launch_vl = ld_launch_uop[BV_UOP_VL_LSB+:BV_VL_W];
-  wire [      BV_VSTART_W-1:0] launch_vstart = ld_launch_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W];
-  wire [                11:0] launch_base = ld_launch_uop[BV_UOP_SCALAR_LSB+:12];
-  wire [                12:0] launch_lo = {4'd0, launch_vstart} << launch_eew;
-  wire [                12:0] launch_hi = {3'd0, launch_vl} << launch_eew;
-  wire [                12:0] launch_bytes = launch_hi - launch_lo;
-  wire [                11:0] launch_start = launch_base[11:0] + launch_lo[11:0];
-  wire [                12:0] launch_stop = {1'b0, launch_start} + launch_bytes;
-  wire [                12:0] launch_last = launch_stop - 13'd1;
-  wire                         launch_fire = ld_launch_valid && ld_launch_ready;
+  wire [1:0] launch_eew = ld_launch_uop[BV_UOP_EEW_LSB+:2];
+  wire [BV_VL_W-1:0] launch_vl = ld_launch_uop[BV_UOP_VL_LSB+:BV_VL_W];
+  wire [BV_VSTART_W-1:0] launch_vstart = ld_launch_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W];
+  wire [11:0] launch_base = ld_launch_uop[BV_UOP_SCALAR_LSB+:12];
+  wire [12:0] launch_lo = {4'd0, launch_vstart} << launch_eew;
+  wire [12:0] launch_hi = {3'd0, launch_vl} << launch_eew;
+  wire [12:0] launch_bytes = launch_hi - launch_lo;
+  wire [11:0] launch_start = launch_base[11:0] + launch_lo[11:0];
+  wire [12:0] launch_stop = {1'b0, launch_start} + launch_bytes;
+  wire [12:0] launch_last = launch_stop - 13'd1;
+  wire launch_fire = ld_launch_valid && ld_launch_ready;
 
   // current op of the address generator
-  wire [                 2:0] ag_e = ag_ptr_q;
-  wire                         ag_active = op_valid_q[ag_e] && !op_gen_q[ag_e];
-  wire [                12:0] ag_va = {1'b0, op_start_q[ag_e]} + {3'd0, ag_off_q};
-  wire                         ag_page = ag_va[12];
-  wire [                 1:0] ag_slot = op_slot_q[{ag_e, ag_page}];
-  wire [                43:0] ag_ppn = op_ppn_q[{ag_e, ag_page}];
-  wire [                12:0] ag_op_stop = {1'b0, op_start_q[ag_e]} + {3'd0, op_bytes_q[ag_e]};
-  wire [                13:0] ag_blk_stop = {1'b0, ag_va[12:7] + 6'd1, 7'd0};
-  wire [                12:0] ag_req_stop = ag_blk_stop < {1'b0, ag_op_stop} ?
-      ag_blk_stop[12:0] : ag_op_stop;
-  wire [                12:0] ag_req_last = ag_req_stop - 13'd1;
-  wire [                 7:0] ag_beats_m1 = ag_req_last[12:5] - ag_va[12:5];
-  wire                         ag_req_final = ag_req_stop == ag_op_stop;
+  wire [2:0] ag_e = ag_ptr_q;
+  wire ag_active = op_valid_q[ag_e] && !op_gen_q[ag_e];
+  wire [12:0] ag_va = {1'b0, op_start_q[ag_e]} + {3'd0, ag_off_q};
+  wire ag_page = ag_va[12];
+  wire [1:0] ag_slot = op_slot_q[{ag_e, ag_page}];
+  wire [43:0] ag_ppn = op_ppn_q[{ag_e, ag_page}];
+  wire [12:0] ag_op_stop = {1'b0, op_start_q[ag_e]} + {3'd0, op_bytes_q[ag_e]};
+  wire [13:0] ag_blk_stop = {1'b0, ag_va[12:7] + 6'd1, 7'd0};
+  wire [12:0] ag_req_stop = ag_blk_stop < {1'b0, ag_op_stop} ? ag_blk_stop[12:0] : ag_op_stop;
+  wire [12:0] ag_req_last = ag_req_stop - 13'd1;
+  wire [7:0] ag_beats_m1 = ag_req_last[12:5] - ag_va[12:5];
+  wire ag_req_final = ag_req_stop == ag_op_stop;
   // offset arithmetic keeps only the low bits
   // verilator lint_off UNUSEDSIGNAL
-  wire [                13:0] ag_kept_stop = {1'b0, ag_va[12:5] + 8'd1, 5'd0};
-  wire                         ag_kept_final = ag_kept_stop >= {1'b0, ag_op_stop};
-  wire [                12:0] ag_kept_next = ag_kept_final ? ag_op_stop : ag_kept_stop[12:0];
+  wire [13:0] ag_kept_stop = {1'b0, ag_va[12:5] + 8'd1, 5'd0};
+  wire ag_kept_final = ag_kept_stop >= {1'b0, ag_op_stop};
+  wire [12:0] ag_kept_next = ag_kept_final ? ag_op_stop : ag_kept_stop[12:0];
   // verilator lint_on UNUSEDSIGNAL
   wire                         ag_take = ag_off_q == {LSU_BYTES_W{1'b0}} && cand_valid_q &&
       cand_usable_q && cand_ppn_q == ag_ppn && cand_beat_q == ag_va[11:5];
 
   // descriptors to the drain
-  wire                         desc_room;
-  wire                         mdesc_room;
-  wire                         ag_room = desc_room && mdesc_room;
+  wire desc_room;
+  wire mdesc_room;
+  wire ag_room = desc_room && mdesc_room;
 
   // ordering against older stores
-  reg  [                 7:0] ag_st_match;
-  reg                          cand_conflict;
-  wire                         ag_hazard = |(op_older_q[ag_e] & ag_st_match);
+  reg [7:0] ag_st_match;
+  reg cand_conflict;
+  wire ag_hazard = |(op_older_q[ag_e] & ag_st_match);
 
-  wire                         lrb_alloc_ready;
-  wire [                 4:0] lrb_alloc_id;
-  wire                         lrb_done_valid;
-  wire [                 4:0] lrb_done_id;
+  wire lrb_alloc_ready;
+  wire [4:0] lrb_alloc_id;
+  wire lrb_done_valid;
+  wire [4:0] lrb_done_id;
 
   // actions
-  wire                         ag_stop = ag_active && ag_room && ag_slot == LSU_SLOT_STOP;
-  wire                         ag_null = ag_active && ag_room && ag_slot == LSU_SLOT_SKIP &&
-      lrb_alloc_ready;
-  wire                         ag_kept = ag_active && ag_room && ag_slot == LSU_SLOT_OK && ag_take;
+  wire ag_stop = ag_active && ag_room && ag_slot == LSU_SLOT_STOP;
+  wire ag_null = ag_active && ag_room && ag_slot == LSU_SLOT_SKIP && lrb_alloc_ready;
+  wire ag_kept = ag_active && ag_room && ag_slot == LSU_SLOT_OK && ag_take;
   wire                         ag_read = ag_active && ag_room && ag_slot == LSU_SLOT_OK &&
       !ag_take && lrb_alloc_ready && ld_ar_ready && !ag_hazard;
-  wire                         ag_step = ag_null || ag_read;
-  wire                         ag_finish = ag_stop || (ag_step && ag_req_final) ||
-      (ag_kept && ag_kept_final);
-  wire [       LSU_BYTES_W-1:0] ag_eff = ag_stop ? ag_off_q : op_bytes_q[ag_e];
+  wire ag_step = ag_null || ag_read;
+  wire ag_finish = ag_stop || (ag_step && ag_req_final) || (ag_kept && ag_kept_final);
+  wire [LSU_BYTES_W-1:0] ag_eff = ag_stop ? ag_off_q : op_bytes_q[ag_e];
 
   // received in order
-  wire [                 2:0] recv_e = op_recv_q;
+  wire [2:0] recv_e = op_recv_q;
   wire                         recv_fire = op_valid_q[recv_e] && op_gen_q[recv_e] &&
       op_issued_q[recv_e] == op_done_q[recv_e];
 
@@ -230,7 +227,11 @@ module bv_lsu_ld #(
       end
     end
     if (st_dist_valid && overlap(
-            st_dist_ppn, st_dist_lo, st_dist_hi, ag_ppn, {ag_req_last[11:5], 5'd0},
+            st_dist_ppn,
+            st_dist_lo,
+            st_dist_hi,
+            ag_ppn,
+            {ag_req_last[11:5], 5'd0},
             {ag_req_last[11:5], 5'h1f}
         )) begin
       cand_conflict = 1'b1;
@@ -268,6 +269,8 @@ module bv_lsu_ld #(
   integer e;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cand_beat_q   <= 7'd0;
+      cand_ppn_q    <= 44'd0;
       op_valid_q    <= 8'd0;
       op_gen_q      <= 8'd0;
       op_tail_q     <= 3'd0;
@@ -279,10 +282,10 @@ module bv_lsu_ld #(
       cand_usable_q <= 1'b0;
       ld_recv       <= 8'd0;
       for (e = 0; e < 8; e = e + 1) begin
-        op_older_q[e]  <= 8'd0;
+        op_older_q[e] <= 8'd0;
         op_issued_q[e] <= 3'd0;
-        op_done_q[e]   <= 3'd0;
-        op_slot_q[2*e]   <= LSU_SLOT_PEND;
+        op_done_q[e] <= 3'd0;
+        op_slot_q[2*e] <= LSU_SLOT_PEND;
         op_slot_q[2*e+1] <= LSU_SLOT_PEND;
       end
     end else begin
@@ -290,14 +293,14 @@ module bv_lsu_ld #(
 
       // launch
       if (launch_fire) begin
-        op_valid_q[op_tail_q]      <= 1'b1;
-        op_gen_q[op_tail_q]        <= 1'b0;
-        op_older_q[op_tail_q]      <= st_live & ~st_retire;
-        op_issued_q[op_tail_q]     <= 3'd0;
-        op_done_q[op_tail_q]       <= 3'd0;
+        op_valid_q[op_tail_q]        <= 1'b1;
+        op_gen_q[op_tail_q]          <= 1'b0;
+        op_older_q[op_tail_q]        <= st_live & ~st_retire;
+        op_issued_q[op_tail_q]       <= 3'd0;
+        op_done_q[op_tail_q]         <= 3'd0;
         op_slot_q[{op_tail_q, 1'b0}] <= LSU_SLOT_PEND;
         op_slot_q[{op_tail_q, 1'b1}] <= LSU_SLOT_PEND;
-        op_tail_q                  <= op_tail_q + 3'd1;
+        op_tail_q                    <= op_tail_q + 3'd1;
       end
 
       // older stores retire
@@ -339,7 +342,11 @@ module bv_lsu_ld #(
         cand_ppn_q    <= ag_ppn;
         cand_beat_q   <= ag_req_last[11:5];
       end else if (st_dist_valid && cand_valid_q && overlap(
-              st_dist_ppn, st_dist_lo, st_dist_hi, cand_ppn_q, {cand_beat_q, 5'd0},
+              st_dist_ppn,
+              st_dist_lo,
+              st_dist_hi,
+              cand_ppn_q,
+              {cand_beat_q, 5'd0},
               {cand_beat_q, 5'h1f}
           )) begin
         cand_usable_q <= 1'b0;

@@ -7,134 +7,134 @@
 // previous-beat register; it is the kept beat that the next load may start in.
 // Masked ops read their mask bits from v0 ahead of the data on their own port.
 module bv_lsu_ld_drain (
-    input  wire             clk,
-    input  wire             rst_n,
+    input  wire          clk,
+    input  wire          rst_n,
     // descriptors
-    input  wire             desc_valid,
-    input  wire [     37:0] desc_data,
-    output wire             desc_pop,
-    input  wire             mdesc_valid,
-    input  wire [     13:0] mdesc_data,
-    output wire             mdesc_pop,
+    input  wire          desc_valid,
+    input  wire [  37:0] desc_data,
+    output wire          desc_pop,
+    input  wire          mdesc_valid,
+    input  wire [  13:0] mdesc_data,
+    output wire          mdesc_pop,
     // beats in order
-    input  wire             beat_valid,
-    input  wire [    255:0] beat_data,
-    input  wire             beat_off,
-    output wire             beat_pop,
+    input  wire          beat_valid,
+    input  wire [ 255:0] beat_data,
+    input  wire          beat_off,
+    output wire          beat_pop,
     // register file
-    input  wire [   1023:0] seq_rd_ok,
-    input  wire [   1023:0] seq_wr_ok,
-    output wire             dr_rd_valid,
-    output wire [      5:0] dr_rd_slice,
-    output wire [      3:0] dr_rd_tag,
-    output wire [      8:0] dr_rd_mask_idx,
-    input  wire             dr_rd_grant,
-    input  wire             dr_rd_data_valid,
-    input  wire [     31:0] dr_rd_mask,
-    output wire             dr_wr_valid,
-    output wire [      5:0] dr_wr_slice,
-    output wire [      3:0] dr_wr_tag,
-    output wire [    255:0] dr_wr_data,
-    output wire [     31:0] dr_wr_be,
-    input  wire             dr_wr_grant,
-    output wire             dr_wrb_valid,
-    output wire [      3:0] dr_wrb_tag,
-    output wire [     63:0] dr_wrb_slices,
-    output wire             dr_cmp_valid,
-    output wire [      3:0] dr_cmp_tag,
-    output wire             dr_idle
+    input  wire [1023:0] seq_rd_ok,
+    input  wire [1023:0] seq_wr_ok,
+    output wire          dr_rd_valid,
+    output wire [   5:0] dr_rd_slice,
+    output wire [   3:0] dr_rd_tag,
+    output wire [   8:0] dr_rd_mask_idx,
+    input  wire          dr_rd_grant,
+    input  wire          dr_rd_data_valid,
+    input  wire [  31:0] dr_rd_mask,
+    output wire          dr_wr_valid,
+    output wire [   5:0] dr_wr_slice,
+    output wire [   3:0] dr_wr_tag,
+    output wire [ 255:0] dr_wr_data,
+    output wire [  31:0] dr_wr_be,
+    input  wire          dr_wr_grant,
+    output wire          dr_wrb_valid,
+    output wire [   3:0] dr_wrb_tag,
+    output wire [  63:0] dr_wrb_slices,
+    output wire          dr_cmp_valid,
+    output wire [   3:0] dr_cmp_tag,
+    output wire          dr_idle
 );
 
   // descriptor fields
-  wire [3:0] d_tag = desc_data[37:34];
-  wire [4:0] d_vd = desc_data[33:29];
-  wire [1:0] d_eew = desc_data[28:27];
-  wire       d_vm = desc_data[26];
-  wire [9:0] d_lo = desc_data[25:16];
-  wire [9:0] d_eff = desc_data[15:6];
-  wire [4:0] d_rot = desc_data[5:1];
-  wire       d_kept = desc_data[0];
-  wire [10:0] d_hi = {1'b0, d_lo} + {1'b0, d_eff};
-  wire [10:0] d_hi_m1 = d_hi - 11'd1;
-  wire [3:0] d_jlast = d_hi_m1[8:5];
-  wire       d_first_carry = ({1'b0, d_rot} + {1'b0, d_lo[4:0]}) >= 6'd32;
-  wire [4:0] d_first_idx = {1'b0, d_lo[8:5]} + {4'd0, d_first_carry};
+  wire    [  3:0] d_tag = desc_data[37:34];
+  wire    [  4:0] d_vd = desc_data[33:29];
+  wire    [  1:0] d_eew = desc_data[28:27];
+  wire            d_vm = desc_data[26];
+  wire    [  9:0] d_lo = desc_data[25:16];
+  wire    [  9:0] d_eff = desc_data[15:6];
+  wire    [  4:0] d_rot = desc_data[5:1];
+  wire            d_kept = desc_data[0];
+  wire    [ 10:0] d_hi = {1'b0, d_lo} + {1'b0, d_eff};
+  wire    [ 10:0] d_hi_m1 = d_hi - 11'd1;
+  wire    [  3:0] d_jlast = d_hi_m1[8:5];
+  wire            d_first_carry = ({1'b0, d_rot} + {1'b0, d_lo[4:0]}) >= 6'd32;
+  wire    [  4:0] d_first_idx = {1'b0, d_lo[8:5]} + {4'd0, d_first_carry};
 
   // drain state
-  reg         dr_active_q;
-  reg  [3:0]  dr_j_q;
-  reg         dr_prev_ok_q;
-  reg  [4:0]  dr_prev_idx_q;
-  reg  [255:0] dr_prev_q;
-  reg         dr_prev_off_q;
+  reg             dr_active_q;
+  reg     [  3:0] dr_j_q;
+  reg             dr_prev_ok_q;
+  reg     [  4:0] dr_prev_idx_q;
+  reg     [255:0] dr_prev_q;
+  reg             dr_prev_off_q;
 
   // write register and completion
-  reg         wr_valid_q;
-  reg  [5:0]  wr_slice_q;
-  reg  [3:0]  wr_tag_q;
-  reg  [255:0] wr_data_q;
-  reg  [31:0] wr_be_q;
-  reg         wr_last_q;
-  reg         wrb_valid_q;
-  reg  [3:0]  wrb_tag_q;
-  reg  [5:0]  wrb_slice_q;
-  reg         cmp_stage_q;
-  reg  [3:0]  cmp_stage_tag_q;
-  reg         cmp_valid_q;
-  reg  [3:0]  cmp_tag_q;
+  reg             wr_valid_q;
+  reg     [  5:0] wr_slice_q;
+  reg     [  3:0] wr_tag_q;
+  reg     [255:0] wr_data_q;
+  reg     [ 31:0] wr_be_q;
+  reg             wr_last_q;
+  reg             wrb_valid_q;
+  reg     [  3:0] wrb_tag_q;
+  reg     [  5:0] wrb_slice_q;
+  reg             cmp_stage_q;
+  reg     [  3:0] cmp_stage_tag_q;
+  reg             cmp_valid_q;
+  reg     [  3:0] cmp_tag_q;
 
   // mask reads
-  reg         m_active_q;
-  reg  [3:0]  m_j_q;
-  reg  [2:0]  m_inflight_q;
-  wire        mask_valid;
-  wire [31:0] mask_bits;
-  wire [2:0]  mask_count;
+  reg             m_active_q;
+  reg     [  3:0] m_j_q;
+  reg     [  2:0] m_inflight_q;
+  wire            mask_valid;
+  wire    [ 31:0] mask_bits;
+  wire    [  2:0] mask_count;
 
   // mask requester fields
-  wire [3:0] m_tag = mdesc_data[13:10];
-  wire [1:0] m_eew = mdesc_data[9:8];
-  wire [3:0] m_j0 = mdesc_data[7:4];
-  wire [3:0] m_jlast = mdesc_data[3:0];
-  wire [3:0] m_cur_j = m_active_q ? m_j_q : m_j0;
-  wire [8:0] m_idx = {m_cur_j, 5'd0} >> m_eew;
-  wire       m_credit = ({1'b0, mask_count} + {1'b0, m_inflight_q}) < 4'd4;
+  wire    [  3:0] m_tag = mdesc_data[13:10];
+  wire    [  1:0] m_eew = mdesc_data[9:8];
+  wire    [  3:0] m_j0 = mdesc_data[7:4];
+  wire    [  3:0] m_jlast = mdesc_data[3:0];
+  wire    [  3:0] m_cur_j = m_active_q ? m_j_q : m_j0;
+  wire    [  8:0] m_idx = {m_cur_j, 5'd0} >> m_eew;
+  wire            m_credit = ({1'b0, mask_count} + {1'b0, m_inflight_q}) < 4'd4;
 
   // current slice
-  wire        run = dr_active_q || (desc_valid && d_eff != 10'd0);
-  wire        zero_op = !dr_active_q && desc_valid && d_eff == 10'd0;
-  wire [3:0]  cur_j = dr_active_q ? dr_j_q : d_lo[8:5];
-  wire        cur_prev_ok = dr_active_q ? dr_prev_ok_q : d_kept;
-  wire [4:0]  cur_prev_idx = dr_active_q ? dr_prev_idx_q : d_first_idx;
-  wire [10:0] slice_base = {2'd0, cur_j, 5'd0};
-  wire [10:0] lo_part_stop = slice_base + 11'd31 - {6'd0, d_rot};
-  wire [10:0] hi_part_start = slice_base + 11'd32 - {6'd0, d_rot};
-  wire [10:0] slice_stop = slice_base + 11'd31;
-  wire [10:0] lo_first = slice_base > {1'b0, d_lo} ? slice_base : {1'b0, d_lo};
-  wire [10:0] lo_last = lo_part_stop < d_hi_m1 ? lo_part_stop : d_hi_m1;
-  wire [10:0] hi_first = hi_part_start > {1'b0, d_lo} ? hi_part_start : {1'b0, d_lo};
-  wire [10:0] hi_last = slice_stop < d_hi_m1 ? slice_stop : d_hi_m1;
-  wire        need_lo = lo_first <= lo_last;
-  wire        need_hi = d_rot != 5'd0 && hi_first <= hi_last;
-  wire        lo_in_prev = cur_prev_ok && cur_prev_idx == {1'b0, cur_j};
-  wire        pop_lo = need_lo && !lo_in_prev;
-  wire        prime = pop_lo && need_hi;
-  wire        emit_pop = pop_lo || need_hi;
-  wire        wr_free = !wr_valid_q || (dr_wr_valid && dr_wr_grant);
-  wire        mask_ok = d_vm || mask_valid;
-  wire        do_prime = run && prime && beat_valid;
-  wire        do_emit = run && !prime && (!emit_pop || beat_valid) && wr_free && mask_ok;
-  wire        last_slice = cur_j == d_jlast;
+  wire            run = dr_active_q || (desc_valid && d_eff != 10'd0);
+  wire            zero_op = !dr_active_q && desc_valid && d_eff == 10'd0;
+  wire    [  3:0] cur_j = dr_active_q ? dr_j_q : d_lo[8:5];
+  wire            cur_prev_ok = dr_active_q ? dr_prev_ok_q : d_kept;
+  wire    [  4:0] cur_prev_idx = dr_active_q ? dr_prev_idx_q : d_first_idx;
+  wire    [ 10:0] slice_base = {2'd0, cur_j, 5'd0};
+  wire    [ 10:0] lo_part_stop = slice_base + 11'd31 - {6'd0, d_rot};
+  wire    [ 10:0] hi_part_start = slice_base + 11'd32 - {6'd0, d_rot};
+  wire    [ 10:0] slice_stop = slice_base + 11'd31;
+  wire    [ 10:0] lo_first = slice_base > {1'b0, d_lo} ? slice_base : {1'b0, d_lo};
+  wire    [ 10:0] lo_last = lo_part_stop < d_hi_m1 ? lo_part_stop : d_hi_m1;
+  wire    [ 10:0] hi_first = hi_part_start > {1'b0, d_lo} ? hi_part_start : {1'b0, d_lo};
+  wire    [ 10:0] hi_last = slice_stop < d_hi_m1 ? slice_stop : d_hi_m1;
+  wire            need_lo = lo_first <= lo_last;
+  wire            need_hi = d_rot != 5'd0 && hi_first <= hi_last;
+  wire            lo_in_prev = cur_prev_ok && cur_prev_idx == {1'b0, cur_j};
+  wire            pop_lo = need_lo && !lo_in_prev;
+  wire            prime = pop_lo && need_hi;
+  wire            emit_pop = pop_lo || need_hi;
+  wire            wr_free = !wr_valid_q || (dr_wr_valid && dr_wr_grant);
+  wire            mask_ok = d_vm || mask_valid;
+  wire            do_prime = run && prime && beat_valid;
+  wire            do_emit = run && !prime && (!emit_pop || beat_valid) && wr_free && mask_ok;
+  wire            last_slice = cur_j == d_jlast;
 
   // slice data and byte enables
-  wire [255:0] lo_data = lo_in_prev ? dr_prev_q : beat_data;
-  wire         lo_off = lo_in_prev ? dr_prev_off_q : beat_off;
+  wire    [255:0] lo_data = lo_in_prev ? dr_prev_q : beat_data;
+  wire            lo_off = lo_in_prev ? dr_prev_off_q : beat_off;
   // verilator lint_off UNUSEDSIGNAL
-  wire [511:0] pair = {beat_data, lo_data} >> {d_rot, 3'd0};
+  wire    [511:0] pair = {beat_data, lo_data} >> {d_rot, 3'd0};
   // verilator lint_on UNUSEDSIGNAL
-  reg  [31:0]  slice_be;
-  reg  [31:0]  mask_bytes;
-  integer b;
+  reg     [ 31:0] slice_be;
+  reg     [ 31:0] mask_bytes;
+  integer         b;
   always @(*) begin
     for (b = 0; b < 32; b = b + 1) begin
       case (d_eew)
@@ -155,6 +155,10 @@ module bv_lsu_ld_drain (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cmp_stage_tag_q <= 4'd0;
+      cmp_tag_q       <= 4'd0;
+      wrb_slice_q     <= 6'd0;
+      wrb_tag_q       <= 4'd0;
       dr_active_q     <= 1'b0;
       dr_j_q          <= 4'd0;
       dr_prev_ok_q    <= 1'b0;
@@ -219,8 +223,7 @@ module bv_lsu_ld_drain (
         m_active_q <= m_cur_j != m_jlast;
         m_j_q      <= m_cur_j + 4'd1;
       end
-      m_inflight_q <= m_inflight_q + {2'd0, dr_rd_valid && dr_rd_grant} -
-          {2'd0, dr_rd_data_valid};
+      m_inflight_q <= m_inflight_q + {2'd0, dr_rd_valid && dr_rd_grant} - {2'd0, dr_rd_data_valid};
     end
   end
 
@@ -236,16 +239,16 @@ module bv_lsu_ld_drain (
     end
   end
 
-  assign dr_wr_valid   = wr_valid_q && seq_wr_ok[{wr_tag_q, wr_slice_q}];
-  assign dr_wr_slice   = wr_slice_q;
-  assign dr_wr_tag     = wr_tag_q;
-  assign dr_wr_data    = wr_data_q;
-  assign dr_wr_be      = wr_be_q;
-  assign dr_wrb_valid  = wrb_valid_q;
-  assign dr_wrb_tag    = wrb_tag_q;
-  assign dr_wrb_slices = 64'd1 << wrb_slice_q;
-  assign dr_cmp_valid  = cmp_valid_q;
-  assign dr_cmp_tag    = cmp_tag_q;
+  assign dr_wr_valid    = wr_valid_q && seq_wr_ok[{wr_tag_q, wr_slice_q}];
+  assign dr_wr_slice    = wr_slice_q;
+  assign dr_wr_tag      = wr_tag_q;
+  assign dr_wr_data     = wr_data_q;
+  assign dr_wr_be       = wr_be_q;
+  assign dr_wrb_valid   = wrb_valid_q;
+  assign dr_wrb_tag     = wrb_tag_q;
+  assign dr_wrb_slices  = 64'd1 << wrb_slice_q;
+  assign dr_cmp_valid   = cmp_valid_q;
+  assign dr_cmp_tag     = cmp_tag_q;
 
   // Mask requester
   assign dr_rd_valid    = mdesc_valid && m_credit && seq_rd_ok[{m_tag, 5'd0, m_idx[8]}];

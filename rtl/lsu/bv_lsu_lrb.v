@@ -14,60 +14,60 @@ module bv_lsu_lrb #(
     parameter integer ID_W = $clog2(ENTRIES),
     parameter integer BEAT_W = $clog2(BEATS)
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
+    input  wire              clk,
+    input  wire              rst_n,
     // allocation
-    input  wire                lrb_alloc_valid,
-    input  wire                lrb_alloc_null,
-    input  wire [   BEAT_W-1:0] lrb_alloc_beats_m1,
-    input  wire [  ADDR_W-1:0] lrb_alloc_addr,
-    output wire                lrb_alloc_ready,
-    output wire [     ID_W-1:0] lrb_alloc_id,
+    input  wire              lrb_alloc_valid,
+    input  wire              lrb_alloc_null,
+    input  wire [BEAT_W-1:0] lrb_alloc_beats_m1,
+    input  wire [ADDR_W-1:0] lrb_alloc_addr,
+    output wire              lrb_alloc_ready,
+    output wire [  ID_W-1:0] lrb_alloc_id,
     // read data
-    input  wire                lrb_fill_valid,
-    input  wire [     ID_W-1:0] lrb_fill_id,
-    input  wire [  DATA_W-1:0] lrb_fill_data,
-    input  wire [         1:0] lrb_fill_resp,
-    output wire                lrb_done_valid,
-    output wire [     ID_W-1:0] lrb_done_id,
-    output wire                lrb_done_err,
-    output wire [         1:0] lrb_done_resp,
-    output wire [  ADDR_W-1:0] lrb_done_addr,
+    input  wire              lrb_fill_valid,
+    input  wire [  ID_W-1:0] lrb_fill_id,
+    input  wire [DATA_W-1:0] lrb_fill_data,
+    input  wire [       1:0] lrb_fill_resp,
+    output wire              lrb_done_valid,
+    output wire [  ID_W-1:0] lrb_done_id,
+    output wire              lrb_done_err,
+    output wire [       1:0] lrb_done_resp,
+    output wire [ADDR_W-1:0] lrb_done_addr,
     // in-order beats
-    output wire                lrb_beat_valid,
-    output wire [  DATA_W-1:0] lrb_beat_data,
-    output wire                lrb_beat_off,
-    input  wire                lrb_beat_pop,
-    output wire                lrb_empty
+    output wire              lrb_beat_valid,
+    output wire [DATA_W-1:0] lrb_beat_data,
+    output wire              lrb_beat_off,
+    input  wire              lrb_beat_pop,
+    output wire              lrb_empty
 );
 
   localparam integer ROW_W = ID_W + BEAT_W;
   localparam integer ROWS = ENTRIES * BEATS;
   localparam [ID_W-1:0] LAST_ID = ENTRIES[ID_W-1:0] - 1'b1;
 
-  reg  [   ENTRIES-1:0] lrb_valid_q;
-  reg  [   ENTRIES-1:0] lrb_null_q;
-  reg  [   ENTRIES-1:0] lrb_err_q;
-  reg  [        BEAT_W:0] lrb_count_q [0:ENTRIES-1];
-  reg  [    BEAT_W-1:0] lrb_beats_m1_q[0:ENTRIES-1];
-  reg  [           1:0] lrb_resp_q [0:ENTRIES-1];
-  reg  [    ADDR_W-1:0] lrb_addr_q [0:ENTRIES-1];
-  reg  [      ID_W-1:0] lrb_head_q;
-  reg  [      ID_W-1:0] lrb_tail_q;
-  reg  [    BEAT_W-1:0] lrb_drain_beat_q;
+  reg  [ENTRIES-1:0] lrb_valid_q;
+  reg  [ENTRIES-1:0] lrb_null_q;
+  reg  [ENTRIES-1:0] lrb_err_q;
+  reg  [   BEAT_W:0] lrb_count_q      [0:ENTRIES-1];
+  reg  [ BEAT_W-1:0] lrb_beats_m1_q   [0:ENTRIES-1];
+  reg  [        1:0] lrb_resp_q       [0:ENTRIES-1];
+  reg  [ ADDR_W-1:0] lrb_addr_q       [0:ENTRIES-1];
+  reg  [   ID_W-1:0] lrb_head_q;
+  reg  [   ID_W-1:0] lrb_tail_q;
+  reg  [ BEAT_W-1:0] lrb_drain_beat_q;
 
   // read stage and output queue
-  reg                   lrb_rd_valid_q;
-  reg                   lrb_rd_off_q;
-  wire [           2:0] lrb_out_count;
-  wire                  lrb_out_push;
-  wire [  DATA_W-1:0] lrb_ram_data;
-  wire                  lrb_head_ready;
-  wire                  lrb_head_last;
-  wire                  lrb_rd_fire;
-  wire                  lrb_fill_err;
-  wire                  lrb_fill_last;
-  wire [         BEAT_W:0] lrb_fill_count;
+  reg                lrb_rd_valid_q;
+  reg                lrb_rd_off_q;
+  wire [        2:0] lrb_out_count;
+  wire               lrb_out_push;
+  wire [ DATA_W-1:0] lrb_ram_data;
+  wire               lrb_head_ready;
+  wire               lrb_head_last;
+  wire               lrb_rd_fire;
+  wire               lrb_fill_err;
+  wire               lrb_fill_last;
+  wire [   BEAT_W:0] lrb_fill_count;
 
   // allocation at the tail
   assign lrb_alloc_ready = !lrb_valid_q[lrb_tail_q];
@@ -111,14 +111,14 @@ module bv_lsu_lrb #(
     end else begin
       // allocate
       if (lrb_alloc_valid) begin
-        lrb_valid_q[lrb_tail_q]    <= 1'b1;
-        lrb_null_q[lrb_tail_q]     <= lrb_alloc_null;
-        lrb_err_q[lrb_tail_q]      <= 1'b0;
-        lrb_resp_q[lrb_tail_q]     <= 2'd0;
+        lrb_valid_q[lrb_tail_q] <= 1'b1;
+        lrb_null_q[lrb_tail_q] <= lrb_alloc_null;
+        lrb_err_q[lrb_tail_q] <= 1'b0;
+        lrb_resp_q[lrb_tail_q] <= 2'd0;
         lrb_beats_m1_q[lrb_tail_q] <= lrb_alloc_beats_m1;
         lrb_count_q[lrb_tail_q]    <= lrb_alloc_null ? {1'b0, lrb_alloc_beats_m1} + 1'b1 :
             {(BEAT_W + 1) {1'b0}};
-        lrb_tail_q                 <= lrb_tail_q == LAST_ID ? {ID_W{1'b0}} : lrb_tail_q + 1'b1;
+        lrb_tail_q <= lrb_tail_q == LAST_ID ? {ID_W{1'b0}} : lrb_tail_q + 1'b1;
       end
 
       // fill

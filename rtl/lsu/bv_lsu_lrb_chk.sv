@@ -5,18 +5,18 @@ module bv_lsu_lrb_chk #(
     parameter int ID_W = 5,
     parameter int BEAT_W = 2
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              lrb_alloc_valid,
-    input logic              lrb_alloc_ready,
-    input logic              lrb_fill_valid,
-    input logic [  ID_W-1:0] lrb_fill_id,
+    input logic               clk,
+    input logic               rst_n,
+    input logic               lrb_alloc_valid,
+    input logic               lrb_alloc_ready,
+    input logic               lrb_fill_valid,
+    input logic [   ID_W-1:0] lrb_fill_id,
     input logic [ENTRIES-1:0] lrb_valid_q,
     input logic [ENTRIES-1:0] lrb_null_q,
-    input logic [  BEAT_W:0] lrb_count_q   [ENTRIES],
-    input logic [BEAT_W-1:0] lrb_beats_m1_q[ENTRIES],
-    input logic [  ID_W-1:0] lrb_head_q,
-    input logic [  ID_W-1:0] lrb_tail_q
+    input logic [   BEAT_W:0] lrb_count_q    [ENTRIES],
+    input logic [ BEAT_W-1:0] lrb_beats_m1_q [ENTRIES],
+    input logic [   ID_W-1:0] lrb_head_q,
+    input logic [   ID_W-1:0] lrb_tail_q
 );
 
   logic in_order;
@@ -26,7 +26,7 @@ module bv_lsu_lrb_chk #(
     used = $countones(lrb_valid_q);
     in_order = 1'b1;
     for (int k = 0; k < ENTRIES; k++)
-    if (lrb_valid_q[(int'(lrb_head_q) + k) % ENTRIES] != (k < used)) in_order = 1'b0;
+    if (lrb_valid_q[(int'(lrb_head_q)+k)%ENTRIES] != (k < used)) in_order = 1'b0;
     if (used != ENTRIES && (int'(lrb_head_q) + used) % ENTRIES != int'(lrb_tail_q)) in_order = 1'b0;
   end
 
@@ -45,6 +45,4 @@ bind bv_lsu_lrb bv_lsu_lrb_chk #(
     .ENTRIES(ENTRIES),
     .ID_W   (ID_W),
     .BEAT_W (BEAT_W)
-) u_lrb_chk (
-    .*
-);
+) u_lrb_chk (.*);

@@ -64,67 +64,67 @@ module bv_lsu_probe #(
   localparam [3:0] PS_XWAIT = 4'd7;
   localparam [3:0] PS_PUSH = 4'd8;
 
-  reg  [ 3:0] ps_q;
+  reg [3:0] ps_q;
 
   // op
-  reg  [ 3:0] p_tag_q;
-  reg         p_store_q;
-  reg  [ 1:0] p_eew_q;
-  reg         p_vm_q;
-  reg         p_ff_q;
-  reg  [63:0] p_base_q;
-  reg  [ 9:0] p_vstart_q;
-  reg  [ 9:0] p_vl_q;
-  reg  [63:0] p_start_q;
-  reg  [51:0] p_last_q;
-  reg  [ 9:0] p_e1_q;
-  reg         p_page_q;
+  reg [3:0] p_tag_q;
+  reg p_store_q;
+  reg [1:0] p_eew_q;
+  reg p_vm_q;
+  reg p_ff_q;
+  reg [63:0] p_base_q;
+  reg [9:0] p_vstart_q;
+  reg [9:0] p_vl_q;
+  reg [63:0] p_start_q;
+  reg [51:0] p_last_q;
+  reg [9:0] p_e1_q;
+  reg p_page_q;
 
   // active elements per page
-  reg  [ 1:0] act_q;
-  reg  [ 9:0] first_q     [0:1];
+  reg [1:0] act_q;
+  reg [9:0] first_q[0:1];
 
   // mask scan
-  reg  [ 4:0] scan_req_q;
-  reg  [ 4:0] scan_rsp_q;
+  reg [4:0] scan_req_q;
+  reg [4:0] scan_rsp_q;
 
   // staged page queue entry and answer
-  reg  [ 1:0] push_state_q;
-  reg  [43:0] push_ppn_q;
-  reg         push_last_q;
-  reg  [ 4:0] fault_cause_q;
-  reg  [ 9:0] fault_k_q;
+  reg [1:0] push_state_q;
+  reg [43:0] push_ppn_q;
+  reg push_last_q;
+  reg [4:0] fault_cause_q;
+  reg [9:0] fault_k_q;
 
-  wire [ 1:0] uop_eew = disp_prb_uop[BV_UOP_EEW_LSB+:2];
-  wire [ 2:0] uop_unit = disp_prb_uop[BV_UOP_UNIT_LSB+:3];
-  wire [ 1:0] uop_mop = disp_prb_uop[BV_UOP_MOP_LSB+:2];
-  wire [ 4:0] uop_umop = disp_prb_uop[BV_UOP_UMOP_LSB+:5];
-  wire        prb_fire = disp_prb_valid && lsu_prb_ready;
+  wire [1:0] uop_eew = disp_prb_uop[BV_UOP_EEW_LSB+:2];
+  wire [2:0] uop_unit = disp_prb_uop[BV_UOP_UNIT_LSB+:3];
+  wire [1:0] uop_mop = disp_prb_uop[BV_UOP_MOP_LSB+:2];
+  wire [4:0] uop_umop = disp_prb_uop[BV_UOP_UMOP_LSB+:5];
+  wire prb_fire = disp_prb_valid && lsu_prb_ready;
   // verilator lint_off UNUSEDSIGNAL
   wire [63:0] uop_last = disp_prb_uop[BV_UOP_SCALAR_LSB+:64] +
       ({54'd0, disp_prb_uop[BV_UOP_VL_LSB+:BV_VL_W]} << uop_eew) - 64'd1;
   // verilator lint_on UNUSEDSIGNAL
 
   // plan
-  wire        p_two = p_start_q[63:12] != p_last_q;
+  wire p_two = p_start_q[63:12] != p_last_q;
   wire [12:0] p_room0 = 13'h1000 - {1'b0, p_start_q[11:0]};
   // Only meaningful when the op spans two pages, and then it fits ten bits
   // verilator lint_off WIDTHTRUNC
-  wire [ 9:0] p_page0_elems = p_room0 >> p_eew_q;
+  wire [9:0] p_page0_elems = p_room0 >> p_eew_q;
   // verilator lint_on WIDTHTRUNC
-  wire        p_misaligned = (p_base_q[2:0] & ((3'd1 << p_eew_q) - 3'd1)) != 3'd0;
-  wire [ 9:0] p_end0 = p_two ? p_e1_q : p_vl_q;
+  wire p_misaligned = (p_base_q[2:0] & ((3'd1 << p_eew_q) - 3'd1)) != 3'd0;
+  wire [9:0] p_end0 = p_two ? p_e1_q : p_vl_q;
 
   // mask scan of one 32-element chunk
-  wire [ 4:0] scan_last = p_vl_q[9:5] - ((p_vl_q[4:0] == 5'd0) ? 5'd1 : 5'd0);
+  wire [4:0] scan_last = p_vl_q[9:5] - ((p_vl_q[4:0] == 5'd0) ? 5'd1 : 5'd0);
   wire        scan_issue = ps_q == PS_SCAN && scan_req_q <= scan_last &&
       seq_rd_ok[{p_tag_q, 5'd0, scan_req_q[3]}];
-  reg  [31:0] scan_in0;
-  reg  [31:0] scan_in1;
-  reg  [ 4:0] scan_first0;
-  reg  [ 4:0] scan_first1;
-  reg         scan_any0;
-  reg         scan_any1;
+  reg [31:0] scan_in0;
+  reg [31:0] scan_in1;
+  reg [4:0] scan_first0;
+  reg [4:0] scan_first1;
+  reg scan_any0;
+  reg scan_any1;
   integer i;
   always @(*) begin
     scan_any0   = 1'b0;
@@ -188,33 +188,39 @@ module bv_lsu_probe #(
   assign xlt_req_store = p_store_q;
 
   // A micro-TLB hit goes into the page queue in its result cycle when there is room
-  wire        push_stop = push_state_q == LSU_SLOT_STOP;
-  wire        push_fire = ps_q == PS_PUSH && pageq_room;
-  wire        hit_push = ps_q == PS_LOOK && result_valid && result_hit && pageq_room;
-  assign pageq_push      = push_fire || hit_push;
+  wire push_stop = push_state_q == LSU_SLOT_STOP;
+  wire push_fire = ps_q == PS_PUSH && pageq_room;
+  wire hit_push = ps_q == PS_LOOK && result_valid && result_hit && pageq_room;
+  assign pageq_push = push_fire || hit_push;
   assign pageq_push_data = hit_push ? {LSU_SLOT_OK, result_ppn, page_final} :
       {push_state_q, push_ppn_q, push_last_q || push_stop};
 
   assign lsu_prb_ready = ps_q == PS_IDLE && prb_alive;
-  assign prb_idle      = ps_q == PS_IDLE;
+  assign prb_idle = ps_q == PS_IDLE;
 
-  wire [ 4:0] cause_page = p_store_q ? BV_CAUSE_STORE_PAGE : BV_CAUSE_LOAD_PAGE;
-  wire [ 4:0] cause_access = p_store_q ? BV_CAUSE_STORE_ACCESS : BV_CAUSE_LOAD_ACCESS;
-  wire [ 4:0] cause_misaligned = p_store_q ? BV_CAUSE_STORE_MISALIGNED :
-      BV_CAUSE_LOAD_MISALIGNED;
+  wire [4:0] cause_page = p_store_q ? BV_CAUSE_STORE_PAGE : BV_CAUSE_LOAD_PAGE;
+  wire [4:0] cause_access = p_store_q ? BV_CAUSE_STORE_ACCESS : BV_CAUSE_LOAD_ACCESS;
+  wire [4:0] cause_misaligned = p_store_q ? BV_CAUSE_STORE_MISALIGNED : BV_CAUSE_LOAD_MISALIGNED;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ps_q          <= PS_IDLE;
-      p_page_q      <= 1'b0;
-      act_q         <= 2'd0;
-      scan_req_q    <= 5'd0;
-      scan_rsp_q    <= 5'd0;
-      push_state_q  <= LSU_SLOT_PEND;
-      push_last_q   <= 1'b0;
-      lsu_ans_valid <= 1'b0;
-      lsu_ans_fault <= 1'b0;
-      lsu_ans_trim  <= 1'b0;
+      fault_cause_q  <= 5'd0;
+      fault_k_q      <= 10'd0;
+      lsu_ans_cause  <= 5'd0;
+      lsu_ans_tval   <= 64'd0;
+      lsu_ans_vstart <= 9'd0;
+      p_e1_q         <= 10'd0;
+      push_ppn_q     <= 44'd0;
+      ps_q           <= PS_IDLE;
+      p_page_q       <= 1'b0;
+      act_q          <= 2'd0;
+      scan_req_q     <= 5'd0;
+      scan_rsp_q     <= 5'd0;
+      push_state_q   <= LSU_SLOT_PEND;
+      push_last_q    <= 1'b0;
+      lsu_ans_valid  <= 1'b0;
+      lsu_ans_fault  <= 1'b0;
+      lsu_ans_trim   <= 1'b0;
     end else begin
       lsu_ans_valid <= 1'b0;
       case (ps_q)
@@ -354,17 +360,17 @@ module bv_lsu_probe #(
   // Op fields
   always @(posedge clk) begin
     if (prb_fire) begin
-      p_tag_q    <= disp_prb_tag;
-      p_store_q  <= uop_unit == BV_UNIT_ST;
-      p_eew_q    <= uop_eew;
-      p_vm_q     <= disp_prb_uop[BV_UOP_VM_BIT];
-      p_ff_q     <= uop_unit == BV_UNIT_LD && uop_mop == BV_MOP_UNIT && uop_umop == BV_UMOP_FF;
-      p_base_q   <= disp_prb_uop[BV_UOP_SCALAR_LSB+:64];
+      p_tag_q <= disp_prb_tag;
+      p_store_q <= uop_unit == BV_UNIT_ST;
+      p_eew_q <= uop_eew;
+      p_vm_q <= disp_prb_uop[BV_UOP_VM_BIT];
+      p_ff_q <= uop_unit == BV_UNIT_LD && uop_mop == BV_MOP_UNIT && uop_umop == BV_UMOP_FF;
+      p_base_q <= disp_prb_uop[BV_UOP_SCALAR_LSB+:64];
       p_vstart_q <= {1'b0, disp_prb_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]};
-      p_vl_q     <= disp_prb_uop[BV_UOP_VL_LSB+:BV_VL_W];
+      p_vl_q <= disp_prb_uop[BV_UOP_VL_LSB+:BV_VL_W];
       p_start_q  <= disp_prb_uop[BV_UOP_SCALAR_LSB+:64] +
           ({55'd0, disp_prb_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]} << uop_eew);
-      p_last_q   <= uop_last[63:12];
+      p_last_q <= uop_last[63:12];
     end
   end
 

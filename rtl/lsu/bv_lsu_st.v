@@ -9,69 +9,69 @@
 module bv_lsu_st #(
     parameter integer UOP_W = 330
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
+    input  wire             clk,
+    input  wire             rst_n,
     // launch
-    input  wire              st_launch_valid,
-    input  wire [ UOP_W-1:0] st_launch_uop,
-    input  wire [       3:0] st_launch_tag,
-    output wire              st_launch_ready,
-    output wire [       2:0] st_launch_entry,
+    input  wire             st_launch_valid,
+    input  wire [UOP_W-1:0] st_launch_uop,
+    input  wire [      3:0] st_launch_tag,
+    output wire             st_launch_ready,
+    output wire [      2:0] st_launch_entry,
     // page slots
-    input  wire              st_slot_valid,
-    input  wire [       2:0] st_slot_entry,
-    input  wire              st_slot_page,
-    input  wire [       1:0] st_slot_state,
-    input  wire [      43:0] st_slot_ppn,
+    input  wire             st_slot_valid,
+    input  wire [      2:0] st_slot_entry,
+    input  wire             st_slot_page,
+    input  wire [      1:0] st_slot_state,
+    input  wire [     43:0] st_slot_ppn,
     // load side
-    input  wire [       7:0] ld_live,
-    input  wire [       7:0] ld_recv,
-    input  wire [      15:0] ld_piece_valid,
-    input  wire [ 16*44-1:0] ld_piece_ppn,
-    input  wire [ 16*12-1:0] ld_piece_lo,
-    input  wire [ 16*12-1:0] ld_piece_hi,
+    input  wire [      7:0] ld_live,
+    input  wire [      7:0] ld_recv,
+    input  wire [     15:0] ld_piece_valid,
+    input  wire [16*44-1:0] ld_piece_ppn,
+    input  wire [16*12-1:0] ld_piece_lo,
+    input  wire [16*12-1:0] ld_piece_hi,
     // store side for the load pipe
-    output wire [       7:0] st_live,
-    output reg  [       7:0] st_retire,
-    output wire [      15:0] st_piece_valid,
-    output wire [ 16*44-1:0] st_piece_ppn,
-    output wire [ 16*12-1:0] st_piece_lo,
-    output wire [ 16*12-1:0] st_piece_hi,
-    output wire              st_dist_valid,
-    output wire [      43:0] st_dist_ppn,
-    output wire [      11:0] st_dist_lo,
-    output wire [      11:0] st_dist_hi,
+    output wire [      7:0] st_live,
+    output reg  [      7:0] st_retire,
+    output wire [     15:0] st_piece_valid,
+    output wire [16*44-1:0] st_piece_ppn,
+    output wire [16*12-1:0] st_piece_lo,
+    output wire [16*12-1:0] st_piece_hi,
+    output wire             st_dist_valid,
+    output wire [     43:0] st_dist_ppn,
+    output wire [     11:0] st_dist_lo,
+    output wire [     11:0] st_dist_hi,
     // register file
-    input  wire [    1023:0] seq_rd_ok,
-    output wire              st_rd_valid,
-    output wire [       5:0] st_rd_slice,
-    output wire [       3:0] st_rd_tag,
-    output wire              st_rd_mask_en,
-    output wire [       8:0] st_rd_mask_idx,
-    input  wire              st_rd_grant,
-    input  wire              st_rd_data_valid,
-    input  wire [     255:0] st_rd_data,
-    input  wire [      31:0] st_rd_mask,
-    output wire              st_rdb_valid,
-    output wire [       3:0] st_rdb_tag,
-    output wire [      63:0] st_rdb_slices,
-    output wire              st_cmp_valid,
-    output wire [       3:0] st_cmp_tag,
+    input  wire [   1023:0] seq_rd_ok,
+    output wire             st_rd_valid,
+    output wire [      5:0] st_rd_slice,
+    output wire [      3:0] st_rd_tag,
+    output wire             st_rd_mask_en,
+    output wire [      8:0] st_rd_mask_idx,
+    input  wire             st_rd_grant,
+    input  wire             st_rd_data_valid,
+    input  wire [    255:0] st_rd_data,
+    input  wire [     31:0] st_rd_mask,
+    output wire             st_rdb_valid,
+    output wire [      3:0] st_rdb_tag,
+    output wire [     63:0] st_rdb_slices,
+    output wire             st_cmp_valid,
+    output wire [      3:0] st_cmp_tag,
     // write address, data and response
-    output wire              st_aw_valid,
-    input  wire              st_aw_ready,
-    output wire [      55:0] st_aw_addr,
-    output wire [       7:0] st_aw_len,
-    output wire              st_w_valid,
-    input  wire              st_w_ready,
-    output wire [     255:0] st_w_data,
-    output wire [      31:0] st_w_strb,
-    input  wire              st_b_valid,
-    input  wire [       1:0] st_b_resp,
-    output wire              st_err_valid,
-    output wire [       1:0] st_err_resp,
-    output wire [      55:0] st_err_addr,
-    output wire              st_idle
+    output wire             st_aw_valid,
+    input  wire             st_aw_ready,
+    output wire [     55:0] st_aw_addr,
+    output wire [      7:0] st_aw_len,
+    output wire             st_w_valid,
+    input  wire             st_w_ready,
+    output wire [    255:0] st_w_data,
+    output wire [     31:0] st_w_strb,
+    input  wire             st_b_valid,
+    input  wire [      1:0] st_b_resp,
+    output wire             st_err_valid,
+    output wire [      1:0] st_err_resp,
+    output wire [     55:0] st_err_addr,
+    output wire             st_idle
 );
 
   `include "bv_defs.vh"
@@ -79,64 +79,64 @@ module bv_lsu_st #(
   `include "bv_lsu_defs.vh"
 
   // Op queue
-  reg  [       7:0] op_valid_q;
-  reg  [       3:0] op_tag_q        [0:7];
-  reg  [       4:0] op_vd_q         [0:7];
-  reg  [       1:0] op_eew_q        [0:7];
-  reg  [       7:0] op_vm_q;
-  reg  [       9:0] op_lo_q         [0:7];
-  reg  [       9:0] op_bytes_q      [0:7];
-  reg  [      11:0] op_start_q      [0:7];
-  reg  [      11:0] op_end_q        [0:7];
-  reg  [       7:0] op_two_q;
-  reg  [       4:0] op_rot_q        [0:7];
-  reg  [       1:0] op_slot_q       [0:15];
-  reg  [      43:0] op_ppn_q        [0:15];
-  reg  [       7:0] op_older_q      [0:7];
-  reg  [       7:0] op_data_done_q;
-  reg  [       7:0] op_gen_q;
-  reg  [       2:0] op_pushed_q     [0:7];
-  reg  [       2:0] op_closed_q     [0:7];
-  reg  [       2:0] op_pend_q       [0:7];
-  reg  [       2:0] op_tail_q;
-  reg  [       2:0] op_head_q;
+  reg  [            7:0] op_valid_q;
+  reg  [            3:0] op_tag_q                                                      [ 0:7];
+  reg  [            4:0] op_vd_q                                                       [ 0:7];
+  reg  [            1:0] op_eew_q                                                      [ 0:7];
+  reg  [            7:0] op_vm_q;
+  reg  [            9:0] op_lo_q                                                       [ 0:7];
+  reg  [            9:0] op_bytes_q                                                    [ 0:7];
+  reg  [           11:0] op_start_q                                                    [ 0:7];
+  reg  [           11:0] op_end_q                                                      [ 0:7];
+  reg  [            7:0] op_two_q;
+  reg  [            4:0] op_rot_q                                                      [ 0:7];
+  reg  [            1:0] op_slot_q                                                     [0:15];
+  reg  [           43:0] op_ppn_q                                                      [0:15];
+  reg  [            7:0] op_older_q                                                    [ 0:7];
+  reg  [            7:0] op_data_done_q;
+  reg  [            7:0] op_gen_q;
+  reg  [            2:0] op_pushed_q                                                   [ 0:7];
+  reg  [            2:0] op_closed_q                                                   [ 0:7];
+  reg  [            2:0] op_pend_q                                                     [ 0:7];
+  reg  [            2:0] op_tail_q;
+  reg  [            2:0] op_head_q;
 
   // data reader
-  reg  [       2:0] rd_ptr_q;
-  reg               rd_active_q;
-  reg  [       3:0] rd_j_q;
-  reg  [       2:0] rd_inflight_q;
-  reg               rdb_valid_q;
-  reg  [       3:0] rdb_tag_q;
-  reg  [       5:0] rdb_slice_q;
-  reg               cmp_stage_q;
-  reg  [       3:0] cmp_stage_tag_q;
-  reg               cmp_valid_q;
-  reg  [       3:0] cmp_tag_q;
+  reg  [            2:0] rd_ptr_q;
+  reg                    rd_active_q;
+  reg  [            3:0] rd_j_q;
+  reg  [            2:0] rd_inflight_q;
+  reg                    rdb_valid_q;
+  reg  [            3:0] rdb_tag_q;
+  reg  [            5:0] rdb_slice_q;
+  reg                    cmp_stage_q;
+  reg  [            3:0] cmp_stage_tag_q;
+  reg                    cmp_valid_q;
+  reg  [            3:0] cmp_tag_q;
 
   // assembler
-  reg  [       2:0] asm_ptr_q;
-  reg               asm_active_q;
-  reg  [       4:0] asm_s_q;
-  reg  [     255:0] asm_prev_q;
-  reg  [      31:0] asm_prev_strb_q;
+  reg  [            2:0] asm_ptr_q;
+  reg                    asm_active_q;
+  reg  [            4:0] asm_s_q;
+  reg  [          255:0] asm_prev_q;
+  reg  [           31:0] asm_prev_strb_q;
 
   // address generator and write data
-  reg  [       2:0] aw_ptr_q;
-  reg  [       9:0] aw_off_q;
-  reg  [       2:0] w_count_q;
+  reg  [            2:0] aw_ptr_q;
+  reg  [            9:0] aw_off_q;
+  reg  [            2:0] w_count_q;
 
   // launch fields
-  wire [       1:0] launch_eew = st_launch_uop[BV_UOP_EEW_LSB+:2];
-  wire [ BV_VL_W-1:0] launch_vl = st_launch_uop[BV_UOP_VL_LSB+:BV_VL_W];
+  wire [            1:0] launch_eew = st_launch_uop[BV_UOP_EEW_LSB+:2];
+  wire [    BV_VL_W-1:0] launch_vl = st_launch_uop[BV_UOP_VL_LSB+:BV_VL_W];
   wire [BV_VSTART_W-1:0] launch_vstart = st_launch_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W];
-  wire [      11:0] launch_base = st_launch_uop[BV_UOP_SCALAR_LSB+:12];
-  wire [      12:0] launch_lo = {4'd0, launch_vstart} << launch_eew;
-  wire [      12:0] launch_hi = {3'd0, launch_vl} << launch_eew;
-  wire [      12:0] launch_bytes = launch_hi - launch_lo;
-  wire [      11:0] launch_start = launch_base[11:0] + launch_lo[11:0];
-  wire [      12:0] launch_last = {1'b0, launch_start} + launch_bytes - 13'd1;
-  wire              launch_fire = st_launch_valid && st_launch_ready;
+  wire [           11:0] launch_base = st_launch_uop[BV_UOP_SCALAR_LSB+:12];
+  wire [           12:0] launch_lo = {4'd0, launch_vstart} << launch_eew;
+  wire [           12:0] launch_hi = {3'd0, launch_vl} << launch_eew;
+  wire [           12:0] launch_bytes = launch_hi - launch_lo;
+  wire [           11:0] launch_start = launch_base[11:0] + launch_lo[11:0];
+  wire [           12:0] launch_last = {1'b0, launch_start} + launch_bytes - 13'd1;
+  wire                   launch_fire = st_launch_valid && st_launch_ready;
 
   function automatic overlap;
     input [43:0] ppn_a;
@@ -151,63 +151,63 @@ module bv_lsu_st #(
   endfunction
 
   // Data reader
-  wire [       2:0] rd_e = rd_ptr_q;
-  wire              rd_run = op_valid_q[rd_e] && !op_data_done_q[rd_e];
+  wire [  2:0] rd_e = rd_ptr_q;
+  wire         rd_run = op_valid_q[rd_e] && !op_data_done_q[rd_e];
   // offset arithmetic and shifters keep only the low bits
   // verilator lint_off UNUSEDSIGNAL
-  wire [      10:0] rd_last_byte = {1'b0, op_lo_q[rd_e]} + {1'b0, op_bytes_q[rd_e]} - 11'd1;
+  wire [ 10:0] rd_last_byte = {1'b0, op_lo_q[rd_e]} + {1'b0, op_bytes_q[rd_e]} - 11'd1;
   // verilator lint_on UNUSEDSIGNAL
-  wire [       3:0] rd_j = rd_active_q ? rd_j_q : op_lo_q[rd_e][8:5];
-  wire              rd_final = rd_j == rd_last_byte[8:5];
-  wire [       5:0] rd_slice = {op_vd_q[rd_e], 1'b0} + {2'd0, rd_j};
-  wire              data_valid;
-  wire [     287:0] data_head;
-  wire [       2:0] data_count;
-  wire              rd_credit = ({1'b0, data_count} + {1'b0, rd_inflight_q}) < 4'd4;
-  wire              rd_fire = st_rd_valid && st_rd_grant;
+  wire [  3:0] rd_j = rd_active_q ? rd_j_q : op_lo_q[rd_e][8:5];
+  wire         rd_final = rd_j == rd_last_byte[8:5];
+  wire [  5:0] rd_slice = {op_vd_q[rd_e], 1'b0} + {2'd0, rd_j};
+  wire         data_valid;
+  wire [287:0] data_head;
+  wire [  2:0] data_count;
+  wire         rd_credit = ({1'b0, data_count} + {1'b0, rd_inflight_q}) < 4'd4;
+  wire         rd_fire = st_rd_valid && st_rd_grant;
 
   // Mask bits come from v0, so a masked read also waits for the v0 slice that holds them
-  wire [       8:0] rd_mask_idx = {rd_j, 5'd0} >> op_eew_q[rd_e];
-  wire              rd_mask_ok = op_vm_q[rd_e] || seq_rd_ok[{op_tag_q[rd_e], 5'd0, rd_mask_idx[8]}];
+  wire [  8:0] rd_mask_idx = {rd_j, 5'd0} >> op_eew_q[rd_e];
+  wire         rd_mask_ok = op_vm_q[rd_e] || seq_rd_ok[{op_tag_q[rd_e], 5'd0, rd_mask_idx[8]}];
 
-  assign st_rd_valid    = rd_run && rd_credit && seq_rd_ok[{op_tag_q[rd_e], rd_slice}] && rd_mask_ok;
-  assign st_rd_slice    = rd_slice;
-  assign st_rd_tag      = op_tag_q[rd_e];
-  assign st_rd_mask_en  = !op_vm_q[rd_e];
+  assign st_rd_valid = rd_run && rd_credit && seq_rd_ok[{op_tag_q[rd_e], rd_slice}] && rd_mask_ok;
+  assign st_rd_slice = rd_slice;
+  assign st_rd_tag = op_tag_q[rd_e];
+  assign st_rd_mask_en = !op_vm_q[rd_e];
   assign st_rd_mask_idx = rd_mask_idx;
 
   // Assembler
-  wire [       2:0] asm_e = asm_ptr_q;
-  wire [      10:0] asm_last_byte = {1'b0, op_lo_q[asm_e]} + {1'b0, op_bytes_q[asm_e]} - 11'd1;
-  wire [       4:0] asm_jlast = {1'b0, asm_last_byte[8:5]};
+  wire    [  2:0] asm_e = asm_ptr_q;
+  wire    [ 10:0] asm_last_byte = {1'b0, op_lo_q[asm_e]} + {1'b0, op_bytes_q[asm_e]} - 11'd1;
+  wire    [  4:0] asm_jlast = {1'b0, asm_last_byte[8:5]};
   // verilator lint_off UNUSEDSIGNAL
-  wire [      10:0] asm_rot_lo = {6'd0, op_rot_q[asm_e]} + {1'b0, op_lo_q[asm_e]};
-  wire [      10:0] asm_rot_last = {6'd0, op_rot_q[asm_e]} + asm_last_byte;
+  wire    [ 10:0] asm_rot_lo = {6'd0, op_rot_q[asm_e]} + {1'b0, op_lo_q[asm_e]};
+  wire    [ 10:0] asm_rot_last = {6'd0, op_rot_q[asm_e]} + asm_last_byte;
   // verilator lint_on UNUSEDSIGNAL
-  wire [       4:0] asm_first_beat = asm_rot_lo[9:5];
-  wire [       4:0] asm_last_beat = asm_rot_last[9:5];
-  wire              asm_run = op_valid_q[asm_e];
-  wire [       4:0] asm_s = asm_active_q ? asm_s_q : {1'b0, op_lo_q[asm_e][8:5]};
-  wire              asm_tail = asm_s > asm_jlast;
-  wire              asm_emit = asm_tail || asm_s >= asm_first_beat;
-  wire [      31:0] asm_prev_strb = asm_active_q ? asm_prev_strb_q : 32'd0;
-  wire [      10:0] asm_slice_base = {1'b0, asm_s, 5'd0};
-  wire              beat_room;
-  reg  [      31:0] asm_cur_strb;
-  reg  [      31:0] asm_mask_bytes;
-  wire [     255:0] asm_cur_data = asm_tail ? 256'd0 : data_head[255:0];
-  wire [      31:0] asm_mask = data_head[287:256];
-  wire [     511:0] asm_pair = {asm_cur_data, asm_prev_q};
-  wire [      63:0] asm_pair_strb = {asm_tail ? 32'd0 : asm_cur_strb, asm_prev_strb};
-  wire [       5:0] asm_shift = 6'd32 - {1'b0, op_rot_q[asm_e]};
+  wire    [  4:0] asm_first_beat = asm_rot_lo[9:5];
+  wire    [  4:0] asm_last_beat = asm_rot_last[9:5];
+  wire            asm_run = op_valid_q[asm_e];
+  wire    [  4:0] asm_s = asm_active_q ? asm_s_q : {1'b0, op_lo_q[asm_e][8:5]};
+  wire            asm_tail = asm_s > asm_jlast;
+  wire            asm_emit = asm_tail || asm_s >= asm_first_beat;
+  wire    [ 31:0] asm_prev_strb = asm_active_q ? asm_prev_strb_q : 32'd0;
+  wire    [ 10:0] asm_slice_base = {1'b0, asm_s, 5'd0};
+  wire            beat_room;
+  reg     [ 31:0] asm_cur_strb;
+  reg     [ 31:0] asm_mask_bytes;
+  wire    [255:0] asm_cur_data = asm_tail ? 256'd0 : data_head[255:0];
+  wire    [ 31:0] asm_mask = data_head[287:256];
+  wire    [511:0] asm_pair = {asm_cur_data, asm_prev_q};
+  wire    [ 63:0] asm_pair_strb = {asm_tail ? 32'd0 : asm_cur_strb, asm_prev_strb};
+  wire    [  5:0] asm_shift = 6'd32 - {1'b0, op_rot_q[asm_e]};
   // verilator lint_off UNUSEDSIGNAL
-  wire [     511:0] asm_beat_wide = asm_pair >> {asm_shift, 3'd0};
-  wire [      63:0] asm_strb_wide = asm_pair_strb >> asm_shift;
+  wire    [511:0] asm_beat_wide = asm_pair >> {asm_shift, 3'd0};
+  wire    [ 63:0] asm_strb_wide = asm_pair_strb >> asm_shift;
   // verilator lint_on UNUSEDSIGNAL
-  wire              asm_done_now = asm_tail || (asm_s == asm_jlast && asm_last_beat == asm_jlast);
-  wire              asm_fire = asm_run && (asm_tail || data_valid) && (!asm_emit || beat_room);
+  wire            asm_done_now = asm_tail || (asm_s == asm_jlast && asm_last_beat == asm_jlast);
+  wire            asm_fire = asm_run && (asm_tail || data_valid) && (!asm_emit || beat_room);
 
-  integer b;
+  integer         b;
   always @(*) begin
     for (b = 0; b < 32; b = b + 1) begin
       case (op_eew_q[asm_e])
@@ -223,30 +223,30 @@ module bv_lsu_st #(
   end
 
   // Address generator
-  wire [       2:0] aw_e = aw_ptr_q;
-  wire              aw_run = op_valid_q[aw_e] && !op_gen_q[aw_e];
-  wire [      12:0] aw_va = {1'b0, op_start_q[aw_e]} + {3'd0, aw_off_q};
-  wire              aw_page = aw_va[12];
-  wire [       1:0] aw_slot0 = op_slot_q[{aw_e, 1'b0}];
-  wire [       1:0] aw_slot = aw_slot0 == LSU_SLOT_STOP ? LSU_SLOT_STOP : op_slot_q[{aw_e, aw_page}];
-  wire [      43:0] aw_ppn = op_ppn_q[{aw_e, aw_page}];
-  wire [      12:0] aw_op_stop = {1'b0, op_start_q[aw_e]} + {3'd0, op_bytes_q[aw_e]};
-  wire [      13:0] aw_blk_stop = {1'b0, aw_va[12:8] + 5'd1, 8'd0};
-  wire [      12:0] aw_req_stop = aw_blk_stop < {1'b0, aw_op_stop} ? aw_blk_stop[12:0] : aw_op_stop;
-  wire [      12:0] aw_req_last = aw_req_stop - 13'd1;
-  wire [       7:0] aw_beats_m1 = aw_req_last[12:5] - aw_va[12:5];
-  wire              aw_final = aw_req_stop == aw_op_stop;
-  wire              aw_skip = aw_slot == LSU_SLOT_SKIP || aw_slot == LSU_SLOT_STOP;
-  reg  [       7:0] aw_ld_match;
-  wire              aw_hazard = |(op_older_q[aw_e] & aw_ld_match);
-  wire [       4:0] burst_count;
-  wire [       4:0] resp_count;
-  wire              burst_room = burst_count < 5'd4;
-  wire              resp_room = resp_count < 5'd16;
+  wire [2:0] aw_e = aw_ptr_q;
+  wire aw_run = op_valid_q[aw_e] && !op_gen_q[aw_e];
+  wire [12:0] aw_va = {1'b0, op_start_q[aw_e]} + {3'd0, aw_off_q};
+  wire aw_page = aw_va[12];
+  wire [1:0] aw_slot0 = op_slot_q[{aw_e, 1'b0}];
+  wire [1:0] aw_slot = aw_slot0 == LSU_SLOT_STOP ? LSU_SLOT_STOP : op_slot_q[{aw_e, aw_page}];
+  wire [43:0] aw_ppn = op_ppn_q[{aw_e, aw_page}];
+  wire [12:0] aw_op_stop = {1'b0, op_start_q[aw_e]} + {3'd0, op_bytes_q[aw_e]};
+  wire [13:0] aw_blk_stop = {1'b0, aw_va[12:8] + 5'd1, 8'd0};
+  wire [12:0] aw_req_stop = aw_blk_stop < {1'b0, aw_op_stop} ? aw_blk_stop[12:0] : aw_op_stop;
+  wire [12:0] aw_req_last = aw_req_stop - 13'd1;
+  wire [7:0] aw_beats_m1 = aw_req_last[12:5] - aw_va[12:5];
+  wire aw_final = aw_req_stop == aw_op_stop;
+  wire aw_skip = aw_slot == LSU_SLOT_SKIP || aw_slot == LSU_SLOT_STOP;
+  reg [7:0] aw_ld_match;
+  wire aw_hazard = |(op_older_q[aw_e] & aw_ld_match);
+  wire [4:0] burst_count;
+  wire [4:0] resp_count;
+  wire burst_room = burst_count < 5'd4;
+  wire resp_room = resp_count < 5'd16;
   wire              aw_write = aw_run && aw_slot == LSU_SLOT_OK && burst_room && resp_room &&
       !aw_hazard && st_aw_ready;
-  wire              aw_drop = aw_run && aw_skip && burst_room;
-  wire              aw_step = aw_write || aw_drop;
+  wire aw_drop = aw_run && aw_skip && burst_room;
+  wire aw_step = aw_write || aw_drop;
 
   integer l;
   always @(*) begin
@@ -270,18 +270,18 @@ module bv_lsu_st #(
   assign st_aw_len   = aw_beats_m1;
 
   // Write data
-  wire              burst_valid;
-  wire [       6:0] burst_head;
-  wire [       2:0] w_beats_m1 = burst_head[6:4];
-  wire              w_skip = burst_head[3];
-  wire [       2:0] w_entry = burst_head[2:0];
-  wire              beat_valid;
-  wire [     287:0] beat_head;
-  wire [       2:0] beat_count;
-  wire              w_last = w_count_q == w_beats_m1;
-  wire              w_fire = st_w_valid && st_w_ready;
-  wire              w_drop = burst_valid && w_skip && beat_valid;
-  wire              w_beat_done = w_fire || w_drop;
+  wire         burst_valid;
+  wire [  6:0] burst_head;
+  wire [  2:0] w_beats_m1 = burst_head[6:4];
+  wire         w_skip = burst_head[3];
+  wire [  2:0] w_entry = burst_head[2:0];
+  wire         beat_valid;
+  wire [287:0] beat_head;
+  wire [  2:0] beat_count;
+  wire         w_last = w_count_q == w_beats_m1;
+  wire         w_fire = st_w_valid && st_w_ready;
+  wire         w_drop = burst_valid && w_skip && beat_valid;
+  wire         w_beat_done = w_fire || w_drop;
 
   assign beat_room  = beat_count < 3'd2;
   assign st_w_valid = burst_valid && !w_skip && beat_valid;
@@ -289,16 +289,16 @@ module bv_lsu_st #(
   assign st_w_strb  = beat_head[287:256];
 
   // Write responses
-  wire              resp_valid;
-  wire [      58:0] resp_head;
-  wire [       2:0] resp_entry = resp_head[58:56];
+  wire        resp_valid;
+  wire [58:0] resp_head;
+  wire [ 2:0] resp_entry = resp_head[58:56];
 
   assign st_err_valid = st_b_valid && resp_valid && st_b_resp[1];
   assign st_err_resp  = st_b_resp;
   assign st_err_addr  = resp_head[55:0];
 
   // Retire in order
-  wire [       2:0] ret_e = op_head_q;
+  wire [2:0] ret_e = op_head_q;
   wire              ret_fire = op_valid_q[ret_e] && op_gen_q[ret_e] && op_data_done_q[ret_e] &&
       op_closed_q[ret_e] == op_pushed_q[ret_e] && op_pend_q[ret_e] == 3'd0 &&
       !(asm_e == ret_e && asm_active_q);
@@ -332,6 +332,10 @@ module bv_lsu_st #(
   integer e;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cmp_stage_tag_q <= 4'd0;
+      cmp_tag_q       <= 4'd0;
+      rdb_slice_q     <= 6'd0;
+      rdb_tag_q       <= 4'd0;
       op_valid_q      <= 8'd0;
       op_data_done_q  <= 8'd0;
       op_gen_q        <= 8'd0;

@@ -22,22 +22,22 @@ module bv_lsu_utlb (
 
   localparam integer ENTRIES = 16;
 
-  reg  [ENTRIES-1:0] tlb_valid_q;
-  reg  [       51:0] tlb_vpn_q    [0:ENTRIES-1];
-  reg  [ENTRIES-1:0] tlb_store_q;
-  reg  [       43:0] tlb_ppn_q    [0:ENTRIES-1];
-  reg  [        3:0] tlb_victim_q;
+  reg     [ENTRIES-1:0] tlb_valid_q;
+  reg     [       51:0] tlb_vpn_q      [0:ENTRIES-1];
+  reg     [ENTRIES-1:0] tlb_store_q;
+  reg     [       43:0] tlb_ppn_q      [0:ENTRIES-1];
+  reg     [        3:0] tlb_victim_q;
 
   // lookup register
-  reg                lookup_valid_q;
-  reg  [       51:0] lookup_vpn_q;
-  reg                lookup_store_q;
+  reg                   lookup_valid_q;
+  reg     [       51:0] lookup_vpn_q;
+  reg                   lookup_store_q;
 
-  reg  [ENTRIES-1:0] tlb_match;
-  reg  [       43:0] tlb_match_ppn;
+  reg     [ENTRIES-1:0] tlb_match;
+  reg     [       43:0] tlb_match_ppn;
 
   // Compare stage
-  integer i;
+  integer               i;
   always @(*) begin
     tlb_match_ppn = 44'd0;
     for (i = 0; i < ENTRIES; i = i + 1) begin
