@@ -515,7 +515,7 @@ package bv_ref_pkg;
         if (nf * fregs > 8 || vd + nf * fregs > 32) ill = 1;
         if (!is_store && !vm && vd == 0) ill = 1;
         if (!is_store && (mop == BV_MOP_INDEX_UNORD || mop == BV_MOP_INDEX_ORD)) begin
-          if (nf > 1) chk_no_ovl(vd, $clog2(nf * fregs), vs2, idx_emul);
+          if (nf > 1 && overlap(vd, nf * fregs, vs2, nregs(idx_emul))) ill = 1;
           else chk_ovl(vd, data_emul, data_log, vs2, idx_emul, idx_log);
         end
         if (ill) return;
@@ -1731,6 +1731,11 @@ package bv_ref_pkg;
       endcase
       if (!fp_ok(fp_log)) ill = 1;
       if ((op == 4 || op == 5) && !(fp_ok(sew_log) && fp_ok(sew_log + 1))) ill = 1;
+      // Trimmed builds drop 64-bit and 16-bit integer conversion widths with FP64 and FP16
+      if (kind != 0 && (op == 0 || op == 1 || op == 6 || op == 7) && dst_eb > 1 &&
+          !fp_ok($clog2(dst_eb)))
+        ill = 1;
+      if (kind != 0 && (op == 2 || op == 3) && src_eb > 1 && !fp_ok($clog2(src_eb))) ill = 1;
 
       case (kind)
         1: begin
