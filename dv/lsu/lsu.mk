@@ -1,7 +1,8 @@
 # bv_lsu unit testbench
 LSU_DIR := $(BUILD_DIR)/lsu/tb
 LSU_SRC := -f rtl/lsu/bv_lsu.f $(wildcard rtl/lsu/*_chk.sv) dv/lsu/tb_lsu_axi_mem.sv dv/lsu/tb_lsu.sv
-LSU_SEED ?= 1
+# Seeds 6 and 8 found the kept-beat drain fault
+LSU_SEEDS ?= 0 6 8
 
 .PHONY: test-lsu
 
@@ -11,5 +12,10 @@ test-lsu:
 	  --x-assign unique --x-initial unique +incdir+rtl/include +incdir+dv/lsu $(LSU_SRC) \
 	  --top-module tb_lsu -Mdir $(LSU_DIR) -o tb_lsu >$(LSU_DIR)/build.log 2>&1 || \
 	  { cat $(LSU_DIR)/build.log; echo "FAIL lsu/build"; echo "lsu: 0 passed, 1 failed"; exit 1; }
-	@$(LSU_DIR)/tb_lsu +verilator+rand+reset+2 +verilator+seed+$(LSU_SEED) | tee $(LSU_DIR)/run.log
-	@grep -qE '^lsu: [0-9]+ passed, 0 failed' $(LSU_DIR)/run.log
+	@pass=0; fail=0; for s in $(LSU_SEEDS); do \
+	  $(LSU_DIR)/tb_lsu +verilator+rand+reset+2 +seed=$$s >$(LSU_DIR)/run_$$s.log 2>&1; \
+	  grep -E '^(FAIL|figure:)' $(LSU_DIR)/run_$$s.log | sed "s/^FAIL lsu\//FAIL lsu\/seed$$s\//"; \
+	  line=$$(grep -E '^lsu: [0-9]+ passed' $(LSU_DIR)/run_$$s.log); \
+	  if [ -z "$$line" ]; then echo "FAIL lsu/seed$$s/run"; fail=$$((fail + 1)); continue; fi; \
+	  pass=$$((pass + $$(echo $$line | awk '{print $$2}'))); fail=$$((fail + $$(echo $$line | awk '{print $$4}'))); \
+	done; echo "lsu: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]

@@ -172,6 +172,7 @@ module tb_lsu;
   string test_name;
   int passed;
   int failed;
+  int seed_offset = 0;
 
   // knobs
   int unsigned grant_pct;
@@ -694,13 +695,10 @@ module tb_lsu;
         D_ANS: begin
           if (lsu_ans_valid && debug)
             $display(
-                "%0t answer op %0d fault %0d trim %0d k %0d",
-                $time,
-                cur_op,
-                lsu_ans_fault,
-                lsu_ans_trim,
-                lsu_ans_vstart
-            );
+                "%0t answer op %0d fault %0d trim %0d k %0d: store %0d eew %0d v%0d base %h vl %0d vstart %0d vm %0d",
+                $time, cur_op, lsu_ans_fault, lsu_ans_trim, lsu_ans_vstart, ops[cur_op].it.store,
+                ops[cur_op].it.eew, ops[cur_op].it.vd, ops[cur_op].it.base, ops[cur_op].it.vl,
+                ops[cur_op].it.vstart, ops[cur_op].it.vm);
           if (lsu_ans_valid) begin
             automatic item_t it = ops[cur_op].it;
             ops[cur_op].trim = lsu_ans_trim;
@@ -870,7 +868,8 @@ module tb_lsu;
   task automatic begin_test(string name, int seed);
     test_name   = name;
     test_errors = 0;
-    void'($urandom(seed));
+    void'($value$plusargs("seed=%d", seed_offset));
+    void'($urandom(seed + 1000 * seed_offset));
     defaults();
     clear_state();
     reset_all();

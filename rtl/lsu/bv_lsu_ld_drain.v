@@ -119,7 +119,10 @@ module bv_lsu_ld_drain (
   wire            lo_in_prev = cur_prev_ok && cur_prev_idx == {1'b0, cur_j};
   wire            pop_lo = need_lo && !lo_in_prev;
   wire            prime = pop_lo && need_hi;
-  wire            emit_pop = pop_lo || need_hi;
+  // A load whose first active byte lies in the high part of its first slice may
+  // find that high beat already in the register, taken as the kept beat
+  wire            hi_in_prev = cur_prev_ok && cur_prev_idx == {1'b0, cur_j} + 5'd1;
+  wire            emit_pop = pop_lo || (need_hi && !hi_in_prev);
   wire            wr_free = !wr_valid_q || (dr_wr_valid && dr_wr_grant);
   wire            mask_ok = d_vm || mask_valid;
   wire            do_prime = run && prime && beat_valid;
@@ -130,7 +133,9 @@ module bv_lsu_ld_drain (
   wire    [255:0] lo_data = lo_in_prev ? dr_prev_q : beat_data;
   wire            lo_off = lo_in_prev ? dr_prev_off_q : beat_off;
   // verilator lint_off UNUSEDSIGNAL
-  wire    [511:0] pair = {beat_data, lo_data} >> {d_rot, 3'd0};
+  wire    [255:0] hi_data = hi_in_prev ? dr_prev_q : beat_data;
+  wire            hi_off = hi_in_prev ? dr_prev_off_q : beat_off;
+  wire    [511:0] pair = {hi_data, lo_data} >> {d_rot, 3'd0};
   // verilator lint_on UNUSEDSIGNAL
   reg     [ 31:0] slice_be;
   reg     [ 31:0] mask_bytes;
@@ -145,7 +150,7 @@ module bv_lsu_ld_drain (
       endcase
       slice_be[b] = (slice_base + b[10:0]) >= {1'b0, d_lo} && (slice_base + b[10:0]) < d_hi &&
           (d_vm || mask_bytes[b]) &&
-          ((b[5:0] < 6'd32 - {1'b0, d_rot}) ? !lo_off : !beat_off);
+          ((b[5:0] < 6'd32 - {1'b0, d_rot}) ? !lo_off : !hi_off);
     end
   end
 
