@@ -156,7 +156,7 @@ module bv_dot #(
   always @(*) begin
     for (i = 0; i < NREQ; i = i + 1) begin
       job_valid[i] = q_valid[req_ptr[i]] & ~q_req_done[req_ptr[i]][i];
-      job_tag[i] = q_tag[req_ptr[i]];
+      job_tag[i]   = q_tag[req_ptr[i]];
       if (i == REQ_VS2) begin
         job_first[i] = q_src_first[req_ptr[i]];
         job_last[i]  = q_src_last[req_ptr[i]];
@@ -302,8 +302,8 @@ module bv_dot #(
           route_b[j][i*32+:32] = {16'd0, opq_data[REQ_VS1][j*64+i*16+:16]};
         end
       end else begin
-        route_a[j] = opq_data[REQ_VS2][(j & 1)*128+:128];
-        route_b[j] = opq_data[REQ_VS1][(j & 1)*128+:128];
+        route_a[j] = opq_data[REQ_VS2][(j&1)*128+:128];
+        route_b[j] = opq_data[REQ_VS1][(j&1)*128+:128];
       end
     end
   end
@@ -335,8 +335,8 @@ module bv_dot #(
   end
 
   // Trees
-  wire [31:0] res_s6[0:NTREE-1];
-  wire [4:0] flags_s6[0:NTREE-1];
+  wire [31:0] res_s6  [0:NTREE-1];
+  wire [ 4:0] flags_s6[0:NTREE-1];
 
   generate
     for (g = 0; g < NTREE; g = g + 1) begin : g_tree
@@ -357,7 +357,9 @@ module bv_dot #(
   localparam integer META_W = 1 + 4 + 6 + 3 + NTREE + 1 + 1;
   reg [META_W-1:0] meta[0:NSTAGE-1];
   wire [5:0] i_slice = {q_vd[iss_ptr], 1'b0} + {2'd0, i_base[6:3]};
-  wire [META_W-1:0] meta_in = {i_fire, q_tag[iss_ptr], i_slice, i_base[2:0], i_act, i_write, i_last};
+  wire [META_W-1:0] meta_in = {
+    i_fire, q_tag[iss_ptr], i_slice, i_base[2:0], i_act, i_write, i_last
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

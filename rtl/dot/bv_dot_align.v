@@ -14,7 +14,7 @@ module bv_dot_align (
   wire [99:0] term = {3'd0, window, sticky};
 
   // Negative terms are inverted here and get their +1 in the final adder
-  assign aln_term = aln_neg ? ~term : term;
+  assign aln_term   = aln_neg ? ~term : term;
   assign aln_sticky = sticky;
 
 endmodule

@@ -48,7 +48,7 @@ module bv_dot_round (
   wire inexact = guard | rest | rnd_sticky;
 
   reg [31:0] res;
-  reg [ 4:0] flags;
+  reg [4:0] flags;
 
   always @(*) begin
     flags = 5'd0;

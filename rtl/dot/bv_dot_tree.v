@@ -58,24 +58,24 @@ module bv_dot_tree (
     for (g = 0; g < 4; g = g + 1) begin : g_unpack
       bv_dot_unpack u_unpack_a (
           .unp_elem(tree_a_s0[g*32+:32]),
-          .unp_fmt(tree_fmt_s0),
+          .unp_fmt (tree_fmt_s0),
           .unp_sign(a_sign[g]),
-          .unp_exp(a_exp[g]),
-          .unp_sig(a_sig[g]),
+          .unp_exp (a_exp[g]),
+          .unp_sig (a_sig[g]),
           .unp_zero(a_zero[g]),
-          .unp_inf(a_inf[g]),
-          .unp_nan(a_nan[g]),
+          .unp_inf (a_inf[g]),
+          .unp_nan (a_nan[g]),
           .unp_snan(a_snan[g])
       );
       bv_dot_unpack u_unpack_b (
           .unp_elem(tree_b_s0[g*32+:32]),
-          .unp_fmt(tree_fmt_s0),
+          .unp_fmt (tree_fmt_s0),
           .unp_sign(b_sign[g]),
-          .unp_exp(b_exp[g]),
-          .unp_sig(b_sig[g]),
+          .unp_exp (b_exp[g]),
+          .unp_sig (b_sig[g]),
           .unp_zero(b_zero[g]),
-          .unp_inf(b_inf[g]),
-          .unp_nan(b_nan[g]),
+          .unp_inf (b_inf[g]),
+          .unp_nan (b_nan[g]),
           .unp_snan(b_snan[g])
       );
     end
@@ -320,16 +320,16 @@ module bv_dot_tree (
   always @(posedge clk) begin
     if (valid[5]) begin
       if (spec_s5) begin
-        tree_res_s6 <= spec_res_s5;
+        tree_res_s6   <= spec_res_s5;
         tree_flags_s6 <= {spec_nv_s5, 4'd0};
       end else if (!live_s5) begin
-        tree_res_s6 <= {all_neg_s5, 31'd0};
+        tree_res_s6   <= {all_neg_s5, 31'd0};
         tree_flags_s6 <= 5'd0;
       end else if (lzc_s5 == 7'd99) begin
-        tree_res_s6 <= 32'd0;
+        tree_res_s6   <= 32'd0;
         tree_flags_s6 <= {4'd0, sticky_s5};
       end else begin
-        tree_res_s6 <= round_res;
+        tree_res_s6   <= round_res;
         tree_flags_s6 <= round_flags;
       end
     end

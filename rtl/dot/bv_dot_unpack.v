@@ -71,10 +71,10 @@ module bv_dot_unpack (
 
   assign unp_sign = sign;
   assign unp_zero = exp_zero && (frac == 23'd0);
-  assign unp_inf = exp_max && (frac == 23'd0);
-  assign unp_nan = exp_max && (frac != 23'd0);
+  assign unp_inf  = exp_max && (frac == 23'd0);
+  assign unp_nan  = exp_max && (frac != 23'd0);
   assign unp_snan = unp_nan && !frac[22];
-  assign unp_sig = exp_zero ? sub_sig : {1'b1, frac};
-  assign unp_exp = exp_zero ? -bias - $signed({5'd0, lz}) : $signed({2'd0, bexp}) - bias;
+  assign unp_sig  = exp_zero ? sub_sig : {1'b1, frac};
+  assign unp_exp  = exp_zero ? -bias - $signed({5'd0, lz}) : $signed({2'd0, bexp}) - bias;
 
 endmodule

@@ -1,0 +1,122 @@
+bv_dot dot-product and transform unit
+=====================================
+
+bv_dot executes ``vftrv4`` and ``vfdot4``/``vfdot4bf``. It holds four dot-product
+trees of four FP32 multipliers each, so it computes one vertex of ``vftrv4`` (four
+results) a cycle, or one source slice of ``vfdot4`` a cycle (two FP32 groups or four
+FP16/BF16 groups). Every result is an exact four-term dot product aligned in a 96-bit
+window and rounded once to FP32, nearest-even, as the dot-product arithmetic page
+defines. The unit is not generated when the build removes the dot extension.
+
+Operation
+---------
+
+A launched micro-op enters a two-entry queue. Requester 0 streams the vs2 slices from
+the one that holds vstart to the one that holds vl-1. Requester 1 streams the vs1
+slices of ``vfdot4`` in the same order, or reads both slices of the matrix register of
+``vftrv4``. Both request a slice only when ``seq_rd_ok`` allows it and keep six slices
+each in their own queue.
+
+The matrix of a ``vftrv4`` goes into a 512-bit latch that belongs to its queue entry.
+There are two latches, so the next ``vftrv4`` loads its matrix while the current one
+streams, and back-to-back transforms run without a gap. Matrix loads and ``vfdot4``
+operands share the vs1 queue and are taken from it strictly in queue order.
+
+The issue stage starts one step a cycle:
+
+=============  ==================================  ===========  ==================
+micro-op       step                                results      trees used
+=============  ==================================  ===========  ==================
+vftrv4         one vertex (half a vs2 slice)       4            4, one per row
+vfdot4 FP32    one vs2 and one vs1 slice           2            0 and 1
+vfdot4 16-bit  one vs2 and one vs1 slice           4            4, one per lane
+=============  ==================================  ===========  ==================
+
+A step computes only the results in [vstart, vl), and only those trees load their
+operand registers. For ``vftrv4`` tree *r* takes row *r* of the latched matrix and the
+vertex, so vd[4k+r] = M[r] . v[k]. The vs2 queue is popped after the second vertex of
+a slice, which means a slice is read whole before any result of it can be written and
+vd may equal vs2.
+
+Every tree has six stages after its operand registers:
+
+=====  ==========================================================================
+stage  work
+=====  ==========================================================================
+1      unpack and normalize the eight operands, exponent sums, NaN and infinity
+       cases, sign of an all-zero sum
+2      the two 24x12 halves of each product, anchor (largest exponent sum of the
+       nonzero products) and alignment distances
+3      product sum, distances capped at 96
+4      window placement with sticky, inversion of negative terms, 4:2 carry-save
+       reduction
+5      100-bit sum and sum minus one side by side, magnitude, leading zeros
+6      shift capped at the smallest normal exponent, round to nearest-even, pack,
+       special results
+=====  ==========================================================================
+
+The rounding mode in the micro-op is ignored. NaN results are the canonical NaN
+(0x7fc00000). Tininess is detected after rounding.
+
+Results of one destination slice (eight FP32 elements) are assembled behind the trees
+and written once with byte enables for the elements in [vstart, vl). A ``vfdot4``
+destination slice therefore collects four FP32 steps or two 16-bit steps, and a
+``vftrv4`` slice two vertices. The slice goes into an eight-entry write buffer. Each
+step that ends a slice reserves a place at issue, so the trees never stall and a
+write that waits for ``seq_wr_ok`` or loses arbitration is kept.
+
+A read broadcast is sent once neither requester will read a slice again (vs1 may lie
+inside vs2 for ``vftrv4``). A write broadcast follows each granted write, and the
+completion with the fflags ORed over the active results follows the broadcast of the
+last write. Flags of results outside [vstart, vl) are dropped.
+
+Ports
+-----
+
+The ports are those of the bv_dot entry in the interface specification. Requester 0
+reads vs2 and requester 1 reads vs1. Mask bits are never requested, because the
+instructions require vm = 1.
+
+Build options
+-------------
+
+============  ====================================================================
+option        effect
+============  ====================================================================
+BV_NO_DOT     bv_dot is not instantiated
+BV_NO_FP16    the unpack stage has no FP16 or BF16 path and every source is FP32
+============  ====================================================================
+
+Verification
+------------
+
+``make test-dot`` builds ``dv/dot/tb_dot.sv`` for the default build and the build
+without FP16. ``dv/dot/gen_dot_vectors.py`` computes expected register files and fflags
+with its own window model in Python integers and fractions. It recomputes every entry
+of the shared vfdot4 table and stops if one disagrees, and it checks each result
+against the accuracy bound on the exact sum. The groups cover:
+
+- the cancellation case (products 2, -2, 1, 0 give exactly 1) in all three formats;
+- every table entry as its own micro-op (vstart = k, vl = k + 1, so each result is
+  written at a different element with its own fflags), then each block in one
+  micro-op;
+- random ``vfdot4`` at every legal LMUL with vl not a multiple of the slice, and
+  restarts from a nonzero vstart;
+- ``vftrv4`` at LMUL 1, 2 and 8 with vd = vs2, chains of transforms with different
+  matrices on the same group, odd vertex counts, a restart at vertex 9, special
+  operands, and a ``vfdot4`` that overwrites the matrix register of an older
+  ``vftrv4``;
+- every frm value, on the case where a directed mode would break the accuracy bound.
+
+The testbench drives the unit through the micro-op, register-file and permission
+ports with random permission and grant delays, bank conflicts and launch gaps. It
+checks every completion (order and fflags), that each destination slice is written
+once with exactly the bytes of [vstart, vl), that broadcasts name pending slices, and
+the final register file. Every fifth group is first cut short by a reset in mid-run.
+The bound checker ``rtl/dot/bv_dot_chk.sv`` checks the handshakes and permissions.
+
+The last group streams eight back-to-back ``vftrv4`` at LMUL 8 without stalls. It
+measures 1.000 vertices a cycle in steady state (192 vertices in 192 cycles between the
+completions of the second and the last transform).
+
+The stage timing at 2.5 ns has not been checked by synthesis yet.
