@@ -1,7 +1,8 @@
 # Top-level testbench: make test-top, or make test-top TOP_TESTS="smoke dr8"
 
 TB_BUILD := build/tb
-TB_DUT_F ?= rtl/bv_top.f
+TB_DUT_F ?= rtl/bv_top_default.f
+TB_MODELS_F ?= rtl/bv_models.f
 TB_SRC := dv/ref/bv_ref_model.sv dv/tb/bv_tb_pkg.sv dv/tb/bv_tb_ref.sv dv/tb/bv_tb_tlb.sv \
   dv/tb/bv_tb_axi_mem.sv dv/tb/bv_tb_core.sv dv/tb/tb_top.sv
 TB_CHK ?= $(wildcard rtl/*/bv_*_chk.sv)
@@ -24,9 +25,9 @@ tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
 .PHONY: test-top tb-build
 tb-build: $(TB_BUILD)/Vtb_top
 
-$(TB_BUILD)/Vtb_top: $(TB_DEPS) $(TB_DUT_F)
+$(TB_BUILD)/Vtb_top: $(TB_DEPS) $(TB_DUT_F) $(TB_MODELS_F)
 	@mkdir -p $(TB_BUILD)
-	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o ../Vtb_top -f $(TB_DUT_F) $(TB_CHK) $(TB_SRC)
+	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o ../Vtb_top -f $(TB_DUT_F) -f $(TB_MODELS_F) $(TB_CHK) $(TB_SRC)
 
 test-top:
 	@mkdir -p $(TB_BUILD)/logs
