@@ -4,5 +4,6 @@ rtl/dot/bv_dot_unpack.v
 rtl/dot/bv_dot_align.v
 rtl/dot/bv_dot_round.v
 rtl/dot/bv_dot_tree.v
+rtl/dot/bv_dot_wb.v
 rtl/lib/bv_vrf_req.v
 rtl/dot/bv_dot.v

@@ -5,8 +5,8 @@
 // the latch that belongs to the queue entry (vftrv4), so the next vftrv4 loads its
 // matrix while the current one runs. The issue stage starts one step a cycle: one
 // vertex of vftrv4 on all four trees, or one source slice of vfdot4 (two FP32 or four
-// FP16/BF16 groups). Results of a destination slice are assembled behind the trees
-// and written once from an elastic buffer, so the trees never stall.
+// FP16/BF16 groups). The results go to bv_dot_wb, which writes each destination
+// slice once.
 module bv_dot #(
     parameter integer UOP_W = 330
 ) (
@@ -49,12 +49,12 @@ module bv_dot #(
     output wire dot_rdb_valid,
     output wire [3:0] dot_rdb_tag,
     output wire [63:0] dot_rdb_slices,
-    output reg dot_wrb_valid,
-    output reg [3:0] dot_wrb_tag,
-    output reg [63:0] dot_wrb_slices,
-    output reg dot_cmp_valid,
-    output reg [3:0] dot_cmp_tag,
-    output reg [4:0] dot_cmp_fflags
+    output wire dot_wrb_valid,
+    output wire [3:0] dot_wrb_tag,
+    output wire [63:0] dot_wrb_slices,
+    output wire dot_cmp_valid,
+    output wire [3:0] dot_cmp_tag,
+    output wire [4:0] dot_cmp_fflags
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -70,9 +70,6 @@ module bv_dot #(
   localparam integer REQ_VS1 = 1;
   localparam integer NTREE = 4;
   localparam integer DEPTH = 6;
-  localparam integer WBUF_DEPTH = 8;
-  localparam [3:0] WBUF_LIMIT = 4'd8;
-  localparam integer NSTAGE = 7;
 
   integer i;
   integer j;
@@ -255,10 +252,10 @@ module bv_dot #(
   end
 
   // Issue stage
+  wire wb_room;
   reg iss_ptr;
   reg iss_started;
   reg [4:0] iss_s_q;
-  reg [3:0] wres;
 
   wire i_valid = q_valid[iss_ptr] & ~q_issued[iss_ptr];
   wire i_trv = q_trv[iss_ptr];
@@ -269,7 +266,7 @@ module bv_dot #(
   wire i_write = i_last | (i_quad ? i_s[0] : (i_s[1:0] == 2'd3));
   wire i_ops = (opq_count[REQ_VS2] != 3'd0) &
       (i_trv ? q_loaded[iss_ptr] : (opq_count[REQ_VS1] != 3'd0));
-  wire i_fire = i_valid & i_ops & (~i_write | (wres < WBUF_LIMIT));
+  wire i_fire = i_valid & i_ops & (~i_write | wb_room);
 
   assign opq_pop[REQ_VS2] = i_fire & (~i_trv | i_s[0] | i_last);
   assign opq_pop[REQ_VS1] = (i_fire & ~i_trv) | mat_pop;
@@ -353,148 +350,45 @@ module bv_dot #(
     end
   endgenerate
 
-  // Step information beside the trees
-  localparam integer META_W = 1 + 4 + 6 + 3 + NTREE + 1 + 1;
-  reg [META_W-1:0] meta[0:NSTAGE-1];
+  // Result assembly, write buffer, write broadcast and completion
   wire [5:0] i_slice = {q_vd[iss_ptr], 1'b0} + {2'd0, i_base[6:3]};
-  wire [META_W-1:0] meta_in = {
-    i_fire, q_tag[iss_ptr], i_slice, i_base[2:0], i_act, i_write, i_last
-  };
+  wire [NTREE*32-1:0] res_flat;
+  wire [NTREE*5-1:0] flags_flat;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < NSTAGE; i = i + 1) begin
-        meta[i] <= {META_W{1'b0}};
-      end
-    end else begin
-      meta[0] <= meta_in;
-      for (i = 1; i < NSTAGE; i = i + 1) begin
-        meta[i] <= meta[i-1];
-      end
+  generate
+    for (g = 0; g < NTREE; g = g + 1) begin : g_flat
+      assign res_flat[g*32+:32] = res_s6[g];
+      assign flags_flat[g*5+:5] = flags_s6[g];
     end
-  end
+  endgenerate
 
-  wire [META_W-1:0] m6 = meta[NSTAGE-1];
-  wire m_valid = m6[META_W-1];
-  wire [3:0] m_tag = m6[META_W-2-:4];
-  wire [5:0] m_slice = m6[META_W-6-:6];
-  wire [2:0] m_pos = m6[META_W-12-:3];
-  wire [NTREE-1:0] m_act = m6[2+:NTREE];
-  wire m_write = m6[1];
-  wire m_last = m6[0];
-
-  // Destination slice assembly
-  reg [255:0] asm_data;
-  reg [31:0] asm_be;
-  reg [4:0] flag_acc;
-  reg [255:0] out_data;
-  reg [31:0] out_be;
-  reg [4:0] step_flags;
-  reg [2:0] elem_pos;
-
-  always @(*) begin
-    out_data = asm_data;
-    out_be = asm_be;
-    step_flags = 5'd0;
-    for (j = 0; j < NTREE; j = j + 1) begin
-      elem_pos = m_pos + j[2:0];
-      if (m_act[j]) begin
-        out_data[elem_pos*32+:32] = res_s6[j];
-        out_be[elem_pos*4+:4] = 4'hf;
-        step_flags = step_flags | flags_s6[j];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      asm_be   <= 32'd0;
-      flag_acc <= 5'd0;
-    end else if (m_valid) begin
-      asm_be   <= m_write ? 32'd0 : out_be;
-      flag_acc <= m_last ? 5'd0 : (flag_acc | step_flags);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (m_valid) begin
-      asm_data <= out_data;
-    end
-  end
-
-  // Elastic write buffer
-  localparam integer WB_W = 6 + 256 + 32 + 4 + 1 + 5;
-  reg [WB_W-1:0] wbuf[0:WBUF_DEPTH-1];
-  reg [2:0] wb_rd;
-  reg [2:0] wb_wr;
-  reg [3:0] wb_count;
-  reg wr_hold;
-  wire [WB_W-1:0] wb_head = wbuf[wb_rd];
-  wire wb_last = wb_head[5];
-  wire [4:0] wb_flags = wb_head[4:0];
-  wire wb_push = m_valid & m_write;
-  wire wb_pop = dot_wr_valid & vrf_wr_grant;
-
-  assign dot_wr_slice = wb_head[WB_W-1-:6];
-  assign dot_wr_data = wb_head[WB_W-7-:256];
-  assign dot_wr_be = wb_head[WB_W-263-:32];
-  assign dot_wr_tag = wb_head[WB_W-295-:4];
-  assign dot_wr_valid = (wb_count != 4'd0) & (wr_hold | seq_wr_ok[{dot_wr_tag, dot_wr_slice}]);
-
-  always @(posedge clk) begin
-    if (wb_push) begin
-      wbuf[wb_wr] <= {m_slice, out_data, out_be, m_tag, m_last, flag_acc | step_flags};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_rd <= 3'd0;
-      wb_wr <= 3'd0;
-      wb_count <= 4'd0;
-      wr_hold <= 1'b0;
-      wres <= 4'd0;
-    end else begin
-      wr_hold <= dot_wr_valid & ~vrf_wr_grant;
-      if (wb_push) begin
-        wb_wr <= wb_wr + 3'd1;
-      end
-      if (wb_pop) begin
-        wb_rd <= wb_rd + 3'd1;
-      end
-      wb_count <= wb_count + {3'd0, wb_push} - {3'd0, wb_pop};
-      wres <= wres + {3'd0, i_fire & i_write} - {3'd0, wb_pop};
-    end
-  end
-
-  // Write broadcast, then completion
-  reg cmp_pend;
-  reg [3:0] cmp_pend_tag;
-  reg [4:0] cmp_pend_flags;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dot_wrb_valid <= 1'b0;
-      dot_wrb_tag <= 4'd0;
-      dot_wrb_slices <= 64'd0;
-      cmp_pend <= 1'b0;
-      cmp_pend_tag <= 4'd0;
-      cmp_pend_flags <= 5'd0;
-      dot_cmp_valid <= 1'b0;
-      dot_cmp_tag <= 4'd0;
-      dot_cmp_fflags <= 5'd0;
-    end else begin
-      dot_wrb_valid <= wb_pop;
-      dot_wrb_tag <= dot_wr_tag;
-      dot_wrb_slices <= 64'd1 << dot_wr_slice;
-      cmp_pend <= wb_pop & wb_last;
-      cmp_pend_tag <= dot_wr_tag;
-      cmp_pend_flags <= wb_flags;
-      dot_cmp_valid <= cmp_pend;
-      dot_cmp_tag <= cmp_pend_tag;
-      dot_cmp_fflags <= cmp_pend_flags;
-    end
-  end
+  bv_dot_wb u_wb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step_valid(i_fire),
+      .step_tag(q_tag[iss_ptr]),
+      .step_slice(i_slice),
+      .step_pos(i_base[2:0]),
+      .step_act(i_act),
+      .step_write(i_write),
+      .step_last(i_last),
+      .wb_room(wb_room),
+      .tree_res_s6(res_flat),
+      .tree_flags_s6(flags_flat),
+      .seq_wr_ok(seq_wr_ok),
+      .dot_wr_valid(dot_wr_valid),
+      .dot_wr_slice(dot_wr_slice),
+      .dot_wr_tag(dot_wr_tag),
+      .dot_wr_data(dot_wr_data),
+      .dot_wr_be(dot_wr_be),
+      .vrf_wr_grant(vrf_wr_grant),
+      .dot_wrb_valid(dot_wrb_valid),
+      .dot_wrb_tag(dot_wrb_tag),
+      .dot_wrb_slices(dot_wrb_slices),
+      .dot_cmp_valid(dot_cmp_valid),
+      .dot_cmp_tag(dot_cmp_tag),
+      .dot_cmp_fflags(dot_cmp_fflags)
+  );
 
   // Queue, pointers and read tracking
   wire head_free = q_valid[q_head] & q_issued[q_head] & (&q_req_done[q_head]) &
