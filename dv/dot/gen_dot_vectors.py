@@ -584,6 +584,17 @@ def main():
     war.add(Uop(OP_TRV4, 2, 16, 1, 16, 32, 0, 0))
     groups.append(war)
 
+    # Matrix inside the vs2 group: both requesters read v9, and a younger vfdot4 that
+    # overwrites v9 waits for both
+    inside = Group("trv_matrix_in_source", rng)
+    rand_vertices(rng, inside, 8, 32)
+    rand_matrix(rng, inside, 9)
+    fill_dot(rng, inside, FP32, 12, 14, 8)
+    inside.add(Uop(OP_TRV4, 2, 16, 9, 8, 32, 0, 0))
+    inside.add(Uop(OP_DOT4, 2, 9, 14, 12, 8, 0, 0))
+    inside.add(Uop(OP_TRV4, 2, 18, 9, 8, 32, 0, 0))
+    groups.append(inside)
+
     # Mixed stream of both instructions
     mix = Group("mixed", rng)
     rand_vertices(rng, mix, 24, 64)
