@@ -106,6 +106,9 @@ against the accuracy bound on the exact sum. The groups cover:
   matrices on the same group, odd vertex counts, a restart at vertex 9, special
   operands, and a ``vfdot4`` that overwrites the matrix register of an older
   ``vftrv4``;
+- sums just below 2^-126, where tininess after rounding decides UF;
+- a ``vftrv4`` whose matrix register lies inside its vs2 group, followed by a
+  ``vfdot4`` that overwrites it;
 - every frm value, on the case where a directed mode would break the accuracy bound.
 
 The testbench drives the unit through the micro-op, register-file and permission
