@@ -1,8 +1,8 @@
 # bv_lsu unit testbench
 LSU_DIR := $(BUILD_DIR)/lsu/tb
 LSU_SRC := -f rtl/lsu/bv_lsu.f $(wildcard rtl/lsu/*_chk.sv) dv/lsu/tb_lsu_axi_mem.sv dv/lsu/tb_lsu.sv
-# Seeds 6 and 8 found the kept-beat drain fault
-LSU_SEEDS ?= 0 6 8
+# Seeds 6, 8 and 10 found kept-beat drain faults
+LSU_SEEDS ?= 0 6 8 10
 
 .PHONY: test-lsu
 

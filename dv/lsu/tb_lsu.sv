@@ -696,9 +696,19 @@ module tb_lsu;
           if (lsu_ans_valid && debug)
             $display(
                 "%0t answer op %0d fault %0d trim %0d k %0d: store %0d eew %0d v%0d base %h vl %0d vstart %0d vm %0d",
-                $time, cur_op, lsu_ans_fault, lsu_ans_trim, lsu_ans_vstart, ops[cur_op].it.store,
-                ops[cur_op].it.eew, ops[cur_op].it.vd, ops[cur_op].it.base, ops[cur_op].it.vl,
-                ops[cur_op].it.vstart, ops[cur_op].it.vm);
+                $time,
+                cur_op,
+                lsu_ans_fault,
+                lsu_ans_trim,
+                lsu_ans_vstart,
+                ops[cur_op].it.store,
+                ops[cur_op].it.eew,
+                ops[cur_op].it.vd,
+                ops[cur_op].it.base,
+                ops[cur_op].it.vl,
+                ops[cur_op].it.vstart,
+                ops[cur_op].it.vm
+            );
           if (lsu_ans_valid) begin
             automatic item_t it = ops[cur_op].it;
             ops[cur_op].trim = lsu_ans_trim;

@@ -336,6 +336,9 @@ module bv_lsu_ld #(
       // kept beat candidate
       if (ld_fence_drop) begin
         cand_valid_q <= 1'b0;
+      end else if (ag_null) begin
+        // a skipped block passes through the drain and replaces the kept beat
+        cand_valid_q <= 1'b0;
       end else if (ag_read && ag_req_final) begin
         cand_valid_q  <= 1'b1;
         cand_usable_q <= !cand_conflict;
