@@ -106,7 +106,8 @@ The model explores 225,699 states in about 60 s with two threads and finds no er
 Counterexamples
 ---------------
 
-Each counterexample below is a directed test of the ``bv_lsu`` testbench.
+Each counterexample below is a directed test of the ``bv_lsu`` testbench
+(``make test-lsu``).
 
 .. list-table::
    :header-rows: 1
@@ -114,30 +115,37 @@ Each counterexample below is a directed test of the ``bv_lsu`` testbench.
    * - Case
      - Trace
      - Rule in the design
+     - Test
    * - kept beat older than a store
      - A store writes byte 0. A load of byte 1 reads beat 0 before the store is
        committed, since their bytes do not overlap. A load of byte 0 then takes beat 0
        from the kept beat and returns the old byte.
      - A load's last beat may be reused only if no store overlapping any byte of that
-       beat is unacknowledged when its read is issued, and none launches before the
-       next load takes it.
+       beat is unacknowledged when its read is issued, and no store overlapping it gets
+       its page before the next load takes it. The RTL checks a store when its page
+       slot is filled, which is when its physical range is first known.
+     - ``kept_beat_store``
    * - store ahead of a load on the kept beat
      - A load of byte 0 reads beat 0. A younger load of bytes 0 to 2 takes beat 0 from
        the kept beat and reads beat 1. A store to byte 1, younger still, sees that
        load's reads returned and writes byte 1 before the first read samples beat 0,
        so the second load returns the new byte.
      - A load that takes the kept beat has received its data only when the read that
-       fills the kept beat has returned.
+       fills the kept beat has returned. The RTL counts loads as received in program
+       order, which covers this.
+     - ``kept_beat_source``
    * - op waiting for its own range
      - A two-page store whose first request waits until its own last page is known
        deadlocks: its first page holds the page slot and its second page fills the
        page queue behind it.
      - Each request is compared with the complete ranges of older ops only, so an op
        never waits for its own later pages.
+     - ``page_queue_full``
    * - stale micro-TLB entry
      - A page translated before a change of satp hits in the micro-TLB after it.
      - The core sends a fence with micro-TLB flush after every change of effective
        privilege, satp, SUM or MXR and before the next vector instruction.
+     - ``tlb_change``
 
 The three ``bv_lsu_order`` cases are reproduced by setting ``KEPT_BEAT_FIX`` or
 ``KEPT_SOURCE_RECEIVED`` to false or ``OWN_RANGE_WAIT`` to true.

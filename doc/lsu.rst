@@ -1,0 +1,253 @@
+Load/store unit
+===============
+
+``bv_lsu`` executes the vector loads and stores. Its work is split in two. The probe
+checks and translates every page of a memory instruction before ``bv_disp`` answers
+the core, and the load and store pipes execute the instruction later from those
+translations, without translating again. The two halves meet in the page queue.
+Loads read memory through a 32-entry load reorder buffer and reach the register file
+in element order, stores write memory in program order on one AXI ID, and the two
+pipes order their AXI requests against each other by physical byte ranges.
+
+This version executes unit-stride accesses at every EEW, masked and unmasked,
+fault-only-first loads, whole-register loads and stores, and ``vlm.v``/``vsm.v``.
+Strided, indexed and segment accesses are not built yet, and ``bv_disp`` must answer
+them as illegal instructions. Every access built here spans at most two pages, since
+it covers at most 512 bytes.
+
+.. code-block:: text
+
+   probe request --> probe --> micro-TLB --(miss)--> translation port
+                       |
+                       v
+                  page queue (16) --> distributor --> page slots of each op
+                                                         |              |
+   launch (memory queue) --> load pipe (8 ops)      store pipe (8 ops)
+                               AG -> AR               data reads <- bv_vrf
+                               reorder buffer (32)    beat assembly, AG -> AW, W
+                               drain -> bv_vrf        responses (16)
+                                     \                  /
+                                      AXI trackers (axi_rst_n)
+
+Probe
+-----
+
+The probe takes one instruction at a time, in program order. From the base address,
+``vstart``, ``vl`` and EEW it finds the first byte and the last byte, and with them
+the one or two pages. For a masked instruction it reads v0 in 32-element chunks and
+finds the first active element on each page; an unmasked instruction has every
+element active. A page without an active element is not translated. A base that is
+not a multiple of EEW faults at the first active element with a misaligned cause.
+
+Each page with an active element is looked up in the micro-TLB, and on a miss it is
+translated through the translation port. The micro-TLB has 16 entries, each keyed by
+virtual page number and by load or store, filled round robin and emptied by a fence
+with ``fence_flush_tlb``. Its compare has a pipeline stage of its own, so a hit is
+known two cycles after the lookup. The probe then pushes one page queue entry per
+page:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Meaning
+   * - OK
+     - The physical page number of a translated page.
+   * - SKIP
+     - The page holds no active element. Nothing of it is read or written.
+   * - STOP
+     - The first active element of this page faults. The instruction ends before it.
+
+The answer (``lsu_ans_*``) leaves the cycle after the last entry is pushed. A fault
+reports element *k* (the first active element of the faulting page), its cause and
+its virtual address. A fault-only-first load with *k* > 0 is answered with
+``lsu_ans_trim`` and ``vl`` = *k* instead. An unmasked, aligned instruction whose
+single page hits in the micro-TLB is answered four cycles after the request.
+
+Page distribution
+-----------------
+
+The memory queue of ``bv_seq`` launches instructions in program order into the load
+pipe or the store pipe, and the unit records the launch order in a 16-entry queue.
+The distributor pairs the head of the page queue with the oldest launched
+instruction that still needs pages and writes the entry into that instruction's page
+slot (one slot per page). Because both queues are in program order, every older
+instruction has all its page slots before a younger one gets its first. A store
+waiting for its data therefore never holds back the pages of a younger load.
+
+Load pipe
+---------
+
+The address generator works on one load at a time. It walks the instruction's bytes
+in 128-byte aligned blocks and issues one AXI read per block for the beats the
+instruction needs (one to four beats, never across 4 KB). Each read takes the next
+entry of the load reorder buffer, and the entry index is the ARID. A read is issued
+only when no older store that is not fully acknowledged overlaps the bytes the load
+needs from the block. The compare uses the read's physical address and the complete
+physical ranges of older stores, which are known because their page slots were
+filled first.
+
+The reorder buffer holds 32 entries of four 256-bit beats in a 1R1W RAM
+(``bv_ram_1r1w``, four ``fakeregfile_128x64`` macros in synthesis). Beats are
+written at row {entry, beat} as they arrive, in any order between IDs. Entries are
+released in allocation order. The head entry is read beat by beat once all its beats
+are in, so an entry whose read was answered SLVERR or DECERR on any beat is marked
+as failing on every beat.
+
+The drain turns beats into register slices. Slice *j* of the destination group takes
+its low part from beat *j* and its high part from beat *j* + 1, counted from the
+beat that holds the base address, rotated by the base address modulo 32. In steady
+state every beat completes one slice, so the drain writes one slice a cycle. Byte
+enables cover the active elements between ``vstart`` and the effective ``vl``, minus
+failing beats. A masked load reads its mask bits from v0 on its own read port, one
+read per slice, ahead of the data.
+
+A load counts as received once all its reads have returned. Loads become received in
+program order, which matters for the kept beat below.
+
+Kept beat
+~~~~~~~~~
+
+The drain keeps the last beat it used. If the next load starts in that beat, the
+address generator does not read it again and the drain uses the kept copy. An
+unaligned stream (a copy loop from 0x10004, for example) then reads every beat once.
+The beat may be reused only if it still holds what memory holds for the next load,
+so the rule is:
+
+* when the read of a load's last beat is issued, the beat becomes the candidate, and
+  it is usable only if no store that overlaps any byte of the beat is unacknowledged
+  at that moment (older or younger);
+* a store whose page slot is filled later and overlaps the beat makes it unusable;
+* a fence drops the candidate.
+
+Because loads are received in order, a load that took the kept beat is received only
+after the load whose read filled the beat, so a younger store cannot overwrite those
+bytes before the kept copy was read.
+
+Store pipe
+----------
+
+The store pipe has four stages that work on different instructions at once. The data
+reader requests the source slices of the oldest store that still needs data, when
+``seq_rd_ok`` allows it (and, for a masked store, when the v0 slice with the mask bits
+is allowed too), and broadcasts each slice read. The assembler rotates the slices into
+memory beats with strobes. The address generator splits the instruction into bursts
+of 256-byte aligned blocks (up to eight beats) and issues each AW once no older load
+that overlaps its bytes is still waiting for data. Bursts on a SKIP or STOP page are
+dropped together with their beats. The W stage sends the beats of each burst in
+order. All writes use AWID 0, so the 16 write responses return in order and are
+matched with a 16-entry queue.
+
+A store completes towards ``bv_seq`` once all its source slices are read. Its entry
+stays until every write response is back, and only then do younger loads stop
+comparing against it.
+
+Bus errors
+----------
+
+A read or write answered SLVERR or DECERR does not stop the unit. A failing read's
+bytes are not written to the register file, and every transaction still completes.
+The first error is held on ``buserr_*`` with its physical address until
+``buserr_ready``. An error arriving while one is held sets ``buserr_overflow``.
+
+Resets and fence
+----------------
+
+``rst_n`` resets the probe, the pipes and the micro-TLB. The AXI trackers run on
+``axi_rst_n``. During and after a unit reset they are stale until every old
+transaction has finished: a presented AR or AW stays until it is taken, the beats
+still owed to accepted AWs go out with all strobes low, and R and B responses are
+taken and dropped. New requests wait until the trackers are idle, so an old response
+can never be matched to a new read with the same ID. ``lsu_prb_ready``,
+``lsu_ld_ready`` and ``lsu_st_ready`` rise one cycle after ``rst_n`` deasserts.
+
+The fence is answered (``fence_ready``, one cycle) when ``fence_valid``,
+``disp_idle`` and ``seq_idle`` are high and the unit is idle: probe idle, page queue
+and launch queue empty, both pipes empty and no AXI transaction outstanding. The
+micro-TLB flush happens in the answer cycle.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Size
+   * - page queue
+     - 16 entries
+   * - micro-TLB
+     - 16 entries, fully associative
+   * - load and store pipes
+     - 8 instructions each
+   * - load reorder buffer
+     - 32 entries x 4 beats x 256 bits (32 Kbit RAM)
+   * - writes awaiting a response
+     - 16
+   * - store bursts between AW and W
+     - 4
+
+Verification
+------------
+
+The unit has its own testbench in ``dv/lsu`` (``make test-lsu``). It drives the real
+ports with a behavioural dispatch and sequencer (tags, RDSET/WRSET permissions with
+the scoreboard rules, launch from an in-order memory queue), a register file with
+random grants and the two-cycle read latency, a translation port that can fault on
+any request and whose mapping can change, and an AXI memory with random latency,
+out-of-order and interleaved read IDs, SLVERR and DECERR pages and backpressure on
+every channel. Writes become visible in memory with their response, so reads race
+with them. A reference model applies every instruction in program order when it is
+answered. It checks the answer (fault element, cause, tval, trim), every register
+write and every translation request, and at the end the register file and memory.
+The bound checkers ``bv_lsu_chk`` and ``bv_lsu_lrb_chk`` run in every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - basic
+     - aligned and unaligned unit-stride at every EEW, ``vstart`` > 0
+   * - random_nomask, random_masked, random_dense
+     - 150 to 200 random loads and stores over 1 to 8 KB, so that they meet on the
+       same bytes, with fences
+   * - whole_mask
+     - whole-register loads and stores (1, 2, 4, 8 registers), ``vlm.v``/``vsm.v``,
+       a load of v0 followed by masked accesses
+   * - faults_6, faults_7
+     - page and access faults on random pages, restart from the fault, fault-only-first
+   * - kept_beat_store
+     - model counterexample: kept beat read before an older store was written
+   * - kept_beat_source
+     - model counterexample: younger store ahead of the read that filled the kept beat
+   * - page_queue_full
+     - model counterexample: more pages in flight than the page queue holds, behind a
+       slow overlapping store
+   * - tlb_change
+     - changed translations with and without a flushing fence
+   * - bus_error
+     - SLVERR and DECERR pages for reads and writes
+   * - reset_mid_8, reset_mid_9
+     - unit reset with AXI traffic in flight, an access in the first cycle after it
+   * - copy_rate
+     - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
+       60 cycles of read latency and 10% read-channel stalls
+
+``make test-lsu`` runs the 15 tests with four seeds (0, 6, 8 and 10), 60 runs in all,
+and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
+drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
+rule is removed, and five tests fail when the store-after-load check is removed. The
+copy test measures 22.0 to 24.5 B a cycle each way at the unit, depending on the
+seed, below the 28 B a cycle that the requirements set for the whole unit. The load reorder buffer is full in 57% of the
+cycles: an unaligned 512-byte load needs five reads of 3.2 beats on average, and
+entries wait for older ones under random latency.
+
+Known issues
+------------
+
+* The copy rate at the unit is 22.0 to 24.5 B a cycle against the target of 28.
+* Strided, indexed and segment accesses are not built. Ordered indexed loads must
+  read in element order (each element's read after the previous element's data has
+  returned), and ordered indexed stores must write in element order.
+* A masked instruction's probe reads v0 in up to 16 chunks; its rate is not measured.
