@@ -122,4 +122,6 @@ The last group streams eight back-to-back ``vftrv4`` at LMUL 8 without stalls. I
 measures 1.000 vertices a cycle in steady state (192 vertices in 192 cycles between the
 completions of the second and the last transform).
 
-The stage timing at 2.5 ns has not been checked by synthesis yet.
+One tree was synthesized on its own with the unit flow of ``syn/`` (about 32,000
+cells). After floorplan sizing it meets 2.5 ns at the slow corner with 502 ps of setup
+slack, and its worst path ends in stage 1. The whole unit has not been synthesized.
