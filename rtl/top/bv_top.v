@@ -99,17 +99,21 @@ module bv_top (
   `include "bv_uop.vh"
 
   // Register-file requesters and writers
-  localparam integer NUM_RD = 6;
-  localparam integer NUM_WR = 2;
+  // The dot-product unit's requesters and writer come last, so a build without it
+  // simply has fewer register-file ports.
+  localparam integer NUM_RD = 6 + 2 * BV_HAS_DOT;
+  localparam integer NUM_WR = 2 + BV_HAS_DOT;
   localparam integer RD_FMA = 0;
   localparam integer RD_LSU = 3;
+  localparam integer RD_DOT = 6;
   localparam integer WR_FMA = 0;
   localparam integer WR_LSU = 1;
+  localparam integer WR_DOT = 2;
 
   // Scoreboard broadcast and completion ports
-  localparam integer NUM_RDB = 3;
-  localparam integer NUM_WRB = 2;
-  localparam integer NUM_CMP = 3;
+  localparam integer NUM_RDB = 4;
+  localparam integer NUM_WRB = 3;
+  localparam integer NUM_CMP = 4;
 
   localparam integer PERM_W = BV_NUM_TAGS * BV_NUM_SLICES;
 
@@ -192,6 +196,16 @@ module bv_top (
   wire fma_cmp_valid;
   wire [BV_TAG_W-1:0] fma_cmp_tag;
   wire [BV_FFLAGS_W-1:0] fma_cmp_fflags;
+  wire dot_rdb_valid;
+  wire [BV_TAG_W-1:0] dot_rdb_tag;
+  wire [BV_NUM_SLICES-1:0] dot_rdb_slices;
+  wire dot_wrb_valid;
+  wire [BV_TAG_W-1:0] dot_wrb_tag;
+  wire [BV_NUM_SLICES-1:0] dot_wrb_slices;
+  wire dot_cmp_valid;
+  wire [BV_TAG_W-1:0] dot_cmp_tag;
+  wire [BV_FFLAGS_W-1:0] dot_cmp_fflags;
+  wire dot_ready;
   wire [1:0] lsu_rdb_valid;
   wire [2*BV_TAG_W-1:0] lsu_rdb_tag;
   wire [2*BV_NUM_SLICES-1:0] lsu_rdb_slices;
@@ -205,19 +219,20 @@ module bv_top (
   wire xres_valid = 1'b0;
   wire [BV_XLEN-1:0] xres_data = {BV_XLEN{1'b0}};
 
-  assign alu_ready = {{(BV_NUM_ALU_UNITS - 3) {1'b0}}, fma_ready, 2'b00};
+  // Launch readiness by unit code: IALU, IMUL, FMA, FDIV, DOT, PERM
+  assign alu_ready = {1'b0, dot_ready, 1'b0, fma_ready, 2'b00};
 
-  assign unit_rdb_valid = {lsu_rdb_valid, fma_rdb_valid};
-  assign unit_rdb_tag = {lsu_rdb_tag, fma_rdb_tag};
-  assign unit_rdb_slices = {lsu_rdb_slices, fma_rdb_slices};
-  assign unit_wrb_valid = {lsu_wrb_valid, fma_wrb_valid};
-  assign unit_wrb_tag = {lsu_wrb_tag, fma_wrb_tag};
-  assign unit_wrb_slices = {lsu_wrb_slices, fma_wrb_slices};
-  assign unit_cmp_valid = {lsu_cmp_valid, fma_cmp_valid};
-  assign unit_cmp_tag = {lsu_cmp_tag, fma_cmp_tag};
+  assign unit_rdb_valid = {dot_rdb_valid, lsu_rdb_valid, fma_rdb_valid};
+  assign unit_rdb_tag = {dot_rdb_tag, lsu_rdb_tag, fma_rdb_tag};
+  assign unit_rdb_slices = {dot_rdb_slices, lsu_rdb_slices, fma_rdb_slices};
+  assign unit_wrb_valid = {dot_wrb_valid, lsu_wrb_valid, fma_wrb_valid};
+  assign unit_wrb_tag = {dot_wrb_tag, lsu_wrb_tag, fma_wrb_tag};
+  assign unit_wrb_slices = {dot_wrb_slices, lsu_wrb_slices, fma_wrb_slices};
+  assign unit_cmp_valid = {dot_cmp_valid, lsu_cmp_valid, fma_cmp_valid};
+  assign unit_cmp_tag = {dot_cmp_tag, lsu_cmp_tag, fma_cmp_tag};
   // Memory micro-ops raise no FP or fixed-point flags
-  assign unit_cmp_fflags = {{(2 * BV_FFLAGS_W) {1'b0}}, fma_cmp_fflags};
-  assign unit_cmp_vxsat = 3'b000;
+  assign unit_cmp_fflags = {dot_cmp_fflags, {(2 * BV_FFLAGS_W) {1'b0}}, fma_cmp_fflags};
+  assign unit_cmp_vxsat = {NUM_CMP{1'b0}};
 
   assign bv_idle = disp_idle & seq_idle & lsu_idle;
 
@@ -372,6 +387,56 @@ module bv_top (
       .fma_cmp_tag    (fma_cmp_tag),
       .fma_cmp_fflags (fma_cmp_fflags)
   );
+
+  generate
+    if (BV_HAS_DOT != 0) begin : g_dot
+      bv_dot u_dot (
+          .clk            (clk),
+          .rst_n          (rst_core_n),
+          .seq_dot_valid  (seq_alu_valid[BV_UNIT_DOT]),
+          .dot_ready      (dot_ready),
+          .seq_alu_uop    (seq_alu_uop),
+          .seq_alu_tag    (seq_alu_tag),
+          .seq_rd_ok      (seq_rd_ok),
+          .seq_wr_ok      (seq_wr_ok),
+          .dot_rd_valid   (unit_rd_valid[RD_DOT+:2]),
+          .dot_rd_mask_en (unit_rd_mask_en[RD_DOT+:2]),
+          .dot_rd_slice   (unit_rd_slice[RD_DOT*BV_SLICE_IDX_W+:2*BV_SLICE_IDX_W]),
+          .dot_rd_tag     (unit_rd_tag[RD_DOT*BV_TAG_W+:2*BV_TAG_W]),
+          .dot_rd_mask_idx(unit_rd_mask_idx[RD_DOT*BV_ELEM_IDX_W+:2*BV_ELEM_IDX_W]),
+          .vrf_rd_grant   (vrf_rd_grant[RD_DOT+:2]),
+          .vrf_rd_valid   (vrf_rd_valid[RD_DOT+:2]),
+          .vrf_rd_data    (vrf_rd_data[RD_DOT*BV_SLICE_W+:2*BV_SLICE_W]),
+          .vrf_rd_mask    (vrf_rd_mask[RD_DOT*BV_MASK_BITS_W+:2*BV_MASK_BITS_W]),
+          .dot_wr_valid   (unit_wr_valid[WR_DOT]),
+          .dot_wr_slice   (unit_wr_slice[WR_DOT*BV_SLICE_IDX_W+:BV_SLICE_IDX_W]),
+          .dot_wr_tag     (unit_wr_tag[WR_DOT*BV_TAG_W+:BV_TAG_W]),
+          .dot_wr_data    (unit_wr_data[WR_DOT*BV_SLICE_W+:BV_SLICE_W]),
+          .dot_wr_be      (unit_wr_be[WR_DOT*BV_SLICE_BYTES+:BV_SLICE_BYTES]),
+          .vrf_wr_grant   (vrf_wr_grant[WR_DOT]),
+          .dot_rdb_valid  (dot_rdb_valid),
+          .dot_rdb_tag    (dot_rdb_tag),
+          .dot_rdb_slices (dot_rdb_slices),
+          .dot_wrb_valid  (dot_wrb_valid),
+          .dot_wrb_tag    (dot_wrb_tag),
+          .dot_wrb_slices (dot_wrb_slices),
+          .dot_cmp_valid  (dot_cmp_valid),
+          .dot_cmp_tag    (dot_cmp_tag),
+          .dot_cmp_fflags (dot_cmp_fflags)
+      );
+    end else begin : g_no_dot
+      assign dot_ready = 1'b0;
+      assign dot_rdb_valid = 1'b0;
+      assign dot_rdb_tag = {BV_TAG_W{1'b0}};
+      assign dot_rdb_slices = {BV_NUM_SLICES{1'b0}};
+      assign dot_wrb_valid = 1'b0;
+      assign dot_wrb_tag = {BV_TAG_W{1'b0}};
+      assign dot_wrb_slices = {BV_NUM_SLICES{1'b0}};
+      assign dot_cmp_valid = 1'b0;
+      assign dot_cmp_tag = {BV_TAG_W{1'b0}};
+      assign dot_cmp_fflags = {BV_FFLAGS_W{1'b0}};
+    end
+  endgenerate
 
   bv_lsu u_lsu (
       .clk            (clk),
