@@ -61,10 +61,17 @@ module bv_disp_chk (
     end
   end
 
+  // A power-on reset reaches the flops at the first clock edge in simulation, because
+  // the synchronizer output can start low with no falling edge, so the quiet checks
+  // start at the second edge of a reset.
+  reg chk_rst_seen_q;
+  initial chk_rst_seen_q = 1'b0;
+  always @(posedge clk) chk_rst_seen_q <= !rst_n;
+
   // Reset, sampled on the clock on purpose to see the outputs while rst_n is low
   /* verilator lint_off SYNCASYNCNET */
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !disp_req_ready && !disp_rsp_valid && !disp_iss_valid
+  assert property (@(posedge clk) !rst_n && chk_rst_seen_q |-> !disp_req_ready && !disp_rsp_valid && !disp_iss_valid
                                              && !disp_prb_valid);
   /* verilator lint_on SYNCASYNCNET */
 

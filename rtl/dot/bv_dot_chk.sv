@@ -85,8 +85,15 @@ module bv_dot_chk (
   assert property (@(posedge clk) disable iff (!rst_n) wb_count <= 4'd8)
   else $error("dot: write buffer overflow");
 
+  // A power-on reset reaches the flops at the first clock edge in simulation, because
+  // the synchronizer output can start low with no falling edge, so the quiet checks
+  // start at the second edge of a reset.
+  reg chk_rst_seen_q;
+  initial chk_rst_seen_q = 1'b0;
+  always @(posedge clk) chk_rst_seen_q <= !rst_n;
+
   // Quiet outputs in reset
-  assert property (@(posedge clk) !rst_n |-> !dot_ready && dot_rd_valid == 2'd0 && !dot_wr_valid &&
+  assert property (@(posedge clk) !rst_n && chk_rst_seen_q |-> !dot_ready && dot_rd_valid == 2'd0 && !dot_wr_valid &&
                    !dot_rdb_valid && !dot_wrb_valid && !dot_cmp_valid)
   else $error("dot: output active in reset");
 

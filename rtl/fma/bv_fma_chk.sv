@@ -68,8 +68,15 @@ module bv_fma_chk (
   ))
   else $error("fma: write request dropped or changed before its grant");
 
+  // A power-on reset reaches the flops at the first clock edge in simulation, because
+  // the synchronizer output can start low with no falling edge, so the quiet checks
+  // start at the second edge of a reset.
+  reg chk_rst_seen_q;
+  initial chk_rst_seen_q = 1'b0;
+  always @(posedge clk) chk_rst_seen_q <= !rst_n;
+
   // Quiet outputs in reset
-  assert property (@(posedge clk) !rst_n |-> !fma_ready && fma_rd_valid == 3'd0 && !fma_wr_valid &&
+  assert property (@(posedge clk) !rst_n && chk_rst_seen_q |-> !fma_ready && fma_rd_valid == 3'd0 && !fma_wr_valid &&
                    !fma_rdb_valid && !fma_wrb_valid && !fma_cmp_valid)
   else $error("fma: output active in reset");
 

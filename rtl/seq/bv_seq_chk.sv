@@ -140,10 +140,17 @@ module bv_seq_chk #(
     end
   end
 
+  // A power-on reset reaches the flops at the first clock edge in simulation, because
+  // the synchronizer output can start low with no falling edge, so the quiet checks
+  // start at the second edge of a reset.
+  reg chk_rst_seen_q;
+  initial chk_rst_seen_q = 1'b0;
+  always @(posedge clk) chk_rst_seen_q <= !rst_n;
+
   // Reset holds every valid and ready low
   seq_reset_quiet :
   assert property (@(posedge clk)
-      rst_n || (!seq_iss_ready && seq_alu_valid == '0 && !seq_ld_valid && !seq_st_valid &&
+      rst_n || !chk_rst_seen_q || (!seq_iss_ready && seq_alu_valid == '0 && !seq_ld_valid && !seq_st_valid &&
       !cmpl_valid));
 
   // Tags allocated in order

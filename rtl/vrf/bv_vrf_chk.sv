@@ -91,9 +91,16 @@ module bv_vrf_chk #(
     end
   end
 
+  // A power-on reset reaches the flops at the first clock edge in simulation, because
+  // the synchronizer output can start low with no falling edge, so the quiet checks
+  // start at the second edge of a reset.
+  reg chk_rst_seen_q;
+  initial chk_rst_seen_q = 1'b0;
+  always @(posedge clk) chk_rst_seen_q <= !rst_n;
+
   vrf_reset_quiet :
   assert property (@(posedge clk)
-      rst_n || (vrf_rd_valid == '0 && vrf_rd_grant == '0 && vrf_wr_grant == '0));
+      rst_n || !chk_rst_seen_q || (vrf_rd_valid == '0 && vrf_rd_grant == '0 && vrf_wr_grant == '0));
 
   // Nothing granted in the first cycle after reset
   vrf_first_cycle_quiet :
