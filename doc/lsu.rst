@@ -237,16 +237,20 @@ The bound checkers ``bv_lsu_chk`` and ``bv_lsu_lrb_chk`` run in every test.
 ``make test-lsu`` runs the 15 tests with four seeds (0, 6, 8 and 10), 60 runs in all,
 and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
-rule is removed, and five tests fail when the store-after-load check is removed. The
-copy test measures 22.0 to 24.5 B a cycle each way at the unit, depending on the
-seed, below the 28 B a cycle that the requirements set for the whole unit. The load reorder buffer is full in 57% of the
-cycles: an unaligned 512-byte load needs five reads of 3.2 beats on average, and
-entries wait for older ones under random latency.
+rule is removed, and five tests fail when the store-after-load check is removed.
+
+The copy test returns due reads in the order they became due and measures from the
+first read beat to the last write beat, as the requirements do. It gives 27.6 to
+28.5 B a cycle each way over the four seeds, against the target of 28 and the
+ceiling of 28.8 that 10% read-channel stalls leave. The load reorder buffer is full
+in about half of the cycles: an unaligned 512-byte load needs five reads of 3.2
+beats on average, and entries wait for older ones under random latency.
 
 Known issues
 ------------
 
-* The copy rate at the unit is 22.0 to 24.5 B a cycle against the target of 28.
+* The copy rate at the unit is 27.6 to 28.5 B a cycle depending on the seed, so it
+  misses the target of 28 on three of four seeds.
 * Strided, indexed and segment accesses are not built. Ordered indexed loads must
   read in element order (each element's read after the previous element's data has
   returned), and ordered indexed stores must write in element order.

@@ -622,7 +622,12 @@ module tb_lsu;
       if (buserr_valid && buserr_ready) begin
         bus_errors++;
         if (!mem.err_page.exists(buserr_addr >> 12))
-          fail($sformatf("bus error reported at %h, not an error page", buserr_addr));
+          fail($sformatf(
+               "bus error reported at %h (write %0d resp %0d), not an error page",
+               buserr_addr,
+               buserr_write,
+               buserr_resp
+               ));
       end
       buserr_ready <= $urandom_range(99) < buserr_ready_pct;
 
@@ -759,6 +764,7 @@ module tb_lsu;
     mem.r_stall_pct  = 10;
     mem.switch_pct   = 30;
     mem.b_lat_max    = 8;
+    mem.due_order    = 0;
     ppn_salt         = 64'h3a5;
     fault_pct.delete();
     fault_kind.delete();
@@ -859,6 +865,8 @@ module tb_lsu;
   task automatic final_check();
     prog.push_back(fence(1));
     run_prog();
+    // take the last bus error report before the next test changes the error pages
+    for (int c = 0; c < 200 && buserr_valid; c++) @(posedge clk);
     for (int s = 0; s < 64; s++)
       if (vrf[s] !== ref_vrf[s]) fail($sformatf("register slice %0d differs", s));
     foreach (touched[a]) begin

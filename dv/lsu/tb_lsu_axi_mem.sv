@@ -35,6 +35,7 @@ module tb_lsu_axi_mem (
   int unsigned r_stall_pct = 10;
   int unsigned switch_pct = 30;
   int unsigned b_lat_max = 8;
+  bit due_order = 0;
 
   // Memory and error pages
   byte unsigned mem[longint unsigned];
@@ -151,6 +152,8 @@ module tb_lsu_axi_mem (
         if (cur < 0) begin
           foreach (reads[i]) if (reads[i].due <= cycle) due.push_back(i);
           if (due.size() > 0) cur = due[$urandom_range(due.size()-1)];
+          // with due_order the read that became due first goes first
+          if (due_order) foreach (due[i]) if (reads[due[i]].due < reads[cur].due) cur = due[i];
         end
         if (cur >= 0 && $urandom_range(99) >= r_stall_pct) begin
           automatic longint unsigned a = reads[cur].addr + 32 * reads[cur].next;

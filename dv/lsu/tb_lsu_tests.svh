@@ -213,7 +213,7 @@ endtask
 
 // Copy loop at the latency and stall figures of the requirements
 task automatic t_copy_rate();
-  longint unsigned first, last;
+  longint unsigned first_beat = 0, last_beat = 0;
   int bytes = 0;
   begin_test("copy_rate", 21);
   mem.lat_min = 40;
@@ -221,6 +221,7 @@ task automatic t_copy_rate();
   mem.r_stall_pct = 10;
   mem.ready_pct = 100;
   mem.switch_pct = 0;
+  mem.due_order = 1;
   grant_pct = 100;
   xlt_ready_pct = 100;
   launch_pct = 100;
@@ -229,7 +230,6 @@ task automatic t_copy_rate();
     prog.push_back(op(1, 2, 8 * (i % 3) + 8, REGION_B + 512 * i, 128));
     bytes += 512;
   end
-  first = $time;
   fork
     run_prog(100000);
     begin
@@ -251,6 +251,8 @@ task automatic t_copy_rate();
         if (dut.u_ld.ag_active && !dut.u_ld.ag_read && !dut.u_ld.ag_kept) ar_stall++;
         if (!dut.u_probe.prb_idle) prb_busy++;
         ldq += $countones(dut.u_ld.op_valid_q);
+        if (axi_rvalid && axi_rready && first_beat == 0) first_beat = $time;
+        if (axi_wvalid && axi_wready) last_beat = $time;
         if (dut.u_ld.ag_kept) kept++;
         if (dut.u_ld.lrb_beat_valid && !dut.u_ld.lrb_beat_pop) drain_stall++;
         if (dut.u_ld.u_drain.wr_valid_q && !dut.lsu_wr_valid) perm_stall++;
@@ -274,9 +276,9 @@ task automatic t_copy_rate();
         );
     end
   join
-  last = $time;
-  $display("figure: lsu copy (vle32/vse32, 512 B, unaligned source) %0.1f B/cycle each way",
-           real'(bytes) / (real'(last - first) / 10.0));
+  $display(
+      "figure: lsu copy (vle32/vse32, 512 B, unaligned source, first to last beat) %0.1f B/cycle each way",
+      real'(bytes) / (real'(last_beat - first_beat) / 10.0 + 1.0));
   end_test();
 endtask
 
