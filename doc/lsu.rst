@@ -230,11 +230,15 @@ The bound checkers ``bv_lsu_chk`` and ``bv_lsu_lrb_chk`` run in every test.
      - SLVERR and DECERR pages for reads and writes
    * - reset_mid_8, reset_mid_9
      - unit reset with AXI traffic in flight, an access in the first cycle after it
+   * - reset_both_10
+     - unit and bus resets together with traffic in flight
+   * - axi_reset_idle
+     - bus-side reset alone while the unit is idle, then traffic
    * - copy_rate
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
 
-``make test-lsu`` runs the 15 tests with four seeds (0, 6, 8 and 10), 60 runs in all,
+``make test-lsu`` runs the 17 tests with four seeds (0, 6, 8 and 10), 68 runs in all,
 and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.

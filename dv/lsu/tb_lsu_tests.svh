@@ -168,9 +168,10 @@ task automatic t_buserr();
 endtask
 
 // Unit reset in mid-traffic, then a new access in the first cycle after it
-task automatic t_reset_mid(int seed);
+// With both set, the bus side (and the memory, as the interconnect) resets too
+task automatic t_reset_mid(int seed, bit both = 0);
   int cycles = 0;
-  begin_test($sformatf("reset_mid_%0d", seed), seed);
+  begin_test($sformatf("reset_%s_%0d", both ? "both" : "mid", seed), seed);
   mem.lat_min = 20;
   mem.lat_max = 60;
   for (int i = 0; i < 60; i++) prog.push_back(random_op(REGION_A, 16384, 1));
@@ -178,13 +179,18 @@ task automatic t_reset_mid(int seed);
   while (mem.reads.size() == 0 && mem.writes.size() == 0 && prog_idx < prog.size()) @(posedge clk);
   if (mem.reads.size() == 0 && mem.writes.size() == 0) fail("no traffic at the reset");
   rst_n = 0;
+  if (both) axi_rst_n = 0;
   repeat (2) @(posedge clk);
+  if (axi_arvalid || axi_awvalid || axi_wvalid) begin
+    if (both) fail("AXI output active in bus reset");
+  end
   // The unit must hold every ready and valid output low in reset
   if (lsu_prb_ready || lsu_ld_ready || lsu_st_ready || lsu_ans_valid || lsu_wr_valid ||
       |lsu_rd_valid || xlt_req_valid || fence_ready || |lsu_cmp_valid)
     fail("unit output active in reset");
   clear_state();
   rst_n = 1;
+  axi_rst_n = 1;
   // the first access right after reset; results are checked against a state
   // taken once the abandoned transactions have finished
   prog.push_back(op(0, 0, 30, REGION_B, 1));
@@ -207,6 +213,22 @@ task automatic t_reset_mid(int seed);
   ops.delete();
   clear_state();
   for (int i = 0; i < 40; i++) prog.push_back(random_op(REGION_A, 16384, 1));
+  run_prog(100000);
+  end_test();
+endtask
+
+// Bus-side reset alone while the unit is idle, then traffic again
+task automatic t_axi_reset_idle();
+  begin_test("axi_reset_idle", 16);
+  for (int i = 0; i < 30; i++) prog.push_back(random_op(REGION_A, 8192, 1));
+  prog.push_back(fence(0));
+  run_prog(100000);
+  axi_rst_n = 0;
+  repeat (3) @(posedge clk);
+  if (axi_arvalid || axi_awvalid || axi_wvalid || axi_rready || axi_bready)
+    fail("AXI output active in bus reset");
+  axi_rst_n = 1;
+  for (int i = 0; i < 30; i++) prog.push_back(random_op(REGION_A, 8192, 1));
   run_prog(100000);
   end_test();
 endtask
@@ -299,5 +321,7 @@ task automatic run_tests();
   if (only == "" || only == "t_buserr") t_buserr();
   if (only == "" || only == "t_reset_mid") t_reset_mid(8);
   if (only == "" || only == "t_reset_mid") t_reset_mid(9);
+  if (only == "" || only == "t_reset_mid") t_reset_mid(10, 1);
+  if (only == "" || only == "t_axi_reset_idle") t_axi_reset_idle();
   if (only == "" || only == "t_copy_rate") t_copy_rate();
 endtask
