@@ -9,7 +9,8 @@ Loads read memory through a 32-entry load reorder buffer and reach the register 
 in element order, stores write memory in program order on one AXI ID, and the two
 pipes order their AXI requests against each other by physical byte ranges.
 
-This version executes unit-stride accesses at every EEW, masked and unmasked,
+The ports and their protocols are specified in the interface specification. This
+version executes unit-stride accesses at every EEW, masked and unmasked,
 fault-only-first loads, whole-register loads and stores, and ``vlm.v``/``vsm.v``.
 Strided, indexed and segment accesses are not built yet, and ``bv_disp`` must answer
 them as illegal instructions. Every access built here spans at most two pages, since
@@ -35,7 +36,7 @@ Probe
 The probe takes one instruction at a time, in program order. From the base address,
 ``vstart``, ``vl`` and EEW it finds the first byte and the last byte, and with them
 the one or two pages. For a masked instruction it reads v0 in 32-element chunks and
-finds the first active element on each page; an unmasked instruction has every
+finds the first active element on each page. An unmasked instruction has every
 element active. A page without an active element is not translated. A base that is
 not a multiple of EEW faults at the first active element with a misaligned cause.
 
@@ -258,4 +259,5 @@ Known issues
 * Strided, indexed and segment accesses are not built. Ordered indexed loads must
   read in element order (each element's read after the previous element's data has
   returned), and ordered indexed stores must write in element order.
-* A masked instruction's probe reads v0 in up to 16 chunks; its rate is not measured.
+* A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not
+  measured.

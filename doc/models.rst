@@ -95,11 +95,15 @@ one request with the complete range of every older op.
    * - writes in flight
      - 2, responses in order
 
-The checks are: every byte a load returns equals the byte of the youngest older store
-to it, or the initial value (this covers both ordering rules); every outstanding read
-has exactly one buffer entry and every outstanding write exactly one response to come;
-buffer entries are in use exactly from head to tail; and from every reachable state a
-state with every load drained and every store acknowledged is reachable.
+The checks are:
+
+* every byte a load returns equals the byte of the youngest older store to it, or the
+  initial value, which covers both ordering rules;
+* every outstanding read has exactly one buffer entry, and every outstanding write
+  exactly one response to come;
+* buffer entries are in use exactly from head to tail;
+* from every reachable state, a state with every load drained and every store
+  acknowledged is reachable.
 
 The model explores 225,699 states in about 60 s with two threads and finds no error.
 
