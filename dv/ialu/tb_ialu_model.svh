@@ -296,7 +296,7 @@ function automatic logic [63:0] bit_set(int r, int vstart, int vl);
   return s;
 endfunction
 
-// Register blocks v8, v16 and v24 hold the operands, so groups never touch v0
+// Register blocks v8, v16 and v24 hold the operands, and only mask results go to v0
 function automatic int pick_reg(int block, int regs);
   return 8 * block + regs * ($urandom % (8 / regs));
 endfunction
@@ -387,6 +387,8 @@ task automatic gen_uop(int f_op, int f_sew, int f_lmul, int f_vl, int f_vstart, 
   if (vs1_en && a_ew == sew && $urandom % 5 == 0) vs1 = vs2;
   if ((k == K_SINGLE || k == K_CARRY || k == K_MERGE) && vs2_en && $urandom % 5 == 0) vd = vs2;
   if ((k == K_CMP || k == K_MADC || k == K_NARROW) && vs2_en && $urandom % 5 == 0) vd = vs2;
+  // A mask result may replace v0 while older masked micro-ops still read it
+  if ((k == K_CMP || k == K_MADC) && $urandom % 4 == 0) vd = 0;
 
   // Model: read every source, then write
   vxsat = 1'b0;
