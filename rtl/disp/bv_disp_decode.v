@@ -72,7 +72,7 @@ module bv_disp_decode (
 `else
   localparam integer BV_DISP_ALL = 0;
 `endif
-  localparam integer BV_DISP_HAS_IALU = BV_DISP_ALL | 0;
+  localparam integer BV_DISP_HAS_IALU = BV_DISP_ALL | 1;
   localparam integer BV_DISP_HAS_IMUL = BV_DISP_ALL | 0;
   localparam integer BV_DISP_HAS_FMA = BV_DISP_ALL | 1;
   localparam integer BV_DISP_HAS_FDIV = BV_DISP_ALL | 0;

@@ -100,20 +100,22 @@ module bv_top (
 
   // Register-file requesters and writers
   // The dot-product unit's requesters and writer come last, so a build without it
-  // simply has fewer register-file ports.
-  localparam integer NUM_RD = 6 + 2 * BV_HAS_DOT;
-  localparam integer NUM_WR = 2 + BV_HAS_DOT;
+  // simply has fewer register-file ports
+  localparam integer NUM_RD = 9 + 2 * BV_HAS_DOT;
+  localparam integer NUM_WR = 3 + BV_HAS_DOT;
   localparam integer RD_FMA = 0;
   localparam integer RD_LSU = 3;
-  localparam integer RD_DOT = 6;
+  localparam integer RD_IALU = 6;
+  localparam integer RD_DOT = 9;
   localparam integer WR_FMA = 0;
   localparam integer WR_LSU = 1;
-  localparam integer WR_DOT = 2;
+  localparam integer WR_IALU = 2;
+  localparam integer WR_DOT = 3;
 
   // Scoreboard broadcast and completion ports
-  localparam integer NUM_RDB = 4;
-  localparam integer NUM_WRB = 3;
-  localparam integer NUM_CMP = 4;
+  localparam integer NUM_RDB = 5;
+  localparam integer NUM_WRB = 4;
+  localparam integer NUM_CMP = 5;
 
   localparam integer PERM_W = BV_NUM_TAGS * BV_NUM_SLICES;
 
@@ -206,6 +208,16 @@ module bv_top (
   wire [BV_TAG_W-1:0] dot_cmp_tag;
   wire [BV_FFLAGS_W-1:0] dot_cmp_fflags;
   wire dot_ready;
+  wire ialu_rdb_valid;
+  wire [BV_TAG_W-1:0] ialu_rdb_tag;
+  wire [BV_NUM_SLICES-1:0] ialu_rdb_slices;
+  wire ialu_wrb_valid;
+  wire [BV_TAG_W-1:0] ialu_wrb_tag;
+  wire [BV_NUM_SLICES-1:0] ialu_wrb_slices;
+  wire ialu_cmp_valid;
+  wire [BV_TAG_W-1:0] ialu_cmp_tag;
+  wire ialu_cmp_vxsat;
+  wire ialu_ready;
   wire [1:0] lsu_rdb_valid;
   wire [2*BV_TAG_W-1:0] lsu_rdb_tag;
   wire [2*BV_NUM_SLICES-1:0] lsu_rdb_slices;
@@ -220,19 +232,21 @@ module bv_top (
   wire [BV_XLEN-1:0] xres_data = {BV_XLEN{1'b0}};
 
   // Launch readiness by unit code: IALU, IMUL, FMA, FDIV, DOT, PERM
-  assign alu_ready = {1'b0, dot_ready, 1'b0, fma_ready, 2'b00};
+  assign alu_ready = {1'b0, dot_ready, 1'b0, fma_ready, 1'b0, ialu_ready};
 
-  assign unit_rdb_valid = {dot_rdb_valid, lsu_rdb_valid, fma_rdb_valid};
-  assign unit_rdb_tag = {dot_rdb_tag, lsu_rdb_tag, fma_rdb_tag};
-  assign unit_rdb_slices = {dot_rdb_slices, lsu_rdb_slices, fma_rdb_slices};
-  assign unit_wrb_valid = {dot_wrb_valid, lsu_wrb_valid, fma_wrb_valid};
-  assign unit_wrb_tag = {dot_wrb_tag, lsu_wrb_tag, fma_wrb_tag};
-  assign unit_wrb_slices = {dot_wrb_slices, lsu_wrb_slices, fma_wrb_slices};
-  assign unit_cmp_valid = {dot_cmp_valid, lsu_cmp_valid, fma_cmp_valid};
-  assign unit_cmp_tag = {dot_cmp_tag, lsu_cmp_tag, fma_cmp_tag};
-  // Memory micro-ops raise no FP or fixed-point flags
-  assign unit_cmp_fflags = {dot_cmp_fflags, {(2 * BV_FFLAGS_W) {1'b0}}, fma_cmp_fflags};
-  assign unit_cmp_vxsat = {NUM_CMP{1'b0}};
+  assign unit_rdb_valid = {ialu_rdb_valid, dot_rdb_valid, lsu_rdb_valid, fma_rdb_valid};
+  assign unit_rdb_tag = {ialu_rdb_tag, dot_rdb_tag, lsu_rdb_tag, fma_rdb_tag};
+  assign unit_rdb_slices = {ialu_rdb_slices, dot_rdb_slices, lsu_rdb_slices, fma_rdb_slices};
+  assign unit_wrb_valid = {ialu_wrb_valid, dot_wrb_valid, lsu_wrb_valid, fma_wrb_valid};
+  assign unit_wrb_tag = {ialu_wrb_tag, dot_wrb_tag, lsu_wrb_tag, fma_wrb_tag};
+  assign unit_wrb_slices = {ialu_wrb_slices, dot_wrb_slices, lsu_wrb_slices, fma_wrb_slices};
+  assign unit_cmp_valid = {ialu_cmp_valid, dot_cmp_valid, lsu_cmp_valid, fma_cmp_valid};
+  assign unit_cmp_tag = {ialu_cmp_tag, dot_cmp_tag, lsu_cmp_tag, fma_cmp_tag};
+  // Memory and integer micro-ops raise no FP flags, only bv_ialu saturates
+  assign unit_cmp_fflags = {
+    {BV_FFLAGS_W{1'b0}}, dot_cmp_fflags, {(2 * BV_FFLAGS_W) {1'b0}}, fma_cmp_fflags
+  };
+  assign unit_cmp_vxsat = {ialu_cmp_vxsat, {(NUM_CMP - 1) {1'b0}}};
 
   assign bv_idle = disp_idle & seq_idle & lsu_idle;
 
@@ -386,6 +400,41 @@ module bv_top (
       .fma_cmp_valid  (fma_cmp_valid),
       .fma_cmp_tag    (fma_cmp_tag),
       .fma_cmp_fflags (fma_cmp_fflags)
+  );
+
+  bv_ialu u_ialu (
+      .clk             (clk),
+      .rst_n           (rst_core_n),
+      .seq_ialu_valid  (seq_alu_valid[BV_UNIT_IALU]),
+      .ialu_ready      (ialu_ready),
+      .seq_alu_uop     (seq_alu_uop),
+      .seq_alu_tag     (seq_alu_tag),
+      .seq_rd_ok       (seq_rd_ok),
+      .seq_wr_ok       (seq_wr_ok),
+      .ialu_rd_valid   (unit_rd_valid[RD_IALU+:3]),
+      .ialu_rd_mask_en (unit_rd_mask_en[RD_IALU+:3]),
+      .ialu_rd_slice   (unit_rd_slice[RD_IALU*BV_SLICE_IDX_W+:3*BV_SLICE_IDX_W]),
+      .ialu_rd_tag     (unit_rd_tag[RD_IALU*BV_TAG_W+:3*BV_TAG_W]),
+      .ialu_rd_mask_idx(unit_rd_mask_idx[RD_IALU*BV_ELEM_IDX_W+:3*BV_ELEM_IDX_W]),
+      .vrf_rd_grant    (vrf_rd_grant[RD_IALU+:3]),
+      .vrf_rd_valid    (vrf_rd_valid[RD_IALU+:3]),
+      .vrf_rd_data     (vrf_rd_data[RD_IALU*BV_SLICE_W+:3*BV_SLICE_W]),
+      .vrf_rd_mask     (vrf_rd_mask[RD_IALU*BV_MASK_BITS_W+:3*BV_MASK_BITS_W]),
+      .ialu_wr_valid   (unit_wr_valid[WR_IALU]),
+      .ialu_wr_slice   (unit_wr_slice[WR_IALU*BV_SLICE_IDX_W+:BV_SLICE_IDX_W]),
+      .ialu_wr_tag     (unit_wr_tag[WR_IALU*BV_TAG_W+:BV_TAG_W]),
+      .ialu_wr_data    (unit_wr_data[WR_IALU*BV_SLICE_W+:BV_SLICE_W]),
+      .ialu_wr_be      (unit_wr_be[WR_IALU*BV_SLICE_BYTES+:BV_SLICE_BYTES]),
+      .vrf_wr_grant    (vrf_wr_grant[WR_IALU]),
+      .ialu_rdb_valid  (ialu_rdb_valid),
+      .ialu_rdb_tag    (ialu_rdb_tag),
+      .ialu_rdb_slices (ialu_rdb_slices),
+      .ialu_wrb_valid  (ialu_wrb_valid),
+      .ialu_wrb_tag    (ialu_wrb_tag),
+      .ialu_wrb_slices (ialu_wrb_slices),
+      .ialu_cmp_valid  (ialu_cmp_valid),
+      .ialu_cmp_tag    (ialu_cmp_tag),
+      .ialu_cmp_vxsat  (ialu_cmp_vxsat)
   );
 
   generate
