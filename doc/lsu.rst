@@ -213,6 +213,9 @@ The bound checkers ``bv_lsu_chk`` and ``bv_lsu_lrb_chk`` run in every test.
    * - random_nomask, random_masked, random_dense
      - 150 to 200 random loads and stores over 1 to 8 KB, so that they meet on the
        same bytes, with fences
+   * - random_all_17
+     - 250 random accesses with masks, faults and restarts, fault-only-first, a
+       SLVERR page, whole-register accesses and fences together
    * - whole_mask
      - whole-register loads and stores (1, 2, 4, 8 registers), ``vlm.v``/``vsm.v``,
        a load of v0 followed by masked accesses
@@ -239,7 +242,7 @@ The bound checkers ``bv_lsu_chk`` and ``bv_lsu_lrb_chk`` run in every test.
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
 
-``make test-lsu`` runs the 17 tests with four seeds (0, 6, 8 and 10), 68 runs in all,
+``make test-lsu`` runs the 18 tests with four seeds (0, 6, 8 and 10), 72 runs in all,
 and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.

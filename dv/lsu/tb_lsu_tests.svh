@@ -217,6 +217,39 @@ task automatic t_reset_mid(int seed, bit both = 0);
   end_test();
 endtask
 
+// Everything at once: masks, faults with restarts, fault-only-first, bus errors,
+// whole-register and mask accesses, fences
+task automatic t_random_all(int seed);
+  begin_test($sformatf("random_all_%0d", seed), seed);
+  mem.lat_max = 40;
+  for (int p = 0; p < 8; p++) begin
+    if ($urandom_range(99) < 40) begin
+      fault_pct[(REGION_A>>12)+p]  = 30;
+      fault_kind[(REGION_A>>12)+p] = $urandom_range(1) ? BV_XLT_PAGE_FAULT : BV_XLT_ACCESS_FAULT;
+    end
+  end
+  mem.err_page[ppn_of((REGION_A>>12)+5)] = 2'd2;
+  for (int i = 0; i < 250; i++) begin
+    item_t it;
+    if ($urandom_range(99) < 10) begin
+      int nf = 1 << $urandom_range(3);
+      int eew = $urandom_range(3);
+      int vd = nf * $urandom_range(1, 32 / nf - 1);
+      longint unsigned base = REGION_A + $urandom_range(32767);
+      base = base & ~longint'((1 << eew) - 1);
+      it   = op($urandom_range(1), eew, vd, base, nf * 64 >> eew, 0, 1, BV_UMOP_WHOLE);
+    end else begin
+      it = random_op(REGION_A, 32768, 1);
+      if (!it.store && $urandom_range(99) < 20) it.umop = BV_UMOP_FF;
+    end
+    it.restart = 1;
+    prog.push_back(it);
+    if ($urandom_range(99) < 4) prog.push_back(fence($urandom_range(1)));
+  end
+  run_prog(400000);
+  end_test();
+endtask
+
 // Bus-side reset alone while the unit is idle, then traffic again
 task automatic t_axi_reset_idle();
   begin_test("axi_reset_idle", 16);
@@ -323,5 +356,6 @@ task automatic run_tests();
   if (only == "" || only == "t_reset_mid") t_reset_mid(9);
   if (only == "" || only == "t_reset_mid") t_reset_mid(10, 1);
   if (only == "" || only == "t_axi_reset_idle") t_axi_reset_idle();
+  if (only == "" || only == "t_random_all") t_random_all(17);
   if (only == "" || only == "t_copy_rate") t_copy_rate();
 endtask
