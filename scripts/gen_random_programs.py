@@ -1,0 +1,789 @@
+#!/usr/bin/env python3
+"""Write the random vector test programs dv/tests/cases/rand_<kind>_<seed>.S."""
+
+import argparse
+import os
+import random
+import struct
+
+KINDS = ("int", "fp", "mem", "mix")
+SEEDS = (1, 2, 3)
+VLENB = 64
+OUT_BYTES = 4096
+BUF_BYTES = 8192
+MASK_BYTES = 256
+COMMAND = "python3 scripts/gen_random_programs.py"
+
+# Scalar registers: s2-s11 hold operands, f8-f15 FP scalars
+XPOOL = [f"s{n}" for n in range(2, 12)]
+FPOOL = [f"f{n}" for n in range(8, 16)]
+
+# Integer single-width operations and their operand forms
+INT_BINARY = [
+    ("vadd", "vv vx vi"), ("vsub", "vv vx"), ("vrsub", "vx vi"),
+    ("vminu", "vv vx"), ("vmin", "vv vx"), ("vmaxu", "vv vx"), ("vmax", "vv vx"),
+    ("vand", "vv vx vi"), ("vor", "vv vx vi"), ("vxor", "vv vx vi"),
+    ("vsll", "vv vx vu"), ("vsrl", "vv vx vu"), ("vsra", "vv vx vu"),
+]
+FIXED_BINARY = [
+    ("vsaddu", "vv vx vi"), ("vsadd", "vv vx vi"), ("vssubu", "vv vx"), ("vssub", "vv vx"),
+    ("vaaddu", "vv vx"), ("vaadd", "vv vx"), ("vasubu", "vv vx"), ("vasub", "vv vx"),
+    ("vssrl", "vv vx vu"), ("vssra", "vv vx vu"),
+]
+INT_COMPARE = [
+    ("vmseq", "vv vx vi"), ("vmsne", "vv vx vi"), ("vmsltu", "vv vx"), ("vmslt", "vv vx"),
+    ("vmsleu", "vv vx vi"), ("vmsle", "vv vx vi"), ("vmsgtu", "vx vi"), ("vmsgt", "vx vi"),
+]
+NARROW = [("vnsrl", "wv wx wi"), ("vnsra", "wv wx wi"), ("vnclipu", "wv wx wi"),
+          ("vnclip", "wv wx wi")]
+WIDEN = ["vwaddu", "vwadd", "vwsubu", "vwsub"]
+
+FP_BINARY = [
+    ("vfadd", "vv vf"), ("vfsub", "vv vf"), ("vfrsub", "vf"), ("vfmul", "vv vf"),
+    ("vfmin", "vv vf"), ("vfmax", "vv vf"),
+    ("vfsgnj", "vv vf"), ("vfsgnjn", "vv vf"), ("vfsgnjx", "vv vf"),
+]
+FP_FMA = ["vfmacc", "vfnmacc", "vfmsac", "vfnmsac", "vfmadd", "vfnmadd", "vfmsub", "vfnmsub"]
+FP_WFMA = ["vfwmacc", "vfwnmacc", "vfwmsac", "vfwnmsac"]
+FP_COMPARE = [("vmfeq", "vv vf"), ("vmfne", "vv vf"), ("vmflt", "vv vf"), ("vmfle", "vv vf"),
+              ("vmfgt", "vf"), ("vmfge", "vf")]
+FP_CVT = ["vfcvt.xu.f.v", "vfcvt.x.f.v", "vfcvt.rtz.xu.f.v", "vfcvt.rtz.x.f.v",
+          "vfcvt.f.xu.v", "vfcvt.f.x.v"]
+FP_WCVT_FROM_FP = ["vfwcvt.xu.f.v", "vfwcvt.x.f.v", "vfwcvt.rtz.xu.f.v", "vfwcvt.rtz.x.f.v",
+                   "vfwcvt.f.f.v"]
+FP_WCVT_FROM_INT = ["vfwcvt.f.xu.v", "vfwcvt.f.x.v"]
+FP_NCVT_TO_INT = ["vfncvt.xu.f.w", "vfncvt.x.f.w", "vfncvt.rtz.xu.f.w", "vfncvt.rtz.x.f.w"]
+FP_NCVT_TO_FP = ["vfncvt.f.xu.w", "vfncvt.f.x.w", "vfncvt.f.f.w", "vfncvt.rod.f.f.w"]
+
+# Exponent width, mantissa width and the spread of random exponents around the bias
+FP_FORMATS = {16: (5, 10, 6), 32: (8, 23, 20), 64: (11, 52, 60)}
+
+
+def group_size(emul_log):
+    return 1 if emul_log <= 0 else 1 << emul_log
+
+
+def overlaps(base_a, size_a, base_b, size_b):
+    return base_a < base_b + size_b and base_b < base_a + size_a
+
+
+def fp_special(rng, sew):
+    exp_bits, man_bits, _ = FP_FORMATS[sew]
+    sign = rng.getrandbits(1) << (sew - 1)
+    exp_max = (1 << exp_bits) - 1
+    bias = exp_max >> 1
+    top = 1 << (man_bits - 1)
+    choices = [
+        0, exp_max << man_bits, exp_max << man_bits | top, exp_max << man_bits | 1,
+        1, top - 1 | top, 1 << man_bits, (exp_max - 1) << man_bits | ((1 << man_bits) - 1),
+        bias << man_bits, (bias + 1) << man_bits | top,
+        exp_max << man_bits | rng.getrandbits(man_bits) | top,
+    ]
+    return sign | rng.choice(choices)
+
+
+def fp_value(rng, sew):
+    exp_bits, man_bits, spread = FP_FORMATS[sew]
+    bias = (1 << (exp_bits - 1)) - 1
+    roll = rng.random()
+    if roll < 0.15:
+        return fp_special(rng, sew)
+    if roll < 0.22:
+        exponent = rng.randint(0, (1 << exp_bits) - 2)
+    else:
+        exponent = bias + rng.randint(-spread, spread)
+    return rng.getrandbits(1) << (sew - 1) | exponent << man_bits | rng.getrandbits(man_bits)
+
+
+def int_value(rng, bits):
+    roll = rng.random()
+    mask = (1 << bits) - 1
+    if roll < 0.08:
+        return 0
+    if roll < 0.16:
+        return mask
+    if roll < 0.22:
+        return 1 << (bits - 1)
+    if roll < 0.28:
+        return (1 << (bits - 1)) - 1
+    if roll < 0.40:
+        return rng.getrandbits(6)
+    return rng.getrandbits(bits)
+
+
+def boxed_scalar(rng, sew):
+    value = fp_value(rng, sew)
+    if sew < 64:
+        if rng.random() < 0.05:
+            return rng.getrandbits(64 - sew) << sew | value
+        value |= ((1 << 64) - 1) ^ ((1 << sew) - 1)
+    return value
+
+
+def signed64(value):
+    return value - (1 << 64) if value >> 63 else value
+
+
+class Program:
+
+    def __init__(self, kind, seed):
+        self.kind = kind
+        self.seed = seed
+        self.rng = random.Random(f"rand_{kind}:{seed}")
+        self.lines = []
+        self.vector_count = 0
+        self.out_offset = 0
+        self.sew = 8
+        self.lmul_log = 0
+        self.vl = 0
+        self.recent = []
+        self.freg_sew = {}
+        self.masked = False
+        self.buf_bytes = {"mem": BUF_BYTES, "mix": BUF_BYTES // 2}.get(kind, 0)
+
+    # Emission helpers
+
+    def emit(self, text, vector=False):
+        self.lines.append("    " + text)
+        if vector:
+            self.vector_count += 1
+
+    def comment(self, text):
+        self.lines.append("")
+        self.lines.append("    # " + text)
+
+    def vlmax(self):
+        elements = VLENB * 8 // self.sew
+        return elements << self.lmul_log if self.lmul_log >= 0 else elements >> -self.lmul_log
+
+    def count(self, eew):
+        emul_log = self.lmul_log + eew.bit_length() - self.sew.bit_length()
+        if emul_log < -3 or emul_log > 3:
+            return None
+        return group_size(emul_log)
+
+    def pick(self, size, avoid=(), allow_v0=None, chain=0.0):
+        # v0 is never a data source of a masked instruction, its EEW would then be 1 and SEW
+        if allow_v0 is None:
+            allow_v0 = not self.masked
+        candidates = [base for base in range(0, 32, size)
+                      if (allow_v0 or base != 0)
+                      and not any(overlaps(base, size, b, s) for b, s in avoid)]
+        if not candidates:
+            return None
+        linked = [base for base in self.recent if base in candidates]
+        if linked and self.rng.random() < chain:
+            return self.rng.choice(linked)
+        return self.rng.choice(candidates)
+
+    def written(self, base):
+        self.recent = ([base] + [b for b in self.recent if b != base])[:4]
+
+    def chain(self):
+        return 0.6 if self.kind == "mix" else 0.25
+
+    def mask_suffix(self, allowed=True):
+        self.masked = allowed and self.rng.random() < 0.35
+        return (", v0.t", True) if self.masked else ("", False)
+
+    def xreg(self):
+        if self.rng.random() < 0.08:
+            register = self.rng.choice(XPOOL)
+            self.emit(f"li {register}, {signed64(int_value(self.rng, 64))}")
+            return register
+        return self.rng.choice(XPOOL)
+
+    def freg(self):
+        matching = [r for r, s in self.freg_sew.items() if s == self.sew]
+        if matching and self.rng.random() < 0.6:
+            return self.rng.choice(matching)
+        register = self.rng.choice(FPOOL)
+        self.emit(f"li t2, {signed64(boxed_scalar(self.rng, self.sew))}")
+        self.emit(f"fmv.d.x {register}, t2")
+        self.freg_sew[register] = self.sew
+        return register
+
+    def maybe_vstart(self):
+        if self.rng.random() < 0.08 and self.vl > 0:
+            start = self.rng.randint(1, self.vl)
+            if start < 32:
+                self.emit(f"csrwi vstart, {start}")
+            else:
+                self.emit(f"li t2, {start}")
+                self.emit("csrw vstart, t2")
+
+    def maybe_vxrm(self):
+        if self.rng.random() < 0.2:
+            self.emit(f"csrwi vxrm, {self.rng.randint(0, 3)}")
+
+    # Configuration
+
+    def vsetvli(self, fp=False):
+        sews = (16, 32, 64) if fp else (8, 16, 32, 64)
+        self.sew = self.rng.choice(sews)
+        # fractional LMUL only down to SEW/ELEN
+        self.lmul_log = self.rng.randint(self.sew.bit_length() - 7, 3)
+        vlmax = self.vlmax()
+        roll = self.rng.random()
+        tail = self.rng.choice(("ta", "tu"))
+        mask = self.rng.choice(("ma", "mu"))
+        lmul = f"mf{2 ** -self.lmul_log}" if self.lmul_log < 0 else f"m{2 ** self.lmul_log}"
+        vtype = f"e{self.sew}, {lmul}, {tail}, {mask}"
+        if roll < 0.15:
+            self.vl = vlmax
+            self.emit(f"vsetvli t0, zero, {vtype}", True)
+            return
+        if roll < 0.3:
+            avl = self.rng.randint(0, 31)
+            self.vl = min(avl, vlmax)
+            self.emit(f"vsetivli t0, {avl}, {vtype}", True)
+            return
+        avl = self.rng.choice([0, 1, vlmax - 1, vlmax, vlmax + 1, 2 * vlmax - 1, 2 * vlmax + 3,
+                               self.rng.randint(1, vlmax), self.rng.randint(1, vlmax)])
+        self.vl = min(avl, vlmax)
+        self.emit(f"li t1, {avl}")
+        self.emit(f"vsetvli t0, t1, {vtype}", True)
+
+    def load_mask(self):
+        offset = self.rng.randint(0, MASK_BYTES - 64)
+        self.emit(f"la a0, masks + {offset}")
+        self.emit("vlm.v v0, (a0)", True)
+
+    def keep(self):
+        if not self.recent:
+            return
+        base = self.recent[0]
+        size = self.rng.choice([n for n in (1, 2, 4, 8) if base % n == 0 and base + n <= 32])
+        if self.out_offset + size * VLENB > OUT_BYTES:
+            self.out_offset = 0
+        shift = self.rng.choice((0, 0, 1, 3, 17))
+        if self.out_offset + shift + size * VLENB > OUT_BYTES:
+            shift = 0
+        self.emit(f"la a1, out + {self.out_offset + shift}")
+        self.emit(f"vs{size}r.v v{base}, (a1)", True)
+        self.out_offset += size * VLENB
+
+    def reload(self, table, sew, table_bytes):
+        size = self.rng.choice((1, 2, 4, 8))
+        base = self.pick(size, allow_v0=False)
+        offset = self.rng.randrange(0, table_bytes - size * VLENB + 1, sew // 8)
+        self.emit(f"la a0, {table} + {offset}")
+        self.emit(f"vl{size}re{sew}.v v{base}, (a0)", True)
+        self.written(base)
+
+    # Integer and fixed point
+
+    def int_single(self, table, fixed):
+        name, forms = self.rng.choice(table)
+        form = self.rng.choice(forms.split())
+        size = self.count(self.sew)
+        suffix, masked = self.mask_suffix()
+        vs2 = self.pick(size, chain=self.chain())
+        vd = self.pick(size, allow_v0=False, chain=0.3)
+        if fixed:
+            self.maybe_vxrm()
+        self.maybe_vstart()
+        if form == "vv":
+            vs1 = self.pick(size, chain=self.chain())
+            self.emit(f"{name}.vv v{vd}, v{vs2}, v{vs1}{suffix}", True)
+        elif form == "vx":
+            self.emit(f"{name}.vx v{vd}, v{vs2}, {self.xreg()}{suffix}", True)
+        elif form == "vi":
+            self.emit(f"{name}.vi v{vd}, v{vs2}, {self.rng.randint(-16, 15)}{suffix}", True)
+        else:
+            self.emit(f"{name}.vi v{vd}, v{vs2}, {self.rng.randint(0, 31)}{suffix}", True)
+        self.written(vd)
+
+    def int_compare(self):
+        name, forms = self.rng.choice(INT_COMPARE)
+        form = self.rng.choice(forms.split())
+        size = self.count(self.sew)
+        suffix, _ = self.mask_suffix()
+        vs2 = self.pick(size, chain=self.chain())
+        avoid = [(vs2, size)]
+        operand = None
+        if form == "vv":
+            vs1 = self.pick(size, chain=self.chain())
+            avoid.append((vs1, size))
+            operand = f"v{vs1}"
+        elif form == "vx":
+            operand = self.xreg()
+        else:
+            operand = str(self.rng.randint(-16, 15))
+        vd = self.pick(1, avoid, allow_v0=self.rng.random() < 0.3)
+        if vd is None:
+            return
+        self.maybe_vstart()
+        self.emit(f"{name}.{form} v{vd}, v{vs2}, {operand}{suffix}", True)
+
+    def int_carry(self):
+        size = self.count(self.sew)
+        name = self.rng.choice(("vadc", "vsbc", "vmadc", "vmsbc"))
+        forms = ["vv", "vx"] + (["vi"] if name in ("vadc", "vmadc") else [])
+        form = self.rng.choice(forms)
+        carry = name in ("vadc", "vsbc") or self.rng.random() < 0.5
+        self.masked = carry
+        vs2 = self.pick(size, chain=self.chain())
+        avoid = [(vs2, size)]
+        if form == "vv":
+            vs1 = self.pick(size, chain=self.chain())
+            avoid.append((vs1, size))
+            operand = f"v{vs1}"
+        elif form == "vx":
+            operand = self.xreg()
+        else:
+            operand = str(self.rng.randint(-16, 15))
+        self.maybe_vstart()
+        if name in ("vadc", "vsbc"):
+            vd = self.pick(size, allow_v0=False, chain=0.3)
+            self.emit(f"{name}.{form}m v{vd}, v{vs2}, {operand}, v0", True)
+            self.written(vd)
+            return
+        vd = self.pick(1, avoid + [(0, 1)])
+        if vd is None:
+            return
+        if carry:
+            self.emit(f"{name}.{form}m v{vd}, v{vs2}, {operand}, v0", True)
+        else:
+            self.emit(f"{name}.{form} v{vd}, v{vs2}, {operand}", True)
+
+    def int_narrow(self):
+        if self.sew > 32 or self.lmul_log > 2:
+            return False
+        name, forms = self.rng.choice(NARROW)
+        form = self.rng.choice(forms.split())
+        size = self.count(self.sew)
+        wide = self.count(2 * self.sew)
+        suffix, _ = self.mask_suffix()
+        vs2 = self.pick(wide, chain=self.chain())
+        vd = self.pick(size, [(vs2, wide)], allow_v0=False)
+        if name.startswith("vnclip"):
+            self.maybe_vxrm()
+        self.maybe_vstart()
+        if form == "wv":
+            vs1 = self.pick(size, [(vs2, wide)])
+            operand = f"v{vs1}"
+        elif form == "wx":
+            operand = self.xreg()
+        else:
+            operand = str(self.rng.randint(0, 31))
+        self.emit(f"{name}.{form} v{vd}, v{vs2}, {operand}{suffix}", True)
+        self.written(vd)
+        return True
+
+    def int_widen(self):
+        if self.sew > 32 or self.lmul_log > 2:
+            return False
+        name = self.rng.choice(WIDEN)
+        form = self.rng.choice(("vv", "vx", "wv", "wx"))
+        size = self.count(self.sew)
+        wide = self.count(2 * self.sew)
+        suffix, _ = self.mask_suffix()
+        vd = self.pick(wide, allow_v0=False, chain=0.3)
+        if form[0] == "w":
+            vs2 = vd if self.rng.random() < 0.3 else self.pick(wide, chain=self.chain())
+        else:
+            vs2 = self.pick(size, [(vd, wide)], chain=self.chain())
+        self.maybe_vstart()
+        if form[1] == "v":
+            avoid = [(vd, wide)] + ([(vs2, wide)] if form[0] == "w" else [])
+            vs1 = self.pick(size, avoid, chain=self.chain())
+            operand = f"v{vs1}"
+        else:
+            operand = self.xreg()
+        self.emit(f"{name}.{form} v{vd}, v{vs2}, {operand}{suffix}", True)
+        self.written(vd)
+        return True
+
+    def int_extend(self):
+        factors = [f for f in (2, 4, 8) if self.sew // f >= 8 and self.count(self.sew // f)]
+        if not factors:
+            return False
+        factor = self.rng.choice(factors)
+        size = self.count(self.sew)
+        narrow = self.count(self.sew // factor)
+        suffix, _ = self.mask_suffix()
+        vd = self.pick(size, allow_v0=False, chain=0.3)
+        vs2 = self.pick(narrow, [(vd, size)], chain=self.chain())
+        self.maybe_vstart()
+        self.emit(f"{self.rng.choice(('vzext', 'vsext'))}.vf{factor} v{vd}, v{vs2}{suffix}", True)
+        self.written(vd)
+        return True
+
+    def int_move(self):
+        size = self.count(self.sew)
+        roll = self.rng.random()
+        if roll < 0.25:
+            count = self.rng.choice((1, 2, 4, 8))
+            vd = self.pick(count, allow_v0=False)
+            vs2 = self.pick(count, chain=self.chain())
+            if self.rng.random() < 0.3:
+                self.maybe_vstart()
+            self.emit(f"vmv{count}r.v v{vd}, v{vs2}", True)
+            self.written(vd)
+            return
+        vd = self.pick(size, allow_v0=False, chain=0.3)
+        self.masked = roll >= 0.6
+        self.maybe_vstart()
+        form = self.rng.choice(("v", "x", "i"))
+        if form == "v":
+            operand = f"v{self.pick(size, chain=self.chain())}"
+        elif form == "x":
+            operand = self.xreg()
+        else:
+            operand = str(self.rng.randint(-16, 15))
+        if roll < 0.6:
+            self.emit(f"vmv.v.{form} v{vd}, {operand}", True)
+        else:
+            vs2 = self.pick(size, chain=self.chain())
+            kind = {"v": "vvm", "x": "vxm", "i": "vim"}[form]
+            self.emit(f"vmerge.{kind} v{vd}, v{vs2}, {operand}, v0", True)
+        self.written(vd)
+
+    def int_step(self):
+        roll = self.rng.random()
+        if roll < 0.22:
+            self.int_single(INT_BINARY, False)
+        elif roll < 0.38:
+            self.int_single(FIXED_BINARY, True)
+        elif roll < 0.50:
+            self.int_compare()
+        elif roll < 0.58:
+            self.int_carry()
+        elif roll < 0.68:
+            if not self.int_narrow():
+                self.int_single(INT_BINARY, False)
+        elif roll < 0.78:
+            if not self.int_widen():
+                self.int_single(FIXED_BINARY, True)
+        elif roll < 0.85:
+            if not self.int_extend():
+                self.int_compare()
+        else:
+            self.int_move()
+
+    # Floating point
+
+    def fp_binary(self):
+        name, forms = self.rng.choice(FP_BINARY)
+        form = self.rng.choice(forms.split())
+        size = self.count(self.sew)
+        suffix, _ = self.mask_suffix()
+        vs2 = self.pick(size, chain=self.chain())
+        vd = self.pick(size, allow_v0=False, chain=0.3)
+        operand = f"v{self.pick(size, chain=self.chain())}" if form == "vv" else self.freg()
+        self.maybe_vstart()
+        self.emit(f"{name}.{form} v{vd}, v{vs2}, {operand}{suffix}", True)
+        self.written(vd)
+
+    def fp_fma(self):
+        name = self.rng.choice(FP_FMA)
+        form = self.rng.choice(("vv", "vf"))
+        size = self.count(self.sew)
+        suffix, _ = self.mask_suffix()
+        vd = self.pick(size, allow_v0=False, chain=self.chain())
+        vs2 = self.pick(size, chain=self.chain())
+        operand = f"v{self.pick(size, chain=self.chain())}" if form == "vv" else self.freg()
+        self.maybe_vstart()
+        self.emit(f"{name}.{form} v{vd}, {operand}, v{vs2}{suffix}", True)
+        self.written(vd)
+
+    def fp_widen(self):
+        if self.sew > 32 or self.lmul_log > 2:
+            return False
+        size = self.count(self.sew)
+        wide = self.count(2 * self.sew)
+        suffix, _ = self.mask_suffix()
+        vd = self.pick(wide, allow_v0=False, chain=0.3)
+        form = self.rng.choice(("vv", "vf"))
+        roll = self.rng.random()
+        if 0.35 <= roll < 0.6:
+            vs2 = vd if self.rng.random() < 0.3 else self.pick(wide, chain=self.chain())
+            avoid = [(vd, wide), (vs2, wide)]
+        else:
+            vs2 = self.pick(size, [(vd, wide)], chain=self.chain())
+            avoid = [(vd, wide)]
+        operand = (f"v{self.pick(size, avoid, chain=self.chain())}" if form == "vv"
+                   else self.freg())
+        if roll < 0.35:
+            name = self.rng.choice(FP_WFMA)
+            self.maybe_vstart()
+            self.emit(f"{name}.{form} v{vd}, {operand}, v{vs2}{suffix}", True)
+        elif roll < 0.6:
+            name = self.rng.choice(("vfwadd", "vfwsub"))
+            form = "wv" if form == "vv" else "wf"
+            self.maybe_vstart()
+            self.emit(f"{name}.{form} v{vd}, v{vs2}, {operand}{suffix}", True)
+        else:
+            name = self.rng.choice(("vfwadd", "vfwsub", "vfwmul"))
+            self.maybe_vstart()
+            self.emit(f"{name}.{form} v{vd}, v{vs2}, {operand}{suffix}", True)
+        self.written(vd)
+        return True
+
+    def fp_compare(self):
+        name, forms = self.rng.choice(FP_COMPARE)
+        form = self.rng.choice(forms.split())
+        size = self.count(self.sew)
+        suffix, _ = self.mask_suffix()
+        vs2 = self.pick(size, chain=self.chain())
+        avoid = [(vs2, size)]
+        if form == "vv":
+            vs1 = self.pick(size, chain=self.chain())
+            avoid.append((vs1, size))
+            operand = f"v{vs1}"
+        else:
+            operand = self.freg()
+        vd = self.pick(1, avoid, allow_v0=self.rng.random() < 0.3)
+        if vd is None:
+            return
+        self.maybe_vstart()
+        self.emit(f"{name}.{form} v{vd}, v{vs2}, {operand}{suffix}", True)
+
+    def fp_unary(self):
+        size = self.count(self.sew)
+        roll = self.rng.random()
+        vd = self.pick(size, allow_v0=False, chain=0.3)
+        if roll < 0.2:
+            suffix, _ = self.mask_suffix()
+            vs2 = self.pick(size, chain=self.chain())
+            self.maybe_vstart()
+            self.emit(f"vfclass.v v{vd}, v{vs2}{suffix}", True)
+        elif roll < 0.35:
+            self.maybe_vstart()
+            self.emit(f"vfmv.v.f v{vd}, {self.freg()}", True)
+        elif roll < 0.5:
+            self.masked = True
+            vs2 = self.pick(size, chain=self.chain())
+            self.maybe_vstart()
+            self.emit(f"vfmerge.vfm v{vd}, v{vs2}, {self.freg()}, v0", True)
+        else:
+            suffix, _ = self.mask_suffix()
+            vs2 = self.pick(size, chain=self.chain())
+            self.maybe_vstart()
+            self.emit(f"{self.rng.choice(FP_CVT)} v{vd}, v{vs2}{suffix}", True)
+        self.written(vd)
+
+    def fp_convert_width(self):
+        if self.sew > 32 or self.lmul_log > 2:
+            return False
+        size = self.count(self.sew)
+        wide = self.count(2 * self.sew)
+        suffix, _ = self.mask_suffix()
+        choices = []
+        if self.sew >= 16:
+            choices += [(name, "widen") for name in FP_WCVT_FROM_FP]
+            choices += [(name, "narrow") for name in FP_NCVT_TO_FP if self.sew >= 16]
+        choices += [(name, "widen") for name in FP_WCVT_FROM_INT]
+        choices += [(name, "narrow") for name in FP_NCVT_TO_INT]
+        name, direction = self.rng.choice(choices)
+        if direction == "widen":
+            vd = self.pick(wide, allow_v0=False, chain=0.3)
+            vs2 = self.pick(size, [(vd, wide)], chain=self.chain())
+        else:
+            vs2 = self.pick(wide, chain=self.chain())
+            vd = self.pick(size, [(vs2, wide)], allow_v0=False)
+        self.maybe_vstart()
+        self.emit(f"{name} v{vd}, v{vs2}{suffix}", True)
+        self.written(vd)
+        return True
+
+    def fp_step(self):
+        if self.rng.random() < 0.1:
+            self.emit(f"fsrmi {self.rng.randint(0, 4)}")
+        if self.sew == 8:
+            if not self.fp_convert_width():
+                self.int_step()
+            return
+        roll = self.rng.random()
+        if roll < 0.22:
+            self.fp_binary()
+        elif roll < 0.42:
+            self.fp_fma()
+        elif roll < 0.55:
+            if not self.fp_widen():
+                self.fp_fma()
+        elif roll < 0.67:
+            self.fp_compare()
+        elif roll < 0.82:
+            self.fp_unary()
+        elif not self.fp_convert_width():
+            self.fp_binary()
+
+    # Memory
+
+    def mem_unit_stride(self):
+        eew = self.rng.choice((8, 16, 32, 64))
+        size = self.count(eew)
+        if size is None:
+            return
+        store = self.rng.random() < 0.45
+        suffix, masked = self.mask_suffix()
+        register = self.pick(size, allow_v0=not masked and store,
+                             chain=self.chain() if store else 0.0)
+        footprint = 512
+        offset = self.rng.randrange(0, self.buf_bytes - footprint + 1, eew // 8)
+        self.emit(f"la a0, buf + {offset}")
+        self.maybe_vstart()
+        if store:
+            self.emit(f"vse{eew}.v v{register}, (a0){suffix}", True)
+        else:
+            self.emit(f"vle{eew}.v v{register}, (a0){suffix}", True)
+            self.written(register)
+
+    def mem_whole(self):
+        count = self.rng.choice((1, 2, 4, 8))
+        eew = self.rng.choice((8, 16, 32, 64))
+        store = self.rng.random() < 0.45
+        register = self.pick(count, allow_v0=store, chain=self.chain() if store else 0.0)
+        offset = self.rng.randrange(0, self.buf_bytes - count * VLENB + 1, eew // 8)
+        self.emit(f"la a0, buf + {offset}")
+        if self.rng.random() < 0.1:
+            start = self.rng.randint(1, count * VLENB * 8 // eew - 1)
+            self.emit(f"li t2, {start}")
+            self.emit("csrw vstart, t2")
+        if store:
+            self.emit(f"vs{count}r.v v{register}, (a0)", True)
+        else:
+            self.emit(f"vl{count}re{eew}.v v{register}, (a0)", True)
+            self.written(register)
+
+    def mem_mask(self):
+        offset = self.rng.randint(0, self.buf_bytes - 64)
+        self.emit(f"la a0, buf + {offset}")
+        if self.rng.random() < 0.5:
+            register = self.pick(1, chain=self.chain())
+            self.emit(f"vsm.v v{register}, (a0)", True)
+        else:
+            register = 0 if self.rng.random() < 0.5 else self.pick(1)
+            self.emit(f"vlm.v v{register}, (a0)", True)
+
+    def mem_step(self):
+        roll = self.rng.random()
+        if roll < 0.6:
+            self.mem_unit_stride()
+        elif roll < 0.85:
+            self.mem_whole()
+        else:
+            self.mem_mask()
+
+    # Program
+
+    def body(self, target):
+        fp_kind = self.kind == "fp"
+        since_config = 99
+        while self.vector_count < target:
+            if since_config > self.rng.randint(6, 20):
+                self.vsetvli(fp=fp_kind)
+                since_config = 0
+                if self.kind != "mem" and self.rng.random() < 0.4:
+                    self.load_mask()
+                if self.kind in ("fp", "mix") and self.sew >= 16 and self.rng.random() < 0.5:
+                    self.reload(f"fp{self.sew}", self.sew, 1024)
+            since_config += 1
+            self.masked = False
+            roll = self.rng.random()
+            if self.kind == "int":
+                self.int_step()
+            elif self.kind == "fp":
+                self.fp_step()
+            elif self.kind == "mem":
+                self.mem_step()
+            elif roll < 0.35:
+                self.int_step()
+            elif roll < 0.7:
+                self.fp_step()
+            else:
+                self.mem_step()
+            if self.kind != "mem" and self.rng.random() < 0.06:
+                self.keep()
+            if self.kind in ("int", "fp") and self.rng.random() < 0.03:
+                self.reload("ints" if self.kind == "int" else f"fp{max(self.sew, 16)}",
+                            8 if self.kind == "int" else max(self.sew, 16), 1024)
+
+    def data(self):
+        rng = self.rng
+        lines = ["", "    .data", "    .balign 64", "data_begin:"]
+
+        def bytes_block(label, payload):
+            lines.append(f"{label}:")
+            for start in range(0, len(payload), 16):
+                chunk = payload[start:start + 16]
+                lines.append("    .byte " + ", ".join(f"0x{b:02x}" for b in chunk))
+
+        bytes_block("masks", bytes(rng.choice((0x00, 0xff, rng.getrandbits(8),
+                                               rng.getrandbits(8), rng.getrandbits(8)))
+                                   for _ in range(MASK_BYTES)))
+        if self.buf_bytes:
+            payload = bytearray()
+            while len(payload) < self.buf_bytes:
+                sew = rng.choice((8, 16, 32, 64))
+                if sew == 8:
+                    payload += bytes([int_value(rng, 8)])
+                elif rng.random() < 0.5:
+                    payload += fp_value(rng, sew).to_bytes(sew // 8, "little")
+                else:
+                    payload += int_value(rng, sew).to_bytes(sew // 8, "little")
+            bytes_block("buf", bytes(payload[:self.buf_bytes]))
+        if self.kind != "mem":
+            ints = b"".join(int_value(rng, 8 * width).to_bytes(width, "little")
+                            for width in (rng.choice((1, 2, 4, 8)) for _ in range(1024)))
+            bytes_block("ints", ints[:1024])
+            for sew in (16, 32, 64):
+                values = b"".join(fp_value(rng, sew).to_bytes(sew // 8, "little")
+                                  for _ in range(1024 * 8 // sew))
+                bytes_block(f"fp{sew}", values)
+            lines.append("out:")
+            lines.append("    .set index, 0")
+            lines.append(f"    .rept {OUT_BYTES // 8}")
+            lines.append("    .dword 0x5a5a5a5a00000000 | index")
+            lines.append("    .set index, index + 1")
+            lines.append("    .endr")
+        lines += ["    .balign 64", "data_end:"]
+        return lines
+
+    def text(self):
+        target = self.rng.randint(200, 400)
+        head = [f"# generated by {COMMAND}, do not edit",
+                f"# random {self.kind} program, seed {self.seed}", "",
+                "    .option norvc", "    .text", "    .globl _start", "_start:"]
+
+        self.comment("scalar operands")
+        for register in XPOOL:
+            self.emit(f"li {register}, {signed64(int_value(self.rng, 64))}")
+
+        self.comment("fill every register")
+        source = "buf" if self.kind == "mem" else "ints"
+        tables = [source] if self.kind in ("int", "mem") else ["fp16", "fp32", "fp64", "ints"]
+        for base in range(0, 32, 8):
+            table = tables[(base // 8) % len(tables)]
+            offset = self.rng.randrange(0, 1024 - 512 + 1, 8)
+            self.emit(f"la a0, {table} + {offset}")
+            self.emit(f"vl8re64.v v{base}, (a0)", True)
+
+        self.comment("random body")
+        self.body(target)
+
+        self.comment("dump region and exit")
+        for text in ("la a1, data_begin", "la a2, data_end", "sub a2, a2, a1", "li a0, 1",
+                     "li a7, 64", "ecall", "li a0, 0", "li a7, 93", "ecall"):
+            self.emit(text)
+        return head + self.lines + self.data()
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--output", default="dv/tests/cases")
+    arguments = parser.parse_args()
+    for kind in KINDS:
+        for seed in SEEDS:
+            program = Program(kind, seed)
+            lines = program.text()
+            path = os.path.join(arguments.output, f"rand_{kind}_{seed}.S")
+            with open(path, "w") as output:
+                output.write("\n".join(lines) + "\n")
+            print(f"{path}: {program.vector_count} vector instructions")
+
+
+if __name__ == "__main__":
+    main()
