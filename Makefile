@@ -29,10 +29,9 @@ ci: lint elab test mutants
 lint: $(addprefix lint-,$(BUILDS))
 
 # UNUSEDPARAM is waived because every module includes the shared localparam files
-# and uses only a few of their constants. DECLFILENAME is waived for the macro
-# simulation models, which carry the macro's own module name.
+# and uses only a few of their constants.
 lint-%:
-	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -Wno-DECLFILENAME --top-module $(TOP) \
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module $(TOP) \
 	  -f rtl/$(TOP)_$*.f -f rtl/bv_models.f
 	$(SLANG) --quiet --top $(TOP) -f rtl/$(TOP)_$*.f -f rtl/bv_models.f
 

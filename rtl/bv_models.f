@@ -1,1 +1,1 @@
-rtl/lib/fakeregfile_128x64_model.v
+rtl/lib/sim/fakeregfile_128x64.v

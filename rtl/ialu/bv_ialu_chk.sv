@@ -68,8 +68,15 @@ module bv_ialu_chk (
   ))
   else $error("ialu: write request dropped or changed before its grant");
 
+  // A power-on reset reaches the flops at the first clock edge in simulation, because
+  // the synchronizer output can start low with no falling edge, so the quiet checks
+  // start at the second edge of a reset.
+  reg chk_rst_seen_q;
+  initial chk_rst_seen_q = 1'b0;
+  always @(posedge clk) chk_rst_seen_q <= !rst_n;
+
   // Quiet outputs in reset
-  assert property (@(posedge clk) !rst_n |-> !ialu_ready && ialu_rd_valid == 3'd0 &&
+  assert property (@(posedge clk) !rst_n && chk_rst_seen_q |-> !ialu_ready && ialu_rd_valid == 3'd0 &&
                    !ialu_wr_valid && !ialu_rdb_valid && !ialu_wrb_valid && !ialu_cmp_valid)
   else $error("ialu: output active in reset");
 

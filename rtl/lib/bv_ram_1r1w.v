@@ -1,7 +1,8 @@
 // 1R1W RAM wrapper with a registered read port
 //
-// Synthesis maps a 128-row array whose width is a multiple of 64 onto
-// fakeregfile_128x64 macros side by side, and any other shape onto flops.
+// A 128-row array whose width is a multiple of 64 maps onto fakeregfile_128x64
+// macros side by side, in simulation too (through the macro's model), and any
+// other shape onto flops.
 // A read of a row in the cycle it is written returns the old contents.
 module bv_ram_1r1w #(
     parameter integer DEPTH  = 128,
@@ -17,7 +18,6 @@ module bv_ram_1r1w #(
     output wire [ WIDTH-1:0] ram_rd_data
 );
 
-`ifdef SYNTHESIS
   localparam integer MACRO_W = 64;
   localparam integer MACRO_DEPTH = 128;
   localparam integer MACROS = WIDTH / MACRO_W;
@@ -54,20 +54,5 @@ module bv_ram_1r1w #(
       assign ram_rd_data = ram_rd_q;
     end
   endgenerate
-`else
-  reg [WIDTH-1:0] ram_mem_q[0:DEPTH-1];
-  reg [WIDTH-1:0] ram_rd_q;
-
-  always @(posedge clk) begin
-    if (ram_wr_en) begin
-      ram_mem_q[ram_wr_addr] <= ram_wr_data;
-    end
-    if (ram_rd_en) begin
-      ram_rd_q <= ram_mem_q[ram_rd_addr];
-    end
-  end
-
-  assign ram_rd_data = ram_rd_q;
-`endif
 
 endmodule

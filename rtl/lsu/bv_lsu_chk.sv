@@ -201,15 +201,25 @@ module bv_lsu_chk (
         vrf_rd_valid[k] |-> rd_inflight_q[k] != 3'd0);
   end
 
+  // A power-on reset reaches the flops at the first clock edge in simulation, because
+  // the synchronizer output can start low with no falling edge, so the quiet checks
+  // start at the second edge of a reset.
+  reg chk_rst_seen_q;
+  reg chk_axi_rst_seen_q;
+  initial chk_rst_seen_q = 1'b0;
+  initial chk_axi_rst_seen_q = 1'b0;
+  always @(posedge clk) chk_rst_seen_q <= !rst_n;
+  always @(posedge clk) chk_axi_rst_seen_q <= !axi_rst_n;
+
   // Reset: no valid or ready output while the logic behind it is in reset
   quiet_in_reset :
   assert property (@(posedge clk)
-      !rst_n |-> !(lsu_prb_ready || lsu_ans_valid || lsu_ld_ready || lsu_st_ready ||
+      !rst_n && chk_rst_seen_q |-> !(lsu_prb_ready || lsu_ans_valid || lsu_ld_ready || lsu_st_ready ||
       |lsu_rd_valid || lsu_wr_valid || |lsu_rdb_valid || lsu_wrb_valid || |lsu_cmp_valid ||
       xlt_req_valid || fence_ready || buserr_valid));
   axi_quiet_in_reset :
   assert property (@(posedge clk)
-      !axi_rst_n |-> !(axi_arvalid || axi_awvalid || axi_wvalid || axi_rready || axi_bready));
+      !axi_rst_n && chk_axi_rst_seen_q |-> !(axi_arvalid || axi_awvalid || axi_wvalid || axi_rready || axi_bready));
 
   // Fence: one acknowledge per request
   fence_pulse :
