@@ -42,6 +42,12 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
+# The whole unit is only timed after floorplan, with its reset nets still
+# unbuffered, so every recovery check fails by tens of nanoseconds and the
+# floorplan repair would spend hours on them. It removes buffers instead.
+ifeq ($(DESIGN_NAME),bv_top)
+export REMOVE_ABC_BUFFERS = 1
+endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP ?= 1
