@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it. They worked
+concrete cases through it and reported only faults they could show. A second reading of
+the plan against the requirements added the cases marked R. The table keeps each failing
+case, its severity, the fix, and the tests or runs that cover it, with their result on
+the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1`` test of
+``make test-top`` and ``lsu/kept_beat_store`` a test of ``make test-lsu``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - vle32 v8 (e32 m8), vfncvt.f.f.w v4, v8 (e16 m4), vse16 v4. The narrowing result
+       slice was reported written after its first half, so the store read it with stale
+       upper bytes while a read-channel stall held back the second half. A younger
+       vle16 v4 could also overwrite it first.
+     - high
+     - A destination slice counts as written only when all of its bytes for the micro-op
+       are written. Narrowing units, vfdot4 and vftrv4 assemble a slice and write it once.
+     - ``top/dr1`` passes
+   * - DR-2
+     - vfadd.vv v8, v16, v24, v0.t at e32 m8 released v0 after its first data slice, so a
+       younger vmslt writing v0 could change the mask under the later slices. The same
+       happened to the halves of a widening source and to two operands naming one
+       register.
+     - high
+     - A source slice counts as read at its last use (v0 after the last data slice).
+       Units that read out of slice order release their sources at completion.
+     - ``top/dr2`` passes
+   * - DR-3
+     - With eight tags and two-entry unit queues, stores waiting for data blocked younger
+       loads, and a copy loop reached about 21 bytes a cycle.
+     - high
+     - Sixteen tags freed at the last register-file access, and eight micro-ops in each
+       of the load and store pipes.
+     - ``top/perf_copy`` fails: the copy runs below 28 bytes a cycle (known issue)
+   * - DR-4
+     - An unaligned copy source reads 17 beats for 16 slices because the beat shared by
+       two loads is read twice, which caps the copy at 27.1 bytes a cycle.
+     - high
+     - The aligner keeps the last beat of a unit-stride load for the next load that
+       starts in it. An overlapping older store or a fence drops it.
+     - ``lsu/kept_beat_store`` and ``lsu/copy_rate`` pass; ``top/perf_copy_unaligned`` fails on the rate (known issue)
+   * - DR-5
+     - vfdot4 under round-up: pairs (1, 1), (2^-15, 2^-15), (0, 0), (0, 0) give 1 + 2^-23
+       against an exact 1 + 2^-30, almost one ulp.
+     - medium
+     - vfdot4 and vftrv4 always round to nearest-even. The accuracy test runs under every
+       frm value.
+     - ``dot`` frm groups pass; ``top/dot4_frm``
+   * - DR-6
+     - vlse8 with a 4096-byte stride at e8 m8 touches 512 pages, more than the micro-TLB
+       holds, so the execution pass translated again after the accept and a changed
+       answer had no response left to carry it.
+     - high
+     - Every translation passes from the probe to the pipes in a 16-entry page queue.
+       Execution never translates, and the probe runs at most the queue depth ahead.
+     - ``lsu/page_queue_full`` and ``lsu/tlb_change`` pass; ``top/dr6`` fails because strided accesses are not built yet
+   * - DR-7
+     - vle8ff trimmed vl from 512 to 100, but the following vmseq and vfirst had already
+       been decoded with vl 512. A vsetvli queued behind a faulting vle32 survived the
+       discard.
+     - high
+     - Decode of every younger instruction waits until the memory instruction is
+       answered.
+     - ``top/dr7`` passes
+   * - DR-8
+     - A request held valid while ready was low was taken in the cycle after a fault
+       response. An illegal-instruction response had no closed window at all.
+     - medium
+     - From every trap decision the request channel stays closed until the core pulses
+       trap-acknowledge.
+     - ``top/dr8`` passes
+   * - DR-9
+     - vfdiv by zero, then csrwi fflags, 0: the divide's DZ flag arrived after the clear.
+     - medium
+     - The core uses the fence before every access to fflags, fcsr, vxsat and vcsr.
+     - The scalar-core model fences before every flag CSR access of the ISS programs (``top/fp_mix``, which fails until bv_perm is built, and ``top/fence_stores``)
+   * - DR-10
+     - After reset (vill set) vl8re32.v trapped although it does not depend on vtype, and
+       vmsof.m with vstart 3 was accepted.
+     - medium
+     - vill is checked only by instructions that depend on vtype. vmsbf, vmsif and vmsof
+       are illegal with a nonzero vstart.
+     - ``top/dr10`` and ``disp`` pass
+   * - R-1
+     - Requests carry no privilege or address space. A kernel vs8r.v fills a micro-TLB
+       entry for a supervisor page, sret needs no sfence.vma, and a user vle32.v from
+       that page hits and reads kernel data. A satp switch has the same effect across
+       processes.
+     - high
+     - The interface specification requires a fence with micro-TLB flush on every
+       change of effective privilege, satp, SUM or MXR.
+     - ``make model`` (dispatch model) and ``lsu/tlb_change`` pass
+   * - R-2
+     - A load read a whole beat while an older store to its other half was still waiting
+       for data. The beat was kept, the store then wrote and was acknowledged, and a
+       later load took the stale kept bytes.
+     - high
+     - A kept beat is not reused when an older store overlapping it was unacknowledged
+       when the beat was read or launched after it.
+     - ``lsu/kept_beat_store`` and ``lsu/kept_beat_source`` pass
+   * - R-3
+     - vlse32 with stride 4096 and vl 32 after a vse32 to the page of element 20. The
+       page queue holds elements 0 to 15 only, so waiting for the load's full range
+       deadlocks and comparing the partial range lets element 20 pass the store.
+     - high
+     - Each AXI request's translated address is compared, when issued, with the ranges
+       of older ops, which are complete because decode waits for each answer.
+     - ``lsu/page_queue_full`` passes; the strided case waits for strided accesses
+   * - R-4
+     - A unit reset with a read outstanding on ARID 0 and a write burst half sent. The
+       shared L2 is not reset, so the old read data went to the first new load and the
+       new store's beats completed the old burst.
+     - high
+     - AXI trackers run on the interconnect's reset. After a unit reset they finish the
+       open handshakes and bursts (strobes low) and drop old responses before new
+       requests go out.
+     - ``top/reset_unit``, ``top/reset_both`` and ``lsu/reset_mid_8`` pass
+   * - R-5
+     - vloxei elements read with different ARIDs can be served out of order, so a flag
+       read as 1 paired with data read as 0, which RVV forbids for ordered loads.
+     - medium
+     - vloxei issues each element's read after the previous element's data has returned.
+     - Not built yet: the rule is in the interface specification and the indexed-load test is planned with indexed accesses
+   * - R-6
+     - The fence covered instructions "accepted before it", and a store still waiting in
+       the dispatch queue behind a long vluxei had no response yet, so a scalar load
+       after the fence read old data.
+     - high
+     - The fence covers every request transferred before it, answered or not. Requests
+       discarded by a trap count as finished.
+     - ``make model`` (dispatch model) and ``top/fence_stores`` pass
