@@ -1,0 +1,33 @@
+# bv_fdiv unit testbench: make -f dv/fdiv/fdiv.mk test-fdiv (or include from the top Makefile).
+# Runs the default build and the builds without FP64 and without FP16.
+
+FDIV_BUILD := build/fdiv
+FDIV_SEED ?= 1
+FDIV_RTL := $(shell cat rtl/fdiv/bv_fdiv.f) rtl/fdiv/bv_fdiv_chk.sv
+FDIV_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
+  +incdir+rtl/include --top-module tb_fdiv --x-initial unique --x-assign unique
+FDIV_VARIANTS := default no_fp64 no_fp16
+FDIV_DEF_default :=
+FDIV_DEF_no_fp64 := -DBV_NO_FP64
+FDIV_DEF_no_fp16 := -DBV_NO_FP16
+FDIV_GEN_default :=
+FDIV_GEN_no_fp64 := --no-fp64
+FDIV_GEN_no_fp16 := --no-fp16
+
+.PHONY: test-fdiv
+
+test-fdiv: $(addprefix test-fdiv-,$(FDIV_VARIANTS))
+
+$(FDIV_BUILD)/%/vectors.txt: dv/fdiv/gen_fdiv_vectors.py
+	@mkdir -p $(dir $@)
+	python3 dv/fdiv/gen_fdiv_vectors.py $@ $(FDIV_SEED) $(FDIV_GEN_$*)
+
+$(FDIV_BUILD)/%/obj/Vtb_fdiv: $(FDIV_RTL) dv/fdiv/tb_fdiv.sv
+	@mkdir -p $(FDIV_BUILD)/$*
+	verilator $(FDIV_VFLAGS) $(FDIV_DEF_$*) -Mdir $(FDIV_BUILD)/$*/obj $(FDIV_RTL) dv/fdiv/tb_fdiv.sv \
+	  >$(FDIV_BUILD)/$*/build.log 2>&1 || \
+	  { tail -30 $(FDIV_BUILD)/$*/build.log; echo "fdiv: 0 passed, 1 failed"; exit 1; }
+
+test-fdiv-%: $(FDIV_BUILD)/%/obj/Vtb_fdiv $(FDIV_BUILD)/%/vectors.txt
+	$(FDIV_BUILD)/$*/obj/Vtb_fdiv +verilator+rand+reset+2 +verilator+seed+$(FDIV_SEED) \
+	  +vectors=$(FDIV_BUILD)/$*/vectors.txt

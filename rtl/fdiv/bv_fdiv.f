@@ -1,0 +1,5 @@
+rtl/fdiv/bv_fdiv_unpack.v
+rtl/fdiv/bv_fdiv_core.v
+rtl/fdiv/bv_fdiv_lane.v
+rtl/lib/bv_vrf_req.v
+rtl/fdiv/bv_fdiv.v

@@ -1,0 +1,109 @@
+// One lane of the divider: walks the active elements of its 64 bits through the core
+module bv_fdiv_lane #(
+    parameter integer MW = 53,
+    parameter integer HAS_FP64 = 1,
+    parameter integer HAS_FP16 = 1
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire lane_start,
+    input wire [1:0] lane_fmt,
+    input wire lane_sqrt,
+    input wire [2:0] lane_rm,
+    input wire [63:0] lane_a,
+    input wire [63:0] lane_b,
+    input wire [3:0] lane_act,
+    output wire lane_busy,
+    output reg [63:0] lane_res,
+    output reg [4:0] lane_flags
+);
+
+  reg [3:0] pend;
+  reg [1:0] fmt_q;
+  reg sqrt_q;
+  reg [2:0] rm_q;
+  reg [63:0] a_q;
+  reg [63:0] b_q;
+  reg [1:0] slot_q;
+
+  wire core_busy;
+  wire core_done;
+  wire [63:0] core_res;
+  wire [4:0] core_flags;
+
+  // Next element, lowest slot first
+  reg [1:0] next_slot;
+  always @(*) begin
+    next_slot = 2'd3;
+    if (pend[2]) next_slot = 2'd2;
+    if (pend[1]) next_slot = 2'd1;
+    if (pend[0]) next_slot = 2'd0;
+  end
+
+  wire core_start = (pend != 4'd0) & ~core_busy;
+  wire [5:0] elem_shift = (fmt_q == 2'd1) ? {next_slot, 4'd0} : {next_slot[0], 5'd0};
+  wire [63:0] elem_a = a_q >> elem_shift;
+  wire [63:0] elem_b = b_q >> elem_shift;
+
+  assign lane_busy = (pend != 4'd0) | core_busy | core_done;
+
+  bv_fdiv_core #(
+      .MW(MW),
+      .HAS_FP64(HAS_FP64),
+      .HAS_FP16(HAS_FP16)
+  ) u_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .core_start(core_start),
+      .core_fmt(fmt_q),
+      .core_sqrt(sqrt_q),
+      .core_rm(rm_q),
+      .core_a(elem_a),
+      .core_b(elem_b),
+      .core_busy(core_busy),
+      .core_done(core_done),
+      .core_res(core_res),
+      .core_flags(core_flags)
+  );
+
+  // Element walk
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend <= 4'd0;
+      lane_flags <= 5'd0;
+    end else if (lane_start) begin
+      pend <= lane_act;
+      lane_flags <= 5'd0;
+    end else begin
+      if (core_start) begin
+        pend[next_slot] <= 1'b0;
+      end
+      if (core_done) begin
+        lane_flags <= lane_flags | core_flags;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lane_start) begin
+      fmt_q <= lane_fmt;
+      sqrt_q <= lane_sqrt;
+      rm_q <= lane_rm;
+      a_q <= lane_a;
+      b_q <= lane_b;
+      lane_res <= 64'd0;
+    end else begin
+      if (core_start) begin
+        slot_q <= next_slot;
+      end
+      if (core_done) begin
+        case (fmt_q)
+          2'd1: lane_res[{slot_q, 4'd0}+:16] <= core_res[15:0];
+          2'd2: lane_res[{slot_q[0], 5'd0}+:32] <= core_res[31:0];
+          default: lane_res <= core_res;
+        endcase
+      end
+    end
+  end
+
+endmodule
