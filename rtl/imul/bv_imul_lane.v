@@ -1,0 +1,243 @@
+// One 64-bit SIMD multiply lane: one 64x64, two 32x32, four 16x16 or eight 8x8 a cycle
+//
+// Every byte pair is multiplied in the first stage, and the following three stages
+// build 16x16, 32x32 and 64x64 products from four products of the level below. The
+// diagonal products of every level are kept, so any element width picks its
+// unsigned double-width products at the end. A signed high half is then corrected,
+// and the last stage negates, accumulates, rounds (vsmul) and saturates.
+module bv_imul_lane (
+    input wire clk,
+
+    // Operands and control, stage 1
+    input wire [63:0] lane_a_s1,
+    input wire [63:0] lane_b_s1,
+    input wire [63:0] lane_c_s1,
+    input wire [1:0] lane_lw_s1,
+    input wire lane_sgn_a_s1,
+    input wire lane_sgn_b_s1,
+    input wire lane_high_s1,
+    input wire lane_smul_s1,
+    input wire lane_neg_s1,
+    input wire lane_acc_s1,
+    input wire [1:0] lane_vxrm_s1,
+
+    // Result, stage 7
+    output reg [63:0] lane_res_s7,
+    output reg [ 7:0] lane_sat_s7
+);
+
+  localparam integer CTL_W = 2 + 1 + 1 + 1 + 1 + 1 + 1 + 2;
+
+  wire [CTL_W-1:0] ctl_s1 = {
+    lane_lw_s1,
+    lane_sgn_a_s1,
+    lane_sgn_b_s1,
+    lane_high_s1,
+    lane_smul_s1,
+    lane_neg_s1,
+    lane_acc_s1,
+    lane_vxrm_s1
+  };
+
+  // Byte products
+  reg [15:0] pp8_s2[0:63];
+  reg [63:0] a_s2;
+  reg [63:0] b_s2;
+  reg [63:0] c_s2;
+  reg [CTL_W-1:0] ctl_s2;
+
+  always @(posedge clk) begin : byte_products
+    integer p;
+    integer q;
+    for (p = 0; p < 8; p = p + 1) begin
+      for (q = 0; q < 8; q = q + 1) begin
+        pp8_s2[p*8+q] <= lane_a_s1[p*8+:8] * lane_b_s1[q*8+:8];
+      end
+    end
+    a_s2   <= lane_a_s1;
+    b_s2   <= lane_b_s1;
+    c_s2   <= lane_c_s1;
+    ctl_s2 <= ctl_s1;
+  end
+
+  // 16x16 products
+  reg [31:0] pp16_s3[0:15];
+  reg [15:0] diag8_s3[0:7];
+  reg [63:0] a_s3;
+  reg [63:0] b_s3;
+  reg [63:0] c_s3;
+  reg [CTL_W-1:0] ctl_s3;
+
+  always @(posedge clk) begin : half_products
+    integer p;
+    integer q;
+    for (p = 0; p < 4; p = p + 1) begin
+      for (q = 0; q < 4; q = q + 1) begin
+        pp16_s3[p*4+q] <= {16'd0, pp8_s2[(2*p)*8+2*q]} +
+            ({16'd0, pp8_s2[(2*p+1)*8+2*q]} << 8) + ({16'd0, pp8_s2[(2*p)*8+2*q+1]} << 8) +
+            ({16'd0, pp8_s2[(2*p+1)*8+2*q+1]} << 16);
+      end
+    end
+    for (p = 0; p < 8; p = p + 1) begin
+      diag8_s3[p] <= pp8_s2[p*8+p];
+    end
+    a_s3   <= a_s2;
+    b_s3   <= b_s2;
+    c_s3   <= c_s2;
+    ctl_s3 <= ctl_s2;
+  end
+
+  // 32x32 products
+  reg [63:0] pp32_s4[0:3];
+  reg [31:0] diag16_s4[0:3];
+  reg [15:0] diag8_s4[0:7];
+  reg [63:0] a_s4;
+  reg [63:0] b_s4;
+  reg [63:0] c_s4;
+  reg [CTL_W-1:0] ctl_s4;
+
+  always @(posedge clk) begin : word_products
+    integer p;
+    integer q;
+    for (p = 0; p < 2; p = p + 1) begin
+      for (q = 0; q < 2; q = q + 1) begin
+        pp32_s4[p*2+q] <= {32'd0, pp16_s3[(2*p)*4+2*q]} +
+            ({32'd0, pp16_s3[(2*p+1)*4+2*q]} << 16) + ({32'd0, pp16_s3[(2*p)*4+2*q+1]} << 16) +
+            ({32'd0, pp16_s3[(2*p+1)*4+2*q+1]} << 32);
+      end
+    end
+    for (p = 0; p < 4; p = p + 1) begin
+      diag16_s4[p] <= pp16_s3[p*4+p];
+    end
+    for (p = 0; p < 8; p = p + 1) begin
+      diag8_s4[p] <= diag8_s3[p];
+    end
+    a_s4   <= a_s3;
+    b_s4   <= b_s3;
+    c_s4   <= c_s3;
+    ctl_s4 <= ctl_s3;
+  end
+
+  // 64x64 product, then one double-width product per element
+  reg [127:0] pp64_s5;
+  reg [63:0] diag32_s5[0:1];
+  reg [31:0] diag16_s5[0:3];
+  reg [15:0] diag8_s5[0:7];
+  reg [63:0] a_s5;
+  reg [63:0] b_s5;
+  reg [63:0] c_s5;
+  reg [CTL_W-1:0] ctl_s5;
+
+  always @(posedge clk) begin : double_product
+    integer p;
+    pp64_s5 <= {64'd0, pp32_s4[0]} + ({64'd0, pp32_s4[2]} << 32) + ({64'd0, pp32_s4[1]} << 32) +
+        ({64'd0, pp32_s4[3]} << 64);
+    for (p = 0; p < 2; p = p + 1) begin
+      diag32_s5[p] <= pp32_s4[p*2+p];
+    end
+    for (p = 0; p < 4; p = p + 1) begin
+      diag16_s5[p] <= diag16_s4[p];
+    end
+    for (p = 0; p < 8; p = p + 1) begin
+      diag8_s5[p] <= diag8_s4[p];
+    end
+    a_s5   <= a_s4;
+    b_s5   <= b_s4;
+    c_s5   <= c_s4;
+    ctl_s5 <= ctl_s4;
+  end
+
+  wire [1:0] lw_s5 = ctl_s5[CTL_W-1-:2];
+  wire sgn_a_s5 = ctl_s5[CTL_W-3];
+  wire sgn_b_s5 = ctl_s5[CTL_W-4];
+
+  // Signed high-half correction: a signed operand that is negative subtracts
+  // the other operand from the high half of the unsigned product
+  reg [127:0] prod_fix;
+
+  always @(*) begin : correct
+    integer e;
+    reg [63:0] hi64;
+    reg [31:0] hi32;
+    reg [15:0] hi16;
+    reg [7:0] hi8;
+    prod_fix = 128'd0;
+    case (lw_s5)
+      2'd0: begin
+        for (e = 0; e < 8; e = e + 1) begin
+          hi8 = diag8_s5[e][15:8] - ((sgn_a_s5 & a_s5[e*8+7]) ? b_s5[e*8+:8] : 8'd0) -
+              ((sgn_b_s5 & b_s5[e*8+7]) ? a_s5[e*8+:8] : 8'd0);
+          prod_fix[e*16+:16] = {hi8, diag8_s5[e][7:0]};
+        end
+      end
+      2'd1: begin
+        for (e = 0; e < 4; e = e + 1) begin
+          hi16 = diag16_s5[e][31:16] - ((sgn_a_s5 & a_s5[e*16+15]) ? b_s5[e*16+:16] : 16'd0) -
+              ((sgn_b_s5 & b_s5[e*16+15]) ? a_s5[e*16+:16] : 16'd0);
+          prod_fix[e*32+:32] = {hi16, diag16_s5[e][15:0]};
+        end
+      end
+      2'd2: begin
+        for (e = 0; e < 2; e = e + 1) begin
+          hi32 = diag32_s5[e][63:32] - ((sgn_a_s5 & a_s5[e*32+31]) ? b_s5[e*32+:32] : 32'd0) -
+              ((sgn_b_s5 & b_s5[e*32+31]) ? a_s5[e*32+:32] : 32'd0);
+          prod_fix[e*64+:64] = {hi32, diag32_s5[e][31:0]};
+        end
+      end
+      default: begin
+        hi64 = pp64_s5[127:64] - ((sgn_a_s5 & a_s5[63]) ? b_s5 : 64'd0) -
+            ((sgn_b_s5 & b_s5[63]) ? a_s5 : 64'd0);
+        prod_fix = {hi64, pp64_s5[63:0]};
+      end
+    endcase
+  end
+
+  reg [127:0] prod_s6;
+  reg [63:0] c_s6;
+  reg [CTL_W-1:0] ctl_s6;
+
+  always @(posedge clk) begin
+    prod_s6 <= prod_fix;
+    c_s6 <= c_s5;
+    ctl_s6 <= ctl_s5;
+  end
+
+  wire [1:0] lw_s6 = ctl_s6[CTL_W-1-:2];
+  wire high_s6 = ctl_s6[CTL_W-5];
+  wire smul_s6 = ctl_s6[CTL_W-6];
+  wire neg_s6 = ctl_s6[CTL_W-7];
+  wire acc_s6 = ctl_s6[CTL_W-8];
+  wire [1:0] vxrm_s6 = ctl_s6[1:0];
+
+  // Half select, negate, accumulate, round and saturate at each width
+  wire [63:0] fin_res[0:3];
+  wire [7:0] fin_sat[0:3];
+
+  genvar g;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_fin
+      bv_imul_fin #(
+          .W(8 << g)
+      ) u_fin (
+          .prod(prod_s6),
+          .addend(c_s6),
+          .high(high_s6),
+          .smul(smul_s6),
+          .neg(neg_s6),
+          .acc(acc_s6),
+          .vxrm(vxrm_s6),
+          .res(fin_res[g]),
+          .sat(fin_sat[g])
+      );
+    end
+  endgenerate
+
+  wire [63:0] res_next = fin_res[lw_s6];
+  wire [ 7:0] sat_next = fin_sat[lw_s6];
+
+  always @(posedge clk) begin
+    lane_res_s7 <= res_next;
+    lane_sat_s7 <= sat_next;
+  end
+
+endmodule
