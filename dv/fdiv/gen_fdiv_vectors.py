@@ -239,6 +239,21 @@ def main():
                              vl=min(8 * n1, len(sp) * 2), vstart=0)]
             emit(out, "special_sqrt_%s_rm%d" % (fname, rm), v, uops)
 
+        # Quotients next to the normal range boundary, for tininess after rounding
+        ew, mw = EXP_W[f], FRAC_W[f]
+        bias = mask(ew - 1)
+        tops = [(1 << mw) | k for k in range(4)] + [mask(mw) - k for k in range(3)]
+        bottoms = [(bias << mw) | k for k in range(4)] + [((bias - 1) << mw) | (mask(mw) - k)
+                                                         for k in range(4)]
+        pairs = [(a, b) for a in tops for b in bottoms]
+        for rm in range(5):
+            v = Vrf(rng)
+            lmul = 8
+            regs = group_regs(rng, lmul, 3)
+            fill(rng, v, regs[1:], lmul, f, [[b for _, b in pairs], [a for a, _ in pairs]])
+            uops = [make_uop(rng, DIV, f, lmul, regs, 1, rm, "vv", vl=len(pairs), vstart=0)]
+            emit(out, "tininess_%s_rm%d" % (fname, rm), v, uops)
+
         # Random operands in every mode and form, with masks, vstart and tails
         for rm in range(5):
             for rep in range(3):
@@ -279,6 +294,14 @@ def main():
             uops.append(make_uop(rng, DIV, f, lmul, regs, 1, rng.randrange(5), "vv", vl=vl,
                                  vstart=vstart))
         emit(out, "vl_edges_%s" % fname, v, uops)
+
+        # Reset in mid-traffic: the testbench resets the unit, then runs the group again
+        v = Vrf(rng)
+        regs = group_regs(rng, 4, 3)
+        fill(rng, v, regs[1:], 4, f)
+        uops = [make_uop(rng, DIV, f, 4, regs, 0, 0, "vv", vl=4 * n1, vstart=0),
+                make_uop(rng, SQRT, f, 4, [regs[1], 0, regs[0]], 1, 2, "v", vl=4 * n1, vstart=0)]
+        emit(out, "reset_mid_%s" % fname, v, uops)
 
         # LMUL 8 stream of dependent micro-ops: divide, root of the quotient, divide again
         v = Vrf(rng)

@@ -367,10 +367,8 @@ module tb_fdiv;
     end
   endtask
 
-  task automatic run_group();
-    int start;
-    group_errors = 0;
-    launched = 0;
+  task automatic restart();
+    launched  = 0;
     completed = 0;
     #1 rst_n = 1'b0;
     for (int t = 0; t < 16; t++) begin
@@ -381,6 +379,22 @@ module tb_fdiv;
     head_tag = 4'($urandom % 16);
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
+  endtask
+
+  task automatic run_group();
+    int start;
+    logic [255:0] init_vrf[64];
+    group_errors = 0;
+    restart();
+
+    // Reset while the first micro-op is in the lanes, then run the group from the start
+    if (group_name.substr(0, 8) == "reset_mid") begin
+      init_vrf = vrf;
+      start = cycle;
+      while (completed == 0 && cycle - start < 150 + int'($urandom % 200)) @(posedge clk);
+      restart();
+      vrf = init_vrf;
+    end
     start = cycle;
     while (completed < n_uops && cycle - start < GROUP_CYCLES) @(posedge clk);
     repeat (4) @(posedge clk);
@@ -396,6 +410,12 @@ module tb_fdiv;
         end
         group_errors++;
       end
+    end
+    if (group_name.substr(0, 11) == "lmul8_stream") begin
+      int slices;
+      slices = 0;
+      for (int u = 0; u < n_uops; u++) slices += $countones(uop_wrset[u]);
+      $display("fdiv: %s wrote %0d slices in %0d cycles", group_name, slices, cycle - start);
     end
     if (group_errors == 0) begin
       passed++;
