@@ -9,6 +9,7 @@ Lines: "G name", "R slice hex" (initial), "U op sew vd vs1 vs2 vm vs1en scen vl
 vstart frm scalar rdset wrset flags", "E slice hex" (expected), "X" (end).
 """
 
+import os
 import random
 import sys
 
@@ -312,7 +313,36 @@ def main():
                 make_uop(rng, DIV, f, 8, [b, a, c], 1, 3, "vv", vl=8 * n1, vstart=0),
                 make_uop(rng, RDIV, f, 8, [c, 0, b], 0, 4, "vf", vl=8 * n1 - 3, vstart=2)]
         emit(out, "lmul8_stream_%s" % fname, v, uops)
+        table_groups(out, rng, f, fname)
     out.close()
+
+
+def table_groups(out, rng, f, fname):
+    """One micro-op per line of the shared FP tables, so each flag set is checked alone."""
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "fp",
+                        "arith_%s.txt" % fname)
+    lines = []
+    with open(path) as table:
+        for line in table:
+            fields = line.split()
+            if len(fields) == 9 and fields[0] in ("div", "sqrt") and int(fields[1], 16) == f:
+                lines.append(fields)
+    for start in range(0, len(lines), 16):
+        v = Vrf(rng)
+        regs = group_regs(rng, 2, 3)
+        uops = []
+        for i, (name, _, _, rm, a, b, _, result, flags) in enumerate(lines[start:start + 16]):
+            op = SQRT if name == "sqrt" else DIV
+            a, b, result, flags, rm = (int(x, 16) for x in (a, b, result, flags, rm))
+            if compute(op, f, a, b, rm) != (result, flags):
+                raise SystemExit("table line disagrees with softfloat: %s" % " ".join(
+                    lines[start + i]))
+            v.put(regs[2], i, BITS[f] // 8, a)
+            v.put(regs[1], i, BITS[f] // 8, b)
+            uop_regs = [regs[0], 0, regs[2]] if op == SQRT else regs
+            uops.append(make_uop(rng, op, f, 2, uop_regs, 1, rm, "v" if op == SQRT else "vv",
+                                 vl=i + 1, vstart=i))
+        emit(out, "table_%s_%d" % (fname, start // 16), v, uops)
 
 
 if __name__ == "__main__":
