@@ -373,32 +373,33 @@ module tb_imul;
     end
   endtask
 
-  // Long vmul.vv stream at e32 m8 without stalls from the environment
-  task automatic perf_group();
+  // Long streams without stalls from the environment: vmul.vv at e32 m8 must
+  // write a slice a cycle, and the divide rate is reported
+  task automatic perf_group(input int op, input int sew, input int count, input real min_rate);
     real rate;
     fill_registers();
-    n_uops = PERF_UOPS;
+    n_uops = count;
     for (int u = 0; u < n_uops; u++) begin
       mop_t m;
-      m = random_mop(BV_IMUL_MUL, 2, 3);
+      m = random_mop(op, sew, 3);
       m.vd = 8 + 8 * (u % 3);
       m.vs1 = 8 + 8 * ((u + 1) % 3);
       m.vs2 = 8 + 8 * ((u + 2) % 3);
       m.vm = 1'b1;
       m.scalar_en = 1'b0;
-      m.vl = 128;
+      m.vl = 512 >> sew;
       m.vstart = 0;
       apply(u, m);
     end
     expect_vrf_from_arch();
-    group_name = "perf_vmul_e32m8";
+    group_name = $sformatf("perf_%s_e%0dm8", op_name(op), 8 << sew);
     random_delays = 1'b0;
     run_group(0);
     rate = real'(writes) / real'(last_write_cycle - first_write_cycle + 1);
     $display("imul: %s wrote %0d slices in %0d cycles, %.3f slices per cycle", group_name, writes,
              last_write_cycle - first_write_cycle + 1, rate);
-    if (rate < 0.9) begin
-      $display("ERROR %s: multiply rate below 0.9 slices per cycle", group_name);
+    if (rate < min_rate) begin
+      $display("ERROR %s: rate below %.2f slices per cycle", group_name, min_rate);
       group_errors++;
     end
     finish_group();
@@ -431,7 +432,17 @@ module tb_imul;
         finish_group();
       end
     end
-    perf_group();
+    perf_group(BV_IMUL_MUL, 2, PERF_UOPS, 0.9);
+    perf_group(BV_IMUL_DIVU, 0, 4, 0.0);
+    perf_group(BV_IMUL_DIVU, 3, 4, 0.0);
+
+    // Corner counts over the run, each of which must have been reached
+    group_errors = 0;
+    group_name   = "corner_counts";
+    $display("imul: %0d zero divisors, %0d divide overflows, %0d vsmul saturations checked",
+             cov_div_zero, cov_div_overflow, cov_sat);
+    if (cov_div_zero == 0 || cov_div_overflow == 0 || cov_sat == 0) group_errors++;
+    finish_group();
     $display("imul: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1);
     $finish;

@@ -4,6 +4,9 @@
 typedef logic signed [129:0] wide_t;
 
 logic [7:0] arch[32*64];
+int cov_div_zero = 0;
+int cov_div_overflow = 0;
+int cov_sat = 0;
 
 function automatic logic [63:0] get_el(int r, int ew, int i);
   logic [63:0] v;
@@ -187,6 +190,14 @@ function automatic void apply(int u, mop_t m);
     end
     for (int k = 0; k < (1 << dew); k++) d[8*k+:8] = old_arch[m.vd*64+(i<<dew)+k];
     res = elem_result(m.op, m.sew, a, b, d, m.vxrm, sat);
+    if (m.op >= BV_IMUL_DIVU && uval(b, 8 << m.sew) == 0) cov_div_zero++;
+    if ((m.op == BV_IMUL_DIV || m.op == BV_IMUL_REM) && sval(
+            b, 8 << m.sew
+        ) == -1 && sval(
+            a, 8 << m.sew
+        ) == -(wide_t'(1) <<< ((8 << m.sew) - 1)))
+      cov_div_overflow++;
+    if (sat) cov_sat++;
     sat_any |= sat;
     put_el(m.vd, dew, i, res);
   end
@@ -341,13 +352,54 @@ function automatic mop_t random_mop(int op, int sew, int lmul);
 endfunction
 
 function automatic int directed_count();
-  return 20 * 4;
+  return 20 * 4 + 5 * 4;
+endfunction
+
+// Corner groups at one SEW: the four divide ops on min / -1 and on zero divisors,
+// and vsmul on the most negative value squared
+function automatic void build_corner(int op, int sew);
+  int w;
+  w = 8 << sew;
+  fill_registers();
+  for (int i = 0; i < (64 >> sew); i++) begin
+    put_el(8, sew, i, (i % 3 == 0) ? 64'd1 << (w - 1) : corner_value(sew));
+    case (i % 4)
+      0: put_el(16, sew, i, '1);
+      1: put_el(16, sew, i, 0);
+      2: put_el(16, sew, i, 64'd1 << (w - 1));
+      default: put_el(16, sew, i, corner_value(sew));
+    endcase
+  end
+  load_vrf_from_arch();
+  n_uops = 4;
+  for (int u = 0; u < n_uops; u++) begin
+    mop_t m;
+    m = random_mop(op, sew, 0);
+    m.vd = 24 + u;
+    m.vs2 = 8;
+    m.vs1 = 16;
+    m.scalar_en = (u == 3);
+    m.scalar = (op == BV_IMUL_SMUL) ? 64'd1 << (w - 1) : 0;
+    m.vm = (u != 0);
+    m.vl = (u == 1) ? (64 >> sew) : m.vl;
+    m.vstart = (u == 2) ? (32 >> sew) - 1 : 0;
+    if (m.vstart >= m.vl) m.vstart = 0;
+    m.vxrm = u;
+    apply(u, m);
+  end
+  expect_vrf_from_arch();
+  group_name = $sformatf("corner_%s_e%0d", op_name(op), w);
 endfunction
 
 // Directed group d: one op at one SEW, four micro-ops over every vxrm
 function automatic bit build_directed(int d);
   int op;
   int sew;
+  if (d >= 80) begin
+    op = (d - 80) / 4;
+    build_corner((op == 0) ? BV_IMUL_SMUL : BV_IMUL_DIVU + op - 1, (d - 80) % 4);
+    return 1;
+  end
   op  = d / 4;
   sew = d % 4;
   if (is_wide(op) && sew == 3) return 0;

@@ -64,8 +64,9 @@ module bv_imul #(
   localparam integer REQ_VS1 = 0;
   localparam integer REQ_VS2 = 1;
   localparam integer REQ_VD = 2;
-  localparam integer WBUF_DEPTH = 16;
-  localparam [4:0] WBUF_LIMIT = 5'd16;
+  localparam integer WBUF_DEPTH = 12;
+  localparam [4:0] WBUF_LIMIT = 5'd12;
+  localparam [3:0] WBUF_LAST = 4'd11;
   localparam integer PIPE_DEPTH = 7;
 
   // Launch fields
@@ -661,10 +662,10 @@ module bv_imul #(
     end else begin
       wr_hold <= imul_wr_valid & ~vrf_wr_grant;
       if (m_valid) begin
-        wb_wr <= wb_wr + 4'd1;
+        wb_wr <= (wb_wr == WBUF_LAST) ? 4'd0 : wb_wr + 4'd1;
       end
       if (wb_pop) begin
-        wb_rd <= wb_rd + 4'd1;
+        wb_rd <= (wb_rd == WBUF_LAST) ? 4'd0 : wb_rd + 4'd1;
       end
       wb_count <= wb_count + {4'd0, m_valid} - {4'd0, wb_pop};
       wres <= wres + {4'd0, i_fire} - {4'd0, wb_pop};
