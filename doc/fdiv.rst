@@ -6,8 +6,13 @@ FP16, FP32 and FP64. Each of the four 64-bit lanes has one radix-2
 digit-recurrence divider that computes one element at a time, so a lane holds
 one FP64, two FP32 or four FP16 elements of a slice and works through them in
 turn. Every rounding mode, subnormal inputs and outputs, the canonical NaN and
-the flags NV, DZ, OF, UF and NX are handled in hardware. Tininess is detected
-after rounding.
+the flags NV, DZ, OF, UF and NX are handled in hardware. UF follows the rule of
+tininess after rounding. The hardware tests the quotient before rounding, which
+gives the same flags here, because a quotient of two p-bit significands never
+lies within one rounding step below the smallest normal number and a square root
+is never tiny. For example the FP16 quotients closest to 2^-14 from below are
+2^-14 * (1 - 2^-11) and further, never in the interval where a rounding up would
+reach 2^-14. The testbench therefore cannot tell the two rules apart.
 
 Operation
 ---------
@@ -105,10 +110,14 @@ infinities, quiet and signalling NaNs, subnormals, the normal range limits and
 values near one) in every rounding mode, square roots of the same values,
 quotients on both sides of the normal range boundary, random operands with
 masks, vstart and tails in all forms, NaN-boxing of the scalar, vl and vstart
-edges, a reset in mid-traffic and the LMUL 8 stream. The testbench drives the
+edges, a mask written by an older micro-op, a reset in mid-traffic and the
+LMUL 8 stream. Every divide and square-root line of the shared FP tables in
+``dv/tests/cases/fp`` also runs as a one-element micro-op, so its flags are
+checked alone, and the generator stops if a table line disagrees with
+softfloat. The testbench drives the
 unit through its real ports with random permission delays, bank conflicts,
 write grants and launch gaps. It checks every register-file slice, every
-permission, each slice written at most once, the broadcasts and the fflags of
+permission (including v0 for the mask), each slice written at most once, the broadcasts and the fflags of
 each completion.
 
 The stage timing at 2.5 ns has not been checked by synthesis yet. The setup

@@ -304,6 +304,16 @@ def main():
                 make_uop(rng, SQRT, f, 4, [regs[1], 0, regs[0]], 1, 2, "v", vl=4 * n1, vstart=0)]
         emit(out, "reset_mid_%s" % fname, v, uops)
 
+        # A mask written by an older micro-op, so v0 must wait for its writer
+        v = Vrf(rng)
+        regs = group_regs(rng, 1, 4)
+        fill(rng, v, regs, 1, f)
+        uops = [make_uop(rng, DIV, f, 1, [0, regs[0], regs[1]], 1, 0, "vv", vl=n1, vstart=0),
+                make_uop(rng, DIV, f, 1, [regs[2], regs[3], regs[1]], 0, 0, "vv", vl=n1,
+                         vstart=0),
+                make_uop(rng, SQRT, f, 1, [regs[3], 0, regs[0]], 0, 1, "v", vl=n1, vstart=1)]
+        emit(out, "mask_after_v0_write_%s" % fname, v, uops)
+
         # LMUL 8 stream of dependent micro-ops: divide, root of the quotient, divide again
         v = Vrf(rng)
         a, b, c = 8, 16, 24

@@ -201,6 +201,10 @@ module tb_fdiv;
           group_errors++;
         end
       end
+      if (fdiv_rd_valid[1] && fdiv_rd_mask_en[1] && !seq_rd_ok[{fdiv_rd_tag[7:4], 6'd0}]) begin
+        $display("ERROR %s: mask read without permission for v0", group_name);
+        group_errors++;
+      end
       if (fdiv_wr_valid && !seq_wr_ok[{fdiv_wr_tag, fdiv_wr_slice}]) begin
         $display("ERROR %s: write without permission", group_name);
         group_errors++;

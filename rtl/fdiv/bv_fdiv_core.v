@@ -57,7 +57,7 @@ module bv_fdiv_core #(
   reg [5:0] fmt_p;
   reg [13:0] fmt_bias;
   reg [13:0] fmt_emax;
-  reg [53:0] fmt_ones;
+  reg [51:0] fmt_frac;
   always @(*) begin
     if (is_d) begin
       fmt_p = 6'd53;
@@ -72,7 +72,7 @@ module bv_fdiv_core #(
       fmt_bias = 14'd127;
       fmt_emax = 14'd255;
     end
-    fmt_ones = ~(54'h3f_ffff_ffff_ffff << fmt_p);
+    fmt_frac = ~({52{1'b1}} << (fmt_p - 6'd1));
   end
 
   function [63:0] pack;
@@ -267,7 +267,6 @@ module bv_fdiv_core #(
   // Denormalize and round
   reg [QW-1:0] quot_shifted;
   reg sticky_q;
-  reg carry_free_q;
   reg [53:0] quot_wide;
   reg [53:0] lost_mask;
   reg [QW-1:0] sig;
@@ -296,10 +295,11 @@ module bv_fdiv_core #(
       exp_final = exp_q + {13'd0, sig_wide[fmt_p]};
     end
     overflow = !exp_final[13] && (exp_final >= fmt_emax);
-    // Tininess after rounding: a quotient just below the normal range that
-    // rounds up to it with unbounded exponent is not tiny
-    tiny = (shift_q != 7'd0) && !(exp_q == 14'd0 && carry_free_q);
-    frac = sig_wide[51:0] & fmt_ones[52:1];
+    // Tininess is taken before rounding, which equals the after-rounding rule here:
+    // a quotient of two p-bit significands never lies within one rounding step
+    // below 2^emin, and a square root is never tiny.
+    tiny = (shift_q != 7'd0);
+    frac = sig_wide[51:0] & fmt_frac;
     max_finite = (rm_q == BV_RM_RTZ) || (rm_q == BV_RM_RDN && !sign_q) ||
         (rm_q == BV_RM_RUP && sign_q);
   end
@@ -397,9 +397,6 @@ module bv_fdiv_core #(
       ST_SHIFT: begin
         quot_shifted <= quot >> shift_q;
         sticky_q <= (rem != {RW{1'b0}}) | ((quot_wide & lost_mask) != 54'd0);
-        carry_free_q <= ((quot_wide >> 1) == fmt_ones) & round_up(
-            quot[1], quot[0], rem != {RW{1'b0}}, sign_q, rm_q
-        );
       end
       default: begin
         if (overflow) begin
