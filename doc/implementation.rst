@@ -1,0 +1,191 @@
+Implementation
+==============
+
+The vector unit is taken to layout on ASAP7 with the stock OpenROAD flow scripts. We
+place and route it unit by unit, because the whole unit is well past the size that the
+flow routes in an hour. Every unit is built from the same configuration
+(``syn/config.mk``) and the same constraints (``syn/bv.sdc``), and ``DESIGN_NAME``
+selects the unit. The whole default build is synthesized and timed before placement.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - What it runs
+   * - ``make pnr``
+     - Each unit of ``PNR_UNITS`` (``bv_vrf bv_seq bv_fma bv_disp bv_lsu``) in turn,
+       then ``scripts/pnr_check.sh`` over all of them.
+   * - ``make -C syn pnr-bv_seq``
+     - One unit and its check.
+   * - ``make synth``
+     - Synthesis and floorplan of ``bv_top`` from ``rtl/bv_top_default.f``, then prints
+       the worst setup slack at the slow corner, over the whole unit and into each
+       unit below the top.
+
+The results go to ``build/orfs`` (``WORK`` overrides it), under ``results``,
+``reports`` and ``logs`` of ``asap7/<unit>/base``. A unit normally runs to the
+``finish`` step. A unit whose ``PNR_STAGE_<unit>`` is ``grt`` stops after global
+routing, and its check then fails with "stopped after global route".
+
+``scripts/pnr_check.sh`` prints one line per unit with the cell count, the standard-cell
+area, the worst slack and the total negative slack for setup and hold at both corners, the
+router violations and the nets left without wires. It exits non-zero when any slack or
+total is negative, when the router leaves a violation or an unrouted net, or when a report
+it reads is missing or cannot be parsed. Its figures come from ``6_bv_summary.rpt``,
+which ``syn/corner_report.tcl`` writes after the final report, and from the last
+violation count in ``5_2_route.log``.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Setting
+     - Reason
+   * - ``SYNTH_HDL_FRONTEND = slang``
+     - The RTL is read with the same front end that lint and ``make elab`` use.
+   * - ``SYNTH_ARGS = -noabc``, empty ``ADDER_MAP_FILE``
+     - Adders come out as parallel-prefix networks rather than ripple chains of
+       full-adder cells.
+   * - ``SYNTH_HIERARCHICAL = 1``
+     - Timing reports keep the unit's instance names, so a failing path can be found
+       in the RTL.
+   * - ``CORNER = WC``, ``CORNERS = WC BC``
+     - Optimization targets the slow corner, and every stage times both the slow
+       corner (setup) and the fast corner (hold).
+   * - ``fakeregfile_128x64`` LEF and Liberty
+     - The flow refuses memories over 4,096 bits, so the load reorder buffer maps to
+       these macros under ``SYNTHESIS``. Every unit reads the views, and a unit without
+       a macro simply does not use them.
+   * - ``CORE_UTILIZATION = 45``, ``PLACE_DENSITY = 0.60``
+     - Leaves room for hold buffers and for the router on the wide datapaths.
+   * - ``REMOVE_ABC_BUFFERS = 1`` on ``bv_top`` only
+     - The whole unit is timed with its reset nets still unbuffered, so every
+       recovery check fails by tens of nanoseconds and the floorplan repair would
+       spend hours on them.
+   * - ``NUM_CORES = 4``
+     - The flow shares the machine with simulation.
+
+A unit reads every ``.v`` file in its own folder (``rtl/seq`` for ``bv_seq``) and in
+``rtl/lib``. The top level reads the ``.v`` lines of ``rtl/bv_top_default.f``, or of the
+file given as ``BV_FILELIST``.
+
+Constraints
+-----------
+
+One clock, ``clk``, runs at 2.5 ns with 50 ps of uncertainty. Every input and output
+port except ``clk`` has a maximum delay of 625 ps (a quarter of the period, left for the
+logic outside the unit) and a separate minimum delay of 50 ps, so setup and hold are both
+checked across the boundary.
+
+The port delays are given against the clock pin of one register of the unit
+(``-reference_pin``) rather than against the clock port. At the top level the
+registers that drive and capture a unit's ports sit on the same clock tree as the unit's
+own registers, so they see the same insertion delay. Against the clock port, an input
+would arrive a whole insertion delay early once the clock is propagated. On ``bv_seq``
+that made 11,250 inputs fail hold by up to 297 ps after clock tree synthesis, all of
+them paths that meet hold at the top level. With the reference pin, 13 remained.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Exception
+     - Reason
+   * - ``set_false_path -from {rst_n axi_rst_n}`` on ``bv_top`` only
+     - These pins drive only the reset synchronizers, which assert asynchronously and
+       release through two registers. The synchronized resets are timed as usual.
+
+There is no other exception. Before placement, ``make synth`` times the ``clk`` group
+into register data pins and outputs only, because the reset nets are not buffered until
+placement and their recovery checks mean nothing yet. A reset that reaches a data pin,
+through a flop mapped with a synchronous reset, is still timed.
+
+Results
+-------
+
+Each figure below names the commit whose RTL was measured and the step that measured
+it. Slacks are in picoseconds, and a total negative slack of zero is left out.
+
+.. list-table:: Units after global routing (``make pnr``, global route step)
+   :header-rows: 1
+
+   * - Unit
+     - RTL commit
+     - Cells
+     - Area (um2)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - ``bv_seq``
+     - a611dd3
+     - 59,674
+     - 8,268.7
+     - 560.8
+     - 32.5
+     - 1,072.3
+     - 2.2
+
+``bv_seq`` met setup and hold at both corners after global routing. Its closest setup
+path runs from ``u_mem_queue/queue_rd_q`` to the ``seq_mem_uop`` outputs. Its detailed
+route was killed (signal 9) at a peak of 13.7 GB after 55 minutes, so there is no router
+violation count or unrouted-net count for it, and its check fails. ``bv_vrf`` (a611dd3)
+passed clock tree synthesis with 121.9 ps of setup slack (a recovery check from
+``rst_n``) and 8.3 ps of hold slack over both corners. We stopped its global route
+before it finished to free memory.
+
+.. list-table:: Synthesis (cells and area from Yosys, slack at the slow corner after floorplan)
+   :header-rows: 1
+
+   * - Unit
+     - RTL commit
+     - Measured by
+     - Cells
+     - Area (um2)
+     - WC setup
+   * - ``bv_vrf``
+     - a611dd3
+     - ``make pnr``, floorplan step
+     - 135,957
+     - 18,549
+     - 558.0
+   * - ``bv_seq``
+     - a611dd3
+     - ``make pnr``, floorplan step
+     - 55,492
+     - 7,843
+     - 1,119.1
+   * - ``bv_fma``
+     - 53a7057
+     - ``make pnr``, floorplan step
+     - 311,891
+     - 38,198
+     - 301.2
+   * - ``bv_top``
+     - 33aea17
+     - ``make synth``
+     - 622,180
+     - 81,270
+     - -52,031.7
+
+The register file, the FMA unit and the LSU are each well past the 30,000 cells that the
+flow routes in about an hour, so none of them has been routed. The register file is
+built from flip-flops (64 slices of 256 bits in eight banks of 2,048 bits), which is
+most of its area. The FMA's closest path before placement is the first multiplier stage
+(``ctl_s0`` into ``u_mul/pp_hh_s1``, about 45 cells deep), which has only 301 ps left
+for wires.
+
+In the whole build the units have these cell counts: ``bv_fma`` 309,855, ``bv_vrf``
+135,937, ``bv_lsu`` 94,130 (with four ``fakeregfile_128x64`` macros), ``bv_seq`` 55,503
+and ``bv_disp`` 25,900. Its slack before placement is dominated by the synchronized
+core reset. The second stage of ``u_rst_sync_core`` drives 7,518 loads through one
+unbuffered inverter into flops that Yosys maps with a synchronous reset (the worst is
+``u_lsu/u_probe/lsu_ans_tval``), so this figure says little about the logic until the
+reset net is buffered.
