@@ -105,6 +105,7 @@ module tb_imul;
   int live;
   logic [63:0] pend_rd[16];
   logic [63:0] pend_wr[16];
+  logic [63:0] rd_released[16];
   logic live_tag[16];
   int cycle;
   int first_write_cycle;
@@ -203,6 +204,12 @@ module tb_imul;
           $display("ERROR %s: read without permission", group_name);
           group_errors++;
         end
+        if (vrf_rd_grant[q] && (rd_released[imul_rd_tag[q*4+:4]][imul_rd_slice[q*6+:6]] ||
+            (imul_rd_mask_en[q] && rd_released[imul_rd_tag[q*4+:4]][1:0] != 2'd0))) begin
+          $display("ERROR %s: slice %0d read after its read broadcast", group_name,
+                   imul_rd_slice[q*6+:6]);
+          group_errors++;
+        end
         if (vrf_rd_grant[q] && !uop_rdset[uop_of_tag[imul_rd_tag[q*4+:4]]][imul_rd_slice[q*6+:6]])
         begin
           $display("ERROR %s: read of slice %0d outside the read set", group_name,
@@ -230,6 +237,7 @@ module tb_imul;
           group_errors++;
         end
         pend_rd[imul_rdb_tag] <= pend_rd[imul_rdb_tag] & ~imul_rdb_slices;
+        rd_released[imul_rdb_tag] <= rd_released[imul_rdb_tag] | imul_rdb_slices;
       end
       if (imul_wrb_valid) begin
         if ((imul_wrb_slices & ~pend_wr[imul_wrb_tag]) != 0) begin
@@ -267,6 +275,7 @@ module tb_imul;
       if (seq_imul_valid && imul_ready) begin
         pend_rd[seq_alu_tag] <= uop_rdset[launched];
         pend_wr[seq_alu_tag] <= uop_wrset[launched];
+        rd_released[seq_alu_tag] <= '0;
         live_tag[seq_alu_tag] <= 1'b1;
         uop_of_tag[seq_alu_tag] <= launched;
         launched <= launched + 1;

@@ -334,6 +334,12 @@ function automatic mop_t random_mop(int op, int sew, int lmul);
     while (overlaps(m.vd, ndst, m.vs2, nsrc)) m.vs2 = pick_group(nsrc);
   end
   m.vm = ($urandom % 2) == 0;
+  // v0 as a single-register operand, and as the destination of an unmasked op
+  if (nsrc == 1 && !is_wide(op)) begin
+    if ($urandom % 8 == 0) m.vs1 = 0;
+    if ($urandom % 8 == 0) m.vs2 = 0;
+    if (m.vm && $urandom % 6 == 0) m.vd = 0;
+  end
   m.scalar_en = (op == BV_IMUL_WMACCUS) ? 1'b1 : (($urandom % 3) == 0);
   m.scalar = corner_value(m.sew);
   if ($urandom % 4 == 0) m.scalar = {$urandom, $urandom};
