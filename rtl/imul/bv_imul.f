@@ -4,5 +4,6 @@ rtl/imul/bv_imul_lane.v
 rtl/imul/bv_imul_div_elem.v
 rtl/imul/bv_imul_div.v
 rtl/imul/bv_imul_route.v
+rtl/imul/bv_imul_decode.v
 rtl/lib/bv_vrf_req.v
 rtl/imul/bv_imul.v

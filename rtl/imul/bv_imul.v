@@ -87,113 +87,37 @@ module bv_imul #(
   wire [63:0] uop_scalar = seq_alu_uop[BV_UOP_SCALAR_LSB+:64];
 
   // Decode
-  reg dec_sgn_a;
-  reg dec_sgn_b;
-  reg dec_high;
-  reg dec_smul;
-  reg dec_neg;
-  reg dec_acc;
-  reg dec_swap;
-  reg dec_div;
-  reg dec_div_sgn;
-  reg dec_div_rem;
+  wire dec_sgn_a;
+  wire dec_sgn_b;
+  wire dec_high;
+  wire dec_smul;
+  wire dec_neg;
+  wire dec_acc;
+  wire dec_swap;
+  wire dec_div;
+  wire dec_div_sgn;
+  wire dec_div_rem;
+  wire [63:0] dec_scalar;
+  wire [1:0] dec_lw;
 
-  always @(*) begin
-    dec_sgn_a = 1'b0;
-    dec_sgn_b = 1'b0;
-    dec_high = 1'b0;
-    dec_smul = 1'b0;
-    dec_neg = 1'b0;
-    dec_acc = 1'b0;
-    dec_swap = 1'b0;
-    dec_div = 1'b0;
-    dec_div_sgn = 1'b0;
-    dec_div_rem = 1'b0;
-    case (uop_op)
-      BV_IMUL_MULH: begin
-        dec_high  = 1'b1;
-        dec_sgn_a = 1'b1;
-        dec_sgn_b = 1'b1;
-      end
-      BV_IMUL_MULHU: dec_high = 1'b1;
-      BV_IMUL_MULHSU: begin
-        dec_high  = 1'b1;
-        dec_sgn_a = 1'b1;
-      end
-      BV_IMUL_MACC: dec_acc = 1'b1;
-      BV_IMUL_NMSAC: begin
-        dec_acc = 1'b1;
-        dec_neg = 1'b1;
-      end
-      BV_IMUL_MADD: begin
-        dec_acc  = 1'b1;
-        dec_swap = 1'b1;
-      end
-      BV_IMUL_NMSUB: begin
-        dec_acc  = 1'b1;
-        dec_neg  = 1'b1;
-        dec_swap = 1'b1;
-      end
-      BV_IMUL_WMUL: begin
-        dec_sgn_a = 1'b1;
-        dec_sgn_b = 1'b1;
-      end
-      BV_IMUL_WMULSU: dec_sgn_a = 1'b1;
-      BV_IMUL_WMACCU: dec_acc = 1'b1;
-      BV_IMUL_WMACC: begin
-        dec_acc   = 1'b1;
-        dec_sgn_a = 1'b1;
-        dec_sgn_b = 1'b1;
-      end
-      BV_IMUL_WMACCSU: begin
-        dec_acc   = 1'b1;
-        dec_sgn_b = 1'b1;
-      end
-      BV_IMUL_WMACCUS: begin
-        dec_acc   = 1'b1;
-        dec_sgn_a = 1'b1;
-      end
-      BV_IMUL_SMUL: begin
-        dec_smul  = 1'b1;
-        dec_sgn_a = 1'b1;
-        dec_sgn_b = 1'b1;
-      end
-      BV_IMUL_DIVU: dec_div = 1'b1;
-      BV_IMUL_DIV: begin
-        dec_div = 1'b1;
-        dec_div_sgn = 1'b1;
-      end
-      BV_IMUL_REMU: begin
-        dec_div = 1'b1;
-        dec_div_rem = 1'b1;
-      end
-      BV_IMUL_REM: begin
-        dec_div = 1'b1;
-        dec_div_sgn = 1'b1;
-        dec_div_rem = 1'b1;
-      end
-      default: ;
-    endcase
-  end
-
-  wire [ 1:0] dec_lw = uop_sew + {1'b0, uop_wide};
-
-  // Scalar operand at SEW, extended for widening and repeated across a lane
-  reg  [63:0] dec_scalar;
-
-  always @(*) begin
-    case ({
-      uop_sew, uop_wide
-    })
-      {BV_SEW_8, 1'b0} : dec_scalar = {8{uop_scalar[7:0]}};
-      {BV_SEW_8, 1'b1} : dec_scalar = {4{{8{dec_sgn_b & uop_scalar[7]}}, uop_scalar[7:0]}};
-      {BV_SEW_16, 1'b0} : dec_scalar = {4{uop_scalar[15:0]}};
-      {BV_SEW_16, 1'b1} : dec_scalar = {2{{16{dec_sgn_b & uop_scalar[15]}}, uop_scalar[15:0]}};
-      {BV_SEW_32, 1'b0} : dec_scalar = {2{uop_scalar[31:0]}};
-      {BV_SEW_32, 1'b1} : dec_scalar = {{32{dec_sgn_b & uop_scalar[31]}}, uop_scalar[31:0]};
-      default: dec_scalar = uop_scalar;
-    endcase
-  end
+  bv_imul_decode u_decode (
+      .op(uop_op),
+      .sew(uop_sew),
+      .wide(uop_wide),
+      .scalar(uop_scalar),
+      .sgn_a(dec_sgn_a),
+      .sgn_b(dec_sgn_b),
+      .high(dec_high),
+      .smul(dec_smul),
+      .neg(dec_neg),
+      .acc(dec_acc),
+      .swap(dec_swap),
+      .div(dec_div),
+      .div_sgn(dec_div_sgn),
+      .div_rem(dec_div_rem),
+      .scalar_ext(dec_scalar),
+      .lw(dec_lw)
+  );
 
   // Step range and operand slice ranges
   wire [2:0] dec_step_shift = 3'd5 - {1'b0, dec_lw};
