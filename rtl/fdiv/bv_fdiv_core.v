@@ -75,7 +75,7 @@ module bv_fdiv_core #(
     fmt_frac = ~({52{1'b1}} << (fmt_p - 6'd1));
   end
 
-  function [63:0] pack;
+  function automatic [63:0] pack;
     input d;
     input h;
     input sign;
@@ -92,7 +92,7 @@ module bv_fdiv_core #(
     end
   endfunction
 
-  function round_up;
+  function automatic round_up;
     input lsb;
     input round_bit;
     input sticky;
