@@ -130,14 +130,18 @@ def run_one(row):
         rc = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"]],
                             stdout=f, stderr=subprocess.STDOUT).returncode
     text = open(log).read()
+    if re.search(r"^FAIL \S+/build\b", text, re.M):
+        return row, "error", "the mutant does not build: no kill"
     closing = re.findall(r"^\S+: (\d+) passed, (\d+) failed", text, re.M)
-    if not closing:
-        return row, "error", f"no closing line (exit {rc}): build error or crash is no kill"
-    failed = int(closing[-1][1])
-    if failed > 0:
+    checker = re.search(r"Verilog \$stop|Assertion failed", text)
+    failed = int(closing[-1][1]) if closing else 0
+    if failed > 0 or checker:
         shutil.rmtree(work, ignore_errors=True)
-        return row, "killed", f"{failed} failing test(s)"
-    return row, "survived", "tests passed"
+        why = f"{failed} failing test(s)" if failed else "a testbench checker stopped the run"
+        return row, "killed", why
+    if closing and rc == 0:
+        return row, "survived", "tests passed"
+    return row, "error", f"no verdict (exit {rc}): a crash is no kill"
 
 
 def run():
