@@ -184,8 +184,9 @@ for wires.
 
 In the whole build the units have these cell counts: ``bv_fma`` 309,855, ``bv_vrf``
 135,937, ``bv_lsu`` 94,130 (with four ``fakeregfile_128x64`` macros), ``bv_seq`` 55,503
-and ``bv_disp`` 25,900. Its slack before placement is dominated by the synchronized
-core reset. The second stage of ``u_rst_sync_core`` drives 7,518 loads through one
-unbuffered inverter into flops that Yosys maps with a synchronous reset (the worst is
-``u_lsu/u_probe/lsu_ans_tval``), so this figure says little about the logic until the
-reset net is buffered.
+and ``bv_disp`` 25,900. Its slack before placement says little about the logic,
+because no net is buffered yet. The worst path starts at the synchronized core reset,
+whose second stage drives 7,518 loads through one inverter into flops that Yosys maps
+with a synchronous reset (the worst is ``u_lsu/u_probe/lsu_ans_tval``). The wide
+select nets of the register-file banks and the LSU load the same way. The figure
+becomes useful once the netlist is buffered, as placement does.
