@@ -4,45 +4,45 @@ module bv_tb_core
   import bv_ref_pkg::*;
   import bv_tb_ref_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    output logic         disp_req_valid,
-    input  logic         disp_req_ready,
-    output logic [ 31:0] disp_req_insn,
-    output logic [ 63:0] disp_req_rs1,
-    output logic [ 63:0] disp_req_rs2,
-    output logic [  2:0] disp_req_frm,
-    output logic [  1:0] disp_req_vxrm,
-    output logic [  8:0] disp_req_vstart,
-    input  logic         disp_rsp_valid,
-    output logic         disp_rsp_ready,
-    input  logic [  1:0] disp_rsp_status,
-    input  logic [  4:0] disp_rsp_cause,
-    input  logic [ 63:0] disp_rsp_tval,
-    input  logic [  8:0] disp_rsp_vstart,
-    input  logic [ 63:0] disp_rsp_result,
-    input  logic         disp_rsp_vl_valid,
-    input  logic [  9:0] disp_rsp_vl,
-    input  logic [ 63:0] disp_rsp_vtype,
-    output logic         disp_trap_ack,
-    input  logic         cmpl_valid,
-    input  logic [  4:0] cmpl_fflags,
-    input  logic         cmpl_vxsat,
-    output logic         fence_valid,
-    output logic         fence_flush_tlb,
-    input  logic         fence_ready,
-    input  logic         buserr_valid,
-    output logic         buserr_ready,
-    input  logic         buserr_write,
-    input  logic [  1:0] buserr_resp,
-    input  logic [ 55:0] buserr_addr,
-    input  logic         buserr_overflow,
-    input  logic [  1:0] vrf_wr_valid,
-    input  logic [ 11:0] vrf_wr_slice,
-    input  logic [  7:0] vrf_wr_tag,
-    input  logic [511:0] vrf_wr_data,
-    input  logic [ 63:0] vrf_wr_be,
-    input  logic [  1:0] vrf_wr_grant
+    input  logic                       clk,
+    input  logic                       rst_n,
+    output logic                       disp_req_valid,
+    input  logic                       disp_req_ready,
+    output logic [               31:0] disp_req_insn,
+    output logic [               63:0] disp_req_rs1,
+    output logic [               63:0] disp_req_rs2,
+    output logic [                2:0] disp_req_frm,
+    output logic [                1:0] disp_req_vxrm,
+    output logic [                8:0] disp_req_vstart,
+    input  logic                       disp_rsp_valid,
+    output logic                       disp_rsp_ready,
+    input  logic [                1:0] disp_rsp_status,
+    input  logic [                4:0] disp_rsp_cause,
+    input  logic [               63:0] disp_rsp_tval,
+    input  logic [                8:0] disp_rsp_vstart,
+    input  logic [               63:0] disp_rsp_result,
+    input  logic                       disp_rsp_vl_valid,
+    input  logic [                9:0] disp_rsp_vl,
+    input  logic [               63:0] disp_rsp_vtype,
+    output logic                       disp_trap_ack,
+    input  logic                       cmpl_valid,
+    input  logic [                4:0] cmpl_fflags,
+    input  logic                       cmpl_vxsat,
+    output logic                       fence_valid,
+    output logic                       fence_flush_tlb,
+    input  logic                       fence_ready,
+    input  logic                       buserr_valid,
+    output logic                       buserr_ready,
+    input  logic                       buserr_write,
+    input  logic [                1:0] buserr_resp,
+    input  logic [               55:0] buserr_addr,
+    input  logic                       buserr_overflow,
+    input  logic [    TB_WR_PORTS-1:0] vrf_wr_valid,
+    input  logic [  TB_WR_PORTS*6-1:0] vrf_wr_slice,
+    input  logic [  TB_WR_PORTS*4-1:0] vrf_wr_tag,
+    input  logic [TB_WR_PORTS*256-1:0] vrf_wr_data,
+    input  logic [ TB_WR_PORTS*32-1:0] vrf_wr_be,
+    input  logic [    TB_WR_PORTS-1:0] vrf_wr_grant
 );
 
   // Scratch areas outside every program region
@@ -74,6 +74,7 @@ module bv_tb_core
 
   // Run statistics and test hooks
   int unsigned responses;
+  int unsigned custom_accepts;
   int unsigned traps_fault;
   int unsigned traps_illegal;
   int unsigned restarts;
@@ -283,6 +284,7 @@ module bv_tb_core
   function automatic void forget_store_checks();
     store_expect.delete();
     store_early.delete();
+    store_choice.delete();
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -446,7 +448,49 @@ module bv_tb_core
     end
   endfunction
 
+  // Bytes that one vsuxei wrote more than once. The model then has no single outcome, so
+  // every write of such a byte may carry any of its values, and memory adopts the unit's
+  // value at the next fence.
+  typedef struct {
+    longint unsigned va;
+    logic [7:0] values[$];
+    int unsigned writes_left;
+  } choice_t;
+
+  choice_t store_choice[longint unsigned];
+  bit free_va[longint unsigned];
+
+  function automatic bit choice_takes(longint unsigned pa, logic [7:0] data);
+    if (!store_choice.exists(pa) || store_choice[pa].writes_left == 0) return 0;
+    foreach (store_choice[pa].values[i]) begin
+      if (store_choice[pa].values[i] == data) begin
+        store_choice[pa].writes_left--;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void drain_early_choices(longint unsigned pa);
+    if (!store_early.exists(pa)) return;
+    while (store_early[pa].size() != 0) begin
+      if (!choice_takes(pa, store_early[pa][0])) return;
+      void'(store_early[pa].pop_front());
+    end
+  endfunction
+
   function automatic void expect_stores();
+    int unsigned times[longint unsigned];
+    bit unmodeled = model.get_unmodeled();
+    if (unmodeled) begin
+      tb_note("vsuxei writes a byte more than once, any of its values may stay");
+      for (int n = 0; n < model.store_count(); n++) begin
+        longint unsigned va;
+        logic [7:0] data;
+        model.get_store(n, va, data);
+        times[va] = times.exists(va) ? times[va] + 1 : 1;
+      end
+    end
     for (int n = 0; n < model.store_count(); n++) begin
       longint unsigned va;
       longint unsigned pa;
@@ -454,6 +498,18 @@ module bv_tb_core
       model.get_store(n, va, data);
       touched_va[va] = 1;
       pa = va_to_pa(va);
+      if (unmodeled && times[va] > 1) begin
+        if (!store_choice.exists(pa)) begin
+          store_choice[pa].va = va;
+          store_choice[pa].values.delete();
+          store_choice[pa].writes_left = 0;
+        end
+        store_choice[pa].values.push_back(data);
+        store_choice[pa].writes_left++;
+        free_va[va] = 1;
+        drain_early_choices(pa);
+        continue;
+      end
       if (store_early.exists(pa) && store_early[pa].size() != 0) begin
         logic [7:0] seen = store_early[pa].pop_front();
         if (seen != data && !excused_pa.exists(pa))
@@ -466,7 +522,9 @@ module bv_tb_core
 
   // Every byte the memory model takes from a write beat
   function automatic void observe_store_byte(longint unsigned pa, logic [7:0] data);
-    if (store_expect.exists(pa) && store_expect[pa].size() != 0) begin
+    bit expected = store_expect.exists(pa) && store_expect[pa].size() != 0;
+    if (!(expected && store_expect[pa][0] == data) && choice_takes(pa, data)) return;
+    if (expected) begin
       logic [7:0] wanted = store_expect[pa].pop_front();
       if (data != wanted && !excused_pa.exists(pa))
         tb_error($sformatf("store to pa %h: %h, model %h", pa, data, wanted));
@@ -495,7 +553,7 @@ module bv_tb_core
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < TB_WR_PORTS; p++) begin
         if (vrf_wr_valid[p] && vrf_wr_grant[p] && vrf_wr_be[32*p+:32] != 0) begin
           vrf_write_t write;
           write.tag = vrf_wr_tag[4*p+:4];
@@ -538,10 +596,15 @@ module bv_tb_core
     buserr_ready <= rst_n && chance(50);
   end
 
-  // Quiet ports while the unit is in reset
+  // Quiet ports while the unit is in reset. The first edge of the simulation is skipped,
+  // because a synchronizer that starts low gives the power-on reset no falling edge and the
+  // flops only take it at that edge.
+  bit power_on_edge = 1;
   always @(posedge clk) begin
-    if (!rst_n && (disp_req_ready || disp_rsp_valid || cmpl_valid || fence_ready || buserr_valid))
+    if (!rst_n && !power_on_edge &&
+        (disp_req_ready || disp_rsp_valid || cmpl_valid || fence_ready || buserr_valid))
       tb_error("a dispatch, completion, fence or bus-error output is high in reset");
+    power_on_edge = 0;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -632,6 +695,8 @@ module bv_tb_core
           last_rsp_cycle = cycle;
           model.execute(sent.item.insn, sent.item.op1, sent.item.op2, sent.item.frm, sent.item.vxrm,
                         sent.item.vstart, wanted);
+          if (sent.item.insn[6:0] == OPC_CUSTOM2 && disp_rsp_status == BV_RSP_ACCEPT)
+            custom_accepts++;
           check_response(sent.index, sent.item, wanted, disp_rsp_status, disp_rsp_cause,
                          disp_rsp_tval, disp_rsp_vstart, disp_rsp_result, disp_rsp_vl_valid,
                          disp_rsp_vl, disp_rsp_vtype);
@@ -793,8 +858,26 @@ module bv_tb_core
     running = 0;
   endtask
 
+  // Memory holds the final bytes of multiply written addresses once every write is answered
+  function automatic void settle_store_choices();
+    foreach (store_choice[pa]) begin
+      logic [7:0] seen = mem_read(pa);
+      bit allowed = 0;
+      foreach (store_choice[pa].values[i]) allowed |= store_choice[pa].values[i] == seen;
+      if (!allowed && !excused_pa.exists(pa))
+        tb_error($sformatf(
+                 "va %h written more than once by one vsuxei ends as %h, which no element stored",
+                 store_choice[pa].va,
+                 seen
+                 ));
+      model.write_byte(store_choice[pa].va, seen);
+    end
+    store_choice.delete();
+  endfunction
+
   // Fence done: flags and completions of everything older are in
   function automatic void after_fence(item_t item);
+    settle_store_choices();
     if (cmpl_count != issue_count)
       tb_error($sformatf("fence: %0d completions for %0d issued micro-ops", cmpl_count, issue_count
                ));
@@ -868,6 +951,7 @@ module bv_tb_core
       tb_error($sformatf("store to pa %h never written (%0d bytes)", pa, store_expect[pa].size()));
     foreach (store_early[pa])
     if (store_early[pa].size() != 0) tb_error($sformatf("write to pa %h that no store makes", pa));
+    settle_store_choices();
 
     // Registers through the dump area
     for (int r = 0; r < 32; r++) begin
@@ -923,7 +1007,7 @@ module bv_tb_core
         bit excused = 0;
         for (int b = 0; b < 8; b++) begin
           seen[8*b+:8] = vmem_read(va + b);
-          excused |= excused_pa.exists(va_to_pa(va + b));
+          excused |= excused_pa.exists(va_to_pa(va + b)) || free_va.exists(va + b);
         end
         modeled = model.read_dword(va);
         if (!excused && seen != iss_mem[va])

@@ -31,6 +31,9 @@ package bv_tb_pkg;
   // Transaction trace (+trace)
   bit trace;
 
+  // Register-file writers watched by the testbench, at least the number in any build
+  localparam int TB_WR_PORTS = 8;
+
   // Physical memory, never reset with the unit
   logic [7:0] phys_mem[longint unsigned];
 
@@ -271,6 +274,26 @@ package bv_tb_pkg;
   function automatic logic [31:0] enc_opfvf(logic [5:0] funct6, int vd, int vs2, int rs1,
                                             bit vm = 1);
     return {funct6, vm, 5'(vs2), 5'(rs1), 3'b101, 5'(vd), OPC_OP_V};
+  endfunction
+
+  // Custom-2 dot and transform instructions
+  localparam logic [6:0] OPC_CUSTOM2 = 7'h5b;
+
+  function automatic logic [31:0] enc_custom(logic [5:0] funct6, logic [2:0] funct3, int vd,
+                                             int vs2, int vs1);
+    return {funct6, 1'b1, 5'(vs2), 5'(vs1), funct3, 5'(vd), OPC_CUSTOM2};
+  endfunction
+
+  function automatic logic [31:0] enc_vftrv4(int vd, int vs2, int vs1);
+    return enc_custom(6'b000000, 3'b001, vd, vs2, vs1);
+  endfunction
+
+  function automatic logic [31:0] enc_vfdot4(int vd, int vs2, int vs1);
+    return enc_custom(6'b000001, 3'b001, vd, vs2, vs1);
+  endfunction
+
+  function automatic logic [31:0] enc_vfdot4bf(int vd, int vs2, int vs1);
+    return enc_custom(6'b000001, 3'b010, vd, vs2, vs1);
   endfunction
 
   // Program items, one per stimulus record of the stream

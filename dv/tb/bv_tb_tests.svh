@@ -609,6 +609,8 @@ task automatic test_random_mix(int unsigned count);
   finish_with_dump();
 endtask
 
+`include "bv_tb_tests_dot.svh"
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -634,6 +636,11 @@ task automatic run_test(string name);
     "reset_both": test_reset_traffic(1, 1);
     "reset_bus": test_reset_bus();
     "random_mix": test_random_mix(300);
+    "vertex_loop": test_vertex_loop();
+    "dot4_cancel": test_dot4_cancel();
+    "dot4_frm": test_dot4_frm(4);
+    "dot4_vstart": test_dot4_vstart(6);
+    "dot_random": test_dot_random(300);
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -155,13 +155,14 @@ module tb_top;
       .bv_idle          (bv_idle)
   );
 
-  // Register-file write ports, the only signals watched inside the unit
-  wire [  1:0] vrf_wr_valid = dut.u_vrf.unit_wr_valid;
-  wire [ 11:0] vrf_wr_slice = dut.u_vrf.unit_wr_slice;
-  wire [  7:0] vrf_wr_tag = dut.u_vrf.unit_wr_tag;
-  wire [511:0] vrf_wr_data = dut.u_vrf.unit_wr_data;
-  wire [ 63:0] vrf_wr_be = dut.u_vrf.unit_wr_be;
-  wire [  1:0] vrf_wr_grant = dut.u_vrf.vrf_wr_grant;
+  // Register-file write ports, the only signals watched inside the unit. They are
+  // zero-extended to TB_WR_PORTS, so every writer of the build is seen.
+  wire [    TB_WR_PORTS-1:0] vrf_wr_valid = dut.u_vrf.unit_wr_valid;
+  wire [  TB_WR_PORTS*6-1:0] vrf_wr_slice = dut.u_vrf.unit_wr_slice;
+  wire [  TB_WR_PORTS*4-1:0] vrf_wr_tag = dut.u_vrf.unit_wr_tag;
+  wire [TB_WR_PORTS*256-1:0] vrf_wr_data = dut.u_vrf.unit_wr_data;
+  wire [ TB_WR_PORTS*32-1:0] vrf_wr_be = dut.u_vrf.unit_wr_be;
+  wire [    TB_WR_PORTS-1:0] vrf_wr_grant = dut.u_vrf.vrf_wr_grant;
 
   bv_tb_core u_core (
       .clk              (clk),
@@ -255,11 +256,14 @@ module tb_top;
       .axi_bresp  (axi_bresp)
   );
 
-  // Port rules around reset and the fence
+  // Port rules around reset and the fence, reset ones from the second edge as in the core model
+  bit power_on_edge = 1;
   always @(posedge clk) begin
-    if (!axi_rst_n && (axi_arvalid || axi_rready || axi_awvalid || axi_wvalid || axi_bready))
+    if (!axi_rst_n && !power_on_edge &&
+        (axi_arvalid || axi_rready || axi_awvalid || axi_wvalid || axi_bready))
       tb_error("an AXI valid or ready output is high in bus reset");
-    if (!rst_n && xlt_req_valid) tb_error("xlt_req_valid is high in reset");
+    if (!rst_n && !power_on_edge && xlt_req_valid) tb_error("xlt_req_valid is high in reset");
+    power_on_edge = 0;
     if (fence_valid && fence_ready && !u_mem.quiet_at_fence())
       tb_error("fence answered with AXI transactions outstanding");
     if (fence_valid && disp_req_valid) tb_error("testbench: request presented during a fence");
@@ -317,6 +321,7 @@ module tb_top;
   string stim_path;
   int unsigned seed;
   longint unsigned max_cycles;
+  int unsigned error_limit;
 
   function automatic void print_figure(string name, real value, real target);
     $display("figure: %s = %0.2f (target %0.1f)", name, value, target);
@@ -345,6 +350,7 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    if ($value$plusargs("error_limit=%d", error_limit)) bv_tb_log::limit = error_limit;
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     $display("test %s seed %0d", test_name, seed);
