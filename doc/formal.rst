@@ -1,0 +1,170 @@
+Formal proofs
+=============
+
+Two blocks are proved with SymbiYosys at two lanes and VLEN 128: the sequencer
+scoreboard ``bv_seq_sb`` (16 tags, 32 slices, three read broadcast ports, two write
+broadcast ports and three completion ports, as in ``bv_top``) and the load reorder
+buffer ``bv_lsu_lrb`` (32 entries of four 128-bit beats, RAM through the
+``fakeregfile_128x64`` model). The harnesses are in ``formal/``. ``make formal`` runs
+every proof and prints one ``PASS formal/<property>`` or ``FAIL formal/<property>``
+line each, then ``formal: N passed, M failed``. A run that ends in a counterexample, a
+failed induction step, an error or a time-out fails all the properties it carries.
+
+Every property is one expression. The proofs take it as an immediate assertion, and
+the same expression is a concurrent assertion when the harness runs in Verilator
+(``make formal-sim``, 200,000 cycles of random legal traffic with resets, all 32
+slices checked every cycle).
+
+Scoreboard
+----------
+
+The harness drives ``bv_seq_sb`` the way ``bv_seq`` does. Tags are allocated in order
+into a free tag, the head is the oldest live tag and steps over one completed tag at a
+time, no earlier than the cycle after the completion clears its sets (reclaim may be
+late, which covers the eager reclaim of ``bv_seq``). Broadcasts and one completion per
+tag name only live tags that have not completed. Reset may come at any cycle. A
+reference copy of every pending set is kept in the harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Also in ``bv_seq_sb_chk``
+   * - ``sb_raw_safe``
+     - no live tag may read a slice that an older live tag still has to write
+     - ``sb_raw_safe``
+   * - ``sb_war_waw_safe``
+     - no live tag may write a slice that an older live tag still has to read or write
+     - ``sb_war_waw_safe``
+   * - ``sb_pend_shrink``
+     - pending sets only lose bits, except for the tag allocated at the last edge
+     - ``sb_pend_shrink``
+   * - ``sb_progress``
+     - the oldest live tag may read and write every slice
+     - no
+   * - ``sb_cmp_empty``
+     - a tag's sets are empty from the cycle after its completion until it is reused
+     - no
+   * - ``sb_pend_match``
+     - pending sets equal the reference (every broadcast lands on its own tag)
+     - ``sb_pend_match``
+   * - ``sb_ok_exact``
+     - permissions are the previous cycle's blocking sets, so nothing waits without cause
+     - ``sb_rd_ok_exact``, ``sb_wr_ok_exact``
+   * - ``sb_pool``, ``sb_age_order``
+     - tag pool bookkeeping, and live tags keep their age order (lemmas)
+     - no
+
+The proof is unbounded (k-induction, smtbmc with yices, depth 1). Slices never
+interact in the scoreboard, so every run proves the properties of one slice and
+synthesis removes the other 31 from the cone. The make target runs all 32 slices, two
+at a time. The run of slice 0 also proves the two pool lemmas, and the runs of slices
+1 to 31 assume them. One slice takes about 24 s of processor time, so the scoreboard
+takes about 6.5 minutes on two idle cores. On the shared build machine with a load
+near 15 it took 16.5 minutes.
+
+We tried one run over all 32 slices (word level, and gate level after ``techmap``) and
+a run with the slice index as a free constant. Neither finished its induction step in
+ten minutes, which is why the proof is split by slice.
+
+Load reorder buffer
+-------------------
+
+The harness allocates only when ``lrb_alloc_ready`` is high, sends exactly one read
+beat per allocated beat of a non-null entry (in beat order within an entry, in any
+order between entries, with any response), and pops only a valid beat. Each
+allocated beat gets a sequence number in allocation order. One beat, chosen freely by
+the solver, is tracked: its sequence number, the data filled into it and whether its
+entry is null or saw an error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``lrb_alloc_order``
+     - an allocation takes the entry after the last one allocated
+   * - ``lrb_release_order``
+     - one entry at a time is released, and it is the oldest
+   * - ``lrb_count_bound``
+     - the valid entries are exactly the allocated, unreleased ones (none lost or
+       duplicated), and the output never runs ahead of allocation
+   * - ``lrb_fill_live``
+     - every fill is counted against its own entry
+   * - ``lrb_data``
+     - the tracked beat leaves at its place in allocation order with its own data
+   * - ``lrb_off``
+     - a null entry or one with an error response is marked on every beat
+   * - ``lrb_empty``
+     - ``lrb_empty`` only when nothing is allocated and no beat waits at the output
+
+This proof is bounded: BMC to a depth of 10 cycles, about two minutes. Each step past
+nine costs minutes with yices because the 16 Kbit RAM and 128-bit data are solved as
+arrays, so the bound does not yet reach a wrap of the 32 entries. Deeper BMC (another
+engine, or a narrower data word) and an induction proof are not done.
+
+Planted faults
+--------------
+
+``make formal-faults`` applies each fault of ``formal/faults.txt`` to a copy of the RTL
+under ``build/formal/faults`` and runs BMC on it. A fault passes when its own property
+fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Change
+     - Property that must fail
+   * - ``raw``
+     - read permission computed from older readers instead of writers
+     - ``sb_raw_safe``
+   * - ``war``
+     - WAR term dropped from the write permission
+     - ``sb_war_waw_safe``
+   * - ``shrink``
+     - allocation sets loaded without ``alloc_valid``
+     - ``sb_pend_shrink``
+   * - ``progress``
+     - a tag counted as older than itself
+     - ``sb_progress``
+   * - ``lost``
+     - completion leaves the write set
+     - ``sb_cmp_empty``
+   * - ``match``
+     - last read broadcast port ignored
+     - ``sb_pend_match``
+   * - ``exact``
+     - reads also wait for older readers
+     - ``sb_ok_exact``
+   * - ``wrap``
+     - wrapped tags miss the older tags above the head
+     - ``sb_raw_safe``
+   * - ``lrb_alloc``
+     - allocation reports the head entry
+     - ``lrb_alloc_order``
+   * - ``lrb_release``
+     - the wrong entry is released
+     - ``lrb_release_order``
+   * - ``lrb_fill``
+     - a fill counts two beats
+     - ``lrb_fill_live``
+   * - ``lrb_row``
+     - every beat written to row 0 of its entry
+     - ``lrb_data``
+   * - ``lrb_err``
+     - error responses not marked on the output
+     - ``lrb_off``
+   * - ``lrb_idle``
+     - empty ignores the output queue
+     - ``lrb_empty``
+
+Left out
+--------
+
+The proofs cover the scoreboard and the reorder buffer alone. ``bv_seq`` around the
+scoreboard (queues, launch, completion channel) is checked only by its bound checker
+in simulation. The error address and response outputs of the reorder buffer
+(``lrb_done_*``) are not checked, and the reorder buffer harness has no Verilator run
+yet.
