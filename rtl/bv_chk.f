@@ -1,7 +1,9 @@
 rtl/disp/bv_disp_chk.sv
 rtl/dot/bv_dot_chk.sv
+rtl/fdiv/bv_fdiv_chk.sv
 rtl/fma/bv_fma_chk.sv
 rtl/ialu/bv_ialu_chk.sv
+rtl/imul/bv_imul_chk.sv
 rtl/lsu/bv_lsu_chk.sv
 rtl/lsu/bv_lsu_lrb_chk.sv
 rtl/seq/bv_seq_chk.sv

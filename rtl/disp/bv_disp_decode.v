@@ -73,9 +73,9 @@ module bv_disp_decode (
   localparam integer BV_DISP_ALL = 0;
 `endif
   localparam integer BV_DISP_HAS_IALU = BV_DISP_ALL | 1;
-  localparam integer BV_DISP_HAS_IMUL = BV_DISP_ALL | 0;
+  localparam integer BV_DISP_HAS_IMUL = BV_DISP_ALL | 1;
   localparam integer BV_DISP_HAS_FMA = BV_DISP_ALL | 1;
-  localparam integer BV_DISP_HAS_FDIV = BV_DISP_ALL | 0;
+  localparam integer BV_DISP_HAS_FDIV = BV_DISP_ALL | 1;
   localparam integer BV_DISP_HAS_DOT = BV_DISP_ALL | 1;
   localparam integer BV_DISP_HAS_PERM = BV_DISP_ALL | 0;
   localparam integer BV_DISP_HAS_LSU = BV_DISP_ALL | 1;

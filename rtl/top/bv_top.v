@@ -101,21 +101,25 @@ module bv_top (
   // Register-file requesters and writers
   // The dot-product unit's requesters and writer come last, so a build without it
   // simply has fewer register-file ports
-  localparam integer NUM_RD = 9 + 2 * BV_HAS_DOT;
-  localparam integer NUM_WR = 3 + BV_HAS_DOT;
+  localparam integer NUM_RD = 14 + 2 * BV_HAS_DOT;
+  localparam integer NUM_WR = 5 + BV_HAS_DOT;
   localparam integer RD_FMA = 0;
   localparam integer RD_LSU = 3;
   localparam integer RD_IALU = 6;
-  localparam integer RD_DOT = 9;
+  localparam integer RD_IMUL = 9;
+  localparam integer RD_FDIV = 12;
+  localparam integer RD_DOT = 14;
   localparam integer WR_FMA = 0;
   localparam integer WR_LSU = 1;
   localparam integer WR_IALU = 2;
-  localparam integer WR_DOT = 3;
+  localparam integer WR_IMUL = 3;
+  localparam integer WR_FDIV = 4;
+  localparam integer WR_DOT = 5;
 
   // Scoreboard broadcast and completion ports
-  localparam integer NUM_RDB = 5;
-  localparam integer NUM_WRB = 4;
-  localparam integer NUM_CMP = 5;
+  localparam integer NUM_RDB = 7;
+  localparam integer NUM_WRB = 6;
+  localparam integer NUM_CMP = 7;
 
   localparam integer PERM_W = BV_NUM_TAGS * BV_NUM_SLICES;
 
@@ -218,6 +222,26 @@ module bv_top (
   wire [BV_TAG_W-1:0] ialu_cmp_tag;
   wire ialu_cmp_vxsat;
   wire ialu_ready;
+  wire imul_rdb_valid;
+  wire [BV_TAG_W-1:0] imul_rdb_tag;
+  wire [BV_NUM_SLICES-1:0] imul_rdb_slices;
+  wire imul_wrb_valid;
+  wire [BV_TAG_W-1:0] imul_wrb_tag;
+  wire [BV_NUM_SLICES-1:0] imul_wrb_slices;
+  wire imul_cmp_valid;
+  wire [BV_TAG_W-1:0] imul_cmp_tag;
+  wire imul_cmp_vxsat;
+  wire imul_ready;
+  wire fdiv_rdb_valid;
+  wire [BV_TAG_W-1:0] fdiv_rdb_tag;
+  wire [BV_NUM_SLICES-1:0] fdiv_rdb_slices;
+  wire fdiv_wrb_valid;
+  wire [BV_TAG_W-1:0] fdiv_wrb_tag;
+  wire [BV_NUM_SLICES-1:0] fdiv_wrb_slices;
+  wire fdiv_cmp_valid;
+  wire [BV_TAG_W-1:0] fdiv_cmp_tag;
+  wire [BV_FFLAGS_W-1:0] fdiv_cmp_fflags;
+  wire fdiv_ready;
   wire [1:0] lsu_rdb_valid;
   wire [2*BV_TAG_W-1:0] lsu_rdb_tag;
   wire [2*BV_NUM_SLICES-1:0] lsu_rdb_slices;
@@ -232,21 +256,51 @@ module bv_top (
   wire [BV_XLEN-1:0] xres_data = {BV_XLEN{1'b0}};
 
   // Launch readiness by unit code: IALU, IMUL, FMA, FDIV, DOT, PERM
-  assign alu_ready = {1'b0, dot_ready, 1'b0, fma_ready, 1'b0, ialu_ready};
+  assign alu_ready = {1'b0, dot_ready, fdiv_ready, fma_ready, imul_ready, ialu_ready};
 
-  assign unit_rdb_valid = {ialu_rdb_valid, dot_rdb_valid, lsu_rdb_valid, fma_rdb_valid};
-  assign unit_rdb_tag = {ialu_rdb_tag, dot_rdb_tag, lsu_rdb_tag, fma_rdb_tag};
-  assign unit_rdb_slices = {ialu_rdb_slices, dot_rdb_slices, lsu_rdb_slices, fma_rdb_slices};
-  assign unit_wrb_valid = {ialu_wrb_valid, dot_wrb_valid, lsu_wrb_valid, fma_wrb_valid};
-  assign unit_wrb_tag = {ialu_wrb_tag, dot_wrb_tag, lsu_wrb_tag, fma_wrb_tag};
-  assign unit_wrb_slices = {ialu_wrb_slices, dot_wrb_slices, lsu_wrb_slices, fma_wrb_slices};
-  assign unit_cmp_valid = {ialu_cmp_valid, dot_cmp_valid, lsu_cmp_valid, fma_cmp_valid};
-  assign unit_cmp_tag = {ialu_cmp_tag, dot_cmp_tag, lsu_cmp_tag, fma_cmp_tag};
-  // Memory and integer micro-ops raise no FP flags, only bv_ialu saturates
-  assign unit_cmp_fflags = {
-    {BV_FFLAGS_W{1'b0}}, dot_cmp_fflags, {(2 * BV_FFLAGS_W) {1'b0}}, fma_cmp_fflags
+  assign unit_rdb_valid = {
+    fdiv_rdb_valid, imul_rdb_valid, ialu_rdb_valid, dot_rdb_valid, lsu_rdb_valid, fma_rdb_valid
   };
-  assign unit_cmp_vxsat = {ialu_cmp_vxsat, {(NUM_CMP - 1) {1'b0}}};
+  assign unit_rdb_tag = {
+    fdiv_rdb_tag, imul_rdb_tag, ialu_rdb_tag, dot_rdb_tag, lsu_rdb_tag, fma_rdb_tag
+  };
+  assign unit_rdb_slices = {
+    fdiv_rdb_slices,
+    imul_rdb_slices,
+    ialu_rdb_slices,
+    dot_rdb_slices,
+    lsu_rdb_slices,
+    fma_rdb_slices
+  };
+  assign unit_wrb_valid = {
+    fdiv_wrb_valid, imul_wrb_valid, ialu_wrb_valid, dot_wrb_valid, lsu_wrb_valid, fma_wrb_valid
+  };
+  assign unit_wrb_tag = {
+    fdiv_wrb_tag, imul_wrb_tag, ialu_wrb_tag, dot_wrb_tag, lsu_wrb_tag, fma_wrb_tag
+  };
+  assign unit_wrb_slices = {
+    fdiv_wrb_slices,
+    imul_wrb_slices,
+    ialu_wrb_slices,
+    dot_wrb_slices,
+    lsu_wrb_slices,
+    fma_wrb_slices
+  };
+  assign unit_cmp_valid = {
+    fdiv_cmp_valid, imul_cmp_valid, ialu_cmp_valid, dot_cmp_valid, lsu_cmp_valid, fma_cmp_valid
+  };
+  assign unit_cmp_tag = {
+    fdiv_cmp_tag, imul_cmp_tag, ialu_cmp_tag, dot_cmp_tag, lsu_cmp_tag, fma_cmp_tag
+  };
+  // Only the FP units raise fflags and only the integer units saturate
+  assign unit_cmp_fflags = {
+    fdiv_cmp_fflags,
+    {(2 * BV_FFLAGS_W) {1'b0}},
+    dot_cmp_fflags,
+    {(2 * BV_FFLAGS_W) {1'b0}},
+    fma_cmp_fflags
+  };
+  assign unit_cmp_vxsat = {1'b0, imul_cmp_vxsat, ialu_cmp_vxsat, 4'b0000};
 
   assign bv_idle = disp_idle & seq_idle & lsu_idle;
 
@@ -435,6 +489,76 @@ module bv_top (
       .ialu_cmp_valid  (ialu_cmp_valid),
       .ialu_cmp_tag    (ialu_cmp_tag),
       .ialu_cmp_vxsat  (ialu_cmp_vxsat)
+  );
+
+  bv_imul u_imul (
+      .clk             (clk),
+      .rst_n           (rst_core_n),
+      .seq_imul_valid  (seq_alu_valid[BV_UNIT_IMUL]),
+      .imul_ready      (imul_ready),
+      .seq_alu_uop     (seq_alu_uop),
+      .seq_alu_tag     (seq_alu_tag),
+      .seq_rd_ok       (seq_rd_ok),
+      .seq_wr_ok       (seq_wr_ok),
+      .imul_rd_valid   (unit_rd_valid[RD_IMUL+:3]),
+      .imul_rd_mask_en (unit_rd_mask_en[RD_IMUL+:3]),
+      .imul_rd_slice   (unit_rd_slice[RD_IMUL*BV_SLICE_IDX_W+:3*BV_SLICE_IDX_W]),
+      .imul_rd_tag     (unit_rd_tag[RD_IMUL*BV_TAG_W+:3*BV_TAG_W]),
+      .imul_rd_mask_idx(unit_rd_mask_idx[RD_IMUL*BV_ELEM_IDX_W+:3*BV_ELEM_IDX_W]),
+      .vrf_rd_grant    (vrf_rd_grant[RD_IMUL+:3]),
+      .vrf_rd_valid    (vrf_rd_valid[RD_IMUL+:3]),
+      .vrf_rd_data     (vrf_rd_data[RD_IMUL*BV_SLICE_W+:3*BV_SLICE_W]),
+      .vrf_rd_mask     (vrf_rd_mask[RD_IMUL*BV_MASK_BITS_W+:3*BV_MASK_BITS_W]),
+      .imul_wr_valid   (unit_wr_valid[WR_IMUL]),
+      .imul_wr_slice   (unit_wr_slice[WR_IMUL*BV_SLICE_IDX_W+:BV_SLICE_IDX_W]),
+      .imul_wr_tag     (unit_wr_tag[WR_IMUL*BV_TAG_W+:BV_TAG_W]),
+      .imul_wr_data    (unit_wr_data[WR_IMUL*BV_SLICE_W+:BV_SLICE_W]),
+      .imul_wr_be      (unit_wr_be[WR_IMUL*BV_SLICE_BYTES+:BV_SLICE_BYTES]),
+      .vrf_wr_grant    (vrf_wr_grant[WR_IMUL]),
+      .imul_rdb_valid  (imul_rdb_valid),
+      .imul_rdb_tag    (imul_rdb_tag),
+      .imul_rdb_slices (imul_rdb_slices),
+      .imul_wrb_valid  (imul_wrb_valid),
+      .imul_wrb_tag    (imul_wrb_tag),
+      .imul_wrb_slices (imul_wrb_slices),
+      .imul_cmp_valid  (imul_cmp_valid),
+      .imul_cmp_tag    (imul_cmp_tag),
+      .imul_cmp_vxsat  (imul_cmp_vxsat)
+  );
+
+  bv_fdiv u_fdiv (
+      .clk             (clk),
+      .rst_n           (rst_core_n),
+      .seq_fdiv_valid  (seq_alu_valid[BV_UNIT_FDIV]),
+      .fdiv_ready      (fdiv_ready),
+      .seq_alu_uop     (seq_alu_uop),
+      .seq_alu_tag     (seq_alu_tag),
+      .seq_rd_ok       (seq_rd_ok),
+      .seq_wr_ok       (seq_wr_ok),
+      .fdiv_rd_valid   (unit_rd_valid[RD_FDIV+:2]),
+      .fdiv_rd_mask_en (unit_rd_mask_en[RD_FDIV+:2]),
+      .fdiv_rd_slice   (unit_rd_slice[RD_FDIV*BV_SLICE_IDX_W+:2*BV_SLICE_IDX_W]),
+      .fdiv_rd_tag     (unit_rd_tag[RD_FDIV*BV_TAG_W+:2*BV_TAG_W]),
+      .fdiv_rd_mask_idx(unit_rd_mask_idx[RD_FDIV*BV_ELEM_IDX_W+:2*BV_ELEM_IDX_W]),
+      .vrf_rd_grant    (vrf_rd_grant[RD_FDIV+:2]),
+      .vrf_rd_valid    (vrf_rd_valid[RD_FDIV+:2]),
+      .vrf_rd_data     (vrf_rd_data[RD_FDIV*BV_SLICE_W+:2*BV_SLICE_W]),
+      .vrf_rd_mask     (vrf_rd_mask[RD_FDIV*BV_MASK_BITS_W+:2*BV_MASK_BITS_W]),
+      .fdiv_wr_valid   (unit_wr_valid[WR_FDIV]),
+      .fdiv_wr_slice   (unit_wr_slice[WR_FDIV*BV_SLICE_IDX_W+:BV_SLICE_IDX_W]),
+      .fdiv_wr_tag     (unit_wr_tag[WR_FDIV*BV_TAG_W+:BV_TAG_W]),
+      .fdiv_wr_data    (unit_wr_data[WR_FDIV*BV_SLICE_W+:BV_SLICE_W]),
+      .fdiv_wr_be      (unit_wr_be[WR_FDIV*BV_SLICE_BYTES+:BV_SLICE_BYTES]),
+      .vrf_wr_grant    (vrf_wr_grant[WR_FDIV]),
+      .fdiv_rdb_valid  (fdiv_rdb_valid),
+      .fdiv_rdb_tag    (fdiv_rdb_tag),
+      .fdiv_rdb_slices (fdiv_rdb_slices),
+      .fdiv_wrb_valid  (fdiv_wrb_valid),
+      .fdiv_wrb_tag    (fdiv_wrb_tag),
+      .fdiv_wrb_slices (fdiv_wrb_slices),
+      .fdiv_cmp_valid  (fdiv_cmp_valid),
+      .fdiv_cmp_tag    (fdiv_cmp_tag),
+      .fdiv_cmp_fflags (fdiv_cmp_fflags)
   );
 
   generate
