@@ -62,9 +62,9 @@ permission, grant and launch delays.
 Special values
 --------------
 
-===========================  ============================  =========
+===========================  ============================  ==========
 operands                     result                        flags
-===========================  ============================  =========
+===========================  ============================  ==========
 any NaN                      canonical NaN                 NV if sNaN
 0 / 0, inf / inf             canonical NaN                 NV
 finite nonzero / 0           infinity, sign of the XOR     DZ
@@ -73,7 +73,7 @@ inf / finite                 infinity, sign of the XOR
 sqrt of -0 or +0             the same zero
 sqrt of negative, -inf       canonical NaN                 NV
 sqrt of +inf                 +inf
-===========================  ============================  =========
+===========================  ============================  ==========
 
 Completion and broadcasts
 -------------------------
@@ -120,6 +120,8 @@ write grants and launch gaps. It checks every register-file slice, every
 permission (including v0 for the mask), each slice written at most once, the broadcasts and the fflags of
 each completion.
 
-The stage timing at 2.5 ns has not been checked by synthesis yet. The setup
-state holds the longest chain (a significand compare and two 14-bit
-exponent additions).
+The unit was synthesized on its own with the unit flow of ``syn/`` (about
+57,600 cells, 7,260 um2, of which each lane takes about 9,000 cells). After
+floorplan sizing it meets 2.5 ns at the slow corner with 691 ps of setup slack
+on its ports and at least 1.43 ns inside the lanes. It has not been placed or
+routed.
