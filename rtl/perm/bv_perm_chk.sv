@@ -1,0 +1,170 @@
+// Protocol checks of bv_perm, bound into every instance
+module bv_perm_chk #(
+    parameter integer UOP_W = 330
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic seq_perm_valid,
+    input logic perm_ready,
+    input logic [UOP_W-1:0] seq_alu_uop,
+    input logic [3:0] seq_alu_tag,
+    input logic [16*64-1:0] seq_rd_ok,
+    input logic [16*64-1:0] seq_wr_ok,
+    input logic [2:0] perm_rd_valid,
+    input logic [2:0] perm_rd_mask_en,
+    input logic [3*6-1:0] perm_rd_slice,
+    input logic [3*4-1:0] perm_rd_tag,
+    input logic [3*9-1:0] perm_rd_mask_idx,
+    input logic [2:0] vrf_rd_grant,
+    input logic perm_wr_valid,
+    input logic [5:0] perm_wr_slice,
+    input logic [3:0] perm_wr_tag,
+    input logic [255:0] perm_wr_data,
+    input logic [31:0] perm_wr_be,
+    input logic vrf_wr_grant,
+    input logic perm_rdb_valid,
+    input logic [3:0] perm_rdb_tag,
+    input logic perm_wrb_valid,
+    input logic [3:0] perm_wrb_tag,
+    input logic perm_cmp_valid,
+    input logic [3:0] perm_cmp_tag,
+    input logic perm_xres_valid
+);
+
+  `include "bv_uop.vh"
+
+  typedef struct {
+    logic [3:0] tag;
+    logic xd;
+    logic xres_seen;
+  } pending_t;
+
+  pending_t accepted[$];
+
+  // Read requests
+  for (genvar q = 0; q < 3; q++) begin : g_rd
+    wire [5:0] slice = perm_rd_slice[q*6+:6];
+    wire [3:0] tag = perm_rd_tag[q*4+:4];
+
+    assert property (@(posedge clk) disable iff (!rst_n) perm_rd_valid[q] |-> seq_rd_ok[{
+      tag, slice
+    }])
+    else $error("perm: read of slice %0d by tag %0d without permission", slice, tag);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        perm_rd_valid[q] && !vrf_rd_grant[q] |=> perm_rd_valid[q] && $stable(
+        perm_rd_slice[q*6+:6]
+    ) && $stable(
+        perm_rd_tag[q*4+:4]
+    ) && $stable(
+        perm_rd_mask_en[q]
+    ) && $stable(
+        perm_rd_mask_idx[q*9+:9]
+    ))
+    else $error("perm: read request %0d dropped or changed before its grant", q);
+  end
+
+  // Write request
+  assert property (@(posedge clk) disable iff (!rst_n) perm_wr_valid |-> seq_wr_ok[{
+    perm_wr_tag, perm_wr_slice
+  }])
+  else $error("perm: write of slice %0d by tag %0d without permission", perm_wr_slice, perm_wr_tag);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      perm_wr_valid && !vrf_wr_grant |=> perm_wr_valid && $stable(
+      perm_wr_slice
+  ) && $stable(
+      perm_wr_tag
+  ) && $stable(
+      perm_wr_data
+  ) && $stable(
+      perm_wr_be
+  ))
+  else $error("perm: write request dropped or changed before its grant");
+
+  // The reset-quiet check starts at the second edge of a reset, because a power-on
+  // reset reaches the flops at the first edge in simulation
+  reg chk_rst_seen_q;
+  initial chk_rst_seen_q = 1'b0;
+  always @(posedge clk) chk_rst_seen_q <= !rst_n;
+
+  assert property (@(posedge clk) !rst_n && chk_rst_seen_q |-> !perm_ready &&
+                   perm_rd_valid == 3'd0 && !perm_wr_valid && !perm_rdb_valid &&
+                   !perm_wrb_valid && !perm_cmp_valid && !perm_xres_valid)
+  else $error("perm: output active in reset");
+
+  // Completions in order, one per micro-op, after its broadcasts and its scalar result
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted.delete();
+    end else begin
+      if (perm_rdb_valid && perm_wrb_valid && perm_rdb_tag != perm_wrb_tag) begin
+        $error("perm: read and write broadcasts of different tags in one cycle");
+      end
+      if ((perm_rdb_valid || perm_wrb_valid) &&
+          (accepted.size() == 0 || accepted[0].tag != (perm_rdb_valid ? perm_rdb_tag :
+                                                                         perm_wrb_tag))) begin
+        $error("perm: broadcast for a tag that is not the oldest micro-op");
+      end
+      if (perm_cmp_valid && (perm_rdb_valid || perm_wrb_valid)) begin
+        $error("perm: completion in the cycle of a broadcast");
+      end
+      if (perm_xres_valid) begin
+        if (accepted.size() == 0 || !accepted[0].xd || accepted[0].xres_seen) begin
+          $error("perm: scalar result without a waiting XD micro-op");
+        end else begin
+          accepted[0].xres_seen = 1'b1;
+        end
+      end
+      if (perm_cmp_valid) begin
+        if (accepted.size() == 0) begin
+          $error("perm: completion of tag %0d without a micro-op", perm_cmp_tag);
+        end else begin
+          if (accepted[0].tag != perm_cmp_tag) begin
+            $error("perm: completion of tag %0d, expected tag %0d", perm_cmp_tag, accepted[0].tag);
+          end
+          if (accepted[0].xd && !accepted[0].xres_seen) begin
+            $error("perm: completion of tag %0d before its scalar result", perm_cmp_tag);
+          end
+          void'(accepted.pop_front());
+        end
+      end
+      if (seq_perm_valid && perm_ready) begin
+        accepted.push_back('{seq_alu_tag, seq_alu_uop[BV_UOP_XD_BIT], 1'b0});
+      end
+    end
+  end
+
+endmodule
+
+bind bv_perm bv_perm_chk #(
+    .UOP_W(UOP_W)
+) u_perm_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_perm_valid(seq_perm_valid),
+    .perm_ready(perm_ready),
+    .seq_alu_uop(seq_alu_uop),
+    .seq_alu_tag(seq_alu_tag),
+    .seq_rd_ok(seq_rd_ok),
+    .seq_wr_ok(seq_wr_ok),
+    .perm_rd_valid(perm_rd_valid),
+    .perm_rd_mask_en(perm_rd_mask_en),
+    .perm_rd_slice(perm_rd_slice),
+    .perm_rd_tag(perm_rd_tag),
+    .perm_rd_mask_idx(perm_rd_mask_idx),
+    .vrf_rd_grant(vrf_rd_grant),
+    .perm_wr_valid(perm_wr_valid),
+    .perm_wr_slice(perm_wr_slice),
+    .perm_wr_tag(perm_wr_tag),
+    .perm_wr_data(perm_wr_data),
+    .perm_wr_be(perm_wr_be),
+    .vrf_wr_grant(vrf_wr_grant),
+    .perm_rdb_valid(perm_rdb_valid),
+    .perm_rdb_tag(perm_rdb_tag),
+    .perm_wrb_valid(perm_wrb_valid),
+    .perm_wrb_tag(perm_wrb_tag),
+    .perm_cmp_valid(perm_cmp_valid),
+    .perm_cmp_tag(perm_cmp_tag),
+    .perm_xres_valid(perm_xres_valid)
+);

@@ -1,0 +1,99 @@
+// Mask-slice step: mask logic, vmsbf/vmsif/vmsof and the counts of vcpop and vfirst
+//
+// One step handles 256 mask bits. The search of vmsbf, vmsif and vmsof carries a
+// found flag from the step seen_below, and the prefix OR is built in eight doubling
+// levels rather than as a ripple over the slice.
+module bv_perm_mask (
+    input wire [5:0] op,
+    input wire vm,
+    input wire [255:0] body,
+    input wire [255:0] v0,
+    input wire [255:0] vs1,
+    input wire [255:0] vs2,
+    input wire [255:0] old,
+    input wire found_in,
+    output reg [255:0] res,
+    output wire found_out,
+    output wire [8:0] pop,
+    output wire any,
+    output wire [7:0] first_idx
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_ops.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  wire [255:0] active = body & (vm ? {256{1'b1}} : v0);
+  wire [255:0] src = vs2 & active;
+
+  // Inclusive prefix OR
+  reg [255:0] incl;
+  integer d;
+  always @(*) begin
+    incl = src;
+    for (d = 1; d < 256; d = d * 2) begin
+      incl = incl | (incl << d);
+    end
+  end
+  wire [255:0] seen_below = {incl[254:0], 1'b0} | {256{found_in}};
+
+  // Logic result
+  reg  [255:0] logic_res;
+  always @(*) begin
+    case (op)
+      BV_PERM_MANDN: logic_res = vs2 & ~vs1;
+      BV_PERM_MAND:  logic_res = vs2 & vs1;
+      BV_PERM_MOR:   logic_res = vs2 | vs1;
+      BV_PERM_MXOR:  logic_res = vs2 ^ vs1;
+      BV_PERM_MORN:  logic_res = vs2 | ~vs1;
+      BV_PERM_MNAND: logic_res = ~(vs2 & vs1);
+      BV_PERM_MNOR:  logic_res = ~(vs2 | vs1);
+      default:       logic_res = ~(vs2 ^ vs1);
+    endcase
+  end
+
+  // Merge into the old destination
+  always @(*) begin
+    case (op)
+      BV_PERM_MSBF: res = (~(seen_below | src) & active) | (old & ~active);
+      BV_PERM_MSIF: res = (~seen_below & active) | (old & ~active);
+      BV_PERM_MSOF: res = (src & ~seen_below & active) | (old & ~active);
+      default: res = (logic_res & body) | (old & ~body);
+    endcase
+  end
+
+  assign found_out = found_in | (|src);
+
+  // Population count, a tree over 16-bit groups
+  reg [4:0] group_cnt[0:15];
+  reg [8:0] sum_cnt;
+  integer g;
+  integer b;
+  always @(*) begin
+    for (g = 0; g < 16; g = g + 1) begin
+      group_cnt[g] = 5'd0;
+      for (b = 0; b < 16; b = b + 1) begin
+        group_cnt[g] = group_cnt[g] + {4'd0, src[g*16+b]};
+      end
+    end
+    sum_cnt = 9'd0;
+    for (g = 0; g < 16; g = g + 1) begin
+      sum_cnt = sum_cnt + {4'd0, group_cnt[g]};
+    end
+  end
+  assign pop = sum_cnt;
+
+  // Lowest set bit
+  wire [255:0] lowest = src & (~src + 256'd1);
+  reg [7:0] enc;
+  integer k;
+  always @(*) begin
+    enc = 8'd0;
+    for (k = 0; k < 256; k = k + 1) begin
+      if (lowest[k]) enc = enc | k[7:0];
+    end
+  end
+  assign any = |src;
+  assign first_idx = enc;
+
+endmodule
