@@ -3,6 +3,21 @@ DISP_SRC := -f rtl/disp/bv_disp.f rtl/disp/bv_disp_chk.sv dv/ref/bv_ref_model.sv
 DISP_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique +incdir+rtl/include -Idv/ref --top-module tb_disp
 
+# Units present in bv_top, one flag each as in bv_disp_decode.v (BV_DISP_HAS_*)
+disp_has_IALU := 1
+disp_has_IMUL := 1
+disp_has_FMA := 1
+disp_has_FDIV := 1
+disp_has_DOT := 1
+disp_has_PERM := 0
+disp_has_LSU := 1
+disp_has_LSU_STRIDE := 0
+disp_has_LSU_INDEX := 0
+disp_has_LSU_SEGMENT := 0
+disp_has_LSU_FF := 0
+DISP_UNITS := $(strip $(foreach unit,IALU IMUL FMA FDIV DOT PERM LSU LSU_STRIDE LSU_INDEX LSU_SEGMENT LSU_FF,\
+  $(if $(filter 1,$(disp_has_$(unit))),+define+BV_TB_HAS_$(unit))))
+
 disp_define_default :=
 disp_define_nofp64 := +define+BV_NO_FP64
 disp_define_nofp16 := +define+BV_NO_FP16
@@ -16,7 +31,7 @@ test-disp: test-disp-default
 
 test-disp-default test-disp-nofp64 test-disp-nofp16 test-disp-nodot: test-disp-%:
 	@mkdir -p $(BUILD_DIR)/disp/$*
-	$(VERILATOR) $(DISP_VFLAGS) $(disp_define_$*) $(DISP_SRC) -Mdir $(BUILD_DIR)/disp/$* \
+	$(VERILATOR) $(DISP_VFLAGS) $(DISP_UNITS) $(disp_define_$*) $(DISP_SRC) -Mdir $(BUILD_DIR)/disp/$* \
 	  -o tb_disp >$(BUILD_DIR)/disp/$*/build.log 2>&1 || \
 	  { cat $(BUILD_DIR)/disp/$*/build.log; echo "FAIL disp/build"; echo "disp: 0 passed, 1 failed"; exit 1; }
 	$(BUILD_DIR)/disp/$*/tb_disp +verilator+rand+reset+2 +verilator+seed+11

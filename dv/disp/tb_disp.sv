@@ -6,13 +6,103 @@ module tb_disp;
   `include "bv_defs.vh"
   `include "bv_uop.vh"
 
-  localparam int NUM_INSNS = 30000;
+  localparam int NUM_INSNS = 100000;
+  localparam int TIMEOUT = 1200000;
+
+  // Units present in bv_top, set by disp.mk to match the decoder's own flags.
+  // BV_DISP_ALL_UNITS enables every unit in the testbench and in the decoder.
 `ifdef BV_DISP_ALL_UNITS
   localparam bit ALL_UNITS = 1'b1;
 `else
   localparam bit ALL_UNITS = 1'b0;
 `endif
-  localparam int TIMEOUT = 400000;
+`ifdef BV_TB_HAS_IALU
+  localparam bit HAS_IALU = 1'b1;
+`else
+  localparam bit HAS_IALU = ALL_UNITS;
+`endif
+`ifdef BV_TB_HAS_IMUL
+  localparam bit HAS_IMUL = 1'b1;
+`else
+  localparam bit HAS_IMUL = ALL_UNITS;
+`endif
+`ifdef BV_TB_HAS_FMA
+  localparam bit HAS_FMA = 1'b1;
+`else
+  localparam bit HAS_FMA = ALL_UNITS;
+`endif
+`ifdef BV_TB_HAS_FDIV
+  localparam bit HAS_FDIV = 1'b1;
+`else
+  localparam bit HAS_FDIV = ALL_UNITS;
+`endif
+`ifdef BV_TB_HAS_DOT
+  localparam bit HAS_DOT = 1'b1;
+`else
+  localparam bit HAS_DOT = ALL_UNITS;
+`endif
+`ifdef BV_TB_HAS_PERM
+  localparam bit HAS_PERM = 1'b1;
+`else
+  localparam bit HAS_PERM = ALL_UNITS;
+`endif
+`ifdef BV_TB_HAS_LSU
+  localparam bit HAS_LSU = 1'b1;
+`else
+  localparam bit HAS_LSU = ALL_UNITS;
+`endif
+`ifdef BV_TB_HAS_LSU_STRIDE
+  localparam bit HAS_LSU_STRIDE = 1'b1;
+`else
+  localparam bit HAS_LSU_STRIDE = ALL_UNITS;
+`endif
+`ifdef BV_TB_HAS_LSU_INDEX
+  localparam bit HAS_LSU_INDEX = 1'b1;
+`else
+  localparam bit HAS_LSU_INDEX = ALL_UNITS;
+`endif
+`ifdef BV_TB_HAS_LSU_SEGMENT
+  localparam bit HAS_LSU_SEGMENT = 1'b1;
+`else
+  localparam bit HAS_LSU_SEGMENT = ALL_UNITS;
+`endif
+`ifdef BV_TB_HAS_LSU_FF
+  localparam bit HAS_LSU_FF = 1'b1;
+`else
+  localparam bit HAS_LSU_FF = ALL_UNITS;
+`endif
+
+  // Executing units. The memory forms are separate entries because bv_lsu gains them
+  // one at a time, and one access can need several of them.
+  typedef enum int {
+    UNIT_IALU,
+    UNIT_IMUL,
+    UNIT_FMA,
+    UNIT_FDIV,
+    UNIT_DOT,
+    UNIT_PERM,
+    UNIT_LSU,
+    UNIT_LSU_STRIDE,
+    UNIT_LSU_INDEX,
+    UNIT_LSU_SEGMENT,
+    UNIT_LSU_FF,
+    NUM_UNITS
+  } unit_e;
+  typedef logic [NUM_UNITS-1:0] unit_set_t;
+
+  localparam unit_set_t UNIT_PRESENT = {
+    HAS_LSU_FF,
+    HAS_LSU_SEGMENT,
+    HAS_LSU_INDEX,
+    HAS_LSU_STRIDE,
+    HAS_LSU,
+    HAS_PERM,
+    HAS_DOT,
+    HAS_FDIV,
+    HAS_FMA,
+    HAS_IMUL,
+    HAS_IALU
+  };
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -86,6 +176,8 @@ module tb_disp;
   int injected_faults;
   int n_trim;
   int n_custom;
+  int n_absent;
+  int n_unit_accept[NUM_UNITS];
   int n_resets;
   int n_xres;
   logic [9:0] trim_expect[$];
@@ -154,8 +246,164 @@ module tb_disp;
   };
   int cvt_codes[$] = '{0, 1, 2, 3, 6, 7, 8, 9, 10, 11, 12, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23};
 
-  // Instructions executed by units that bv_top does not have yet
-  int absent_f6[$] = '{'h01, 'h03, 'h05, 'h07, 'h0e, 'h0f, 'h10, 'h20, 'h21, 'h31, 'h33};
+  // Integer instructions of bv_ialu and bv_imul in the OPI and OPM tables
+  int int_opi_f6[$] = '{
+      'h00,
+      'h02,
+      'h03,
+      'h04,
+      'h05,
+      'h06,
+      'h07,
+      'h09,
+      'h0a,
+      'h0b,
+      'h10,
+      'h11,
+      'h12,
+      'h13,
+      'h17,
+      'h18,
+      'h19,
+      'h1a,
+      'h1b,
+      'h1c,
+      'h1d,
+      'h1e,
+      'h1f,
+      'h20,
+      'h21,
+      'h22,
+      'h23,
+      'h25,
+      'h27,
+      'h28,
+      'h29,
+      'h2a,
+      'h2b,
+      'h2c,
+      'h2d,
+      'h2e,
+      'h2f
+  };
+  int int_opm_f6[$] = '{
+      'h08,
+      'h09,
+      'h0a,
+      'h0b,
+      'h12,
+      'h20,
+      'h21,
+      'h22,
+      'h23,
+      'h24,
+      'h25,
+      'h26,
+      'h27,
+      'h29,
+      'h2b,
+      'h2d,
+      'h2f,
+      'h30,
+      'h31,
+      'h32,
+      'h33,
+      'h34,
+      'h35,
+      'h36,
+      'h37,
+      'h38,
+      'h3a,
+      'h3b,
+      'h3c,
+      'h3d,
+      'h3e,
+      'h3f
+  };
+
+  // OPFVV/OPFVF instructions outside bv_fma: reductions, slides, moves, divide, sqrt
+  int fp_other_f6[$] = '{'h01, 'h03, 'h05, 'h07, 'h0e, 'h0f, 'h10, 'h13, 'h20, 'h21, 'h31, 'h33};
+
+  // Units an instruction needs, from the RVV 1.0 opcode tables. Reserved encodings get
+  // the unit of their neighbours or none, which is harmless because they are illegal
+  // either way. Configuration and unknown opcodes need no unit.
+  function automatic unit_set_t insn_units(logic [31:0] insn);
+    unit_set_t needed;
+    int f6;
+    int f3;
+    int vs1;
+    f6 = int'(insn[31:26]);
+    f3 = int'(insn[14:12]);
+    vs1 = int'(insn[19:15]);
+    needed = '0;
+    case (insn[6:0])
+      7'h57: begin
+        case (f3)
+          // OPIVV, OPIVI, OPIVX
+          0, 3, 4: begin
+            if (f6 inside {['h0c : 'h0f], 'h30, 'h31}) needed[UNIT_PERM] = 1'b1;
+            else if (f6 == 'h27 && f3 != 3) needed[UNIT_IMUL] = 1'b1;
+            else needed[UNIT_IALU] = 1'b1;
+          end
+          // OPMVV, OPMVX
+          2, 6: begin
+            if (f6 inside {['h00 : 'h07], 'h0e, 'h0f, 'h10, 'h14, ['h17 : 'h1f]})
+              needed[UNIT_PERM] = 1'b1;
+            else if (f6 inside {['h20 : 'h2f], ['h38 : 'h3f]}) needed[UNIT_IMUL] = 1'b1;
+            else needed[UNIT_IALU] = 1'b1;
+          end
+          // OPFVV, OPFVF
+          1, 5: begin
+            if (f6 inside {'h01, 'h03, 'h05, 'h07, 'h0e, 'h0f, 'h10, 'h31, 'h33})
+              needed[UNIT_PERM] = 1'b1;
+            else if (f6 inside {'h20, 'h21} || (f6 == 'h13 && vs1 == 0)) needed[UNIT_FDIV] = 1'b1;
+            else if (!(f6 == 'h13 && vs1 inside {4, 5})) needed[UNIT_FMA] = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+      7'h07, 7'h27: begin
+        if (insn[14:12] inside {3'b000, 3'b101, 3'b110, 3'b111}) begin
+          needed[UNIT_LSU] = 1'b1;
+          case (insn[27:26])
+            2'b00: begin
+              if (insn[24:20] == 5'h10 && insn[6:0] == 7'h07) needed[UNIT_LSU_FF] = 1'b1;
+              if (insn[24:20] != 5'h08 && insn[31:29] != 3'd0) needed[UNIT_LSU_SEGMENT] = 1'b1;
+            end
+            2'b10: begin
+              needed[UNIT_LSU_STRIDE] = 1'b1;
+              if (insn[31:29] != 3'd0) needed[UNIT_LSU_SEGMENT] = 1'b1;
+            end
+            default: begin
+              needed[UNIT_LSU_INDEX] = 1'b1;
+              if (insn[31:29] != 3'd0) needed[UNIT_LSU_SEGMENT] = 1'b1;
+            end
+          endcase
+        end
+      end
+      7'h5b:   needed[UNIT_DOT] = 1'b1;
+      default: ;
+    endcase
+    return needed;
+  endfunction
+
+  function automatic bit absent_unit(logic [31:0] insn);
+    return (insn_units(insn) & ~UNIT_PRESENT) != '0;
+  endfunction
+
+  // Unit code the micro-op must carry
+  function automatic logic [2:0] uop_unit(logic [31:0] insn);
+    unit_set_t needed;
+    needed = insn_units(insn);
+    if (insn[6:0] == 7'h07) return BV_UNIT_LD;
+    if (insn[6:0] == 7'h27) return BV_UNIT_ST;
+    if (needed[UNIT_IMUL]) return BV_UNIT_IMUL;
+    if (needed[UNIT_FMA]) return BV_UNIT_FMA;
+    if (needed[UNIT_FDIV]) return BV_UNIT_FDIV;
+    if (needed[UNIT_DOT]) return BV_UNIT_DOT;
+    if (needed[UNIT_PERM]) return BV_UNIT_PERM;
+    return BV_UNIT_IALU;
+  endfunction
 
   function automatic req_t gen_req();
     req_t r;
@@ -190,7 +438,7 @@ module tb_disp;
           if ($urandom_range(9) == 0) r.rs2 = {$urandom, $urandom};
         end
       endcase
-    end else if (pick < 63) begin
+    end else if (pick < 50) begin
       // bv_fma instructions, mostly well formed
       f6  = fma_f6[$urandom_range(fma_f6.size()-1)];
       f3  = $urandom_range(1) ? 1 : 5;
@@ -208,12 +456,13 @@ module tb_disp;
       r.insn = opv(f6, 1'($urandom), rand_reg(), vs1, f3, rand_reg());
       if (f6 == 'h17 && r.insn[25]) r.insn[24:20] = 5'd0;
       r.rs1 = 64'hffff_ffff_3f80_0000;
-    end else if (pick < 90) begin
+    end else if (pick < 74) begin
       // Unit-stride, whole-register and mask accesses on aligned addresses
       logic [2:0] width;
       logic [2:0] nf;
       logic [4:0] umop;
       logic store;
+      bit lsu_more;
       width = 3'($urandom_range(3) == 0 ? 0 : $urandom_range(5, 7));
       if ($urandom_range(29) == 0) width = 3'($urandom);
       store = 1'($urandom);
@@ -247,95 +496,86 @@ module tb_disp;
       if (umop != 5'h0 && $urandom_range(3)) r.insn[25] = 1'b1;
       r.rs1 = 64'h10000 + 64'($urandom_range(255)) * 64;
       r.rs2 = 64'($urandom_range(64)) * 8;
-      if (ALL_UNITS && $urandom_range(1)) begin
-        // Strided, indexed, segment and fault-only-first forms
+
+      // Strided, indexed, segment and fault-only-first forms, often while bv_lsu has them
+      lsu_more = HAS_LSU_STRIDE || HAS_LSU_INDEX || HAS_LSU_SEGMENT || HAS_LSU_FF;
+      if ($urandom_range(lsu_more ? 1 : 7) == 0) begin
         r.insn[27:26] = 2'($urandom);
         r.insn[31:29] = $urandom_range(1) ? 3'd0 : 3'($urandom);
         if (r.insn[27:26] == 2'b00) r.insn[24:20] = $urandom_range(1) ? 5'h10 : 5'h00;
         else r.insn[24:20] = rand_reg();
       end
-    end else if (pick < (ALL_UNITS ? 93 : 96)) begin
-      // Classes with no unit yet: answered illegal whatever their form
-      r.absent = !ALL_UNITS;
+    end else if (pick < 94) begin
+      // Integer, multiply, permutation, reduction, divide and the other memory forms
       case ($urandom_range(
-          3
+          5
       ))
-        0:
-        r.insn = opv(
-            absent_f6[$urandom_range(
-                absent_f6.size()-1
-            )],
+        0: begin
+          f6 = fp_other_f6[$urandom_range(fp_other_f6.size()-1)];
+          f3 = $urandom_range(1) ? 1 : 5;
+          r.insn = opv(f6, 1'($urandom), rand_reg(), rand_reg(), f3, rand_reg());
+          if (f6 == 'h10 && f3 == 1 || f6 == 'h13) r.insn[19:15] = 5'd0;
+          r.rs1 = 64'hffff_ffff_3f80_0000;
+        end
+        1, 2: begin
+          f3 = $urandom_range(2);
+          f3 = (f3 == 2) ? 4 : f3 * 3;
+          f6 = $urandom_range(1) ? int_opi_f6[$urandom_range(int_opi_f6.size()-1)] :
+              $urandom_range(63);
+          r.insn = opv(f6, 1'($urandom), rand_reg(), rand_reg(), f3, rand_reg());
+          if (f6 == 'h17 && r.insn[25]) r.insn[24:20] = 5'd0;
+          // Whole-register moves, with a valid register count most of the time
+          if (f3 == 3 && $urandom_range(7) == 0) begin
+            r.insn[31:25] = {6'h27, 1'b1};
+            r.insn[19:15] = $urandom_range(3) ? 5'((1 << $urandom_range(3)) - 1) : 5'($urandom);
+          end
+        end
+        3: begin
+          f3 = $urandom_range(1) ? 2 : 6;
+          f6 = $urandom_range(1) ? int_opm_f6[$urandom_range(int_opm_f6.size()-1)] :
+              $urandom_range(63);
+          r.insn = opv(f6, 1'($urandom), rand_reg(), rand_reg(), f3, rand_reg());
+          // Integer extension, with a valid source fraction most of the time
+          if (f3 == 2 && $urandom_range(7) == 0) begin
+            r.insn[31:26] = 6'h12;
+            r.insn[19:15] = $urandom_range(3) ? 5'($urandom_range(2, 7)) : 5'($urandom);
+          end
+        end
+        4: begin
+          r.insn = {
+            3'($urandom),
+            1'b0,
+            2'($urandom_range(1, 3)),
             1'($urandom),
             rand_reg(),
+            5'($urandom),
+            3'b110,
             rand_reg(),
-            $urandom_range(
-                1
-            ) ? 1 : 5,
-            rand_reg()
-        );
-        1:
-        r.insn = opv(
-            $urandom_range(
-                63
-            ),
-            1'($urandom),
-            rand_reg(),
-            rand_reg(),
-            $urandom_range(
-                1
-            ) ? 0 : 4,
-            rand_reg()
-        );
-        2:
-        r.insn = opv(
-            $urandom_range(
-                63
-            ),
-            1'($urandom),
-            rand_reg(),
-            rand_reg(),
-            $urandom_range(
-                1
-            ) ? 2 : 6,
-            rand_reg()
-        );
-        default:
-        r.insn = {
-          3'($urandom),
-          1'b0,
-          2'($urandom_range(1, 3)),
-          1'($urandom),
-          rand_reg(),
-          5'($urandom),
-          3'b110,
-          rand_reg(),
-          7'h07
-        };
+            7'h07
+          };
+          r.rs1 = 64'h10000 + 64'($urandom_range(255)) * 64;
+          r.rs2 = 64'($urandom_range(64)) * 8;
+        end
+        default: begin
+          // Scalar results: vmv.x.s, vcpop.m, vfirst.m, vfmv.f.s
+          case ($urandom_range(
+              3
+          ))
+            0: r.insn = opv('h10, 1'b1, rand_reg(), 5'd0, 2, rand_reg());
+            1: r.insn = opv('h10, 1'($urandom), rand_reg(), 5'd16, 2, rand_reg());
+            2: r.insn = opv('h10, 1'($urandom), rand_reg(), 5'd17, 2, rand_reg());
+            default: r.insn = opv('h10, 1'b1, rand_reg(), 5'd0, 1, rand_reg());
+          endcase
+        end
       endcase
-      if (r.insn[6:0] == 7'h57 && r.insn[31:26] == 6'h10 && r.insn[14:12] == 3'd1)
-        r.insn[19:15] = 5'd0;
-      if (ALL_UNITS && $urandom_range(3) == 0) begin
-        // Scalar results: vmv.x.s, vcpop.m, vfirst.m, vfmv.f.s
-        case ($urandom_range(
-            3
-        ))
-          0: r.insn = opv('h10, 1'b1, rand_reg(), 5'd0, 2, rand_reg());
-          1: r.insn = opv('h10, 1'($urandom), rand_reg(), 5'd16, 2, rand_reg());
-          2: r.insn = opv('h10, 1'($urandom), rand_reg(), 5'd17, 2, rand_reg());
-          default: r.insn = opv('h10, 1'b1, rand_reg(), 5'd0, 1, rand_reg());
-        endcase
-      end
     end else begin
-      // Custom-2 and unknown major opcodes
-      r.absent = 1;
-      r.insn   = {$urandom} | 32'h3;
-      if ($urandom_range(1) && !ALL_UNITS) r.insn[6:0] = 7'h5b;
+      // Custom-2, well formed or random, and unknown major opcodes
+      r.insn = {$urandom} | 32'h3;
+      if ($urandom_range(1)) r.insn[6:0] = 7'h5b;
       else if (r.insn[6:0] == 7'h57 || r.insn[6:0] == 7'h07 || r.insn[6:0] == 7'h27
                || r.insn[6:0] == 7'h5b)
         r.insn[6:0] = 7'h0b;
-      if (ALL_UNITS && $urandom_range(4) != 0) begin
-        r.absent = 0;
-        r.custom = 1;
+      if ($urandom_range(4) != 0) begin
         r.insn = {
           $urandom_range(7) == 0 ? 6'($urandom_range(2)) : 6'($urandom_range(1)),
           1'($urandom_range(7) != 0),
@@ -347,7 +587,9 @@ module tb_disp;
         };
         if ($urandom_range(1)) r.vstart = 9'($urandom_range(3) * 4);
       end
+      r.custom = (r.insn[6:0] == 7'h5b);
     end
+    r.absent = absent_unit(r.insn);
     return r;
   endfunction
 
@@ -364,9 +606,16 @@ module tb_disp;
     return s;
   endfunction
 
-  function automatic bit uop_matches(logic [329:0] u, logic [31:0] insn);
-    return u[BV_UOP_VD_LSB+:5] == insn[11:7] && u[BV_UOP_VS1_LSB+:5] == insn[19:15]
-        && u[BV_UOP_VS2_LSB+:5] == insn[24:20] && u[BV_UOP_VM_BIT] == insn[25];
+  // The vstart field tells apart two identical instructions when the younger one issues
+  // before the response of the older one is taken. Scalar moves act on element 0 alone.
+  function automatic bit uop_matches(logic [329:0] u, req_t r);
+    logic [8:0] vstart;
+    vstart = r.vstart;
+    if (r.insn[6:0] == 7'h57 && r.insn[31:26] == 6'h10 && r.insn[14:12] inside {1, 2, 5, 6})
+      vstart = 9'd0;
+    return u[BV_UOP_VD_LSB+:5] == r.insn[11:7] && u[BV_UOP_VS1_LSB+:5] == r.insn[19:15]
+        && u[BV_UOP_VS2_LSB+:5] == r.insn[24:20] && u[BV_UOP_VM_BIT] == r.insn[25]
+        && u[BV_UOP_VSTART_LSB+:9] == vstart;
   endfunction
 
   // Expected slices of elements [first, last) of width bytes in the group at reg
@@ -468,6 +717,7 @@ module tb_disp;
     logic [63:0] exp_wr;
     logic [63:0] exp_rd;
     logic [329:0] u;
+    bv_ref_rsp exp;
     n_custom++;
     vt = model.get_vtype();
     vl = int'(model.get_vl());
@@ -516,8 +766,24 @@ module tb_disp;
            legal,
            disp_rsp_status
            ));
-    if (issued.size() != 0 && uop_matches(issued[0], r.insn)) begin
+    if (legal && disp_rsp_status == BV_RSP_ACCEPT) n_unit_accept[UNIT_DOT]++;
+    model.execute(r.insn, r.rs1, r.rs2, r.frm, r.vxrm, r.vstart, exp);
+    if (exp.status != disp_rsp_status || exp.cause != disp_rsp_cause || exp.tval != disp_rsp_tval)
+      fail($sformatf(
+           "custom %h vtype %h vl %0d vstart %0d: model status %0d cause %0d, got %0d cause %0d",
+           r.insn,
+           vt,
+           vl,
+           r.vstart,
+           exp.status,
+           exp.cause,
+           disp_rsp_status,
+           disp_rsp_cause
+           ));
+    if (issued.size() != 0 && uop_matches(issued[0], r)) begin
       u = issued.pop_front();
+      if (u[BV_UOP_UNIT_LSB+:3] != BV_UNIT_DOT)
+        fail($sformatf("custom %h issued to unit %0d", r.insn, u[BV_UOP_UNIT_LSB+:3]));
       if (u[BV_UOP_WRSET_LSB+:64] != exp_wr || u[BV_UOP_RDSET_LSB+:64] != exp_rd)
         fail($sformatf(
              "custom %h vl %0d vstart %0d: WRSET %h RDSET %h, expected %h %h",
@@ -550,6 +816,30 @@ module tb_disp;
     r = sent.pop_front();
     checked++;
 
+    // Classes whose unit the build does not have
+    if (r.absent) begin
+      n_illegal++;
+      n_absent++;
+      if (disp_rsp_status != BV_RSP_ILLEGAL || disp_rsp_cause != BV_CAUSE_ILLEGAL_INSN
+          || disp_rsp_tval != {32'd0, r.insn})
+        fail($sformatf(
+             "insn %h of an absent unit answered status %0d cause %0d tval %h",
+             r.insn,
+             disp_rsp_status,
+             disp_rsp_cause,
+             disp_rsp_tval
+             ));
+
+      // Stay in step with the design after a wrong answer
+      if (disp_rsp_status == BV_RSP_FAULT) got_faults++;
+      if (disp_rsp_status == BV_RSP_ACCEPT && disp_rsp_vl_valid) begin
+        model.set_vl_vtype(disp_rsp_vl, disp_rsp_vtype);
+        if (trim_expect.size() != 0) void'(trim_expect.pop_front());
+      end
+      if (issued.size() != 0 && uop_matches(issued[0], r)) void'(issued.pop_front());
+      return;
+    end
+
     if (disp_rsp_status == BV_RSP_FAULT) begin
       got_faults++;
       n_fault++;
@@ -562,7 +852,7 @@ module tb_disp;
              disp_rsp_tval,
              disp_rsp_vstart
              ));
-      if (issued.size() == 0 || !uop_matches(issued[0], r.insn)) fail("faulting op not issued");
+      if (issued.size() == 0 || !uop_matches(issued[0], r)) fail("faulting op not issued");
       else void'(issued.pop_front());
       return;
     end
@@ -575,7 +865,7 @@ module tb_disp;
       if (disp_rsp_vtype != model.get_vtype()) fail("trim changed vtype");
       model.execute(r.insn, r.rs1, r.rs2, r.frm, r.vxrm, r.vstart, exp);
       model.set_vl_vtype(disp_rsp_vl, disp_rsp_vtype);
-      if (issued.size() == 0 || !uop_matches(issued[0], r.insn)) fail("trimmed op not issued");
+      if (issued.size() == 0 || !uop_matches(issued[0], r)) fail("trimmed op not issued");
       else void'(issued.pop_front());
       return;
     end
@@ -585,22 +875,15 @@ module tb_disp;
       return;
     end
 
-    if (r.absent) begin
-      n_illegal++;
-      if (disp_rsp_status != BV_RSP_ILLEGAL)
-        fail($sformatf("insn %h of an absent unit answered %0d", r.insn, disp_rsp_status));
-      return;
-    end
-
     model.execute(r.insn, r.rs1, r.rs2, r.frm, r.vxrm, r.vstart, exp);
     if (model.get_unmodeled()) begin
-      if (issued.size() != 0 && uop_matches(issued[0], r.insn)) void'(issued.pop_front());
+      if (issued.size() != 0 && uop_matches(issued[0], r)) void'(issued.pop_front());
       return;
     end
 
     // Addresses from indices or strides may fault in the model; the probe model never faults
     if (exp.status == BV_RSP_FAULT && disp_rsp_status == BV_RSP_ACCEPT) begin
-      if (issued.size() != 0 && uop_matches(issued[0], r.insn)) void'(issued.pop_front());
+      if (issued.size() != 0 && uop_matches(issued[0], r)) void'(issued.pop_front());
       return;
     end
 
@@ -626,7 +909,7 @@ module tb_disp;
       // Keep the model on the design's vl and vtype so one mismatch does not cascade
       if (disp_rsp_status == BV_RSP_ACCEPT && disp_rsp_vl_valid)
         model.set_vl_vtype(disp_rsp_vl, disp_rsp_vtype);
-      if (issued.size() != 0 && uop_matches(issued[0], r.insn)) void'(issued.pop_front());
+      if (issued.size() != 0 && uop_matches(issued[0], r)) void'(issued.pop_front());
       return;
     end
 
@@ -636,14 +919,24 @@ module tb_disp;
     end
     n_accept++;
     if (exp.vl_valid) n_vset++;
+    foreach (n_unit_accept[k]) if (insn_units(r.insn) [k]) n_unit_accept[k]++;
 
     // The micro-op of this instruction, if it issued
     wr = written_slices();
     rd_known = expected_rdset(r, exp_rd);
-    did_issue = (issued.size() != 0) && uop_matches(issued[0], r.insn) &&
+    did_issue = (issued.size() != 0) && uop_matches(issued[0], r) &&
         !(r.insn[6:0] == 7'h57 && r.insn[14:12] == 3'b111);
     if (did_issue) begin
       u = issued.pop_front();
+      if (u[BV_UOP_UNIT_LSB+:3] != uop_unit(r.insn))
+        fail($sformatf(
+             "insn %h issued to unit %0d, expected %0d",
+             r.insn,
+             u[BV_UOP_UNIT_LSB+:3],
+             uop_unit(
+                 r.insn
+             )
+             ));
       if (rd_known && u[BV_UOP_RDSET_LSB+:64] != exp_rd)
         fail($sformatf(
              "insn %h vstart %0d vl %0d vtype %h: RDSET %h, expected %h",
@@ -885,8 +1178,14 @@ module tb_disp;
     if (got_faults != injected_faults)
       fail($sformatf("%0d faults injected, %0d reported", injected_faults, got_faults));
     if (trim_expect.size() != 0) fail("trims not reported");
-    $display("disp: %0d trims, %0d scalar results from units, %0d custom, %0d resets", n_trim,
-             n_xres, n_custom, n_resets);
+    $display("disp: %0d trims, %0d scalar results from units, %0d custom, %0d absent, %0d resets",
+             n_trim, n_xres, n_custom, n_absent, n_resets);
+    $display(
+        "disp: accepted by unit: ialu %0d imul %0d fma %0d fdiv %0d dot %0d perm %0d lsu %0d/%0d/%0d/%0d/%0d",
+        n_unit_accept[UNIT_IALU], n_unit_accept[UNIT_IMUL], n_unit_accept[UNIT_FMA],
+        n_unit_accept[UNIT_FDIV], n_unit_accept[UNIT_DOT], n_unit_accept[UNIT_PERM],
+        n_unit_accept[UNIT_LSU], n_unit_accept[UNIT_LSU_STRIDE], n_unit_accept[UNIT_LSU_INDEX],
+        n_unit_accept[UNIT_LSU_SEGMENT], n_unit_accept[UNIT_LSU_FF]);
     $display(
         "disp: %0d responses checked, %0d accepted (%0d vset), %0d illegal, %0d faults, %0d issued, %0d cycles",
         checked, n_accept, n_vset, n_illegal, n_fault, n_issue, cycle);
