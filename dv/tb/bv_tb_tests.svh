@@ -641,6 +641,15 @@ task automatic run_test(string name);
     "dot4_frm": test_dot4_frm(4);
     "dot4_vstart": test_dot4_vstart(6);
     "dot_random": test_dot_random(300);
-    default: tb_error($sformatf("unknown test %s", name));
+    default: begin
+      // Any other name runs the ISS program of that name, if there is one
+      int fd = stim_path == "" ? 0 : $fopen(stim_path, "r");
+      if (fd == 0) begin
+        tb_error($sformatf("unknown test %s", name));
+      end else begin
+        $fclose(fd);
+        test_iss(stim_path, 0);
+      end
+    end
   endcase
 endtask
