@@ -113,6 +113,12 @@ In the unit testbench a stream of 64 dependent ``vmul.vv`` at SEW 32 and LMUL 8
 writes 1024 slices in 1024 cycles, one slice a cycle, measured from the first
 to the last write.
 
+Synthesized alone at the slow corner (the flow's synthesis, then static timing
+before placement with an ideal clock and without the port budgets), the unit
+maps to about 275,000 cells. Its worst register-to-register path is 1.62 ns
+against the 2.5 ns clock, from the divider load flag through the zero-divisor
+test of the 64-bit sign cycle. Place and route has not been run.
+
 Verification
 ------------
 
