@@ -22,7 +22,7 @@ TEST_SUITES := $(strip $(file < dv/suites.txt))
 .PHONY: help ci lint elab test mutants mutants-draw model synth pnr clean filelists
 
 help:
-	@echo "targets: ci lint elab test mutants model synth pnr clean"
+	@echo "targets: ci lint elab test mutants model formal synth pnr clean filelists"
 
 ci: lint elab test mutants
 
@@ -84,4 +84,4 @@ pnr:
 clean:
 	rm -rf $(BUILD_DIR)
 
--include $(sort $(wildcard dv/*/*.mk dv/tests/cases/*.mk model/*.mk))
+-include $(sort $(wildcard dv/*/*.mk dv/tests/cases/*.mk model/*.mk formal/*.mk))

@@ -1,0 +1,147 @@
+# bayadere-VPU
+
+bayadere-VPU is a four-lane RISC-V vector unit with VLEN 512 and ELEN 64 for the
+application cores of a mixed-reality headset SoC. It implements a subset of RVV 1.0 with
+half precision (Zvfh) and a custom four-term dot-product and 4x4 transform extension,
+and sits behind a decoupled dispatch port of an RV64 core. It is written in Verilog-2005
+for one clock near 400 MHz on ASAP7.
+
+```
+  core: dispatch / response / trap-ack / fence / completion     translation port (TLB)
+        |                                                        ^
+  +-----v-----+  probe   +--------------------------------------+-----+
+  |  bv_disp  |<-------->|                bv_lsu                      |<--> AXI4 read  (256 bit, 32 IDs)
+  +-----+-----+          |  probe + micro-TLB, page queue,            |<--> AXI4 write (256 bit)
+        | micro-ops      |  load pipe + reorder buffer, store pipe    |
+  +-----v-----+  launch  +--------------------^-----------------------+
+  |  bv_seq   |------------------+            |
+  |  tags,    |------> bv_fma    |            |
+  | scoreboard|------> bv_dot    |            |
+  +-----+-----+          |       |            |
+        | permissions    |       |            |
+  +-----v----------------v-------v------------v------+
+  |      bv_vrf: 8 banks x 8 x 256 bits, crossbars    |
+  +---------------------------------------------------+
+```
+
+## Features
+
+- RVV 1.0 vtype/vl handling (vsetvl, vsetvli, vsetivli), decode and legality checks for
+  the whole instruction set, in-order responses with precise, restartable memory traps.
+- Sixteen in-flight micro-ops with slice-granular chaining (256-bit slices), out-of-order
+  completion, and a scoreboard of pending reads and writes per tag.
+- bv_fma: FP16, FP32 and FP64 arithmetic, fused multiply-adds, widening forms, min/max,
+  sign injection, classify, compares, merges and every conversion, all five rounding
+  modes, at one 256-bit slice a cycle.
+- bv_dot: vftrv4 (4x4 FP32 transform, one vertex a cycle) and vfdot4 (FP32, FP16 and BF16
+  sources, FP32 results) with exact products and one rounding.
+- bv_lsu: unit-stride loads and stores at every EEW (masked and unmasked),
+  whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight reordered
+  into element order, 16 outstanding writes, load/store ordering, a fence handshake with
+  micro-TLB flush, and bus-error reporting.
+- Build options that remove FP64, FP16/BF16 and the dot-product extension.
+
+The interface is specified in `doc/interface.rst`, the design in
+`doc/microarchitecture.rst` and the instruction set in `doc/isa.rst` and
+`doc/custom_instructions.rst`. Software sees the unit through `include/bv_vpu.h`.
+
+## Building and testing
+
+The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` in that
+order. `.ci/run` installs the packages the flow uses and runs it.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on each build (default, no FP64, no FP16, no dot) |
+| `make elab` | Yosys reads each build and checks for latches, loops, undriven and multiply driven nets |
+| `make test` | Unit testbenches and the top-level testbench; prints the measured figures and `test: N passed, M failed` |
+| `make mutants` | Runs the one-line faults of `dv/mutants.tsv` against their unit tests |
+| `make model` | Murphi models of the dispatch handshake and the LSU pipes (outside CI) |
+| `make formal` | SymbiYosys proofs of the scoreboard and the load reorder buffer at two lanes and VLEN 128 (outside CI) |
+| `make synth`, `make pnr` | ASAP7 synthesis and place-and-route with the OpenROAD flow (outside CI) |
+| `make stim` | Rebuilds the test programs' stimulus from the reference ISS |
+
+Required tools: Verilator 5.052, slang, Yosys with read_slang, Python 3 with softfloatpy
+and ml-dtypes (for the table generators), gcc-riscv64-unknown-elf and qemu-user (for the
+stimulus), rumur (for `make model`) and the OpenROAD flow scripts with ASAP7 (for
+`make pnr`).
+
+The requirements name Spike as the reference ISS. Spike is not available from the
+package registries this project can use, so the test programs run on QEMU's RISC-V user
+emulator (qemu-riscv64 with v, Zvfh, VLEN 512 and ELEN 64), the nearest ISS that is.
+`scripts/iss_trace.py` turns its log into the stimulus files in `dv/tests/cases/gen/`.
+
+## Measured results
+
+Every figure is in clock cycles and names the target that measured it. The top-level
+figures come from the top-level testbench with the unit's real AXI, translation and
+dispatch traffic.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Dependent vfmacc.vv chain at LMUL 8, SEW 32 | at least 7.2 FMAs a cycle | 7.82 | `make test-top` (`perf_vfmacc`) |
+| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 26.65 read, 26.58 write (missed) | `make test-top` (`perf_copy`) |
+| The same copy, unaligned source | at least 28 B a cycle each way | 25.70 read, 26.52 write (missed) | `make test-top` (`perf_copy_unaligned`) |
+| Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.955 | `make test-top` (`vertex_loop`) |
+| vfdot4 accuracy on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
+| vfdot4 cancellation case (2, -2, 1, 0) | exactly 1 | exactly 1 in FP32, FP16 and BF16 | `make test-top` (`dot4_cancel`) |
+| Sequencer issue rate, independent stream | one micro-op a cycle | 1.000 | `make test-seq` |
+| bv_fma, LMUL 8 vfmacc.vv stream in its own testbench | one slice a cycle | 0.960 (1.0 in steady state) | `make test-fma` |
+| bv_dot, back-to-back vftrv4 at LMUL 8 | one vertex a cycle | 1.000 | `make test-dot` |
+| bv_imul, dependent vmul.vv at e32 m8 | one slice a cycle | 1.000 | `make test-imul` |
+| Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
+| LSU pipeline model | no error, no deadlock | 225,699 states, no error | `make model` |
+| Whole default build, synthesized | near 400 MHz on ASAP7 | 622,180 cells; timing not yet meaningful (see known issues) | `make synth` |
+
+Place and route of the units has not completed yet (see known issues).
+
+## Known issues
+
+Each line is a failing test, a missed target or a feature not yet built, with its
+reason. The failing tests are also listed in `dv/known_failures.txt`, which `make test`
+reads.
+
+- Copy bandwidth below target: 26.65 B a cycle read and 26.58 write aligned, 25.70 and
+  26.52 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`). The load
+  reorder buffer is full about half the time, because an unaligned 512-byte load needs
+  five reads of about 3.2 beats each.
+- bv_perm (slides, gathers, compress, reductions, mask logic, vcpop, vfirst, vmsbf and
+  friends, viota, vid, scalar moves) is not in the build, so these instructions are
+  answered illegal; `top/fp_mix` and `top/scalar_results` fail on them.
+- Strided, indexed, segment and fault-only-first accesses are not executed by bv_lsu yet
+  and are answered illegal; `top/dr6` fails on vlse8. The ordered-indexed-load rule and
+  its test wait for indexed accesses.
+- `make pnr` routes no unit yet. bv_seq reached global route (WC setup slack 560.8 ps,
+  WC hold 32.5 ps, BC hold 2.2 ps) and its detailed route ran out of memory; bv_vrf
+  reached clock tree synthesis (setup 121.9 ps, hold 8.3 ps). Most units are far past
+  the 30,000 cells the flow routes in an hour (bv_vrf 136k, bv_fma 312k, bv_imul 275k
+  cells), so a reduced-size configuration or register-file macros are needed.
+- `make synth` reports -52 ns at WC on the whole build because nothing is buffered
+  before placement (the core reset net drives 7,518 loads); the number is not a real
+  timing result. Unit-level synthesis before placement meets 2.5 ns for bv_vrf (558 ps),
+  bv_seq, bv_fma (301 ps), bv_fdiv (691 ps), bv_imul (807 ps) and one bv_dot tree
+  (502 ps).
+- Timing risks found in synthesis: the bv_fma partial-product stage has 301 ps left
+  before wire delay, and the register-file grant is combinational from the requesters,
+  which makes a path from a unit's requester through arbitration to the bank read.
+- Coverage is not measured yet, and the formal proofs run outside CI (`make formal`).
+- bv_disp does not yet reject an instruction that reads v0 as a data source at another
+  element width while it is the mask (RVV 1.0 reserves it).
+- The unordered FP reductions follow the tree of `doc/custom_instructions.rst`; QEMU
+  adds in element order, so ISS programs avoid order-sensitive vfredusum data.
+- In bv_ialu's own testbench no other unit writes v0, so moving its v0 read broadcast to
+  the first data slice is not caught there.
+- `make ci` takes longer than the ten-minute aim, mostly for the mutant runs.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL by unit, shared include files in `rtl/include`, per-build file lists `rtl/bv_top_*.f` |
+| `dv/` | Unit testbenches, the top-level testbench (`dv/tb`), the reference model (`dv/ref`), test inputs (`dv/tests/cases`) |
+| `doc/` | Specification and design documents (reStructuredText) |
+| `model/` | Murphi models |
+| `formal/` | SymbiYosys proofs |
+| `syn/` | OpenROAD flow configuration and constraints |
+| `include/` | Register header for software |
+| `scripts/` | Stimulus, table and mutant scripts |
