@@ -21,8 +21,12 @@ producer has written it, so dependent instructions overlap. Completion is out of
                 +-----v------+  launch (memory queue)    |           |
                 |  bv_seq    +---------------------------+           |
                 | tags,      |  launch (ALU queue)  +-----------+     |
-                | scoreboard +--------------------->|  bv_fma   |     |
-                +-----+------+                      +-----+-----+     |
+                | scoreboard +--------------------->| bv_ialu   |     |
+                +-----+------+                      | bv_imul   |     |
+                      |                             | bv_fma    |     |
+                      |                             | bv_fdiv   |     |
+                      |                             | bv_dot    |     |
+                      |                             +-----+-----+     |
                       | read/write permissions            |           |
                 +-----v--------------------------------------v-----------v--+
                 |             bv_vrf: 8 banks, read and write crossbars       |
@@ -80,11 +84,25 @@ Units
      - probe with a 16-entry micro-TLB and a 16-entry page queue, load pipe with a
        32-entry reorder buffer, store pipe with 16 outstanding writes, ordering, fence
      - 32 bytes a cycle each way
+   * - ``bv_ialu``
+     - integer and fixed-point lanes: add, logic, shifts, compares into masks,
+       carries, widening and narrowing, saturating, averaging and scaling arithmetic
+     - one slice a cycle
+   * - ``bv_imul``
+     - four pipelined 64-bit SIMD multiply lanes (multiply, high halves, multiply-add,
+       widening, vsmul) and one radix-2 divider per lane
+     - one slice a cycle for multiply
+   * - ``bv_fdiv``
+     - divide and square root in FP16, FP32 and FP64, one digit-recurrence unit per lane
+     - iterative
+   * - ``bv_dot``
+     - double-buffered 4 x 4 matrix latch and four four-term FP32 dot trees
+       (16 multipliers), six stages, for vftrv4 and vfdot4
+     - one vertex a cycle
 
-The integer, multiply, divide, dot-product and permutation units (``bv_ialu``,
-``bv_imul``, ``bv_fdiv``, ``bv_dot``, ``bv_perm``) have fixed places in the micro-op
-format and the sequencer's launch ports but are not part of this build. Their
-instructions are answered illegal.
+The permutation unit (``bv_perm``) has its place in the micro-op format and the
+sequencer's launch ports but is not part of this build, so its instructions are
+answered illegal.
 
 Micro-ops
 ---------

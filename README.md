@@ -15,8 +15,8 @@ for one clock near 400 MHz on ASAP7.
         | micro-ops      |  load pipe + reorder buffer, store pipe    |
   +-----v-----+  launch  +--------------------^-----------------------+
   |  bv_seq   |------------------+            |
-  |  tags,    |------> bv_fma    |            |
-  | scoreboard|------> bv_dot    |            |
+  |  tags,    |------> bv_ialu, bv_imul,      |
+  | scoreboard|        bv_fma, bv_fdiv, bv_dot|
   +-----+-----+          |       |            |
         | permissions    |       |            |
   +-----v----------------v-------v------------v------+
@@ -35,6 +35,11 @@ for one clock near 400 MHz on ASAP7.
   modes, at one 256-bit slice a cycle.
 - bv_dot: vftrv4 (4x4 FP32 transform, one vertex a cycle) and vfdot4 (FP32, FP16 and BF16
   sources, FP32 results) with exact products and one rounding.
+- bv_ialu: integer and fixed-point arithmetic, compares into masks, carries, widening and
+  narrowing, saturation and the vxrm rounding modes, at one slice a cycle.
+- bv_imul: pipelined multiply, multiply-add and vsmul at one slice a cycle, and an
+  iterative divide and remainder.
+- bv_fdiv: divide and square root in FP16, FP32 and FP64.
 - bv_lsu: unit-stride loads and stores at every EEW (masked and unmasked),
   whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight reordered
   into element order, 16 outstanding writes, load/store ordering, a fence handshake with
