@@ -123,8 +123,9 @@ module tb_perm;
   always @(posedge clk) begin
     for (int q = 0; q < 3; q++) begin
       rd_en_q[q] <= ($urandom_range(99) < grant_pct);
-      rd_s1_valid[q] <= vrf_rd_grant[q];
-      rd_s2_valid[q] <= rd_s1_valid[q];
+      // The register file is reset with the unit, so reads in flight are dropped
+      rd_s1_valid[q] <= rst_n && vrf_rd_grant[q];
+      rd_s2_valid[q] <= rst_n && rd_s1_valid[q];
       rd_s2_data[q] <= rd_s1_data[q];
       rd_s2_mask[q] <= rd_s1_mask[q];
       if (vrf_rd_grant[q]) begin
