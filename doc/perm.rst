@@ -84,7 +84,7 @@ Expected values come from an element-level model written from RVV 1.0
 (``dv/perm/tb_perm_model.svh``). The eight tests (mask logic, vmsbf/vmsif/vmsof,
 vcpop/vfirst, viota/vid, scalar moves, integer reductions, a mix of all, and a
 reset in mid-traffic followed by a request in the first cycle after reset) run
-about 4,100 random instructions and compare the whole register file and every
+about 2,500 random instructions and compare the whole register file and every
 scalar result. The bound checker ``bv_perm_chk`` checks permissions, stable
 requests, quiet outputs in reset, and one completion per micro-op in order after
 its scalar result. The plusargs ``+trace`` and ``+serial`` print every
