@@ -62,7 +62,8 @@ synthesis removes the other 31 from the cone. The make target runs all 32 slices
 at a time. The run of slice 0 also proves the two pool lemmas, and the runs of slices
 1 to 31 assume them. One slice takes about 24 s of processor time, so the scoreboard
 takes about 6.5 minutes on two idle cores. On the shared build machine with a load
-near 15 it took 16.5 minutes.
+near 15 it took 16.5 minutes, so ``make formal`` as a whole is over its ten-minute aim
+there.
 
 We tried one run over all 32 slices (word level, and gate level after ``techmap``) and
 a run with the slice index as a free constant. Neither finished its induction step in
@@ -99,8 +100,8 @@ entry is null or saw an error.
    * - ``lrb_empty``
      - ``lrb_empty`` only when nothing is allocated and no beat waits at the output
 
-This proof is bounded: BMC to a depth of 10 cycles, about two minutes. Each step past
-nine costs minutes with yices because the 16 Kbit RAM and 128-bit data are solved as
+This proof is bounded: BMC to a depth of 10 cycles, four minutes of processor time. Each step past
+nine costs several minutes with yices because the 16 Kbit RAM and 128-bit data are solved as
 arrays, so the bound does not yet reach a wrap of the 32 entries. Deeper BMC (another
 engine, or a narrower data word) and an induction proof are not done.
 

@@ -139,7 +139,7 @@ module tb_bv_seq_sb_formal;
       end
       drive();
       if (!env_room) full_cycles++;
-      if (|u_harness.block_rd && |u_harness.block_wr) blocked_cycles++;
+      if (|(u_harness.g_slice[0].u_slice.older_rd & u_harness.live)) blocked_cycles++;
       cmp_count += $countones(cmp_valid);
     end
     $display("cycles %0d, full pool %0d, older hazards %0d, completions %0d, resets %0d", CYCLES,
