@@ -110,9 +110,12 @@ reads.
   26.52 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`). The load
   reorder buffer is full about half the time, because an unaligned 512-byte load needs
   five reads of about 3.2 beats each.
-- bv_perm (slides, gathers, compress, reductions, mask logic, vcpop, vfirst, vmsbf and
-  friends, viota, vid, scalar moves) is not in the build, so these instructions are
-  answered illegal; `top/fp_mix` and `top/scalar_results` fail on them.
+- bv_perm is not wired into bv_top yet, so its instructions are answered illegal and
+  `top/fp_mix` and `top/scalar_results` fail on them. Its scalar moves, vcpop, vfirst,
+  mask logic, vmsbf/vmsif/vmsof, viota, vid and integer reductions are built and pass
+  their own testbench (`make test-perm`); FP reductions, slides, vrgather,
+  vrgatherei16 and vcompress are not built. Its reduction tree, 256-bit population
+  count and prefix OR each sit in one cycle and are not yet timed.
 - Strided, indexed, segment and fault-only-first accesses are not executed by bv_lsu yet
   and are answered illegal; `top/dr6` fails on vlse8. The ordered-indexed-load rule and
   its test wait for indexed accesses.
