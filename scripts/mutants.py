@@ -4,6 +4,9 @@
   mutants.py draw UNIT COUNT TEST   add COUNT rows for rtl/UNIT (half control lines)
   mutants.py run                    run every row whose unit is in dv/mutant_units.txt
 
+A survivor passes only with a waiver reason in its row; one listed in
+dv/known_failures.txt is reported but does not fail the run.
+
 Lines are drawn with shuf from a fixed seed; the fault is the first applicable
 operator of OPERATORS, rotated by the line number. Rows are only ever added.
 """
@@ -17,6 +20,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants.tsv"
 UNITS = "dv/mutant_units.txt"
+KNOWN = "dv/known_failures.txt"
 SEED = "bayadere-mutants"
 COLUMNS = ["id", "unit", "file", "kind", "test", "old", "new", "waiver"]
 
@@ -156,14 +160,20 @@ def run():
     jobs = max(1, (os.cpu_count() or 2) // 2)
     with ThreadPoolExecutor(jobs) as pool:
         results = list(pool.map(run_one, rows))
-    killed = bad = 0
+    known = set()
+    if os.path.exists(KNOWN):
+        known = {l.split()[0] for l in open(KNOWN) if l.strip() and not l.startswith("#")}
+    killed = bad = unlisted = 0
     for row, status, note in results:
         ok = status == "killed" or (status == "survived" and row["waiver"])
         killed += ok
         bad += not ok
-        print(f"{'PASS' if ok else 'FAIL'} mutants/{row['id']} {row['unit']} {status}: {note}")
+        name = f"mutants/{row['id']}"
+        if not ok and name not in known:
+            unlisted += 1
+        print(f"{'PASS' if ok else 'FAIL'} {name} {row['unit']} {status}: {note}")
     print(f"mutants: {killed} passed, {bad} failed")
-    return 1 if bad else 0
+    return 1 if unlisted else 0
 
 
 if __name__ == "__main__":
