@@ -913,6 +913,18 @@ module tb_lsu;
 
   `include "tb_lsu_tests.svh"
 
+  // Whole-run cycle watchdog, for a wait that no test-level limit covers
+  localparam int RUN_WATCHDOG = 4000000;
+  int run_cycles = 0;
+  always @(posedge clk) begin
+    run_cycles <= run_cycles + 1;
+    if (run_cycles == RUN_WATCHDOG) begin
+      $display("FAIL lsu/watchdog (%0d cycles in %s)", RUN_WATCHDOG, test_name);
+      $display("lsu: %0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
   // Both resets start high so that their assertion is an edge for the flops
   initial begin
     rst_n = 1;
