@@ -22,6 +22,7 @@ TABLE = "dv/mutants.tsv"
 UNITS = "dv/mutant_units.txt"
 KNOWN = "dv/known_failures.txt"
 SEED = "bayadere-mutants"
+WALL_LIMIT = 1800
 COLUMNS = ["id", "unit", "file", "kind", "test", "old", "new", "waiver"]
 
 OPERATORS = [
@@ -131,8 +132,12 @@ def run_one(row):
         f.write("\n".join(lines))
     log = os.path.join(work, "mutant.log")
     with open(log, "w") as f:
-        rc = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"]],
-                            stdout=f, stderr=subprocess.STDOUT).returncode
+        try:
+            rc = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"]],
+                                stdout=f, stderr=subprocess.STDOUT,
+                                timeout=WALL_LIMIT).returncode
+        except subprocess.TimeoutExpired:
+            return row, "error", f"wall-clock limit of {WALL_LIMIT} s: a time-out is no kill"
     text = open(log).read()
     if re.search(r"^FAIL \S+/build\b", text, re.M):
         return row, "error", "the mutant does not build: no kill"
