@@ -170,7 +170,7 @@ def run():
         known = {l.split()[0] for l in open(KNOWN) if l.strip() and not l.startswith("#")}
     killed = bad = unlisted = 0
     for row, status, note in results:
-        ok = status == "killed" or (status == "survived" and row["waiver"])
+        ok = status == "killed" or (status == "survived" and bool(row["waiver"]))
         killed += ok
         bad += not ok
         name = f"mutants/{row['id']}"
