@@ -55,7 +55,7 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - medium
      - vfdot4 and vftrv4 always round to nearest-even. The accuracy test runs under every
        frm value.
-     - ``dot`` frm groups pass; ``top/dot4_frm``
+     - ``dot`` frm groups and ``top/dot4_frm`` pass
    * - DR-6
      - vlse8 with a 4096-byte stride at e8 m8 touches 512 pages, more than the micro-TLB
        holds, so the execution pass translated again after the accept and a changed
