@@ -118,6 +118,18 @@ once with exactly the bytes of [vstart, vl), that broadcasts name pending slices
 the final register file. Every fifth group is first cut short by a reset in mid-run.
 The bound checker ``rtl/dot/bv_dot_chk.sv`` checks the handshakes and permissions.
 
+``make test-dot-accuracy`` runs the requirements' accuracy case on the RTL.
+``dv/dot/dot_accuracy.py`` draws 100,000 groups with finite operands (random, every
+exponent of the format, exact and near cancellation, terms at the window edge, subnormals,
+overflow and underflow), a third each in FP32, FP16 and BF16, and 5,000 more with
+infinities and NaNs. The testbench packs them into ``vfdot4`` micro-ops of 32 FP32 or 64
+16-bit groups, runs them through the unit with random permission and grant delays, and
+compares every result and the fflags with the reference model. The script then checks
+each RTL result against the exact rational sum S of its products. A finite result R
+must satisfy |R - S| <= ulp(R)/2 + 2^-93 max|p|, and an infinity is accepted only where
+S, moved by the same 2^-93 max|p|, reaches the overflow threshold. It measured no group outside the
+bound and none that differs from the model.
+
 The last group streams eight back-to-back ``vftrv4`` at LMUL 8 without stalls. It
 measures 1.000 vertices a cycle in steady state (192 vertices in 192 cycles between the
 completions of the second and the last transform).

@@ -5,8 +5,10 @@ DOT_BUILD := build/dot
 DOT_SEED ?= 1
 DOT_TABLE := dv/tests/cases/fp/dot4.txt
 DOT_RTL := $(filter-out +%,$(shell cat rtl/dot/bv_dot.f)) rtl/dot/bv_dot_chk.sv
+DOT_TB := dv/ref/bv_ref_model.sv dv/dot/tb_dot.sv
+DOT_TB_DEPS := $(DOT_TB) dv/dot/tb_dot_accuracy.svh dv/ref/bv_ref_fp.svh
 DOT_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
-  +incdir+rtl/include +incdir+rtl/dot --top-module tb_dot \
+  +incdir+rtl/include +incdir+rtl/dot +incdir+dv/ref +incdir+dv/dot --top-module tb_dot \
   --x-initial unique --x-assign unique
 DOT_VARIANTS := default no_fp16
 DOT_DEF_default :=
@@ -14,7 +16,7 @@ DOT_DEF_no_fp16 := -DBV_NO_FP16
 DOT_GEN_default :=
 DOT_GEN_no_fp16 := --no-fp16
 
-.PHONY: test-dot
+.PHONY: test-dot test-dot-accuracy
 
 test-dot: $(addprefix test-dot-,$(DOT_VARIANTS))
 
@@ -22,12 +24,27 @@ $(DOT_BUILD)/%/vectors.txt: dv/dot/gen_dot_vectors.py $(DOT_TABLE)
 	@mkdir -p $(dir $@)
 	python3 dv/dot/gen_dot_vectors.py $@ $(DOT_TABLE) $(DOT_SEED) $(DOT_GEN_$*)
 
-$(DOT_BUILD)/%/obj/Vtb_dot: $(DOT_RTL) dv/dot/tb_dot.sv
+$(DOT_BUILD)/%/obj/Vtb_dot: $(DOT_RTL) $(DOT_TB_DEPS)
 	@mkdir -p $(DOT_BUILD)/$*
-	verilator $(DOT_VFLAGS) $(DOT_DEF_$*) -Mdir $(DOT_BUILD)/$*/obj $(DOT_RTL) dv/dot/tb_dot.sv \
+	verilator $(DOT_VFLAGS) $(DOT_DEF_$*) -Mdir $(DOT_BUILD)/$*/obj $(DOT_RTL) $(DOT_TB) \
 	  >$(DOT_BUILD)/$*/build.log 2>&1 || \
 	  { tail -30 $(DOT_BUILD)/$*/build.log; echo "dot: 0 passed, 1 failed"; exit 1; }
 
 test-dot-%: $(DOT_BUILD)/%/obj/Vtb_dot $(DOT_BUILD)/%/vectors.txt
 	$(DOT_BUILD)/$*/obj/Vtb_dot +verilator+rand+reset+2 +verilator+seed+$(DOT_SEED) \
 	  +vectors=$(DOT_BUILD)/$*/vectors.txt
+
+# vfdot4 accuracy on the RTL: 100,000 finite groups against the exact sum and every
+# group against the reference model, on the default build's testbench
+DOT_ACC := $(DOT_BUILD)/accuracy
+
+$(DOT_ACC)/groups.txt: dv/dot/dot_accuracy.py dv/dot/gen_dot_vectors.py
+	@mkdir -p $(DOT_ACC)
+	python3 dv/dot/dot_accuracy.py gen $@ $(DOT_SEED)
+
+test-dot-accuracy: $(DOT_BUILD)/default/obj/Vtb_dot $(DOT_ACC)/groups.txt
+	@rm -f $(DOT_ACC)/results.txt
+	$(DOT_BUILD)/default/obj/Vtb_dot +verilator+rand+reset+2 +verilator+seed+$(DOT_SEED) \
+	  +accuracy=$(DOT_ACC)/groups.txt +results=$(DOT_ACC)/results.txt >$(DOT_ACC)/run.log 2>&1; \
+	  python3 dv/dot/dot_accuracy.py check $(DOT_ACC)/groups.txt $(DOT_ACC)/results.txt \
+	  $(DOT_ACC)/run.log

@@ -470,11 +470,20 @@ module tb_dot;
     end
   endtask
 
+  `include "tb_dot_accuracy.svh"
+
   initial begin
     string path;
+    string results;
     bit got;
     int index;
     cycle = 0;
+    void'($urandom(1));
+    if ($value$plusargs("accuracy=%s", path)) begin
+      if (!$value$plusargs("results=%s", results)) results = "build/dot/accuracy/results.txt";
+      run_accuracy(path, results);
+      $finish;
+    end
     if (!$value$plusargs("vectors=%s", path)) path = "build/dot/vectors.txt";
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -482,7 +491,6 @@ module tb_dot;
       $display("dot: 0 passed, 1 failed");
       $fatal(1);
     end
-    void'($urandom(1));
     index = 0;
     forever begin
       read_group(got);
