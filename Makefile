@@ -24,7 +24,11 @@ TEST_SUITES := $(strip $(file < dv/suites.txt))
 help:
 	@echo "targets: ci lint elab test mutants model formal synth pnr clean filelists"
 
-ci: lint elab test mutants
+# Each step runs its own parts side by side on the cores this process may use
+ci:
+	$(MAKE) --no-print-directory -j$(NPROC) -O lint elab
+	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory mutants
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -69,6 +73,9 @@ print-define-%:
 test:
 	bash scripts/run_tests.sh $(TEST_SUITES)
 
+# Verilator models that more than one suite uses; the unit .mk files add theirs
+TEST_MODELS :=
+
 mutants:
 	python3 scripts/mutants.py run
 
@@ -85,3 +92,6 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 -include $(sort $(wildcard dv/*/*.mk dv/tests/cases/*.mk model/*.mk formal/*.mk))
+
+.PHONY: test-models
+test-models: $(TEST_MODELS)

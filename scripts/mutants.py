@@ -4,6 +4,10 @@
   mutants.py draw UNIT COUNT TEST   add COUNT rows for rtl/UNIT (half control lines)
   mutants.py run                    run every row whose unit is in dv/mutant_units.txt
 
+A row's test is a make target and the seed it runs, as target:seed; the run passes
+the seed as SEED=. Mutants run side by side, up to MUTANT_JOBS (default: the cores
+this process may use).
+
 A survivor passes only with a waiver reason in its row; one listed in
 dv/known_failures.txt is reported but does not fail the run.
 
@@ -131,10 +135,13 @@ def run_one(row):
     with open(target, "w") as f:
         f.write("\n".join(lines))
     log = os.path.join(work, "mutant.log")
+    target, _, seed = row["test"].partition(":")
+    command = ["make", "--no-print-directory", "-C", work, target]
+    if seed:
+        command.append("SEED=" + seed)
     with open(log, "w") as f:
         try:
-            rc = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"]],
-                                stdout=f, stderr=subprocess.STDOUT,
+            rc = subprocess.run(command, stdout=f, stderr=subprocess.STDOUT,
                                 timeout=WALL_LIMIT).returncode
         except subprocess.TimeoutExpired:
             return row, "error", f"wall-clock limit of {WALL_LIMIT} s: a time-out is no kill"
@@ -162,7 +169,7 @@ def run():
         print("mutants: no unit enabled in " + UNITS)
         print("mutants: 0 passed, 0 failed")
         return 0
-    jobs = max(1, (os.cpu_count() or 2) // 2)
+    jobs = int(os.environ.get("MUTANT_JOBS", "0")) or len(os.sched_getaffinity(0))
     with ThreadPoolExecutor(jobs) as pool:
         results = list(pool.map(run_one, rows))
     known = set()

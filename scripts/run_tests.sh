@@ -7,6 +7,23 @@ set -u
 log_dir=build/logs
 mkdir -p "$log_dir"
 known=dv/known_failures.txt
+jobs=${TEST_JOBS:-$(nproc)}
+
+# Models that more than one suite runs are built once, before the suites start
+make --no-print-directory -j"$jobs" test-models >"$log_dir/models.log" 2>&1 ||
+  echo "note: a shared model did not build (see $log_dir/models.log); its suites report it"
+
+# Suites side by side, up to $jobs at once
+for suite in "$@"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  rm -f "$log_dir/$suite.rc"
+  (
+    start=$SECONDS
+    make --no-print-directory "$suite" >"$log_dir/$suite.log" 2>&1
+    echo "$? $((SECONDS - start))" >"$log_dir/$suite.rc"
+  ) &
+done
+wait
 
 passed=0
 failed=0
@@ -15,9 +32,8 @@ known_hit=0
 
 for suite in "$@"; do
   log="$log_dir/$suite.log"
-  echo "== $suite"
-  make --no-print-directory "$suite" >"$log" 2>&1
-  rc=$?
+  read -r rc seconds <"$log_dir/$suite.rc" 2>/dev/null || { rc=255; seconds=0; }
+  echo "== $suite (${seconds} s)"
   grep -E '^(figure:|FAIL )' "$log"
   line=$(grep -E '^[A-Za-z0-9_-]+: [0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ -z "$line" ]; then

@@ -1,4 +1,5 @@
 # bv_disp testbench against the reference model, one run per build
+DISP_SEED ?= $(or $(SEED),11)
 DISP_SRC := -f rtl/disp/bv_disp.f rtl/disp/bv_disp_chk.sv dv/ref/bv_ref_model.sv dv/disp/tb_disp.sv
 DISP_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique +incdir+rtl/include -Idv/ref --top-module tb_disp
@@ -34,7 +35,7 @@ test-disp-default test-disp-nofp64 test-disp-nofp16 test-disp-nodot: test-disp-%
 	$(VERILATOR) $(DISP_VFLAGS) $(DISP_UNITS) $(disp_define_$*) $(DISP_SRC) -Mdir $(BUILD_DIR)/disp/$* \
 	  -o tb_disp >$(BUILD_DIR)/disp/$*/build.log 2>&1 || \
 	  { cat $(BUILD_DIR)/disp/$*/build.log; echo "FAIL disp/build"; echo "disp: 0 passed, 1 failed"; exit 1; }
-	$(BUILD_DIR)/disp/$*/tb_disp +verilator+rand+reset+2 +verilator+seed+11
+	$(BUILD_DIR)/disp/$*/tb_disp +verilator+rand+reset+2 +verilator+seed+$(DISP_SEED)
 
 test-disp-all:
 	@mkdir -p $(BUILD_DIR)/disp/all

@@ -2,7 +2,7 @@
 # Runs the default build and the build without FP16/BF16 sources.
 
 DOT_BUILD := build/dot
-DOT_SEED ?= 1
+DOT_SEED ?= $(or $(SEED),1)
 DOT_TABLE := dv/tests/cases/fp/dot4.txt
 DOT_RTL := $(filter-out +%,$(shell cat rtl/dot/bv_dot.f)) rtl/dot/bv_dot_chk.sv
 DOT_TB := dv/ref/bv_ref_model.sv dv/dot/tb_dot.sv
@@ -37,6 +37,7 @@ test-dot-%: $(DOT_BUILD)/%/obj/Vtb_dot $(DOT_BUILD)/%/vectors.txt
 # vfdot4 accuracy on the RTL: 100,000 finite groups against the exact sum and every
 # group against the reference model, on the default build's testbench
 DOT_ACC := $(DOT_BUILD)/accuracy
+TEST_MODELS += $(DOT_BUILD)/default/obj/Vtb_dot
 
 $(DOT_ACC)/groups.txt: dv/dot/dot_accuracy.py dv/dot/gen_dot_vectors.py
 	@mkdir -p $(DOT_ACC)

@@ -2,7 +2,7 @@
 # Runs the default build and the builds without FP64 and without FP16.
 
 FDIV_BUILD := build/fdiv
-FDIV_SEED ?= 1
+FDIV_SEED ?= $(or $(SEED),1)
 FDIV_RTL := $(shell cat rtl/fdiv/bv_fdiv.f) rtl/fdiv/bv_fdiv_chk.sv
 FDIV_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include --top-module tb_fdiv --x-initial unique --x-assign unique

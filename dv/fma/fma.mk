@@ -2,7 +2,7 @@
 # Runs the default build and the builds without FP64 and without FP16.
 
 FMA_BUILD := build/fma
-FMA_SEED ?= 1
+FMA_SEED ?= $(or $(SEED),1)
 FMA_RTL := $(shell cat rtl/fma/bv_fma.f) rtl/fma/bv_fma_chk.sv
 FMA_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include +incdir+rtl/fma --top-module tb_fma \

@@ -1,7 +1,7 @@
 # bv_ialu unit testbench: make -f dv/ialu/ialu.mk test-ialu (or include from the top Makefile)
 
 IALU_BUILD := build/ialu
-IALU_SEED ?= 1
+IALU_SEED ?= $(or $(SEED),1)
 IALU_RTL := $(filter-out +incdir%,$(shell cat rtl/ialu/bv_ialu.f)) rtl/ialu/bv_ialu_chk.sv
 IALU_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include +incdir+rtl/ialu +incdir+dv/ialu --top-module tb_ialu \

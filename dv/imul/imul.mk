@@ -1,7 +1,7 @@
 # bv_imul unit testbench: make -f dv/imul/imul.mk test-imul (or include from the top Makefile)
 
 IMUL_BUILD := build/imul
-IMUL_SEED ?= 1
+IMUL_SEED ?= $(or $(SEED),1)
 IMUL_RTL := $(filter-out +incdir%,$(shell cat rtl/imul/bv_imul.f)) rtl/imul/bv_imul_chk.sv
 IMUL_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include +incdir+dv/imul --top-module tb_imul \

@@ -2,7 +2,7 @@
 LSU_DIR := $(BUILD_DIR)/lsu/tb
 LSU_SRC := -f rtl/lsu/bv_lsu.f -f rtl/bv_models.f $(wildcard rtl/lsu/*_chk.sv) dv/lsu/tb_lsu_axi_mem.sv dv/lsu/tb_lsu.sv
 # Seeds 6, 8 and 10 found kept-beat drain faults
-LSU_SEEDS ?= 0 6 8 10
+LSU_SEEDS ?= $(or $(SEED),0 6 8 10)
 
 .PHONY: test-lsu
 

@@ -1,7 +1,7 @@
 # bv_perm unit testbench: make -f dv/perm/perm.mk test-perm (or include from the top Makefile)
 
 PERM_BUILD := build/perm
-PERM_SEED ?= 1
+PERM_SEED ?= $(or $(SEED),1)
 PERM_RTL := $(filter-out +incdir%,$(shell cat rtl/perm/bv_perm.f)) rtl/perm/bv_perm_chk.sv
 PERM_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include +incdir+dv/perm --top-module tb_perm \

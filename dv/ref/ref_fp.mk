@@ -6,6 +6,7 @@ FPREF_CASES := dv/tests/cases/fp
 .PHONY: test-ref-fp test-ref-fp-deep fp-tables
 
 $(FPREF_BUILD)/Vtb_ref_fp: dv/ref/tb_ref_fp.sv dv/ref/bv_ref_fp.svh
+	@mkdir -p $(FPREF_BUILD)
 	verilator --binary -j 2 -Wall -Wno-fatal --top-module tb_ref_fp -Idv/ref \
 	  -Mdir $(FPREF_BUILD) -o Vtb_ref_fp dv/ref/tb_ref_fp.sv
 

@@ -1,5 +1,6 @@
 # bv_seq unit testbench
 SEQ_DIR := $(BUILD_DIR)/seqvrf/seq
+SEQ_SEED ?= $(or $(SEED),7)
 SEQ_SRC := -f rtl/seq/bv_seq.f rtl/seq/bv_seq_chk.sv rtl/seq/bv_seq_sb_chk.sv dv/seq/tb_seq.sv
 
 .PHONY: test-seq
@@ -11,4 +12,4 @@ test-seq:
 	  --x-assign unique --x-initial unique +incdir+rtl/include $(SEQ_SRC) \
 	  --top-module tb_seq -Mdir $(SEQ_DIR) -o tb_seq >$(SEQ_DIR)/build.log 2>&1 || \
 	  { cat $(SEQ_DIR)/build.log; echo "FAIL seq/build"; echo "seq: 0 passed, 1 failed"; exit 1; }
-	$(SEQ_DIR)/tb_seq +verilator+rand+reset+2 +verilator+seed+7
+	$(SEQ_DIR)/tb_seq +verilator+rand+reset+2 +verilator+seed+$(SEQ_SEED)

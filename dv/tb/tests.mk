@@ -33,23 +33,35 @@ $(TB_BUILD)/Vtb_top: $(TB_DEPS) $(TB_DUT_F) $(TB_MODELS_F)
 	@mkdir -p $(TB_BUILD)
 	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o ../Vtb_top -f $(TB_DUT_F) -f $(TB_MODELS_F) $(TB_CHK) $(TB_SRC)
 
+# Tests run side by side, up to TOP_JOBS at once, on the one model. The wall-clock limit
+# only guards against a hung simulator: a test stopped by it fails.
+TOP_JOBS ?= $(NPROC)
+TOP_WALL_LIMIT ?= 1200
+
 test-top:
 	@mkdir -p $(TB_BUILD)/logs
 	@$(MAKE) --no-print-directory tb-build >$(TB_BUILD)/logs/build.log 2>&1 || \
 	  { tail -n 30 $(TB_BUILD)/logs/build.log; echo "FAIL top/build"; echo "top: 0 passed, 1 failed"; exit 1; }
+	@rm -f $(TB_BUILD)/logs/*.rc
+	@printf '%s\n' $(TOP_TESTS) | xargs -P $(TOP_JOBS) -I '{}' bash -c '\
+	  entry={}; test=$${entry%%:*}; seed=$${entry##*:}; \
+	  log=$(TB_BUILD)/logs/$$test.$$seed.log; \
+	  timeout $(TOP_WALL_LIMIT) $(TB_BUILD)/Vtb_top +test=$$test +seed=$$seed \
+	    +stim=$(TB_CASES)/$${test#fault_}.stim \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 >$$log 2>&1; \
+	  echo $$? >$$log.rc'
 	@pass=0; fail=0; \
 	for entry in $(TOP_TESTS); do \
 	  test=$${entry%%:*}; seed=$${entry##*:}; \
 	  log=$(TB_BUILD)/logs/$$test.$$seed.log; \
-	  stim=$(TB_CASES)/$${test#fault_}.stim; \
-	  timeout 600 $(TB_BUILD)/Vtb_top +test=$$test +seed=$$seed +stim=$$stim \
-	    +verilator+seed+$$seed +verilator+rand+reset+2 >$$log 2>&1; \
 	  grep -E '^figure:' $$log; \
 	  if grep -qE "^PASS top/$$test " $$log; then \
 	    pass=$$((pass + 1)); echo "PASS top/$$test seed $$seed"; \
 	  else \
 	    fail=$$((fail + 1)); \
-	    echo "FAIL top/$$test seed $$seed ($$(grep -m1 -E '^ERROR|^%Error' $$log || echo 'no verdict, see '$$log))"; \
+	    if [ "$$(cat $$log.rc 2>/dev/null)" = 124 ]; then why="wall-clock limit of $(TOP_WALL_LIMIT) s"; \
+	    else why=$$(grep -m1 -E '^ERROR|^%Error' $$log || echo "no verdict, see $$log"); fi; \
+	    echo "FAIL top/$$test seed $$seed ($$why)"; \
 	  fi; \
 	done; \
 	echo "top: $$pass passed, $$fail failed"; \
