@@ -2,7 +2,8 @@
 DISP_SEED ?= $(or $(SEED),11)
 DISP_SRC := -f rtl/disp/bv_disp.f rtl/disp/bv_disp_chk.sv dv/ref/bv_ref_model.sv dv/disp/tb_disp.sv
 DISP_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique +incdir+rtl/include -Idv/ref --top-module tb_disp
+  --x-assign unique --x-initial unique +incdir+rtl/include -Idv/ref -Idv/disp --top-module tb_disp \
+  -MAKEFLAGS OPT_FAST=-O0
 
 # Units present in bv_top, one flag each as in bv_disp_decode.v (BV_DISP_HAS_*)
 disp_has_IALU := 1

@@ -801,6 +801,8 @@ module tb_disp;
   endtask
 
   // Check one response against the model
+  `include "tb_disp_scalar.svh"
+
   task automatic check_response();
     req_t r;
     logic [63:0] exp_rd;
@@ -928,6 +930,7 @@ module tb_disp;
         !(r.insn[6:0] == 7'h57 && r.insn[14:12] == 3'b111);
     if (did_issue) begin
       u = issued.pop_front();
+      check_scalar_en(r, u);
       if (u[BV_UOP_UNIT_LSB+:3] != uop_unit(r.insn))
         fail($sformatf(
              "insn %h issued to unit %0d, expected %0d",
