@@ -70,9 +70,13 @@ every rounding mode, masks, vstart and tails, and computes the expected register
 file and fflags with softfloat. The testbench drives the unit through the
 micro-op, register-file and permission ports with random grant and permission
 delays, bank conflicts and launch gaps, and checks every completion and the
-final register file. The last group is a chain of 24 dependent ``vfmacc.vv``
-at LMUL 8 and SEW 32, which must sustain 0.9 slices a cycle from the first
-launch to the last completion (7.2 FP32 FMAs a cycle). It measures 0.960
-(384 slices in 400 cycles).
+final register file. It also checks the read broadcasts: each one names slices that
+the micro-op had still to read, and a micro-op completes only after all of its read
+slices are broadcast. One directed group starts ``vs1`` of three micro-ops in its
+second slice (vstart above zero) while the register below ``vs1`` is read as ``vs2``
+or ``vd``, so a wrong first ``vs1`` slice would hold back that slice's broadcast.
+A chain of 24 dependent ``vfmacc.vv`` at LMUL 8 and SEW 32 must sustain 0.9 slices
+a cycle from the first launch to the last completion (7.2 FP32 FMAs a cycle). It
+measures 0.960 (384 slices in 400 cycles).
 
 The stage timing at 2.5 ns has not been checked by synthesis yet.

@@ -5,8 +5,8 @@ FMA_BUILD := build/fma
 FMA_SEED ?= $(or $(SEED),1)
 FMA_RTL := $(shell cat rtl/fma/bv_fma.f) rtl/fma/bv_fma_chk.sv
 FMA_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
-  +incdir+rtl/include +incdir+rtl/fma --top-module tb_fma \
-  --x-initial unique --x-assign unique
+  +incdir+rtl/include +incdir+rtl/fma +incdir+dv/fma --top-module tb_fma \
+  --x-initial unique --x-assign unique -MAKEFLAGS OPT_FAST=-O0
 FMA_VARIANTS := default no_fp64 no_fp16
 FMA_DEF_default :=
 FMA_DEF_no_fp64 := -DBV_NO_FP64
@@ -23,7 +23,7 @@ $(FMA_BUILD)/%/vectors.txt: dv/fma/gen_fma_vectors.py
 	@mkdir -p $(dir $@)
 	python3 dv/fma/gen_fma_vectors.py $@ $(FMA_SEED) $(FMA_GEN_$*)
 
-$(FMA_BUILD)/%/obj/Vtb_fma: $(FMA_RTL) dv/fma/tb_fma.sv
+$(FMA_BUILD)/%/obj/Vtb_fma: $(FMA_RTL) dv/fma/tb_fma.sv dv/fma/tb_fma_release.svh
 	@mkdir -p $(FMA_BUILD)/$*
 	verilator $(FMA_VFLAGS) $(FMA_DEF_$*) -Mdir $(FMA_BUILD)/$*/obj $(FMA_RTL) dv/fma/tb_fma.sv \
 	  >$(FMA_BUILD)/$*/build.log 2>&1 || \

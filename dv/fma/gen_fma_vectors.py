@@ -588,6 +588,24 @@ def main():
         v.put(8, i, 4, rand_fp(rng, 2))
     emit_group(out, "macc_chain_m8", 1, None, uops, v)
 
+    # vs1 from a nonzero vstart, with the register below vs1 read by vs2 or vd of the
+    # same micro-op, so a wrong vs1 start slice would hold back that slice's release
+    near = random.Random(seed + 7)
+    v = Vrf()
+    for i in range(len(v.b)):
+        v.b[i] = near.getrandbits(8)
+    cases = [("ADD", 2, 8, 5, 4, 16, 9), ("MACC", 2, 10, 11, 14, 16, 12)]
+    if not NO_FP64:
+        cases.append(("MUL", 3, 20, 17, 16, 8, 5))
+    uops = []
+    for op, sew, vd, vs1, vs2, vl, vstart in cases:
+        u = dict(op=op, sew=sew, vm=1, vdw=0, vs2w=0, vs1en=1, vs2en=1,
+                 vdrd=int(op == "MACC"), scen=0, frm=0, scalar=0, vs1=vs1, vs2=vs2, vd=vd,
+                 vl=vl, vstart=vstart, lmul=1)
+        fill_sources(near, v, u)
+        uops.append(u)
+    emit_group(out, "vs1_vstart_neighbours", 0, None, uops, v)
+
     with open(out_path, "w") as fh:
         fh.write("\n".join(out) + "\n")
 

@@ -439,6 +439,8 @@ module tb_fma;
     end
   endtask
 
+  `include "tb_fma_release.svh"
+
   initial begin
     string path;
     bit got;
