@@ -225,6 +225,9 @@ The bound checkers ``bv_lsu_chk`` and ``bv_lsu_lrb_chk`` run in every test.
      - model counterexample: kept beat read before an older store was written
    * - kept_beat_source
      - model counterexample: younger store ahead of the read that filled the kept beat
+   * - kept_beat_stream
+     - 24 back-to-back unaligned 512-byte loads, no store: every 32-byte beat is read
+       from memory exactly once
    * - page_queue_full
      - model counterexample: more pages in flight than the page queue holds, behind a
        slow overlapping store
@@ -242,10 +245,12 @@ The bound checkers ``bv_lsu_chk`` and ``bv_lsu_lrb_chk`` run in every test.
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
 
-``make test-lsu`` runs the 18 tests with four seeds (0, 6, 8 and 10), 72 runs in all,
-and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
+``make test-lsu`` runs the 19 tests with four seeds (0, 6, 8 and 10), 76 runs in all.
+Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.
+``kept_beat_stream`` fails when the kept beat is never usable (row 19 of the mutant
+table), which costs only bandwidth.
 
 The copy test returns due reads in the order they became due and measures from the
 first read beat to the last write beat, as the requirements do. It gives 27.6 to

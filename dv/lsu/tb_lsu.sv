@@ -912,6 +912,7 @@ module tb_lsu;
   endtask
 
   `include "tb_lsu_tests.svh"
+  `include "tb_lsu_beats.svh"
 
   // Whole-run cycle watchdog, for a wait that no test-level limit covers
   localparam int RUN_WATCHDOG = 4000000;

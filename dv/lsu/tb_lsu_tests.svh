@@ -358,4 +358,5 @@ task automatic run_tests();
   if (only == "" || only == "t_axi_reset_idle") t_axi_reset_idle();
   if (only == "" || only == "t_random_all") t_random_all(17);
   if (only == "" || only == "t_copy_rate") t_copy_rate();
+  if (only == "" || only == "t_kept_stream") t_kept_stream();
 endtask
