@@ -9,7 +9,7 @@ DOT_TB := dv/ref/bv_ref_model.sv dv/dot/tb_dot.sv
 DOT_TB_DEPS := $(DOT_TB) dv/dot/tb_dot_accuracy.svh dv/ref/bv_ref_fp.svh
 DOT_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include +incdir+rtl/dot +incdir+dv/ref +incdir+dv/dot --top-module tb_dot \
-  --x-initial unique --x-assign unique
+  --x-initial unique --x-assign unique -MAKEFLAGS OPT_FAST=-O0
 DOT_VARIANTS := default no_fp16
 DOT_DEF_default :=
 DOT_DEF_no_fp16 := -DBV_NO_FP16

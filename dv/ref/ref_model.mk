@@ -4,7 +4,7 @@
 REFMODEL_BUILD := build/refmodel
 REFMODEL_SRC := dv/ref/bv_ref_model.sv dv/ref/tb_ref_model.sv
 REFMODEL_DEPS := $(REFMODEL_SRC) dv/ref/bv_ref_fp.svh rtl/include/bv_defs.vh rtl/include/bv_uop.vh
-REFMODEL_VFLAGS := --binary -j 2 -Wno-WIDTH -Idv/ref -Irtl/include --top-module tb_ref_model
+REFMODEL_VFLAGS := --binary -j 2 -MAKEFLAGS OPT_FAST=-O0 -Wno-WIDTH -Idv/ref -Irtl/include --top-module tb_ref_model
 REFMODEL_VARIANTS := default nofp64 nofp16 nodot
 REFMODEL_BINS := $(foreach v,$(REFMODEL_VARIANTS),$(REFMODEL_BUILD)/$(v)/Vtb_ref_model)
 REFMODEL_STIM := $(wildcard dv/tests/cases/gen/*.stim)

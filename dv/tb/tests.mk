@@ -9,7 +9,8 @@ TB_CHK ?= $(wildcard rtl/*/bv_*_chk.sv)
 TB_DEPS := $(TB_SRC) dv/tb/bv_tb_tests.svh dv/tb/bv_tb_tests_dot.svh \
   $(wildcard dv/ref/*.svh rtl/include/*.vh rtl/*/*.v rtl/*/*.vh) $(TB_CHK)
 TB_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique --unroll-count 4 -Idv/ref -Idv/tb -Irtl/include --top-module tb_top
+  --x-initial unique --x-assign unique --unroll-count 4 -Idv/ref -Idv/tb -Irtl/include --top-module tb_top \
+  -MAKEFLAGS OPT_FAST=-O0
 TB_CASES := dv/tests/cases/gen
 
 # Each entry is test:seed; ISS programs find their stimulus by name
