@@ -2,7 +2,8 @@
 """Mutant table: draw one-line RTL faults and run each against its unit's test.
 
   mutants.py draw UNIT COUNT TEST   add COUNT rows for rtl/UNIT (half control lines)
-  mutants.py run                    run every row whose unit is in dv/mutant_units.txt
+  mutants.py run [ID ...]           run every row whose unit is in dv/mutant_units.txt,
+                                    or only the rows named
 
 A row's test is a make target and the seed it runs, as target:seed; the run passes
 the seed as SEED=. Mutants run side by side, up to MUTANT_JOBS (default: the cores
@@ -117,6 +118,69 @@ def draw(unit, count, test):
     print(f"added {len(new_rows)} rows for {unit}")
 
 
+PROOF_SCRIPT = """read_slang --top {top} {incs} {gold}
+proc
+flatten
+rename {top} gold
+design -stash gold
+read_slang --top {top} {incs} {gate}
+proc
+flatten
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten gold gate miter
+hierarchy -top miter
+memory_map
+opt_clean
+sim -clock in_clk -resetn in_rst_n -rstlen 3 -n 2 -w miter
+setundef -zero -init
+async2sync
+dffunmap
+techmap
+opt -fast
+dffunmap
+techmap
+aigmap
+setundef -zero
+opt_clean
+write_aiger -zinit {aig}
+"""
+
+
+def prove(row, work, spec):
+    # Sequential equivalence of the unit at its ports, from reset. Both copies start in
+    # reset, and registers without reset start at zero in both.
+    top, _, filelist = spec.partition(":")
+    entries = [l.strip() for l in open(filelist) if l.strip() and not l.startswith("//")]
+    incs = " ".join("-I " + e[len("+incdir+"):] for e in entries if e.startswith("+incdir+"))
+    files = [e for e in entries if not e.startswith("+")]
+    aig = os.path.join(work, "miter.aig")
+    script = PROOF_SCRIPT.format(incs=incs, top=top, gold=" ".join(files),
+                                 gate=" ".join(os.path.join(work, f) for f in files), aig=aig)
+    with open(os.path.join(work, "proof.ys"), "w") as f:
+        f.write(script)
+    log = os.path.join(work, "mutant.log")
+    with open(log, "w") as f:
+        try:
+            subprocess.run(["yosys", "-q", "-l", os.path.join(work, "proof.log"),
+                            os.path.join(work, "proof.ys")], stdout=f, stderr=subprocess.STDOUT,
+                           timeout=WALL_LIMIT, check=True)
+            subprocess.run(["yosys-abc", "-c", f"read_aiger {aig}; dprove"],
+                           stdout=f, stderr=subprocess.STDOUT, timeout=WALL_LIMIT)
+        except subprocess.TimeoutExpired:
+            return row, "error", f"wall-clock limit of {WALL_LIMIT} s: an undecided proof is no pass"
+        except subprocess.CalledProcessError:
+            return row, "error", "the miter did not build"
+    text = open(log).read()
+    if "Networks are equivalent" in text:
+        return row, "proved", "equivalent at the ports from reset (dprove)"
+    if "Networks are not equivalent" in text:
+        return row, "survived", "the proof found a difference at the ports"
+    return row, "error", "the proof did not decide"
+
+
 def run_one(row):
     work = os.path.join("build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -134,6 +198,8 @@ def run_one(row):
     lines[lines.index(row["old"])] = row["new"]
     with open(target, "w") as f:
         f.write("\n".join(lines))
+    if row["test"].startswith("prove:"):
+        return prove(row, work, row["test"][len("prove:"):])
     log = os.path.join(work, "mutant.log")
     target, _, seed = row["test"].partition(":")
     command = ["make", "--no-print-directory", "-C", work, target]
@@ -160,11 +226,11 @@ def run_one(row):
     return row, "error", f"no verdict (exit {rc}): a crash is no kill"
 
 
-def run():
+def run(only=()):
     enabled = set()
     if os.path.exists(UNITS):
         enabled = {l.split()[0] for l in open(UNITS) if l.strip() and not l.startswith("#")}
-    rows = [r for r in read_table() if r["unit"] in enabled]
+    rows = [r for r in read_table() if r["unit"] in enabled and (not only or r["id"] in only)]
     if not rows:
         print("mutants: no unit enabled in " + UNITS)
         print("mutants: 0 passed, 0 failed")
@@ -177,7 +243,7 @@ def run():
         known = {l.split()[0] for l in open(KNOWN) if l.strip() and not l.startswith("#")}
     killed = bad = unlisted = 0
     for row, status, note in results:
-        ok = status == "killed" or (status == "survived" and bool(row["waiver"]))
+        ok = status in ("killed", "proved") or (status == "survived" and bool(row["waiver"]))
         killed += ok
         bad += not ok
         name = f"mutants/{row['id']}"
@@ -190,7 +256,7 @@ def run():
 
 if __name__ == "__main__":
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
-        sys.exit(run())
+        sys.exit(run(sys.argv[2:]))
     if len(sys.argv) == 5 and sys.argv[1] == "draw":
         draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
         sys.exit(0)
