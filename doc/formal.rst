@@ -164,23 +164,27 @@ fails.
 Equivalent mutants
 ------------------
 
-Two rows of the mutant table change a line that makes no difference at the unit's
-ports, so no test can kill them, and ``make mutants`` proves them equivalent instead:
-
-* row 27 resets ``wr_hold`` of ``bv_dot_wb`` to one. The hold only matters while the
-  write buffer has an entry, and the buffer is empty in reset and in the first cycle
-  after it, when ``wr_hold`` takes its first computed value;
-* row 29 sets the clip control of ``bv_ialu_decode`` for every operation. The lanes use
-  it only for the narrowing class, where the decoder sets it explicitly.
-
-For such a row the test column names the unit's top module and file list
-(``prove:bv_ialu:rtl/ialu/bv_ialu.f``). ``scripts/mutants.py`` reads the original and
+Some rows of the mutant table change a line that makes no difference at the unit's
+ports, so no test can kill them. ``make mutants`` proves such a row equivalent instead
+when its test column names the unit's top module and file list
+(``prove:bv_dot_wb:rtl/dot/bv_dot.f``). ``scripts/mutants.py`` reads the original and
 the mutated unit with ``read_slang``, builds a Yosys miter of the two, starts both copies
 in reset and writes it as AIGER for ABC's ``dprove``, which proves that no input
 sequence makes any output differ. Registers without a reset start at zero in both
 copies, so a difference that shows only with other power-up contents of such a register
 would be missed. A proof that finds a difference is a surviving mutant, and one that
 does not decide within the mutant time limit fails the run.
+
+Row 27 resets ``wr_hold`` of ``bv_dot_wb`` to one. The hold only matters while the write
+buffer has an entry, and the buffer is empty in reset and in the first cycle after it,
+when ``wr_hold`` takes its first computed value. ``dprove`` proves the row equivalent in
+about three minutes (5,790 latches in the miter).
+
+Row 29 sets the clip control of ``bv_ialu_decode`` for every operation. The lanes read it
+only for the narrowing class, where the decoder sets it explicitly, so the row is
+equivalent at the ports as far as we can see. The miter of the whole ``bv_ialu`` has
+22,211 latches, and ``dprove`` did not finish on it in 30 minutes, so the row runs its
+unit test, survives, and stays in the known failures.
 
 We use a miter rather than eqy because eqy proves each partition from arbitrary
 register values, while both equivalences depend on the reset values.

@@ -52,15 +52,23 @@ The interface is specified in `doc/interface.rst`, the design in
 
 ## Building and testing
 
-The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` in that
-order. `.ci/run` installs the packages the flow uses and runs it.
+The test command is `make ci`, which runs `lint` and `elab`, then `test`, then `mutants`.
+`.ci/run` installs the packages the flow uses and runs it. Each step runs its parts side
+by side, up to the number of cores the process may use (`nproc`): the builds of lint and
+elab, the test suites, the top-level tests (all on one Verilator model) and the mutants.
+A model that several suites use is built once before the suites start. Every mutant
+runs only the make target and seed named in its row of `dv/mutants.tsv`. Unit and
+top-level models are compiled at `-O0`, because their runs take seconds and the C++
+compile of the model takes minutes. Cycle watchdogs decide hangs; the wall-clock limits
+(1,200 s a top-level test, 1,800 s a mutant) only stop a stuck simulator and count as a
+failure.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build (default, no FP64, no FP16, no dot) |
 | `make elab` | Yosys reads each build and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Unit testbenches and the top-level testbench; prints the measured figures and `test: N passed, M failed` |
-| `make mutants` | Runs the one-line faults of `dv/mutants.tsv` against their unit tests |
+| `make mutants` | Runs each one-line fault of `dv/mutants.tsv` against the test and seed of its row, or proves it equivalent at the unit's ports |
 | `make model` | Murphi models of the dispatch handshake and the LSU pipes (outside CI) |
 | `make formal` | SymbiYosys proofs of the scoreboard and the load reorder buffer at two lanes and VLEN 128 (outside CI) |
 | `make synth`, `make pnr` | ASAP7 synthesis and place-and-route with the OpenROAD flow (outside CI) |
@@ -126,10 +134,12 @@ reads.
   testbench matches a mask destination's merged whole-slice write, from an instruction
   with no active element, to a later instruction that reuses its tag; the bv_fma cases
   have the same signature but their cause is not confirmed yet.
-- Five mutants survive their unit tests and are listed in `dv/known_failures.txt`
-  (rows 1, 15, 19, 27 and 29 of `dv/mutants.tsv`); each needs a new test or a proof of
-  equivalence. Rows 5 and 9 are waived as equivalent at the ports, with the reason in
-  the table.
+- Mutant row 29 (`bv_ialu` clip control set by default) survives `make test-ialu`. The
+  lanes read the bit only for narrowing clips, where the decoder sets it, but the
+  `dprove` proof of its 22,211-latch miter did not finish in 30 minutes. Rows 5 and 9
+  survive and are waived as equivalent at the ports, with the reason in the table, and
+  have no proof. Row 27 is proved equivalent (see the formal verification document), on
+  the condition that registers without a reset power up alike in both copies.
 - `make pnr` routes no unit yet. bv_seq reached global route (WC setup slack 560.8 ps,
   WC hold 32.5 ps, BC hold 2.2 ps) and its detailed route ran out of memory; bv_vrf
   reached clock tree synthesis (setup 121.9 ps, hold 8.3 ps). Most units are far past
