@@ -217,14 +217,14 @@ module tb_fma;
           u_dut.opq_count[0],
           u_dut.opq_count[1],
           u_dut.opq_count[2],
-          u_dut.wres,
+          u_dut.u_wbuf.wres,
           fma_rd_valid,
           vrf_rd_grant,
           fma_rd_slice[5:0],
           fma_rd_slice[11:6],
           fma_rd_slice[17:12],
-          u_dut.q_valid[0],
-          u_dut.q_valid[1]
+          u_dut.entry_valid[0],
+          u_dut.entry_valid[1]
       );
     cycle <= cycle + 1;
     if (rst_n) begin

@@ -10,4 +10,6 @@ rtl/fma/bv_fma_lane.v
 rtl/fma/bv_fma_decode.v
 rtl/fma/bv_fma_route.v
 rtl/lib/bv_vrf_req.v
+rtl/lib/bv_uop_queue.v
+rtl/lib/bv_wr_buf.v
 rtl/fma/bv_fma.v

@@ -10,48 +10,38 @@
 module bv_fma #(
     parameter integer UOP_W = 330
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Launch
-    input wire seq_fma_valid,
-    output wire fma_ready,
-    input wire [UOP_W-1:0] seq_alu_uop,
-    input wire [3:0] seq_alu_tag,
-
-    // Permissions
-    input wire [16*64-1:0] seq_rd_ok,
-    input wire [16*64-1:0] seq_wr_ok,
-
-    // Register file reads: vs1, vs2, vd
-    output wire [2:0] fma_rd_valid,
-    output wire [2:0] fma_rd_mask_en,
-    output wire [3*6-1:0] fma_rd_slice,
-    output wire [3*4-1:0] fma_rd_tag,
-    output wire [3*9-1:0] fma_rd_mask_idx,
-    input wire [2:0] vrf_rd_grant,
-    input wire [2:0] vrf_rd_valid,
-    input wire [3*256-1:0] vrf_rd_data,
-    input wire [3*32-1:0] vrf_rd_mask,
-
-    // Register file write
-    output wire fma_wr_valid,
-    output wire [5:0] fma_wr_slice,
-    output wire [3:0] fma_wr_tag,
-    output wire [255:0] fma_wr_data,
-    output wire [31:0] fma_wr_be,
-    input wire vrf_wr_grant,
-
-    // Broadcasts and completion
-    output wire fma_rdb_valid,
-    output wire [3:0] fma_rdb_tag,
-    output wire [63:0] fma_rdb_slices,
-    output reg fma_wrb_valid,
-    output reg [3:0] fma_wrb_tag,
-    output reg [63:0] fma_wrb_slices,
-    output reg fma_cmp_valid,
-    output reg [3:0] fma_cmp_tag,
-    output reg [4:0] fma_cmp_fflags
+    clk,
+    rst_n,
+    seq_fma_valid,
+    fma_ready,
+    seq_alu_uop,
+    seq_alu_tag,
+    seq_rd_ok,
+    seq_wr_ok,
+    fma_rd_valid,
+    fma_rd_mask_en,
+    fma_rd_slice,
+    fma_rd_tag,
+    fma_rd_mask_idx,
+    vrf_rd_grant,
+    vrf_rd_valid,
+    vrf_rd_data,
+    vrf_rd_mask,
+    fma_wr_valid,
+    fma_wr_slice,
+    fma_wr_tag,
+    fma_wr_data,
+    fma_wr_be,
+    vrf_wr_grant,
+    fma_rdb_valid,
+    fma_rdb_tag,
+    fma_rdb_slices,
+    fma_wrb_valid,
+    fma_wrb_tag,
+    fma_wrb_slices,
+    fma_cmp_valid,
+    fma_cmp_tag,
+    fma_cmp_fflags
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -60,25 +50,71 @@ module bv_fma #(
   `include "bv_fma_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NQ = 2;
   localparam integer NREQ = 3;
   localparam integer REQ_VS1 = 0;
   localparam integer REQ_VS2 = 1;
   localparam integer REQ_VD = 2;
   localparam integer WBUF_DEPTH = 8;
-  localparam [3:0] WBUF_LIMIT = 4'd8;
+  localparam integer STEP_W = 5;
+  localparam integer COUNT_W = 3;
+  localparam integer LANE_SLOTS = 4;
+  localparam integer SLOTS = BV_LANES * LANE_SLOTS;
+  localparam integer CMP_BASE_W = 9;
   localparam [1:0] SRC_VS1 = 2'd0;
   localparam [1:0] SRC_VS2 = 2'd1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Launch
+  input wire seq_fma_valid;
+  output wire fma_ready;
+  input wire [UOP_W-1:0] seq_alu_uop;
+  input wire [BV_TAG_W-1:0] seq_alu_tag;
+
+  // Permissions
+  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
+  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
+
+  // Register file reads: vs1, vs2, vd
+  output wire [NREQ-1:0] fma_rd_valid;
+  output wire [NREQ-1:0] fma_rd_mask_en;
+  output wire [NREQ*BV_SLICE_IDX_W-1:0] fma_rd_slice;
+  output wire [NREQ*BV_TAG_W-1:0] fma_rd_tag;
+  output wire [NREQ*BV_ELEM_IDX_W-1:0] fma_rd_mask_idx;
+  input wire [NREQ-1:0] vrf_rd_grant;
+  input wire [NREQ-1:0] vrf_rd_valid;
+  input wire [NREQ*BV_SLICE_W-1:0] vrf_rd_data;
+  input wire [NREQ*BV_MASK_BITS_W-1:0] vrf_rd_mask;
+
+  // Register file write
+  output wire fma_wr_valid;
+  output wire [BV_SLICE_IDX_W-1:0] fma_wr_slice;
+  output wire [BV_TAG_W-1:0] fma_wr_tag;
+  output wire [BV_SLICE_W-1:0] fma_wr_data;
+  output wire [BV_SLICE_BYTES-1:0] fma_wr_be;
+  input wire vrf_wr_grant;
+
+  // Broadcasts and completion
+  output wire fma_rdb_valid;
+  output wire [BV_TAG_W-1:0] fma_rdb_tag;
+  output wire [BV_NUM_SLICES-1:0] fma_rdb_slices;
+  output wire fma_wrb_valid;
+  output wire [BV_TAG_W-1:0] fma_wrb_tag;
+  output wire [BV_NUM_SLICES-1:0] fma_wrb_slices;
+  output wire fma_cmp_valid;
+  output wire [BV_TAG_W-1:0] fma_cmp_tag;
+  output wire [BV_FFLAGS_W-1:0] fma_cmp_fflags;
 
   integer i;
   integer j;
 
   // Launch fields
-  wire [5:0] uop_op = seq_alu_uop[BV_UOP_OP_LSB+:BV_UOP_OP_W];
-  wire [1:0] uop_sew = seq_alu_uop[BV_UOP_SEW_LSB+:BV_SEW_W];
-  wire [4:0] uop_vd = seq_alu_uop[BV_UOP_VD_LSB+:5];
-  wire [4:0] uop_vs1 = seq_alu_uop[BV_UOP_VS1_LSB+:5];
-  wire [4:0] uop_vs2 = seq_alu_uop[BV_UOP_VS2_LSB+:5];
+  wire [BV_UOP_OP_W-1:0] uop_op = seq_alu_uop[BV_UOP_OP_LSB+:BV_UOP_OP_W];
+  wire [BV_SEW_W-1:0] uop_sew = seq_alu_uop[BV_UOP_SEW_LSB+:BV_SEW_W];
+  wire [BV_VREG_IDX_W-1:0] uop_vd = seq_alu_uop[BV_UOP_VD_LSB+:BV_VREG_IDX_W];
+  wire [BV_VREG_IDX_W-1:0] uop_vs1 = seq_alu_uop[BV_UOP_VS1_LSB+:BV_VREG_IDX_W];
+  wire [BV_VREG_IDX_W-1:0] uop_vs2 = seq_alu_uop[BV_UOP_VS2_LSB+:BV_VREG_IDX_W];
   wire uop_vm = seq_alu_uop[BV_UOP_VM_BIT];
   wire uop_vd_wide = seq_alu_uop[BV_UOP_VD_WIDE_BIT];
   wire uop_vs2_wide = seq_alu_uop[BV_UOP_VS2_WIDE_BIT];
@@ -86,14 +122,14 @@ module bv_fma #(
   wire uop_vs2_en = seq_alu_uop[BV_UOP_VS2_EN_BIT];
   wire uop_vd_rd = seq_alu_uop[BV_UOP_VD_RD_BIT];
   wire uop_scalar_en = seq_alu_uop[BV_UOP_SCALAR_EN_BIT];
-  wire [9:0] uop_vl = seq_alu_uop[BV_UOP_VL_LSB+:BV_VL_W];
-  wire [8:0] uop_vstart = seq_alu_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W];
-  wire [2:0] uop_frm = seq_alu_uop[BV_UOP_FRM_LSB+:BV_RM_W];
-  wire [63:0] uop_scalar = seq_alu_uop[BV_UOP_SCALAR_LSB+:64];
-  wire [1:0] uop_v0_set = seq_alu_uop[BV_UOP_RDSET_LSB+:2];
+  wire [BV_VL_W-1:0] uop_vl = seq_alu_uop[BV_UOP_VL_LSB+:BV_VL_W];
+  wire [BV_VSTART_W-1:0] uop_vstart = seq_alu_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W];
+  wire [BV_RM_W-1:0] uop_frm = seq_alu_uop[BV_UOP_FRM_LSB+:BV_RM_W];
+  wire [BV_XLEN-1:0] uop_scalar = seq_alu_uop[BV_UOP_SCALAR_LSB+:BV_XLEN];
+  wire [BV_SLICES_PER_REG-1:0] uop_v0_set = seq_alu_uop[BV_UOP_RDSET_LSB+:BV_SLICES_PER_REG];
 
   // Decode
-  wire [23:0] dec_ctl;
+  wire [FMA_CTL_W-1:0] dec_ctl;
   wire dec_src_a_vs2;
   wire [1:0] dec_src_b;
   wire [1:0] dec_src_c;
@@ -123,7 +159,7 @@ module bv_fma #(
   );
 
   // An f-register value that is not NaN-boxed reads as the canonical NaN
-  reg [63:0] dec_scalar;
+  reg [BV_XLEN-1:0] dec_scalar;
   always @(*) begin
     case (uop_sew)
       BV_SEW_16: dec_scalar = (&uop_scalar[63:16]) ? {48'd0, uop_scalar[15:0]} : 64'h7e00;
@@ -143,203 +179,155 @@ module bv_fma #(
   wire [4:0] dec_k0 = dec_k0_full[4:0];
   wire [4:0] dec_kn = dec_kn_full[4:0];
 
-  // Micro-op queue
-  reg q_valid[0:NQ-1];
-  reg [3:0] q_tag[0:NQ-1];
-  reg [23:0] q_ctl[0:NQ-1];
-  reg q_src_a_vs2[0:NQ-1];
-  reg [1:0] q_src_b[0:NQ-1];
-  reg [1:0] q_src_c[0:NQ-1];
-  reg [1:0] q_lw[0:NQ-1];
-  reg q_vs1_narrow[0:NQ-1];
-  reg q_vs2_narrow[0:NQ-1];
-  reg q_narrow_out[0:NQ-1];
-  reg q_cmp[0:NQ-1];
-  reg q_merge[0:NQ-1];
-  reg q_vm[0:NQ-1];
-  reg q_vs1_en[0:NQ-1];
-  reg q_vs2_en[0:NQ-1];
-  reg q_vd_rd[0:NQ-1];
-  reg q_scalar_en[0:NQ-1];
-  reg [63:0] q_scalar[0:NQ-1];
-  reg [4:0] q_vd[0:NQ-1];
-  reg [4:0] q_vs1[0:NQ-1];
-  reg [4:0] q_vs2[0:NQ-1];
-  reg [9:0] q_vl[0:NQ-1];
-  reg [8:0] q_vstart[0:NQ-1];
-  reg [4:0] q_k0[0:NQ-1];
-  reg [4:0] q_kn[0:NQ-1];
-  reg [1:0] q_v0_set[0:NQ-1];
-  reg q_issued[0:NQ-1];
-  reg [NREQ-1:0] q_req_done[0:NQ-1];
-  reg q_wr_ptr;
-  reg q_head;
+  // Slice run of every operand
+  wire [BV_SLICE_IDX_W-1:0] dec_vs1_first =
+      {uop_vs1, 1'b0} + (dec_vs1_narrow ? {2'd0, dec_k0[4:1]} : {1'b0, dec_k0});
+  wire [BV_SLICE_IDX_W-1:0] dec_vs1_last =
+      {uop_vs1, 1'b0} + (dec_vs1_narrow ? {2'd0, dec_kn[4:1]} : {1'b0, dec_kn});
+  wire [BV_SLICE_IDX_W-1:0] dec_vs2_first =
+      {uop_vs2, 1'b0} + (dec_vs2_narrow ? {2'd0, dec_k0[4:1]} : {1'b0, dec_k0});
+  wire [BV_SLICE_IDX_W-1:0] dec_vs2_last =
+      {uop_vs2, 1'b0} + (dec_vs2_narrow ? {2'd0, dec_kn[4:1]} : {1'b0, dec_kn});
+  wire [BV_SLICE_IDX_W-1:0] dec_vd_first = {uop_vd, 1'b0} + (dec_cmp ? 6'd0 : {1'b0, dec_k0});
+  wire [BV_SLICE_IDX_W-1:0] dec_vd_last = {uop_vd, 1'b0} + (dec_cmp ? 6'd0 : {1'b0, dec_kn});
+  wire [1:0] dec_vs1_lw = dec_vs1_narrow ? dec_lw - 2'd1 : dec_lw;
+  wire [1:0] dec_vs2_lw = dec_vs2_narrow ? dec_lw - 2'd1 : dec_lw;
 
-  reg out_of_reset;
+  // Micro-op queue and operand requesters
   wire launch = seq_fma_valid & fma_ready;
-  assign fma_ready = out_of_reset & ~(q_valid[0] & q_valid[1]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_of_reset <= 1'b0;
-    end else begin
-      out_of_reset <= 1'b1;
-    end
-  end
-
-  // Requesters walk the queue in order
-  reg req_ptr[0:NREQ-1];
-  reg job_valid[0:NREQ-1];
-  reg job_need[0:NREQ-1];
-  reg [5:0] job_first[0:NREQ-1];
-  reg [5:0] job_last[0:NREQ-1];
-  reg [5:0] job_base[0:NREQ-1];
-  reg [2:0] job_mask_shift[0:NREQ-1];
-  reg job_mask_en[0:NREQ-1];
-  reg [1:0] job_v0_set[0:NREQ-1];
-  reg [3:0] job_tag[0:NREQ-1];
-  wire [NREQ-1:0] job_done;
+  wire q_wr_ptr;
+  wire i_valid;
+  wire iss_ptr;
+  wire [BV_TAG_W-1:0] i_tag;
+  wire [STEP_W-1:0] i_k;
+  wire i_last;
+  wire i_fire;
+  // Only bv_dot follows the entries, and the first step needs no flag here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire i_first;
+  wire [1:0] entry_valid;
+  wire [1:0] entry_issued;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NREQ-1:0] opq_pop;
-  wire [255:0] opq_data[0:NREQ-1];
-  wire [31:0] opq_mask[0:NREQ-1];
-  wire [2:0] opq_count[0:NREQ-1];
+  wire [NREQ*BV_SLICE_W-1:0] opq_data_flat;
+  wire [NREQ*BV_MASK_BITS_W-1:0] opq_mask_flat;
+  wire [NREQ*COUNT_W-1:0] opq_count_flat;
 
-  reg [4:0] jreg;
-  reg jnarrow;
-  reg p;
+  bv_uop_queue #(
+      .NREQ(NREQ),
+      .REQ_DEPTH(6),
+      .STEP_W(STEP_W),
+      .MASK_REQ(REQ_VS2)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .launch_valid(seq_fma_valid),
+      .launch_ready(fma_ready),
+      .launch_ptr(q_wr_ptr),
+      .launch_tag(seq_alu_tag),
+      .launch_need({uop_vd_rd, uop_vs2_en, uop_vs1_en}),
+      .launch_first({dec_vd_first, dec_vs2_first, dec_vs1_first}),
+      .launch_last({dec_vd_last, dec_vs2_last, dec_vs1_last}),
+      .launch_base({uop_vd, 1'b0, uop_vs2, 1'b0, uop_vs1, 1'b0}),
+      .launch_mask_shift({
+        3'd5 - {1'b0, dec_lw}, 3'd5 - {1'b0, dec_vs2_lw}, 3'd5 - {1'b0, dec_vs1_lw}
+      }),
+      .launch_mask_en(~uop_vm),
+      .launch_v0_set(uop_vm ? 2'd0 : uop_v0_set),
+      .launch_step_first(dec_k0),
+      .launch_step_last(dec_kn),
+      .seq_rd_ok(seq_rd_ok),
+      .rd_valid(fma_rd_valid),
+      .rd_mask_en(fma_rd_mask_en),
+      .rd_slice(fma_rd_slice),
+      .rd_tag(fma_rd_tag),
+      .rd_mask_idx(fma_rd_mask_idx),
+      .vrf_rd_grant(vrf_rd_grant),
+      .vrf_rd_valid(vrf_rd_valid),
+      .vrf_rd_data(vrf_rd_data),
+      .vrf_rd_mask(vrf_rd_mask),
+      .opq_pop(opq_pop),
+      .opq_data(opq_data_flat),
+      .opq_mask(opq_mask_flat),
+      .opq_count(opq_count_flat),
+      .rdb_valid(fma_rdb_valid),
+      .rdb_tag(fma_rdb_tag),
+      .rdb_slices(fma_rdb_slices),
+      .iss_fire(i_fire),
+      .iss_valid(i_valid),
+      .iss_ptr(iss_ptr),
+      .iss_tag(i_tag),
+      .iss_step(i_k),
+      .iss_first(i_first),
+      .iss_last(i_last),
+      .entry_valid(entry_valid),
+      .entry_issued(entry_issued)
+  );
 
-  always @(*) begin
-    for (i = 0; i < NREQ; i = i + 1) begin
-      p = req_ptr[i];
-      job_valid[i] = q_valid[p] & ~q_req_done[p][i];
-      job_tag[i] = q_tag[p];
-      job_mask_en[i] = 1'b0;
-      job_v0_set[i] = 2'd0;
-      case (i)
-        REQ_VS1: begin
-          job_need[i] = q_vs1_en[p];
-          jreg = q_vs1[p];
-          jnarrow = q_vs1_narrow[p];
-        end
-        REQ_VS2: begin
-          job_need[i] = q_vs2_en[p];
-          jreg = q_vs2[p];
-          jnarrow = q_vs2_narrow[p];
-          job_mask_en[i] = ~q_vm[p];
-          job_v0_set[i] = q_vm[p] ? 2'd0 : q_v0_set[p];
-        end
-        default: begin
-          job_need[i] = q_vd_rd[p];
-          jreg = q_vd[p];
-          jnarrow = 1'b0;
-        end
-      endcase
-      job_base[i] = {jreg, 1'b0};
-      if (i == REQ_VD && q_cmp[p]) begin
-        job_first[i] = {jreg, 1'b0};
-        job_last[i]  = {jreg, 1'b0};
-      end else begin
-        job_first[i] = {jreg, 1'b0} + {1'b0, (jnarrow ? q_k0[p] >> 1 : q_k0[p])};
-        job_last[i]  = {jreg, 1'b0} + {1'b0, (jnarrow ? q_kn[p] >> 1 : q_kn[p])};
-      end
-      job_mask_shift[i] = 3'd5 - {1'b0, (jnarrow ? q_lw[p] - 2'd1 : q_lw[p])};
-    end
-  end
+  wire [BV_SLICE_W-1:0] opq_data[0:NREQ-1];
+  wire [BV_MASK_BITS_W-1:0] opq_mask[0:NREQ-1];
+  wire [COUNT_W-1:0] opq_count[0:NREQ-1];
 
   genvar g;
   generate
-    for (g = 0; g < NREQ; g = g + 1) begin : g_req
-      bv_vrf_req #(
-          .DEPTH(6)
-      ) u_req (
-          .clk(clk),
-          .rst_n(rst_n),
-          .job_valid(job_valid[g]),
-          .job_need(job_need[g]),
-          .job_first(job_first[g]),
-          .job_last(job_last[g]),
-          .job_tag(job_tag[g]),
-          .job_mask_en(job_mask_en[g]),
-          .job_base(job_base[g]),
-          .job_mask_shift(job_mask_shift[g]),
-          .job_v0_set(job_v0_set[g]),
-          .job_done(job_done[g]),
-          .seq_rd_ok(seq_rd_ok),
-          .req_valid(fma_rd_valid[g]),
-          .req_slice(fma_rd_slice[g*6+:6]),
-          .req_tag(fma_rd_tag[g*4+:4]),
-          .req_mask_en(fma_rd_mask_en[g]),
-          .req_mask_idx(fma_rd_mask_idx[g*9+:9]),
-          .vrf_grant(vrf_rd_grant[g]),
-          .vrf_valid(vrf_rd_valid[g]),
-          .vrf_data(vrf_rd_data[g*256+:256]),
-          .vrf_mask(vrf_rd_mask[g*32+:32]),
-          .opq_pop(opq_pop[g]),
-          .opq_data(opq_data[g]),
-          .opq_mask(opq_mask[g]),
-          .opq_count(opq_count[g])
-      );
+    for (g = 0; g < NREQ; g = g + 1) begin : g_opq
+      assign opq_data[g]  = opq_data_flat[g*BV_SLICE_W+:BV_SLICE_W];
+      assign opq_mask[g]  = opq_mask_flat[g*BV_MASK_BITS_W+:BV_MASK_BITS_W];
+      assign opq_count[g] = opq_count_flat[g*COUNT_W+:COUNT_W];
     end
   endgenerate
 
-  // Read broadcasts at the last use of each slice
-  reg [63:0] rem[NREQ][0:NQ-1];
-  reg [63:0] rem_next[NREQ][0:NQ-1];
-  reg [63:0] v0_rem[0:NQ-1];
-  reg [63:0] v0_rem_next[0:NQ-1];
-  reg [63:0] rdb_pend[0:NQ-1];
-  reg [63:0] union_now;
-  reg [63:0] union_next;
-  reg [63:0] rdb_new[0:NQ-1];
-  wire rdb_sel = (rdb_pend[q_head] != 64'd0) ? q_head : ~q_head;
-  wire [2:0] rd_grant = fma_rd_valid & vrf_rd_grant;
+  // Issue-side fields of each entry
+  reg [FMA_CTL_W-1:0] q_ctl[0:1];
+  reg q_src_a_vs2[0:1];
+  reg [1:0] q_src_b[0:1];
+  reg [1:0] q_src_c[0:1];
+  reg [FMA_FMT_W-1:0] q_lw[0:1];
+  reg q_vs1_narrow[0:1];
+  reg q_vs2_narrow[0:1];
+  reg q_narrow_out[0:1];
+  reg q_cmp[0:1];
+  reg q_merge[0:1];
+  reg q_vm[0:1];
+  reg q_vs1_en[0:1];
+  reg q_vs2_en[0:1];
+  reg q_vd_rd[0:1];
+  reg q_scalar_en[0:1];
+  reg [BV_XLEN-1:0] q_scalar[0:1];
+  reg [BV_VREG_IDX_W-1:0] q_vd[0:1];
+  reg [BV_VL_W-1:0] q_vl[0:1];
+  reg [BV_VSTART_W-1:0] q_vstart[0:1];
 
-  function automatic [63:0] range_mask;
-    input [5:0] first;
-    input [5:0] last;
-    begin
-      range_mask = ({64{1'b1}} << first) & ({64{1'b1}} >> (6'd63 - last));
-    end
-  endfunction
-
-  always @(*) begin
-    for (j = 0; j < NQ; j = j + 1) begin
-      for (i = 0; i < NREQ; i = i + 1) begin
-        rem_next[i][j] = rem[i][j];
-        if (rd_grant[i] && req_ptr[i] == j[0]) begin
-          rem_next[i][j][fma_rd_slice[i*6+:6]] = 1'b0;
-        end
-      end
-      v0_rem_next[j] = v0_rem[j];
-      if (job_done[REQ_VS2] && req_ptr[REQ_VS2] == j[0]) begin
-        v0_rem_next[j] = 64'd0;
-      end
-      union_now  = v0_rem[j];
-      union_next = v0_rem_next[j];
-      for (i = 0; i < NREQ; i = i + 1) begin
-        union_now  = union_now | rem[i][j];
-        union_next = union_next | rem_next[i][j];
-      end
-      rdb_new[j] = union_now & ~union_next;
+  always @(posedge clk) begin
+    if (launch) begin
+      q_ctl[q_wr_ptr] <= dec_ctl;
+      q_src_a_vs2[q_wr_ptr] <= dec_src_a_vs2;
+      q_src_b[q_wr_ptr] <= dec_src_b;
+      q_src_c[q_wr_ptr] <= dec_src_c;
+      q_lw[q_wr_ptr] <= dec_lw;
+      q_vs1_narrow[q_wr_ptr] <= dec_vs1_narrow;
+      q_vs2_narrow[q_wr_ptr] <= dec_vs2_narrow;
+      q_narrow_out[q_wr_ptr] <= dec_narrow_out;
+      q_cmp[q_wr_ptr] <= dec_cmp;
+      q_merge[q_wr_ptr] <= dec_merge;
+      q_vm[q_wr_ptr] <= uop_vm;
+      q_vs1_en[q_wr_ptr] <= uop_vs1_en;
+      q_vs2_en[q_wr_ptr] <= uop_vs2_en;
+      q_vd_rd[q_wr_ptr] <= uop_vd_rd;
+      q_scalar_en[q_wr_ptr] <= uop_scalar_en;
+      q_scalar[q_wr_ptr] <= dec_scalar;
+      q_vd[q_wr_ptr] <= uop_vd;
+      q_vl[q_wr_ptr] <= uop_vl;
+      q_vstart[q_wr_ptr] <= uop_vstart;
     end
   end
 
-  assign fma_rdb_valid = (rdb_pend[0] != 64'd0) | (rdb_pend[1] != 64'd0);
-  assign fma_rdb_tag = q_tag[rdb_sel];
-  assign fma_rdb_slices = rdb_pend[rdb_sel];
-
   // Issue stage
-  reg iss_ptr;
-  reg iss_started;
-  reg [4:0] iss_k_q;
   reg [2:0] cmp_old_pend;
-  reg [3:0] wres;
+  wire wb_room;
 
-  wire i_valid = q_valid[iss_ptr] & ~q_issued[iss_ptr];
-  wire [4:0] i_k = iss_started ? iss_k_q : q_k0[iss_ptr];
-  wire i_last = (i_k == q_kn[iss_ptr]);
   wire i_half = i_k[0];
-  wire [1:0] i_lw = q_lw[iss_ptr];
+  wire [FMA_FMT_W-1:0] i_lw = q_lw[iss_ptr];
   wire i_cmp = q_cmp[iss_ptr];
   wire i_nout = q_narrow_out[iss_ptr];
   wire i_write = i_cmp ? i_last : (i_nout ? (i_half | i_last) : 1'b1);
@@ -348,29 +336,29 @@ module bv_fma #(
   wire need_vd = q_vd_rd[iss_ptr] & ~i_cmp;
   wire vd_ok = i_cmp ? (~i_last | ({1'b0, opq_count[REQ_VD]} > {1'b0, cmp_old_pend})) :
       (~need_vd | (opq_count[REQ_VD] != 3'd0 && cmp_old_pend == 3'd0));
-  wire i_fire = i_valid & (~need_vs1 | (opq_count[REQ_VS1] != 3'd0)) &
-      (~need_vs2 | (opq_count[REQ_VS2] != 3'd0)) & vd_ok & (~i_write | (wres < WBUF_LIMIT));
+  assign i_fire = i_valid & (~need_vs1 | (opq_count[REQ_VS1] != 3'd0)) &
+      (~need_vs2 | (opq_count[REQ_VS2] != 3'd0)) & vd_ok & (~i_write | wb_room);
 
   assign opq_pop[REQ_VS1] = i_fire & need_vs1 & (~q_vs1_narrow[iss_ptr] | i_half | i_last);
   assign opq_pop[REQ_VS2] = i_fire & need_vs2 & (~q_vs2_narrow[iss_ptr] | i_half | i_last);
 
   // Element activity from v0, vstart and vl
-  reg [15:0] elem_act;
-  reg [15:0] elem_sel;
-  reg [15:0] slot_act;
-  reg [15:0] slot_sel;
-  reg [31:0] i_be;
-  reg [31:0] i_mask_bits;
-  reg [ 9:0] elem_idx;
-  reg [ 4:0] n_elem;
-  reg [ 1:0] lane_of;
-  reg [ 1:0] slot_of;
+  reg [SLOTS-1:0] elem_act;
+  reg [SLOTS-1:0] elem_sel;
+  reg [SLOTS-1:0] slot_act;
+  reg [SLOTS-1:0] slot_sel;
+  reg [BV_SLICE_BYTES-1:0] i_be;
+  reg [BV_MASK_BITS_W-1:0] i_mask_bits;
+  reg [BV_VL_W-1:0] elem_idx;
+  reg [4:0] n_elem;
+  reg [1:0] lane_of;
+  reg [1:0] slot_of;
   // Byte positions and compare bases stay below 32 and 256 for legal groups
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [ 5:0] byte_pos;
+  reg [5:0] byte_pos;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [ 4:0] ebytes;
-  reg [ 8:0] cmp_base;
+  reg [4:0] ebytes;
+  reg [CMP_BASE_W-1:0] cmp_base;
 
   always @(*) begin
     n_elem = 5'd16 >> (i_lw - 2'd1);
@@ -380,12 +368,12 @@ module bv_fma #(
       i_mask_bits = i_mask_bits >> n_elem;
     end
     cmp_base = {i_k, 4'd0} >> (i_lw - 2'd1);
-    elem_act = 16'd0;
-    elem_sel = 16'd0;
-    slot_act = 16'd0;
-    slot_sel = 16'd0;
-    i_be = 32'd0;
-    for (j = 0; j < 16; j = j + 1) begin
+    elem_act = {SLOTS{1'b0}};
+    elem_sel = {SLOTS{1'b0}};
+    slot_act = {SLOTS{1'b0}};
+    slot_sel = {SLOTS{1'b0}};
+    i_be = {BV_SLICE_BYTES{1'b0}};
+    for (j = 0; j < SLOTS; j = j + 1) begin
       elem_idx = {1'b0, cmp_base} + j[9:0];
       if (j < n_elem && elem_idx >= {1'b0, q_vstart[iss_ptr]} && elem_idx < q_vl[iss_ptr]) begin
         elem_sel[j] = q_vm[iss_ptr] | i_mask_bits[j];
@@ -425,8 +413,8 @@ module bv_fma #(
   end
 
   // Operand routing
-  wire [255:0] route_vs1;
-  wire [255:0] route_vs2;
+  wire [BV_SLICE_W-1:0] route_vs1;
+  wire [BV_SLICE_W-1:0] route_vs2;
 
   bv_fma_route u_route_vs1 (
       .slice(opq_data[REQ_VS1]),
@@ -444,17 +432,17 @@ module bv_fma #(
       .half(i_half),
       .lw(i_lw),
       .scalar_en(1'b0),
-      .scalar(64'd0),
+      .scalar({BV_XLEN{1'b0}}),
       .lanes(route_vs2)
   );
 
-  wire [255:0] route_vd = opq_data[REQ_VD];
+  wire [BV_SLICE_W-1:0] route_vd = opq_data[REQ_VD];
 
-  function automatic [255:0] pick;
+  function automatic [BV_SLICE_W-1:0] pick;
     input [1:0] src;
-    input [255:0] vs1;
-    input [255:0] vs2;
-    input [255:0] vd;
+    input [BV_SLICE_W-1:0] vs1;
+    input [BV_SLICE_W-1:0] vs2;
+    input [BV_SLICE_W-1:0] vd;
     begin
       case (src)
         SRC_VS1: pick = vs1;
@@ -465,12 +453,12 @@ module bv_fma #(
   endfunction
 
   // Stage 0 operand registers
-  reg [255:0] opa_s0;
-  reg [255:0] opb_s0;
-  reg [255:0] opc_s0;
-  reg [ 23:0] ctl_s0;
-  reg [ 15:0] act_s0;
-  reg [ 15:0] sel_s0;
+  reg [BV_SLICE_W-1:0] opa_s0;
+  reg [BV_SLICE_W-1:0] opb_s0;
+  reg [BV_SLICE_W-1:0] opc_s0;
+  reg [FMA_CTL_W-1:0] ctl_s0;
+  reg [SLOTS-1:0] act_s0;
+  reg [SLOTS-1:0] sel_s0;
 
   always @(posedge clk) begin
     if (i_fire) begin
@@ -484,29 +472,29 @@ module bv_fma #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_s0 <= 16'd0;
+      act_s0 <= {SLOTS{1'b0}};
     end else begin
-      act_s0 <= i_fire ? slot_act : 16'd0;
+      act_s0 <= i_fire ? slot_act : {SLOTS{1'b0}};
     end
   end
 
   // Lanes
-  wire [255:0] res_s5;
-  wire [  4:0] lane_flags[0:4-1];
-  wire [  3:0] lane_cmp  [0:4-1];
+  wire [ BV_SLICE_W-1:0] res_s5;
+  wire [BV_FFLAGS_W-1:0] lane_flags[0:BV_LANES-1];
+  wire [ LANE_SLOTS-1:0] lane_cmp  [0:BV_LANES-1];
 
   generate
-    for (g = 0; g < 4; g = g + 1) begin : g_lane
+    for (g = 0; g < BV_LANES; g = g + 1) begin : g_lane
       bv_fma_lane u_lane (
           .clk(clk),
           .rst_n(rst_n),
-          .lane_a_s0(opa_s0[g*64+:64]),
-          .lane_b_s0(opb_s0[g*64+:64]),
-          .lane_c_s0(opc_s0[g*64+:64]),
+          .lane_a_s0(opa_s0[g*BV_LANE_W+:BV_LANE_W]),
+          .lane_b_s0(opb_s0[g*BV_LANE_W+:BV_LANE_W]),
+          .lane_c_s0(opc_s0[g*BV_LANE_W+:BV_LANE_W]),
           .lane_ctl_s0(ctl_s0),
-          .lane_act_s0(act_s0[g*4+:4]),
-          .lane_sel_s0(sel_s0[g*4+:4]),
-          .lane_res_s5(res_s5[g*64+:64]),
+          .lane_act_s0(act_s0[g*LANE_SLOTS+:LANE_SLOTS]),
+          .lane_sel_s0(sel_s0[g*LANE_SLOTS+:LANE_SLOTS]),
+          .lane_res_s5(res_s5[g*BV_LANE_W+:BV_LANE_W]),
           .lane_flags_s5(lane_flags[g]),
           .lane_cmp_s5(lane_cmp[g])
       );
@@ -514,69 +502,73 @@ module bv_fma #(
   endgenerate
 
   // Step information down the pipeline
-  localparam integer META_W = 1 + 4 + 6 + 32 + 1 + 1 + 1 + 1 + 1 + 9 + 2 + 16;
-  reg [META_W-1:0] meta[0:6-1];
-  wire [5:0] i_slice = {q_vd[iss_ptr], 1'b0} + (i_cmp ? 6'd0 : (i_nout ? {2'd0, i_k[4:1]} : {1'b0, i_k}));
+  localparam integer PIPE_DEPTH = 6;
+  localparam integer M_ACT_LSB = 0;
+  localparam integer M_LW_LSB = M_ACT_LSB + SLOTS;
+  localparam integer M_BASE_LSB = M_LW_LSB + FMA_FMT_W;
+  localparam integer M_CMP_BIT = M_BASE_LSB + CMP_BASE_W;
+  localparam integer M_HALF_BIT = M_CMP_BIT + 1;
+  localparam integer M_NOUT_BIT = M_HALF_BIT + 1;
+  localparam integer M_LAST_BIT = M_NOUT_BIT + 1;
+  localparam integer M_WRITE_BIT = M_LAST_BIT + 1;
+  localparam integer M_BE_LSB = M_WRITE_BIT + 1;
+  localparam integer M_SLICE_LSB = M_BE_LSB + BV_SLICE_BYTES;
+  localparam integer M_TAG_LSB = M_SLICE_LSB + BV_SLICE_IDX_W;
+  localparam integer M_VALID_BIT = M_TAG_LSB + BV_TAG_W;
+  localparam integer META_W = M_VALID_BIT + 1;
+
+  reg [META_W-1:0] meta[0:PIPE_DEPTH-1];
+  wire [BV_SLICE_IDX_W-1:0] i_slice = {q_vd[iss_ptr], 1'b0} +
+      (i_cmp ? 6'd0 : (i_nout ? {2'd0, i_k[4:1]} : {1'b0, i_k}));
   wire [META_W-1:0] meta_in = {
-    i_fire,
-    q_tag[iss_ptr],
-    i_slice,
-    i_be,
-    i_write,
-    i_last,
-    i_nout,
-    i_half,
-    i_cmp,
-    cmp_base,
-    i_lw,
-    elem_act
+    i_fire, i_tag, i_slice, i_be, i_write, i_last, i_nout, i_half, i_cmp, cmp_base, i_lw, elem_act
   };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = 0; i < 6; i = i + 1) begin
+      for (i = 0; i < PIPE_DEPTH; i = i + 1) begin
         meta[i] <= {META_W{1'b0}};
       end
     end else begin
       meta[0] <= meta_in;
-      for (i = 1; i < 6; i = i + 1) begin
+      for (i = 1; i < PIPE_DEPTH; i = i + 1) begin
         meta[i] <= meta[i-1];
       end
     end
   end
 
-  wire [META_W-1:0] m5 = meta[5];
-  wire m_valid = m5[META_W-1];
-  wire [3:0] m_tag = m5[META_W-2-:4];
-  wire [5:0] m_slice = m5[META_W-6-:6];
-  wire [31:0] m_be = m5[META_W-12-:32];
-  wire m_write = m5[META_W-44];
-  wire m_last = m5[META_W-45];
-  wire m_nout = m5[META_W-46];
-  wire m_half = m5[META_W-47];
-  wire m_cmp = m5[META_W-48];
+  wire [META_W-1:0] m5 = meta[PIPE_DEPTH-1];
+  wire m_valid = m5[M_VALID_BIT];
+  wire [BV_TAG_W-1:0] m_tag = m5[M_TAG_LSB+:BV_TAG_W];
+  wire [BV_SLICE_IDX_W-1:0] m_slice = m5[M_SLICE_LSB+:BV_SLICE_IDX_W];
+  wire [BV_SLICE_BYTES-1:0] m_be = m5[M_BE_LSB+:BV_SLICE_BYTES];
+  wire m_write = m5[M_WRITE_BIT];
+  wire m_last = m5[M_LAST_BIT];
+  wire m_nout = m5[M_NOUT_BIT];
+  wire m_half = m5[M_HALF_BIT];
+  wire m_cmp = m5[M_CMP_BIT];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [8:0] m_base = m5[META_W-49-:9];
+  wire [CMP_BASE_W-1:0] m_base = m5[M_BASE_LSB+:CMP_BASE_W];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [1:0] m_lw = m5[META_W-58-:2];
-  wire [15:0] m_act = m5[15:0];
+  wire [FMA_FMT_W-1:0] m_lw = m5[M_LW_LSB+:FMA_FMT_W];
+  wire [SLOTS-1:0] m_act = m5[M_ACT_LSB+:SLOTS];
 
   // Narrowing pack and compare-mask merge
-  reg [255:0] pack_data;
-  reg [255:0] asm_data;
-  reg [31:0] asm_be;
-  reg [255:0] cmp_bits;
-  reg [255:0] cmp_wr;
-  reg [15:0] step_cmp;
-  reg [255:0] cmp_bits_next;
-  reg [255:0] cmp_wr_next;
-  reg [4:0] flag_acc;
-  reg [255:0] out_data;
-  reg [31:0] out_be;
-  wire [4:0] step_flags = lane_flags[0] | lane_flags[1] | lane_flags[2] | lane_flags[3];
+  reg [BV_SLICE_W-1:0] pack_data;
+  reg [BV_SLICE_W-1:0] asm_data;
+  reg [BV_SLICE_BYTES-1:0] asm_be;
+  reg [BV_SLICE_W-1:0] cmp_bits;
+  reg [BV_SLICE_W-1:0] cmp_wr;
+  reg [SLOTS-1:0] step_cmp;
+  reg [BV_SLICE_W-1:0] cmp_bits_next;
+  reg [BV_SLICE_W-1:0] cmp_wr_next;
+  reg [BV_FFLAGS_W-1:0] flag_acc;
+  reg [BV_SLICE_W-1:0] out_data;
+  reg [BV_SLICE_BYTES-1:0] out_be;
+  wire [BV_FFLAGS_W-1:0] step_flags = lane_flags[0] | lane_flags[1] | lane_flags[2] | lane_flags[3];
 
   always @(*) begin
-    pack_data = 256'd0;
+    pack_data = {BV_SLICE_W{1'b0}};
     case (m_lw)
       FMA_FMT_D: begin
         for (j = 0; j < 4; j = j + 1) begin
@@ -594,8 +586,8 @@ module bv_fma #(
         end
       end
     endcase
-    step_cmp = 16'd0;
-    for (j = 0; j < 16; j = j + 1) begin
+    step_cmp = {SLOTS{1'b0}};
+    for (j = 0; j < SLOTS; j = j + 1) begin
       case (m_lw)
         FMA_FMT_D: step_cmp[j] = (j < 4) ? lane_cmp[j][0] : 1'b0;
         FMA_FMT_S: step_cmp[j] = (j < 8) ? lane_cmp[j>>1][j&1] : 1'b0;
@@ -604,7 +596,7 @@ module bv_fma #(
     end
     cmp_bits_next = cmp_bits;
     cmp_wr_next   = cmp_wr;
-    for (j = 0; j < 16; j = j + 1) begin
+    for (j = 0; j < SLOTS; j = j + 1) begin
       if (m_act[j]) begin
         cmp_bits_next[m_base[7:0]+j[7:0]] = step_cmp[j];
         cmp_wr_next[m_base[7:0]+j[7:0]]   = 1'b1;
@@ -612,9 +604,9 @@ module bv_fma #(
     end
     if (m_cmp) begin
       out_data = (opq_data[REQ_VD] & ~cmp_wr_next) | (cmp_bits_next & cmp_wr_next);
-      out_be   = 32'hffff_ffff;
+      out_be   = {BV_SLICE_BYTES{1'b1}};
     end else if (m_nout) begin
-      for (j = 0; j < 32; j = j + 1) begin
+      for (j = 0; j < BV_SLICE_BYTES; j = j + 1) begin
         out_data[j*8+:8] = asm_be[j] ? asm_data[j*8+:8] : pack_data[j*8+:8];
       end
       out_be = asm_be | m_be;
@@ -629,14 +621,14 @@ module bv_fma #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      asm_be   <= 32'd0;
-      flag_acc <= 5'd0;
-      cmp_wr   <= 256'd0;
+      asm_be   <= {BV_SLICE_BYTES{1'b0}};
+      flag_acc <= {BV_FFLAGS_W{1'b0}};
+      cmp_wr   <= {BV_SLICE_W{1'b0}};
     end else if (m_valid) begin
-      asm_be   <= (m_nout & ~m_write) ? m_be : 32'd0;
-      flag_acc <= m_last ? 5'd0 : (flag_acc | step_flags);
+      asm_be   <= (m_nout & ~m_write) ? m_be : {BV_SLICE_BYTES{1'b0}};
+      flag_acc <= m_last ? {BV_FFLAGS_W{1'b0}} : (flag_acc | step_flags);
       if (m_cmp) begin
-        cmp_wr <= m_last ? 256'd0 : cmp_wr_next;
+        cmp_wr <= m_last ? {BV_SLICE_W{1'b0}} : cmp_wr_next;
       end
     end
   end
@@ -650,189 +642,44 @@ module bv_fma #(
     end
   end
 
-  // Elastic write buffer
-  localparam integer WB_W = 6 + 256 + 32 + 4 + 1 + 5;
-  reg [WB_W-1:0] wbuf[0:WBUF_DEPTH-1];
-  reg [2:0] wb_rd;
-  reg [2:0] wb_wr;
-  reg [3:0] wb_count;
-  reg wr_hold;
-  wire [WB_W-1:0] wb_head = wbuf[wb_rd];
-  wire wb_last = wb_head[5];
-  wire [4:0] wb_flags = wb_head[4:0];
-  wire wb_pop = fma_wr_valid & vrf_wr_grant;
+  // Elastic write buffer, broadcasts and completion
+  bv_wr_buf #(
+      .DEPTH (WBUF_DEPTH),
+      .STAT_W(BV_FFLAGS_W)
+  ) u_wbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wb_reserve(i_fire & i_write),
+      .wb_room(wb_room),
+      .wb_push(res_push),
+      .wb_push_slice(m_slice),
+      .wb_push_tag(m_tag),
+      .wb_push_data(out_data),
+      .wb_push_be(out_be),
+      .wb_push_last(m_last),
+      .wb_push_stat(flag_acc | step_flags),
+      .seq_wr_ok(seq_wr_ok),
+      .wr_valid(fma_wr_valid),
+      .wr_slice(fma_wr_slice),
+      .wr_tag(fma_wr_tag),
+      .wr_data(fma_wr_data),
+      .wr_be(fma_wr_be),
+      .vrf_wr_grant(vrf_wr_grant),
+      .wrb_valid(fma_wrb_valid),
+      .wrb_tag(fma_wrb_tag),
+      .wrb_slices(fma_wrb_slices),
+      .cmp_valid(fma_cmp_valid),
+      .cmp_tag(fma_cmp_tag),
+      .cmp_stat(fma_cmp_fflags)
+  );
 
-  assign fma_wr_slice = wb_head[WB_W-1-:6];
-  assign fma_wr_data = wb_head[WB_W-7-:256];
-  assign fma_wr_be = wb_head[WB_W-263-:32];
-  assign fma_wr_tag = wb_head[WB_W-295-:4];
-  assign fma_wr_valid = (wb_count != 4'd0) & (wr_hold | seq_wr_ok[{fma_wr_tag, fma_wr_slice}]);
-
-  always @(posedge clk) begin
-    if (res_push) begin
-      wbuf[wb_wr] <= {m_slice, out_data, out_be, m_tag, m_last, flag_acc | step_flags};
-    end
-  end
-
+  // Old compare destinations in flight
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_rd <= 3'd0;
-      wb_wr <= 3'd0;
-      wb_count <= 4'd0;
-      wr_hold <= 1'b0;
-      wres <= 4'd0;
-    end else begin
-      wr_hold <= fma_wr_valid & ~vrf_wr_grant;
-      if (res_push) begin
-        wb_wr <= wb_wr + 3'd1;
-      end
-      if (wb_pop) begin
-        wb_rd <= wb_rd + 3'd1;
-      end
-      wb_count <= wb_count + {3'd0, res_push} - {3'd0, wb_pop};
-      wres <= wres + {3'd0, i_fire & i_write} - {3'd0, wb_pop};
-    end
-  end
-
-  // Write broadcast, then completion
-  reg cmp_pend;
-  reg [3:0] cmp_pend_tag;
-  reg [4:0] cmp_pend_flags;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fma_wrb_valid <= 1'b0;
-      fma_wrb_tag <= 4'd0;
-      fma_wrb_slices <= 64'd0;
-      cmp_pend <= 1'b0;
-      cmp_pend_tag <= 4'd0;
-      cmp_pend_flags <= 5'd0;
-      fma_cmp_valid <= 1'b0;
-      fma_cmp_tag <= 4'd0;
-      fma_cmp_fflags <= 5'd0;
-    end else begin
-      fma_wrb_valid <= wb_pop;
-      fma_wrb_tag <= fma_wr_tag;
-      fma_wrb_slices <= 64'd1 << fma_wr_slice;
-      cmp_pend <= wb_pop & wb_last;
-      cmp_pend_tag <= fma_wr_tag;
-      cmp_pend_flags <= wb_flags;
-      fma_cmp_valid <= cmp_pend;
-      fma_cmp_tag <= cmp_pend_tag;
-      fma_cmp_fflags <= cmp_pend_flags;
-    end
-  end
-
-  // Queue, pointers and read tracking
-  wire head_free = q_valid[q_head] & q_issued[q_head] & (&q_req_done[q_head]) &
-      (rdb_pend[q_head] == 64'd0) & (rdb_new[q_head] == 64'd0);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < NQ; i = i + 1) begin
-        q_valid[i] <= 1'b0;
-        q_issued[i] <= 1'b0;
-        q_req_done[i] <= {NREQ{1'b0}};
-        rdb_pend[i] <= 64'd0;
-        v0_rem[i] <= 64'd0;
-        for (j = 0; j < NREQ; j = j + 1) begin
-          rem[j][i] <= 64'd0;
-        end
-      end
-      for (i = 0; i < NREQ; i = i + 1) begin
-        req_ptr[i] <= 1'b0;
-      end
-      q_wr_ptr <= 1'b0;
-      q_head <= 1'b0;
-      iss_ptr <= 1'b0;
-      iss_started <= 1'b0;
-      iss_k_q <= 5'd0;
       cmp_old_pend <= 3'd0;
     end else begin
-      // Read progress
-      for (i = 0; i < NQ; i = i + 1) begin
-        for (j = 0; j < NREQ; j = j + 1) begin
-          rem[j][i] <= rem_next[j][i];
-        end
-        v0_rem[i]   <= v0_rem_next[i];
-        rdb_pend[i] <= ((fma_rdb_valid && rdb_sel == i[0]) ? 64'd0 : rdb_pend[i]) | rdb_new[i];
-      end
-      for (i = 0; i < NREQ; i = i + 1) begin
-        if (job_done[i]) begin
-          q_req_done[req_ptr[i]][i] <= 1'b1;
-          req_ptr[i] <= ~req_ptr[i];
-        end
-      end
-
-      // Issue progress
-      if (i_fire) begin
-        if (i_last) begin
-          q_issued[iss_ptr] <= 1'b1;
-          iss_ptr <= ~iss_ptr;
-          iss_started <= 1'b0;
-        end else begin
-          iss_started <= 1'b1;
-          iss_k_q <= i_k + 5'd1;
-        end
-      end
       cmp_old_pend <= cmp_old_pend + {2'd0, i_fire & i_cmp & i_last} -
           {2'd0, m_valid & m_cmp & m_last};
-
-      // Free the head, then take a launch
-      if (head_free) begin
-        q_valid[q_head] <= 1'b0;
-        q_head <= ~q_head;
-      end
-      if (launch) begin
-        q_valid[q_wr_ptr] <= 1'b1;
-        q_issued[q_wr_ptr] <= 1'b0;
-        q_req_done[q_wr_ptr] <= {NREQ{1'b0}};
-        q_wr_ptr <= ~q_wr_ptr;
-        rem[REQ_VS1][q_wr_ptr] <= uop_vs1_en ? range_mask(
-            {uop_vs1, 1'b0} + (dec_vs1_narrow ? {2'd0, dec_k0[4:1]} : {1'b0, dec_k0}),
-            {uop_vs1, 1'b0} + (dec_vs1_narrow ? {2'd0, dec_kn[4:1]} : {1'b0, dec_kn})
-        ) : 64'd0;
-        rem[REQ_VS2][q_wr_ptr] <= uop_vs2_en ? range_mask(
-            {uop_vs2, 1'b0} + (dec_vs2_narrow ? {2'd0, dec_k0[4:1]} : {1'b0, dec_k0}),
-            {uop_vs2, 1'b0} + (dec_vs2_narrow ? {2'd0, dec_kn[4:1]} : {1'b0, dec_kn})
-        ) : 64'd0;
-        rem[REQ_VD][q_wr_ptr] <= ~uop_vd_rd ? 64'd0 : (dec_cmp ? range_mask(
-            {uop_vd, 1'b0}, {uop_vd, 1'b0}
-        ) : range_mask(
-            {uop_vd, 1'b0} + {1'b0, dec_k0}, {uop_vd, 1'b0} + {1'b0, dec_kn}
-        ));
-        v0_rem[q_wr_ptr] <= uop_vm ? 64'd0 : {62'd0, uop_v0_set};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (launch) begin
-      q_tag[q_wr_ptr] <= seq_alu_tag;
-      q_ctl[q_wr_ptr] <= dec_ctl;
-      q_src_a_vs2[q_wr_ptr] <= dec_src_a_vs2;
-      q_src_b[q_wr_ptr] <= dec_src_b;
-      q_src_c[q_wr_ptr] <= dec_src_c;
-      q_lw[q_wr_ptr] <= dec_lw;
-      q_vs1_narrow[q_wr_ptr] <= dec_vs1_narrow;
-      q_vs2_narrow[q_wr_ptr] <= dec_vs2_narrow;
-      q_narrow_out[q_wr_ptr] <= dec_narrow_out;
-      q_cmp[q_wr_ptr] <= dec_cmp;
-      q_merge[q_wr_ptr] <= dec_merge;
-      q_vm[q_wr_ptr] <= uop_vm;
-      q_vs1_en[q_wr_ptr] <= uop_vs1_en;
-      q_vs2_en[q_wr_ptr] <= uop_vs2_en;
-      q_vd_rd[q_wr_ptr] <= uop_vd_rd;
-      q_scalar_en[q_wr_ptr] <= uop_scalar_en;
-      q_scalar[q_wr_ptr] <= dec_scalar;
-      q_vd[q_wr_ptr] <= uop_vd;
-      q_vs1[q_wr_ptr] <= uop_vs1;
-      q_vs2[q_wr_ptr] <= uop_vs2;
-      q_vl[q_wr_ptr] <= uop_vl;
-      q_vstart[q_wr_ptr] <= uop_vstart;
-      q_k0[q_wr_ptr] <= dec_k0;
-      q_kn[q_wr_ptr] <= dec_kn;
-      q_v0_set[q_wr_ptr] <= uop_v0_set;
     end
   end
 
