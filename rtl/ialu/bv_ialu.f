@@ -6,4 +6,6 @@ rtl/ialu/bv_ialu_lane.v
 rtl/ialu/bv_ialu_decode.v
 rtl/ialu/bv_ialu_route.v
 rtl/lib/bv_vrf_req.v
+rtl/lib/bv_uop_queue.v
+rtl/lib/bv_wr_buf.v
 rtl/ialu/bv_ialu.v

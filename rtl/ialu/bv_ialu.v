@@ -9,48 +9,38 @@
 module bv_ialu #(
     parameter integer UOP_W = 330
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Launch
-    input wire seq_ialu_valid,
-    output wire ialu_ready,
-    input wire [UOP_W-1:0] seq_alu_uop,
-    input wire [3:0] seq_alu_tag,
-
-    // Permissions
-    input wire [16*64-1:0] seq_rd_ok,
-    input wire [16*64-1:0] seq_wr_ok,
-
-    // Register file reads: vs1, vs2, vd
-    output wire [2:0] ialu_rd_valid,
-    output wire [2:0] ialu_rd_mask_en,
-    output wire [3*6-1:0] ialu_rd_slice,
-    output wire [3*4-1:0] ialu_rd_tag,
-    output wire [3*9-1:0] ialu_rd_mask_idx,
-    input wire [2:0] vrf_rd_grant,
-    input wire [2:0] vrf_rd_valid,
-    input wire [3*256-1:0] vrf_rd_data,
-    input wire [3*32-1:0] vrf_rd_mask,
-
-    // Register file write
-    output wire ialu_wr_valid,
-    output wire [5:0] ialu_wr_slice,
-    output wire [3:0] ialu_wr_tag,
-    output wire [255:0] ialu_wr_data,
-    output wire [31:0] ialu_wr_be,
-    input wire vrf_wr_grant,
-
-    // Broadcasts and completion
-    output wire ialu_rdb_valid,
-    output wire [3:0] ialu_rdb_tag,
-    output wire [63:0] ialu_rdb_slices,
-    output reg ialu_wrb_valid,
-    output reg [3:0] ialu_wrb_tag,
-    output reg [63:0] ialu_wrb_slices,
-    output reg ialu_cmp_valid,
-    output reg [3:0] ialu_cmp_tag,
-    output reg ialu_cmp_vxsat
+    clk,
+    rst_n,
+    seq_ialu_valid,
+    ialu_ready,
+    seq_alu_uop,
+    seq_alu_tag,
+    seq_rd_ok,
+    seq_wr_ok,
+    ialu_rd_valid,
+    ialu_rd_mask_en,
+    ialu_rd_slice,
+    ialu_rd_tag,
+    ialu_rd_mask_idx,
+    vrf_rd_grant,
+    vrf_rd_valid,
+    vrf_rd_data,
+    vrf_rd_mask,
+    ialu_wr_valid,
+    ialu_wr_slice,
+    ialu_wr_tag,
+    ialu_wr_data,
+    ialu_wr_be,
+    vrf_wr_grant,
+    ialu_rdb_valid,
+    ialu_rdb_tag,
+    ialu_rdb_slices,
+    ialu_wrb_valid,
+    ialu_wrb_tag,
+    ialu_wrb_slices,
+    ialu_cmp_valid,
+    ialu_cmp_tag,
+    ialu_cmp_vxsat
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -59,20 +49,65 @@ module bv_ialu #(
   `include "bv_ialu_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NQ = 2;
   localparam integer NREQ = 3;
   localparam integer REQ_VS1 = 0;
   localparam integer REQ_VS2 = 1;
   localparam integer REQ_VD = 2;
   localparam integer WBUF_DEPTH = 8;
-  localparam [3:0] WBUF_LIMIT = 4'd8;
+  localparam integer STEP_W = 4;
+  localparam integer COUNT_W = 3;
+  localparam integer LANE_BYTES = BV_LANE_W / 8;
+  localparam integer MASK_PAD = BV_SLICE_W - BV_SLICE_BYTES;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Launch
+  input wire seq_ialu_valid;
+  output wire ialu_ready;
+  input wire [UOP_W-1:0] seq_alu_uop;
+  input wire [BV_TAG_W-1:0] seq_alu_tag;
+
+  // Permissions
+  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
+  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
+
+  // Register file reads: vs1, vs2, vd
+  output wire [NREQ-1:0] ialu_rd_valid;
+  output wire [NREQ-1:0] ialu_rd_mask_en;
+  output wire [NREQ*BV_SLICE_IDX_W-1:0] ialu_rd_slice;
+  output wire [NREQ*BV_TAG_W-1:0] ialu_rd_tag;
+  output wire [NREQ*BV_ELEM_IDX_W-1:0] ialu_rd_mask_idx;
+  input wire [NREQ-1:0] vrf_rd_grant;
+  input wire [NREQ-1:0] vrf_rd_valid;
+  input wire [NREQ*BV_SLICE_W-1:0] vrf_rd_data;
+  input wire [NREQ*BV_MASK_BITS_W-1:0] vrf_rd_mask;
+
+  // Register file write
+  output wire ialu_wr_valid;
+  output wire [BV_SLICE_IDX_W-1:0] ialu_wr_slice;
+  output wire [BV_TAG_W-1:0] ialu_wr_tag;
+  output wire [BV_SLICE_W-1:0] ialu_wr_data;
+  output wire [BV_SLICE_BYTES-1:0] ialu_wr_be;
+  input wire vrf_wr_grant;
+
+  // Broadcasts and completion
+  output wire ialu_rdb_valid;
+  output wire [BV_TAG_W-1:0] ialu_rdb_tag;
+  output wire [BV_NUM_SLICES-1:0] ialu_rdb_slices;
+  output wire ialu_wrb_valid;
+  output wire [BV_TAG_W-1:0] ialu_wrb_tag;
+  output wire [BV_NUM_SLICES-1:0] ialu_wrb_slices;
+  output wire ialu_cmp_valid;
+  output wire [BV_TAG_W-1:0] ialu_cmp_tag;
+  output wire ialu_cmp_vxsat;
 
   // Launch fields
-  wire [5:0] uop_op = seq_alu_uop[BV_UOP_OP_LSB+:BV_UOP_OP_W];
-  wire [1:0] uop_sew = seq_alu_uop[BV_UOP_SEW_LSB+:BV_SEW_W];
-  wire [4:0] uop_vd = seq_alu_uop[BV_UOP_VD_LSB+:5];
-  wire [4:0] uop_vs1 = seq_alu_uop[BV_UOP_VS1_LSB+:5];
-  wire [4:0] uop_vs2 = seq_alu_uop[BV_UOP_VS2_LSB+:5];
+  wire [BV_UOP_OP_W-1:0] uop_op = seq_alu_uop[BV_UOP_OP_LSB+:BV_UOP_OP_W];
+  wire [BV_SEW_W-1:0] uop_sew = seq_alu_uop[BV_UOP_SEW_LSB+:BV_SEW_W];
+  wire [BV_VREG_IDX_W-1:0] uop_vd = seq_alu_uop[BV_UOP_VD_LSB+:BV_VREG_IDX_W];
+  wire [BV_VREG_IDX_W-1:0] uop_vs1 = seq_alu_uop[BV_UOP_VS1_LSB+:BV_VREG_IDX_W];
+  wire [BV_VREG_IDX_W-1:0] uop_vs2 = seq_alu_uop[BV_UOP_VS2_LSB+:BV_VREG_IDX_W];
   wire uop_vm = seq_alu_uop[BV_UOP_VM_BIT];
   wire uop_vd_wide = seq_alu_uop[BV_UOP_VD_WIDE_BIT];
   wire uop_vs2_wide = seq_alu_uop[BV_UOP_VS2_WIDE_BIT];
@@ -80,10 +115,10 @@ module bv_ialu #(
   wire uop_vs2_en = seq_alu_uop[BV_UOP_VS2_EN_BIT];
   wire uop_vd_rd = seq_alu_uop[BV_UOP_VD_RD_BIT];
   wire uop_scalar_en = seq_alu_uop[BV_UOP_SCALAR_EN_BIT];
-  wire [9:0] uop_vl = seq_alu_uop[BV_UOP_VL_LSB+:BV_VL_W];
-  wire [8:0] uop_vstart = seq_alu_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W];
-  wire [1:0] uop_vxrm = seq_alu_uop[BV_UOP_VXRM_LSB+:BV_VXRM_W];
-  wire [63:0] uop_scalar = seq_alu_uop[BV_UOP_SCALAR_LSB+:64];
+  wire [BV_VL_W-1:0] uop_vl = seq_alu_uop[BV_UOP_VL_LSB+:BV_VL_W];
+  wire [BV_VSTART_W-1:0] uop_vstart = seq_alu_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W];
+  wire [BV_VXRM_W-1:0] uop_vxrm = seq_alu_uop[BV_UOP_VXRM_LSB+:BV_VXRM_W];
+  wire [BV_XLEN-1:0] uop_scalar = seq_alu_uop[BV_UOP_SCALAR_LSB+:BV_XLEN];
 
   // Decode
   wire [IALU_CTL_W-1:0] dec_ctl;
@@ -115,7 +150,7 @@ module bv_ialu #(
   );
 
   // Scalar operand at SEW, extended to the step width and repeated across a lane
-  reg [63:0] dec_scalar;
+  reg [BV_XLEN-1:0] dec_scalar;
 
   always @(*) begin
     case ({
@@ -150,190 +185,133 @@ module bv_ialu #(
   wire [5:0] dec_vd_last = {uop_vd, 1'b0} + {5'd0, dec_vl_last[8]};
   wire [1:0] dec_v0_set = uop_vm ? 2'd0 : {dec_vl_last[8], ~uop_vstart[8]};
 
-  function automatic [63:0] range_mask;
-    input [5:0] first;
-    input [5:0] last;
-    begin
-      range_mask = ({64{1'b1}} << first) & ({64{1'b1}} >> (6'd63 - last));
-    end
-  endfunction
-
-  // Micro-op queue
-  reg q_valid[0:NQ-1];
-  reg [3:0] q_tag[0:NQ-1];
-  reg [IALU_CTL_W-1:0] q_ctl[0:NQ-1];
-  reg [1:0] q_lw[0:NQ-1];
-  reg [1:0] q_ratio_a[0:NQ-1];
-  reg q_ratio_b[0:NQ-1];
-  reg q_sgn_a[0:NQ-1];
-  reg q_sgn_b[0:NQ-1];
-  reg q_narrow[0:NQ-1];
-  reg q_mask_dst[0:NQ-1];
-  reg q_v0_data[0:NQ-1];
-  reg q_vm[0:NQ-1];
-  reg q_vs1_en[0:NQ-1];
-  reg q_vs2_en[0:NQ-1];
-  reg q_vd_rd[0:NQ-1];
-  reg q_scalar_en[0:NQ-1];
-  reg [63:0] q_scalar[0:NQ-1];
-  reg [4:0] q_vd[0:NQ-1];
-  reg [4:0] q_vs2[0:NQ-1];
-  reg [9:0] q_vl_last[0:NQ-1];
-  reg [8:0] q_vstart[0:NQ-1];
-  reg [3:0] q_k0[0:NQ-1];
-  reg [3:0] q_kn[0:NQ-1];
-  reg [5:0] q_first[0:NQ-1][0:NREQ-1];
-  reg [5:0] q_last[0:NQ-1][0:NREQ-1];
-  reg [1:0] q_v0_set[0:NQ-1];
-  reg q_issued[0:NQ-1];
-  reg [NREQ-1:0] q_req_done[0:NQ-1];
-  reg q_wr_ptr;
-  reg q_head;
-
-  reg out_of_reset;
+  // Micro-op queue and operand requesters
   wire launch = seq_ialu_valid & ialu_ready;
-  assign ialu_ready = out_of_reset & ~(q_valid[0] & q_valid[1]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_of_reset <= 1'b0;
-    end else begin
-      out_of_reset <= 1'b1;
-    end
-  end
-
-  // Requesters walk the queue in order
-  reg req_ptr[0:NREQ-1];
-  reg job_valid[0:NREQ-1];
-  reg job_need[0:NREQ-1];
-  reg [5:0] job_first[0:NREQ-1];
-  reg [5:0] job_last[0:NREQ-1];
-  reg [5:0] job_base[0:NREQ-1];
-  reg [2:0] job_mask_shift[0:NREQ-1];
-  reg job_mask_en[0:NREQ-1];
-  reg [1:0] job_v0_set[0:NREQ-1];
-  reg [3:0] job_tag[0:NREQ-1];
-  wire [NREQ-1:0] job_done;
+  wire q_wr_ptr;
+  wire i_valid;
+  wire iss_ptr;
+  wire [BV_TAG_W-1:0] i_tag;
+  wire [STEP_W-1:0] i_k;
+  wire i_first;
+  wire i_last;
+  wire i_fire;
+  // Only bv_dot follows the entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] entry_valid;
+  wire [1:0] entry_issued;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NREQ-1:0] opq_pop;
-  wire [255:0] opq_data[0:NREQ-1];
-  wire [31:0] opq_mask[0:NREQ-1];
-  wire [2:0] opq_count[0:NREQ-1];
+  wire [NREQ*BV_SLICE_W-1:0] opq_data_flat;
+  wire [NREQ*BV_MASK_BITS_W-1:0] opq_mask_flat;
+  wire [NREQ*COUNT_W-1:0] opq_count_flat;
 
-  always @(*) begin : job_form
-    integer r;
-    reg p;
-    for (r = 0; r < NREQ; r = r + 1) begin
-      p = req_ptr[r];
-      job_valid[r] = q_valid[p] & ~q_req_done[p][r];
-      job_tag[r] = q_tag[p];
-      job_first[r] = q_first[p][r];
-      job_last[r] = q_last[p][r];
-      job_base[r] = {q_vs2[p], 1'b0};
-      job_mask_en[r] = 1'b0;
-      job_v0_set[r] = 2'd0;
-      job_mask_shift[r] = 3'd0;
-      case (r)
-        REQ_VS1: job_need[r] = q_vs1_en[p];
-        REQ_VS2: begin
-          job_need[r] = q_vs2_en[p];
-          job_mask_en[r] = ~q_vm[p];
-          job_v0_set[r] = q_v0_set[p];
-          job_mask_shift[r] = 3'd5 - {1'b0, q_lw[p] - q_ratio_a[p]};
-        end
-        default: job_need[r] = q_vd_rd[p];
-      endcase
-    end
-  end
+  bv_uop_queue #(
+      .NREQ(NREQ),
+      .REQ_DEPTH(6),
+      .STEP_W(STEP_W),
+      .MASK_REQ(REQ_VS2)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .launch_valid(seq_ialu_valid),
+      .launch_ready(ialu_ready),
+      .launch_ptr(q_wr_ptr),
+      .launch_tag(seq_alu_tag),
+      .launch_need({uop_vd_rd, uop_vs2_en, uop_vs1_en}),
+      .launch_first({dec_vd_first, dec_vs2_first, dec_vs1_first}),
+      .launch_last({dec_vd_last, dec_vs2_last, dec_vs1_last}),
+      .launch_base({3{uop_vs2, 1'b0}}),
+      .launch_mask_shift({3'd0, 3'd5 - {1'b0, dec_lw - dec_ratio_a}, 3'd0}),
+      .launch_mask_en(~uop_vm),
+      .launch_v0_set(dec_v0_set),
+      .launch_step_first(dec_k0),
+      .launch_step_last(dec_kn),
+      .seq_rd_ok(seq_rd_ok),
+      .rd_valid(ialu_rd_valid),
+      .rd_mask_en(ialu_rd_mask_en),
+      .rd_slice(ialu_rd_slice),
+      .rd_tag(ialu_rd_tag),
+      .rd_mask_idx(ialu_rd_mask_idx),
+      .vrf_rd_grant(vrf_rd_grant),
+      .vrf_rd_valid(vrf_rd_valid),
+      .vrf_rd_data(vrf_rd_data),
+      .vrf_rd_mask(vrf_rd_mask),
+      .opq_pop(opq_pop),
+      .opq_data(opq_data_flat),
+      .opq_mask(opq_mask_flat),
+      .opq_count(opq_count_flat),
+      .rdb_valid(ialu_rdb_valid),
+      .rdb_tag(ialu_rdb_tag),
+      .rdb_slices(ialu_rdb_slices),
+      .iss_fire(i_fire),
+      .iss_valid(i_valid),
+      .iss_ptr(iss_ptr),
+      .iss_tag(i_tag),
+      .iss_step(i_k),
+      .iss_first(i_first),
+      .iss_last(i_last),
+      .entry_valid(entry_valid),
+      .entry_issued(entry_issued)
+  );
+
+  wire [BV_SLICE_W-1:0] opq_data[0:NREQ-1];
+  wire [BV_MASK_BITS_W-1:0] opq_mask[0:NREQ-1];
+  wire [COUNT_W-1:0] opq_count[0:NREQ-1];
 
   genvar g;
   generate
-    for (g = 0; g < NREQ; g = g + 1) begin : g_req
-      bv_vrf_req #(
-          .DEPTH(6)
-      ) u_req (
-          .clk(clk),
-          .rst_n(rst_n),
-          .job_valid(job_valid[g]),
-          .job_need(job_need[g]),
-          .job_first(job_first[g]),
-          .job_last(job_last[g]),
-          .job_tag(job_tag[g]),
-          .job_mask_en(job_mask_en[g]),
-          .job_base(job_base[g]),
-          .job_mask_shift(job_mask_shift[g]),
-          .job_v0_set(job_v0_set[g]),
-          .job_done(job_done[g]),
-          .seq_rd_ok(seq_rd_ok),
-          .req_valid(ialu_rd_valid[g]),
-          .req_slice(ialu_rd_slice[g*6+:6]),
-          .req_tag(ialu_rd_tag[g*4+:4]),
-          .req_mask_en(ialu_rd_mask_en[g]),
-          .req_mask_idx(ialu_rd_mask_idx[g*9+:9]),
-          .vrf_grant(vrf_rd_grant[g]),
-          .vrf_valid(vrf_rd_valid[g]),
-          .vrf_data(vrf_rd_data[g*256+:256]),
-          .vrf_mask(vrf_rd_mask[g*32+:32]),
-          .opq_pop(opq_pop[g]),
-          .opq_data(opq_data[g]),
-          .opq_mask(opq_mask[g]),
-          .opq_count(opq_count[g])
-      );
+    for (g = 0; g < NREQ; g = g + 1) begin : g_opq
+      assign opq_data[g]  = opq_data_flat[g*BV_SLICE_W+:BV_SLICE_W];
+      assign opq_mask[g]  = opq_mask_flat[g*BV_MASK_BITS_W+:BV_MASK_BITS_W];
+      assign opq_count[g] = opq_count_flat[g*COUNT_W+:COUNT_W];
     end
   endgenerate
 
-  // Read broadcasts at the last use of each slice: a slice read by two
-  // requesters, or v0 read with every vs2 slice, goes out when the last of them
-  // is granted
-  reg [63:0] rem[0:NQ-1][0:NREQ-1];
-  reg [63:0] rem_next[0:NQ-1][0:NREQ-1];
-  reg [63:0] v0_rem[0:NQ-1];
-  reg [63:0] v0_rem_next[0:NQ-1];
-  reg [63:0] rdb_pend[0:NQ-1];
-  reg [63:0] rdb_new[0:NQ-1];
-  wire rdb_sel = (rdb_pend[q_head] != 64'd0) ? q_head : ~q_head;
-  wire [2:0] rd_grant = ialu_rd_valid & vrf_rd_grant;
+  // Issue-side fields of each entry
+  reg [IALU_CTL_W-1:0] q_ctl[0:1];
+  reg [BV_SEW_W-1:0] q_lw[0:1];
+  reg [1:0] q_ratio_a[0:1];
+  reg q_ratio_b[0:1];
+  reg q_sgn_a[0:1];
+  reg q_sgn_b[0:1];
+  reg q_narrow[0:1];
+  reg q_mask_dst[0:1];
+  reg q_v0_data[0:1];
+  reg q_vm[0:1];
+  reg q_vs1_en[0:1];
+  reg q_vs2_en[0:1];
+  reg q_scalar_en[0:1];
+  reg [BV_XLEN-1:0] q_scalar[0:1];
+  reg [BV_VREG_IDX_W-1:0] q_vd[0:1];
+  reg [BV_VL_W-1:0] q_vl_last[0:1];
+  reg [BV_VSTART_W-1:0] q_vstart[0:1];
 
-  always @(*) begin : rdb_form
-    integer e;
-    integer r;
-    reg [63:0] union_now;
-    reg [63:0] union_next;
-    for (e = 0; e < NQ; e = e + 1) begin
-      for (r = 0; r < NREQ; r = r + 1) begin
-        rem_next[e][r] = rem[e][r];
-        if (rd_grant[r] && req_ptr[r] == e[0]) begin
-          rem_next[e][r][ialu_rd_slice[r*6+:6]] = 1'b0;
-        end
-      end
-      v0_rem_next[e] = v0_rem[e];
-      if (job_done[REQ_VS2] && req_ptr[REQ_VS2] == e[0]) begin
-        v0_rem_next[e] = 64'd0;
-      end
-      union_now  = v0_rem[e];
-      union_next = v0_rem_next[e];
-      for (r = 0; r < NREQ; r = r + 1) begin
-        union_now  = union_now | rem[e][r];
-        union_next = union_next | rem_next[e][r];
-      end
-      rdb_new[e] = union_now & ~union_next;
+  always @(posedge clk) begin
+    if (launch) begin
+      q_ctl[q_wr_ptr] <= dec_ctl;
+      q_lw[q_wr_ptr] <= dec_lw;
+      q_ratio_a[q_wr_ptr] <= dec_ratio_a;
+      q_ratio_b[q_wr_ptr] <= dec_ratio_b;
+      q_sgn_a[q_wr_ptr] <= dec_sgn_a;
+      q_sgn_b[q_wr_ptr] <= dec_sgn_b;
+      q_narrow[q_wr_ptr] <= dec_narrow;
+      q_mask_dst[q_wr_ptr] <= dec_mask_dst;
+      q_v0_data[q_wr_ptr] <= dec_v0_data;
+      q_vm[q_wr_ptr] <= uop_vm;
+      q_vs1_en[q_wr_ptr] <= uop_vs1_en;
+      q_vs2_en[q_wr_ptr] <= uop_vs2_en;
+      q_scalar_en[q_wr_ptr] <= uop_scalar_en;
+      q_scalar[q_wr_ptr] <= dec_scalar;
+      q_vd[q_wr_ptr] <= uop_vd;
+      q_vl_last[q_wr_ptr] <= dec_vl_last;
+      q_vstart[q_wr_ptr] <= uop_vstart;
     end
   end
 
-  assign ialu_rdb_valid  = (rdb_pend[0] != 64'd0) | (rdb_pend[1] != 64'd0);
-  assign ialu_rdb_tag    = q_tag[rdb_sel];
-  assign ialu_rdb_slices = rdb_pend[rdb_sel];
-
   // Issue stage
-  reg iss_ptr;
-  reg iss_started;
-  reg [3:0] iss_k_q;
   reg [2:0] mwr_pend;
-  reg [3:0] wres;
+  wire wb_room;
 
-  wire i_valid = q_valid[iss_ptr] & ~q_issued[iss_ptr];
-  wire [3:0] i_k = iss_started ? iss_k_q : q_k0[iss_ptr];
-  wire i_first = (i_k == q_k0[iss_ptr]);
-  wire i_last = (i_k == q_kn[iss_ptr]);
   wire [1:0] i_lw = q_lw[iss_ptr];
   wire [1:0] i_ratio_a = q_ratio_a[iss_ptr];
   wire i_ratio_b = q_ratio_b[iss_ptr];
@@ -348,30 +326,31 @@ module bv_ialu #(
   wire need_vs1 = q_vs1_en[iss_ptr];
   wire need_vs2 = q_vs2_en[iss_ptr];
   wire vd_ok = ~(i_mask & i_mask_wr) | (opq_count[REQ_VD] > mwr_pend);
-  wire i_fire = i_valid & (~need_vs1 | (opq_count[REQ_VS1] != 3'd0)) &
-      (~need_vs2 | (opq_count[REQ_VS2] != 3'd0)) & vd_ok & (~i_write | (wres < WBUF_LIMIT));
+  assign i_fire = i_valid & (~need_vs1 | (opq_count[REQ_VS1] != 3'd0)) &
+      (~need_vs2 | (opq_count[REQ_VS2] != 3'd0)) & vd_ok & (~i_write | wb_room);
 
   assign opq_pop[REQ_VS1] = i_fire & need_vs1 & (~i_ratio_b | i_k[0] | i_last);
   assign opq_pop[REQ_VS2] = i_fire & need_vs2 & ((i_part_a == i_amask) | i_last);
 
   // Element activity from v0, vstart and vl
-  wire [ 4:0] i_nmask = 5'd31 >> i_lw;
-  wire [ 4:0] i_lo = i_first ? (q_vstart[iss_ptr][4:0] & i_nmask) : 5'd0;
-  wire [ 4:0] i_hi = i_last ? (q_vl_last[iss_ptr][4:0] & i_nmask) : i_nmask;
-  wire [31:0] i_mbits = opq_mask[REQ_VS2] >> ({2'd0, i_part_a} << (3'd5 - {1'b0, i_lw}));
-  reg  [31:0] i_wen;
-  reg  [31:0] i_vbit_b;
-  reg  [31:0] i_wen_b;
-  reg  [31:0] i_be;
+  wire [4:0] i_nmask = 5'd31 >> i_lw;
+  wire [4:0] i_lo = i_first ? (q_vstart[iss_ptr][4:0] & i_nmask) : 5'd0;
+  wire [4:0] i_hi = i_last ? (q_vl_last[iss_ptr][4:0] & i_nmask) : i_nmask;
+  wire [BV_MASK_BITS_W-1:0] i_mbits =
+      opq_mask[REQ_VS2] >> ({2'd0, i_part_a} << (3'd5 - {1'b0, i_lw}));
+  reg [BV_SLICE_BYTES-1:0] i_wen;
+  reg [BV_SLICE_BYTES-1:0] i_vbit_b;
+  reg [BV_SLICE_BYTES-1:0] i_wen_b;
+  reg [BV_SLICE_BYTES-1:0] i_be;
 
   always @(*) begin : act_form
     integer j;
     reg [4:0] elem;
-    for (j = 0; j < 32; j = j + 1) begin
+    for (j = 0; j < BV_SLICE_BYTES; j = j + 1) begin
       i_wen[j] = (j[4:0] >= i_lo) && (j[4:0] <= i_hi) &&
           (q_v0_data[iss_ptr] | q_vm[iss_ptr] | i_mbits[j]);
     end
-    for (j = 0; j < 32; j = j + 1) begin
+    for (j = 0; j < BV_SLICE_BYTES; j = j + 1) begin
       elem = j[4:0] >> i_lw;
       i_vbit_b[j] = i_mbits[elem];
       i_wen_b[j] = i_wen[elem];
@@ -385,8 +364,8 @@ module bv_ialu #(
   end
 
   // Operand routing
-  wire [255:0] route_a;
-  wire [255:0] route_b;
+  wire [BV_SLICE_W-1:0] route_a;
+  wire [BV_SLICE_W-1:0] route_b;
 
   bv_ialu_route u_route_a (
       .slice(opq_data[REQ_VS2]),
@@ -407,15 +386,15 @@ module bv_ialu #(
   );
 
   // Operand registers
-  reg [255:0] opa_s1;
-  reg [255:0] opb_s1;
-  reg [31:0] vbit_s1;
+  reg [BV_SLICE_W-1:0] opa_s1;
+  reg [BV_SLICE_W-1:0] opb_s1;
+  reg [BV_SLICE_BYTES-1:0] vbit_s1;
   reg [IALU_CTL_W-1:0] ctl_s1;
 
   always @(posedge clk) begin
     if (i_fire) begin
       opa_s1  <= route_a;
-      opb_s1  <= q_scalar_en[iss_ptr] ? {4{q_scalar[iss_ptr]}} : route_b;
+      opb_s1  <= q_scalar_en[iss_ptr] ? {BV_LANES{q_scalar[iss_ptr]}} : route_b;
       vbit_s1 <= i_vbit_b;
     end
   end
@@ -429,34 +408,49 @@ module bv_ialu #(
   end
 
   // Lanes
-  wire [255:0] res_s3;
-  wire [ 31:0] bits_s3;
-  wire [ 31:0] sat_s3;
+  wire [BV_SLICE_W-1:0] res_s3;
+  wire [BV_SLICE_BYTES-1:0] bits_s3;
+  wire [BV_SLICE_BYTES-1:0] sat_s3;
 
   generate
-    for (g = 0; g < 4; g = g + 1) begin : g_lane
+    for (g = 0; g < BV_LANES; g = g + 1) begin : g_lane
       bv_ialu_lane u_lane (
           .clk(clk),
           .rst_n(rst_n),
-          .lane_a_s1(opa_s1[g*64+:64]),
-          .lane_b_s1(opb_s1[g*64+:64]),
-          .lane_vbit_s1(vbit_s1[g*8+:8]),
+          .lane_a_s1(opa_s1[g*BV_LANE_W+:BV_LANE_W]),
+          .lane_b_s1(opb_s1[g*BV_LANE_W+:BV_LANE_W]),
+          .lane_vbit_s1(vbit_s1[g*LANE_BYTES+:LANE_BYTES]),
           .lane_ctl_s1(ctl_s1),
-          .lane_res_s3(res_s3[g*64+:64]),
-          .lane_bits_s3(bits_s3[g*8+:8]),
-          .lane_sat_s3(sat_s3[g*8+:8])
+          .lane_res_s3(res_s3[g*BV_LANE_W+:BV_LANE_W]),
+          .lane_bits_s3(bits_s3[g*LANE_BYTES+:LANE_BYTES]),
+          .lane_sat_s3(sat_s3[g*LANE_BYTES+:LANE_BYTES])
       );
     end
   endgenerate
 
   // Step information down the pipeline
-  localparam integer META_W = 1 + 4 + 6 + 32 + 32 + 1 + 1 + 1 + 1 + 1 + 8 + 2;
-  reg [META_W-1:0] meta[0:2];
-  wire [5:0] i_slice = {q_vd[iss_ptr], 1'b0} + (i_mask ? {5'd0, i_ebase[8]} :
+  localparam integer PIPE_DEPTH = 3;
+  localparam integer EBASE_W = 8;
+  localparam integer M_LW_LSB = 0;
+  localparam integer M_EBASE_LSB = M_LW_LSB + BV_SEW_W;
+  localparam integer M_MASK_BIT = M_EBASE_LSB + EBASE_W;
+  localparam integer M_HALF_BIT = M_MASK_BIT + 1;
+  localparam integer M_NARROW_BIT = M_HALF_BIT + 1;
+  localparam integer M_LAST_BIT = M_NARROW_BIT + 1;
+  localparam integer M_WRITE_BIT = M_LAST_BIT + 1;
+  localparam integer M_WEN_LSB = M_WRITE_BIT + 1;
+  localparam integer M_BE_LSB = M_WEN_LSB + BV_SLICE_BYTES;
+  localparam integer M_SLICE_LSB = M_BE_LSB + BV_SLICE_BYTES;
+  localparam integer M_TAG_LSB = M_SLICE_LSB + BV_SLICE_IDX_W;
+  localparam integer M_VALID_BIT = M_TAG_LSB + BV_TAG_W;
+  localparam integer META_W = M_VALID_BIT + 1;
+
+  reg [META_W-1:0] meta[0:PIPE_DEPTH-1];
+  wire [BV_SLICE_IDX_W-1:0] i_slice = {q_vd[iss_ptr], 1'b0} + (i_mask ? {5'd0, i_ebase[8]} :
       (i_narrow ? {3'd0, i_k[3:1]} : {2'd0, i_k}));
   wire [META_W-1:0] meta_in = {
     i_fire,
-    q_tag[iss_ptr],
+    i_tag,
     i_slice,
     i_be,
     i_wen,
@@ -472,50 +466,50 @@ module bv_ialu #(
   always @(posedge clk or negedge rst_n) begin : meta_pipe
     integer s;
     if (!rst_n) begin
-      for (s = 0; s < 3; s = s + 1) begin
+      for (s = 0; s < PIPE_DEPTH; s = s + 1) begin
         meta[s] <= {META_W{1'b0}};
       end
     end else begin
       meta[0] <= meta_in;
-      for (s = 1; s < 3; s = s + 1) begin
+      for (s = 1; s < PIPE_DEPTH; s = s + 1) begin
         meta[s] <= meta[s-1];
       end
     end
   end
 
-  wire [META_W-1:0] m3 = meta[2];
-  wire m_valid = m3[META_W-1];
-  wire [3:0] m_tag = m3[META_W-2-:4];
-  wire [5:0] m_slice = m3[META_W-6-:6];
-  wire [31:0] m_be = m3[META_W-12-:32];
-  wire [31:0] m_wen = m3[META_W-44-:32];
-  wire m_write = m3[14];
-  wire m_last = m3[13];
-  wire m_narrow = m3[12];
-  wire m_half = m3[11];
-  wire m_mask = m3[10];
-  wire [7:0] m_ebase = m3[9:2];
-  wire [1:0] m_lw = m3[1:0];
+  wire [META_W-1:0] m3 = meta[PIPE_DEPTH-1];
+  wire m_valid = m3[M_VALID_BIT];
+  wire [BV_TAG_W-1:0] m_tag = m3[M_TAG_LSB+:BV_TAG_W];
+  wire [BV_SLICE_IDX_W-1:0] m_slice = m3[M_SLICE_LSB+:BV_SLICE_IDX_W];
+  wire [BV_SLICE_BYTES-1:0] m_be = m3[M_BE_LSB+:BV_SLICE_BYTES];
+  wire [BV_SLICE_BYTES-1:0] m_wen = m3[M_WEN_LSB+:BV_SLICE_BYTES];
+  wire m_write = m3[M_WRITE_BIT];
+  wire m_last = m3[M_LAST_BIT];
+  wire m_narrow = m3[M_NARROW_BIT];
+  wire m_half = m3[M_HALF_BIT];
+  wire m_mask = m3[M_MASK_BIT];
+  wire [EBASE_W-1:0] m_ebase = m3[M_EBASE_LSB+:EBASE_W];
+  wire [BV_SEW_W-1:0] m_lw = m3[M_LW_LSB+:BV_SEW_W];
 
   // Narrowing pack, mask assembly and vxsat
-  reg [255:0] pack_data;
-  reg [255:0] asm_data;
-  reg [31:0] asm_be;
-  reg [255:0] mask_bits;
-  reg [255:0] mask_en;
-  reg [255:0] mask_bits_next;
-  reg [255:0] mask_en_next;
-  reg [31:0] step_bits;
-  reg [31:0] wen_b;
+  reg [BV_SLICE_W-1:0] pack_data;
+  reg [BV_SLICE_W-1:0] asm_data;
+  reg [BV_SLICE_BYTES-1:0] asm_be;
+  reg [BV_SLICE_W-1:0] mask_bits;
+  reg [BV_SLICE_W-1:0] mask_en;
+  reg [BV_SLICE_W-1:0] mask_bits_next;
+  reg [BV_SLICE_W-1:0] mask_en_next;
+  reg [BV_SLICE_BYTES-1:0] step_bits;
+  reg [BV_SLICE_BYTES-1:0] wen_b;
   reg sat_acc;
-  reg [255:0] out_data;
-  reg [31:0] out_be;
+  reg [BV_SLICE_W-1:0] out_data;
+  reg [BV_SLICE_BYTES-1:0] out_be;
   wire step_sat = |(sat_s3 & wen_b);
 
   always @(*) begin : out_form
     integer j;
     reg [4:0] at;
-    pack_data = 256'd0;
+    pack_data = {BV_SLICE_W{1'b0}};
     case (m_lw)
       BV_SEW_64: begin
         for (j = 0; j < 4; j = j + 1) begin
@@ -533,18 +527,19 @@ module bv_ialu #(
         end
       end
     endcase
-    for (j = 0; j < 32; j = j + 1) begin
+    for (j = 0; j < BV_SLICE_BYTES; j = j + 1) begin
       wen_b[j] = m_wen[j[4:0]>>m_lw];
       at = j[4:0] << m_lw;
       step_bits[j] = bits_s3[at] & m_wen[j];
     end
-    mask_bits_next = (mask_bits & ~({224'd0, m_wen} << m_ebase)) | ({224'd0, step_bits} << m_ebase);
-    mask_en_next = mask_en | ({224'd0, m_wen} << m_ebase);
+    mask_bits_next = (mask_bits & ~({{MASK_PAD{1'b0}}, m_wen} << m_ebase)) |
+        ({{MASK_PAD{1'b0}}, step_bits} << m_ebase);
+    mask_en_next = mask_en | ({{MASK_PAD{1'b0}}, m_wen} << m_ebase);
     if (m_mask) begin
       out_data = (opq_data[REQ_VD] & ~mask_en_next) | (mask_bits_next & mask_en_next);
-      out_be   = 32'hffff_ffff;
+      out_be   = {BV_SLICE_BYTES{1'b1}};
     end else if (m_narrow) begin
-      for (j = 0; j < 32; j = j + 1) begin
+      for (j = 0; j < BV_SLICE_BYTES; j = j + 1) begin
         out_data[j*8+:8] = asm_be[j] ? asm_data[j*8+:8] : pack_data[j*8+:8];
       end
       out_be = asm_be | m_be;
@@ -559,14 +554,14 @@ module bv_ialu #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      asm_be  <= 32'd0;
+      asm_be  <= {BV_SLICE_BYTES{1'b0}};
       sat_acc <= 1'b0;
-      mask_en <= 256'd0;
+      mask_en <= {BV_SLICE_W{1'b0}};
     end else if (m_valid) begin
-      asm_be  <= (m_narrow & ~m_write) ? m_be : 32'd0;
+      asm_be  <= (m_narrow & ~m_write) ? m_be : {BV_SLICE_BYTES{1'b0}};
       sat_acc <= m_last ? 1'b0 : (sat_acc | step_sat);
       if (m_mask) begin
-        mask_en <= m_write ? 256'd0 : mask_en_next;
+        mask_en <= m_write ? {BV_SLICE_W{1'b0}} : mask_en_next;
       end
     end
   end
@@ -580,184 +575,43 @@ module bv_ialu #(
     end
   end
 
-  // Elastic write buffer
-  localparam integer WB_W = 6 + 256 + 32 + 4 + 1 + 1;
-  reg [WB_W-1:0] wbuf[0:WBUF_DEPTH-1];
-  reg [2:0] wb_rd;
-  reg [2:0] wb_wr;
-  reg [3:0] wb_count;
-  reg wr_hold;
-  wire [WB_W-1:0] wb_head = wbuf[wb_rd];
-  wire wb_last = wb_head[1];
-  wire wb_sat = wb_head[0];
-  wire wb_pop = ialu_wr_valid & vrf_wr_grant;
+  // Elastic write buffer, broadcasts and completion
+  bv_wr_buf #(
+      .DEPTH (WBUF_DEPTH),
+      .STAT_W(1)
+  ) u_wbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wb_reserve(i_fire & i_write),
+      .wb_room(wb_room),
+      .wb_push(res_push),
+      .wb_push_slice(m_slice),
+      .wb_push_tag(m_tag),
+      .wb_push_data(out_data),
+      .wb_push_be(out_be),
+      .wb_push_last(m_last),
+      .wb_push_stat(sat_acc | step_sat),
+      .seq_wr_ok(seq_wr_ok),
+      .wr_valid(ialu_wr_valid),
+      .wr_slice(ialu_wr_slice),
+      .wr_tag(ialu_wr_tag),
+      .wr_data(ialu_wr_data),
+      .wr_be(ialu_wr_be),
+      .vrf_wr_grant(vrf_wr_grant),
+      .wrb_valid(ialu_wrb_valid),
+      .wrb_tag(ialu_wrb_tag),
+      .wrb_slices(ialu_wrb_slices),
+      .cmp_valid(ialu_cmp_valid),
+      .cmp_tag(ialu_cmp_tag),
+      .cmp_stat(ialu_cmp_vxsat)
+  );
 
-  assign ialu_wr_slice = wb_head[WB_W-1-:6];
-  assign ialu_wr_data = wb_head[WB_W-7-:256];
-  assign ialu_wr_be = wb_head[WB_W-263-:32];
-  assign ialu_wr_tag = wb_head[WB_W-295-:4];
-  assign ialu_wr_valid = (wb_count != 4'd0) & (wr_hold | seq_wr_ok[{ialu_wr_tag, ialu_wr_slice}]);
-
-  always @(posedge clk) begin
-    if (res_push) begin
-      wbuf[wb_wr] <= {m_slice, out_data, out_be, m_tag, m_last, sat_acc | step_sat};
-    end
-  end
-
+  // Mask destination writes in flight
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_rd <= 3'd0;
-      wb_wr <= 3'd0;
-      wb_count <= 4'd0;
-      wr_hold <= 1'b0;
-      wres <= 4'd0;
-    end else begin
-      wr_hold <= ialu_wr_valid & ~vrf_wr_grant;
-      if (res_push) begin
-        wb_wr <= wb_wr + 3'd1;
-      end
-      if (wb_pop) begin
-        wb_rd <= wb_rd + 3'd1;
-      end
-      wb_count <= wb_count + {3'd0, res_push} - {3'd0, wb_pop};
-      wres <= wres + {3'd0, i_fire & i_write} - {3'd0, wb_pop};
-    end
-  end
-
-  // Write broadcast, then completion
-  reg cmp_pend;
-  reg [3:0] cmp_pend_tag;
-  reg cmp_pend_sat;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ialu_wrb_valid <= 1'b0;
-      ialu_wrb_tag <= 4'd0;
-      ialu_wrb_slices <= 64'd0;
-      cmp_pend <= 1'b0;
-      cmp_pend_tag <= 4'd0;
-      cmp_pend_sat <= 1'b0;
-      ialu_cmp_valid <= 1'b0;
-      ialu_cmp_tag <= 4'd0;
-      ialu_cmp_vxsat <= 1'b0;
-    end else begin
-      ialu_wrb_valid <= wb_pop;
-      ialu_wrb_tag <= ialu_wr_tag;
-      ialu_wrb_slices <= 64'd1 << ialu_wr_slice;
-      cmp_pend <= wb_pop & wb_last;
-      cmp_pend_tag <= ialu_wr_tag;
-      cmp_pend_sat <= wb_sat;
-      ialu_cmp_valid <= cmp_pend;
-      ialu_cmp_tag <= cmp_pend_tag;
-      ialu_cmp_vxsat <= cmp_pend_sat;
-    end
-  end
-
-  // Queue, pointers and read tracking
-  wire head_free = q_valid[q_head] & q_issued[q_head] & (&q_req_done[q_head]) &
-      (rdb_pend[q_head] == 64'd0) & (rdb_new[q_head] == 64'd0);
-
-  always @(posedge clk or negedge rst_n) begin : queue_ctl
-    integer e;
-    integer r;
-    if (!rst_n) begin
-      for (e = 0; e < NQ; e = e + 1) begin
-        q_valid[e] <= 1'b0;
-        q_issued[e] <= 1'b0;
-        q_req_done[e] <= {NREQ{1'b0}};
-        rdb_pend[e] <= 64'd0;
-        v0_rem[e] <= 64'd0;
-        for (r = 0; r < NREQ; r = r + 1) begin
-          rem[e][r] <= 64'd0;
-        end
-      end
-      for (r = 0; r < NREQ; r = r + 1) begin
-        req_ptr[r] <= 1'b0;
-      end
-      q_wr_ptr <= 1'b0;
-      q_head <= 1'b0;
-      iss_ptr <= 1'b0;
-      iss_started <= 1'b0;
-      iss_k_q <= 4'd0;
       mwr_pend <= 3'd0;
     end else begin
-      // Read progress
-      for (e = 0; e < NQ; e = e + 1) begin
-        for (r = 0; r < NREQ; r = r + 1) begin
-          rem[e][r] <= rem_next[e][r];
-        end
-        v0_rem[e]   <= v0_rem_next[e];
-        rdb_pend[e] <= ((ialu_rdb_valid && rdb_sel == e[0]) ? 64'd0 : rdb_pend[e]) | rdb_new[e];
-      end
-      for (r = 0; r < NREQ; r = r + 1) begin
-        if (job_done[r]) begin
-          q_req_done[req_ptr[r]][r] <= 1'b1;
-          req_ptr[r] <= ~req_ptr[r];
-        end
-      end
-
-      // Issue progress
-      if (i_fire) begin
-        if (i_last) begin
-          q_issued[iss_ptr] <= 1'b1;
-          iss_ptr <= ~iss_ptr;
-          iss_started <= 1'b0;
-        end else begin
-          iss_started <= 1'b1;
-          iss_k_q <= i_k + 4'd1;
-        end
-      end
       mwr_pend <= mwr_pend + {2'd0, i_fire & i_mask & i_write} - {2'd0, opq_pop[REQ_VD]};
-
-      // Free the head, then take a launch
-      if (head_free) begin
-        q_valid[q_head] <= 1'b0;
-        q_head <= ~q_head;
-      end
-      if (launch) begin
-        q_valid[q_wr_ptr] <= 1'b1;
-        q_issued[q_wr_ptr] <= 1'b0;
-        q_req_done[q_wr_ptr] <= {NREQ{1'b0}};
-        q_wr_ptr <= ~q_wr_ptr;
-        rem[q_wr_ptr][REQ_VS1] <= uop_vs1_en ? range_mask(dec_vs1_first, dec_vs1_last) : 64'd0;
-        rem[q_wr_ptr][REQ_VS2] <= uop_vs2_en ? range_mask(dec_vs2_first, dec_vs2_last) : 64'd0;
-        rem[q_wr_ptr][REQ_VD] <= uop_vd_rd ? range_mask(dec_vd_first, dec_vd_last) : 64'd0;
-        v0_rem[q_wr_ptr] <= {62'd0, dec_v0_set};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (launch) begin
-      q_tag[q_wr_ptr] <= seq_alu_tag;
-      q_ctl[q_wr_ptr] <= dec_ctl;
-      q_lw[q_wr_ptr] <= dec_lw;
-      q_ratio_a[q_wr_ptr] <= dec_ratio_a;
-      q_ratio_b[q_wr_ptr] <= dec_ratio_b;
-      q_sgn_a[q_wr_ptr] <= dec_sgn_a;
-      q_sgn_b[q_wr_ptr] <= dec_sgn_b;
-      q_narrow[q_wr_ptr] <= dec_narrow;
-      q_mask_dst[q_wr_ptr] <= dec_mask_dst;
-      q_v0_data[q_wr_ptr] <= dec_v0_data;
-      q_vm[q_wr_ptr] <= uop_vm;
-      q_vs1_en[q_wr_ptr] <= uop_vs1_en;
-      q_vs2_en[q_wr_ptr] <= uop_vs2_en;
-      q_vd_rd[q_wr_ptr] <= uop_vd_rd;
-      q_scalar_en[q_wr_ptr] <= uop_scalar_en;
-      q_scalar[q_wr_ptr] <= dec_scalar;
-      q_vd[q_wr_ptr] <= uop_vd;
-      q_vs2[q_wr_ptr] <= uop_vs2;
-      q_vl_last[q_wr_ptr] <= dec_vl_last;
-      q_vstart[q_wr_ptr] <= uop_vstart;
-      q_k0[q_wr_ptr] <= dec_k0;
-      q_kn[q_wr_ptr] <= dec_kn;
-      q_first[q_wr_ptr][REQ_VS1] <= dec_vs1_first;
-      q_last[q_wr_ptr][REQ_VS1] <= dec_vs1_last;
-      q_first[q_wr_ptr][REQ_VS2] <= dec_vs2_first;
-      q_last[q_wr_ptr][REQ_VS2] <= dec_vs2_last;
-      q_first[q_wr_ptr][REQ_VD] <= dec_vd_first;
-      q_last[q_wr_ptr][REQ_VD] <= dec_vd_last;
-      q_v0_set[q_wr_ptr] <= dec_v0_set;
     end
   end
 
