@@ -6,4 +6,6 @@ rtl/dot/bv_dot_round.v
 rtl/dot/bv_dot_tree.v
 rtl/dot/bv_dot_wb.v
 rtl/lib/bv_vrf_req.v
+rtl/lib/bv_uop_queue.v
+rtl/lib/bv_wr_buf.v
 rtl/dot/bv_dot.v

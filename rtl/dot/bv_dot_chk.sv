@@ -147,5 +147,5 @@ bind bv_dot bv_dot_chk u_dot_chk (
     .mat_pop(mat_pop),
     .i_fire(i_fire),
     .i_trv(i_trv),
-    .wb_count(u_wb.wb_count)
+    .wb_count(u_wb.u_wbuf.wb_count)
 );

@@ -5,54 +5,92 @@
 // step that ends the slice, so each slice is written once. A step that ends a
 // slice reserves its buffer place at issue, so the trees never stall.
 module bv_dot_wb (
-    input wire clk,
-    input wire rst_n,
-
-    // Issued step
-    input wire step_valid,
-    input wire [3:0] step_tag,
-    input wire [5:0] step_slice,
-    input wire [2:0] step_pos,
-    input wire [3:0] step_act,
-    input wire step_write,
-    input wire step_last,
-    output wire wb_room,
-
-    // Tree results
-    input wire [4*32-1:0] tree_res_s6,
-    input wire [ 4*5-1:0] tree_flags_s6,
-
-    // Register file write
-    input wire [16*64-1:0] seq_wr_ok,
-    output wire dot_wr_valid,
-    output wire [5:0] dot_wr_slice,
-    output wire [3:0] dot_wr_tag,
-    output wire [255:0] dot_wr_data,
-    output wire [31:0] dot_wr_be,
-    input wire vrf_wr_grant,
-
-    // Write broadcast and completion
-    output reg dot_wrb_valid,
-    output reg [3:0] dot_wrb_tag,
-    output reg [63:0] dot_wrb_slices,
-    output reg dot_cmp_valid,
-    output reg [3:0] dot_cmp_tag,
-    output reg [4:0] dot_cmp_fflags
+    clk,
+    rst_n,
+    step_valid,
+    step_tag,
+    step_slice,
+    step_pos,
+    step_act,
+    step_write,
+    step_last,
+    wb_room,
+    tree_res_s6,
+    tree_flags_s6,
+    seq_wr_ok,
+    dot_wr_valid,
+    dot_wr_slice,
+    dot_wr_tag,
+    dot_wr_data,
+    dot_wr_be,
+    vrf_wr_grant,
+    dot_wrb_valid,
+    dot_wrb_tag,
+    dot_wrb_slices,
+    dot_cmp_valid,
+    dot_cmp_tag,
+    dot_cmp_fflags
 );
 
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam integer NTREE = 4;
+  localparam integer RES_W = 32;
+  localparam integer RES_BYTES = RES_W / 8;
+  localparam integer POS_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Issued step
+  input wire step_valid;
+  input wire [BV_TAG_W-1:0] step_tag;
+  input wire [BV_SLICE_IDX_W-1:0] step_slice;
+  input wire [POS_W-1:0] step_pos;
+  input wire [NTREE-1:0] step_act;
+  input wire step_write;
+  input wire step_last;
+  output wire wb_room;
+
+  // Tree results
+  input wire [NTREE*RES_W-1:0] tree_res_s6;
+  input wire [NTREE*BV_FFLAGS_W-1:0] tree_flags_s6;
+
+  // Register file write
+  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
+  output wire dot_wr_valid;
+  output wire [BV_SLICE_IDX_W-1:0] dot_wr_slice;
+  output wire [BV_TAG_W-1:0] dot_wr_tag;
+  output wire [BV_SLICE_W-1:0] dot_wr_data;
+  output wire [BV_SLICE_BYTES-1:0] dot_wr_be;
+  input wire vrf_wr_grant;
+
+  // Write broadcast and completion
+  output wire dot_wrb_valid;
+  output wire [BV_TAG_W-1:0] dot_wrb_tag;
+  output wire [BV_NUM_SLICES-1:0] dot_wrb_slices;
+  output wire dot_cmp_valid;
+  output wire [BV_TAG_W-1:0] dot_cmp_tag;
+  output wire [BV_FFLAGS_W-1:0] dot_cmp_fflags;
+
   localparam integer NSTAGE = 7;
   localparam integer WBUF_DEPTH = 8;
-  localparam [3:0] WBUF_LIMIT = 4'd8;
 
   integer i;
   integer j;
 
-  reg [3:0] wres;
-  assign wb_room = (wres < WBUF_LIMIT);
-
   // Step information beside the trees
-  localparam integer META_W = 1 + 4 + 6 + 3 + NTREE + 1 + 1;
+  localparam integer M_LAST_BIT = 0;
+  localparam integer M_WRITE_BIT = M_LAST_BIT + 1;
+  localparam integer M_ACT_LSB = M_WRITE_BIT + 1;
+  localparam integer M_POS_LSB = M_ACT_LSB + NTREE;
+  localparam integer M_SLICE_LSB = M_POS_LSB + POS_W;
+  localparam integer M_TAG_LSB = M_SLICE_LSB + BV_SLICE_IDX_W;
+  localparam integer M_VALID_BIT = M_TAG_LSB + BV_TAG_W;
+  localparam integer META_W = M_VALID_BIT + 1;
+
   reg [META_W-1:0] meta[0:NSTAGE-1];
   wire [META_W-1:0] meta_in = {
     step_valid, step_tag, step_slice, step_pos, step_act, step_write, step_last
@@ -72,44 +110,44 @@ module bv_dot_wb (
   end
 
   wire [META_W-1:0] m6 = meta[NSTAGE-1];
-  wire m_valid = m6[META_W-1];
-  wire [3:0] m_tag = m6[META_W-2-:4];
-  wire [5:0] m_slice = m6[META_W-6-:6];
-  wire [2:0] m_pos = m6[META_W-12-:3];
-  wire [NTREE-1:0] m_act = m6[2+:NTREE];
-  wire m_write = m6[1];
-  wire m_last = m6[0];
+  wire m_valid = m6[M_VALID_BIT];
+  wire [BV_TAG_W-1:0] m_tag = m6[M_TAG_LSB+:BV_TAG_W];
+  wire [BV_SLICE_IDX_W-1:0] m_slice = m6[M_SLICE_LSB+:BV_SLICE_IDX_W];
+  wire [POS_W-1:0] m_pos = m6[M_POS_LSB+:POS_W];
+  wire [NTREE-1:0] m_act = m6[M_ACT_LSB+:NTREE];
+  wire m_write = m6[M_WRITE_BIT];
+  wire m_last = m6[M_LAST_BIT];
 
   // Destination slice assembly
-  reg [255:0] asm_data;
-  reg [31:0] asm_be;
-  reg [4:0] flag_acc;
-  reg [255:0] out_data;
-  reg [31:0] out_be;
-  reg [4:0] step_flags;
-  reg [2:0] elem_pos;
+  reg [BV_SLICE_W-1:0] asm_data;
+  reg [BV_SLICE_BYTES-1:0] asm_be;
+  reg [BV_FFLAGS_W-1:0] flag_acc;
+  reg [BV_SLICE_W-1:0] out_data;
+  reg [BV_SLICE_BYTES-1:0] out_be;
+  reg [BV_FFLAGS_W-1:0] step_flags;
+  reg [POS_W-1:0] elem_pos;
 
   always @(*) begin
     out_data = asm_data;
     out_be = asm_be;
-    step_flags = 5'd0;
+    step_flags = {BV_FFLAGS_W{1'b0}};
     for (j = 0; j < NTREE; j = j + 1) begin
-      elem_pos = m_pos + j[2:0];
+      elem_pos = m_pos + j[POS_W-1:0];
       if (m_act[j]) begin
-        out_data[elem_pos*32+:32] = tree_res_s6[j*32+:32];
-        out_be[elem_pos*4+:4] = 4'hf;
-        step_flags = step_flags | tree_flags_s6[j*5+:5];
+        out_data[elem_pos*RES_W+:RES_W] = tree_res_s6[j*RES_W+:RES_W];
+        out_be[elem_pos*RES_BYTES+:RES_BYTES] = {RES_BYTES{1'b1}};
+        step_flags = step_flags | tree_flags_s6[j*BV_FFLAGS_W+:BV_FFLAGS_W];
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      asm_be   <= 32'd0;
-      flag_acc <= 5'd0;
+      asm_be   <= {BV_SLICE_BYTES{1'b0}};
+      flag_acc <= {BV_FFLAGS_W{1'b0}};
     end else if (m_valid) begin
-      asm_be   <= m_write ? 32'd0 : out_be;
-      flag_acc <= m_last ? 5'd0 : (flag_acc | step_flags);
+      asm_be   <= m_write ? {BV_SLICE_BYTES{1'b0}} : out_be;
+      flag_acc <= m_last ? {BV_FFLAGS_W{1'b0}} : (flag_acc | step_flags);
     end
   end
 
@@ -119,78 +157,35 @@ module bv_dot_wb (
     end
   end
 
-  // Elastic write buffer
-  localparam integer WB_W = 6 + 256 + 32 + 4 + 1 + 5;
-  reg [WB_W-1:0] wbuf[0:WBUF_DEPTH-1];
-  reg [2:0] wb_rd;
-  reg [2:0] wb_wr;
-  reg [3:0] wb_count;
-  reg wr_hold;
-  wire [WB_W-1:0] wb_head = wbuf[wb_rd];
-  wire wb_last = wb_head[5];
-  wire [4:0] wb_flags = wb_head[4:0];
-  wire wb_push = m_valid & m_write;
-  wire wb_pop = dot_wr_valid & vrf_wr_grant;
-
-  assign dot_wr_slice = wb_head[WB_W-1-:6];
-  assign dot_wr_data = wb_head[WB_W-7-:256];
-  assign dot_wr_be = wb_head[WB_W-263-:32];
-  assign dot_wr_tag = wb_head[WB_W-295-:4];
-  assign dot_wr_valid = (wb_count != 4'd0) & (wr_hold | seq_wr_ok[{dot_wr_tag, dot_wr_slice}]);
-
-  always @(posedge clk) begin
-    if (wb_push) begin
-      wbuf[wb_wr] <= {m_slice, out_data, out_be, m_tag, m_last, flag_acc | step_flags};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_rd <= 3'd0;
-      wb_wr <= 3'd0;
-      wb_count <= 4'd0;
-      wr_hold <= 1'b0;
-      wres <= 4'd0;
-    end else begin
-      wr_hold <= dot_wr_valid & ~vrf_wr_grant;
-      if (wb_push) begin
-        wb_wr <= wb_wr + 3'd1;
-      end
-      if (wb_pop) begin
-        wb_rd <= wb_rd + 3'd1;
-      end
-      wb_count <= wb_count + {3'd0, wb_push} - {3'd0, wb_pop};
-      wres <= wres + {3'd0, step_valid & step_write} - {3'd0, wb_pop};
-    end
-  end
-
-  // Write broadcast, then completion
-  reg cmp_pend;
-  reg [3:0] cmp_pend_tag;
-  reg [4:0] cmp_pend_flags;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dot_wrb_valid <= 1'b0;
-      dot_wrb_tag <= 4'd0;
-      dot_wrb_slices <= 64'd0;
-      cmp_pend <= 1'b0;
-      cmp_pend_tag <= 4'd0;
-      cmp_pend_flags <= 5'd0;
-      dot_cmp_valid <= 1'b0;
-      dot_cmp_tag <= 4'd0;
-      dot_cmp_fflags <= 5'd0;
-    end else begin
-      dot_wrb_valid <= wb_pop;
-      dot_wrb_tag <= dot_wr_tag;
-      dot_wrb_slices <= 64'd1 << dot_wr_slice;
-      cmp_pend <= wb_pop & wb_last;
-      cmp_pend_tag <= dot_wr_tag;
-      cmp_pend_flags <= wb_flags;
-      dot_cmp_valid <= cmp_pend;
-      dot_cmp_tag <= cmp_pend_tag;
-      dot_cmp_fflags <= cmp_pend_flags;
-    end
-  end
+  // Elastic write buffer, broadcasts and completion
+  bv_wr_buf #(
+      .DEPTH (WBUF_DEPTH),
+      .STAT_W(BV_FFLAGS_W)
+  ) u_wbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wb_reserve(step_valid & step_write),
+      .wb_room(wb_room),
+      .wb_push(m_valid & m_write),
+      .wb_push_slice(m_slice),
+      .wb_push_tag(m_tag),
+      .wb_push_data(out_data),
+      .wb_push_be(out_be),
+      .wb_push_last(m_last),
+      .wb_push_stat(flag_acc | step_flags),
+      .seq_wr_ok(seq_wr_ok),
+      .wr_valid(dot_wr_valid),
+      .wr_slice(dot_wr_slice),
+      .wr_tag(dot_wr_tag),
+      .wr_data(dot_wr_data),
+      .wr_be(dot_wr_be),
+      .vrf_wr_grant(vrf_wr_grant),
+      .wrb_valid(dot_wrb_valid),
+      .wrb_tag(dot_wrb_tag),
+      .wrb_slices(dot_wrb_slices),
+      .cmp_valid(dot_cmp_valid),
+      .cmp_tag(dot_cmp_tag),
+      .cmp_stat(dot_cmp_fflags)
+  );
 
 endmodule
