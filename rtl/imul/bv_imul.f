@@ -6,4 +6,6 @@ rtl/imul/bv_imul_div.v
 rtl/imul/bv_imul_route.v
 rtl/imul/bv_imul_decode.v
 rtl/lib/bv_vrf_req.v
+rtl/lib/bv_uop_queue.v
+rtl/lib/bv_wr_buf.v
 rtl/imul/bv_imul.v
