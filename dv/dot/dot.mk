@@ -22,9 +22,10 @@ $(DOT_BUILD)/%/vectors.txt: dv/dot/gen_dot_vectors.py $(DOT_TABLE)
 	@mkdir -p $(dir $@)
 	python3 dv/dot/gen_dot_vectors.py $@ $(DOT_TABLE) $(DOT_SEED) $(DOT_GEN_$*)
 
-$(DOT_BUILD)/%/obj/Vtb_dot: $(DOT_RTL) dv/dot/tb_dot.sv
+$(DOT_BUILD)/%/obj/Vtb_dot: $(DOT_RTL) dv/common/bv_tb_unit_env.sv dv/dot/tb_dot.sv
 	@mkdir -p $(DOT_BUILD)/$*
-	verilator $(DOT_VFLAGS) $(DOT_DEF_$*) -Mdir $(DOT_BUILD)/$*/obj $(DOT_RTL) dv/dot/tb_dot.sv \
+	verilator $(DOT_VFLAGS) $(DOT_DEF_$*) -Mdir $(DOT_BUILD)/$*/obj $(DOT_RTL) \
+	  dv/common/bv_tb_unit_env.sv dv/dot/tb_dot.sv \
 	  >$(DOT_BUILD)/$*/build.log 2>&1 || \
 	  { tail -30 $(DOT_BUILD)/$*/build.log; echo "dot: 0 passed, 1 failed"; exit 1; }
 

@@ -1,4 +1,4 @@
-// bv_dot testbench: behavioural register file and sequencer permissions
+// bv_dot testbench: vfdot4 and vftrv4 vectors against the unit
 module tb_dot;
 
   /* verilator lint_off UNUSEDPARAM */
@@ -81,13 +81,14 @@ module tb_dot;
   );
 
   // Group contents
-  logic [255:0] vrf[64];
   logic [255:0] init_vrf[64];
   logic [255:0] expect_vrf[64];
   logic [BV_UOP_W-1:0] uops[MAX_UOPS];
   logic [63:0] uop_rdset[MAX_UOPS];
   logic [63:0] uop_wrset[MAX_UOPS];
   logic [4:0] uop_flags[MAX_UOPS];
+  string uop_text[MAX_UOPS];
+  bit random_delays;
   int n_uops;
   bit perf;
   string group_name;
@@ -96,92 +97,52 @@ module tb_dot;
   int passed = 0;
   int failed = 0;
   int group_errors;
-  bit random_delays;
-  int launched;
-  int completed;
-  int uop_of_tag[16];
-  logic [3:0] head_tag;
-  int live;
-  logic [63:0] pend_rd[16];
-  logic [63:0] pend_wr[16];
-  logic [63:0] written[16];
-  logic live_tag[16];
+  int be_errors;
   int cycle;
-  int cmp_cycle[MAX_UOPS];
-  int launch_wait;
 
-  // Permissions: the rule holds, then a random delay before the bit is given
-  logic [63:0] rd_cond[16];
-  logic [63:0] wr_cond[16];
-  always_comb begin
-    for (int t = 0; t < 16; t++) begin
-      rd_cond[t] = '1;
-      wr_cond[t] = '1;
-      for (int o = 0; o < 16; o++) begin
-        if (live_tag[o] && live_tag[t] && 4'(o - head_tag) < 4'(t - head_tag)) begin
-          rd_cond[t] &= ~pend_wr[o];
-          wr_cond[t] &= ~(pend_wr[o] | pend_rd[o]);
-        end
-      end
-      if (!live_tag[t]) begin
-        rd_cond[t] = '0;
-        wr_cond[t] = '0;
-      end
-    end
-  end
+  // Register file, sequencer and launch
+  bv_tb_unit_env #(
+      .NRD(2),
+      .STAT_W(BV_FFLAGS_W),
+      .MAX_UOPS(MAX_UOPS),
+      .UOP_W(BV_UOP_W),
+      .UNIT("dot")
+  ) u_env (
+      .clk(clk),
+      .rst_n(rst_n),
+      .launch_valid(seq_dot_valid),
+      .launch_ready(dot_ready),
+      .launch_uop(seq_alu_uop),
+      .launch_tag(seq_alu_tag),
+      .seq_rd_ok(seq_rd_ok),
+      .seq_wr_ok(seq_wr_ok),
+      .rd_valid(dot_rd_valid),
+      .rd_mask_en(dot_rd_mask_en),
+      .rd_slice(dot_rd_slice),
+      .rd_tag(dot_rd_tag),
+      .rd_mask_idx(dot_rd_mask_idx),
+      .vrf_rd_grant(vrf_rd_grant),
+      .vrf_rd_valid(vrf_rd_valid),
+      .vrf_rd_data(vrf_rd_data),
+      .vrf_rd_mask(vrf_rd_mask),
+      .wr_valid(dot_wr_valid),
+      .wr_slice(dot_wr_slice),
+      .wr_tag(dot_wr_tag),
+      .wr_data(dot_wr_data),
+      .wr_be(dot_wr_be),
+      .vrf_wr_grant(vrf_wr_grant),
+      .rdb_valid(dot_rdb_valid),
+      .rdb_tag(dot_rdb_tag),
+      .rdb_slices(dot_rdb_slices),
+      .wrb_valid(dot_wrb_valid),
+      .wrb_tag(dot_wrb_tag),
+      .wrb_slices(dot_wrb_slices),
+      .cmp_valid(dot_cmp_valid),
+      .cmp_tag(dot_cmp_tag),
+      .cmp_stat(dot_cmp_fflags)
+  );
 
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < 16; t++) begin
-      logic [63:0] rnd_rd;
-      logic [63:0] rnd_wr;
-      rnd_rd = random_delays ? {$urandom, $urandom} & {$urandom, $urandom} : '1;
-      rnd_wr = random_delays ? {$urandom, $urandom} & {$urandom, $urandom} : '1;
-      seq_rd_ok[t*64+:64] <= rd_cond[t] & (seq_rd_ok[t*64+:64] | rnd_rd);
-      seq_wr_ok[t*64+:64] <= wr_cond[t] & (seq_wr_ok[t*64+:64] | rnd_wr);
-    end
-  end
-
-  // Register file reads: one per bank a cycle, banks taken by other units at random
-  logic [7:0] bank_blocked;
-  logic [1:0] grant_coin;
-  always_ff @(posedge clk) begin
-    bank_blocked <= random_delays ? 8'($urandom) & 8'($urandom) : 8'd0;
-    grant_coin   <= random_delays ? 2'($urandom) | 2'($urandom) : 2'b11;
-  end
-
-  always_comb begin
-    logic [7:0] used;
-    logic [3:0] age  [2];
-    used = bank_blocked;
-    vrf_rd_grant = 2'd0;
-    for (int q = 0; q < 2; q++) age[q] = dot_rd_tag[q*4+:4] - head_tag;
-    for (int a = 0; a < 16; a++) begin
-      for (int q = 0; q < 2; q++) begin
-        if (rst_n && dot_rd_valid[q] && age[q] == 4'(a) && grant_coin[q] &&
-            !used[dot_rd_slice[q*6+:3]]) begin
-          vrf_rd_grant[q] = 1'b1;
-          used[dot_rd_slice[q*6+:3]] = 1'b1;
-        end
-      end
-    end
-  end
-
-  logic [  1:0] rd_v1;
-  logic [255:0] rd_d1 [2];
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < 2; q++) begin
-      rd_v1[q] <= rst_n && vrf_rd_grant[q];
-      rd_d1[q] <= vrf[dot_rd_slice[q*6+:6]];
-      vrf_rd_valid[q] <= rd_v1[q] && rst_n;
-      vrf_rd_data[q*256+:256] <= rd_d1[q];
-      vrf_rd_mask[q*32+:32] <= 32'($urandom);
-    end
-  end
-
-  // Register file write
-  logic wr_coin;
-  always_ff @(posedge clk) wr_coin <= random_delays ? ($urandom % 4 != 0) : 1'b1;
-  assign vrf_wr_grant = rst_n && dot_wr_valid && wr_coin;
+  assign cycle = u_env.cycle;
 
   // Bytes a micro-op must write in a slice of vd: FP32 results in [vstart, vl)
   function automatic logic [31:0] expected_be(int u, int slice);
@@ -201,136 +162,17 @@ module tb_dot;
     return be;
   endfunction
 
+  // A destination slice is written with all its bytes
   always_ff @(posedge clk) begin
-    if (vrf_wr_grant) begin
-      if ($test$plusargs("trace"))
-        $display(
-            "%0d write slice %0d tag %0d be %h data %h",
-            cycle,
-            dot_wr_slice,
-            dot_wr_tag,
-            dot_wr_be,
-            dot_wr_data
-        );
-      for (int b = 0; b < 32; b++) begin
-        if (dot_wr_be[b]) vrf[dot_wr_slice][b*8+:8] <= dot_wr_data[b*8+:8];
+    if (rst_n && vrf_wr_grant) begin
+      int u;
+      u = u_env.uop_of_tag[dot_wr_tag];
+      if (dot_wr_be != expected_be(u, int'(dot_wr_slice))) begin
+        $display("ERROR %s: uop %0d slice %0d byte enables %h, expected %h", group_name, u,
+                 dot_wr_slice, dot_wr_be, expected_be(u, int'(dot_wr_slice)));
+        be_errors <= be_errors + 1;
       end
     end
-  end
-
-  // Sequencer bookkeeping and protocol checks
-  always_ff @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (rst_n) begin
-      for (int q = 0; q < 2; q++) begin
-        if (dot_rd_valid[q] && !seq_rd_ok[{dot_rd_tag[q*4+:4], dot_rd_slice[q*6+:6]}]) begin
-          $display("ERROR %s: read without permission", group_name);
-          group_errors++;
-        end
-      end
-      if (dot_wr_valid && !seq_wr_ok[{dot_wr_tag, dot_wr_slice}]) begin
-        $display("ERROR %s: write without permission", group_name);
-        group_errors++;
-      end
-
-      // A destination slice is written once, with all its bytes
-      if (vrf_wr_grant) begin
-        int u;
-        u = uop_of_tag[dot_wr_tag];
-        if (written[dot_wr_tag][dot_wr_slice]) begin
-          $display("ERROR %s: uop %0d wrote slice %0d twice", group_name, u, dot_wr_slice);
-          group_errors++;
-        end
-        if (dot_wr_be != expected_be(u, int'(dot_wr_slice))) begin
-          $display("ERROR %s: uop %0d slice %0d byte enables %h, expected %h", group_name, u,
-                   dot_wr_slice, dot_wr_be, expected_be(u, int'(dot_wr_slice)));
-          group_errors++;
-        end
-        written[dot_wr_tag][dot_wr_slice] <= 1'b1;
-      end
-
-      if (dot_rdb_valid) begin
-        if ((dot_rdb_slices & ~pend_rd[dot_rdb_tag]) != 0) begin
-          $display("ERROR %s: read broadcast of slices %h not pending for tag %0d", group_name,
-                   dot_rdb_slices, dot_rdb_tag);
-          group_errors++;
-        end
-        pend_rd[dot_rdb_tag] <= pend_rd[dot_rdb_tag] & ~dot_rdb_slices;
-      end
-      if (dot_wrb_valid) begin
-        if ((dot_wrb_slices & ~pend_wr[dot_wrb_tag]) != 0) begin
-          $display("ERROR %s: write broadcast of slices %h not pending for tag %0d", group_name,
-                   dot_wrb_slices, dot_wrb_tag);
-          group_errors++;
-        end
-        pend_wr[dot_wrb_tag] <= pend_wr[dot_wrb_tag] & ~dot_wrb_slices;
-      end
-      if (dot_cmp_valid) begin
-        int u;
-        u = uop_of_tag[dot_cmp_tag];
-        if (dot_cmp_tag != head_tag || !live_tag[dot_cmp_tag]) begin
-          $display("ERROR %s: completion of tag %0d out of order (head %0d)", group_name,
-                   dot_cmp_tag, head_tag);
-          group_errors++;
-        end else begin
-          if (dot_cmp_fflags != uop_flags[u]) begin
-            $display("ERROR %s: uop %0d fflags %b, expected %b", group_name, u, dot_cmp_fflags,
-                     uop_flags[u]);
-            group_errors++;
-          end
-          if ((pend_rd[dot_cmp_tag] & ~(dot_rdb_valid && dot_rdb_tag == dot_cmp_tag ?
-                                          dot_rdb_slices : 64'd0)) != 0 ||
-              pend_wr[dot_cmp_tag] != 0) begin
-            $display("ERROR %s: uop %0d completed with slices pending (read %h, write %h)",
-                     group_name, u, pend_rd[dot_cmp_tag], pend_wr[dot_cmp_tag]);
-            group_errors++;
-          end
-        end
-        live_tag[dot_cmp_tag] <= 1'b0;
-        pend_rd[dot_cmp_tag] <= '0;
-        pend_wr[dot_cmp_tag] <= '0;
-        head_tag <= head_tag + 4'd1;
-        completed <= completed + 1;
-        cmp_cycle[u] <= cycle;
-      end
-      if (seq_dot_valid && dot_ready) begin
-        pend_rd[seq_alu_tag] <= uop_rdset[launched];
-        pend_wr[seq_alu_tag] <= uop_wrset[launched];
-        written[seq_alu_tag] <= '0;
-        live_tag[seq_alu_tag] <= 1'b1;
-        uop_of_tag[seq_alu_tag] <= launched;
-        launched <= launched + 1;
-      end
-    end
-  end
-
-  // Launch with random gaps
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      seq_dot_valid <= 1'b0;
-      launch_wait   <= 0;
-    end else if (seq_dot_valid && !dot_ready) begin
-      seq_dot_valid <= 1'b1;
-    end else begin
-      int next;
-      int now_live;
-      next = launched + ((seq_dot_valid && dot_ready) ? 1 : 0);
-      now_live = live + ((seq_dot_valid && dot_ready) ? 1 : 0);
-      seq_dot_valid <= 1'b0;
-      if (launch_wait > 0) begin
-        launch_wait <= launch_wait - 1;
-      end else if (next < n_uops && now_live < 16) begin
-        seq_dot_valid <= 1'b1;
-        seq_alu_uop   <= uops[next];
-        seq_alu_tag   <= 4'(head_tag + 4'(now_live));
-        if (random_delays && $urandom % 3 == 0) launch_wait <= $urandom % 6;
-      end
-    end
-  end
-
-  always_comb begin
-    live = 0;
-    for (int t = 0; t < 16; t++) live += live_tag[t] ? 1 : 0;
   end
 
   // Vector file
@@ -395,6 +237,7 @@ module tb_dot;
         uop_rdset[n_uops] = rdset;
         uop_wrset[n_uops] = wrset;
         uop_flags[n_uops] = 5'(flags);
+        uop_text[n_uops] = line.substr(0, line.len() - 2);
         n_uops++;
       end else if (line[0] == "X") begin
         return;
@@ -405,22 +248,28 @@ module tb_dot;
   // Reset the unit and the bookkeeping, then load the register file
   task automatic reset_all();
     #1 rst_n = 1'b0;
-    for (int t = 0; t < 16; t++) begin
-      live_tag[t] = 1'b0;
-      pend_rd[t]  = '0;
-      pend_wr[t]  = '0;
+    group_errors += u_env.errors;
+    u_env.begin_group();
+    u_env.group_name = group_name;
+    u_env.random_delays = random_delays;
+    u_env.n_uops = n_uops;
+    for (int s = 0; s < 64; s++) u_env.vrf[s] = init_vrf[s];
+    for (int u = 0; u < n_uops; u++) begin
+      u_env.uops[u] = uops[u];
+      u_env.uop_rdset[u] = uop_rdset[u];
+      u_env.uop_wrset[u] = uop_wrset[u];
+      u_env.uop_stat[u] = uop_flags[u];
+      u_env.uop_text[u] = uop_text[u];
     end
-    launched  = 0;
-    completed = 0;
-    head_tag  = 4'($urandom % 16);
-    for (int s = 0; s < 64; s++) vrf[s] = init_vrf[s];
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
   endtask
 
   task automatic run_group(bit mid_reset);
     int start;
-    group_errors  = 0;
+    group_errors = 0;
+    be_errors = 0;
+    u_env.errors = 0;
     random_delays = !perf;
 
     // A run cut short by reset must leave the unit ready for a clean rerun
@@ -430,22 +279,24 @@ module tb_dot;
     end
     reset_all();
     start = cycle;
-    while (completed < n_uops && cycle - start < GROUP_CYCLES) @(posedge clk);
+    while (u_env.completed < n_uops && cycle - start < GROUP_CYCLES) @(posedge clk);
     repeat (4) @(posedge clk);
-    if (completed < n_uops) begin
-      $display("ERROR %s: watchdog, %0d of %0d micro-ops completed", group_name, completed, n_uops);
+    group_errors += u_env.errors + be_errors;
+    if (u_env.completed < n_uops) begin
+      $display("ERROR %s: watchdog, %0d of %0d micro-ops completed", group_name, u_env.completed,
+               n_uops);
       group_errors++;
     end
     for (int s = 0; s < 64; s++) begin
-      if (vrf[s] !== expect_vrf[s]) begin
+      if (u_env.vrf[s] !== expect_vrf[s]) begin
         if (group_errors < 8) begin
-          $display("ERROR %s: slice %0d\n  got    %h\n  expect %h", group_name, s, vrf[s],
+          $display("ERROR %s: slice %0d\n  got    %h\n  expect %h", group_name, s, u_env.vrf[s],
                    expect_vrf[s]);
         end
         group_errors++;
       end
     end
-    if (perf && completed == n_uops && n_uops > 2) begin
+    if (perf && u_env.completed == n_uops && n_uops > 2) begin
       int  vertices;
       int  cycles;
       real rate;
@@ -453,7 +304,7 @@ module tb_dot;
       for (int u = 1; u < n_uops - 1; u++) begin
         vertices += int'(uops[u+1][BV_UOP_VL_LSB+:BV_VL_W]) / 4;
       end
-      cycles = cmp_cycle[n_uops-1] - cmp_cycle[1];
+      cycles = u_env.cmp_cycle[n_uops-1] - u_env.cmp_cycle[1];
       rate   = real'(vertices) / real'(cycles);
       $display("figure: dot vftrv4 LMUL 8 steady state %0d vertices in %0d cycles, %.3f a cycle",
                vertices, cycles, rate);
@@ -474,7 +325,6 @@ module tb_dot;
     string path;
     bit got;
     int index;
-    cycle = 0;
     if (!$value$plusargs("vectors=%s", path)) path = "build/dot/vectors.txt";
     fd = $fopen(path, "r");
     if (fd == 0) begin

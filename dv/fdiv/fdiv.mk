@@ -22,9 +22,10 @@ $(FDIV_BUILD)/%/vectors.txt: dv/fdiv/gen_fdiv_vectors.py
 	@mkdir -p $(dir $@)
 	python3 dv/fdiv/gen_fdiv_vectors.py $@ $(FDIV_SEED) $(FDIV_GEN_$*)
 
-$(FDIV_BUILD)/%/obj/Vtb_fdiv: $(FDIV_RTL) dv/fdiv/tb_fdiv.sv
+$(FDIV_BUILD)/%/obj/Vtb_fdiv: $(FDIV_RTL) dv/common/bv_tb_unit_env.sv dv/fdiv/tb_fdiv.sv
 	@mkdir -p $(FDIV_BUILD)/$*
-	verilator $(FDIV_VFLAGS) $(FDIV_DEF_$*) -Mdir $(FDIV_BUILD)/$*/obj $(FDIV_RTL) dv/fdiv/tb_fdiv.sv \
+	verilator $(FDIV_VFLAGS) $(FDIV_DEF_$*) -Mdir $(FDIV_BUILD)/$*/obj $(FDIV_RTL) \
+	  dv/common/bv_tb_unit_env.sv dv/fdiv/tb_fdiv.sv \
 	  >$(FDIV_BUILD)/$*/build.log 2>&1 || \
 	  { tail -30 $(FDIV_BUILD)/$*/build.log; echo "fdiv: 0 passed, 1 failed"; exit 1; }
 

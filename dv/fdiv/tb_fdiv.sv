@@ -1,4 +1,4 @@
-// bv_fdiv testbench: behavioural register file and sequencer permissions
+// bv_fdiv testbench: vectors from the softfloat model against the unit
 module tb_fdiv;
 
   /* verilator lint_off UNUSEDPARAM */
@@ -87,6 +87,7 @@ module tb_fdiv;
   logic [63:0] uop_rdset[MAX_UOPS];
   logic [63:0] uop_wrset[MAX_UOPS];
   logic [4:0] uop_flags[MAX_UOPS];
+  string uop_text[MAX_UOPS];
   int n_uops;
   string group_name;
 
@@ -94,207 +95,51 @@ module tb_fdiv;
   int passed = 0;
   int failed = 0;
   int group_errors;
-  int launched;
-  int completed;
-  int uop_of_tag[16];
-  logic [3:0] head_tag;
-  int live;
-  logic [63:0] pend_rd[16];
-  logic [63:0] pend_wr[16];
-  logic [63:0] written[16];
-  logic live_tag[16];
   int cycle;
-  int launch_wait;
 
-  // Permissions: the rule holds, then a random delay before the bit is given
-  logic [63:0] rd_cond[16];
-  logic [63:0] wr_cond[16];
-  always_comb begin
-    for (int t = 0; t < 16; t++) begin
-      rd_cond[t] = '1;
-      wr_cond[t] = '1;
-      for (int o = 0; o < 16; o++) begin
-        if (live_tag[o] && live_tag[t] && 4'(o - head_tag) < 4'(t - head_tag)) begin
-          rd_cond[t] &= ~pend_wr[o];
-          wr_cond[t] &= ~(pend_wr[o] | pend_rd[o]);
-        end
-      end
-      if (!live_tag[t]) begin
-        rd_cond[t] = '0;
-        wr_cond[t] = '0;
-      end
-    end
-  end
+  // Register file, sequencer and launch
+  bv_tb_unit_env #(
+      .NRD(2),
+      .STAT_W(BV_FFLAGS_W),
+      .MAX_UOPS(MAX_UOPS),
+      .UOP_W(BV_UOP_W),
+      .UNIT("fdiv")
+  ) u_env (
+      .clk(clk),
+      .rst_n(rst_n),
+      .launch_valid(seq_fdiv_valid),
+      .launch_ready(fdiv_ready),
+      .launch_uop(seq_alu_uop),
+      .launch_tag(seq_alu_tag),
+      .seq_rd_ok(seq_rd_ok),
+      .seq_wr_ok(seq_wr_ok),
+      .rd_valid(fdiv_rd_valid),
+      .rd_mask_en(fdiv_rd_mask_en),
+      .rd_slice(fdiv_rd_slice),
+      .rd_tag(fdiv_rd_tag),
+      .rd_mask_idx(fdiv_rd_mask_idx),
+      .vrf_rd_grant(vrf_rd_grant),
+      .vrf_rd_valid(vrf_rd_valid),
+      .vrf_rd_data(vrf_rd_data),
+      .vrf_rd_mask(vrf_rd_mask),
+      .wr_valid(fdiv_wr_valid),
+      .wr_slice(fdiv_wr_slice),
+      .wr_tag(fdiv_wr_tag),
+      .wr_data(fdiv_wr_data),
+      .wr_be(fdiv_wr_be),
+      .vrf_wr_grant(vrf_wr_grant),
+      .rdb_valid(fdiv_rdb_valid),
+      .rdb_tag(fdiv_rdb_tag),
+      .rdb_slices(fdiv_rdb_slices),
+      .wrb_valid(fdiv_wrb_valid),
+      .wrb_tag(fdiv_wrb_tag),
+      .wrb_slices(fdiv_wrb_slices),
+      .cmp_valid(fdiv_cmp_valid),
+      .cmp_tag(fdiv_cmp_tag),
+      .cmp_stat(fdiv_cmp_fflags)
+  );
 
-  always @(posedge clk) begin
-    for (int t = 0; t < 16; t++) begin
-      logic [63:0] rnd_rd;
-      logic [63:0] rnd_wr;
-      rnd_rd = {$urandom, $urandom} & {$urandom, $urandom};
-      rnd_wr = {$urandom, $urandom} & {$urandom, $urandom};
-      seq_rd_ok[t*64+:64] <= rd_cond[t] & (seq_rd_ok[t*64+:64] | rnd_rd);
-      seq_wr_ok[t*64+:64] <= wr_cond[t] & (seq_wr_ok[t*64+:64] | rnd_wr);
-    end
-  end
-
-  // Register file reads: one per bank a cycle, random stalls from other units
-  logic [7:0] bank_blocked;
-  logic [1:0] grant_coin;
-  always @(posedge clk) begin
-    bank_blocked <= 8'($urandom) & 8'($urandom);
-    grant_coin   <= 2'($urandom) | 2'($urandom);
-  end
-
-  always_comb begin
-    logic [7:0] used;
-    logic [3:0] age  [2];
-    used = bank_blocked;
-    vrf_rd_grant = 2'd0;
-    for (int q = 0; q < 2; q++) begin
-      age[q] = fdiv_rd_tag[q*4+:4] - head_tag;
-    end
-    for (int a = 0; a < 16; a++) begin
-      for (int q = 0; q < 2; q++) begin
-        if (fdiv_rd_valid[q] && age[q] == 4'(a) && grant_coin[q] &&
-            !used[fdiv_rd_slice[q*6+:3]]) begin
-          vrf_rd_grant[q] = 1'b1;
-          used[fdiv_rd_slice[q*6+:3]] = 1'b1;
-        end
-      end
-    end
-  end
-
-  logic [  1:0] rd_v1;
-  logic [255:0] rd_d1 [2];
-  logic [ 31:0] rd_m1 [2];
-  always @(posedge clk) begin
-    for (int q = 0; q < 2; q++) begin
-      rd_v1[q] <= rst_n && vrf_rd_grant[q];
-      rd_d1[q] <= vrf[fdiv_rd_slice[q*6+:6]];
-      rd_m1[q] <= fdiv_rd_mask_en[q] ? 32'({vrf[1], vrf[0]} >> fdiv_rd_mask_idx[q*9+:9]) : 32'd0;
-      vrf_rd_valid[q] <= rd_v1[q] && rst_n;
-      vrf_rd_data[q*256+:256] <= rd_d1[q];
-      vrf_rd_mask[q*32+:32] <= rd_m1[q];
-    end
-  end
-
-  // Register file write
-  logic wr_coin;
-  always @(posedge clk) wr_coin <= ($urandom % 4 != 0);
-  assign vrf_wr_grant = fdiv_wr_valid && wr_coin;
-
-  always @(posedge clk) begin
-    if (vrf_wr_grant) begin
-      for (int b = 0; b < 32; b++) begin
-        if (fdiv_wr_be[b]) vrf[fdiv_wr_slice][b*8+:8] <= fdiv_wr_data[b*8+:8];
-      end
-    end
-  end
-
-  // Sequencer bookkeeping and port rules
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (rst_n) begin
-      for (int q = 0; q < 2; q++) begin
-        if (fdiv_rd_valid[q] && !seq_rd_ok[{fdiv_rd_tag[q*4+:4], fdiv_rd_slice[q*6+:6]}]) begin
-          $display("ERROR %s: read without permission", group_name);
-          group_errors++;
-        end
-      end
-      if (fdiv_rd_valid[1] && fdiv_rd_mask_en[1] && !seq_rd_ok[{fdiv_rd_tag[7:4], 6'd0}]) begin
-        $display("ERROR %s: mask read without permission for v0", group_name);
-        group_errors++;
-      end
-      if (fdiv_wr_valid && !seq_wr_ok[{fdiv_wr_tag, fdiv_wr_slice}]) begin
-        $display("ERROR %s: write without permission", group_name);
-        group_errors++;
-      end
-      if (vrf_wr_grant) begin
-        if (written[fdiv_wr_tag][fdiv_wr_slice] || !pend_wr[fdiv_wr_tag][fdiv_wr_slice]) begin
-          $display("ERROR %s: slice %0d written twice or outside the write set by tag %0d",
-                   group_name, fdiv_wr_slice, fdiv_wr_tag);
-          group_errors++;
-        end
-        written[fdiv_wr_tag][fdiv_wr_slice] <= 1'b1;
-      end
-      if (fdiv_rdb_valid) begin
-        if ((fdiv_rdb_slices & ~pend_rd[fdiv_rdb_tag]) != 0) begin
-          $display("ERROR %s: read broadcast of slices %h not pending for tag %0d", group_name,
-                   fdiv_rdb_slices, fdiv_rdb_tag);
-          group_errors++;
-        end
-        pend_rd[fdiv_rdb_tag] <= pend_rd[fdiv_rdb_tag] & ~fdiv_rdb_slices;
-      end
-      if (fdiv_wrb_valid) begin
-        if ((fdiv_wrb_slices & ~pend_wr[fdiv_wrb_tag]) != 0) begin
-          $display("ERROR %s: write broadcast of slices %h not pending for tag %0d", group_name,
-                   fdiv_wrb_slices, fdiv_wrb_tag);
-          group_errors++;
-        end
-        pend_wr[fdiv_wrb_tag] <= pend_wr[fdiv_wrb_tag] & ~fdiv_wrb_slices;
-      end
-      if (fdiv_cmp_valid) begin
-        int u;
-        u = uop_of_tag[fdiv_cmp_tag];
-        if (fdiv_cmp_tag != head_tag || !live_tag[fdiv_cmp_tag]) begin
-          $display("ERROR %s: completion of tag %0d out of order (head %0d)", group_name,
-                   fdiv_cmp_tag, head_tag);
-          group_errors++;
-        end else begin
-          if (fdiv_cmp_fflags != uop_flags[u]) begin
-            $display("ERROR %s: uop %0d fflags %b, expected %b", group_name, u, fdiv_cmp_fflags,
-                     uop_flags[u]);
-            group_errors++;
-          end
-          if (pend_rd[fdiv_cmp_tag] != 0 || (pend_wr[fdiv_cmp_tag] & ~fdiv_wrb_slices) != 0) begin
-            $display("ERROR %s: uop %0d completed with slices %h %h not broadcast", group_name, u,
-                     pend_rd[fdiv_cmp_tag], pend_wr[fdiv_cmp_tag]);
-            group_errors++;
-          end
-        end
-        live_tag[fdiv_cmp_tag] <= 1'b0;
-        pend_rd[fdiv_cmp_tag] <= '0;
-        pend_wr[fdiv_cmp_tag] <= '0;
-        head_tag <= head_tag + 4'd1;
-        completed <= completed + 1;
-      end
-      if (seq_fdiv_valid && fdiv_ready) begin
-        pend_rd[seq_alu_tag] <= uop_rdset[launched];
-        pend_wr[seq_alu_tag] <= uop_wrset[launched];
-        written[seq_alu_tag] <= '0;
-        live_tag[seq_alu_tag] <= 1'b1;
-        uop_of_tag[seq_alu_tag] <= launched;
-        launched <= launched + 1;
-      end
-    end
-  end
-
-  // Launch with random gaps
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      seq_fdiv_valid <= 1'b0;
-      launch_wait <= 0;
-    end else if (seq_fdiv_valid && !fdiv_ready) begin
-      seq_fdiv_valid <= 1'b1;
-    end else begin
-      int next;
-      next = launched + ((seq_fdiv_valid && fdiv_ready) ? 1 : 0);
-      seq_fdiv_valid <= 1'b0;
-      if (launch_wait > 0) begin
-        launch_wait <= launch_wait - 1;
-      end else if (next < n_uops && (live + (seq_fdiv_valid && fdiv_ready ? 1 : 0)) < 16) begin
-        seq_fdiv_valid <= 1'b1;
-        seq_alu_uop <= uops[next];
-        seq_alu_tag <= 4'(head_tag + 4'(live + ((seq_fdiv_valid && fdiv_ready) ? 1 : 0)));
-        if ($urandom % 3 == 0) launch_wait <= $urandom % 6;
-      end
-    end
-  end
-
-  always_comb begin
-    live = 0;
-    for (int t = 0; t < 16; t++) live += live_tag[t] ? 1 : 0;
-  end
+  assign cycle = u_env.cycle;
 
   // Vector file
   int fd;
@@ -364,6 +209,7 @@ module tb_fdiv;
         uop_rdset[n_uops] = rdset;
         uop_wrset[n_uops] = wrset;
         uop_flags[n_uops] = 5'(flags);
+        uop_text[n_uops] = line.substr(0, line.len() - 2);
         n_uops++;
       end else if (line[0] == "X") begin
         return;
@@ -372,44 +218,49 @@ module tb_fdiv;
   endtask
 
   task automatic restart();
-    launched  = 0;
-    completed = 0;
     #1 rst_n = 1'b0;
-    for (int t = 0; t < 16; t++) begin
-      live_tag[t] = 1'b0;
-      pend_rd[t]  = '0;
-      pend_wr[t]  = '0;
+    group_errors += u_env.errors;
+    u_env.begin_group();
+    u_env.group_name = group_name;
+    u_env.random_delays = 1'b1;
+    u_env.n_uops = n_uops;
+    for (int s = 0; s < 64; s++) u_env.vrf[s] = vrf[s];
+    for (int u = 0; u < n_uops; u++) begin
+      u_env.uops[u] = uops[u];
+      u_env.uop_rdset[u] = uop_rdset[u];
+      u_env.uop_wrset[u] = uop_wrset[u];
+      u_env.uop_stat[u] = uop_flags[u];
+      u_env.uop_text[u] = uop_text[u];
     end
-    head_tag = 4'($urandom % 16);
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
   endtask
 
   task automatic run_group();
     int start;
-    logic [255:0] init_vrf[64];
     group_errors = 0;
+    u_env.errors = 0;
     restart();
 
     // Reset while the first micro-op is in the lanes, then run the group from the start
     if (group_name.substr(0, 8) == "reset_mid") begin
-      init_vrf = vrf;
       start = cycle;
-      while (completed == 0 && cycle - start < 150 + int'($urandom % 200)) @(posedge clk);
+      while (u_env.completed == 0 && cycle - start < 150 + int'($urandom % 200)) @(posedge clk);
       restart();
-      vrf = init_vrf;
     end
     start = cycle;
-    while (completed < n_uops && cycle - start < GROUP_CYCLES) @(posedge clk);
+    while (u_env.completed < n_uops && cycle - start < GROUP_CYCLES) @(posedge clk);
     repeat (4) @(posedge clk);
-    if (completed < n_uops) begin
-      $display("ERROR %s: watchdog, %0d of %0d micro-ops completed", group_name, completed, n_uops);
+    group_errors += u_env.errors;
+    if (u_env.completed < n_uops) begin
+      $display("ERROR %s: watchdog, %0d of %0d micro-ops completed", group_name, u_env.completed,
+               n_uops);
       group_errors++;
     end
     for (int s = 0; s < 64; s++) begin
-      if (vrf[s] !== expect_vrf[s]) begin
+      if (u_env.vrf[s] !== expect_vrf[s]) begin
         if (group_errors < 6) begin
-          $display("ERROR %s: slice %0d\n  got    %h\n  expect %h", group_name, s, vrf[s],
+          $display("ERROR %s: slice %0d\n  got    %h\n  expect %h", group_name, s, u_env.vrf[s],
                    expect_vrf[s]);
         end
         group_errors++;
@@ -432,7 +283,6 @@ module tb_fdiv;
   initial begin
     string path;
     bit got;
-    cycle = 0;
     if (!$value$plusargs("vectors=%s", path)) path = "build/fdiv/vectors.txt";
     fd = $fopen(path, "r");
     if (fd == 0) begin

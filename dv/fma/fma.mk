@@ -23,9 +23,10 @@ $(FMA_BUILD)/%/vectors.txt: dv/fma/gen_fma_vectors.py
 	@mkdir -p $(dir $@)
 	python3 dv/fma/gen_fma_vectors.py $@ $(FMA_SEED) $(FMA_GEN_$*)
 
-$(FMA_BUILD)/%/obj/Vtb_fma: $(FMA_RTL) dv/fma/tb_fma.sv
+$(FMA_BUILD)/%/obj/Vtb_fma: $(FMA_RTL) dv/common/bv_tb_unit_env.sv dv/fma/tb_fma.sv
 	@mkdir -p $(FMA_BUILD)/$*
-	verilator $(FMA_VFLAGS) $(FMA_DEF_$*) -Mdir $(FMA_BUILD)/$*/obj $(FMA_RTL) dv/fma/tb_fma.sv \
+	verilator $(FMA_VFLAGS) $(FMA_DEF_$*) -Mdir $(FMA_BUILD)/$*/obj $(FMA_RTL) \
+	  dv/common/bv_tb_unit_env.sv dv/fma/tb_fma.sv \
 	  >$(FMA_BUILD)/$*/build.log 2>&1 || \
 	  { tail -30 $(FMA_BUILD)/$*/build.log; echo "fma: 0 passed, 1 failed"; exit 1; }
 

@@ -9,9 +9,10 @@ IALU_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
 
 .PHONY: test-ialu
 
-$(IALU_BUILD)/obj/Vtb_ialu: $(IALU_RTL) dv/ialu/tb_ialu.sv dv/ialu/tb_ialu_model.svh
+$(IALU_BUILD)/obj/Vtb_ialu: $(IALU_RTL) dv/common/bv_tb_unit_env.sv dv/ialu/tb_ialu.sv dv/ialu/tb_ialu_model.svh
 	@mkdir -p $(IALU_BUILD)
-	verilator $(IALU_VFLAGS) -Mdir $(IALU_BUILD)/obj $(IALU_RTL) dv/ialu/tb_ialu.sv \
+	verilator $(IALU_VFLAGS) -Mdir $(IALU_BUILD)/obj $(IALU_RTL) \
+	  dv/common/bv_tb_unit_env.sv dv/ialu/tb_ialu.sv \
 	  >$(IALU_BUILD)/build.log 2>&1 || \
 	  { tail -30 $(IALU_BUILD)/build.log; echo "ialu: 0 passed, 1 failed"; exit 1; }
 

@@ -9,9 +9,10 @@ IMUL_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
 
 .PHONY: test-imul
 
-$(IMUL_BUILD)/obj/Vtb_imul: $(IMUL_RTL) dv/imul/tb_imul.sv dv/imul/tb_imul_model.svh
+$(IMUL_BUILD)/obj/Vtb_imul: $(IMUL_RTL) dv/common/bv_tb_unit_env.sv dv/imul/tb_imul.sv dv/imul/tb_imul_model.svh
 	@mkdir -p $(IMUL_BUILD)
-	verilator $(IMUL_VFLAGS) -Mdir $(IMUL_BUILD)/obj $(IMUL_RTL) dv/imul/tb_imul.sv \
+	verilator $(IMUL_VFLAGS) -Mdir $(IMUL_BUILD)/obj $(IMUL_RTL) \
+	  dv/common/bv_tb_unit_env.sv dv/imul/tb_imul.sv \
 	  >$(IMUL_BUILD)/build.log 2>&1 || \
 	  { tail -30 $(IMUL_BUILD)/build.log; echo "imul: 0 passed, 1 failed"; exit 1; }
 
