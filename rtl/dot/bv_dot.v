@@ -169,10 +169,23 @@ module bv_dot #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NREQ*COUNT_W-1:0] opq_count_flat;
 
+  // Issue-side fields, kept in the queue entry
+  localparam integer ISS_W = DOT_FMT_W + BV_VREG_IDX_W + BV_VL_W + BV_VSTART_W + 1;
+
+  wire [ISS_W-1:0] iss_data;
+  wire iss_quad;
+  wire [DOT_FMT_W-1:0] iss_fmt;
+  wire [BV_VREG_IDX_W-1:0] iss_vd;
+  wire [BV_VL_W-1:0] iss_vl;
+  wire [BV_VSTART_W-1:0] iss_vstart;
+
+  assign {iss_quad, iss_fmt, iss_vd, iss_vl, iss_vstart} = iss_data;
+
   bv_uop_queue #(
       .NREQ(NREQ),
       .REQ_DEPTH(DEPTH),
       .STEP_W(STEP_W),
+      .DATA_W(ISS_W),
       .MASK_REQ(NREQ)
   ) u_queue (
       .clk(clk),
@@ -189,6 +202,7 @@ module bv_dot #(
       .launch_mask_en(1'b0),
       .launch_v0_set(2'b00),
       .launch_step_first(dec_s0),
+      .launch_data({dec_quad, dec_fmt, uop_vd, uop_vl, uop_vstart}),
       .launch_step_last(dec_sn),
       .seq_rd_ok(seq_rd_ok),
       .rd_valid(dot_rd_valid),
@@ -214,9 +228,19 @@ module bv_dot #(
       .iss_step(i_s),
       .iss_first(i_first),
       .iss_last(i_last),
+      .iss_data(iss_data),
       .entry_valid(q_valid),
       .entry_issued(q_issued)
   );
+
+  // The matrix latch follows the entries at its own pointer
+  reg q_trv[0:1];
+
+  always @(posedge clk) begin
+    if (launch) begin
+      q_trv[q_wr_ptr] <= dec_trv;
+    end
+  end
 
   wire [BV_SLICE_W-1:0] opq_data[0:NREQ-1];
   wire [COUNT_W-1:0] opq_count[0:NREQ-1];
@@ -227,25 +251,6 @@ module bv_dot #(
       assign opq_count[g] = opq_count_flat[g*COUNT_W+:COUNT_W];
     end
   endgenerate
-
-  // Issue-side fields of each entry
-  reg q_trv[0:1];
-  reg q_quad[0:1];
-  reg [DOT_FMT_W-1:0] q_fmt[0:1];
-  reg [BV_VREG_IDX_W-1:0] q_vd[0:1];
-  reg [BV_VL_W-1:0] q_vl[0:1];
-  reg [BV_VSTART_W-1:0] q_vstart[0:1];
-
-  always @(posedge clk) begin
-    if (launch) begin
-      q_trv[q_wr_ptr] <= dec_trv;
-      q_quad[q_wr_ptr] <= dec_quad;
-      q_fmt[q_wr_ptr] <= dec_fmt;
-      q_vd[q_wr_ptr] <= uop_vd;
-      q_vl[q_wr_ptr] <= uop_vl;
-      q_vstart[q_wr_ptr] <= uop_vstart;
-    end
-  end
 
   // Matrix latches, one per queue entry, filled from requester 1 in queue order
   reg [BV_VLEN-1:0] mat[0:1];
@@ -266,7 +271,7 @@ module bv_dot #(
   wire wb_room;
 
   wire i_trv = q_trv[iss_ptr];
-  wire i_quad = q_quad[iss_ptr];
+  wire i_quad = iss_quad;
   wire [6:0] i_base = i_quad ? {i_s, 2'd0} : {1'b0, i_s, 1'b0};
   wire i_write = i_last | (i_quad ? i_s[0] : (i_s[1:0] == 2'd3));
   wire i_ops = (opq_count[REQ_VS2] != 3'd0) &
@@ -283,8 +288,7 @@ module bv_dot #(
   always @(*) begin
     for (j = 0; j < NTREE; j = j + 1) begin
       elem_idx = {3'd0, i_base} + j[BV_VL_W-1:0];
-      i_act[j] = (i_quad || j < 2) && elem_idx >= {1'b0, q_vstart[iss_ptr]} &&
-          elem_idx < q_vl[iss_ptr];
+      i_act[j] = (i_quad || j < 2) && elem_idx >= {1'b0, iss_vstart} && elem_idx < iss_vl;
     end
   end
 
@@ -324,7 +328,7 @@ module bv_dot #(
       end
     end
     if (i_fire) begin
-      fmt_s0 <= q_fmt[iss_ptr];
+      fmt_s0 <= iss_fmt;
     end
   end
 
@@ -356,7 +360,7 @@ module bv_dot #(
   endgenerate
 
   // Result assembly, write buffer, write broadcast and completion
-  wire [BV_SLICE_IDX_W-1:0] i_slice = {q_vd[iss_ptr], 1'b0} + {2'd0, i_base[6:3]};
+  wire [BV_SLICE_IDX_W-1:0] i_slice = {iss_vd, 1'b0} + {2'd0, i_base[6:3]};
   wire [NTREE*RES_W-1:0] res_flat;
   wire [NTREE*BV_FFLAGS_W-1:0] flags_flat;
 

@@ -144,16 +144,15 @@ module bv_fdiv #(
   wire [4:0] dec_kn = dec_kn_full[4:0];
 
   // Micro-op queue and operand requesters
-  wire launch = seq_fdiv_valid & fdiv_ready;
-  wire q_wr_ptr;
   wire i_valid;
-  wire iss_ptr;
   wire [BV_TAG_W-1:0] i_tag;
   wire [STEP_W-1:0] i_k;
   wire i_last;
   wire i_fire;
-  // Only bv_dot follows the entries, and the first step needs no flag here
+  // Only the matrix latch of bv_dot follows the entries, and no first-step flag is needed
   /* verilator lint_off UNUSEDSIGNAL */
+  wire q_wr_ptr;
+  wire iss_ptr;
   wire i_first;
   wire [1:0] entry_valid;
   wire [1:0] entry_issued;
@@ -164,10 +163,42 @@ module bv_fdiv #(
   wire [NREQ*COUNT_W-1:0] opq_count_flat;
   wire [2:0] dec_mask_shift = 3'd5 - {1'b0, uop_sew};
 
+  // Issue-side fields, kept in the queue entry
+  localparam integer ISS_W = BV_UOP_OP_W + BV_SEW_W + BV_RM_W + BV_XLEN + BV_VREG_IDX_W
+      + BV_VL_W + BV_VSTART_W + 4;
+
+  wire [ISS_W-1:0] iss_data;
+  wire [BV_UOP_OP_W-1:0] iss_op;
+  wire [BV_SEW_W-1:0] iss_sew;
+  wire [BV_RM_W-1:0] iss_frm;
+  wire iss_vm;
+  wire iss_vs1_en;
+  wire iss_vs2_en;
+  wire iss_scalar_en;
+  wire [BV_XLEN-1:0] iss_scalar;
+  wire [BV_VREG_IDX_W-1:0] iss_vd;
+  wire [BV_VL_W-1:0] iss_vl;
+  wire [BV_VSTART_W-1:0] iss_vstart;
+
+  assign {
+    iss_op,
+    iss_sew,
+    iss_frm,
+    iss_vm,
+    iss_vs1_en,
+    iss_vs2_en,
+    iss_scalar_en,
+    iss_scalar,
+    iss_vd,
+    iss_vl,
+    iss_vstart
+  } = iss_data;
+
   bv_uop_queue #(
       .NREQ(NREQ),
       .REQ_DEPTH(2),
       .STEP_W(STEP_W),
+      .DATA_W(ISS_W),
       .MASK_REQ(REQ_VS2)
   ) u_queue (
       .clk(clk),
@@ -184,6 +215,19 @@ module bv_fdiv #(
       .launch_mask_en(~uop_vm),
       .launch_v0_set(uop_vm ? 2'd0 : uop_v0_set),
       .launch_step_first(dec_k0),
+      .launch_data({
+        uop_op,
+        uop_sew,
+        uop_frm,
+        uop_vm,
+        uop_vs1_en,
+        uop_vs2_en,
+        uop_scalar_en,
+        dec_scalar,
+        uop_vd,
+        uop_vl,
+        uop_vstart
+      }),
       .launch_step_last(dec_kn),
       .seq_rd_ok(seq_rd_ok),
       .rd_valid(fdiv_rd_valid),
@@ -209,6 +253,7 @@ module bv_fdiv #(
       .iss_step(i_k),
       .iss_first(i_first),
       .iss_last(i_last),
+      .iss_data(iss_data),
       .entry_valid(entry_valid),
       .entry_issued(entry_issued)
   );
@@ -226,35 +271,6 @@ module bv_fdiv #(
     end
   endgenerate
 
-  // Issue-side fields of each entry
-  reg [BV_UOP_OP_W-1:0] q_op[0:1];
-  reg [BV_SEW_W-1:0] q_sew[0:1];
-  reg [BV_RM_W-1:0] q_frm[0:1];
-  reg q_vm[0:1];
-  reg q_vs1_en[0:1];
-  reg q_vs2_en[0:1];
-  reg q_scalar_en[0:1];
-  reg [BV_XLEN-1:0] q_scalar[0:1];
-  reg [BV_VREG_IDX_W-1:0] q_vd[0:1];
-  reg [BV_VL_W-1:0] q_vl[0:1];
-  reg [BV_VSTART_W-1:0] q_vstart[0:1];
-
-  always @(posedge clk) begin
-    if (launch) begin
-      q_op[q_wr_ptr] <= uop_op;
-      q_sew[q_wr_ptr] <= uop_sew;
-      q_frm[q_wr_ptr] <= uop_frm;
-      q_vm[q_wr_ptr] <= uop_vm;
-      q_vs1_en[q_wr_ptr] <= uop_vs1_en;
-      q_vs2_en[q_wr_ptr] <= uop_vs2_en;
-      q_scalar_en[q_wr_ptr] <= uop_scalar_en;
-      q_scalar[q_wr_ptr] <= dec_scalar;
-      q_vd[q_wr_ptr] <= uop_vd;
-      q_vl[q_wr_ptr] <= uop_vl;
-      q_vstart[q_wr_ptr] <= uop_vstart;
-    end
-  end
-
   // Issue of one step
   wire wb_room;
   reg step_busy;
@@ -262,9 +278,9 @@ module bv_fdiv #(
   wire [BV_LANES-1:0] lane_busy;
   wire step_done = step_busy & ~step_new & (lane_busy == {BV_LANES{1'b0}});
 
-  wire [1:0] i_sew = q_sew[iss_ptr];
-  wire need_vs1 = q_vs1_en[iss_ptr];
-  wire need_vs2 = q_vs2_en[iss_ptr];
+  wire [1:0] i_sew = iss_sew;
+  wire need_vs1 = iss_vs1_en;
+  wire need_vs2 = iss_vs2_en;
   assign i_fire = i_valid & (~need_vs1 | (opq_count[REQ_VS1] != 3'd0)) &
       (~need_vs2 | (opq_count[REQ_VS2] != 3'd0)) & (~step_busy | step_done) & wb_room;
 
@@ -292,8 +308,8 @@ module bv_fdiv #(
     i_be = {BV_SLICE_BYTES{1'b0}};
     for (j = 0; j < SLOTS; j = j + 1) begin
       elem_idx = {1'b0, elem_base} + j[9:0];
-      act = (j < n_elem) && (elem_idx >= {1'b0, q_vstart[iss_ptr]}) &&
-          (elem_idx < q_vl[iss_ptr]) && (q_vm[iss_ptr] || opq_mask[REQ_VS2][j]);
+      act = (j < n_elem) && (elem_idx >= {1'b0, iss_vstart}) &&
+          (elem_idx < iss_vl) && (iss_vm || opq_mask[REQ_VS2][j]);
       // Lane l holds slots 0..3 in bits [l*4 +: 4]
       case (i_sew)
         BV_SEW_64: slot_act[{j[1:0], 2'd0}] = slot_act[{j[1:0], 2'd0}] | (act && j < 4);
@@ -310,11 +326,11 @@ module bv_fdiv #(
   end
 
   // Operand routing: DIV is vs2 / (vs1 or scalar), RDIV is scalar / vs2
-  wire i_rdiv = (q_op[iss_ptr] == BV_FDIV_RDIV);
-  wire [BV_SLICE_W-1:0] scalar_slice = {BV_LANES{q_scalar[iss_ptr]}};
+  wire i_rdiv = (iss_op == BV_FDIV_RDIV);
+  wire [BV_SLICE_W-1:0] scalar_slice = {BV_LANES{iss_scalar}};
   wire [BV_SLICE_W-1:0] dividend = i_rdiv ? scalar_slice : opq_data[REQ_VS2];
   wire [BV_SLICE_W-1:0] divisor = i_rdiv ? opq_data[REQ_VS2] :
-      (q_scalar_en[iss_ptr] ? scalar_slice : opq_data[REQ_VS1]);
+      (iss_scalar_en ? scalar_slice : opq_data[REQ_VS1]);
 
   // Step registers
   reg [BV_TAG_W-1:0] step_tag;
@@ -330,7 +346,7 @@ module bv_fdiv #(
   always @(posedge clk) begin
     if (i_fire) begin
       step_tag <= i_tag;
-      step_slice <= {q_vd[iss_ptr], 1'b0} + {1'b0, i_k};
+      step_slice <= {iss_vd, 1'b0} + {1'b0, i_k};
       step_be <= i_be;
       step_last <= i_last;
     end
@@ -366,8 +382,8 @@ module bv_fdiv #(
           .rst_n(rst_n),
           .lane_start(i_fire),
           .lane_fmt(i_sew),
-          .lane_sqrt(q_op[iss_ptr] == BV_FDIV_SQRT),
-          .lane_rm(q_frm[iss_ptr]),
+          .lane_sqrt(iss_op == BV_FDIV_SQRT),
+          .lane_rm(iss_frm),
           .lane_a(dividend[g*BV_LANE_W+:BV_LANE_W]),
           .lane_b(divisor[g*BV_LANE_W+:BV_LANE_W]),
           .lane_act(slot_act[g*LANE_SLOTS+:LANE_SLOTS]),

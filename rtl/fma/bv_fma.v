@@ -194,16 +194,15 @@ module bv_fma #(
   wire [1:0] dec_vs2_lw = dec_vs2_narrow ? dec_lw - 2'd1 : dec_lw;
 
   // Micro-op queue and operand requesters
-  wire launch = seq_fma_valid & fma_ready;
-  wire q_wr_ptr;
   wire i_valid;
-  wire iss_ptr;
   wire [BV_TAG_W-1:0] i_tag;
   wire [STEP_W-1:0] i_k;
   wire i_last;
   wire i_fire;
-  // Only bv_dot follows the entries, and the first step needs no flag here
+  // Only the matrix latch of bv_dot follows the entries, and no first-step flag is needed
   /* verilator lint_off UNUSEDSIGNAL */
+  wire q_wr_ptr;
+  wire iss_ptr;
   wire i_first;
   wire [1:0] entry_valid;
   wire [1:0] entry_issued;
@@ -213,10 +212,58 @@ module bv_fma #(
   wire [NREQ*BV_MASK_BITS_W-1:0] opq_mask_flat;
   wire [NREQ*COUNT_W-1:0] opq_count_flat;
 
+  // Issue-side fields, kept in the queue entry
+  localparam integer ISS_W = FMA_CTL_W + 2 + 2 + FMA_FMT_W + BV_XLEN + BV_VREG_IDX_W + BV_VL_W
+      + BV_VSTART_W + 11;
+
+  wire [ISS_W-1:0] iss_data;
+  wire [FMA_CTL_W-1:0] iss_ctl;
+  wire iss_src_a_vs2;
+  wire [1:0] iss_src_b;
+  wire [1:0] iss_src_c;
+  wire [FMA_FMT_W-1:0] iss_lw;
+  wire iss_vs1_narrow;
+  wire iss_vs2_narrow;
+  wire iss_narrow_out;
+  wire iss_cmp;
+  wire iss_merge;
+  wire iss_vm;
+  wire iss_vs1_en;
+  wire iss_vs2_en;
+  wire iss_vd_rd;
+  wire iss_scalar_en;
+  wire [BV_XLEN-1:0] iss_scalar;
+  wire [BV_VREG_IDX_W-1:0] iss_vd;
+  wire [BV_VL_W-1:0] iss_vl;
+  wire [BV_VSTART_W-1:0] iss_vstart;
+
+  assign {
+    iss_ctl,
+    iss_src_a_vs2,
+    iss_src_b,
+    iss_src_c,
+    iss_lw,
+    iss_vs1_narrow,
+    iss_vs2_narrow,
+    iss_narrow_out,
+    iss_cmp,
+    iss_merge,
+    iss_vm,
+    iss_vs1_en,
+    iss_vs2_en,
+    iss_vd_rd,
+    iss_scalar_en,
+    iss_scalar,
+    iss_vd,
+    iss_vl,
+    iss_vstart
+  } = iss_data;
+
   bv_uop_queue #(
       .NREQ(NREQ),
       .REQ_DEPTH(6),
       .STEP_W(STEP_W),
+      .DATA_W(ISS_W),
       .MASK_REQ(REQ_VS2)
   ) u_queue (
       .clk(clk),
@@ -235,6 +282,27 @@ module bv_fma #(
       .launch_mask_en(~uop_vm),
       .launch_v0_set(uop_vm ? 2'd0 : uop_v0_set),
       .launch_step_first(dec_k0),
+      .launch_data({
+        dec_ctl,
+        dec_src_a_vs2,
+        dec_src_b,
+        dec_src_c,
+        dec_lw,
+        dec_vs1_narrow,
+        dec_vs2_narrow,
+        dec_narrow_out,
+        dec_cmp,
+        dec_merge,
+        uop_vm,
+        uop_vs1_en,
+        uop_vs2_en,
+        uop_vd_rd,
+        uop_scalar_en,
+        dec_scalar,
+        uop_vd,
+        uop_vl,
+        uop_vstart
+      }),
       .launch_step_last(dec_kn),
       .seq_rd_ok(seq_rd_ok),
       .rd_valid(fma_rd_valid),
@@ -260,6 +328,7 @@ module bv_fma #(
       .iss_step(i_k),
       .iss_first(i_first),
       .iss_last(i_last),
+      .iss_data(iss_data),
       .entry_valid(entry_valid),
       .entry_issued(entry_issued)
   );
@@ -277,70 +346,25 @@ module bv_fma #(
     end
   endgenerate
 
-  // Issue-side fields of each entry
-  reg [FMA_CTL_W-1:0] q_ctl[0:1];
-  reg q_src_a_vs2[0:1];
-  reg [1:0] q_src_b[0:1];
-  reg [1:0] q_src_c[0:1];
-  reg [FMA_FMT_W-1:0] q_lw[0:1];
-  reg q_vs1_narrow[0:1];
-  reg q_vs2_narrow[0:1];
-  reg q_narrow_out[0:1];
-  reg q_cmp[0:1];
-  reg q_merge[0:1];
-  reg q_vm[0:1];
-  reg q_vs1_en[0:1];
-  reg q_vs2_en[0:1];
-  reg q_vd_rd[0:1];
-  reg q_scalar_en[0:1];
-  reg [BV_XLEN-1:0] q_scalar[0:1];
-  reg [BV_VREG_IDX_W-1:0] q_vd[0:1];
-  reg [BV_VL_W-1:0] q_vl[0:1];
-  reg [BV_VSTART_W-1:0] q_vstart[0:1];
-
-  always @(posedge clk) begin
-    if (launch) begin
-      q_ctl[q_wr_ptr] <= dec_ctl;
-      q_src_a_vs2[q_wr_ptr] <= dec_src_a_vs2;
-      q_src_b[q_wr_ptr] <= dec_src_b;
-      q_src_c[q_wr_ptr] <= dec_src_c;
-      q_lw[q_wr_ptr] <= dec_lw;
-      q_vs1_narrow[q_wr_ptr] <= dec_vs1_narrow;
-      q_vs2_narrow[q_wr_ptr] <= dec_vs2_narrow;
-      q_narrow_out[q_wr_ptr] <= dec_narrow_out;
-      q_cmp[q_wr_ptr] <= dec_cmp;
-      q_merge[q_wr_ptr] <= dec_merge;
-      q_vm[q_wr_ptr] <= uop_vm;
-      q_vs1_en[q_wr_ptr] <= uop_vs1_en;
-      q_vs2_en[q_wr_ptr] <= uop_vs2_en;
-      q_vd_rd[q_wr_ptr] <= uop_vd_rd;
-      q_scalar_en[q_wr_ptr] <= uop_scalar_en;
-      q_scalar[q_wr_ptr] <= dec_scalar;
-      q_vd[q_wr_ptr] <= uop_vd;
-      q_vl[q_wr_ptr] <= uop_vl;
-      q_vstart[q_wr_ptr] <= uop_vstart;
-    end
-  end
-
   // Issue stage
   reg [2:0] cmp_old_pend;
   wire wb_room;
 
   wire i_half = i_k[0];
-  wire [FMA_FMT_W-1:0] i_lw = q_lw[iss_ptr];
-  wire i_cmp = q_cmp[iss_ptr];
-  wire i_nout = q_narrow_out[iss_ptr];
+  wire [FMA_FMT_W-1:0] i_lw = iss_lw;
+  wire i_cmp = iss_cmp;
+  wire i_nout = iss_narrow_out;
   wire i_write = i_cmp ? i_last : (i_nout ? (i_half | i_last) : 1'b1);
-  wire need_vs1 = q_vs1_en[iss_ptr];
-  wire need_vs2 = q_vs2_en[iss_ptr];
-  wire need_vd = q_vd_rd[iss_ptr] & ~i_cmp;
+  wire need_vs1 = iss_vs1_en;
+  wire need_vs2 = iss_vs2_en;
+  wire need_vd = iss_vd_rd & ~i_cmp;
   wire vd_ok = i_cmp ? (~i_last | ({1'b0, opq_count[REQ_VD]} > {1'b0, cmp_old_pend})) :
       (~need_vd | (opq_count[REQ_VD] != 3'd0 && cmp_old_pend == 3'd0));
   assign i_fire = i_valid & (~need_vs1 | (opq_count[REQ_VS1] != 3'd0)) &
       (~need_vs2 | (opq_count[REQ_VS2] != 3'd0)) & vd_ok & (~i_write | wb_room);
 
-  assign opq_pop[REQ_VS1] = i_fire & need_vs1 & (~q_vs1_narrow[iss_ptr] | i_half | i_last);
-  assign opq_pop[REQ_VS2] = i_fire & need_vs2 & (~q_vs2_narrow[iss_ptr] | i_half | i_last);
+  assign opq_pop[REQ_VS1] = i_fire & need_vs1 & (~iss_vs1_narrow | i_half | i_last);
+  assign opq_pop[REQ_VS2] = i_fire & need_vs2 & (~iss_vs2_narrow | i_half | i_last);
 
   // Element activity from v0, vstart and vl
   reg [SLOTS-1:0] elem_act;
@@ -364,7 +388,7 @@ module bv_fma #(
     n_elem = 5'd16 >> (i_lw - 2'd1);
     ebytes = i_nout ? 5'd1 << (i_lw - 2'd1) : 5'd1 << i_lw;
     i_mask_bits = opq_mask[REQ_VS2];
-    if (q_vs2_narrow[iss_ptr] && i_half) begin
+    if (iss_vs2_narrow && i_half) begin
       i_mask_bits = i_mask_bits >> n_elem;
     end
     cmp_base = {i_k, 4'd0} >> (i_lw - 2'd1);
@@ -375,9 +399,9 @@ module bv_fma #(
     i_be = {BV_SLICE_BYTES{1'b0}};
     for (j = 0; j < SLOTS; j = j + 1) begin
       elem_idx = {1'b0, cmp_base} + j[9:0];
-      if (j < n_elem && elem_idx >= {1'b0, q_vstart[iss_ptr]} && elem_idx < q_vl[iss_ptr]) begin
-        elem_sel[j] = q_vm[iss_ptr] | i_mask_bits[j];
-        elem_act[j] = q_merge[iss_ptr] | elem_sel[j];
+      if (j < n_elem && elem_idx >= {1'b0, iss_vstart} && elem_idx < iss_vl) begin
+        elem_sel[j] = iss_vm | i_mask_bits[j];
+        elem_act[j] = iss_merge | elem_sel[j];
       end
       // Lane slot of element j
       case (i_lw)
@@ -418,17 +442,17 @@ module bv_fma #(
 
   bv_fma_route u_route_vs1 (
       .slice(opq_data[REQ_VS1]),
-      .narrow(q_vs1_narrow[iss_ptr]),
+      .narrow(iss_vs1_narrow),
       .half(i_half),
       .lw(i_lw),
-      .scalar_en(q_scalar_en[iss_ptr]),
-      .scalar(q_scalar[iss_ptr]),
+      .scalar_en(iss_scalar_en),
+      .scalar(iss_scalar),
       .lanes(route_vs1)
   );
 
   bv_fma_route u_route_vs2 (
       .slice(opq_data[REQ_VS2]),
-      .narrow(q_vs2_narrow[iss_ptr]),
+      .narrow(iss_vs2_narrow),
       .half(i_half),
       .lw(i_lw),
       .scalar_en(1'b0),
@@ -462,10 +486,10 @@ module bv_fma #(
 
   always @(posedge clk) begin
     if (i_fire) begin
-      opa_s0 <= q_src_a_vs2[iss_ptr] ? route_vs2 : route_vs1;
-      opb_s0 <= pick(q_src_b[iss_ptr], route_vs1, route_vs2, route_vd);
-      opc_s0 <= pick(q_src_c[iss_ptr], route_vs1, route_vs2, route_vd);
-      ctl_s0 <= q_ctl[iss_ptr];
+      opa_s0 <= iss_src_a_vs2 ? route_vs2 : route_vs1;
+      opb_s0 <= pick(iss_src_b, route_vs1, route_vs2, route_vd);
+      opc_s0 <= pick(iss_src_c, route_vs1, route_vs2, route_vd);
+      ctl_s0 <= iss_ctl;
       sel_s0 <= slot_sel;
     end
   end
@@ -518,7 +542,7 @@ module bv_fma #(
   localparam integer META_W = M_VALID_BIT + 1;
 
   reg [META_W-1:0] meta[0:PIPE_DEPTH-1];
-  wire [BV_SLICE_IDX_W-1:0] i_slice = {q_vd[iss_ptr], 1'b0} +
+  wire [BV_SLICE_IDX_W-1:0] i_slice = {iss_vd, 1'b0} +
       (i_cmp ? 6'd0 : (i_nout ? {2'd0, i_k[4:1]} : {1'b0, i_k}));
   wire [META_W-1:0] meta_in = {
     i_fire, i_tag, i_slice, i_be, i_write, i_last, i_nout, i_half, i_cmp, cmp_base, i_lw, elem_act

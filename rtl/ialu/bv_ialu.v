@@ -56,6 +56,7 @@ module bv_ialu #(
   localparam integer WBUF_DEPTH = 8;
   localparam integer STEP_W = 4;
   localparam integer COUNT_W = 3;
+  localparam integer ELEM_OFF_W = 5;
   localparam integer LANE_BYTES = BV_LANE_W / 8;
   localparam integer MASK_PAD = BV_SLICE_W - BV_SLICE_BYTES;
 
@@ -186,17 +187,16 @@ module bv_ialu #(
   wire [1:0] dec_v0_set = uop_vm ? 2'd0 : {dec_vl_last[8], ~uop_vstart[8]};
 
   // Micro-op queue and operand requesters
-  wire launch = seq_ialu_valid & ialu_ready;
-  wire q_wr_ptr;
   wire i_valid;
-  wire iss_ptr;
   wire [BV_TAG_W-1:0] i_tag;
   wire [STEP_W-1:0] i_k;
   wire i_first;
   wire i_last;
   wire i_fire;
-  // Only bv_dot follows the entries
+  // Only the matrix latch of bv_dot follows the entries
   /* verilator lint_off UNUSEDSIGNAL */
+  wire q_wr_ptr;
+  wire iss_ptr;
   wire [1:0] entry_valid;
   wire [1:0] entry_issued;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -205,10 +205,54 @@ module bv_ialu #(
   wire [NREQ*BV_MASK_BITS_W-1:0] opq_mask_flat;
   wire [NREQ*COUNT_W-1:0] opq_count_flat;
 
+  // Issue-side fields, kept in the queue entry
+  localparam integer ISS_W = IALU_CTL_W + BV_SEW_W + 2 + BV_XLEN + BV_VREG_IDX_W
+      + 2 * ELEM_OFF_W + 10;
+
+  wire [ISS_W-1:0] iss_data;
+  wire [IALU_CTL_W-1:0] iss_ctl;
+  wire [BV_SEW_W-1:0] iss_lw;
+  wire [1:0] iss_ratio_a;
+  wire iss_ratio_b;
+  wire iss_sgn_a;
+  wire iss_sgn_b;
+  wire iss_narrow;
+  wire iss_mask_dst;
+  wire iss_v0_data;
+  wire iss_vm;
+  wire iss_vs1_en;
+  wire iss_vs2_en;
+  wire iss_scalar_en;
+  wire [BV_XLEN-1:0] iss_scalar;
+  wire [BV_VREG_IDX_W-1:0] iss_vd;
+  wire [ELEM_OFF_W-1:0] iss_vl_last;
+  wire [ELEM_OFF_W-1:0] iss_vstart;
+
+  assign {
+    iss_ctl,
+    iss_lw,
+    iss_ratio_a,
+    iss_ratio_b,
+    iss_sgn_a,
+    iss_sgn_b,
+    iss_narrow,
+    iss_mask_dst,
+    iss_v0_data,
+    iss_vm,
+    iss_vs1_en,
+    iss_vs2_en,
+    iss_scalar_en,
+    iss_scalar,
+    iss_vd,
+    iss_vl_last,
+    iss_vstart
+  } = iss_data;
+
   bv_uop_queue #(
       .NREQ(NREQ),
       .REQ_DEPTH(6),
       .STEP_W(STEP_W),
+      .DATA_W(ISS_W),
       .MASK_REQ(REQ_VS2)
   ) u_queue (
       .clk(clk),
@@ -225,6 +269,25 @@ module bv_ialu #(
       .launch_mask_en(~uop_vm),
       .launch_v0_set(dec_v0_set),
       .launch_step_first(dec_k0),
+      .launch_data({
+        dec_ctl,
+        dec_lw,
+        dec_ratio_a,
+        dec_ratio_b,
+        dec_sgn_a,
+        dec_sgn_b,
+        dec_narrow,
+        dec_mask_dst,
+        dec_v0_data,
+        uop_vm,
+        uop_vs1_en,
+        uop_vs2_en,
+        uop_scalar_en,
+        dec_scalar,
+        uop_vd,
+        dec_vl_last[ELEM_OFF_W-1:0],
+        uop_vstart[ELEM_OFF_W-1:0]
+      }),
       .launch_step_last(dec_kn),
       .seq_rd_ok(seq_rd_ok),
       .rd_valid(ialu_rd_valid),
@@ -250,6 +313,7 @@ module bv_ialu #(
       .iss_step(i_k),
       .iss_first(i_first),
       .iss_last(i_last),
+      .iss_data(iss_data),
       .entry_valid(entry_valid),
       .entry_issued(entry_issued)
   );
@@ -267,64 +331,23 @@ module bv_ialu #(
     end
   endgenerate
 
-  // Issue-side fields of each entry
-  reg [IALU_CTL_W-1:0] q_ctl[0:1];
-  reg [BV_SEW_W-1:0] q_lw[0:1];
-  reg [1:0] q_ratio_a[0:1];
-  reg q_ratio_b[0:1];
-  reg q_sgn_a[0:1];
-  reg q_sgn_b[0:1];
-  reg q_narrow[0:1];
-  reg q_mask_dst[0:1];
-  reg q_v0_data[0:1];
-  reg q_vm[0:1];
-  reg q_vs1_en[0:1];
-  reg q_vs2_en[0:1];
-  reg q_scalar_en[0:1];
-  reg [BV_XLEN-1:0] q_scalar[0:1];
-  reg [BV_VREG_IDX_W-1:0] q_vd[0:1];
-  reg [BV_VL_W-1:0] q_vl_last[0:1];
-  reg [BV_VSTART_W-1:0] q_vstart[0:1];
-
-  always @(posedge clk) begin
-    if (launch) begin
-      q_ctl[q_wr_ptr] <= dec_ctl;
-      q_lw[q_wr_ptr] <= dec_lw;
-      q_ratio_a[q_wr_ptr] <= dec_ratio_a;
-      q_ratio_b[q_wr_ptr] <= dec_ratio_b;
-      q_sgn_a[q_wr_ptr] <= dec_sgn_a;
-      q_sgn_b[q_wr_ptr] <= dec_sgn_b;
-      q_narrow[q_wr_ptr] <= dec_narrow;
-      q_mask_dst[q_wr_ptr] <= dec_mask_dst;
-      q_v0_data[q_wr_ptr] <= dec_v0_data;
-      q_vm[q_wr_ptr] <= uop_vm;
-      q_vs1_en[q_wr_ptr] <= uop_vs1_en;
-      q_vs2_en[q_wr_ptr] <= uop_vs2_en;
-      q_scalar_en[q_wr_ptr] <= uop_scalar_en;
-      q_scalar[q_wr_ptr] <= dec_scalar;
-      q_vd[q_wr_ptr] <= uop_vd;
-      q_vl_last[q_wr_ptr] <= dec_vl_last;
-      q_vstart[q_wr_ptr] <= uop_vstart;
-    end
-  end
-
   // Issue stage
   reg [2:0] mwr_pend;
   wire wb_room;
 
-  wire [1:0] i_lw = q_lw[iss_ptr];
-  wire [1:0] i_ratio_a = q_ratio_a[iss_ptr];
-  wire i_ratio_b = q_ratio_b[iss_ptr];
-  wire i_narrow = q_narrow[iss_ptr];
-  wire i_mask = q_mask_dst[iss_ptr];
+  wire [1:0] i_lw = iss_lw;
+  wire [1:0] i_ratio_a = iss_ratio_a;
+  wire i_ratio_b = iss_ratio_b;
+  wire i_narrow = iss_narrow;
+  wire i_mask = iss_mask_dst;
   wire [2:0] i_amask = (3'd1 << i_ratio_a) - 3'd1;
   wire [2:0] i_part_a = i_k[2:0] & i_amask;
   wire i_part_b = i_k[0] & i_ratio_b;
   wire [8:0] i_ebase = {5'd0, i_k} << (3'd5 - {1'b0, i_lw});
   wire i_mask_wr = i_last | (i_lw == BV_SEW_8 && i_k == 4'd7);
   wire i_write = i_mask ? i_mask_wr : (i_narrow ? (i_k[0] | i_last) : 1'b1);
-  wire need_vs1 = q_vs1_en[iss_ptr];
-  wire need_vs2 = q_vs2_en[iss_ptr];
+  wire need_vs1 = iss_vs1_en;
+  wire need_vs2 = iss_vs2_en;
   wire vd_ok = ~(i_mask & i_mask_wr) | (opq_count[REQ_VD] > mwr_pend);
   assign i_fire = i_valid & (~need_vs1 | (opq_count[REQ_VS1] != 3'd0)) &
       (~need_vs2 | (opq_count[REQ_VS2] != 3'd0)) & vd_ok & (~i_write | wb_room);
@@ -334,8 +357,8 @@ module bv_ialu #(
 
   // Element activity from v0, vstart and vl
   wire [4:0] i_nmask = 5'd31 >> i_lw;
-  wire [4:0] i_lo = i_first ? (q_vstart[iss_ptr][4:0] & i_nmask) : 5'd0;
-  wire [4:0] i_hi = i_last ? (q_vl_last[iss_ptr][4:0] & i_nmask) : i_nmask;
+  wire [4:0] i_lo = i_first ? (iss_vstart & i_nmask) : 5'd0;
+  wire [4:0] i_hi = i_last ? (iss_vl_last & i_nmask) : i_nmask;
   wire [BV_MASK_BITS_W-1:0] i_mbits =
       opq_mask[REQ_VS2] >> ({2'd0, i_part_a} << (3'd5 - {1'b0, i_lw}));
   reg [BV_SLICE_BYTES-1:0] i_wen;
@@ -347,8 +370,7 @@ module bv_ialu #(
     integer j;
     reg [4:0] elem;
     for (j = 0; j < BV_SLICE_BYTES; j = j + 1) begin
-      i_wen[j] = (j[4:0] >= i_lo) && (j[4:0] <= i_hi) &&
-          (q_v0_data[iss_ptr] | q_vm[iss_ptr] | i_mbits[j]);
+      i_wen[j] = (j[4:0] >= i_lo) && (j[4:0] <= i_hi) && (iss_v0_data | iss_vm | i_mbits[j]);
     end
     for (j = 0; j < BV_SLICE_BYTES; j = j + 1) begin
       elem = j[4:0] >> i_lw;
@@ -372,7 +394,7 @@ module bv_ialu #(
       .ratio(i_ratio_a),
       .part(i_part_a),
       .lw(i_lw),
-      .sgn(q_sgn_a[iss_ptr]),
+      .sgn(iss_sgn_a),
       .lanes(route_a)
   );
 
@@ -381,7 +403,7 @@ module bv_ialu #(
       .ratio({1'b0, i_ratio_b}),
       .part({2'd0, i_part_b}),
       .lw(i_lw),
-      .sgn(q_sgn_b[iss_ptr]),
+      .sgn(iss_sgn_b),
       .lanes(route_b)
   );
 
@@ -394,7 +416,7 @@ module bv_ialu #(
   always @(posedge clk) begin
     if (i_fire) begin
       opa_s1  <= route_a;
-      opb_s1  <= q_scalar_en[iss_ptr] ? {BV_LANES{q_scalar[iss_ptr]}} : route_b;
+      opb_s1  <= iss_scalar_en ? {BV_LANES{iss_scalar}} : route_b;
       vbit_s1 <= i_vbit_b;
     end
   end
@@ -403,7 +425,7 @@ module bv_ialu #(
     if (!rst_n) begin
       ctl_s1 <= {IALU_CTL_W{1'b0}};
     end else if (i_fire) begin
-      ctl_s1 <= q_ctl[iss_ptr];
+      ctl_s1 <= iss_ctl;
     end
   end
 
@@ -446,7 +468,7 @@ module bv_ialu #(
   localparam integer META_W = M_VALID_BIT + 1;
 
   reg [META_W-1:0] meta[0:PIPE_DEPTH-1];
-  wire [BV_SLICE_IDX_W-1:0] i_slice = {q_vd[iss_ptr], 1'b0} + (i_mask ? {5'd0, i_ebase[8]} :
+  wire [BV_SLICE_IDX_W-1:0] i_slice = {iss_vd, 1'b0} + (i_mask ? {5'd0, i_ebase[8]} :
       (i_narrow ? {3'd0, i_k[3:1]} : {2'd0, i_k}));
   wire [META_W-1:0] meta_in = {
     i_fire,

@@ -57,6 +57,7 @@ module bv_imul #(
   localparam integer PIPE_DEPTH = 7;
   localparam integer STEP_W = 4;
   localparam integer COUNT_W = 3;
+  localparam integer ELEM_OFF_W = 5;
   localparam integer LANE_BYTES = BV_LANE_W / 8;
 
   input wire clk;
@@ -174,17 +175,16 @@ module bv_imul #(
   wire [1:0] dec_v0_set = uop_vm ? 2'd0 : {dec_vl_last[8], ~uop_vstart[8]};
 
   // Micro-op queue and operand requesters
-  wire launch = seq_imul_valid & imul_ready;
-  wire q_wr_ptr;
   wire i_valid;
-  wire iss_ptr;
   wire [BV_TAG_W-1:0] i_tag;
   wire [STEP_W-1:0] i_k;
   wire i_first;
   wire i_last;
   wire i_fire;
-  // Only bv_dot follows the entries
+  // Only the matrix latch of bv_dot follows the entries
   /* verilator lint_off UNUSEDSIGNAL */
+  wire q_wr_ptr;
+  wire iss_ptr;
   wire [1:0] entry_valid;
   wire [1:0] entry_issued;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -193,10 +193,66 @@ module bv_imul #(
   wire [NREQ*BV_MASK_BITS_W-1:0] opq_mask_flat;
   wire [NREQ*COUNT_W-1:0] opq_count_flat;
 
+  // Issue-side fields, kept in the queue entry
+  localparam integer ISS_W = BV_SEW_W + BV_SEW_W + BV_XLEN + BV_VXRM_W + BV_VREG_IDX_W
+      + 2 * ELEM_OFF_W + 16;
+
+  wire [ISS_W-1:0] iss_data;
+  wire [BV_SEW_W-1:0] iss_sew;
+  wire [BV_SEW_W-1:0] iss_lw;
+  wire iss_wide;
+  wire iss_sgn_a;
+  wire iss_sgn_b;
+  wire iss_high;
+  wire iss_smul;
+  wire iss_neg;
+  wire iss_acc;
+  wire iss_swap;
+  wire iss_div;
+  wire iss_div_sgn;
+  wire iss_div_rem;
+  wire iss_vm;
+  wire iss_vs1_en;
+  wire iss_vs2_en;
+  wire iss_vd_rd;
+  wire iss_scalar_en;
+  wire [BV_XLEN-1:0] iss_scalar;
+  wire [BV_VXRM_W-1:0] iss_vxrm;
+  wire [BV_VREG_IDX_W-1:0] iss_vd;
+  wire [ELEM_OFF_W-1:0] iss_vl_last;
+  wire [ELEM_OFF_W-1:0] iss_vstart;
+
+  assign {
+    iss_sew,
+    iss_lw,
+    iss_wide,
+    iss_sgn_a,
+    iss_sgn_b,
+    iss_high,
+    iss_smul,
+    iss_neg,
+    iss_acc,
+    iss_swap,
+    iss_div,
+    iss_div_sgn,
+    iss_div_rem,
+    iss_vm,
+    iss_vs1_en,
+    iss_vs2_en,
+    iss_vd_rd,
+    iss_scalar_en,
+    iss_scalar,
+    iss_vxrm,
+    iss_vd,
+    iss_vl_last,
+    iss_vstart
+  } = iss_data;
+
   bv_uop_queue #(
       .NREQ(NREQ),
       .REQ_DEPTH(6),
       .STEP_W(STEP_W),
+      .DATA_W(ISS_W),
       .MASK_REQ(REQ_VS2)
   ) u_queue (
       .clk(clk),
@@ -213,6 +269,31 @@ module bv_imul #(
       .launch_mask_en(~uop_vm),
       .launch_v0_set(dec_v0_set),
       .launch_step_first(dec_k0),
+      .launch_data({
+        uop_sew,
+        dec_lw,
+        uop_wide,
+        dec_sgn_a,
+        dec_sgn_b,
+        dec_high,
+        dec_smul,
+        dec_neg,
+        dec_acc,
+        dec_swap,
+        dec_div,
+        dec_div_sgn,
+        dec_div_rem,
+        uop_vm,
+        uop_vs1_en,
+        uop_vs2_en,
+        uop_vd_rd,
+        uop_scalar_en,
+        dec_scalar,
+        uop_vxrm,
+        uop_vd,
+        dec_vl_last[ELEM_OFF_W-1:0],
+        uop_vstart[ELEM_OFF_W-1:0]
+      }),
       .launch_step_last(dec_kn),
       .seq_rd_ok(seq_rd_ok),
       .rd_valid(imul_rd_valid),
@@ -238,6 +319,7 @@ module bv_imul #(
       .iss_step(i_k),
       .iss_first(i_first),
       .iss_last(i_last),
+      .iss_data(iss_data),
       .entry_valid(entry_valid),
       .entry_issued(entry_issued)
   );
@@ -255,70 +337,17 @@ module bv_imul #(
     end
   endgenerate
 
-  // Issue-side fields of each entry
-  reg [BV_SEW_W-1:0] q_sew[0:1];
-  reg [BV_SEW_W-1:0] q_lw[0:1];
-  reg q_wide[0:1];
-  reg q_sgn_a[0:1];
-  reg q_sgn_b[0:1];
-  reg q_high[0:1];
-  reg q_smul[0:1];
-  reg q_neg[0:1];
-  reg q_acc[0:1];
-  reg q_swap[0:1];
-  reg q_div[0:1];
-  reg q_div_sgn[0:1];
-  reg q_div_rem[0:1];
-  reg q_vm[0:1];
-  reg q_vs1_en[0:1];
-  reg q_vs2_en[0:1];
-  reg q_vd_rd[0:1];
-  reg q_scalar_en[0:1];
-  reg [BV_XLEN-1:0] q_scalar[0:1];
-  reg [BV_VXRM_W-1:0] q_vxrm[0:1];
-  reg [BV_VREG_IDX_W-1:0] q_vd[0:1];
-  reg [BV_VL_W-1:0] q_vl_last[0:1];
-  reg [BV_VSTART_W-1:0] q_vstart[0:1];
-
-  always @(posedge clk) begin
-    if (launch) begin
-      q_sew[q_wr_ptr] <= uop_sew;
-      q_lw[q_wr_ptr] <= dec_lw;
-      q_wide[q_wr_ptr] <= uop_wide;
-      q_sgn_a[q_wr_ptr] <= dec_sgn_a;
-      q_sgn_b[q_wr_ptr] <= dec_sgn_b;
-      q_high[q_wr_ptr] <= dec_high;
-      q_smul[q_wr_ptr] <= dec_smul;
-      q_neg[q_wr_ptr] <= dec_neg;
-      q_acc[q_wr_ptr] <= dec_acc;
-      q_swap[q_wr_ptr] <= dec_swap;
-      q_div[q_wr_ptr] <= dec_div;
-      q_div_sgn[q_wr_ptr] <= dec_div_sgn;
-      q_div_rem[q_wr_ptr] <= dec_div_rem;
-      q_vm[q_wr_ptr] <= uop_vm;
-      q_vs1_en[q_wr_ptr] <= uop_vs1_en;
-      q_vs2_en[q_wr_ptr] <= uop_vs2_en;
-      q_vd_rd[q_wr_ptr] <= uop_vd_rd;
-      q_scalar_en[q_wr_ptr] <= uop_scalar_en;
-      q_scalar[q_wr_ptr] <= dec_scalar;
-      q_vxrm[q_wr_ptr] <= uop_vxrm;
-      q_vd[q_wr_ptr] <= uop_vd;
-      q_vl_last[q_wr_ptr] <= dec_vl_last;
-      q_vstart[q_wr_ptr] <= uop_vstart;
-    end
-  end
-
   // Issue stage
   reg div_busy;
   wire wb_room;
 
-  wire [1:0] i_lw = q_lw[iss_ptr];
-  wire i_wide = q_wide[iss_ptr];
+  wire [1:0] i_lw = iss_lw;
+  wire i_wide = iss_wide;
   wire i_part = i_wide & i_k[0];
   wire i_src_pop = ~i_wide | i_k[0] | i_last;
-  wire need_vs1 = q_vs1_en[iss_ptr];
-  wire need_vs2 = q_vs2_en[iss_ptr];
-  wire need_vd = q_vd_rd[iss_ptr];
+  wire need_vs1 = iss_vs1_en;
+  wire need_vs2 = iss_vs2_en;
+  wire need_vd = iss_vd_rd;
   assign i_fire = i_valid & ~div_busy & wb_room &
       (~need_vs1 | (opq_count[REQ_VS1] != 3'd0)) & (~need_vs2 | (opq_count[REQ_VS2] != 3'd0)) &
       (~need_vd | (opq_count[REQ_VD] != 3'd0));
@@ -329,8 +358,8 @@ module bv_imul #(
 
   // Element activity from v0, vstart and vl
   wire [4:0] i_nmask = 5'd31 >> i_lw;
-  wire [4:0] i_lo = i_first ? (q_vstart[iss_ptr][4:0] & i_nmask) : 5'd0;
-  wire [4:0] i_hi = i_last ? (q_vl_last[iss_ptr][4:0] & i_nmask) : i_nmask;
+  wire [4:0] i_lo = i_first ? (iss_vstart & i_nmask) : 5'd0;
+  wire [4:0] i_hi = i_last ? (iss_vl_last & i_nmask) : i_nmask;
   wire [BV_MASK_BITS_W-1:0] i_mbits =
       opq_mask[REQ_VS2] >> ({4'd0, i_part} << (3'd5 - {1'b0, i_lw}));
   reg [BV_SLICE_BYTES-1:0] i_be;
@@ -340,7 +369,7 @@ module bv_imul #(
     reg [4:0] elem;
     for (j = 0; j < BV_SLICE_BYTES; j = j + 1) begin
       elem = j[4:0] >> i_lw;
-      i_be[j] = (elem >= i_lo) && (elem <= i_hi) && (q_vm[iss_ptr] | i_mbits[elem]);
+      i_be[j] = (elem >= i_lo) && (elem <= i_hi) && (iss_vm | i_mbits[elem]);
     end
   end
 
@@ -352,8 +381,8 @@ module bv_imul #(
       .slice(opq_data[REQ_VS1]),
       .wide (i_wide),
       .part (i_part),
-      .sew  (q_sew[iss_ptr]),
-      .sgn  (q_sgn_b[iss_ptr]),
+      .sew  (iss_sew),
+      .sgn  (iss_sgn_b),
       .lanes(route_vs1)
   );
 
@@ -361,8 +390,8 @@ module bv_imul #(
       .slice(opq_data[REQ_VS2]),
       .wide (i_wide),
       .part (i_part),
-      .sew  (q_sew[iss_ptr]),
-      .sgn  (q_sgn_a[iss_ptr]),
+      .sew  (iss_sew),
+      .sgn  (iss_sgn_a),
       .lanes(route_vs2)
   );
 
@@ -383,9 +412,9 @@ module bv_imul #(
 
   always @(posedge clk) begin
     if (i_fire) begin
-      opa_s1 <= q_swap[iss_ptr] ? opq_data[REQ_VD] : route_vs2;
-      opb_s1 <= q_scalar_en[iss_ptr] ? {BV_LANES{q_scalar[iss_ptr]}} : route_vs1;
-      opc_s1 <= q_swap[iss_ptr] ? opq_data[REQ_VS2] : opq_data[REQ_VD];
+      opa_s1 <= iss_swap ? opq_data[REQ_VD] : route_vs2;
+      opb_s1 <= iss_scalar_en ? {BV_LANES{iss_scalar}} : route_vs1;
+      opc_s1 <= iss_swap ? opq_data[REQ_VS2] : opq_data[REQ_VD];
     end
   end
 
@@ -403,15 +432,15 @@ module bv_imul #(
       div_rem_s1 <= 1'b0;
     end else if (i_fire) begin
       lw_s1 <= i_lw;
-      sgn_a_s1 <= q_sgn_a[iss_ptr];
-      sgn_b_s1 <= q_sgn_b[iss_ptr];
-      high_s1 <= q_high[iss_ptr];
-      smul_s1 <= q_smul[iss_ptr];
-      neg_s1 <= q_neg[iss_ptr];
-      acc_s1 <= q_acc[iss_ptr];
-      vxrm_s1 <= q_vxrm[iss_ptr];
-      div_sgn_s1 <= q_div_sgn[iss_ptr];
-      div_rem_s1 <= q_div_rem[iss_ptr];
+      sgn_a_s1 <= iss_sgn_a;
+      sgn_b_s1 <= iss_sgn_b;
+      high_s1 <= iss_high;
+      smul_s1 <= iss_smul;
+      neg_s1 <= iss_neg;
+      acc_s1 <= iss_acc;
+      vxrm_s1 <= iss_vxrm;
+      div_sgn_s1 <= iss_div_sgn;
+      div_rem_s1 <= iss_div_rem;
     end
   end
 
@@ -450,8 +479,8 @@ module bv_imul #(
 
   reg [META_W-1:0] meta[0:PIPE_DEPTH-1];
   reg [META_W-1:0] div_meta;
-  wire i_div = q_div[iss_ptr];
-  wire [BV_SLICE_IDX_W-1:0] i_slice = {q_vd[iss_ptr], 1'b0} + {2'd0, i_k};
+  wire i_div = iss_div;
+  wire [BV_SLICE_IDX_W-1:0] i_slice = {iss_vd, 1'b0} + {2'd0, i_k};
   wire [META_W-1:0] meta_in = {i_fire & ~i_div, i_tag, i_slice, i_be, i_last};
 
   always @(posedge clk or negedge rst_n) begin : meta_pipe

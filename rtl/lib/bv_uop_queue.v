@@ -5,13 +5,15 @@
 // into its own slice queue, while the issue stage steps through the entry at the
 // issue pointer. A read broadcast goes out when no requester of the entry still
 // has the slice to read (v0 goes with the last slice of the mask requester), and
-// the head entry is freed once it has issued and every broadcast is out. A unit
-// without a mask requester sets MASK_REQ to NREQ.
+// the head entry is freed once it has issued and every broadcast is out. The entry
+// also keeps the unit's own issue fields (launch_data). A unit without a mask
+// requester sets MASK_REQ to NREQ.
 module bv_uop_queue #(
     parameter integer NREQ = 3,
     parameter integer REQ_DEPTH = 6,
     parameter integer STEP_W = 5,
-    parameter integer MASK_REQ = 1
+    parameter integer MASK_REQ = 1,
+    parameter integer DATA_W = 1
 ) (
     clk,
     rst_n,
@@ -28,6 +30,7 @@ module bv_uop_queue #(
     launch_v0_set,
     launch_step_first,
     launch_step_last,
+    launch_data,
     seq_rd_ok,
     rd_valid,
     rd_mask_en,
@@ -52,6 +55,7 @@ module bv_uop_queue #(
     iss_step,
     iss_first,
     iss_last,
+    iss_data,
     entry_valid,
     entry_issued
 );
@@ -86,6 +90,7 @@ module bv_uop_queue #(
   input wire [V0_W-1:0] launch_v0_set;
   input wire [STEP_W-1:0] launch_step_first;
   input wire [STEP_W-1:0] launch_step_last;
+  input wire [DATA_W-1:0] launch_data;
 
   // Permissions
   input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
@@ -120,6 +125,7 @@ module bv_uop_queue #(
   output wire [STEP_W-1:0] iss_step;
   output wire iss_first;
   output wire iss_last;
+  output wire [DATA_W-1:0] iss_data;
 
   // Entry state
   output reg [NQ-1:0] entry_valid;
@@ -137,6 +143,7 @@ module bv_uop_queue #(
   reg [NREQ*SHIFT_W-1:0] q_mask_shift[0:NQ-1];
   reg q_mask_en[0:NQ-1];
   reg [V0_W-1:0] q_v0_set[0:NQ-1];
+  reg [DATA_W-1:0] q_data[0:NQ-1];
   reg q_wr_ptr;
   reg q_head;
   reg out_of_reset;
@@ -251,6 +258,7 @@ module bv_uop_queue #(
   assign iss_step  = iss_started ? iss_step_q : q_step_first[iss_ptr];
   assign iss_first = (iss_step == q_step_first[iss_ptr]);
   assign iss_last  = (iss_step == q_step_last[iss_ptr]);
+  assign iss_data  = q_data[iss_ptr];
 
   // Queue control
   wire head_free = entry_valid[q_head] & entry_issued[q_head] & (&q_req_done[q_head]) &
@@ -337,6 +345,7 @@ module bv_uop_queue #(
       q_mask_shift[q_wr_ptr] <= launch_mask_shift;
       q_mask_en[q_wr_ptr] <= launch_mask_en;
       q_v0_set[q_wr_ptr] <= launch_v0_set;
+      q_data[q_wr_ptr] <= launch_data;
     end
   end
 
