@@ -11,7 +11,7 @@ defines. The unit is not generated when the build removes the dot extension.
 Operation
 ---------
 
-A launched micro-op enters a two-entry queue. Requester 0 streams the vs2 slices from
+A launched micro-op enters a two-entry queue (``bv_uop_queue``). Requester 0 streams the vs2 slices from
 the one that holds vstart to the one that holds vl-1. Requester 1 streams the vs1
 slices of ``vfdot4`` in the same order, or reads both slices of the matrix register of
 ``vftrv4``. Both request a slice only when ``seq_rd_ok`` allows it and keep six slices
@@ -117,6 +117,13 @@ checks every completion (order and fflags), that each destination slice is writt
 once with exactly the bytes of [vstart, vl), that broadcasts name pending slices, and
 the final register file. Every fifth group is first cut short by a reset in mid-run.
 The bound checker ``rtl/dot/bv_dot_chk.sv`` checks the handshakes and permissions.
+
+The register file, the sequencer permissions and the launch come from
+``dv/common/bv_tb_unit_env.sv``, which the testbenches of bv_fma, bv_ialu, bv_imul,
+bv_fdiv and bv_dot share. It checks every read and write against its permission (v0
+included), that reads stay in the micro-op's read set and never follow its read
+broadcast, that each slice of the write set is written once, that broadcasts name
+pending slices, and the order, status and broadcasts of every completion.
 
 The last group streams eight back-to-back ``vftrv4`` at LMUL 8 without stalls. It
 measures 1.000 vertices a cycle in steady state (192 vertices in 192 cycles between the

@@ -19,7 +19,8 @@ Operation
 
 A launched micro-op enters a two-entry queue. Two requesters (vs1, vs2) read
 its source slices in order under ``seq_rd_ok`` into two-slice queues, with the
-v0 bits fetched beside vs2. The shared requester is ``bv_vrf_req``.
+v0 bits fetched beside vs2. The queue and its requesters are the shared
+``bv_uop_queue``.
 
 A step covers one destination slice. It applies vstart, vl and v0, selects the
 operands and starts the four lanes together. ``vfdiv`` divides vs2 by vs1 or by
@@ -119,6 +120,13 @@ unit through its real ports with random permission delays, bank conflicts,
 write grants and launch gaps. It checks every register-file slice, every
 permission (including v0 for the mask), each slice written at most once, the broadcasts and the fflags of
 each completion.
+
+The register file, the sequencer permissions and the launch come from
+``dv/common/bv_tb_unit_env.sv``, which the testbenches of bv_fma, bv_ialu, bv_imul,
+bv_fdiv and bv_dot share. It checks every read and write against its permission (v0
+included), that reads stay in the micro-op's read set and never follow its read
+broadcast, that each slice of the write set is written once, that broadcasts name
+pending slices, and the order, status and broadcasts of every completion.
 
 The unit was synthesized on its own with the unit flow of ``syn/`` (about
 57,600 cells, 7,260 um2, of which each lane takes about 9,000 cells). After

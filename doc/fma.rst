@@ -11,7 +11,7 @@ and 3 are not generated without FP16, and slot 0 shrinks to 32 bits without FP64
 Operation
 ---------
 
-A launched micro-op enters a two-entry queue. Three requesters (vs1, vs2, vd)
+A launched micro-op enters a two-entry queue (``bv_uop_queue``). Three requesters (vs1, vs2, vd)
 walk its source slices in order and request each one only when ``seq_rd_ok``
 allows it, with the v0 mask bits fetched beside vs2. Each requester has its own
 six-slice queue. That is enough for the three operands of ``vfmacc.vv`` on aligned
@@ -74,5 +74,12 @@ final register file. The last group is a chain of 24 dependent ``vfmacc.vv``
 at LMUL 8 and SEW 32, which must sustain 0.9 slices a cycle from the first
 launch to the last completion (7.2 FP32 FMAs a cycle). It measures 0.960
 (384 slices in 400 cycles).
+
+The register file, the sequencer permissions and the launch come from
+``dv/common/bv_tb_unit_env.sv``, which the testbenches of bv_fma, bv_ialu, bv_imul,
+bv_fdiv and bv_dot share. It checks every read and write against its permission (v0
+included), that reads stay in the micro-op's read set and never follow its read
+broadcast, that each slice of the write set is written once, that broadcasts name
+pending slices, and the order, status and broadcasts of every completion.
 
 The stage timing at 2.5 ns has not been checked by synthesis yet.

@@ -15,7 +15,8 @@ Operation
 A launched micro-op enters a two-entry queue. Three requesters, one each for
 vs1, vs2 and the old value of a mask destination, walk the source slices in
 order and request a slice only when ``seq_rd_ok`` allows it. The v0 bits come
-back beside every vs2 slice. The requester is the shared ``bv_vrf_req``.
+back beside every vs2 slice. The queue and its requesters are the shared
+``bv_uop_queue``, and results leave through the shared ``bv_wr_buf``.
 
 The issue stage takes one step a cycle. A step covers the elements of one
 destination slice, or of one wide source slice when narrowing. Its element
@@ -93,7 +94,7 @@ Verification
 ------------
 
 ``make -f dv/ialu/ialu.mk test-ialu`` runs ``tb_ialu`` with the bound checker
-``bv_ialu_chk``. The testbench holds a behavioural register file with bank
+``bv_ialu_chk``. The shared ``dv/common/bv_tb_unit_env.sv`` holds a behavioural register file with bank
 conflicts, random grant delays and the two-cycle read latency, and a sequencer
 model that grants ``seq_rd_ok`` and ``seq_wr_ok`` from the scoreboard rules
 after random delays. Expected values come from an element-level model of the

@@ -14,7 +14,7 @@ the slice a cycle.
 Operation
 ---------
 
-A launched micro-op enters a two-entry queue. Three ``bv_vrf_req`` requesters
+A launched micro-op enters a two-entry queue (``bv_uop_queue``). Three requesters
 fetch vs1, vs2 and vd (the accumulator) in slice order under ``seq_rd_ok``. The
 v0 bits come back beside every vs2 slice.
 
@@ -123,7 +123,7 @@ Verification
 ------------
 
 ``make -f dv/imul/imul.mk test-imul`` runs ``tb_imul`` with the bound checker
-``bv_imul_chk``. The testbench holds a behavioural register file with bank
+``bv_imul_chk``. The shared ``dv/common/bv_tb_unit_env.sv`` holds a behavioural register file with bank
 conflicts, random grant delays and the two-cycle read latency, and a sequencer
 model that grants ``seq_rd_ok`` and ``seq_wr_ok`` from the scoreboard rules
 after random delays. Expected values come from an element-level model of the

@@ -177,6 +177,63 @@ a request granted in the next. Each requester of a unit has a queue of at least 
 slices, so the three operands of vfmacc.vv on aligned groups, which all start in one
 bank, settle one slice apart after the first conflict.
 
+Unit queue and write buffer
+---------------------------
+
+bv_fma, bv_ialu, bv_imul, bv_fdiv and bv_dot share their front and back ends, which sit
+in ``rtl/lib``. ``bv_uop_queue`` holds two launched micro-ops with the slice run of each
+operand, runs one ``bv_vrf_req`` requester per operand over the entries in order, sends
+a read broadcast when no requester of an entry still has a slice to read, and keeps the
+issue pointer and step. A unit stores beside it only what its issue stage needs.
+``bv_wr_buf`` takes the results, requests each slice once the sequencer allows the write,
+and sends the write broadcast one cycle after the grant and the completion one cycle
+after that. A step that will write reserves its place at issue, so the pipelines never
+stall on a full buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 14 14 14 14
+
+   * - Unit
+     - Requesters
+     - Requester queue
+     - Issue step width
+     - Write buffer
+     - Status
+   * - bv_fma
+     - vs1, vs2, vd
+     - 6 slices
+     - 5 bits
+     - 8 slices
+     - fflags
+   * - bv_ialu
+     - vs1, vs2, vd
+     - 6 slices
+     - 4 bits
+     - 8 slices
+     - vxsat
+   * - bv_imul
+     - vs1, vs2, vd
+     - 6 slices
+     - 4 bits
+     - 12 slices
+     - vxsat
+   * - bv_fdiv
+     - vs1, vs2
+     - 2 slices
+     - 5 bits
+     - 2 slices
+     - fflags
+   * - bv_dot
+     - vs2, vs1 (matrix)
+     - 6 slices
+     - 5 bits
+     - 8 slices
+     - fflags
+
+The v0 bits come back beside every slice of the mask requester (vs2), and v0 is
+released with the last of them. bv_dot has no mask requester.
+
 Memory instructions and traps
 -----------------------------
 
