@@ -4,7 +4,8 @@
 DOT_BUILD := build/dot
 DOT_SEED ?= 1
 DOT_TABLE := dv/tests/cases/fp/dot4.txt
-DOT_RTL := $(filter-out +%,$(shell cat rtl/dot/bv_dot.f)) rtl/dot/bv_dot_chk.sv
+DOT_RTL := $(filter-out +%,$(shell cat rtl/dot/bv_dot.f)) rtl/dot/bv_dot_chk.sv \
+  rtl/lib/bv_uop_queue_chk.sv rtl/lib/bv_wr_buf_chk.sv
 DOT_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include +incdir+rtl/dot --top-module tb_dot \
   --x-initial unique --x-assign unique

@@ -2,7 +2,8 @@
 
 IMUL_BUILD := build/imul
 IMUL_SEED ?= 1
-IMUL_RTL := $(filter-out +incdir%,$(shell cat rtl/imul/bv_imul.f)) rtl/imul/bv_imul_chk.sv
+IMUL_RTL := $(filter-out +incdir%,$(shell cat rtl/imul/bv_imul.f)) rtl/imul/bv_imul_chk.sv \
+  rtl/lib/bv_uop_queue_chk.sv rtl/lib/bv_wr_buf_chk.sv
 IMUL_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include +incdir+dv/imul --top-module tb_imul \
   --x-initial unique --x-assign unique -MAKEFLAGS OPT_FAST=-O0

@@ -1,0 +1,59 @@
+// Queue and operand-queue checks of bv_uop_queue, bound into every instance
+module bv_uop_queue_chk #(
+    parameter int NREQ = 3,
+    parameter int REQ_DEPTH = 6,
+    parameter int COUNT_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic launch_valid,
+    input logic launch_ready,
+    input logic [1:0] entry_valid,
+    input logic iss_fire,
+    input logic iss_valid,
+    input logic [NREQ-1:0] opq_pop,
+    input logic [NREQ*COUNT_W-1:0] opq_count,
+    input logic rdb_valid
+);
+
+  // Launch only into a free entry, issue only from a launched and unissued one
+  assert property (@(posedge clk) disable iff (!rst_n) launch_valid && launch_ready |->
+                   !(entry_valid[0] && entry_valid[1]))
+  else $error("uop_queue: launch into a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) iss_fire |-> iss_valid)
+  else $error("uop_queue: issue without a micro-op");
+
+  // Operand queues never pop empty nor hold more than their depth
+  for (genvar r = 0; r < NREQ; r++) begin : g_opq
+    wire [COUNT_W-1:0] count = opq_count[r*COUNT_W+:COUNT_W];
+
+    assert property (@(posedge clk) disable iff (!rst_n) opq_pop[r] |-> count != '0)
+    else $error("uop_queue: requester %0d queue popped while empty", r);
+
+    assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(REQ_DEPTH))
+    else $error("uop_queue: requester %0d queue holds %0d slices", r, count);
+  end
+
+  // A read broadcast belongs to a queued micro-op
+  assert property (@(posedge clk) disable iff (!rst_n) rdb_valid |-> entry_valid != 2'b00)
+  else $error("uop_queue: read broadcast with an empty queue");
+
+endmodule
+
+bind bv_uop_queue bv_uop_queue_chk #(
+    .NREQ(NREQ),
+    .REQ_DEPTH(REQ_DEPTH),
+    .COUNT_W(COUNT_W)
+) u_uop_queue_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .launch_valid(launch_valid),
+    .launch_ready(launch_ready),
+    .entry_valid(entry_valid),
+    .iss_fire(iss_fire),
+    .iss_valid(iss_valid),
+    .opq_pop(opq_pop),
+    .opq_count(opq_count),
+    .rdb_valid(rdb_valid)
+);
