@@ -125,8 +125,8 @@ reads.
   testbench matches a mask destination's merged whole-slice write, from an instruction
   with no active element, to a later instruction that reuses its tag; the bv_fma cases
   have the same signature but their cause is not confirmed yet.
-- Five mutants survive their unit tests and are listed in `dv/known_failures.txt`
-  (rows 1, 15, 19, 27 and 29 of `dv/mutants.tsv`); each needs a new test or a proof of
+- Four mutants survive their unit tests and are listed in `dv/known_failures.txt`
+  (rows 1, 19, 27 and 29 of `dv/mutants.tsv`); each needs a new test or a proof of
   equivalence. Rows 5 and 9 are waived as equivalent at the ports, with the reason in
   the table.
 - `make pnr` routes no unit yet. bv_seq reached global route (WC setup slack 560.8 ps,
