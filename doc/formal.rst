@@ -167,7 +167,7 @@ Equivalent mutants
 Some rows of the mutant table change a line that makes no difference at the unit's
 ports, so no test can kill them. ``make mutants`` proves such a row equivalent instead
 when its test column names the unit's top module and file list
-(``prove:bv_dot_wb:rtl/dot/bv_dot.f``). ``scripts/mutants.py`` reads the original and
+(``prove:bv_wr_buf:rtl/dot/bv_dot.f``). ``scripts/mutants.py`` reads the original and
 the mutated unit with ``read_slang``, builds a Yosys miter of the two, starts both copies
 in reset and writes it as AIGER for ABC's ``dprove``, which proves that no input
 sequence makes any output differ. Registers without a reset start at zero in both
@@ -175,10 +175,11 @@ copies, so a difference that shows only with other power-up contents of such a r
 would be missed. A proof that finds a difference is a surviving mutant, and one that
 does not decide within the mutant time limit fails the run.
 
-Row 27 resets ``wr_hold`` of ``bv_dot_wb`` to one. The hold only matters while the write
-buffer has an entry, and the buffer is empty in reset and in the first cycle after it,
-when ``wr_hold`` takes its first computed value. ``dprove`` proves the row equivalent in
-about three minutes (5,790 latches in the miter).
+Row 27 resets ``wr_hold`` of the shared write buffer ``bv_wr_buf`` to one. The hold only
+matters while the buffer has an entry, and the buffer is empty in reset and in the first
+cycle after it, when ``wr_hold`` takes its first computed value. The proof is made at the
+ports of ``bv_wr_buf`` with its default parameters, where ``dprove`` takes about 45
+seconds (5,064 latches in the miter).
 
 Row 29 sets the clip control of ``bv_ialu_decode`` for every operation. The lanes read it
 only for the narrowing class, where the decoder sets it explicitly, so the row is

@@ -4,8 +4,9 @@
 DOT_BUILD := build/dot
 DOT_SEED ?= $(or $(SEED),1)
 DOT_TABLE := dv/tests/cases/fp/dot4.txt
-DOT_RTL := $(filter-out +%,$(shell cat rtl/dot/bv_dot.f)) rtl/dot/bv_dot_chk.sv
-DOT_TB := dv/ref/bv_ref_model.sv dv/dot/tb_dot.sv
+DOT_RTL := $(filter-out +%,$(shell cat rtl/dot/bv_dot.f)) rtl/dot/bv_dot_chk.sv \
+  rtl/lib/bv_uop_queue_chk.sv rtl/lib/bv_wr_buf_chk.sv
+DOT_TB := dv/common/bv_tb_unit_env.sv dv/ref/bv_ref_model.sv dv/dot/tb_dot.sv
 DOT_TB_DEPS := $(DOT_TB) dv/dot/tb_dot_accuracy.svh dv/ref/bv_ref_fp.svh
 DOT_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include +incdir+rtl/dot +incdir+dv/ref +incdir+dv/dot --top-module tb_dot \

@@ -18,7 +18,7 @@
   function automatic logic [31:0] acc_get(int reg_index, int index);
     int at;
     at = reg_index * 64 + index * 4;
-    return vrf[at/32][(at%32)*8+:32];
+    return u_env.vrf[at/32][(at%32)*8+:32];
   endfunction
 
   function automatic logic [63:0] acc_slices(int reg_index, int first_byte, int last_byte);
@@ -75,6 +75,7 @@
     u[BV_UOP_WRSET_LSB+:64] = uop_wrset[0];
     uops[0] = u;
     uop_flags[0] = all_flags;
+    uop_text[0] = $sformatf("vfdot4 source format %0d, %0d groups", fmt, count);
     n_uops = 1;
     perf = 1'b0;
 

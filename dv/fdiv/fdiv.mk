@@ -3,7 +3,8 @@
 
 FDIV_BUILD := build/fdiv
 FDIV_SEED ?= $(or $(SEED),1)
-FDIV_RTL := $(shell cat rtl/fdiv/bv_fdiv.f) rtl/fdiv/bv_fdiv_chk.sv
+FDIV_RTL := $(shell cat rtl/fdiv/bv_fdiv.f) rtl/fdiv/bv_fdiv_chk.sv \
+  rtl/lib/bv_uop_queue_chk.sv rtl/lib/bv_wr_buf_chk.sv
 FDIV_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include --top-module tb_fdiv --x-initial unique --x-assign unique \
   -MAKEFLAGS OPT_FAST=-O0
@@ -23,9 +24,10 @@ $(FDIV_BUILD)/%/vectors.txt: dv/fdiv/gen_fdiv_vectors.py
 	@mkdir -p $(dir $@)
 	python3 dv/fdiv/gen_fdiv_vectors.py $@ $(FDIV_SEED) $(FDIV_GEN_$*)
 
-$(FDIV_BUILD)/%/obj/Vtb_fdiv: $(FDIV_RTL) dv/fdiv/tb_fdiv.sv
+$(FDIV_BUILD)/%/obj/Vtb_fdiv: $(FDIV_RTL) dv/common/bv_tb_unit_env.sv dv/fdiv/tb_fdiv.sv
 	@mkdir -p $(FDIV_BUILD)/$*
-	verilator $(FDIV_VFLAGS) $(FDIV_DEF_$*) -Mdir $(FDIV_BUILD)/$*/obj $(FDIV_RTL) dv/fdiv/tb_fdiv.sv \
+	verilator $(FDIV_VFLAGS) $(FDIV_DEF_$*) -Mdir $(FDIV_BUILD)/$*/obj $(FDIV_RTL) \
+	  dv/common/bv_tb_unit_env.sv dv/fdiv/tb_fdiv.sv \
 	  >$(FDIV_BUILD)/$*/build.log 2>&1 || \
 	  { tail -30 $(FDIV_BUILD)/$*/build.log; echo "fdiv: 0 passed, 1 failed"; exit 1; }
 
