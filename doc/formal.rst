@@ -184,8 +184,9 @@ seconds (5,064 latches in the miter).
 Row 29 sets the clip control of ``bv_ialu_decode`` for every operation. The lanes read it
 only for the narrowing class, where the decoder sets it explicitly, so the row is
 equivalent at the ports as far as we can see. The miter of the whole ``bv_ialu`` has
-22,211 latches, and ``dprove`` did not finish on it in 30 minutes, so the row runs its
-unit test, survives, and stays in the known failures.
+22,211 latches, and ``dprove`` did not finish on it in 30 minutes on a loaded machine
+(about 6 minutes of processor time), so the row runs its unit test, survives, and stays
+in the known failures.
 
 We use a miter rather than eqy because eqy proves each partition from arbitrary
 register values, while both equivalences depend on the reset values.

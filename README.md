@@ -136,10 +136,11 @@ reads.
   have the same signature but their cause is not confirmed yet.
 - Mutant row 29 (`bv_ialu` clip control set by default) survives `make test-ialu`. The
   lanes read the bit only for narrowing clips, where the decoder sets it, but the
-  `dprove` proof of its 22,211-latch miter did not finish in 30 minutes. Rows 5 and 9
-  survive and are waived as equivalent at the ports, with the reason in the table, and
-  have no proof. Row 27 is proved equivalent (see the formal verification document), on
-  the condition that registers without a reset power up alike in both copies.
+  `dprove` proof of its 22,211-latch miter did not finish in 30 minutes on a loaded
+  machine (about 6 minutes of processor time). Rows 5 and 9 survive and are waived as
+  equivalent at the ports, with the reason in the table, and have no proof. Row 27 is
+  proved equivalent (see the formal verification document), on the condition that
+  registers without a reset power up alike in both copies.
 - `make pnr` routes no unit yet. bv_seq reached global route (WC setup slack 560.8 ps,
   WC hold 32.5 ps, BC hold 2.2 ps) and its detailed route ran out of memory; bv_vrf
   reached clock tree synthesis (setup 121.9 ps, hold 8.3 ps). Most units are far past
