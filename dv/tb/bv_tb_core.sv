@@ -98,6 +98,7 @@ module bv_tb_core
   typedef struct {
     bit valid;
     int unsigned index;
+    int unsigned uop;
     logic [511:0] after[32];
     logic [63:0] mask[32];
     logic [63:0] written[32];
@@ -107,6 +108,7 @@ module bv_tb_core
 
   typedef struct {
     int unsigned tag;
+    int unsigned uop;
     int unsigned slice;
     logic [31:0] be;
     logic [255:0] data;
@@ -375,6 +377,8 @@ module bv_tb_core
         3:
         if (status != BV_RSP_ILLEGAL)
           tb_error($sformatf("%s: status %0d, expected illegal", where, status));
+        else if (cause != 5'd2 || tval != 64'(item.insn))
+          tb_error($sformatf("%s: illegal with cause %0d tval %h", where, cause, tval));
         4:
         if (status != BV_RSP_FAULT)
           tb_error($sformatf("%s: status %0d, expected fault", where, status));
@@ -389,17 +393,19 @@ module bv_tb_core
     if (tag_record[tag].valid) close_record(tag);
     tag_record[tag].valid = 1;
     tag_record[tag].index = index;
+    tag_record[tag].uop   = issue_count;
     for (int r = 0; r < 32; r++) begin
       tag_record[tag].after[r] = model.get_vreg(r);
       tag_record[tag].mask[r] = model.get_wr_mask(r);
       tag_record[tag].written[r] = '0;
     end
+    if (trace) tb_note($sformatf("record #%0d tag %0d micro-op %0d", index, tag, issue_count));
     next_tag = (next_tag + 1) % 16;
     issue_count++;
 
     // Writes that came before the answer
     for (int i = 0; i < early_writes.size(); i++) begin
-      if (early_writes[i].tag == tag) begin
+      if (early_writes[i].uop == issue_count - 1) begin
         vrf_write_t write = early_writes[i];
         early_writes.delete(i);
         i--;
@@ -420,16 +426,20 @@ module bv_tb_core
     tag_record[tag].valid = 0;
   endfunction
 
-  function automatic bit record_complete(int unsigned tag);
-    for (int r = 0; r < 32; r++)
-    if ((tag_record[tag].mask[r] & ~tag_record[tag].written[r] & ~excused_vreg[r]) != 0) return 0;
-    return 1;
-  endfunction
-
   function automatic void check_vrf_write(vrf_write_t write);
     int unsigned tag = write.tag;
     int unsigned reg_index = write.slice / 2;
     int unsigned byte_base = (write.slice % 2) * 32;
+    if (!tag_record[tag].valid || tag_record[tag].uop != write.uop) begin
+      tb_error($sformatf(
+               "vrf write cycle %0d tag %0d slice %0d belongs to micro-op %0d, which has no record",
+               write.at_cycle,
+               tag,
+               write.slice,
+               write.uop
+               ));
+      return;
+    end
     for (int b = 0; b < 32; b++) begin
       if (write.be[b]) begin
         logic [7:0] wanted = tag_record[tag].after[reg_index][8*(byte_base+b)+:8];
@@ -554,12 +564,23 @@ module bv_tb_core
   // ---------------------------------------------------------------------------------------
   // Register-file write monitor
 
+  // Micro-ops take the sixteen tags in program order and complete in program order, and a
+  // tag is reused only after its owner completed. So the owner of a write with tag t is
+  // the micro-op n with n mod 16 = t among the sixteen from cmpl_count on. A write of an
+  // owner that has already written all its bytes still belongs to it (a mask destination
+  // is written as a whole slice with the old bits merged), never to the next user of the
+  // tag.
+  function automatic int unsigned write_owner(int unsigned tag);
+    return cmpl_count + ((tag - cmpl_count) % 16);
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < TB_WR_PORTS; p++) begin
         if (vrf_wr_valid[p] && vrf_wr_grant[p] && vrf_wr_be[32*p+:32] != 0) begin
           vrf_write_t write;
           write.tag = vrf_wr_tag[4*p+:4];
+          write.uop = write_owner(write.tag);
           write.slice = vrf_wr_slice[6*p+:6];
           write.be = vrf_wr_be[32*p+:32];
           write.data = vrf_wr_data[256*p+:256];
@@ -568,7 +589,7 @@ module bv_tb_core
             tb_note(
                 $sformatf(
                 "vrf write port %0d tag %0d slice %0d be %h", p, write.tag, write.slice, write.be));
-          if (tag_record[write.tag].valid && !record_complete(write.tag)) check_vrf_write(write);
+          if (write.uop < issue_count) check_vrf_write(write);
           else early_writes.push_back(write);
         end
       end
@@ -944,10 +965,11 @@ module bv_tb_core
     foreach (tag_record[t]) if (tag_record[t].valid) close_record(t);
     foreach (early_writes[i])
     tb_error($sformatf(
-             "vrf write cycle %0d tag %0d slice %0d matches no instruction",
+             "vrf write cycle %0d tag %0d slice %0d of micro-op %0d matches no instruction",
              early_writes[i].at_cycle,
              early_writes[i].tag,
-             early_writes[i].slice
+             early_writes[i].slice,
+             early_writes[i].uop
              ));
     foreach (store_expect[pa])
     if (store_expect[pa].size() != 0)
