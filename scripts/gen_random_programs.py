@@ -6,8 +6,10 @@ import os
 import random
 import struct
 
-KINDS = ("int", "fp", "mem", "mix")
-SEEDS = (1, 2, 3)
+KINDS = ("int", "fp", "mem", "mix", "arith", "nofp64", "nofp16")
+SEEDS = {"nofp64": (1,), "nofp16": (1,)}
+# FP widths of the arithmetic programs for the builds without FP64 or FP16
+FP_WIDTHS = {"nofp64": (16, 32), "nofp16": (32, 64)}
 VLENB = 64
 OUT_BYTES = 4096
 BUF_BYTES = 8192
@@ -47,6 +49,18 @@ FP_FMA = ["vfmacc", "vfnmacc", "vfmsac", "vfnmsac", "vfmadd", "vfnmadd", "vfmsub
 FP_WFMA = ["vfwmacc", "vfwnmacc", "vfwmsac", "vfwnmsac"]
 FP_COMPARE = [("vmfeq", "vv vf"), ("vmfne", "vv vf"), ("vmflt", "vv vf"), ("vmfle", "vv vf"),
               ("vmfgt", "vf"), ("vmfge", "vf")]
+# Multiply and divide (bv_imul) and FP divide (bv_fdiv), drawn by the arith programs
+IMUL_BINARY = [
+    ("vmul", "vv vx"), ("vmulh", "vv vx"), ("vmulhu", "vv vx"), ("vmulhsu", "vv vx"),
+    ("vdivu", "vv vx"), ("vdiv", "vv vx"), ("vremu", "vv vx"), ("vrem", "vv vx"),
+]
+FIXED_MUL = [("vsmul", "vv vx")]
+IMUL_MACC = [("vmacc", "vv vx"), ("vnmsac", "vv vx"), ("vmadd", "vv vx"), ("vnmsub", "vv vx")]
+IMUL_WIDEN = [("vwmul", "vv vx"), ("vwmulu", "vv vx"), ("vwmulsu", "vv vx")]
+IMUL_WMACC = [("vwmaccu", "vv vx"), ("vwmacc", "vv vx"), ("vwmaccsu", "vv vx"),
+              ("vwmaccus", "vx")]
+FP_DIVIDE = [("vfdiv", "vv vf"), ("vfrdiv", "vf"), ("vfsqrt", "v")]
+
 FP_CVT = ["vfcvt.xu.f.v", "vfcvt.x.f.v", "vfcvt.rtz.xu.f.v", "vfcvt.rtz.x.f.v",
           "vfcvt.f.xu.v", "vfcvt.f.x.v"]
 FP_WCVT_FROM_FP = ["vfwcvt.xu.f.v", "vfwcvt.x.f.v", "vfwcvt.rtz.xu.f.v", "vfwcvt.rtz.x.f.v",
@@ -82,13 +96,13 @@ def fp_special(rng, sew):
     return sign | rng.choice(choices)
 
 
-def fp_value(rng, sew):
+def fp_value(rng, sew, special=0.15):
     exp_bits, man_bits, spread = FP_FORMATS[sew]
     bias = (1 << (exp_bits - 1)) - 1
     roll = rng.random()
-    if roll < 0.15:
+    if roll < special:
         return fp_special(rng, sew)
-    if roll < 0.22:
+    if roll < special + 0.07:
         exponent = rng.randint(0, (1 << exp_bits) - 2)
     else:
         exponent = bias + rng.randint(-spread, spread)
@@ -111,6 +125,15 @@ def int_value(rng, bits):
     return rng.getrandbits(bits)
 
 
+def int_special(rng, bits):
+    mask = (1 << bits) - 1
+    low = 1 << (bits - 1)
+    roll = rng.random()
+    if roll < 0.55:
+        return rng.choice((0, 0, 1, mask, mask, low, low, low - 1, low + 1, mask - 1))
+    return int_value(rng, bits)
+
+
 def boxed_scalar(rng, sew):
     value = fp_value(rng, sew)
     if sew < 64:
@@ -128,8 +151,10 @@ class Program:
 
     def __init__(self, kind, seed):
         self.kind = kind
+        self.label = kind
         self.seed = seed
         self.rng = random.Random(f"rand_{kind}:{seed}")
+        self.name = f"rand_{kind}_{seed}"
         self.lines = []
         self.vector_count = 0
         self.out_offset = 0
@@ -140,6 +165,12 @@ class Program:
         self.freg_sew = {}
         self.masked = False
         self.buf_bytes = {"mem": BUF_BYTES, "mix": BUF_BYTES // 2}.get(kind, 0)
+        # Mnemonic that the next step must emit, while the arith programs cover their list
+        self.force = None
+        self.last = None
+        self.fp_widths = FP_WIDTHS.get(kind, (16, 32, 64))
+        if kind in FP_WIDTHS:
+            self.kind = "arith"
 
     # Emission helpers
 
@@ -147,6 +178,31 @@ class Program:
         self.lines.append("    " + text)
         if vector:
             self.vector_count += 1
+            self.last = text.split()[0]
+
+    # Random choices that a forced mnemonic overrides
+
+    def choose_entry(self, table):
+        if self.force:
+            for entry in table:
+                name = entry[0] if isinstance(entry, tuple) else entry
+                if self.force == name:
+                    return entry
+            for entry in table:
+                name = entry[0] if isinstance(entry, tuple) else entry
+                rest = self.force[len(name) + 1:]
+                if self.force.startswith(name + ".") and "." not in rest:
+                    return entry
+        return self.rng.choice(table)
+
+    def choose_form(self, name, forms):
+        if self.force and self.force.startswith(name + "."):
+            rest = self.force[len(name) + 1:]
+            if rest in forms:
+                return rest
+            if rest == "vi" and "vu" in forms:
+                return "vu"
+        return self.rng.choice(forms)
 
     def comment(self, text):
         self.lines.append("")
@@ -274,8 +330,8 @@ class Program:
     # Integer and fixed point
 
     def int_single(self, table, fixed):
-        name, forms = self.rng.choice(table)
-        form = self.rng.choice(forms.split())
+        name, forms = self.choose_entry(table)
+        form = self.choose_form(name, forms.split())
         size = self.count(self.sew)
         suffix, masked = self.mask_suffix()
         vs2 = self.pick(size, chain=self.chain())
@@ -295,8 +351,8 @@ class Program:
         self.written(vd)
 
     def int_compare(self):
-        name, forms = self.rng.choice(INT_COMPARE)
-        form = self.rng.choice(forms.split())
+        name, forms = self.choose_entry(INT_COMPARE)
+        form = self.choose_form(name, forms.split())
         size = self.count(self.sew)
         suffix, _ = self.mask_suffix()
         vs2 = self.pick(size, chain=self.chain())
@@ -318,10 +374,16 @@ class Program:
 
     def int_carry(self):
         size = self.count(self.sew)
-        name = self.rng.choice(("vadc", "vsbc", "vmadc", "vmsbc"))
+        name = self.choose_entry(("vadc", "vsbc", "vmadc", "vmsbc"))
         forms = ["vv", "vx"] + (["vi"] if name in ("vadc", "vmadc") else [])
-        form = self.rng.choice(forms)
-        carry = name in ("vadc", "vsbc") or self.rng.random() < 0.5
+        if self.force and self.force.startswith(name + "."):
+            form = self.force[len(name) + 1:][:2]
+        else:
+            form = self.rng.choice(forms)
+        if self.force and name in ("vmadc", "vmsbc"):
+            carry = self.force.endswith("m")
+        else:
+            carry = name in ("vadc", "vsbc") or self.rng.random() < 0.5
         self.masked = carry
         vs2 = self.pick(size, chain=self.chain())
         avoid = [(vs2, size)]
@@ -350,8 +412,8 @@ class Program:
     def int_narrow(self):
         if self.sew > 32 or self.lmul_log > 2:
             return False
-        name, forms = self.rng.choice(NARROW)
-        form = self.rng.choice(forms.split())
+        name, forms = self.choose_entry(NARROW)
+        form = self.choose_form(name, forms.split())
         size = self.count(self.sew)
         wide = self.count(2 * self.sew)
         suffix, _ = self.mask_suffix()
@@ -374,8 +436,8 @@ class Program:
     def int_widen(self):
         if self.sew > 32 or self.lmul_log > 2:
             return False
-        name = self.rng.choice(WIDEN)
-        form = self.rng.choice(("vv", "vx", "wv", "wx"))
+        name = self.choose_entry(WIDEN)
+        form = self.choose_form(name, ("vv", "vx", "wv", "wx"))
         size = self.count(self.sew)
         wide = self.count(2 * self.sew)
         suffix, _ = self.mask_suffix()
@@ -399,22 +461,28 @@ class Program:
         factors = [f for f in (2, 4, 8) if self.sew // f >= 8 and self.count(self.sew // f)]
         if not factors:
             return False
-        factor = self.rng.choice(factors)
+        if self.force and self.force[-1].isdigit() and int(self.force[-1]) in factors:
+            factor = int(self.force[-1])
+        else:
+            factor = self.rng.choice(factors)
         size = self.count(self.sew)
         narrow = self.count(self.sew // factor)
         suffix, _ = self.mask_suffix()
         vd = self.pick(size, allow_v0=False, chain=0.3)
         vs2 = self.pick(narrow, [(vd, size)], chain=self.chain())
         self.maybe_vstart()
-        self.emit(f"{self.rng.choice(('vzext', 'vsext'))}.vf{factor} v{vd}, v{vs2}{suffix}", True)
+        name = self.choose_entry(("vzext", "vsext"))
+        self.emit(f"{name}.vf{factor} v{vd}, v{vs2}{suffix}", True)
         self.written(vd)
         return True
 
     def int_move(self):
         size = self.count(self.sew)
         roll = self.rng.random()
+        if self.force:
+            roll = {"vmv.v": 0.3, "vmerg": 0.7}.get(self.force[:5], 0.1)
         if roll < 0.25:
-            count = self.rng.choice((1, 2, 4, 8))
+            count = self.choose_entry((1, 2, 4, 8)) if not self.force else int(self.force[3])
             vd = self.pick(count, allow_v0=False)
             vs2 = self.pick(count, chain=self.chain())
             if self.rng.random() < 0.3:
@@ -425,7 +493,7 @@ class Program:
         vd = self.pick(size, allow_v0=False, chain=0.3)
         self.masked = roll >= 0.6
         self.maybe_vstart()
-        form = self.rng.choice(("v", "x", "i"))
+        form = self.rng.choice(("v", "x", "i")) if not self.force else self.force[-2 if roll >= 0.6 else -1]
         if form == "v":
             operand = f"v{self.pick(size, chain=self.chain())}"
         elif form == "x":
@@ -462,11 +530,94 @@ class Program:
         else:
             self.int_move()
 
+    # Multiply and divide
+
+    def special_load(self, base, size, table):
+        # Whole-register load of special operands into a source just before its use
+        offset = self.rng.randrange(0, 1024 - size * VLENB + 1, 8)
+        self.emit(f"la a0, {table} + {offset}")
+        self.emit(f"vl{size}re8.v v{base}, (a0)", True)
+
+    def imul_single(self, table, fixed):
+        name, forms = self.choose_entry(table)
+        form = self.choose_form(name, forms.split())
+        size = self.count(self.sew)
+        suffix, _ = self.mask_suffix()
+        vs2 = self.pick(size, chain=self.chain())
+        vs1 = self.pick(size, chain=self.chain()) if form == "vv" else None
+        vd = self.pick(size, allow_v0=False, chain=0.3)
+        if self.rng.random() < 0.5:
+            self.special_load(vs2, size, f"int{self.sew}")
+        if vs1 is not None and vs1 != vs2 and self.rng.random() < 0.5:
+            self.special_load(vs1, size, f"int{self.sew}")
+        if fixed:
+            self.maybe_vxrm()
+        self.maybe_vstart()
+        operand = f"v{vs1}" if form == "vv" else self.xreg()
+        self.emit(f"{name}.{form} v{vd}, v{vs2}, {operand}{suffix}", True)
+        self.written(vd)
+
+    def imul_macc(self):
+        name, forms = self.choose_entry(IMUL_MACC)
+        form = self.choose_form(name, forms.split())
+        size = self.count(self.sew)
+        suffix, _ = self.mask_suffix()
+        vd = self.pick(size, allow_v0=False, chain=self.chain())
+        vs2 = self.pick(size, chain=self.chain())
+        operand = f"v{self.pick(size, chain=self.chain())}" if form == "vv" else self.xreg()
+        self.maybe_vstart()
+        self.emit(f"{name}.{form} v{vd}, {operand}, v{vs2}{suffix}", True)
+        self.written(vd)
+
+    def imul_widen(self):
+        if self.sew > 32 or self.lmul_log > 2:
+            return False
+        table = IMUL_WMACC if self.force in ([f"{n}.{f}" for n, fs in IMUL_WMACC
+                                              for f in fs.split()]) else None
+        if table is None and not self.force:
+            table = IMUL_WMACC if self.rng.random() < 0.5 else IMUL_WIDEN
+        name, forms = self.choose_entry(table or IMUL_WIDEN)
+        form = self.choose_form(name, forms.split())
+        size = self.count(self.sew)
+        wide = self.count(2 * self.sew)
+        suffix, _ = self.mask_suffix()
+        vd = self.pick(wide, allow_v0=False, chain=0.3)
+        vs2 = self.pick(size, [(vd, wide)], chain=self.chain())
+        if form == "vv":
+            operand = f"v{self.pick(size, [(vd, wide)], chain=self.chain())}"
+        else:
+            operand = self.xreg()
+        self.maybe_vstart()
+        if name.startswith("vwmacc"):
+            self.emit(f"{name}.{form} v{vd}, {operand}, v{vs2}{suffix}", True)
+        else:
+            self.emit(f"{name}.{form} v{vd}, v{vs2}, {operand}{suffix}", True)
+        self.written(vd)
+        return True
+
+    def fp_divide(self):
+        name, forms = self.choose_entry(FP_DIVIDE)
+        form = self.choose_form(name, forms.split())
+        size = self.count(self.sew)
+        suffix, _ = self.mask_suffix()
+        vs2 = self.pick(size, chain=self.chain())
+        vs1 = self.pick(size, chain=self.chain()) if form == "vv" else None
+        vd = self.pick(size, allow_v0=False, chain=0.3)
+        if self.rng.random() < 0.4:
+            self.special_load(vs2, size, f"fp{self.sew}")
+        self.maybe_vstart()
+        if form == "v":
+            self.emit(f"{name}.v v{vd}, v{vs2}{suffix}", True)
+        else:
+            operand = f"v{vs1}" if form == "vv" else self.freg()
+            self.emit(f"{name}.{form} v{vd}, v{vs2}, {operand}{suffix}", True)
+        self.written(vd)
+
     # Floating point
 
     def fp_binary(self):
-        name, forms = self.rng.choice(FP_BINARY)
-        form = self.rng.choice(forms.split())
+        name, forms = self.choose_entry(FP_BINARY)
+        form = self.choose_form(name, forms.split())
         size = self.count(self.sew)
         suffix, _ = self.mask_suffix()
         vs2 = self.pick(size, chain=self.chain())
@@ -477,8 +628,8 @@ class Program:
         self.written(vd)
 
     def fp_fma(self):
-        name = self.rng.choice(FP_FMA)
-        form = self.rng.choice(("vv", "vf"))
+        name = self.choose_entry(FP_FMA)
+        form = self.choose_form(name, ("vv", "vf"))
         size = self.count(self.sew)
         suffix, _ = self.mask_suffix()
         vd = self.pick(size, allow_v0=False, chain=self.chain())
@@ -489,7 +640,7 @@ class Program:
         self.written(vd)
 
     def fp_widen(self):
-        if self.sew > 32 or self.lmul_log > 2:
+        if self.sew > 32 or self.lmul_log > 2 or 2 * self.sew not in self.fp_widths:
             return False
         size = self.count(self.sew)
         wide = self.count(2 * self.sew)
@@ -497,6 +648,14 @@ class Program:
         vd = self.pick(wide, allow_v0=False, chain=0.3)
         form = self.rng.choice(("vv", "vf"))
         roll = self.rng.random()
+        if self.force:
+            form = "vv" if self.force[-1] == "v" else "vf"
+            if self.force[:6] in ("vfwadd", "vfwsub") and self.force[-2] == "w":
+                roll = 0.5
+            elif self.force[:6] in ("vfwadd", "vfwsub", "vfwmul"):
+                roll = 0.7
+            else:
+                roll = 0.1
         if 0.35 <= roll < 0.6:
             vs2 = vd if self.rng.random() < 0.3 else self.pick(wide, chain=self.chain())
             avoid = [(vd, wide), (vs2, wide)]
@@ -506,24 +665,24 @@ class Program:
         operand = (f"v{self.pick(size, avoid, chain=self.chain())}" if form == "vv"
                    else self.freg())
         if roll < 0.35:
-            name = self.rng.choice(FP_WFMA)
+            name = self.choose_entry(FP_WFMA)
             self.maybe_vstart()
             self.emit(f"{name}.{form} v{vd}, {operand}, v{vs2}{suffix}", True)
         elif roll < 0.6:
-            name = self.rng.choice(("vfwadd", "vfwsub"))
+            name = self.choose_entry(("vfwadd", "vfwsub"))
             form = "wv" if form == "vv" else "wf"
             self.maybe_vstart()
             self.emit(f"{name}.{form} v{vd}, v{vs2}, {operand}{suffix}", True)
         else:
-            name = self.rng.choice(("vfwadd", "vfwsub", "vfwmul"))
+            name = self.choose_entry(("vfwadd", "vfwsub", "vfwmul"))
             self.maybe_vstart()
             self.emit(f"{name}.{form} v{vd}, v{vs2}, {operand}{suffix}", True)
         self.written(vd)
         return True
 
     def fp_compare(self):
-        name, forms = self.rng.choice(FP_COMPARE)
-        form = self.rng.choice(forms.split())
+        name, forms = self.choose_entry(FP_COMPARE)
+        form = self.choose_form(name, forms.split())
         size = self.count(self.sew)
         suffix, _ = self.mask_suffix()
         vs2 = self.pick(size, chain=self.chain())
@@ -543,6 +702,8 @@ class Program:
     def fp_unary(self):
         size = self.count(self.sew)
         roll = self.rng.random()
+        if self.force:
+            roll = {"vfclass.v": 0.1, "vfmv.v.f": 0.3, "vfmerge.vfm": 0.4}.get(self.force, 0.7)
         vd = self.pick(size, allow_v0=False, chain=0.3)
         if roll < 0.2:
             suffix, _ = self.mask_suffix()
@@ -561,11 +722,13 @@ class Program:
             suffix, _ = self.mask_suffix()
             vs2 = self.pick(size, chain=self.chain())
             self.maybe_vstart()
-            self.emit(f"{self.rng.choice(FP_CVT)} v{vd}, v{vs2}{suffix}", True)
+            self.emit(f"{self.choose_entry(FP_CVT)} v{vd}, v{vs2}{suffix}", True)
         self.written(vd)
 
     def fp_convert_width(self):
-        if self.sew > 32 or self.lmul_log > 2:
+        if self.sew > 32 or self.lmul_log > 2 or 2 * self.sew not in self.fp_widths:
+            return False
+        if self.sew != 8 and self.sew not in self.fp_widths:
             return False
         size = self.count(self.sew)
         wide = self.count(2 * self.sew)
@@ -576,7 +739,7 @@ class Program:
             choices += [(name, "narrow") for name in FP_NCVT_TO_FP if self.sew >= 16]
         choices += [(name, "widen") for name in FP_WCVT_FROM_INT]
         choices += [(name, "narrow") for name in FP_NCVT_TO_INT]
-        name, direction = self.rng.choice(choices)
+        name, direction = self.choose_entry(choices)
         if direction == "widen":
             vd = self.pick(wide, allow_v0=False, chain=0.3)
             vs2 = self.pick(size, [(vd, wide)], chain=self.chain())
@@ -591,7 +754,7 @@ class Program:
     def fp_step(self):
         if self.rng.random() < 0.1:
             self.emit(f"fsrmi {self.rng.randint(0, 4)}")
-        if self.sew == 8:
+        if self.sew == 8 or self.sew not in self.fp_widths:
             if not self.fp_convert_width():
                 self.int_step()
             return
@@ -667,12 +830,85 @@ class Program:
         else:
             self.mem_mask()
 
+    # Arithmetic coverage
+
+    def fp_only(self, step):
+        def run():
+            if self.sew in self.fp_widths:
+                step()
+        return run
+
+    def arith_catalog(self):
+        """Every arithmetic mnemonic that the unit executes, with the step that emits it."""
+        catalog = {}
+
+        def add(table, step):
+            for entry in table:
+                name, forms = entry if isinstance(entry, tuple) else (entry, "")
+                for form in forms.split() or [None]:
+                    form = "vi" if form == "vu" else form
+                    catalog[name if form is None else f"{name}.{form}"] = step
+
+        add(INT_BINARY, lambda: self.int_single(INT_BINARY, False))
+        add(FIXED_BINARY, lambda: self.int_single(FIXED_BINARY, True))
+        add(INT_COMPARE, self.int_compare)
+        add([("vadc", "vvm vxm vim"), ("vsbc", "vvm vxm"), ("vmadc", "vvm vxm vim vv vx vi"),
+             ("vmsbc", "vvm vxm vv vx")], self.int_carry)
+        add(NARROW, self.int_narrow)
+        add([(name, "vv vx wv wx") for name in WIDEN], self.int_widen)
+        add([("vzext", "vf2 vf4 vf8"), ("vsext", "vf2 vf4 vf8")], self.int_extend)
+        add([("vmv1r", "v"), ("vmv2r", "v"), ("vmv4r", "v"), ("vmv8r", "v"),
+             ("vmv.v", "v x i"), ("vmerge", "vvm vxm vim")], self.int_move)
+        add(IMUL_BINARY, lambda: self.imul_single(IMUL_BINARY, False))
+        add(FIXED_MUL, lambda: self.imul_single(FIXED_MUL, True))
+        add(IMUL_MACC, self.imul_macc)
+        add(IMUL_WIDEN + IMUL_WMACC, self.imul_widen)
+        add(FP_BINARY, self.fp_only(self.fp_binary))
+        add([(name, "vv vf") for name in FP_FMA], self.fp_only(self.fp_fma))
+        add([(name, "vv vf") for name in FP_WFMA] + [("vfwadd", "vv vf wv wf"),
+             ("vfwsub", "vv vf wv wf"), ("vfwmul", "vv vf")], self.fp_only(self.fp_widen))
+        add(FP_COMPARE, self.fp_only(self.fp_compare))
+        add(["vfclass.v", "vfmv.v.f", "vfmerge.vfm"] + FP_CVT, self.fp_only(self.fp_unary))
+        add(FP_WCVT_FROM_FP + FP_WCVT_FROM_INT + FP_NCVT_TO_INT + FP_NCVT_TO_FP,
+            self.fp_convert_width)
+        add(FP_DIVIDE, self.fp_only(self.fp_divide))
+        return catalog
+
+    def arith_step(self, catalog, pending):
+        if pending:
+            self.force = pending.pop(0)
+            self.last = None
+            catalog[self.force]()
+            if self.last != self.force:
+                pending.append(self.force)
+            self.force = None
+            return
+        roll = self.rng.random()
+        if roll < 0.25:
+            self.int_step()
+        elif roll < 0.35:
+            self.imul_single(IMUL_BINARY, False)
+        elif roll < 0.4:
+            self.imul_single(FIXED_MUL, True)
+        elif roll < 0.48:
+            self.imul_macc()
+        elif roll < 0.55:
+            if not self.imul_widen():
+                self.imul_macc()
+        elif roll < 0.85 or self.sew not in self.fp_widths:
+            self.fp_step()
+        else:
+            self.fp_divide()
+
     # Program
 
     def body(self, target):
         fp_kind = self.kind == "fp"
         since_config = 99
-        while self.vector_count < target:
+        catalog = self.arith_catalog() if self.kind == "arith" else {}
+        pending = list(catalog)
+        self.rng.shuffle(pending)
+        while self.vector_count < target or (pending and self.vector_count < 4 * target):
             if since_config > self.rng.randint(6, 20):
                 self.vsetvli(fp=fp_kind)
                 since_config = 0
@@ -680,6 +916,10 @@ class Program:
                     self.load_mask()
                 if self.kind in ("fp", "mix") and self.sew >= 16 and self.rng.random() < 0.5:
                     self.reload(f"fp{self.sew}", self.sew, 1024)
+                if self.kind == "arith" and self.rng.random() < 0.5:
+                    table = f"fp{self.sew}" if self.sew >= 16 and self.rng.random() < 0.5 else \
+                        f"int{self.sew}"
+                    self.reload(table, self.sew, 1024)
             since_config += 1
             self.masked = False
             roll = self.rng.random()
@@ -689,6 +929,8 @@ class Program:
                 self.fp_step()
             elif self.kind == "mem":
                 self.mem_step()
+            elif self.kind == "arith":
+                self.arith_step(catalog, pending)
             elif roll < 0.35:
                 self.int_step()
             elif roll < 0.7:
@@ -700,6 +942,8 @@ class Program:
             if self.kind in ("int", "fp") and self.rng.random() < 0.03:
                 self.reload("ints" if self.kind == "int" else f"fp{max(self.sew, 16)}",
                             8 if self.kind == "int" else max(self.sew, 16), 1024)
+        if pending:
+            raise SystemExit(f"{self.name}: never drew {' '.join(pending)}")
 
     def data(self):
         rng = self.rng
@@ -729,10 +973,16 @@ class Program:
             ints = b"".join(int_value(rng, 8 * width).to_bytes(width, "little")
                             for width in (rng.choice((1, 2, 4, 8)) for _ in range(1024)))
             bytes_block("ints", ints[:1024])
+            special = 0.35 if self.kind == "arith" else 0.15
             for sew in (16, 32, 64):
-                values = b"".join(fp_value(rng, sew).to_bytes(sew // 8, "little")
+                values = b"".join(fp_value(rng, sew, special).to_bytes(sew // 8, "little")
                                   for _ in range(1024 * 8 // sew))
                 bytes_block(f"fp{sew}", values)
+            if self.kind == "arith":
+                for sew in (8, 16, 32, 64):
+                    values = b"".join(int_special(rng, sew).to_bytes(sew // 8, "little")
+                                      for _ in range(1024 * 8 // sew))
+                    bytes_block(f"int{sew}", values)
             lines.append("out:")
             lines.append("    .set index, 0")
             lines.append(f"    .rept {OUT_BYTES // 8}")
@@ -743,9 +993,9 @@ class Program:
         return lines
 
     def text(self):
-        target = self.rng.randint(200, 400)
+        target = self.rng.randint(200, 400) if self.kind != "arith" else self.rng.randint(450, 550)
         head = [f"# generated by {COMMAND}, do not edit",
-                f"# random {self.kind} program, seed {self.seed}", "",
+                f"# random {self.label} program, seed {self.seed}", "",
                 "    .option norvc", "    .text", "    .globl _start", "_start:"]
 
         self.comment("scalar operands")
@@ -755,6 +1005,8 @@ class Program:
         self.comment("fill every register")
         source = "buf" if self.kind == "mem" else "ints"
         tables = [source] if self.kind in ("int", "mem") else ["fp16", "fp32", "fp64", "ints"]
+        if self.kind == "arith":
+            tables = ["int32", "fp32", "int64", "fp16"]
         for base in range(0, 32, 8):
             table = tables[(base // 8) % len(tables)]
             offset = self.rng.randrange(0, 1024 - 512 + 1, 8)
@@ -776,10 +1028,10 @@ def main():
     parser.add_argument("--output", default="dv/tests/cases")
     arguments = parser.parse_args()
     for kind in KINDS:
-        for seed in SEEDS:
+        for seed in SEEDS.get(kind, (1, 2, 3)):
             program = Program(kind, seed)
             lines = program.text()
-            path = os.path.join(arguments.output, f"rand_{kind}_{seed}.S")
+            path = os.path.join(arguments.output, f"{program.name}.S")
             with open(path, "w") as output:
                 output.write("\n".join(lines) + "\n")
             print(f"{path}: {program.vector_count} vector instructions")
