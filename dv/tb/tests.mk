@@ -6,7 +6,7 @@ TB_MODELS_F ?= rtl/bv_models.f
 TB_SRC := dv/ref/bv_ref_model.sv dv/tb/bv_tb_pkg.sv dv/tb/bv_tb_ref.sv dv/tb/bv_tb_tlb.sv \
   dv/tb/bv_tb_axi_mem.sv dv/tb/bv_tb_core.sv dv/tb/tb_top.sv
 TB_CHK ?= $(wildcard rtl/*/bv_*_chk.sv)
-TB_DEPS := $(TB_SRC) dv/tb/bv_tb_tests.svh dv/tb/bv_tb_tests_dot.svh \
+TB_DEPS := $(TB_SRC) $(wildcard dv/tb/*.svh) \
   $(wildcard dv/ref/*.svh rtl/include/*.vh rtl/*/*.v rtl/*/*.vh) $(TB_CHK)
 TB_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --unroll-count 4 -Idv/ref -Idv/tb -Irtl/include --top-module tb_top
@@ -24,7 +24,7 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   vertex_loop:1 dot4_cancel:1 dot4_frm:1 dot4_frm:2 dot4_vstart:1 dot4_vstart:2 \
   dot_random:1 dot_random:2 dot_random:3 \
   rand_arith_1:1 rand_arith_2:1 rand_arith_3:1 rand_nofp64_1:1 rand_nofp16_1:1 \
-  div_special:1
+  div_special:1 trim_illegal:1
 
 tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
 
@@ -55,4 +55,47 @@ test-top:
 	  fi; \
 	done; \
 	echo "top: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# Trimmed builds: one testbench model each, running the tests whose instructions the
+# build keeps, e.g. make test-top-no_fp64. An ISS program that uses FP64 or FP16 is left
+# out of the build that lacks it, so those builds run the random FP programs drawn for them
+# (rand_nofp64, rand_nofp16).
+TRIM_BUILDS := no_fp64 no_fp16 no_dot
+TOP_TESTS_TRIM := smoke:1 illegal_vill:1 trim_illegal:1 vsetvl_edges:1 copy:1 whole_reg:1 \
+  copy_stream:1 fmacc_chain:1 mask_ops:1 rand_int_1:1 rand_int_2:1 rand_int_3:1 \
+  rand_mem_1:1 rand_mem_2:1 rand_mem_3:1 fault_copy:1 random_mix:1
+TOP_TESTS_no_fp64 := $(TOP_TESTS_TRIM) rand_nofp64_1:1 dot4_vstart:1 vertex_loop:1
+TOP_TESTS_no_fp16 := $(TOP_TESTS_TRIM) rand_nofp16_1:1 load_fmacc_store:1 scalar_order:1 \
+  vertex_loop:1
+TOP_TESTS_no_dot := $(TOP_TESTS_TRIM) load_fmacc_store:1 scalar_order:1 \
+  rand_fp_1:1 rand_fp_2:1 rand_fp_3:1 rand_mix_1:1 rand_mix_2:1 \
+  rand_mix_3:1 rand_arith_1:1 rand_arith_2:1 rand_arith_3:1 rand_nofp64_1:1 \
+  rand_nofp16_1:1 div_special:1
+
+.PHONY: $(addprefix test-top-,$(TRIM_BUILDS))
+
+build/tb_%/Vtb_top: $(TB_DEPS) rtl/bv_top_%.f $(TB_MODELS_F)
+	@mkdir -p build/tb_$*
+	verilator $(TB_VFLAGS) --Mdir build/tb_$*/obj -o ../Vtb_top -f rtl/bv_top_$*.f -f $(TB_MODELS_F) $(TB_CHK) $(TB_SRC)
+
+$(addprefix test-top-,$(TRIM_BUILDS)): test-top-%:
+	@mkdir -p build/tb_$*/logs
+	@$(MAKE) --no-print-directory build/tb_$*/Vtb_top >build/tb_$*/logs/build.log 2>&1 || \
+	  { tail -n 30 build/tb_$*/logs/build.log; echo "FAIL top-$*/build"; echo "top-$*: 0 passed, 1 failed"; exit 1; }
+	@pass=0; fail=0; \
+	for entry in $(TOP_TESTS_$*); do \
+	  test=$${entry%%:*}; seed=$${entry##*:}; \
+	  log=build/tb_$*/logs/$$test.$$seed.log; \
+	  stim=$(TB_CASES)/$${test#fault_}.stim; \
+	  timeout 600 build/tb_$*/Vtb_top +test=$$test +seed=$$seed +stim=$$stim \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 >$$log 2>&1; \
+	  if grep -qE "^PASS top/$$test " $$log; then \
+	    pass=$$((pass + 1)); echo "PASS top-$*/$$test seed $$seed"; \
+	  else \
+	    fail=$$((fail + 1)); \
+	    echo "FAIL top-$*/$$test seed $$seed ($$(grep -m1 -E '^ERROR|^%Error' $$log || echo 'no verdict, see '$$log))"; \
+	  fi; \
+	done; \
+	echo "top-$*: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]

@@ -59,7 +59,7 @@ order. `.ci/run` installs the packages the flow uses and runs it.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build (default, no FP64, no FP16, no dot) |
 | `make elab` | Yosys reads each build and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | Unit testbenches and the top-level testbench; prints the measured figures and `test: N passed, M failed` |
+| `make test` | Unit testbenches and the top-level testbench, the latter also built for each trimmed build (`test-top-no_fp64`, `test-top-no_fp16`, `test-top-no_dot`); prints the measured figures and `test: N passed, M failed` |
 | `make mutants` | Runs the one-line faults of `dv/mutants.tsv` against their unit tests |
 | `make model` | Murphi models of the dispatch handshake and the LSU pipes (outside CI) |
 | `make formal` | SymbiYosys proofs of the scoreboard and the load reorder buffer at two lanes and VLEN 128 (outside CI) |
