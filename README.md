@@ -119,8 +119,8 @@ reads.
 - Strided, indexed, segment and fault-only-first accesses are not executed by bv_lsu yet
   and are answered illegal; `top/dr6` fails on vlse8. The ordered-indexed-load rule and
   its test wait for indexed accesses.
-- Five mutants survive their unit tests and are listed in `dv/known_failures.txt`
-  (rows 1, 15, 19, 27 and 29 of `dv/mutants.tsv`); each needs a new test or a proof of
+- Four mutants survive their unit tests and are listed in `dv/known_failures.txt`
+  (rows 1, 19, 27 and 29 of `dv/mutants.tsv`); each needs a new test or a proof of
   equivalence. Rows 5 and 9 are waived as equivalent at the ports, with the reason in
   the table.
 - `make pnr` routes no unit yet. bv_seq reached global route (WC setup slack 560.8 ps,
