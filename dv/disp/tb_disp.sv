@@ -159,7 +159,13 @@ module tb_disp;
     logic [8:0]  vstart;
     bit          absent;
     bit          custom;
+    int          verdict;
   } req_t;
+
+  // Verdicts that directed requests must get, besides the model's
+  localparam int EXPECT_ANY = 0;
+  localparam int EXPECT_ILLEGAL = 1;
+  localparam int EXPECT_LEGAL = 2;
 
   bv_ref_model model;
   req_t sent[$];
@@ -180,6 +186,9 @@ module tb_disp;
   int n_unit_accept[NUM_UNITS];
   int n_resets;
   int n_xres;
+  req_t directed[$];
+  int n_directed;
+  int n_directed_checked;
   logic [9:0] trim_expect[$];
   logic [63:0] xres_expect[$];
   int got_faults;
@@ -405,6 +414,58 @@ module tb_disp;
     return BV_UNIT_IALU;
   endfunction
 
+  // v0 read as data while it is the mask, at e32 m1 with vl = 16 and each request
+  // answered before the next is sent
+  function automatic req_t directed_req(logic [31:0] insn, int verdict);
+    req_t r;
+    r.insn = insn;
+    r.rs1 = 64'h10000;
+    r.rs2 = '0;
+    r.frm = '0;
+    r.vxrm = '0;
+    r.vstart = '0;
+    r.custom = 0;
+    r.absent = absent_unit(insn);
+    r.verdict = r.absent ? EXPECT_ILLEGAL : verdict;
+    return r;
+  endfunction
+
+  task automatic make_directed();
+    req_t r;
+    r = directed_req({1'b0, 11'h010, 5'd5, 3'b111, 5'd1, 7'h57}, EXPECT_LEGAL);
+    r.rs1 = 64'd16;
+    directed.push_back(r);
+
+    // vadd.vv with vs2 or vs1 at v0, then with neither
+    directed.push_back(directed_req(opv('h00, 1'b0, 5'd0, 5'd4, 0, 5'd8), EXPECT_ILLEGAL));
+    directed.push_back(directed_req(opv('h00, 1'b0, 5'd4, 5'd0, 0, 5'd8), EXPECT_ILLEGAL));
+    directed.push_back(directed_req(opv('h00, 1'b0, 5'd4, 5'd2, 0, 5'd8), EXPECT_LEGAL));
+    directed.push_back(directed_req(opv('h00, 1'b1, 5'd0, 5'd4, 0, 5'd8), EXPECT_LEGAL));
+
+    // vmerge.vvm and vadc.vvm count as masked
+    directed.push_back(directed_req(opv('h17, 1'b0, 5'd0, 5'd4, 0, 5'd8), EXPECT_ILLEGAL));
+    directed.push_back(directed_req(opv('h10, 1'b0, 5'd4, 5'd0, 0, 5'd8), EXPECT_ILLEGAL));
+
+    // A mask destination or a mask source at v0 is fine: vmseq.vv, vcpop.m
+    directed.push_back(directed_req(opv('h18, 1'b0, 5'd4, 5'd8, 0, 5'd0), EXPECT_LEGAL));
+    directed.push_back(directed_req(opv('h10, 1'b0, 5'd0, 5'd16, 2, 5'd3), EXPECT_LEGAL));
+
+    // bv_fma sources: vfadd.vv vs2, vfmacc.vv vs1, vfmerge.vfm vs2
+    directed.push_back(directed_req(opv('h00, 1'b0, 5'd0, 5'd4, 1, 5'd8), EXPECT_ILLEGAL));
+    directed.push_back(directed_req(opv('h2c, 1'b0, 5'd4, 5'd0, 1, 5'd8), EXPECT_ILLEGAL));
+    directed.push_back(directed_req(opv('h17, 1'b0, 5'd0, 5'd1, 5, 5'd8), EXPECT_ILLEGAL));
+
+    // vredsum.vs with its scalar at v0
+    directed.push_back(directed_req(opv('h00, 1'b0, 5'd4, 5'd0, 2, 5'd8), EXPECT_ILLEGAL));
+
+    // vse32.v of v0 under the mask, then of v8
+    directed.push_back(directed_req({3'd0, 1'b0, 2'd0, 1'b0, 5'd0, 5'd10, 3'b110, 5'd0, 7'h27},
+                                    EXPECT_ILLEGAL));
+    directed.push_back(directed_req({3'd0, 1'b0, 2'd0, 1'b0, 5'd0, 5'd10, 3'b110, 5'd8, 7'h27},
+                                    EXPECT_LEGAL));
+    n_directed = directed.size();
+  endtask
+
   function automatic req_t gen_req();
     req_t r;
     int pick;
@@ -414,6 +475,7 @@ module tb_disp;
     logic [10:0] vtypei;
     r.absent = 0;
     r.custom = 0;
+    r.verdict = EXPECT_ANY;
     r.frm = ($urandom_range(19) == 0) ? 3'($urandom_range(5, 7)) : 3'($urandom_range(4));
     r.vxrm = 2'($urandom);
     r.vstart = ($urandom_range(7) == 0) ? 9'($urandom_range(70)) : 9'd0;
@@ -816,6 +878,18 @@ module tb_disp;
     r = sent.pop_front();
     checked++;
 
+    // Directed verdicts
+    if (r.verdict != EXPECT_ANY) begin
+      n_directed_checked++;
+      if ((r.verdict == EXPECT_ILLEGAL) != (disp_rsp_status == BV_RSP_ILLEGAL))
+        fail($sformatf(
+             "directed insn %h answered status %0d, expected %s",
+             r.insn,
+             disp_rsp_status,
+             r.verdict == EXPECT_ILLEGAL ? "illegal" : "legal"
+             ));
+    end
+
     // Classes whose unit the build does not have
     if (r.absent) begin
       n_illegal++;
@@ -1030,10 +1104,11 @@ module tb_disp;
         sent.push_back(cur);
         n_sent++;
         gap = ($urandom_range(3) == 0) ? $urandom_range(3) : 0;
+        if (cur.verdict != EXPECT_ANY) gap = 40;
       end
       if ((disp_req_valid && disp_req_ready) || !disp_req_valid) begin
         if (gap == 0 && n_gen < NUM_INSNS) begin
-          cur = gen_req();
+          cur = (directed.size() != 0) ? directed.pop_front() : gen_req();
           n_gen++;
           disp_req_valid <= 1'b1;
           disp_req_insn <= cur.insn;
@@ -1136,6 +1211,7 @@ module tb_disp;
 
   initial begin
     model = new();
+    make_directed();
     errors = 0;
     cycle = 0;
     gap = 0;
@@ -1178,8 +1254,11 @@ module tb_disp;
     if (got_faults != injected_faults)
       fail($sformatf("%0d faults injected, %0d reported", injected_faults, got_faults));
     if (trim_expect.size() != 0) fail("trims not reported");
-    $display("disp: %0d trims, %0d scalar results from units, %0d custom, %0d absent, %0d resets",
-             n_trim, n_xres, n_custom, n_absent, n_resets);
+    if (n_directed_checked != n_directed)
+      fail($sformatf("%0d of %0d directed requests answered", n_directed_checked, n_directed));
+    $display(
+        "disp: %0d trims, %0d scalar results from units, %0d custom, %0d absent, %0d resets, %0d directed",
+        n_trim, n_xres, n_custom, n_absent, n_resets, n_directed_checked);
     $display(
         "disp: accepted by unit: ialu %0d imul %0d fma %0d fdiv %0d dot %0d perm %0d lsu %0d/%0d/%0d/%0d/%0d",
         n_unit_accept[UNIT_IALU], n_unit_accept[UNIT_IMUL], n_unit_accept[UNIT_FMA],

@@ -266,9 +266,16 @@ package bv_ref_pkg;
       if (vill) ill = 1;
     endfunction
 
+    // Every vector data operand is checked here, so this also keeps v0 from being read
+    // as data beside the mask
     function void chk_group(int rg, int emul_log);
       if (emul_log < -3 || emul_log > 3) ill = 1;
       else if (rg % nregs(emul_log) != 0) ill = 1;
+      chk_v0_src(rg);
+    endfunction
+
+    function void chk_v0_src(int s);
+      if (!vm && s == 0) ill = 1;
     endfunction
 
     // Destination against one source, with EEW as log2 of bits (mask = 0)
@@ -1198,6 +1205,7 @@ package bv_ref_pkg;
       if (vstart != 0) ill = 1;
       if (widen && sew_log == 3) ill = 1;
       chk_group(vs2, lmul_log);
+      chk_v0_src(vs1);
       if (ill) return;
       if (vl == 0) return;
       acc = rd_el(vs1, 0, aeb);
@@ -1797,6 +1805,7 @@ package bv_ref_pkg;
       if (widen && !fp_ok(sew_log + 1)) ill = 1;
       if (vstart != 0) ill = 1;
       chk_group(vs2, lmul_log);
+      chk_v0_src(vs1);
       if (ill) return;
       if (vl == 0) return;
       if (funct6 == 'h01 || funct6 == 'h31) begin

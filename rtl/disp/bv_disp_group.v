@@ -210,7 +210,13 @@ module bv_disp_group (
   )));
   wire fail_v0 = dec_v0_check && (grp_vd == 5'd0);
 
-  assign grp_bad = fail_align || fail_span || fail_overlap || fail_v0;
+  // v0 read as data beside the mask, which RVV 1.0 reserves. Groups are aligned, so a
+  // group holds v0 only when it starts there.
+  wire fail_v0_src = dec_masked && ((dec_vs1_en && grp_vs1 == 5'd0 && dec_vs1_ewb != 3'd0)
+      || (dec_vs2_en && grp_vs2 == 5'd0 && dec_vs2_ewb != 3'd0)
+      || (dec_vd_rd && grp_vd == 5'd0 && dec_vd_ewb != 3'd0));
+
+  assign grp_bad = fail_align || fail_span || fail_overlap || fail_v0 || fail_v0_src;
 
   // Slice sets
   function [2:0] field_log2;
