@@ -87,20 +87,24 @@ Register file
 -------------
 
 Slice *a* lives in bank *a* mod 8 at word *a* / 8. Each bank (``bv_vrf_bank``) has one
-read and one write port and a synchronous read of the old word, which is what a 1R1W
-register-file macro provides. Writes carry 32 byte enables. A shadow copy of v0 is
-updated by every write to slices 0 and 1 and supplies the mask bits, so mask reads do not
-use the bank ports.
+read and one write port. Writes carry 32 byte enables. A shadow copy of v0 is updated
+with every write to slices 0 and 1 and supplies the mask bits, so mask reads do not use
+the bank ports.
 
 Reads and writes are arbitrated per bank in the request cycle. Among the requesters of
 one bank, the oldest tag relative to ``seq_head_tag`` wins and equal tags go to the lower
-requester index. Grants are combinational. A granted read samples the bank word and the
-mask bits at the end of the grant cycle, is routed to its requester in the next cycle,
-and is presented two cycles after the grant. A write granted in cycle *c* is stored at
-the end of *c*, so a read granted in the same cycle returns the old value and a read
-granted in *c* + 1 returns the new one. Nothing is granted while reset is asserted or in
-the first cycle after it, and reads in flight at a reset are dropped. The banks and the
-v0 shadow are not reset, so register contents survive a reset.
+requester index. Grants are combinational. At the end of the grant cycle we register the
+bank address of every granted read and the slice, data and byte enables of every granted
+write, so the path from a requester through the arbitration ends in those registers
+and in the requesters, never in a bank. In the next cycle the banks are read and written, which makes them behave as a
+1R1W register-file macro with registered inputs. A granted read therefore reads its bank
+word and its mask bits in the cycle after the grant, routes them to the requester in the
+same cycle, and presents them two cycles after the grant. A write granted in cycle *c*
+is stored at the end of *c* + 1, so a read granted in *c* returns the old value and a
+read granted in *c* + 1 returns the new one. Nothing is granted while reset is asserted
+or in the first cycle after it, and reads in flight at a reset are dropped. A write
+granted in the last cycle before a reset may be lost. The banks and the v0 shadow are
+not reset, so the rest of the register contents survive a reset.
 
 .. list-table:: Read timing
    :header-rows: 1
@@ -108,9 +112,9 @@ v0 shadow are not reset, so register contents survive a reset.
    * - Cycle
      - Read port
    * - *c*
-     - ``unit_rd_valid`` and ``vrf_rd_grant`` high, bank word and v0 words sampled
+     - ``unit_rd_valid`` and ``vrf_rd_grant`` high, bank address registered
    * - *c* + 1
-     - bank-to-requester crossbar and mask shift
+     - bank word and v0 words read, bank-to-requester crossbar and mask shift
    * - *c* + 2
      - ``vrf_rd_valid``, ``vrf_rd_data``, ``vrf_rd_mask``
 

@@ -425,6 +425,9 @@ module tb_vrf;
       cycle_begin();
       rst_n = 1'b0;
       model_run = 1'b0;
+
+      // A write granted in the last cycle before the reset may be lost with it
+      for (int i = 0; i < NWR; i++) if (wr_granted[i]) model_known[unit_wr_slice[i*6+:6]] = 1'b0;
       for (int i = 0; i < NRD; i++) for (int s = 0; s < 3; s++) expect_valid[i][s] = 1'b0;
       random_requests();
       cycle_end();

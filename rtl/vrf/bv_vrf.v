@@ -1,39 +1,59 @@
 // Vector register file: 64 slices of 256 bits in eight banks, slice a in bank a mod 8.
 // Reads and writes are arbitrated per bank in the request cycle, oldest tag first
-// (age is the tag minus seq_head_tag), ties to the lower requester index. The bank
-// word is read at the end of the grant cycle, routed to the requester in the next
-// cycle and presented on the cycle after that. A shadow copy of v0 supplies the mask
-// bits so that masked reads never occupy the bank ports of slices 0 and 1.
+// (age is the tag minus seq_head_tag), ties to the lower requester index. Everything a
+// grant needs is registered at the end of the grant cycle, and the banks are read and
+// written in the next, so the arbitration never drives the bank word multiplexers.
+// The read word is routed to the requester in that cycle and presented in the one after.
+// A shadow copy of v0 supplies the mask bits so that masked reads never occupy the bank
+// ports of slices 0 and 1.
 
 module bv_vrf #(
     parameter integer NRD = 6,
     parameter integer NWR = 2
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire [  NRD-1:0] unit_rd_valid,
-    input  wire [NRD*6-1:0] unit_rd_slice,
-    input  wire [NRD*4-1:0] unit_rd_tag,
-    input  wire [  NRD-1:0] unit_rd_mask_en,
-    input  wire [NRD*9-1:0] unit_rd_mask_idx,
-    output reg  [  NRD-1:0] vrf_rd_grant,
-    output reg  [  NRD-1:0] vrf_rd_valid,
-
-    output reg  [NRD*256-1:0] vrf_rd_data,
-    output reg  [ NRD*32-1:0] vrf_rd_mask,
-    input  wire [    NWR-1:0] unit_wr_valid,
-    input  wire [  NWR*6-1:0] unit_wr_slice,
-    input  wire [  NWR*4-1:0] unit_wr_tag,
-    input  wire [NWR*256-1:0] unit_wr_data,
-    input  wire [ NWR*32-1:0] unit_wr_be,
-    output reg  [    NWR-1:0] vrf_wr_grant,
-    input  wire [        3:0] seq_head_tag
+    clk,
+    rst_n,
+    unit_rd_valid,
+    unit_rd_slice,
+    unit_rd_tag,
+    unit_rd_mask_en,
+    unit_rd_mask_idx,
+    vrf_rd_grant,
+    vrf_rd_valid,
+    vrf_rd_data,
+    vrf_rd_mask,
+    unit_wr_valid,
+    unit_wr_slice,
+    unit_wr_tag,
+    unit_wr_data,
+    unit_wr_be,
+    vrf_wr_grant,
+    seq_head_tag
 );
 
   // Shared constants, most of which this unit does not use
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NRD-1:0] unit_rd_valid;
+  input wire [NRD*BV_SLICE_IDX_W-1:0] unit_rd_slice;
+  input wire [NRD*BV_TAG_W-1:0] unit_rd_tag;
+  input wire [NRD-1:0] unit_rd_mask_en;
+  input wire [NRD*BV_ELEM_IDX_W-1:0] unit_rd_mask_idx;
+  output reg [NRD-1:0] vrf_rd_grant;
+  output reg [NRD-1:0] vrf_rd_valid;
+  output reg [NRD*BV_SLICE_W-1:0] vrf_rd_data;
+  output reg [NRD*BV_MASK_BITS_W-1:0] vrf_rd_mask;
+  input wire [NWR-1:0] unit_wr_valid;
+  input wire [NWR*BV_SLICE_IDX_W-1:0] unit_wr_slice;
+  input wire [NWR*BV_TAG_W-1:0] unit_wr_tag;
+  input wire [NWR*BV_SLICE_W-1:0] unit_wr_data;
+  input wire [NWR*BV_SLICE_BYTES-1:0] unit_wr_be;
+  output reg [NWR-1:0] vrf_wr_grant;
+  input wire [BV_TAG_W-1:0] seq_head_tag;
 
   localparam integer BANKS = 8;
   localparam integer BANK_W = 3;
@@ -109,23 +129,16 @@ module bv_vrf #(
     end
   end
 
-  // Bank port selection
+  // Bank read addresses of the granted reads
   reg [       BANKS-1:0] bank_rd_en;
   reg [BANKS*WORD_W-1:0] bank_rd_addr;
-  reg [       BANKS-1:0] bank_wr_en;
-  reg [BANKS*WORD_W-1:0] bank_wr_addr;
-  reg [   BANKS*256-1:0] bank_wr_data;
-  reg [    BANKS*32-1:0] bank_wr_be;
+  reg [BANKS*WORD_W-1:0] bank_rd_addr_s1;
 
-  always @* begin : p_bank_sel
+  always @* begin : p_bank_rd_sel
     integer i;
     integer b;
     bank_rd_en   = {BANKS{1'b0}};
     bank_rd_addr = {BANKS * WORD_W{1'b0}};
-    bank_wr_en   = {BANKS{1'b0}};
-    bank_wr_addr = {BANKS * WORD_W{1'b0}};
-    bank_wr_data = {BANKS * 256{1'b0}};
-    bank_wr_be   = {BANKS * 32{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       for (i = 0; i < NRD; i = i + 1) begin
         if (vrf_rd_grant[i] && rd_bank[i] == b[BANK_W-1:0]) begin
@@ -134,20 +147,86 @@ module bv_vrf #(
               unit_rd_slice[i*BV_SLICE_IDX_W+BANK_W+:WORD_W];
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin : p_bank_rd_addr
+    integer b;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (bank_rd_en[b]) begin
+        bank_rd_addr_s1[b*WORD_W+:WORD_W] <= bank_rd_addr[b*WORD_W+:WORD_W];
+      end
+    end
+  end
+
+  // Granted writes, stored a cycle later
+  // Reads also use the bank a cycle after their grant, so a read granted together with
+  // a write of its slice still returns the old value. A write granted just before a
+  // reset is lost with the rest of the register contents.
+  reg [               NWR-1:0] wr_go_s1;
+  reg [NWR*BV_SLICE_IDX_W-1:0] wr_slice_s1;
+  reg [    NWR*BV_SLICE_W-1:0] wr_data_s1;
+  reg [NWR*BV_SLICE_BYTES-1:0] wr_be_s1;
+  reg [            BANK_W-1:0] wr_bank_s1  [0:NWR-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_go_s1 <= {NWR{1'b0}};
+    end else begin
+      wr_go_s1 <= vrf_wr_grant;
+    end
+  end
+
+  always @(posedge clk) begin : p_wr_port
+    integer i;
+    for (i = 0; i < NWR; i = i + 1) begin
+      if (vrf_wr_grant[i]) begin
+        wr_slice_s1[i*BV_SLICE_IDX_W+:BV_SLICE_IDX_W] <=
+            unit_wr_slice[i*BV_SLICE_IDX_W+:BV_SLICE_IDX_W];
+        wr_data_s1[i*BV_SLICE_W+:BV_SLICE_W] <= unit_wr_data[i*BV_SLICE_W+:BV_SLICE_W];
+        wr_be_s1[i*BV_SLICE_BYTES+:BV_SLICE_BYTES] <= unit_wr_be[i*BV_SLICE_BYTES+:BV_SLICE_BYTES];
+      end
+    end
+  end
+
+  always @* begin : p_wr_bank
+    integer i;
+    for (i = 0; i < NWR; i = i + 1) begin
+      wr_bank_s1[i] = wr_slice_s1[i*BV_SLICE_IDX_W+:BANK_W];
+    end
+  end
+
+  // Bank write ports
+  reg [               BANKS-1:0] bank_wr_en;
+  reg [        BANKS*WORD_W-1:0] bank_wr_addr;
+  reg [    BANKS*BV_SLICE_W-1:0] bank_wr_data;
+  reg [BANKS*BV_SLICE_BYTES-1:0] bank_wr_be;
+
+  always @* begin : p_bank_wr_sel
+    integer i;
+    integer b;
+    bank_wr_en   = {BANKS{1'b0}};
+    bank_wr_addr = {BANKS * WORD_W{1'b0}};
+    bank_wr_data = {BANKS * BV_SLICE_W{1'b0}};
+    bank_wr_be   = {BANKS * BV_SLICE_BYTES{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
       for (i = 0; i < NWR; i = i + 1) begin
-        if (vrf_wr_grant[i] && wr_bank[i] == b[BANK_W-1:0]) begin
+        if (wr_go_s1[i] && wr_bank_s1[i] == b[BANK_W-1:0]) begin
           bank_wr_en[b] = 1'b1;
           bank_wr_addr[b*WORD_W+:WORD_W] = bank_wr_addr[b*WORD_W+:WORD_W] |
-              unit_wr_slice[i*BV_SLICE_IDX_W+BANK_W+:WORD_W];
-          bank_wr_data[b*256+:256] = bank_wr_data[b*256+:256] | unit_wr_data[i*256+:256];
-          bank_wr_be[b*32+:32] = bank_wr_be[b*32+:32] | unit_wr_be[i*32+:32];
+              wr_slice_s1[i*BV_SLICE_IDX_W+BANK_W+:WORD_W];
+          bank_wr_data[b*BV_SLICE_W+:BV_SLICE_W] = bank_wr_data[b*BV_SLICE_W+:BV_SLICE_W] |
+              wr_data_s1[i*BV_SLICE_W+:BV_SLICE_W];
+          bank_wr_be[b*BV_SLICE_BYTES+:BV_SLICE_BYTES] =
+              bank_wr_be[b*BV_SLICE_BYTES+:BV_SLICE_BYTES] |
+              wr_be_s1[i*BV_SLICE_BYTES+:BV_SLICE_BYTES];
         end
       end
     end
   end
 
   // Banks
-  wire [BANKS*256-1:0] bank_rd_data_s1;
+  wire [BANKS*BV_SLICE_W-1:0] bank_rd_data_s1;
 
   genvar gb;
   generate
@@ -158,18 +237,17 @@ module bv_vrf #(
           .DATA_W(BV_SLICE_W)
       ) u_bank (
           .clk    (clk),
-          .rd_en  (bank_rd_en[gb]),
-          .rd_addr(bank_rd_addr[gb*WORD_W+:WORD_W]),
-          .rd_data(bank_rd_data_s1[gb*256+:256]),
+          .rd_addr(bank_rd_addr_s1[gb*WORD_W+:WORD_W]),
+          .rd_data(bank_rd_data_s1[gb*BV_SLICE_W+:BV_SLICE_W]),
           .wr_en  (bank_wr_en[gb]),
           .wr_addr(bank_wr_addr[gb*WORD_W+:WORD_W]),
-          .wr_data(bank_wr_data[gb*256+:256]),
-          .wr_be  (bank_wr_be[gb*32+:32])
+          .wr_data(bank_wr_data[gb*BV_SLICE_W+:BV_SLICE_W]),
+          .wr_be  (bank_wr_be[gb*BV_SLICE_BYTES+:BV_SLICE_BYTES])
       );
     end
   endgenerate
 
-  // v0 shadow
+  // v0 shadow, written with the banks
   reg [2*BV_SLICE_W-1:0] vrf_v0_q;
 
   always @(posedge clk) begin : p_v0
@@ -178,39 +256,19 @@ module bv_vrf #(
     for (b = 0; b < 2; b = b + 1) begin
       if (bank_wr_en[b] && bank_wr_addr[b*WORD_W+:WORD_W] == {WORD_W{1'b0}}) begin
         for (byte_idx = 0; byte_idx < BV_SLICE_BYTES; byte_idx = byte_idx + 1) begin
-          if (bank_wr_be[b*32+byte_idx]) begin
-            vrf_v0_q[b*BV_SLICE_W+byte_idx*8+:8] <= bank_wr_data[b*256+byte_idx*8+:8];
+          if (bank_wr_be[b*BV_SLICE_BYTES+byte_idx]) begin
+            vrf_v0_q[b*BV_SLICE_W+byte_idx*8+:8] <= bank_wr_data[b*BV_SLICE_W+byte_idx*8+:8];
           end
         end
       end
     end
   end
 
-  // Grant stage: mask words picked from the shadow
-  reg [             NRD-1:0] rd_pend_s1;
-  reg [             NRD-1:0] rd_mask_en_s1;
-  reg [      NRD*BANK_W-1:0] rd_bank_s1;
-  reg [      NRD*MASK_W-1:0] rd_mask_lo_s1;
-  reg [      NRD*MASK_W-1:0] rd_mask_hi_s1;
-  reg [NRD*MASK_SHIFT_W-1:0] rd_mask_shift_s1;
-  reg [ MASK_WORD_IDX_W-1:0] mask_word;
-  reg [ MASK_WORD_IDX_W-1:0] mask_word_next;
-  reg [      NRD*MASK_W-1:0] mask_lo;
-  reg [      NRD*MASK_W-1:0] mask_hi;
-
-  always @* begin : p_mask_word
-    integer i;
-    for (i = 0; i < NRD; i = i + 1) begin
-      mask_word = unit_rd_mask_idx[i*BV_ELEM_IDX_W+MASK_SHIFT_W+:MASK_WORD_IDX_W];
-      mask_word_next = mask_word + 1'b1;
-      mask_lo[i*MASK_W+:MASK_W] = vrf_v0_q[mask_word*MASK_W+:MASK_W];
-      if (mask_word == LAST_MASK_WORD) begin
-        mask_hi[i*MASK_W+:MASK_W] = {MASK_W{1'b0}};
-      end else begin
-        mask_hi[i*MASK_W+:MASK_W] = vrf_v0_q[mask_word_next*MASK_W+:MASK_W];
-      end
-    end
-  end
+  // Grant stage
+  reg [              NRD-1:0] rd_pend_s1;
+  reg [              NRD-1:0] rd_mask_en_s1;
+  reg [       NRD*BANK_W-1:0] rd_bank_s1;
+  reg [NRD*BV_ELEM_IDX_W-1:0] rd_mask_idx_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,24 +285,33 @@ module bv_vrf #(
     for (i = 0; i < NRD; i = i + 1) begin
       if (vrf_rd_grant[i]) begin
         rd_bank_s1[i*BANK_W+:BANK_W] <= rd_bank[i];
-        rd_mask_shift_s1[i*MASK_SHIFT_W+:MASK_SHIFT_W] <=
-            unit_rd_mask_idx[i*BV_ELEM_IDX_W+:MASK_SHIFT_W];
-        rd_mask_lo_s1[i*MASK_W+:MASK_W] <= mask_lo[i*MASK_W+:MASK_W];
-        rd_mask_hi_s1[i*MASK_W+:MASK_W] <= mask_hi[i*MASK_W+:MASK_W];
+        rd_mask_idx_s1[i*BV_ELEM_IDX_W+:BV_ELEM_IDX_W] <=
+            unit_rd_mask_idx[i*BV_ELEM_IDX_W+:BV_ELEM_IDX_W];
       end
     end
   end
 
-  // Crossbar stage
-  reg [  2*MASK_W-1:0] mask_pair;
-  reg [NRD*MASK_W-1:0] mask_bits;
+  // Crossbar stage: mask words from the shadow, then the shift
+  reg [MASK_WORD_IDX_W-1:0] mask_word;
+  reg [MASK_WORD_IDX_W-1:0] mask_word_next;
+  reg [   MASK_SHIFT_W-1:0] mask_shift;
+  reg [       2*MASK_W-1:0] mask_pair;
+  reg [     NRD*MASK_W-1:0] mask_bits;
 
-  always @* begin : p_mask_shift
+  always @* begin : p_mask
     integer i;
     for (i = 0; i < NRD; i = i + 1) begin
-      mask_pair = {rd_mask_hi_s1[i*MASK_W+:MASK_W], rd_mask_lo_s1[i*MASK_W+:MASK_W]};
+      mask_word = rd_mask_idx_s1[i*BV_ELEM_IDX_W+MASK_SHIFT_W+:MASK_WORD_IDX_W];
+      mask_word_next = mask_word + 1'b1;
+      mask_shift = rd_mask_idx_s1[i*BV_ELEM_IDX_W+:MASK_SHIFT_W];
+      mask_pair[MASK_W-1:0] = vrf_v0_q[mask_word*MASK_W+:MASK_W];
+      if (mask_word == LAST_MASK_WORD) begin
+        mask_pair[2*MASK_W-1:MASK_W] = {MASK_W{1'b0}};
+      end else begin
+        mask_pair[2*MASK_W-1:MASK_W] = vrf_v0_q[mask_word_next*MASK_W+:MASK_W];
+      end
       mask_bits[i*MASK_W+:MASK_W] = rd_mask_en_s1[i] ?
-          mask_pair[{1'b0, rd_mask_shift_s1[i*MASK_SHIFT_W+:MASK_SHIFT_W]}+:MASK_W] : {MASK_W{1'b0}};
+          mask_pair[{1'b0, mask_shift}+:MASK_W] : {MASK_W{1'b0}};
     end
   end
 
@@ -260,7 +327,8 @@ module bv_vrf #(
     integer i;
     for (i = 0; i < NRD; i = i + 1) begin
       if (rd_pend_s1[i]) begin
-        vrf_rd_data[i*256+:256] <= bank_rd_data_s1[rd_bank_s1[i*BANK_W+:BANK_W]*256+:256];
+        vrf_rd_data[i*BV_SLICE_W+:BV_SLICE_W] <=
+            bank_rd_data_s1[rd_bank_s1[i*BANK_W+:BANK_W]*BV_SLICE_W+:BV_SLICE_W];
         vrf_rd_mask[i*MASK_W+:MASK_W] <= mask_bits[i*MASK_W+:MASK_W];
       end
     end

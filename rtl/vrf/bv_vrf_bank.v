@@ -1,4 +1,8 @@
 // One register-file bank: eight 256-bit words, one read and one write port
+//
+// The read port returns the word at rd_addr in the same cycle. bv_vrf registers the
+// address at the grant, so together they behave as a 1R1W macro with registered
+// inputs, and a write reaches the read port from the next cycle on.
 
 module bv_vrf_bank #(
     parameter integer WORDS  = 8,
@@ -6,9 +10,8 @@ module bv_vrf_bank #(
     parameter integer DATA_W = 256
 ) (
     input  wire                clk,
-    input  wire                rd_en,
     input  wire [  ADDR_W-1:0] rd_addr,
-    output reg  [  DATA_W-1:0] rd_data,
+    output wire [  DATA_W-1:0] rd_data,
     input  wire                wr_en,
     input  wire [  ADDR_W-1:0] wr_addr,
     input  wire [  DATA_W-1:0] wr_data,
@@ -17,12 +20,7 @@ module bv_vrf_bank #(
 
   reg [DATA_W-1:0] mem_q[0:WORDS-1];
 
-  // Synchronous read of the old word, so a write in the same cycle is not seen
-  always @(posedge clk) begin
-    if (rd_en) begin
-      rd_data <= mem_q[rd_addr];
-    end
-  end
+  assign rd_data = mem_q[rd_addr];
 
   // Byte-masked write
   always @(posedge clk) begin : p_write
