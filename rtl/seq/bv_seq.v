@@ -12,49 +12,39 @@ module bv_seq #(
     parameter integer VLEN  = 512,
     parameter integer UOP_W = 330
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Issue from bv_disp
-    input  wire             disp_iss_valid,
-    output wire             seq_iss_ready,
-    input  wire [UOP_W-1:0] disp_iss_uop,
-    output wire [      3:0] seq_iss_tag,
-
-    // Launch
-    output wire [      5:0] seq_alu_valid,
-    input  wire [      5:0] alu_ready,
-    output wire [UOP_W-1:0] seq_alu_uop,
-    output wire [      3:0] seq_alu_tag,
-    output wire             seq_ld_valid,
-    output wire             seq_st_valid,
-    input  wire             lsu_ld_ready,
-    input  wire             lsu_st_ready,
-    output wire [UOP_W-1:0] seq_mem_uop,
-    output wire [      3:0] seq_mem_tag,
-
-    // Broadcasts and completions
-    input wire [   NRDB-1:0] unit_rdb_valid,
-    input wire [ NRDB*4-1:0] unit_rdb_tag,
-    input wire [NRDB*64-1:0] unit_rdb_slices,
-    input wire [   NWRB-1:0] unit_wrb_valid,
-    input wire [ NWRB*4-1:0] unit_wrb_tag,
-    input wire [NWRB*64-1:0] unit_wrb_slices,
-    input wire [   NCMP-1:0] unit_cmp_valid,
-    input wire [ NCMP*4-1:0] unit_cmp_tag,
-    input wire [ NCMP*5-1:0] unit_cmp_fflags,
-    input wire [   NCMP-1:0] unit_cmp_vxsat,
-
-    // Permissions
-    output wire [16*64-1:0] seq_rd_ok,
-    output wire [16*64-1:0] seq_wr_ok,
-    output wire [      3:0] seq_head_tag,
-
-    // Completion channel
-    output reg        cmpl_valid,
-    output reg  [4:0] cmpl_fflags,
-    output reg        cmpl_vxsat,
-    output wire       seq_idle
+    clk,
+    rst_n,
+    disp_iss_valid,
+    seq_iss_ready,
+    disp_iss_uop,
+    seq_iss_tag,
+    seq_alu_valid,
+    alu_ready,
+    seq_alu_uop,
+    seq_alu_tag,
+    seq_ld_valid,
+    seq_st_valid,
+    lsu_ld_ready,
+    lsu_st_ready,
+    seq_mem_uop,
+    seq_mem_tag,
+    unit_rdb_valid,
+    unit_rdb_tag,
+    unit_rdb_slices,
+    unit_wrb_valid,
+    unit_wrb_tag,
+    unit_wrb_slices,
+    unit_cmp_valid,
+    unit_cmp_tag,
+    unit_cmp_fflags,
+    unit_cmp_vxsat,
+    seq_rd_ok,
+    seq_wr_ok,
+    seq_head_tag,
+    cmpl_valid,
+    cmpl_fflags,
+    cmpl_vxsat,
+    seq_idle
 );
 
   // Shared constants, most of which this unit does not use
@@ -63,9 +53,53 @@ module bv_seq #(
   `include "bv_uop.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+
+  // Issue from bv_disp
+  input wire disp_iss_valid;
+  output wire seq_iss_ready;
+  input wire [UOP_W-1:0] disp_iss_uop;
+  output wire [BV_TAG_W-1:0] seq_iss_tag;
+
+  // Launch
+  output wire [BV_NUM_ALU_UNITS-1:0] seq_alu_valid;
+  input wire [BV_NUM_ALU_UNITS-1:0] alu_ready;
+  output wire [UOP_W-1:0] seq_alu_uop;
+  output wire [BV_TAG_W-1:0] seq_alu_tag;
+  output wire seq_ld_valid;
+  output wire seq_st_valid;
+  input wire lsu_ld_ready;
+  input wire lsu_st_ready;
+  output wire [UOP_W-1:0] seq_mem_uop;
+  output wire [BV_TAG_W-1:0] seq_mem_tag;
+
+  // Broadcasts and completions
+  input wire [NRDB-1:0] unit_rdb_valid;
+  input wire [NRDB*BV_TAG_W-1:0] unit_rdb_tag;
+  input wire [NRDB*BV_NUM_SLICES-1:0] unit_rdb_slices;
+  input wire [NWRB-1:0] unit_wrb_valid;
+  input wire [NWRB*BV_TAG_W-1:0] unit_wrb_tag;
+  input wire [NWRB*BV_NUM_SLICES-1:0] unit_wrb_slices;
+  input wire [NCMP-1:0] unit_cmp_valid;
+  input wire [NCMP*BV_TAG_W-1:0] unit_cmp_tag;
+  input wire [NCMP*BV_FFLAGS_W-1:0] unit_cmp_fflags;
+  input wire [NCMP-1:0] unit_cmp_vxsat;
+
+  // Permissions
+  output wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
+  output wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
+  output wire [BV_TAG_W-1:0] seq_head_tag;
+
+  // Completion channel
+  output reg cmpl_valid;
+  output reg [BV_FFLAGS_W-1:0] cmpl_fflags;
+  output reg cmpl_vxsat;
+  output wire seq_idle;
+
   localparam integer QUEUE_DEPTH = 8;
   localparam integer ENTRY_W = UOP_W + BV_TAG_W;
-  localparam integer SLICES = 32 * VLEN / (LANES * 64);
+  localparam integer SLICES = BV_NUM_VREGS * VLEN / (LANES * BV_LANE_W);
   localparam integer COUNT_W = BV_TAG_W + 1;
   localparam [COUNT_W-1:0] ALL_TAGS = BV_NUM_TAGS[COUNT_W-1:0];
 
