@@ -30,9 +30,10 @@ Every operation takes five stages after the operand register:
 ========  ==================================================================
 stage     work
 ========  ==================================================================
-1         unpack, exponent and alignment amount, first half of the
-          significand multiply, min/max, sign injection, class, compares
-2         multiply sum, addend alignment with sticky
+1         unpack, exponent and alignment amount, radix-4 Booth partial
+          products reduced to a sum and a carry row, min/max, sign
+          injection, class, compares
+2         product carry-propagate add, addend alignment with sticky
 3         add or magnitude subtract
 4         leading-zero count and normalize, capped at the format minimum
 5         round, pack, overflow and integer saturation, special values

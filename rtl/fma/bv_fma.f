@@ -1,4 +1,5 @@
 rtl/fma/bv_fma_unpack.v
+rtl/fma/bv_fma_csa.v
 rtl/fma/bv_fma_mul.v
 rtl/fma/bv_fma_misc.v
 rtl/fma/bv_fma_align.v

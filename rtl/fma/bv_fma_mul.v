@@ -1,8 +1,9 @@
 // Significand multiplier split over two stages
 //
-// The operands are cut in halves and the four sub-products are registered at
-// the end of stage 1, and stage 2 adds them. Each sub-product is at most
-// 27x27 bits, which fits one stage at 2.5 ns beside the operand unpack.
+// Stage 1 recodes mul_b_s0 into radix-4 Booth digits, forms one partial product per
+// digit and reduces them in a carry-save tree to a sum and a carry row, which are
+// registered. Stage 2 adds the two rows. We keep the carry-propagate add out of
+// stage 1 because that stage also unpacks the operands.
 module bv_fma_mul #(
     parameter integer MW = 53
 ) (
@@ -12,33 +13,80 @@ module bv_fma_mul #(
     output wire [2*MW-1:0] mul_prod_s1
 );
 
-  localparam integer LO_W = (MW + 1) / 2;
-  localparam integer HI_W = MW - LO_W;
+  localparam integer PW = 2 * MW;
+  localparam integer DIGITS = MW / 2 + 1;
+  localparam integer PPW = MW + 2;
+  localparam integer ROWS = DIGITS + 1;
 
-  wire [LO_W-1:0] a_lo = mul_a_s0[LO_W-1:0];
-  wire [HI_W-1:0] a_hi = mul_a_s0[MW-1:LO_W];
-  wire [LO_W-1:0] b_lo = mul_b_s0[LO_W-1:0];
-  wire [HI_W-1:0] b_hi = mul_b_s0[MW-1:LO_W];
+  // Sign extension of the partial products is replaced by an inverted sign bit on top
+  // of each row and this constant, which subtracts the weight of every such bit.
+  function [PW-1:0] sign_offset;
+    input integer digits;
+    integer k;
+    reg [PW-1:0] total;
+    begin
+      total = {PW{1'b0}};
+      for (k = 0; k < digits; k = k + 1) begin
+        if (PPW + 2 * k < PW) total = total + ({{(PW - 1) {1'b0}}, 1'b1} << (PPW + 2 * k));
+      end
+      sign_offset = ~total + 1'b1;
+    end
+  endfunction
 
-  reg [2*LO_W-1:0] pp_ll_s1;
-  reg [LO_W+HI_W-1:0] pp_lh_s1;
-  reg [LO_W+HI_W-1:0] pp_hl_s1;
-  reg [2*HI_W-1:0] pp_hh_s1;
+  localparam [PW-1:0] SIGN_OFFSET = sign_offset(DIGITS);
 
-  // Sub-products
+  // Booth digits and partial products
+  wire [ 2*DIGITS:0] b_ext = {{(2 * DIGITS - MW) {1'b0}}, mul_b_s0, 1'b0};
+  wire [ DIGITS-1:0] digit_neg;
+  wire [ROWS*PW-1:0] pp_rows;
+
+  genvar i;
+  generate
+    for (i = 0; i < DIGITS; i = i + 1) begin : g_digit
+      wire [2:0] triplet = b_ext[2*i+:3];
+      wire sel_one = triplet[1] ^ triplet[0];
+      wire sel_two = (triplet[2] & ~triplet[1] & ~triplet[0]) | (~triplet[2] & triplet[1] & triplet[0]);
+      wire [PPW-1:0] magnitude = ({PPW{sel_one}} & {2'b00, mul_a_s0})
+          | ({PPW{sel_two}} & {1'b0, mul_a_s0, 1'b0});
+      wire [PPW-1:0] product = magnitude ^ {PPW{triplet[2]}};
+      wire [PW-1:0] row = {{(PW - PPW - 1) {1'b0}}, ~product[PPW-1], product};
+
+      assign digit_neg[i] = triplet[2];
+      assign pp_rows[i*PW+:PW] = row << (2 * i);
+    end
+
+    // The +1 of each negated digit goes into the constant row, below the offset bits
+    for (i = 0; i < PW; i = i + 1) begin : g_fix
+      if (i % 2 == 0 && i / 2 < DIGITS) begin : g_neg
+        assign pp_rows[DIGITS*PW+i] = SIGN_OFFSET[i] | digit_neg[i/2];
+      end else begin : g_const
+        assign pp_rows[DIGITS*PW+i] = SIGN_OFFSET[i];
+      end
+    end
+  endgenerate
+
+  // Carry-save reduction
+  wire [PW-1:0] tree_sum;
+  wire [PW-1:0] tree_carry;
+
+  bv_fma_csa #(
+      .ROWS(ROWS),
+      .W   (PW)
+  ) u_tree (
+      .csa_rows (pp_rows),
+      .csa_sum  (tree_sum),
+      .csa_carry(tree_carry)
+  );
+
+  reg [PW-1:0] sum_s1;
+  reg [PW-1:0] carry_s1;
+
   always @(posedge clk) begin
-    pp_ll_s1 <= a_lo * b_lo;
-    pp_lh_s1 <= a_lo * b_hi;
-    pp_hl_s1 <= a_hi * b_lo;
-    pp_hh_s1 <= a_hi * b_hi;
+    sum_s1   <= tree_sum;
+    carry_s1 <= tree_carry;
   end
 
-  // Final sum
-  wire [2*MW-1:0] sum_ll = {{(2 * MW - 2 * LO_W) {1'b0}}, pp_ll_s1};
-  wire [2*MW-1:0] sum_lh = {{(2 * MW - LO_W - HI_W - LO_W) {1'b0}}, pp_lh_s1, {LO_W{1'b0}}};
-  wire [2*MW-1:0] sum_hl = {{(2 * MW - LO_W - HI_W - LO_W) {1'b0}}, pp_hl_s1, {LO_W{1'b0}}};
-  wire [2*MW-1:0] sum_hh = {pp_hh_s1, {(2 * LO_W) {1'b0}}};
-
-  assign mul_prod_s1 = sum_ll + sum_lh + sum_hl + sum_hh;
+  // Final sum, modulo 2^PW as the product fits
+  assign mul_prod_s1 = sum_s1 + carry_s1;
 
 endmodule
