@@ -6,44 +6,44 @@
 // instruction's response; a memory or scalar-result instruction holds stage 2, and with
 // it every younger decode, until its answer arrives. A trap flushes every younger request.
 module bv_disp (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         disp_req_valid,
-    output wire         disp_req_ready,
-    input  wire [ 31:0] disp_req_insn,
-    input  wire [ 63:0] disp_req_rs1,
-    input  wire [ 63:0] disp_req_rs2,
-    input  wire [  2:0] disp_req_frm,
-    input  wire [  1:0] disp_req_vxrm,
-    input  wire [  8:0] disp_req_vstart,
-    output wire         disp_rsp_valid,
-    input  wire         disp_rsp_ready,
-    output wire [  1:0] disp_rsp_status,
-    output wire [  4:0] disp_rsp_cause,
-    output wire [ 63:0] disp_rsp_tval,
-    output wire [  8:0] disp_rsp_vstart,
-    output wire [ 63:0] disp_rsp_result,
-    output wire         disp_rsp_vl_valid,
-    output wire [  9:0] disp_rsp_vl,
-    output wire [ 63:0] disp_rsp_vtype,
-    input  wire         disp_trap_ack,
-    output wire         disp_iss_valid,
-    input  wire         seq_iss_ready,
-    output wire [329:0] disp_iss_uop,
-    input  wire [  3:0] seq_iss_tag,
-    output wire         disp_prb_valid,
-    input  wire         lsu_prb_ready,
-    output wire [329:0] disp_prb_uop,
-    output wire [  3:0] disp_prb_tag,
-    input  wire         lsu_ans_valid,
-    input  wire         lsu_ans_fault,
-    input  wire [  4:0] lsu_ans_cause,
-    input  wire [ 63:0] lsu_ans_tval,
-    input  wire [  8:0] lsu_ans_vstart,
-    input  wire         lsu_ans_trim,
-    input  wire         xres_valid,
-    input  wire [ 63:0] xres_data,
-    output wire         disp_idle
+    clk,
+    rst_n,
+    disp_req_valid,
+    disp_req_ready,
+    disp_req_insn,
+    disp_req_rs1,
+    disp_req_rs2,
+    disp_req_frm,
+    disp_req_vxrm,
+    disp_req_vstart,
+    disp_rsp_valid,
+    disp_rsp_ready,
+    disp_rsp_status,
+    disp_rsp_cause,
+    disp_rsp_tval,
+    disp_rsp_vstart,
+    disp_rsp_result,
+    disp_rsp_vl_valid,
+    disp_rsp_vl,
+    disp_rsp_vtype,
+    disp_trap_ack,
+    disp_iss_valid,
+    seq_iss_ready,
+    disp_iss_uop,
+    seq_iss_tag,
+    disp_prb_valid,
+    lsu_prb_ready,
+    disp_prb_uop,
+    disp_prb_tag,
+    lsu_ans_valid,
+    lsu_ans_fault,
+    lsu_ans_cause,
+    lsu_ans_tval,
+    lsu_ans_vstart,
+    lsu_ans_trim,
+    xres_valid,
+    xres_data,
+    disp_idle
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -51,7 +51,46 @@ module bv_disp (
   `include "bv_uop.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer REQ_W = 32 + 64 + 64 + 3 + 2 + 9;
+  input wire clk;
+  input wire rst_n;
+  input wire disp_req_valid;
+  output wire disp_req_ready;
+  input wire [BV_INSN_W-1:0] disp_req_insn;
+  input wire [BV_XLEN-1:0] disp_req_rs1;
+  input wire [BV_XLEN-1:0] disp_req_rs2;
+  input wire [BV_RM_W-1:0] disp_req_frm;
+  input wire [BV_VXRM_W-1:0] disp_req_vxrm;
+  input wire [BV_VSTART_W-1:0] disp_req_vstart;
+  output wire disp_rsp_valid;
+  input wire disp_rsp_ready;
+  output wire [BV_RSP_STATUS_W-1:0] disp_rsp_status;
+  output wire [BV_CAUSE_W-1:0] disp_rsp_cause;
+  output wire [BV_XLEN-1:0] disp_rsp_tval;
+  output wire [BV_VSTART_W-1:0] disp_rsp_vstart;
+  output wire [BV_XLEN-1:0] disp_rsp_result;
+  output wire disp_rsp_vl_valid;
+  output wire [BV_VL_W-1:0] disp_rsp_vl;
+  output wire [BV_XLEN-1:0] disp_rsp_vtype;
+  input wire disp_trap_ack;
+  output wire disp_iss_valid;
+  input wire seq_iss_ready;
+  output wire [BV_UOP_W-1:0] disp_iss_uop;
+  input wire [BV_TAG_W-1:0] seq_iss_tag;
+  output wire disp_prb_valid;
+  input wire lsu_prb_ready;
+  output wire [BV_UOP_W-1:0] disp_prb_uop;
+  output wire [BV_TAG_W-1:0] disp_prb_tag;
+  input wire lsu_ans_valid;
+  input wire lsu_ans_fault;
+  input wire [BV_CAUSE_W-1:0] lsu_ans_cause;
+  input wire [BV_XLEN-1:0] lsu_ans_tval;
+  input wire [BV_VSTART_W-1:0] lsu_ans_vstart;
+  input wire lsu_ans_trim;
+  input wire xres_valid;
+  input wire [BV_XLEN-1:0] xres_data;
+  output wire disp_idle;
+
+  localparam integer REQ_W = BV_INSN_W + 2 * BV_XLEN + BV_RM_W + BV_VXRM_W + BV_VSTART_W;
 
   // Request queue
   wire             queue_empty;
@@ -88,33 +127,33 @@ module bv_disp (
   );
 
   // Stage 1 register
-  reg              disp_valid_s1;
-  reg  [REQ_W-1:0] disp_req_s1;
+  reg                    disp_valid_s1;
+  reg  [      REQ_W-1:0] disp_req_s1;
 
-  wire [     31:0] insn_s1 = disp_req_s1[REQ_W-1-:32];
-  wire [     63:0] rs1_s1 = disp_req_s1[REQ_W-33-:64];
-  wire [     63:0] rs2_s1 = disp_req_s1[REQ_W-97-:64];
-  wire [      2:0] frm_s1 = disp_req_s1[13:11];
-  wire [      1:0] vxrm_s1 = disp_req_s1[10:9];
-  wire [      8:0] vstart_s1 = disp_req_s1[8:0];
+  wire [  BV_INSN_W-1:0] insn_s1 = disp_req_s1[REQ_W-1-:BV_INSN_W];
+  wire [    BV_XLEN-1:0] rs1_s1 = disp_req_s1[REQ_W-BV_INSN_W-1-:BV_XLEN];
+  wire [    BV_XLEN-1:0] rs2_s1 = disp_req_s1[REQ_W-BV_INSN_W-BV_XLEN-1-:BV_XLEN];
+  wire [    BV_RM_W-1:0] frm_s1 = disp_req_s1[BV_VSTART_W+BV_VXRM_W+:BV_RM_W];
+  wire [  BV_VXRM_W-1:0] vxrm_s1 = disp_req_s1[BV_VSTART_W+:BV_VXRM_W];
+  wire [BV_VSTART_W-1:0] vstart_s1 = disp_req_s1[BV_VSTART_W-1:0];
 
   // vtype and vl
-  wire             cfg_set;
-  wire             cfg_trim;
-  wire             cfg_vill;
-  wire [      1:0] cfg_sew;
-  wire [      2:0] cfg_lmul;
-  wire [      9:0] cfg_vl;
-  wire [      9:0] cfg_vl_m1;
-  wire [     63:0] cfg_vtype;
-  wire [      9:0] cfg_new_vl;
-  wire [     63:0] cfg_new_vtype;
+  wire                   cfg_set;
+  wire                   cfg_trim;
+  wire                   cfg_vill;
+  wire [   BV_SEW_W-1:0] cfg_sew;
+  wire [  BV_LMUL_W-1:0] cfg_lmul;
+  wire [    BV_VL_W-1:0] cfg_vl;
+  wire [    BV_VL_W-1:0] cfg_vl_m1;
+  wire [    BV_XLEN-1:0] cfg_vtype;
+  wire [    BV_VL_W-1:0] cfg_new_vl;
+  wire [    BV_XLEN-1:0] cfg_new_vtype;
 
   bv_disp_vcfg u_vcfg (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dec_insn     (insn_s1[31:15]),
-      .dec_rd       (insn_s1[11:7]),
+      .dec_insn     (insn_s1[BV_INSN_W-1:BV_INSN_VS1_LSB]),
+      .dec_rd       (insn_s1[BV_INSN_VD_LSB+:BV_XREG_IDX_W]),
       .dec_rs1      (rs1_s1),
       .dec_rs2      (rs2_s1),
       .cfg_set      (cfg_set),
@@ -131,47 +170,47 @@ module bv_disp (
   );
 
   // Decode
-  wire               dec_cfg;
-  wire               dec_mem;
-  wire               dec_xd;
-  wire               dec_bad;
-  wire               dec_noop;
-  wire        [63:0] dec_noop_result;
-  wire        [ 2:0] dec_unit;
-  wire        [ 5:0] dec_op;
-  wire        [ 1:0] dec_sew;
-  wire               dec_vd_wide;
-  wire               dec_vs2_wide;
-  wire               dec_vs1_en;
-  wire               dec_vs2_en;
-  wire               dec_vd_rd;
-  wire               dec_vd_wr;
-  wire               dec_masked;
-  wire               dec_scalar_en;
-  wire        [63:0] dec_scalar;
-  wire        [ 2:0] dec_frm;
-  wire        [ 1:0] dec_mop;
-  wire        [ 4:0] dec_umop;
-  wire        [ 2:0] dec_nf;
-  wire        [ 1:0] dec_eew;
-  wire        [ 9:0] dec_uvl;
-  wire        [ 8:0] dec_uvstart;
-  wire        [ 2:0] dec_vd_kind;
-  wire        [ 2:0] dec_vs1_kind;
-  wire        [ 2:0] dec_vs2_kind;
-  wire        [ 2:0] dec_vd_u;
-  wire        [ 2:0] dec_vs1_u;
-  wire        [ 2:0] dec_vs2_u;
-  wire signed [ 4:0] dec_vd_emul;
-  wire signed [ 4:0] dec_vs1_emul;
-  wire signed [ 4:0] dec_vs2_emul;
-  wire        [ 2:0] dec_vd_ewb;
-  wire        [ 2:0] dec_vs1_ewb;
-  wire        [ 2:0] dec_vs2_ewb;
-  wire        [ 3:0] dec_vd_fields;
-  wire               dec_ovl_none1;
-  wire               dec_ovl_none2;
-  wire               dec_v0_check;
+  wire                            dec_cfg;
+  wire                            dec_mem;
+  wire                            dec_xd;
+  wire                            dec_bad;
+  wire                            dec_noop;
+  wire        [      BV_XLEN-1:0] dec_noop_result;
+  wire        [    BV_UNIT_W-1:0] dec_unit;
+  wire        [  BV_UOP_OP_W-1:0] dec_op;
+  wire        [     BV_SEW_W-1:0] dec_sew;
+  wire                            dec_vd_wide;
+  wire                            dec_vs2_wide;
+  wire                            dec_vs1_en;
+  wire                            dec_vs2_en;
+  wire                            dec_vd_rd;
+  wire                            dec_vd_wr;
+  wire                            dec_masked;
+  wire                            dec_scalar_en;
+  wire        [      BV_XLEN-1:0] dec_scalar;
+  wire        [      BV_RM_W-1:0] dec_frm;
+  wire        [ BV_UOP_MOP_W-1:0] dec_mop;
+  wire        [BV_UOP_UMOP_W-1:0] dec_umop;
+  wire        [  BV_UOP_NF_W-1:0] dec_nf;
+  wire        [     BV_SEW_W-1:0] dec_eew;
+  wire        [      BV_VL_W-1:0] dec_uvl;
+  wire        [  BV_VSTART_W-1:0] dec_uvstart;
+  wire        [              2:0] dec_vd_kind;
+  wire        [              2:0] dec_vs1_kind;
+  wire        [              2:0] dec_vs2_kind;
+  wire        [              2:0] dec_vd_u;
+  wire        [              2:0] dec_vs1_u;
+  wire        [              2:0] dec_vs2_u;
+  wire signed [              4:0] dec_vd_emul;
+  wire signed [              4:0] dec_vs1_emul;
+  wire signed [              4:0] dec_vs2_emul;
+  wire        [              2:0] dec_vd_ewb;
+  wire        [              2:0] dec_vs1_ewb;
+  wire        [              2:0] dec_vs2_ewb;
+  wire        [              3:0] dec_vd_fields;
+  wire                            dec_ovl_none1;
+  wire                            dec_ovl_none2;
+  wire                            dec_v0_check;
 
   bv_disp_decode u_decode (
       .dec_insn       (insn_s1),
@@ -226,14 +265,14 @@ module bv_disp (
   );
 
   // Register groups and slice sets
-  wire        grp_bad;
-  wire [63:0] grp_rdset;
-  wire [63:0] grp_wrset;
+  wire                     grp_bad;
+  wire [BV_NUM_SLICES-1:0] grp_rdset;
+  wire [BV_NUM_SLICES-1:0] grp_wrset;
 
   bv_disp_group u_group (
-      .grp_vd       (insn_s1[11:7]),
-      .grp_vs1      (insn_s1[19:15]),
-      .grp_vs2      (insn_s1[24:20]),
+      .grp_vd       (insn_s1[BV_INSN_VD_LSB+:BV_VREG_IDX_W]),
+      .grp_vs1      (insn_s1[BV_INSN_VS1_LSB+:BV_VREG_IDX_W]),
+      .grp_vs2      (insn_s1[BV_INSN_VS2_LSB+:BV_VREG_IDX_W]),
       .grp_vstart   (vstart_s1),
       .cfg_vl_m1    (cfg_vl_m1),
       .dec_vs1_en   (dec_vs1_en),
@@ -270,10 +309,10 @@ module bv_disp (
     uop_s1[BV_UOP_OP_LSB+:BV_UOP_OP_W] = dec_op;
     uop_s1[BV_UOP_SEW_LSB+:BV_SEW_W] = dec_sew;
     uop_s1[BV_UOP_LMUL_LSB+:BV_LMUL_W] = cfg_lmul;
-    uop_s1[BV_UOP_VD_LSB+:BV_VREG_IDX_W] = insn_s1[11:7];
-    uop_s1[BV_UOP_VS1_LSB+:BV_VREG_IDX_W] = insn_s1[19:15];
-    uop_s1[BV_UOP_VS2_LSB+:BV_VREG_IDX_W] = insn_s1[24:20];
-    uop_s1[BV_UOP_VM_BIT] = insn_s1[25];
+    uop_s1[BV_UOP_VD_LSB+:BV_VREG_IDX_W] = insn_s1[BV_INSN_VD_LSB+:BV_VREG_IDX_W];
+    uop_s1[BV_UOP_VS1_LSB+:BV_VREG_IDX_W] = insn_s1[BV_INSN_VS1_LSB+:BV_VREG_IDX_W];
+    uop_s1[BV_UOP_VS2_LSB+:BV_VREG_IDX_W] = insn_s1[BV_INSN_VS2_LSB+:BV_VREG_IDX_W];
+    uop_s1[BV_UOP_VM_BIT] = insn_s1[BV_INSN_VM_BIT];
     uop_s1[BV_UOP_VD_WIDE_BIT] = dec_vd_wide;
     uop_s1[BV_UOP_VS2_WIDE_BIT] = dec_vs2_wide;
     uop_s1[BV_UOP_VS1_EN_BIT] = dec_vs1_en;
@@ -296,26 +335,26 @@ module bv_disp (
     uop_s1[BV_UOP_WRSET_LSB+:BV_NUM_SLICES] = grp_wrset;
   end
 
-  wire                illegal_s1 = dec_bad || grp_bad;
+  wire                 illegal_s1 = dec_bad || grp_bad;
 
   // Stage 2 register
-  reg                 disp_valid_s2;
-  reg                 disp_send_s2;
-  reg                 disp_mem_s2;
-  reg                 disp_xd_s2;
-  reg                 disp_wait_s2;
-  reg                 disp_illegal_s2;
-  reg  [        31:0] disp_insn_s2;
-  reg  [        63:0] disp_result_s2;
-  reg                 disp_vl_valid_s2;
-  reg  [         9:0] disp_vl_s2;
-  reg  [        63:0] disp_vtype_s2;
-  reg  [BV_UOP_W-1:0] disp_uop_s2;
+  reg                  disp_valid_s2;
+  reg                  disp_send_s2;
+  reg                  disp_mem_s2;
+  reg                  disp_xd_s2;
+  reg                  disp_wait_s2;
+  reg                  disp_illegal_s2;
+  reg  [BV_INSN_W-1:0] disp_insn_s2;
+  reg  [  BV_XLEN-1:0] disp_result_s2;
+  reg                  disp_vl_valid_s2;
+  reg  [  BV_VL_W-1:0] disp_vl_s2;
+  reg  [  BV_XLEN-1:0] disp_vtype_s2;
+  reg  [ BV_UOP_W-1:0] disp_uop_s2;
 
   // Issue handshake; both channels of a memory micro-op move in the same cycle
-  wire                rsp_space;
-  wire                rsp_empty;
-  wire                s2_send = disp_valid_s2 && disp_send_s2 && !disp_wait_s2 && rsp_space;
+  wire                 rsp_space;
+  wire                 rsp_empty;
+  wire                 s2_send = disp_valid_s2 && disp_send_s2 && !disp_wait_s2 && rsp_space;
 
   assign disp_iss_valid = s2_send && (!disp_mem_s2 || lsu_prb_ready);
   assign disp_prb_valid = s2_send && disp_mem_s2 && seq_iss_ready;
@@ -334,13 +373,13 @@ module bv_disp (
   wire ans_fault = ans_take && lsu_ans_fault;
   wire ans_trim = ans_take && lsu_ans_trim && !lsu_ans_fault;
 
-  reg [1:0] push_status;
-  reg [4:0] push_cause;
-  reg [63:0] push_tval;
+  reg [BV_RSP_STATUS_W-1:0] push_status;
+  reg [BV_CAUSE_W-1:0] push_cause;
+  reg [BV_XLEN-1:0] push_tval;
   always @* begin
     push_status = BV_RSP_ACCEPT;
-    push_cause  = 5'd0;
-    push_tval   = 64'd0;
+    push_cause  = {BV_CAUSE_W{1'b0}};
+    push_tval   = {BV_XLEN{1'b0}};
     if (ans_fault) begin
       push_status = BV_RSP_FAULT;
       push_cause  = lsu_ans_cause;
@@ -348,13 +387,15 @@ module bv_disp (
     end else if (disp_illegal_s2) begin
       push_status = BV_RSP_ILLEGAL;
       push_cause  = BV_CAUSE_ILLEGAL_INSN;
-      push_tval   = {32'd0, disp_insn_s2};
+      push_tval   = {{(BV_XLEN - BV_INSN_W) {1'b0}}, disp_insn_s2};
     end
   end
 
   // vl and vtype only with the vl flag, zero otherwise
-  wire [9:0] push_vl = ans_trim ? {1'b0, lsu_ans_vstart} : (disp_vl_valid_s2 ? disp_vl_s2 : 10'd0);
-  wire [63:0] push_vtype = ans_trim ? cfg_vtype : (disp_vl_valid_s2 ? disp_vtype_s2 : 64'd0);
+  wire [BV_VL_W-1:0] push_vl = ans_trim ? {1'b0, lsu_ans_vstart} :
+      (disp_vl_valid_s2 ? disp_vl_s2 : {BV_VL_W{1'b0}});
+  wire [BV_XLEN-1:0] push_vtype = ans_trim ? cfg_vtype :
+      (disp_vl_valid_s2 ? disp_vtype_s2 : {BV_XLEN{1'b0}});
 
   // Trap decision and stage 1 advance; a trimmed vl is taken before the next decode
   wire s2_free = !disp_valid_s2 || (rsp_push && !ans_fault && !ans_trim);
@@ -405,7 +446,8 @@ module bv_disp (
   always @(posedge clk) begin
     if (s1_adv) begin
       disp_insn_s2 <= insn_s1;
-      disp_result_s2 <= dec_cfg ? {54'd0, cfg_new_vl} : (dec_noop ? dec_noop_result : 64'd0);
+      disp_result_s2 <= dec_cfg ? {{(BV_XLEN - BV_VL_W) {1'b0}}, cfg_new_vl} :
+          (dec_noop ? dec_noop_result : {BV_XLEN{1'b0}});
       disp_vl_valid_s2 <= dec_cfg && !illegal_s1;
       disp_vl_s2 <= cfg_new_vl;
       disp_vtype_s2 <= cfg_new_vtype;
@@ -421,7 +463,7 @@ module bv_disp (
       .rsp_push_status  (push_status),
       .rsp_push_cause   (push_cause),
       .rsp_push_tval    (push_tval),
-      .rsp_push_vstart  (ans_fault ? lsu_ans_vstart : 9'd0),
+      .rsp_push_vstart  (ans_fault ? lsu_ans_vstart : {BV_VSTART_W{1'b0}}),
       .rsp_push_result  (xres_take ? xres_data : disp_result_s2),
       .rsp_push_vl_valid(disp_vl_valid_s2 || ans_trim),
       .rsp_push_vl      (push_vl),

@@ -4,48 +4,79 @@
 // first and last slice that hold its elements between vstart and vl. The same operand
 // descriptors give the alignment, segment-span and overlap verdicts of RVV 1.0.
 module bv_disp_group (
-    input  wire        [ 4:0] grp_vd,
-    input  wire        [ 4:0] grp_vs1,
-    input  wire        [ 4:0] grp_vs2,
-    input  wire        [ 8:0] grp_vstart,
-    input  wire        [ 9:0] cfg_vl_m1,
-    input  wire               dec_vs1_en,
-    input  wire               dec_vs2_en,
-    input  wire               dec_vd_rd,
-    input  wire               dec_vd_wr,
-    input  wire               dec_masked,
-    input  wire        [ 2:0] dec_vd_kind,
-    input  wire        [ 2:0] dec_vs1_kind,
-    input  wire        [ 2:0] dec_vs2_kind,
-    input  wire        [ 2:0] dec_vd_u,
-    input  wire        [ 2:0] dec_vs1_u,
-    input  wire        [ 2:0] dec_vs2_u,
-    input  wire signed [ 4:0] dec_vd_emul,
-    input  wire signed [ 4:0] dec_vs1_emul,
-    input  wire signed [ 4:0] dec_vs2_emul,
-    input  wire        [ 2:0] dec_vd_ewb,
-    input  wire        [ 2:0] dec_vs1_ewb,
-    input  wire        [ 2:0] dec_vs2_ewb,
-    input  wire        [ 3:0] dec_vd_fields,
-    input  wire               dec_ovl_none1,
-    input  wire               dec_ovl_none2,
-    input  wire               dec_v0_check,
-    output wire               grp_bad,
-    output wire        [63:0] grp_rdset,
-    output wire        [63:0] grp_wrset
+    grp_vd,
+    grp_vs1,
+    grp_vs2,
+    grp_vstart,
+    cfg_vl_m1,
+    dec_vs1_en,
+    dec_vs2_en,
+    dec_vd_rd,
+    dec_vd_wr,
+    dec_masked,
+    dec_vd_kind,
+    dec_vs1_kind,
+    dec_vs2_kind,
+    dec_vd_u,
+    dec_vs1_u,
+    dec_vs2_u,
+    dec_vd_emul,
+    dec_vs1_emul,
+    dec_vs2_emul,
+    dec_vd_ewb,
+    dec_vs1_ewb,
+    dec_vs2_ewb,
+    dec_vd_fields,
+    dec_ovl_none1,
+    dec_ovl_none2,
+    dec_v0_check,
+    grp_bad,
+    grp_rdset,
+    grp_wrset
 );
 
   /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
   `include "bv_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [BV_VREG_IDX_W-1:0] grp_vd;
+  input wire [BV_VREG_IDX_W-1:0] grp_vs1;
+  input wire [BV_VREG_IDX_W-1:0] grp_vs2;
+  input wire [BV_VSTART_W-1:0] grp_vstart;
+  input wire [BV_VL_W-1:0] cfg_vl_m1;
+  input wire dec_vs1_en;
+  input wire dec_vs2_en;
+  input wire dec_vd_rd;
+  input wire dec_vd_wr;
+  input wire dec_masked;
+  input wire [BV_RANGE_W-1:0] dec_vd_kind;
+  input wire [BV_RANGE_W-1:0] dec_vs1_kind;
+  input wire [BV_RANGE_W-1:0] dec_vs2_kind;
+  input wire [BV_DESC_U_W-1:0] dec_vd_u;
+  input wire [BV_DESC_U_W-1:0] dec_vs1_u;
+  input wire [BV_DESC_U_W-1:0] dec_vs2_u;
+  input signed [BV_DESC_EMUL_W-1:0] dec_vd_emul;
+  input signed [BV_DESC_EMUL_W-1:0] dec_vs1_emul;
+  input signed [BV_DESC_EMUL_W-1:0] dec_vs2_emul;
+  input wire [BV_DESC_EWB_W-1:0] dec_vd_ewb;
+  input wire [BV_DESC_EWB_W-1:0] dec_vs1_ewb;
+  input wire [BV_DESC_EWB_W-1:0] dec_vs2_ewb;
+  input wire [BV_DESC_FIELDS_W-1:0] dec_vd_fields;
+  input wire dec_ovl_none1;
+  input wire dec_ovl_none2;
+  input wire dec_v0_check;
+  output wire grp_bad;
+  output wire [BV_NUM_SLICES-1:0] grp_rdset;
+  output wire [BV_NUM_SLICES-1:0] grp_wrset;
 
   // Offset tables shared by every element width, so no width uses all index bits
   /* verilator lint_off UNUSEDSIGNAL */
 
   // First slice of element vstart, relative to the group
   function [3:0] first_off;
-    input [2:0] u;
-    input [8:0] vstart;
+    input [BV_DESC_U_W-1:0] u;
+    input [BV_VSTART_W-1:0] vstart;
     begin
       case (u)
         3'd0: first_off = vstart[8:5];
@@ -60,8 +91,8 @@ module bv_disp_group (
 
   // Last slice of element vl-1; vl = 0 never issues, so its wrapped value is unused
   function [3:0] last_off;
-    input [2:0] u;
-    input [9:0] vl_m1;
+    input [BV_DESC_U_W-1:0] u;
+    input [BV_VL_W-1:0] vl_m1;
     begin
       case (u)
         3'd0: last_off = vl_m1[8:5];
@@ -77,7 +108,7 @@ module bv_disp_group (
   /* verilator lint_on UNUSEDSIGNAL */
 
   function [3:0] group_end;
-    input signed [4:0] emul;
+    input signed [BV_DESC_EMUL_W-1:0] emul;
     begin
       case (emul)
         5'sd0:   group_end = 4'd1;
@@ -91,11 +122,11 @@ module bv_disp_group (
 
   // First and last slice of one field group, relative to its first register
   function [7:0] slice_offsets;
-    input [2:0] kind;
-    input [2:0] u;
-    input signed [4:0] emul;
-    input [8:0] vstart;
-    input [9:0] vl_m1;
+    input [BV_RANGE_W-1:0] kind;
+    input [BV_DESC_U_W-1:0] u;
+    input signed [BV_DESC_EMUL_W-1:0] emul;
+    input [BV_VSTART_W-1:0] vstart;
+    input [BV_VL_W-1:0] vl_m1;
     begin
       case (kind)
         BV_RANGE_GROUP: slice_offsets = {first_off(u, vstart), last_off(u, vl_m1)};
@@ -112,11 +143,11 @@ module bv_disp_group (
 
   // Slices of every field group. The groups of a segment access repeat every
   // 2^field_log2 slices, and each holds its slices first to last.
-  function [63:0] field_set;
-    input [4:0] reg_num;
+  function [BV_NUM_SLICES-1:0] field_set;
+    input [BV_VREG_IDX_W-1:0] reg_num;
     input [7:0] offsets;
     input [2:0] field_log2;
-    input [3:0] fields;
+    input [BV_DESC_FIELDS_W-1:0] fields;
     integer a;
     reg [6:0] rel;
     reg [3:0] inner;
@@ -133,7 +164,7 @@ module bv_disp_group (
   endfunction
 
   function [3:0] group_regs;
-    input signed [4:0] emul;
+    input signed [BV_DESC_EMUL_W-1:0] emul;
     begin
       case (emul)
         5'sd1:   group_regs = 4'd2;
@@ -153,8 +184,8 @@ module bv_disp_group (
   // EMUL range and alignment
   function group_fail;
     input [3:0] reg_num;
-    input [2:0] kind;
-    input signed [4:0] emul;
+    input [BV_RANGE_W-1:0] kind;
+    input signed [BV_DESC_EMUL_W-1:0] emul;
     input [3:0] nregs;
     begin
       group_fail = 1'b0;
@@ -167,13 +198,13 @@ module bv_disp_group (
 
   // Overlap of vd with one source under the RVV 1.0 rules
   function overlap_fail;
-    input [4:0] dst;
+    input [BV_VREG_IDX_W-1:0] dst;
     input [7:0] dst_regs;
-    input [2:0] dst_ewb;
-    input [4:0] src;
+    input [BV_DESC_EWB_W-1:0] dst_ewb;
+    input [BV_VREG_IDX_W-1:0] src;
     input [3:0] src_regs;
-    input [2:0] src_ewb;
-    input signed [4:0] src_emul;
+    input [BV_DESC_EWB_W-1:0] src_ewb;
+    input signed [BV_DESC_EMUL_W-1:0] src_emul;
     input none;
     reg [7:0] dst_end;
     reg [7:0] src_end;
@@ -220,7 +251,7 @@ module bv_disp_group (
 
   // Slice sets
   function [2:0] field_log2;
-    input signed [4:0] emul;
+    input signed [BV_DESC_EMUL_W-1:0] emul;
     begin
       case (emul)
         5'sd1:   field_log2 = 3'd2;

@@ -4,36 +4,68 @@
 // ready. After a trap decision the request channel stays closed until the core
 // acknowledges the trap, and an acknowledge only counts once the trap response is out.
 module bv_disp_resp (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        rsp_push,
-    input  wire [ 1:0] rsp_push_status,
-    input  wire [ 4:0] rsp_push_cause,
-    input  wire [63:0] rsp_push_tval,
-    input  wire [ 8:0] rsp_push_vstart,
-    input  wire [63:0] rsp_push_result,
-    input  wire        rsp_push_vl_valid,
-    input  wire [ 9:0] rsp_push_vl,
-    input  wire [63:0] rsp_push_vtype,
-    output wire        rsp_space,
-    output wire        rsp_empty,
-    input  wire        rsp_trap_set,
-    input  wire        rsp_upstream_busy,
-    output wire        rsp_trap_block,
-    output wire        disp_rsp_valid,
-    input  wire        disp_rsp_ready,
-    output wire [ 1:0] disp_rsp_status,
-    output wire [ 4:0] disp_rsp_cause,
-    output wire [63:0] disp_rsp_tval,
-    output wire [ 8:0] disp_rsp_vstart,
-    output wire [63:0] disp_rsp_result,
-    output wire        disp_rsp_vl_valid,
-    output wire [ 9:0] disp_rsp_vl,
-    output wire [63:0] disp_rsp_vtype,
-    input  wire        disp_trap_ack
+    clk,
+    rst_n,
+    rsp_push,
+    rsp_push_status,
+    rsp_push_cause,
+    rsp_push_tval,
+    rsp_push_vstart,
+    rsp_push_result,
+    rsp_push_vl_valid,
+    rsp_push_vl,
+    rsp_push_vtype,
+    rsp_space,
+    rsp_empty,
+    rsp_trap_set,
+    rsp_upstream_busy,
+    rsp_trap_block,
+    disp_rsp_valid,
+    disp_rsp_ready,
+    disp_rsp_status,
+    disp_rsp_cause,
+    disp_rsp_tval,
+    disp_rsp_vstart,
+    disp_rsp_result,
+    disp_rsp_vl_valid,
+    disp_rsp_vl,
+    disp_rsp_vtype,
+    disp_trap_ack
 );
 
-  localparam integer RSP_W = 2 + 5 + 64 + 9 + 64 + 1 + 10 + 64;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire rsp_push;
+  input wire [BV_RSP_STATUS_W-1:0] rsp_push_status;
+  input wire [BV_CAUSE_W-1:0] rsp_push_cause;
+  input wire [BV_XLEN-1:0] rsp_push_tval;
+  input wire [BV_VSTART_W-1:0] rsp_push_vstart;
+  input wire [BV_XLEN-1:0] rsp_push_result;
+  input wire rsp_push_vl_valid;
+  input wire [BV_VL_W-1:0] rsp_push_vl;
+  input wire [BV_XLEN-1:0] rsp_push_vtype;
+  output wire rsp_space;
+  output wire rsp_empty;
+  input wire rsp_trap_set;
+  input wire rsp_upstream_busy;
+  output wire rsp_trap_block;
+  output wire disp_rsp_valid;
+  input wire disp_rsp_ready;
+  output wire [BV_RSP_STATUS_W-1:0] disp_rsp_status;
+  output wire [BV_CAUSE_W-1:0] disp_rsp_cause;
+  output wire [BV_XLEN-1:0] disp_rsp_tval;
+  output wire [BV_VSTART_W-1:0] disp_rsp_vstart;
+  output wire [BV_XLEN-1:0] disp_rsp_result;
+  output wire disp_rsp_vl_valid;
+  output wire [BV_VL_W-1:0] disp_rsp_vl;
+  output wire [BV_XLEN-1:0] disp_rsp_vtype;
+  input wire disp_trap_ack;
+
+  localparam integer RSP_W = BV_RSP_STATUS_W + BV_CAUSE_W + 3 * BV_XLEN + BV_VSTART_W + 1 + BV_VL_W;
 
   reg [RSP_W-1:0] rsp_entry_q[0:1];
   reg rsp_head_q;

@@ -5,34 +5,56 @@
 // An unsupported vtype sets vill and vl to 0, and vl is min(AVL, VLMAX); with rs1 = x0
 // the AVL is VLMAX (rd != x0) or the current vl (rd = x0).
 module bv_disp_vcfg (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [31:15] dec_insn,
-    input  wire [  4:0] dec_rd,
-    input  wire [ 63:0] dec_rs1,
-    input  wire [ 63:0] dec_rs2,
-    input  wire         cfg_set,
-    input  wire         cfg_trim,
-    input  wire [  8:0] cfg_trim_vl,
-    output wire         cfg_vill,
-    output wire [  1:0] cfg_sew,
-    output wire [  2:0] cfg_lmul,
-    output wire [  9:0] cfg_vl,
-    output wire [  9:0] cfg_vl_m1,
-    output wire [ 63:0] cfg_vtype,
-    output wire [  9:0] cfg_new_vl,
-    output wire [ 63:0] cfg_new_vtype
+    clk,
+    rst_n,
+    dec_insn,
+    dec_rd,
+    dec_rs1,
+    dec_rs2,
+    cfg_set,
+    cfg_trim,
+    cfg_trim_vl,
+    cfg_vill,
+    cfg_sew,
+    cfg_lmul,
+    cfg_vl,
+    cfg_vl_m1,
+    cfg_vtype,
+    cfg_new_vl,
+    cfg_new_vtype
 );
 
-  reg         vcfg_vill_q;
-  reg  [ 7:0] vcfg_vtype_q;
-  reg  [ 9:0] vcfg_vl_q;
-  reg  [ 9:0] vcfg_vl_m1_q;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BV_INSN_W-1:BV_INSN_VS1_LSB] dec_insn;
+  input wire [BV_XREG_IDX_W-1:0] dec_rd;
+  input wire [BV_XLEN-1:0] dec_rs1;
+  input wire [BV_XLEN-1:0] dec_rs2;
+  input wire cfg_set;
+  input wire cfg_trim;
+  input wire [BV_VSTART_W-1:0] cfg_trim_vl;
+  output wire cfg_vill;
+  output wire [BV_SEW_W-1:0] cfg_sew;
+  output wire [BV_LMUL_W-1:0] cfg_lmul;
+  output wire [BV_VL_W-1:0] cfg_vl;
+  output wire [BV_VL_W-1:0] cfg_vl_m1;
+  output wire [BV_XLEN-1:0] cfg_vtype;
+  output wire [BV_VL_W-1:0] cfg_new_vl;
+  output wire [BV_XLEN-1:0] cfg_new_vtype;
+
+  reg                         vcfg_vill_q;
+  reg  [BV_VTYPE_FIELD_W-1:0] vcfg_vtype_q;
+  reg  [         BV_VL_W-1:0] vcfg_vl_q;
+  reg  [         BV_VL_W-1:0] vcfg_vl_m1_q;
 
   // New vtype by form
-  wire        form_imm = (dec_insn[31:30] == 2'b11);
-  wire        form_reg = dec_insn[31];
-  reg  [63:0] new_raw;
+  wire                        form_imm = (dec_insn[31:30] == 2'b11);
+  wire                        form_reg = dec_insn[31];
+  reg  [         BV_XLEN-1:0] new_raw;
   always @* begin
     if (!form_reg) new_raw = {53'd0, dec_insn[30:20]};
     else if (form_imm) new_raw = {54'd0, dec_insn[29:20]};
@@ -53,7 +75,7 @@ module bv_disp_vcfg (
 
   // AVL
   wire [4:0] field_rs1 = dec_insn[19:15];
-  reg [63:0] new_avl;
+  reg [BV_XLEN-1:0] new_avl;
   always @* begin
     if (form_imm) new_avl = {59'd0, field_rs1};
     else if (field_rs1 != 5'd0) new_avl = dec_rs1;
@@ -62,7 +84,7 @@ module bv_disp_vcfg (
   end
 
   // vl = min(AVL, VLMAX); AVL >= 2^k when any bit at k or above is set
-  wire [63:0] avl_high_mask = ~((64'd1 << vlmax_log) - 64'd1);
+  wire [BV_XLEN-1:0] avl_high_mask = ~(({{(BV_XLEN - 1) {1'b0}}, 1'b1} << vlmax_log) - 1'b1);
   wire avl_big = |(new_avl & avl_high_mask);
   assign cfg_new_vl = new_vill ? 10'd0 : (avl_big ? new_vlmax : new_avl[9:0]);
   assign cfg_new_vtype = new_vill ? {1'b1, 63'd0} : {56'd0, new_raw[7:0]};

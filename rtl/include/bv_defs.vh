@@ -23,7 +23,12 @@ localparam integer BV_TAG_W = 4;
 
 // Scalar side and addresses
 localparam integer BV_XLEN = 64;
+localparam integer BV_XREG_IDX_W = 5;
 localparam integer BV_INSN_W = 32;
+localparam integer BV_INSN_VD_LSB = 7;
+localparam integer BV_INSN_VS1_LSB = 15;
+localparam integer BV_INSN_VS2_LSB = 20;
+localparam integer BV_INSN_VM_BIT = 25;
 localparam integer BV_VADDR_W = 64;
 localparam integer BV_PADDR_W = 56;
 localparam integer BV_PAGE_OFFSET_W = 12;
@@ -95,6 +100,7 @@ localparam [1:0] BV_SEW_16 = 2'd1;
 localparam [1:0] BV_SEW_32 = 2'd2;
 localparam [1:0] BV_SEW_64 = 2'd3;
 localparam integer BV_LMUL_W = 3;
+localparam integer BV_VTYPE_FIELD_W = 8;
 
 // Build options, removed by defining BV_NO_FP64, BV_NO_FP16 or BV_NO_DOT
 `ifdef BV_NO_FP64
