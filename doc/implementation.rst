@@ -22,9 +22,10 @@ Targets
    * - ``make -C syn pnr-bv_seq``
      - One unit and its check.
    * - ``make synth``
-     - Synthesis and floorplan of ``bv_top`` from ``rtl/bv_top_default.f``, then prints
-       the worst setup slack at the slow corner, over the whole unit and into each
-       unit below the top.
+     - Synthesis of ``bv_top`` from ``rtl/bv_top_default.f`` at 2.5 ns, timed at the
+       slow corner before placement. It prints the worst setup slack and the total
+       negative slack of the data paths, the cell count and worst setup slack of each
+       unit, and the 20 worst paths with their start and end points.
 
 The results go to ``build/orfs`` (``WORK`` overrides it), under ``results``,
 ``reports`` and ``logs`` of ``asap7/<unit>/base``. A unit normally runs to the
@@ -65,10 +66,6 @@ Configuration
        a macro simply does not use them.
    * - ``CORE_UTILIZATION = 45``, ``PLACE_DENSITY = 0.60``
      - Leaves room for hold buffers and for the router on the wide datapaths.
-   * - ``REMOVE_ABC_BUFFERS = 1`` on ``bv_top`` only
-     - The whole unit is timed with its reset nets still unbuffered, so every
-       recovery check fails by tens of nanoseconds and the floorplan repair would
-       spend hours on them.
    * - ``NUM_CORES = 4``
      - The flow shares the machine with simulation.
 
@@ -102,10 +99,11 @@ them paths that meet hold at the top level. With the reference pin, 13 remained.
      - These pins drive only the reset synchronizers, which assert asynchronously and
        release through two registers. The synchronized resets are timed as usual.
 
-There is no other exception. Before placement, ``make synth`` times the ``clk`` group
-into register data pins and outputs only, because the reset nets are not buffered until
-placement and their recovery checks mean nothing yet. A reset that reaches a data pin,
-through a flop mapped with a synchronous reset, is still timed.
+There is no other exception in the constraints. The report that ``syn/synth_timing.tcl``
+writes after synthesis (``1_bv_synth_timing.rpt``, for ``make synth`` and for every unit
+of ``make pnr``) leaves out the recovery and removal checks of the asynchronous resets,
+because the reset nets have no buffer tree before placement and those checks would fail
+by tens of nanoseconds. They are timed from placement on, like everything else.
 
 Results
 -------

@@ -17,9 +17,9 @@ stage = $(or $(PNR_STAGE_$(1)),$(PNR_STAGE))
 
 # Whole default build, timed at the slow corner before placement
 synth:
+	$(FLOW) DESIGN_NAME=bv_top clean_synth
 	$(FLOW) DESIGN_NAME=bv_top synth
-	$(FLOW) DESIGN_NAME=bv_top floorplan
-	cat $(WORK)/reports/asap7/bv_top/base/2_bv_synth_timing.rpt
+	cat $(WORK)/reports/asap7/bv_top/base/1_bv_synth_timing.rpt
 
 # Units one by one, then one table for all of them
 pnr:

@@ -42,17 +42,11 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
-# The whole unit is only timed after floorplan, with its reset nets still
-# unbuffered, so every recovery check fails by tens of nanoseconds and the
-# floorplan repair would spend hours on them. It removes buffers instead.
-ifeq ($(DESIGN_NAME),bv_top)
-export REMOVE_ABC_BUFFERS = 1
-endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP ?= 1
 
 # Reports for make synth and scripts/pnr_check.sh
-export POST_FLOORPLAN_TCL = $(BV_ROOT)/syn/synth_timing.tcl
+export POST_SYNTH_TCL = $(BV_ROOT)/syn/synth_timing.tcl
 export POST_GLOBAL_ROUTE_TCL = $(BV_ROOT)/syn/corner_report.tcl
 export POST_FINAL_REPORT_TCL = $(BV_ROOT)/syn/corner_report.tcl

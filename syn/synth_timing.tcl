@@ -1,35 +1,41 @@
-# Slow-corner timing after synthesis and floorplan, before placement.
-# Only the clk group to register data pins and outputs is timed, because the reset
-# nets are not buffered until placement.
-set data_pins [all_registers -data_pins]
-set endpoints [concat $data_pins [all_outputs]]
-set rpt $::env(REPORTS_DIR)/2_bv_synth_timing.rpt
-report_checks -path_delay max -scenes WC -to $endpoints -path_group clk \
-  -group_path_count 10 -endpoint_path_count 1 -format end > $rpt
-report_checks -path_delay max -scenes WC -to $endpoints -path_group clk \
-  -fields {fanout} >> $rpt
+# Slow-corner timing of the synthesized netlist, before placement
 
-proc worst_setup { pins } {
-  set path [lindex [find_timing_paths -path_delay max -scenes WC -to $pins \
-    -path_group clk -sort_by_slack] 0]
-  if { $path == "" } {
-    return "none"
-  }
-  return [format "%.1f ps" [sta::time_sta_ui [$path slack]]]
-}
+# Recovery and removal checks are left out here because the reset nets have no
+# buffer tree until placement, so those checks fail by tens of nanoseconds and
+# hide the data paths. They are timed after placement with everything else.
+set sta_recovery_removal_checks_enabled 0
 
-# Worst slack into each instance below the top
-set groups [dict create]
-foreach pin $data_pins {
-  set name [file dirname [get_full_name $pin]]
+set rpt [open $::env(REPORTS_DIR)/1_bv_synth_timing.rpt w]
+puts $rpt [format "WC worst setup slack, data paths: %.1f ps" [sta::worst_slack -max -scene WC]]
+puts $rpt [format "WC total negative slack: %.1f ps" [sta::total_negative_slack -max -scene WC]]
+
+# Cells and worst setup slack per unit
+proc unit_of { name } {
   set slash [string first / $name]
-  if { $slash > 0 } {
-    dict lappend groups [string range $name 0 [expr { $slash - 1 }]] $pin
+  return [expr { $slash > 0 ? [string range $name 0 [expr { $slash - 1 }]] : "(top)" }]
+}
+set cells [dict create]
+foreach inst [[ord::get_db_block] getInsts] {
+  dict incr cells [unit_of [$inst getName]]
+}
+set data_pins [dict create]
+foreach pin [all_registers -data_pins] {
+  dict lappend data_pins [unit_of [get_full_name $pin]] $pin
+}
+puts $rpt "\nunit cells worst_setup_ps"
+foreach unit [lsort [dict keys $cells]] {
+  set slack none
+  if { [dict exists $data_pins $unit] } {
+    set path [lindex [find_timing_paths -path_delay max -scenes WC \
+      -to [dict get $data_pins $unit] -sort_by_slack] 0]
+    set slack [format "%.1f" [sta::time_sta_ui [$path slack]]]
   }
+  puts $rpt "$unit [dict get $cells $unit] $slack"
 }
-set out [open $rpt a]
-foreach instance [lsort [dict keys $groups]] {
-  puts $out "WC worst setup slack into $instance: [worst_setup [dict get $groups $instance]]"
-}
-puts $out "WC worst setup slack, data pins and outputs: [worst_setup $endpoints]"
-close $out
+close $rpt
+
+# Twenty worst paths, then the worst in full
+report_checks -path_delay max -scenes WC -group_path_count 20 -endpoint_path_count 1 \
+  -format summary >> $::env(REPORTS_DIR)/1_bv_synth_timing.rpt
+report_checks -path_delay max -scenes WC -fields {fanout} \
+  >> $::env(REPORTS_DIR)/1_bv_synth_timing.rpt
