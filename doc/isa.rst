@@ -153,11 +153,12 @@ instruction word) in any of these cases. The check happens before anything is wr
 * A masked instruction whose destination is a vector group (not a mask and not the
   scalar of a reduction) has ``vd`` = v0. ``vadc``, ``vsbc`` and ``vmerge`` count as
   masked. ``vmsbf``, ``vmsif`` and ``vmsof`` also must not write v0 when masked.
-* A masked instruction reads v0 as data, which would read one register at two element
-  widths. This is any source group that starts at v0 and is not a mask operand: ``vs1``,
-  ``vs2``, the data of a store, the index of an indexed access and the scalar ``vs1`` of
-  a reduction. ``vadc``, ``vsbc``, ``vmerge``, ``vfmerge`` and ``vmadc``/``vmsbc`` with
-  carry-in count as masked. A mask source at v0 stays legal (masked ``vcpop.m v0``).
+* A masked instruction reads v0 as data, so one register would be read at two element
+  widths. This covers every source group that starts at v0 and is not a mask operand:
+  ``vs1`` and ``vs2``, the data of a store, the index of an indexed access and the
+  scalar ``vs1`` of a reduction. ``vadc``, ``vsbc``, ``vmerge``, ``vfmerge`` and
+  ``vmadc``/``vmsbc`` with carry-in count as masked. A mask operand at v0 stays legal,
+  as in ``vcpop.m a0, v0, v0.t``.
 * A mandatory mask field is wrong: ``vadc``/``vsbc`` with ``vm`` = 1; mask logic,
   ``vcompress``, the scalar moves, ``vmv<nr>r.v``, whole-register and mask loads and
   stores with ``vm`` = 0; ``vmv.v.*``, ``vfmv.v.f`` and ``vid`` with a nonzero ``vs2``

@@ -143,8 +143,6 @@ reads.
   before wire delay, and the register-file grant is combinational from the requesters,
   which makes a path from a unit's requester through arbitration to the bank read.
 - Coverage is not measured yet, and the formal proofs run outside CI (`make formal`).
-- bv_disp does not yet reject an instruction that reads v0 as a data source at another
-  element width while it is the mask (RVV 1.0 reserves it).
 - The unordered FP reductions follow the tree of `doc/custom_instructions.rst`; QEMU
   adds in element order, so ISS programs avoid order-sensitive vfredusum data.
 - In bv_ialu's own testbench no other unit writes v0, so moving its v0 read broadcast to
