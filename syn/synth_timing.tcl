@@ -2,8 +2,9 @@
 
 # Recovery and removal checks are left out here because the reset nets have no
 # buffer tree until placement, so those checks fail by tens of nanoseconds and
-# hide the data paths. They are timed after placement with everything else.
-set sta_recovery_removal_checks_enabled 0
+# hide the data paths. They are timed after placement with everything else. The flow
+# sources this file inside a procedure, hence the global name.
+set ::sta_recovery_removal_checks_enabled 0
 
 set rpt [open $::env(REPORTS_DIR)/1_bv_synth_timing.rpt w]
 puts $rpt [format "WC worst setup slack, data paths: %.1f ps" [sta::worst_slack -max -scene WC]]
