@@ -83,4 +83,35 @@ included), that reads stay in the micro-op's read set and never follow its read
 broadcast, that each slice of the write set is written once, that broadcasts name
 pending slices, and the order, status and broadcasts of every completion.
 
-The stage timing at 2.5 ns has not been checked by synthesis yet.
+Timing
+------
+
+Stage 1 recodes the multiplier significand in radix-4 Booth digits, 27 partial
+products for FP64, and reduces them in a tree of full adders (seven levels for FP64,
+one Verilog level per ``bv_fma_csa`` instance) to a sum and a carry row, which are
+registered. The carry-propagate add of the two rows is done in stage 2, beside the
+addend alignment. Each negative partial product is inverted, its +1 goes into a
+constant row, and its sign extension is replaced by an inverted sign bit on the row
+and a constant, so every row stays as wide as its own bits. Before this, stage 1
+formed four 27x27 quarter products, each with its own carry-propagate add, and had
+301 ps of setup slack before placement in the whole unit.
+
+We synthesized one FP64 slot (``bv_fma_slot``) with registered operand and control
+inputs at 2.5 ns with the flow's synthesis step and ``syn/synth_timing.tcl``. This is
+a run outside the make targets, because the whole unit takes over an hour to
+synthesize. Its worst setup slack per stage at the slow corner, before placement, is:
+
+=====  ======================================  ===========
+stage  path                                    slack (ps)
+=====  ======================================  ===========
+1      ``ctl_s0`` into the multiplier rows     996
+2      multiplier rows into ``prod_s2``        1,781
+3      ``add_s2`` into ``mag_s3``              1,597
+4      ``mag_s3`` into ``norm_s4``             896
+5      ``fmt_r_s4`` into ``slot_res_s5``       1,279
+=====  ======================================  ===========
+
+The same run with the former quarter-product multiplier gives 397 ps in stage 1 and
+947 ps in stage 2, and the slot has about the same size either way (36,812 cells
+before, 37,031 after). In the unit, ``ctl_s0`` drives all sixteen slots, so its buffer
+tree takes part of the stage 1 margin.
