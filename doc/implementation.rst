@@ -182,9 +182,43 @@ for wires.
 
 In the whole build the units have these cell counts: ``bv_fma`` 309,855, ``bv_vrf``
 135,937, ``bv_lsu`` 94,130 (with four ``fakeregfile_128x64`` macros), ``bv_seq`` 55,503
-and ``bv_disp`` 25,900. Its slack before placement says little about the logic,
-because no net is buffered yet. The worst path starts at the synchronized core reset,
-whose second stage drives 7,518 loads through one inverter into flops that Yosys maps
-with a synchronous reset (the worst is ``u_lsu/u_probe/lsu_ans_tval``). The wide
-select nets of the register-file banks and the LSU load the same way. The figure
-becomes useful once the netlist is buffered, as placement does.
+and ``bv_disp`` 25,900. That run timed the register data pins as returned by
+``all_registers -data_pins``, which include the asynchronous reset pins, so its -52 ns
+was the recovery check of the synchronized core reset, whose second stage drives 7,518
+reset pins through one inverter before placement. The report now leaves the recovery
+and removal checks out (see Constraints).
+
+``make synth`` has not completed on the current RTL. On this machine, shared with other
+jobs, one run was killed by the out-of-memory killer after 53 minutes in Yosys, and a
+second was stopped after 50 minutes while still in technology mapping, so the table
+above keeps the last completed whole-build figure.
+
+The two restructured paths were measured on their own instead, at 2.5 ns and the slow
+corner before placement, with the same flow step and report script:
+
+.. list-table:: Restructured paths before placement
+   :header-rows: 1
+
+   * - Block
+     - Measured by
+     - Cells
+     - Worst setup slack (ps)
+   * - ``bv_fma_slot`` (FP64 slot, registered inputs), former multiplier
+     - flow synthesis step, outside the make targets
+     - 36,812
+     - 397.4 (stage 1, ``ctl_s0`` into the quarter products)
+   * - ``bv_fma_slot`` (FP64 slot, registered inputs), Booth multiplier
+     - flow synthesis step, outside the make targets
+     - 37,031
+     - 895.9 (stage 4), 996.1 in stage 1
+   * - ``bv_vrf``, grant registered, banks accessed in the next cycle
+     - ``make -C syn pnr-bv_vrf PNR_STAGE_bv_vrf=synth``
+     - 128,534
+     - 673.8 (inputs to ``vrf_rd_grant``, both port budgets), 1,204.1 into the bank
+       read address registers
+
+Every port of a unit run carries the 625 ps budget, so a path from an input to an
+output, such as the grant, is left with the period minus both budgets. In the register
+file the grant now ends in the bank address and write-port registers, and the bank read
+and crossbar of the next cycle have 1,887 ps. The earlier unit run, with the bank read
+in the grant cycle, had 558 ps after floorplan sizing.

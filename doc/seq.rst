@@ -118,6 +118,12 @@ not reset, so the rest of the register contents survive a reset.
    * - *c* + 2
      - ``vrf_rd_valid``, ``vrf_rd_data``, ``vrf_rd_mask``
 
+Synthesized alone at 2.5 ns (``make -C syn pnr-bv_vrf PNR_STAGE_bv_vrf=synth``, slow
+corner, before placement), the register file has 1,204 ps of setup slack from a
+requester input, which arrives 625 ps into the cycle, through the arbitration to the
+bank address registers, and 1,887 ps from those registers through the bank word
+multiplexer and the crossbar to ``vrf_rd_data``.
+
 ``vrf_rd_mask`` holds v0 bits ``[mask_idx +: 32]``, zero past bit 511, when
 ``unit_rd_mask_en`` was set and zero otherwise.
 

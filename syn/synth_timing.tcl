@@ -12,6 +12,7 @@ puts $rpt [format "WC total negative slack: %.1f ps" [sta::total_negative_slack 
 
 # Cells and worst setup slack per unit
 proc unit_of { name } {
+  set name [string map {\\ ""} $name]
   set slash [string first / $name]
   return [expr { $slash > 0 ? [string range $name 0 [expr { $slash - 1 }]] : "(top)" }]
 }

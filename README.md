@@ -96,7 +96,7 @@ dispatch traffic.
 | bv_imul, dependent vmul.vv at e32 m8 | one slice a cycle | 1.000 | `make test-imul` |
 | Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
 | LSU pipeline model | no error, no deadlock | 225,699 states, no error | `make model` |
-| Whole default build, synthesized | near 400 MHz on ASAP7 | 622,180 cells; timing not yet meaningful (see known issues) | `make synth` |
+| Whole default build, synthesized | near 400 MHz on ASAP7 | not completed on the current RTL (see known issues); 622,180 cells on an older RTL | `make synth` |
 
 Place and route of the units has not completed yet (see known issues).
 
@@ -134,14 +134,17 @@ reads.
   reached clock tree synthesis (setup 121.9 ps, hold 8.3 ps). Most units are far past
   the 30,000 cells the flow routes in an hour (bv_vrf 136k, bv_fma 312k, bv_imul 275k
   cells), so a reduced-size configuration or register-file macros are needed.
-- `make synth` reports -52 ns at WC on the whole build because nothing is buffered
-  before placement (the core reset net drives 7,518 loads); the number is not a real
-  timing result. Unit-level synthesis before placement meets 2.5 ns for bv_vrf (558 ps),
-  bv_seq, bv_fma (301 ps), bv_fdiv (691 ps), bv_imul (807 ps) and one bv_dot tree
-  (502 ps).
-- Timing risks found in synthesis: the bv_fma partial-product stage has 301 ps left
-  before wire delay, and the register-file grant is combinational from the requesters,
-  which makes a path from a unit's requester through arbitration to the bank read.
+- `make synth` has not completed on the current RTL, so the README has no whole-build
+  cell count or data-path slack for it. One run was killed by the out-of-memory killer
+  after 53 minutes in Yosys and a second was stopped after about 50 minutes, still in
+  technology mapping, on a machine shared with other jobs. The report now leaves out
+  the reset recovery checks before placement; the former -52 ns was one of them.
+- Paths below about 500 ps before placement: the bv_fma multiplier stage now has
+  996 ps (FP64 slot synthesized alone, 397 ps before the change), and the register-file
+  grant ends in registers instead of the bank read (see `doc/implementation.rst`). The
+  other units have not been timed on the current RTL; the last figures before placement
+  were bv_seq 1,119 ps, bv_fdiv 691 ps, bv_imul 807 ps and one bv_dot tree 502 ps, and
+  bv_lsu, bv_disp and bv_ialu have no unit figure.
 - Coverage is not measured yet, and the formal proofs run outside CI (`make formal`).
 - The unordered FP reductions follow the tree of `doc/custom_instructions.rst`; QEMU
   adds in element order, so ISS programs avoid order-sensitive vfredusum data.
