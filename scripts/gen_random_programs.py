@@ -6,7 +6,7 @@ import os
 import random
 import struct
 
-KINDS = ("int", "fp", "mem", "mix")
+KINDS = ("int", "fp", "mem", "mix", "perm")
 SEEDS = (1, 2, 3)
 VLENB = 64
 OUT_BYTES = 4096
@@ -54,6 +54,17 @@ FP_WCVT_FROM_FP = ["vfwcvt.xu.f.v", "vfwcvt.x.f.v", "vfwcvt.rtz.xu.f.v", "vfwcvt
 FP_WCVT_FROM_INT = ["vfwcvt.f.xu.v", "vfwcvt.f.x.v"]
 FP_NCVT_TO_INT = ["vfncvt.xu.f.w", "vfncvt.x.f.w", "vfncvt.rtz.xu.f.w", "vfncvt.rtz.x.f.w"]
 FP_NCVT_TO_FP = ["vfncvt.f.xu.w", "vfncvt.f.x.w", "vfncvt.f.f.w", "vfncvt.rod.f.f.w"]
+
+# Permutation, reduction and mask operations (the perm kind)
+PERM_SLIDES = ["vslideup", "vslidedown", "vslide1up", "vslide1down", "vfslide1up",
+               "vfslide1down"]
+PERM_IRED = ["vredsum", "vredand", "vredor", "vredxor", "vredminu", "vredmin", "vredmaxu",
+             "vredmax"]
+PERM_WRED = ["vwredsumu", "vwredsum"]
+PERM_FRED = ["vfredosum", "vfredmin", "vfredmax"]
+PERM_MLOGIC = ["vmand", "vmnand", "vmandn", "vmxor", "vmor", "vmnor", "vmorn", "vmxnor"]
+PERM_MSET = ["vmsbf.m", "vmsif.m", "vmsof.m"]
+PERM_XDEST = ["a3", "a4", "a5"]
 
 # Exponent width, mantissa width and the spread of random exponents around the bias
 FP_FORMATS = {16: (5, 10, 6), 32: (8, 23, 20), 64: (11, 52, 60)}
@@ -667,6 +678,184 @@ class Program:
         else:
             self.mem_mask()
 
+    # Permutation unit
+
+    def perm_offset(self):
+        vlmax = self.vlmax()
+        value = self.rng.choice([0, 1, 2, vlmax - 1, vlmax, vlmax + 5, (1 << 32) + 1, -1,
+                                 self.rng.randint(0, vlmax), self.rng.randint(0, vlmax)])
+        self.emit(f"li t2, {value}")
+        return "t2"
+
+    def perm_slide(self):
+        name = self.rng.choice(PERM_SLIDES)
+        if name.startswith("vf") and self.sew == 8:
+            name = "v" + name[2:]
+        size = self.count(self.sew)
+        suffix, _ = self.mask_suffix()
+        vs2 = self.pick(size, chain=self.chain())
+        up = "up" in name
+        vd = self.pick(size, [(vs2, size)] if up else (), chain=0.3)
+        if vd is None:
+            return
+        self.maybe_vstart()
+        if name.startswith("vf"):
+            form, operand = "vf", self.freg()
+        elif "slide1" in name:
+            form, operand = "vx", self.xreg()
+        elif self.rng.random() < 0.3:
+            form, operand = "vi", str(self.rng.randint(0, 31))
+        else:
+            form, operand = "vx", self.perm_offset()
+        self.emit(f"{name}.{form} v{vd}, v{vs2}, {operand}{suffix}", True)
+        self.written(vd)
+
+    def perm_index(self, eew, size, avoid):
+        base = self.pick(size, avoid)
+        if base is not None and self.rng.random() < 0.6:
+            offset = self.rng.randrange(0, 1024 - size * VLENB + 1, eew // 8)
+            self.emit(f"la a0, index{eew} + {offset}")
+            self.emit(f"vl{size}re{eew}.v v{base}, (a0)", True)
+        return base
+
+    def perm_gather(self):
+        form = self.rng.choice(("vv", "vx", "vi", "ei16", "compress"))
+        size = self.count(self.sew)
+        if form == "ei16" and self.count(16) is None:
+            form = "vv"
+        suffix, _ = self.mask_suffix(form != "compress")
+        vs2 = self.pick(size, chain=self.chain())
+        avoid = [(vs2, size)]
+        operand = None
+        if form in ("vv", "ei16"):
+            eew = self.sew if form == "vv" else 16
+            index_size = self.count(eew)
+            # RVV 1.0 reserves sources that overlap at different EEWs
+            vs1 = self.perm_index(eew, index_size, [(vs2, size)] if eew != self.sew else [])
+            if vs1 is None:
+                return
+            avoid.append((vs1, index_size))
+            operand = f"v{vs1}"
+        elif form == "compress":
+            vs1 = self.pick(1, allow_v0=True)
+            avoid.append((vs1, 1))
+            operand = f"v{vs1}"
+        vd = self.pick(size, avoid, chain=0.3)
+        if vd is None:
+            return
+        if form != "compress":
+            self.maybe_vstart()
+        if form == "vx":
+            operand = self.perm_offset()
+        elif form == "vi":
+            operand = str(self.rng.randint(0, 31))
+        if form == "compress":
+            self.emit(f"vcompress.vm v{vd}, v{vs2}, {operand}", True)
+        elif form == "ei16":
+            self.emit(f"vrgatherei16.vv v{vd}, v{vs2}, {operand}{suffix}", True)
+        else:
+            self.emit(f"vrgather.{form} v{vd}, v{vs2}, {operand}{suffix}", True)
+        self.written(vd)
+
+    # The reference ISS adds vfredusum in element order, so its operands come from the
+    # exact tables, where every order gives the same sum and flags.
+    def perm_reduce(self):
+        size = self.count(self.sew)
+        suffix, _ = self.mask_suffix()
+        vs2 = self.pick(size, chain=self.chain())
+        vs1 = self.pick(1, chain=self.chain())
+        vd = self.pick(1, chain=0.3)
+        roll = self.rng.random()
+        if self.sew == 8 or roll < 0.45:
+            if self.sew <= 32 and self.rng.random() < 0.25:
+                name = self.rng.choice(PERM_WRED)
+            else:
+                name = self.rng.choice(PERM_IRED)
+        elif roll < 0.75:
+            name = self.rng.choice(PERM_FRED + (["vfwredosum"] if self.sew <= 32 else []))
+        else:
+            name = "vfwredusum" if self.sew <= 32 and self.rng.random() < 0.4 else "vfredusum"
+            wide = 2 * self.sew if name == "vfwredusum" else self.sew
+            offset = self.rng.randrange(0, 1024 - size * VLENB + 1, self.sew // 8)
+            self.emit(f"la a0, exact{self.sew} + {offset}")
+            self.emit(f"vl{size}re{self.sew}.v v{vs2}, (a0)", True)
+            self.emit(f"la a0, exact{wide} + {self.rng.randrange(0, 512, wide // 8)}")
+            self.emit(f"vl1re{wide}.v v{vs1}, (a0)", True)
+        if name.startswith("vf") and self.rng.random() < 0.2:
+            self.emit(f"fsrmi {self.rng.randint(0, 4)}")
+        self.emit(f"{name}.vs v{vd}, v{vs2}, v{vs1}{suffix}", True)
+        self.written(vd)
+
+    def perm_mask(self):
+        roll = self.rng.random()
+        size = self.count(self.sew)
+        if roll < 0.3:
+            vs2, vs1, vd = (self.pick(1, allow_v0=True) for _ in range(3))
+            self.maybe_vstart()
+            self.emit(f"{self.rng.choice(PERM_MLOGIC)}.mm v{vd}, v{vs2}, v{vs1}", True)
+        elif roll < 0.55:
+            suffix, _ = self.mask_suffix()
+            vs2 = self.pick(1, chain=self.chain())
+            vd = self.pick(1, [(vs2, 1)])
+            self.emit(f"{self.rng.choice(PERM_MSET)} v{vd}, v{vs2}{suffix}", True)
+        elif roll < 0.7:
+            suffix, _ = self.mask_suffix()
+            vs2 = self.pick(1, chain=self.chain())
+            vd = self.pick(size, [(vs2, 1)], chain=0.3)
+            if vd is None:
+                return
+            self.emit(f"viota.m v{vd}, v{vs2}{suffix}", True)
+        elif roll < 0.8:
+            suffix, _ = self.mask_suffix()
+            vd = self.pick(size, chain=0.3)
+            self.maybe_vstart()
+            self.emit(f"vid.v v{vd}{suffix}", True)
+        else:
+            suffix, _ = self.mask_suffix()
+            vs2 = self.pick(1, chain=self.chain())
+            name = self.rng.choice(("vcpop.m", "vfirst.m"))
+            self.emit(f"{name} {self.rng.choice(PERM_XDEST)}, v{vs2}{suffix}", True)
+            return
+        self.written(vd)
+
+    def perm_move(self):
+        size = self.count(self.sew)
+        roll = self.rng.random()
+        if self.sew == 8:
+            roll = roll / 2
+        if roll < 0.25:
+            self.emit(f"vmv.x.s {self.rng.choice(PERM_XDEST)}, v{self.pick(size)}", True)
+            return
+        if roll < 0.5:
+            vd = self.pick(1, allow_v0=True)
+            self.maybe_vstart()
+            self.emit(f"vmv.s.x v{vd}, {self.xreg()}", True)
+        elif roll < 0.75:
+            self.emit(f"vfmv.f.s ft{self.rng.randint(0, 3)}, v{self.pick(size)}", True)
+            return
+        else:
+            vd = self.pick(1, allow_v0=True)
+            self.maybe_vstart()
+            self.emit(f"vfmv.s.f v{vd}, {self.freg()}", True)
+        self.written(vd)
+
+    def perm_step(self):
+        roll = self.rng.random()
+        if roll < 0.22:
+            self.perm_slide()
+        elif roll < 0.42:
+            self.perm_gather()
+        elif roll < 0.65:
+            self.perm_reduce()
+        elif roll < 0.82:
+            self.perm_mask()
+        elif roll < 0.9:
+            self.perm_move()
+        elif roll < 0.95 or self.sew == 8:
+            self.int_step()
+        else:
+            self.fp_step()
+
     # Program
 
     def body(self, target):
@@ -678,7 +867,7 @@ class Program:
                 since_config = 0
                 if self.kind != "mem" and self.rng.random() < 0.4:
                     self.load_mask()
-                if self.kind in ("fp", "mix") and self.sew >= 16 and self.rng.random() < 0.5:
+                if self.kind in ("fp", "mix", "perm") and self.sew >= 16 and self.rng.random() < 0.5:
                     self.reload(f"fp{self.sew}", self.sew, 1024)
             since_config += 1
             self.masked = False
@@ -689,13 +878,15 @@ class Program:
                 self.fp_step()
             elif self.kind == "mem":
                 self.mem_step()
+            elif self.kind == "perm":
+                self.perm_step()
             elif roll < 0.35:
                 self.int_step()
             elif roll < 0.7:
                 self.fp_step()
             else:
                 self.mem_step()
-            if self.kind != "mem" and self.rng.random() < 0.06:
+            if self.kind != "mem" and self.rng.random() < (0.2 if self.kind == "perm" else 0.06):
                 self.keep()
             if self.kind in ("int", "fp") and self.rng.random() < 0.03:
                 self.reload("ints" if self.kind == "int" else f"fp{max(self.sew, 16)}",
@@ -733,6 +924,8 @@ class Program:
                 values = b"".join(fp_value(rng, sew).to_bytes(sew // 8, "little")
                                   for _ in range(1024 * 8 // sew))
                 bytes_block(f"fp{sew}", values)
+            if self.kind == "perm":
+                lines += self.perm_tables()
             lines.append("out:")
             lines.append("    .set index, 0")
             lines.append(f"    .rept {OUT_BYTES // 8}")
@@ -740,6 +933,32 @@ class Program:
             lines.append("    .set index, index + 1")
             lines.append("    .endr")
         lines += ["    .balign 64", "data_end:"]
+        return lines
+
+    # Index tables with small values and some at the top of each width, and integers from
+    # -3 to 3 (both zeros among them) in each FP format, whose sums are exact
+    def perm_tables(self):
+        rng = self.rng
+        lines = []
+        for eew in (8, 16, 32, 64):
+            lines.append(f"index{eew}:")
+            for _ in range(1024 * 8 // eew):
+                roll = rng.random()
+                if roll < 0.1:
+                    value = (1 << eew) - 1 - rng.getrandbits(2)
+                elif roll < 0.15 and eew > 8:
+                    value = 1 << rng.randint(8, eew - 1) | rng.getrandbits(4)
+                else:
+                    value = rng.randint(0, 80 if roll < 0.7 else 600) & ((1 << eew) - 1)
+                lines.append(f"    .{ {8: 'byte', 16: 'hword', 32: 'word', 64: 'dword'}[eew] } {value}")
+        ones = {16: (0x3c00, 0x4000, 0x4200), 32: (0x3F800000, 0x40000000, 0x40400000),
+                64: (0x3FF0000000000000, 0x4000000000000000, 0x4008000000000000)}
+        for sew, values in ones.items():
+            lines.append(f"exact{sew}:")
+            for _ in range(1024 * 8 // sew):
+                magnitude = rng.choice((0,) + values)
+                sign = rng.getrandbits(1) << (sew - 1)
+                lines.append(f"    .{ {16: 'hword', 32: 'word', 64: 'dword'}[sew] } {sign | magnitude}")
         return lines
 
     def text(self):
