@@ -897,6 +897,135 @@ module tb_ref_model;
 `endif
     endfunction
 
+    // Slides, gathers, vcompress, reductions and scalar moves, with the examples of the
+    // permutation unit's results section
+    function void test_perm();
+      logic [511:0] source;
+      logic [511:0] old;
+      for (int i = 0; i < 16; i++) source[32*i+:32] = 32'h1000 + i;
+      old = fill32(32'hdead_beef);
+      setvl(2, 0, 16);
+
+      // vslidedown.vi v1, v2, 14 gives v2[14], v2[15], then zeros
+      model.set_vreg(2, source);
+      model.set_vreg(1, old);
+      run(opv('h0f, 1, 2, 14, 3, 1));
+      check("vslidedown.vi 14", model.get_vreg(1), {448'd0, 32'h100f, 32'h100e});
+
+      // vslideup.vx by 2^63 leaves vd; by 3 keeps the three lowest
+      model.set_vreg(1, old);
+      run(opv('h0e, 1, 2, 10, 4, 1), 64'h8000_0000_0000_0000);
+      check("vslideup.vx 2^63", model.get_vreg(1), old);
+      run(opv('h0e, 1, 2, 10, 4, 1), 64'd3);
+      check("vslideup.vx 3", model.get_vreg(1), {source[415:0], old[95:0]});
+      expect_illegal("vslideup vd = vs2", opv('h0e, 1, 2, 10, 4, 2), 64'd1);
+
+      // vslidedown reads source elements between vl and VLMAX
+      setvl(2, 0, 4);
+      model.set_vreg(1, old);
+      run(opv('h0f, 1, 2, 10, 4, 1), 64'd10);
+      check("vslidedown past vl", model.get_vreg(1), {old[511:128], 32'h100d, 32'h100c,
+                                                        32'h100b, 32'h100a});
+      run(opv('h0f, 1, 2, 10, 4, 1), 64'd16);
+      check("vslidedown VLMAX", model.get_vreg(1), {old[511:128], 128'd0});
+
+      // vslide1down puts the scalar at vl - 1, vfslide1up an unboxed scalar as the canonical NaN
+      run(opv('h0f, 1, 2, 10, 6, 1), 64'hffff_ffff_8765_4321);
+      check("vslide1down", model.get_vreg(1), {old[511:128], 32'h8765_4321, 32'h1003, 32'h1002,
+                                                32'h1001});
+      run(opv('h0e, 1, 2, 1, 5, 1), 64'h0000_0000_3f80_0000);
+      check("vfslide1up unboxed", model.get_vreg(1), {old[511:128], 32'h1002, 32'h1001, 32'h1000,
+                                                       32'h7fc0_0000});
+
+      // Gather indices are compared with VLMAX, not vl
+      model.set_vreg(3, {32'd0, 32'd16, 32'd9, 32'd5});
+      run(opv('h0c, 1, 2, 3, 0, 1));
+      check("vrgather.vv", model.get_vreg(1), {old[511:128], 32'h1000, 32'd0, 32'h1009, 32'h1005}
+            );
+      run(opv('h0c, 1, 2, 10, 4, 1), 64'h1_0000_0002);
+      check("vrgather.vx 2^32 + 2", model.get_vreg(1), {old[511:128], 128'd0});
+      model.set_vreg(3, {16'd1, 16'hffff, 16'd15, 16'd3});
+      run(opv('h0e, 1, 2, 3, 0, 1));
+      check("vrgatherei16", model.get_vreg(1), {old[511:128], 32'h1001, 32'd0, 32'h100f,
+                                                 32'h1003});
+      expect_illegal("vrgather vd = vs1", opv('h0c, 1, 2, 1, 0, 1));
+
+      // vcompress packs the selected elements and keeps the rest
+      model.set_vreg(3, 512'b1010);
+      run(opv('h17, 1, 2, 3, 2, 1));
+      check("vcompress", model.get_vreg(1), {old[511:128], 32'h1001, 32'd0, 32'h1003, 32'h1001});
+      expect_illegal("vcompress masked", opv('h17, 0, 2, 3, 2, 1));
+      expect_illegal("vcompress vstart", opv('h17, 1, 2, 3, 2, 1), 0, 0, 1);
+
+      // Reductions: nothing active copies vs1[0] bit for bit, vl = 0 writes nothing
+      model.set_vreg(0, '0);
+      model.set_vreg(4, {32'h1, 32'h7f80_0001});
+      model.set_vreg(1, old);
+      run(opv('h03, 0, 2, 4, 1, 1));
+      check("vfredosum none active", model.get_vreg(1), {old[511:32], 32'h7f80_0001});
+      check("vfredosum none active flags", 512'(rsp.fflags), 0);
+      run(opv('h03, 1, 2, 4, 1, 1));
+      check("vfredosum sNaN vs1", 512'(get_el(1, 0, 4)), 512'(32'h7fc0_0000));
+      check("vfredosum sNaN vs1 NV", 512'(rsp.fflags), 512'(5'h10));
+      expect_illegal("vredsum vstart", opv('h00, 1, 2, 4, 2, 1), 0, 0, 2);
+      setvl(2, 0, 0);
+      model.set_vreg(1, old);
+      run(opv('h00, 1, 2, 4, 2, 1));
+      check("vredsum vl 0", model.get_vreg(1), old);
+
+      // Ordered sums of signed zeros: -0 + -0 = -0, +0 + -0 = +0 except under RDN
+      setvl(2, 0, 3);
+      model.set_vreg(2, {32'h8000_0000, 32'h8000_0000, 32'h8000_0000});
+      model.set_vreg(4, 512'h8000_0000);
+      run(opv('h03, 1, 2, 4, 1, 1));
+      check("vfredosum -0", 512'(get_el(1, 0, 4)), 512'(32'h8000_0000));
+      model.set_vreg(4, 512'h0);
+      run(opv('h03, 1, 2, 4, 1, 1));
+      check("vfredosum +0 -0 RNE", 512'(get_el(1, 0, 4)), 512'(32'h0));
+      run(opv('h03, 1, 2, 4, 1, 1), 0, 0, 2);
+      check("vfredosum +0 -0 RDN", 512'(get_el(1, 0, 4)), 512'(32'h8000_0000));
+
+      // An inactive signaling NaN neither joins the sum nor raises NV
+      model.set_vreg(2, {32'h3f80_0000, 32'h7f80_0001, 32'h3f80_0000});
+      model.set_vreg(0, 512'b101);
+      run(opv('h03, 0, 2, 4, 1, 1));
+      check("vfredosum inactive sNaN", 512'(get_el(1, 0, 4)), 512'(32'h4000_0000));
+      check("vfredosum inactive sNaN flags", 512'(rsp.fflags), 0);
+      run(opv('h03, 1, 2, 4, 1, 1));
+      check("vfredosum active sNaN", 512'(get_el(1, 0, 4)), 512'(32'h7fc0_0000));
+      check("vfredosum active sNaN NV", 512'(rsp.fflags), 512'(5'h10));
+
+      // vfredmin: -0 is below +0
+      model.set_vreg(2, {32'h0, 32'h8000_0000, 32'h0});
+      run(opv('h05, 1, 2, 4, 1, 1));
+      check("vfredmin -0", 512'(get_el(1, 0, 4)), 512'(32'h8000_0000));
+
+      // Widening integer sum at SEW 8: -1 + -1 + 255 sign- and zero-extended
+      setvl(0, 0, 3);
+      model.set_vreg(2, 512'hff_ff_ff);
+      model.set_vreg(4, 512'h0100);
+      run(opv('h31, 1, 2, 4, 0, 1));
+      check("vwredsum", 512'(get_el(1, 0, 2)), 512'(16'h00fd));
+      run(opv('h30, 1, 2, 4, 0, 1));
+      check("vwredsumu", 512'(get_el(1, 0, 2)), 512'(16'h03fd));
+
+      // Scalar moves: sign extension, NaN boxing, vl = 0
+      setvl(1, 0, 0);
+      model.set_vreg(2, 512'h8001);
+      run(opv('h10, 1, 2, 0, 2, 5));
+      check("vmv.x.s vl 0", rsp.result, 512'(64'hffff_ffff_ffff_8001));
+      model.set_vreg(1, old);
+      run(opv('h10, 1, 0, 10, 6, 1), 64'h1234);
+      check("vmv.s.x vl 0", model.get_vreg(1), old);
+`ifndef BV_NO_FP16
+      run(opv('h10, 1, 2, 0, 1, 5));
+      check("vfmv.f.s", rsp.result, 512'(64'hffff_ffff_ffff_8001));
+      setvl(1, 0, 2);
+      run(opv('h10, 1, 0, 1, 5, 1), 64'hffff_fffe_ffff_3c00);
+      check("vfmv.s.f unboxed", model.get_vreg(1), {old[511:16], 16'h7e00});
+`endif
+    endfunction
+
     // vftrv4, vfdot4, vfdot4bf
     function void test_custom();
       logic [511:0] matrix;
@@ -1162,6 +1291,7 @@ module tb_ref_model;
       t.test_int();
       t.test_fp();
       t.test_tree();
+      t.test_perm();
       t.test_custom();
     end
     $display("refmodel: %0d passed, %0d failed", t.passed, t.failed);
