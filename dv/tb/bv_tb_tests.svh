@@ -610,6 +610,7 @@ task automatic test_random_mix(int unsigned count);
 endtask
 
 `include "bv_tb_tests_dot.svh"
+`include "bv_tb_tests_perm.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -641,6 +642,9 @@ task automatic run_test(string name);
     "dot4_frm": test_dot4_frm(4);
     "dot4_vstart": test_dot4_vstart(6);
     "dot_random": test_dot_random(300);
+    "perm_tree": test_perm_tree();
+    "perm_edges": test_perm_edges();
+    "perm_random": test_perm_random(400);
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       int fd = stim_path == "" ? 0 : $fopen(stim_path, "r");

@@ -116,6 +116,16 @@ reads.
   their own testbench (`make test-perm`); FP reductions, slides, vrgather,
   vrgatherei16 and vcompress are not built. Its reduction tree, 256-bit population
   count and prefix OR each sit in one cycle and are not yet timed.
+- The permutation tests at the top level fail for the same reason, because bv_perm's
+  instructions are answered illegal: the ISS programs `top/perm_slide`,
+  `top/perm_gather`, `top/perm_ired`, `top/perm_fred`, `top/perm_mask`,
+  `top/fred_zero_nan` (the ordered reduction with signed zeros and NaNs) and
+  `top/rand_perm_1` to `top/rand_perm_3`, and the directed `top/perm_tree`,
+  `top/perm_edges` and `top/perm_random`. The reference model matches the ISS on all of
+  these programs (`make test-ref-model`).
+- RVV 1.0 reserves `vrgatherei16.vv` whose `vs1` overlaps `vs2` at another element
+  width, and QEMU rejects it, but the instruction-set document does not list it as
+  illegal, so the reference model accepts it and the random programs avoid it.
 - Strided, indexed, segment and fault-only-first accesses are not executed by bv_lsu yet
   and are answered illegal; `top/dr6` fails on vlse8. The ordered-indexed-load rule and
   its test wait for indexed accesses.
