@@ -713,7 +713,9 @@ module bv_tb_core
           end
           model_fflags |= wanted.fflags;
           model_vxsat |= wanted.vxsat;
-          if (wanted.status == BV_RSP_FAULT || (wanted.status == BV_RSP_ACCEPT && !is_vset(
+          // The unit's own answer says whether it took a tag, so a wrong answer does not
+          // shift the tags of every later instruction
+          if (disp_rsp_status == BV_RSP_FAULT || (disp_rsp_status == BV_RSP_ACCEPT && !is_vset(
                   sent.item.insn
               ) && effective_vl(
                   sent.item.insn, vl_before

@@ -125,7 +125,7 @@ task automatic test_perm_tree();
         if (sews[s] != 64)
           u_core.add(item_vec(enc_perm(PERM_F6_FWREDUSUM, PERM_FVV, 24 + $urandom_range(0, 7), 8,
                                        16 + $urandom_range(0, 7), vm), 0, 0, 0, frm));
-        u_core.add(item_vec(enc_vse(sews[s], vd, XB, 1), PERM_OUT + 64 * $urandom_range(0, 63)));
+        u_core.add(item_vec(enc_vsr(1, vd, XB), PERM_OUT + 64 * $urandom_range(0, 63)));
       end
     end
   end
@@ -304,14 +304,13 @@ task automatic test_perm_random(int unsigned count);
     end else if (choice < 52) begin
       // Gathers and vcompress
       int kind = $urandom_range(0, 4);
-      int index_regs = sew == 8 ? 2 * regs : (sew == 16 ? regs : 1);
-      if (lmul < 0) index_regs = 1;
+      int index_regs = lmul < 0 ? 1 : (16 * lmul / sew < 1 ? 1 : 16 * lmul / sew);
       if (kind == 3 && index_regs > 8) kind = 0;
       if (kind == 3) vs1 = perm_group(index_regs);
+      if (kind == 4) vs1 = $urandom_range(0, 31);
       if ($urandom_range(0, 7) != 0) begin
-        while (perm_overlap(vd, regs, vs2, regs) || perm_overlap(vd, regs, vs1, kind == 3 ?
-                                                                  index_regs : regs) ||
-               (!vm && vd == 0))
+        while (perm_overlap(vd, regs, vs2, regs) || perm_overlap(
+            vd, regs, vs1, kind == 3 ? index_regs : (kind == 4 ? 1 : regs)) || (!vm && vd == 0))
         vd = perm_group(regs);
       end
       case (kind)
@@ -321,8 +320,8 @@ task automatic test_perm_random(int unsigned count);
         2: u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVI, vd, vs2, $urandom_range(0, 31),
                                         vm), 0, 0, vstart));
         3: u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVV, vd, vs2, vs1, vm), 0, 0, vstart));
-        default: u_core.add(item_vec(enc_perm(PERM_F6_COMPRESS, PERM_MVV, vd, vs2, $urandom_range(
-                                     0, 31)), 0, 0, vstart != 0 && perm_coin() ? vstart : 9'd0));
+        default: u_core.add(item_vec(enc_perm(PERM_F6_COMPRESS, PERM_MVV, vd, vs2, vs1), 0, 0,
+                                     vstart != 0 && perm_coin() ? vstart : 9'd0));
       endcase
       last_vd = vd;
     end else if (choice < 64) begin
