@@ -124,8 +124,11 @@ module bv_tb_core
   // Final-state results
   int unsigned final_mismatches;
 
+  // excused_vreg is a 4-state array, so it would start random under --x-initial unique and
+  // excuse random bytes from every check
   initial begin
     model = new();
+    foreach (excused_vreg[r]) excused_vreg[r] = '0;
     disp_req_valid = 1'b0;
     disp_rsp_ready = 1'b0;
     disp_trap_ack = 1'b0;
