@@ -98,6 +98,7 @@ module bv_tb_core
   typedef struct {
     bit valid;
     int unsigned index;
+    logic [31:0] insn;
     logic [511:0] after[32];
     logic [63:0] mask[32];
     logic [63:0] written[32];
@@ -396,6 +397,7 @@ module bv_tb_core
     if (tag_record[tag].valid) close_record(tag);
     tag_record[tag].valid = 1;
     tag_record[tag].index = index;
+    tag_record[tag].insn = index < program_items.size() ? program_items[index].insn : '0;
     for (int r = 0; r < 32; r++) begin
       tag_record[tag].after[r] = model.get_vreg(r);
       tag_record[tag].mask[r] = model.get_wr_mask(r);
@@ -422,7 +424,8 @@ module bv_tb_core
       if (missing != 0)
         tb_error(
             $sformatf(
-            "tag %0d (#%0d): v%0d bytes %h never written", tag, tag_record[tag].index, r, missing));
+            "tag %0d (#%0d insn %h): v%0d bytes %h never written", tag, tag_record[tag].index,
+            tag_record[tag].insn, r, missing));
     end
     tag_record[tag].valid = 0;
   endfunction
@@ -442,10 +445,11 @@ module bv_tb_core
         logic [7:0] wanted = tag_record[tag].after[reg_index][8*(byte_base+b)+:8];
         if (write.data[8*b+:8] != wanted && !excused_vreg[reg_index][byte_base+b]) begin
           tb_error($sformatf(
-                   "vrf write cycle %0d tag %0d (#%0d) slice %0d byte %0d: %h, model %h",
+                   "vrf write cycle %0d tag %0d (#%0d insn %h) slice %0d byte %0d: %h, model %h",
                    write.at_cycle,
                    tag,
                    tag_record[tag].index,
+                   tag_record[tag].insn,
                    write.slice,
                    b,
                    write.data[8*b+:8],
