@@ -436,6 +436,16 @@ module bv_tb_core
     return 1;
   endfunction
 
+  function automatic bit write_keeps_record(vrf_write_t write);
+    int unsigned reg_index = write.slice / 2;
+    int unsigned byte_base = (write.slice % 2) * 32;
+    for (int b = 0; b < 32; b++)
+    if (write.be[b] &&
+        write.data[8*b+:8] != tag_record[write.tag].after[reg_index][8*(byte_base+b)+:8])
+      return 0;
+    return 1;
+  endfunction
+
   function automatic void check_vrf_write(vrf_write_t write);
     int unsigned tag = write.tag;
     int unsigned reg_index = write.slice / 2;
@@ -579,7 +589,11 @@ module bv_tb_core
             tb_note(
                 $sformatf(
                 "vrf write port %0d tag %0d slice %0d be %h", p, write.tag, write.slice, write.be));
-          if (tag_record[write.tag].valid && !record_complete(write.tag)) check_vrf_write(write);
+          // A mask destination is merged and written whole even with no active element, so a
+          // complete record still takes a write that leaves its bytes as the model has them
+          if (tag_record[write.tag].valid &&
+              (!record_complete(write.tag) || write_keeps_record(write)))
+            check_vrf_write(write);
           else early_writes.push_back(write);
         end
       end
