@@ -123,6 +123,10 @@ reads.
   `top/rand_perm_1` to `top/rand_perm_3`, and the directed `top/perm_tree`,
   `top/perm_edges` and `top/perm_random`. The reference model matches the ISS on all of
   these programs (`make test-ref-model`).
+- With bv_perm wired in (branch `perm` merged), `vrgather.vx` compares only the low 9
+  bits of `x[rs1]` with VLMAX, so an index of 512, 2^32 or -1 reads an element of `vs2`
+  instead of giving 0. `top/perm_gather`, `top/rand_perm_1`, `top/rand_perm_2` and
+  `top/perm_random` (seeds 2 and 3) fail on it.
 - RVV 1.0 reserves `vrgatherei16.vv` whose `vs1` overlaps `vs2` at another element
   width, and QEMU rejects it, but the instruction-set document does not list it as
   illegal, so the reference model accepts it and the random programs avoid it.
