@@ -133,12 +133,6 @@ reads.
 - Strided, indexed, segment and fault-only-first accesses are not executed by bv_lsu yet
   and are answered illegal; `top/dr6` fails on vlse8. The ordered-indexed-load rule and
   its test wait for indexed accesses.
-- Five random ISS programs fail one or two register-file write checks each
-  (`top/rand_int_2`, `top/rand_int_3`, `top/rand_fp_1`, `top/rand_fp_3`,
-  `top/rand_mix_1`) while their final state matches the ISS. For the integer cases the
-  testbench matches a mask destination's merged whole-slice write, from an instruction
-  with no active element, to a later instruction that reuses its tag; the bv_fma cases
-  have the same signature but their cause is not confirmed yet.
 - Four mutants survive their unit tests and are listed in `dv/known_failures.txt`
   (rows 1, 19, 27 and 29 of `dv/mutants.tsv`); each needs a new test or a proof of
   equivalence. Rows 5 and 9 are waived as equivalent at the ports, with the reason in
