@@ -99,6 +99,7 @@ module bv_tb_core
     bit valid;
     int unsigned index;
     int unsigned uop;
+    logic [31:0] insn;
     logic [511:0] after[32];
     logic [63:0] mask[32];
     logic [63:0] written[32];
@@ -126,8 +127,11 @@ module bv_tb_core
   // Final-state results
   int unsigned final_mismatches;
 
+  // excused_vreg is a 4-state array, so it would start random under --x-initial unique and
+  // excuse random bytes from every check
   initial begin
     model = new();
+    foreach (excused_vreg[r]) excused_vreg[r] = '0;
     disp_req_valid = 1'b0;
     disp_rsp_ready = 1'b0;
     disp_trap_ack = 1'b0;
@@ -316,6 +320,10 @@ module bv_tb_core
     // Whole-register moves ignore vl and count elements of SEW
     if (insn[6:0] == 7'h57 && insn[14:12] == 3'b011 && insn[31:26] == 6'b100111)
       return (int'(insn[19:15]) + 1) * 64 / (1 << dut_vtype[5:3]);
+    // vmv.x.s and vfmv.f.s read element 0 whatever vl and vstart are
+    if (insn[6:0] == 7'h57 && insn[31:26] == 6'b010000 && insn[19:15] == 5'd0 &&
+        (insn[14:12] == 3'b010 || insn[14:12] == 3'b001))
+      return 512;
     return vl_before;
   endfunction
 
@@ -394,6 +402,7 @@ module bv_tb_core
     tag_record[tag].valid = 1;
     tag_record[tag].index = index;
     tag_record[tag].uop   = issue_count;
+    tag_record[tag].insn = index < program_items.size() ? program_items[index].insn : '0;
     for (int r = 0; r < 32; r++) begin
       tag_record[tag].after[r] = model.get_vreg(r);
       tag_record[tag].mask[r] = model.get_wr_mask(r);
@@ -421,7 +430,8 @@ module bv_tb_core
       if (missing != 0)
         tb_error(
             $sformatf(
-            "tag %0d (#%0d): v%0d bytes %h never written", tag, tag_record[tag].index, r, missing));
+            "tag %0d (#%0d insn %h): v%0d bytes %h never written", tag, tag_record[tag].index,
+            tag_record[tag].insn, r, missing));
     end
     tag_record[tag].valid = 0;
   endfunction
@@ -445,10 +455,11 @@ module bv_tb_core
         logic [7:0] wanted = tag_record[tag].after[reg_index][8*(byte_base+b)+:8];
         if (write.data[8*b+:8] != wanted && !excused_vreg[reg_index][byte_base+b]) begin
           tb_error($sformatf(
-                   "vrf write cycle %0d tag %0d (#%0d) slice %0d byte %0d: %h, model %h",
+                   "vrf write cycle %0d tag %0d (#%0d insn %h) slice %0d byte %0d: %h, model %h",
                    write.at_cycle,
                    tag,
                    tag_record[tag].index,
+                   tag_record[tag].insn,
                    write.slice,
                    b,
                    write.data[8*b+:8],
@@ -730,7 +741,9 @@ module bv_tb_core
           end
           model_fflags |= wanted.fflags;
           model_vxsat |= wanted.vxsat;
-          if (wanted.status == BV_RSP_FAULT || (wanted.status == BV_RSP_ACCEPT && !is_vset(
+          // The unit's own answer says whether it took a tag, so a wrong answer does not
+          // shift the tags of every later instruction
+          if (disp_rsp_status == BV_RSP_FAULT || (disp_rsp_status == BV_RSP_ACCEPT && !is_vset(
                   sent.item.insn
               ) && effective_vl(
                   sent.item.insn, vl_before

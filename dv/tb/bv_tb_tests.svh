@@ -611,6 +611,7 @@ endtask
 
 `include "bv_tb_tests_dot.svh"
 `include "bv_tb_tests_trim.svh"
+`include "bv_tb_tests_perm.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -643,6 +644,9 @@ task automatic run_test(string name);
     "dot4_vstart": test_dot4_vstart(6);
     "dot_random": test_dot_random(300);
     "trim_illegal": test_trim_illegal();
+    "perm_tree": test_perm_tree();
+    "perm_edges": test_perm_edges();
+    "perm_random": test_perm_random(400);
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       int fd = stim_path == "" ? 0 : $fopen(stim_path, "r");

@@ -25,7 +25,10 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   vertex_loop:1 dot4_cancel:1 dot4_frm:1 dot4_frm:2 dot4_vstart:1 dot4_vstart:2 \
   dot_random:1 dot_random:2 dot_random:3 \
   rand_arith_1:1 rand_arith_2:1 rand_arith_3:1 rand_nofp64_1:1 rand_nofp16_1:1 \
-  div_special:1 trim_illegal:1
+  div_special:1 trim_illegal:1 \
+  perm_slide:1 perm_gather:1 perm_ired:1 perm_fred:1 perm_mask:1 fred_zero_nan:1 \
+  rand_perm_1:1 rand_perm_2:1 rand_perm_3:1 perm_tree:1 perm_tree:2 perm_edges:1 \
+  perm_random:1 perm_random:2 perm_random:3
 
 tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
 
