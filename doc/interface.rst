@@ -392,6 +392,28 @@ of segment *k* that touches the faulting page). A fault-only-first load that fau
 traps. The core restarts a faulting instruction with vstart = *k*, and it ends in the
 same architectural state as a run without the fault.
 
+The faulting element is found by walking the active elements from ``vstart`` in
+element order, and the fields of each segment in field order. *k* is the first active
+element (segment) with a field that is not naturally aligned or that lies on a page
+whose translation faults. Segments are checked whole, so when any field of segment
+*k* faults, no field of segment *k* is written: the destination registers of all its
+fields keep their old bytes, and no byte of it reaches memory. Every field of the
+active segments below *k* is written. ``tval`` is the address of the first field of
+segment *k*, in field order, that is misaligned or lies on the faulting page, and the
+cause is that field's (misaligned before a translation fault, since alignment is
+checked first).
+
+A fault-only-first load (``vle<eew>ff.v``, ``vlseg<nf>e<eew>ff.v``) that is trimmed
+answers with ``disp_rsp_status`` = 0 (accept), ``disp_rsp_vl_valid`` = 1,
+``disp_rsp_vl`` = *k*, ``disp_rsp_vtype`` = the unchanged vtype, and
+``disp_rsp_vstart``, ``disp_rsp_cause``, ``disp_rsp_tval`` and ``disp_rsp_result`` all
+0. Elements [vstart, *k*) are written and elements from *k* to the old vl - 1 keep
+their old bytes. Because *k* >= ``vstart``, a fault-only-first load with a nonzero
+``vstart`` never traps on a fault at element *k* >= 1. Every instruction after it,
+including a read of vl by the core, sees vl = *k*: the unit decodes no younger
+instruction before it has taken the new vl. A fault-only-first load without a fault
+answers like any other load (``disp_rsp_vl_valid`` = 0, vl unchanged).
+
 Completion and flags
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -421,6 +443,46 @@ The core must use the fence:
   privilege, ``satp``, ``mstatus.SUM`` or ``mstatus.MXR``, because the micro-TLB entries
   carry no privilege, address-space or permission context.
 
+Memory access forms
+-------------------
+
+The table gives the AXI transactions of each form. The address of each element and
+field is given in the instruction set specification, section Memory accesses. Only
+active elements below the faulting element (or vl) are accessed, and no transaction
+is issued for an element at or past the faulting element *k* or to a page whose
+translation faulted. A transaction for an element below *k* can still carry bytes of
+element *k* when the two share a 32-byte beat (a read returns them and they are
+discarded, a write has their strobes low).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Reads
+     - Writes
+   * - Unit-stride, unit-stride segment, whole-register, mask, fault-only-first
+     - The needed beats of each aligned 128-byte block the access covers, one read
+       per block
+     - Bursts of the needed beats of each aligned 256-byte block, strobes on the
+       active bytes
+   * - Strided, indexed, and their segment forms
+     - One single-beat read per active field, of the beat that holds it
+     - One single-beat write per active field, strobes on that field's bytes only
+
+The reads of one load instruction are issued in any order with respect to each other,
+except for ``vloxei`` and ``vloxseg``, whose element reads are issued in element order,
+each after the data of the previous active element has returned (all fields of one
+segment count as one element). The writes of a store instruction are issued on AWID 0
+in element order and, within a segment, in field order, so they reach the subordinate
+in that order. This holds for every store form except ``vsuxei`` and ``vsuxseg``,
+whose write order is free: when two of their active elements write the same byte,
+memory ends with the data of one of them, and a test must accept either.
+
+A zero stride (rs2 = x0 or x[rs2] = 0) is executed like any other stride. A strided
+load with stride 0 reads the same beat once per active element, and a strided store
+with stride 0 writes once per active element in element order, so memory ends with
+the data of the last active element.
+
 Translation protocol
 --------------------
 
@@ -428,7 +490,11 @@ The unit asks for one page at a time: after a request it waits for the answer be
 sends the next. The TLB may answer differently for the same page from one request to the
 next. Every answer is used exactly once: the unit keeps each translation it needs for
 the execution of an instruction and never translates that page again for the same
-instruction, so a changed answer can only affect a later instruction. Store pages are
+instruction, so a changed answer can only affect a later instruction. The one
+exception is an indexed access that leaves a page and comes back to it after the
+page's micro-TLB entry was replaced: the page is translated again, and every element
+uses the answer of its own request. Unit-stride and strided accesses never come back
+to a page they have left. Store pages are
 requested with ``xlt_req_store`` set, and a page used by both a load and a store is
 requested separately for each kind.
 

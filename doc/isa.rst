@@ -184,6 +184,29 @@ the encoded EEW. Every active element must be naturally aligned, otherwise the a
 faults with cause 4 (load) or 6 (store) at that element. A faulting access completes
 the elements below the faulting element *k* and reports *k* as the new ``vstart``.
 
+The address of field *f* of element *i* is computed modulo 2^64 as follows, where
+*b* is the element size in bytes (EEW/8 for unit-stride and strided forms, SEW/8 for
+indexed forms) and NF is 1 without segments.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Address
+   * - Unit-stride (also fault-only-first)
+     - x[rs1] + (*i* x NF + *f*) x *b*
+   * - Strided
+     - x[rs1] + *i* x x[rs2] + *f* x *b*, with x[rs2] taken as a signed 64-bit value
+   * - Indexed
+     - x[rs1] + zext(vs2[*i*]) + *f* x *b*, with the index element of the encoded EEW
+       zero-extended to 64 bits
+
+Field *f* of a segment access lives in register group vd + *f* x max(EMUL, 1), so a
+segment group occupies NF x max(EMUL, 1) registers. A zero stride (rs2 = x0 or
+x[rs2] = 0) gets no special treatment: every active element is accessed, exactly as
+for any other stride. The access order and the transactions seen on the bus are given
+in the interface specification, section Memory access forms.
+
 Scalar results
 --------------
 

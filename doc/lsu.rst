@@ -12,9 +12,12 @@ pipes order their AXI requests against each other by physical byte ranges.
 The ports and their protocols are specified in the interface specification. This
 version executes unit-stride accesses at every EEW, masked and unmasked,
 fault-only-first loads, whole-register loads and stores, and ``vlm.v``/``vsm.v``.
-Strided, indexed and segment accesses are not built yet, and ``bv_disp`` must answer
-them as illegal instructions. Every access built here spans at most two pages, since
-it covers at most 512 bytes.
+Strided, indexed and segment accesses are not built yet, and ``bv_disp`` answers them
+as illegal instructions. The sections on element forms below give the design they
+follow. We call unit-stride, whole-register
+and mask accesses block forms: each covers at most 512 contiguous bytes, so it spans
+at most two pages. Strided and indexed accesses are element forms, which are walked
+one element at a time.
 
 .. code-block:: text
 
@@ -65,6 +68,40 @@ its virtual address. A fault-only-first load with *k* > 0 is answered with
 ``lsu_ans_trim`` and ``vl`` = *k* instead. An unmasked, aligned instruction whose
 single page hits in the micro-TLB is answered four cycles after the request.
 
+Element walk
+~~~~~~~~~~~~
+
+For an element form the probe walks the active elements from ``vstart`` in element
+order. It keeps the address of the current element and adds the stride for the next
+one, so no multiplier is needed beyond the start address (base + ``vstart`` x stride,
+formed by shift and add over the nine bits of ``vstart`` before the walk). Every
+active element is checked for natural alignment, and its page is compared with the
+page of the last translation. On the same page the element goes into the page queue
+in the same cycle, otherwise the new page is looked up in the micro-TLB (and on a
+miss translated) first. An element form therefore pushes one page queue entry per
+active element, carrying the element's physical address and index:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Meaning for an element form
+   * - OK
+     - Active element at this physical address. The last one is marked.
+   * - SKIP
+     - No active element at all (pushed alone, marked last).
+   * - STOP
+     - The element *k* faults. Nothing from *k* on is accessed.
+
+A stride of zero is not special. Every active element gets its own entry and its own
+AXI transaction, and a zero-stride store writes its elements in element order, so the
+last active one stays in memory. The probe runs at most 16 elements ahead of
+execution, because the page queue holds 16 entries, and the answer leaves with the
+last entry as for the block forms. A 4096-byte stride with 512 elements (the DR-6
+case of the design review) is therefore translated 512 times, each answer is used by
+exactly one element, and a translation that changes after the answer cannot reach
+the execution pass.
+
 Page distribution
 -----------------
 
@@ -75,6 +112,29 @@ instruction that still needs pages and writes the entry into that instruction's 
 slot (one slot per page). Because both queues are in program order, every older
 instruction has all its page slots before a younger one gets its first. A store
 waiting for its data therefore never holds back the pages of a younger load.
+
+An element form has no page slots. Its pipe's address generator takes the entries
+straight from the head of the page queue, one element a cycle, once it has reached
+that instruction, and the launch queue moves on with the last entry. Every older
+instruction's entries have been taken by then, and no younger instruction gets an
+entry before the last one is taken, so the address range of an element form (the
+lowest and highest physical byte of its elements, gathered as the entries are taken)
+is complete before any younger instruction can issue a request.
+
+Ordering
+--------
+
+Each live instruction publishes its physical byte range to the other pipe: one range
+per page for the block forms, and one range from its lowest to its highest element
+byte for the element forms. A load's read is issued only when no older store that is
+not fully acknowledged has a range overlapping the read's bytes. A store's write is
+issued only when no older load that has not received all its data has a range
+overlapping the write's bytes. The check is made when each AXI request issues, with
+the complete ranges of the older instructions (the R-3 case of the design review: a
+strided load whose later element hits an older store's bytes waits for that store,
+even when the page queue could not hold the load's whole walk). The range of an
+element form is conservative, so a strided access with a large stride waits for any
+older instruction of the other kind between its lowest and highest byte.
 
 Load pipe
 ---------
@@ -105,6 +165,16 @@ read per slice, ahead of the data.
 
 A load counts as received once all its reads have returned. Loads become received in
 program order, which matters for the kept beat below.
+
+A strided load issues one single-beat read per active element, one element a cycle
+while reorder buffer entries are free, so up to 32 element reads are in flight. Its
+drain descriptor is pushed when the address generator reaches it, and an element
+queue beside the reorder buffer records, for each read, the element index and the
+element's byte offset in its beat. The drain takes one element a cycle from the beats
+in allocation order, moves its bytes to the element's place in the destination slice
+and writes the slice when the next element belongs to a later slice or the
+instruction ends. An element whose read failed with SLVERR or DECERR keeps its old
+bytes. A strided load drops the kept beat candidate.
 
 Kept beat
 ~~~~~~~~~
@@ -142,6 +212,12 @@ matched with a 16-entry queue.
 A store completes towards ``bv_seq`` once all its source slices are read. Its entry
 stays until every write response is back, and only then do younger loads stop
 comparing against it.
+
+A strided store reads its source slices as a unit-stride store does, without
+rotation. Its address generator issues one single-beat write per active element, in
+element order, and the W stage moves the element's bytes from its slice to its
+offset in the beat, with strobes on those bytes only. Source slices that hold no
+active element are dropped.
 
 Bus errors
 ----------
@@ -259,8 +335,8 @@ Known issues
 
 * The copy rate at the unit is 27.6 to 28.5 B a cycle depending on the seed, so it
   misses the target of 28 on three of four seeds.
-* Strided, indexed and segment accesses are not built. Ordered indexed loads must
-  read in element order (each element's read after the previous element's data has
+* Strided, indexed and segment accesses are not built. Ordered indexed loads must read in
+  element order (each element's read after the previous element's data has
   returned), and ordered indexed stores must write in element order.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not
   measured.
