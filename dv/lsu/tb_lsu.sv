@@ -164,6 +164,14 @@ module tb_lsu;
     bit [4:0] umop;
     bit flush;
     bit restart;
+    bit strided;
+    longint stride;
+    bit indexed;
+    bit ordered;
+    bit [4:0] vs2;
+    bit [1:0] ieew;
+    int nf;
+    int fregs;
   } item_t;
 
   item_t prog[$];
@@ -354,6 +362,9 @@ module tb_lsu;
           r.fault = 0;
           if (fault_pct.exists(xlt_vpn_q) && $urandom_range(99) < fault_pct[xlt_vpn_q])
             r.fault = fault_kind[xlt_vpn_q];
+          // An indexed probe may ask for a page again, and gets the same answer
+          foreach (window[w])
+          if (window[w].vpn == xlt_vpn_q && window[w].store == xlt_store_q) r.fault = window[w].fault;
           xlt_rsp_valid <= 1;
           xlt_rsp_ppn   <= r.ppn[43:0];
           xlt_rsp_fault <= r.fault;
@@ -371,6 +382,30 @@ module tb_lsu;
   // ---------------------------------------------------------------------------
   // Reference model, applied at the answer in program order
 
+  // Address of element i, with the stride as a signed 64-bit value
+  function automatic longint unsigned index_of(item_t it, int i);
+    int ib = 1 << it.ieew;
+    longint unsigned v = 0;
+    for (int b = 0; b < ib; b++) begin
+      int g = i * ib + b;
+      v[b*8+:8] = ref_vrf[(2*it.vs2+g/32)%64][(g%32)*8+:8];
+    end
+    return v;
+  endfunction
+
+  // Address of field f of element (segment) i
+  function automatic longint unsigned elem_addr(item_t it, int i, int f = 0);
+    longint unsigned fo = longint'(f) * (1 << it.eew);
+    if (it.indexed) return it.base + index_of(it, i) + fo;
+    if (it.strided) return it.base + longint'(i) * it.stride + fo;
+    return it.base + longint'(i * it.nf) * (1 << it.eew) + fo;
+  endfunction
+
+  // Register slice of byte g of field f
+  function automatic int field_slice(item_t it, int f, int g);
+    return (2 * (it.vd + f * it.fregs) + g / 32) % 64;
+  endfunction
+
   function automatic bit elem_active(item_t it, int i);
     logic [511:0] v0 = {ref_vrf[1], ref_vrf[0]};
     return it.vm || v0[i];
@@ -380,21 +415,19 @@ module tb_lsu;
                             longint unsigned tval);
     item_t it = ops[oi].it;
     int eb = 1 << it.eew;
-    bit misaligned = (it.base % eb) != 0;
-    int first_active = -1;
     longint unsigned pages[$];
     int exp_k = -1;
     int exp_cause = 0;
+    longint unsigned exp_tval = 0;
     bit used[int];
     int e_end;
     longint unsigned page_ppn[longint unsigned];
-    bit page_bad[longint unsigned];
 
     for (int i = it.vstart; i < it.vl; i++) begin
-      longint unsigned vpn = (it.base + longint'(i) * eb) >> 12;
-      if (elem_active(it, i)) begin
-        if (first_active < 0) first_active = i;
-        if (pages.size() == 0 || pages[$] != vpn) pages.push_back(vpn);
+      for (int f = 0; f < it.nf; f++) begin
+        longint unsigned vpn = elem_addr(it, i, f) >> 12;
+        if (elem_active(it, i))
+          if (pages.size() == 0 || pages[$] != vpn) pages.push_back(vpn);
       end
     end
 
@@ -402,36 +435,42 @@ module tb_lsu;
     foreach (window[w]) begin
       int p = -1;
       foreach (pages[q]) if (pages[q] == window[w].vpn) p = q;
-      if (p < 0 || window[w].store != it.store || used.exists(p))
+      if (p < 0 || window[w].store != it.store || (used.exists(p) && !it.indexed && it.nf == 1))
         fail($sformatf("translation request for vpn %h not needed by op %0d", window[w].vpn, oi));
       else used[p] = 1;
     end
 
-    if (misaligned && first_active >= 0) begin
-      exp_k = first_active;
-      exp_cause = it.store ? BV_CAUSE_STORE_MISALIGNED : BV_CAUSE_LOAD_MISALIGNED;
-    end else begin
-      foreach (pages[q]) begin
-        longint unsigned key = shadow_key(pages[q], it.store);
+    // the probe walks the active segments in order, each field: alignment, then page
+    for (int i = it.vstart; i < it.vl && exp_k < 0; i++) begin
+      if (!elem_active(it, i)) continue;
+      for (int f = 0; f < it.nf && exp_k < 0; f++) begin
+        longint unsigned a = elem_addr(it, i, f);
+        longint unsigned vpn = a >> 12;
+        longint unsigned key = shadow_key(vpn, it.store);
         int hit = -1;
-        foreach (window[w]) if (window[w].vpn == pages[q]) hit = w;
-        if (exp_k >= 0) break;
+        if (a % eb != 0) begin
+          exp_k = i;
+          exp_tval = a;
+          exp_cause = it.store ? BV_CAUSE_STORE_MISALIGNED : BV_CAUSE_LOAD_MISALIGNED;
+          break;
+        end
+        if (page_ppn.exists(vpn)) continue;
+        foreach (window[w]) if (window[w].vpn == vpn) hit = w;
         if (hit >= 0) begin
           if (window[hit].fault != 0) begin
-            for (int i = it.vstart; i < it.vl; i++)
-            if (exp_k < 0 && elem_active(it, i) && ((it.base + longint'(i) * eb) >> 12) == pages[q])
-              exp_k = i;
+            exp_k = i;
+            exp_tval = a;
             exp_cause = window[hit].fault == BV_XLT_PAGE_FAULT ?
                 (it.store ? BV_CAUSE_STORE_PAGE : BV_CAUSE_LOAD_PAGE) :
                 (it.store ? BV_CAUSE_STORE_ACCESS : BV_CAUSE_LOAD_ACCESS);
           end else begin
-            page_ppn[pages[q]] = window[hit].ppn;
+            page_ppn[vpn] = window[hit].ppn;
           end
         end else if (shadow_at_probe.exists(key)) begin
-          page_ppn[pages[q]] = shadow_at_probe[key];
+          page_ppn[vpn] = shadow_at_probe[key];
         end else begin
-          fail($sformatf("op %0d used page %h without a translation", oi, pages[q]));
-          page_ppn[pages[q]] = ppn_of(pages[q]);
+          fail($sformatf("op %0d used page %h without a translation", oi, vpn));
+          page_ppn[vpn] = ppn_of(vpn);
         end
       end
     end
@@ -456,7 +495,7 @@ module tb_lsu;
             $sformatf(
             "op %0d answer k %0d cause %0d, expected %0d %0d", oi, vstart_k, cause, exp_k, exp_cause
             ));
-      else if (exp_fault && tval != it.base + longint'(exp_k) * eb)
+      else if (exp_fault && tval != exp_tval)
         fail($sformatf("op %0d tval %h", oi, tval));
     end
     ops[oi].answered = 1;
@@ -471,11 +510,13 @@ module tb_lsu;
     end
     for (int i = it.vstart; i < e_end; i++) begin
       if (!elem_active(it, i)) continue;
-      for (int b = 0; b < eb; b++) begin
-        longint unsigned va = it.base + longint'(i) * eb + b;
+      for (int fb = 0; fb < eb * it.nf; fb++) begin
+        int f = fb / eb;
+        int b = fb % eb;
+        longint unsigned va = elem_addr(it, i, f) + b;
         longint unsigned pa = (page_ppn[va>>12] << 12) | (va & 12'hfff);
         int g = i * eb + b;
-        int slice = (2 * it.vd + g / 32) % 64;
+        int slice = field_slice(it, f, g);
         bit bad = mem.err_page.exists(pa >> 12);
         touched[pa] = 1;
         if (it.store) begin
@@ -518,6 +559,19 @@ module tb_lsu;
     end
   endtask
 
+  // Read addresses in issue order, for the ordered indexed load test
+  longint unsigned ar_log[$];
+  int ar_open = 0;
+  int ar_overlap = 0;
+  always @(posedge clk) begin
+    if (axi_arvalid && axi_arready) begin
+      ar_log.push_back(axi_araddr);
+      if (ar_open != 0) ar_overlap++;
+    end
+    if (!axi_rst_n) ar_open <= 0;
+    else ar_open <= ar_open + (axi_arvalid && axi_arready) - (axi_rvalid && axi_rready && axi_rlast);
+  end
+
   // ---------------------------------------------------------------------------
   // Dispatch stand-in and monitors
 
@@ -539,11 +593,15 @@ module tb_lsu;
     int eb = 1 << it.eew;
     logic [63:0] rdset = 0, wrset = 0;
     for (int i = it.vstart; i < it.vl; i++) begin
-      int s = (2 * it.vd + (i * eb) / 32) % 64;
-      if (it.store) rdset[s] = 1;
-      else wrset[s] = 1;
+      for (int f = 0; f < it.nf; f++) begin
+        int s = field_slice(it, f, i * eb);
+        if (it.store) rdset[s] = 1;
+        else wrset[s] = 1;
+      end
     end
     if (!it.vm) rdset[1:0] = 2'b11;
+    if (it.indexed)
+      for (int i = it.vstart; i < it.vl; i++) rdset[(2*it.vs2+(i<<it.ieew)/32)%64] = 1;
     u[BV_UOP_UNIT_LSB+:3] = it.store ? BV_UNIT_ST : BV_UNIT_LD;
     u[BV_UOP_SEW_LSB+:2] = it.eew;
     u[BV_UOP_VD_LSB+:5] = it.vd;
@@ -552,9 +610,14 @@ module tb_lsu;
     u[BV_UOP_VD_WR_BIT] = !it.store;
     u[BV_UOP_VL_LSB+:10] = it.vl[9:0];
     u[BV_UOP_VSTART_LSB+:9] = it.vstart[8:0];
-    u[BV_UOP_MOP_LSB+:2] = BV_MOP_UNIT;
+    u[BV_UOP_MOP_LSB+:2] = it.indexed ? (it.ordered ? BV_MOP_INDEX_ORD : BV_MOP_INDEX_UNORD) :
+        it.strided ? BV_MOP_STRIDE : BV_MOP_UNIT;
+    u[BV_UOP_VS2_LSB+:5] = it.vs2;
+    u[BV_UOP_SCALAR2_LSB+:64] = it.stride;
     u[BV_UOP_UMOP_LSB+:5] = it.umop;
-    u[BV_UOP_EEW_LSB+:2] = it.eew;
+    u[BV_UOP_EEW_LSB+:2] = it.indexed ? it.ieew : it.eew;
+    u[BV_UOP_NF_LSB+:3] = 3'(it.nf - 1);
+    u[BV_UOP_LMUL_LSB+:3] = it.fregs == 8 ? 3'd3 : it.fregs == 4 ? 3'd2 : it.fregs == 2 ? 3'd1 : 3'd0;
     u[BV_UOP_SCALAR_LSB+:64] = it.base;
     u[BV_UOP_RDSET_LSB+:64] = rdset;
     u[BV_UOP_WRSET_LSB+:64] = wrset;
@@ -724,7 +787,7 @@ module tb_lsu;
                 lsu_ans_cause != BV_CAUSE_STORE_MISALIGNED) begin
               automatic item_t again = it;
               again.vstart = lsu_ans_vstart;
-              fault_pct[(it.base+longint'(lsu_ans_vstart)*(1<<it.eew))>>12] = 0;
+              fault_pct[lsu_ans_tval>>12] = 0;
               prog.insert(prog_idx + 1, again);
             end
             dstate <= D_IDLE;
@@ -818,6 +881,137 @@ module tb_lsu;
     it.umop = umop;
     it.flush = 0;
     it.restart = 0;
+    it.strided = 0;
+    it.stride = 0;
+    it.indexed = 0;
+    it.ordered = 0;
+    it.vs2 = 0;
+    it.ieew = 0;
+    it.nf = 1;
+    it.fregs = 1;
+    return it;
+  endfunction
+
+  function automatic item_t sop(bit store, int eew, int vd, longint unsigned base, longint stride,
+                                int vl, int vstart = 0, bit vm = 1);
+    item_t it = op(store, eew, vd, base, vl, vstart, vm);
+    it.strided = 1;
+    it.stride  = stride;
+    return it;
+  endfunction
+
+  function automatic item_t iop(bit store, int eew, int vd, longint unsigned base, int vs2,
+                                int ieew, int vl, bit ordered = 0, int vstart = 0, bit vm = 1);
+    item_t it = op(store, eew, vd, base, vl, vstart, vm);
+    it.indexed = 1;
+    it.ordered = ordered;
+    it.vs2     = vs2[4:0];
+    it.ieew    = ieew[1:0];
+    return it;
+  endfunction
+
+  // A random indexed op on the index groups v24 (EEW 8), v26 (16), v28 (32) and
+  // v30 (64) that set_indices fills; data groups stay below v24
+  function automatic item_t random_indexed(longint unsigned lo, bit masks);
+    int ieew = $urandom_range(3);
+    int eew = $urandom_range(3);
+    int maxvl = 128 >> ieew;
+    int emul;
+    int vd;
+    int vl;
+    int vstart;
+    bit store = $urandom_range(1);
+    bit vm = !masks || $urandom_range(99) < 60;
+    if ((512 >> eew) < maxvl) maxvl = 512 >> eew;
+    vl = 1 + $urandom_range(maxvl - 1);
+    vstart = $urandom_range(99) < 20 ? $urandom_range(vl - 1) : 0;
+    emul = ((vl << eew) + 63) / 64;
+    emul = emul <= 1 ? 1 : emul <= 2 ? 2 : emul <= 4 ? 4 : 8;
+    vd = $urandom_range(1, 23 / emul - (emul == 1 ? 0 : 1)) * emul;
+    if (vd + emul > 24) vd = 24 - emul;
+    if (vd == 0) vd = emul;
+    return iop(store, eew, vd, lo, 24 + 2 * ieew, ieew, vl, $urandom_range(1), vstart, vm);
+  endfunction
+
+  // Index groups: offsets below span, mostly aligned to 8 bytes, some repeated
+  task automatic set_indices(longint unsigned span);
+    for (int w = 0; w < 4; w++) begin
+      int ib = 1 << w;
+      for (int i = 0; i < 128 >> w; i++) begin
+        longint unsigned v = $urandom_range(99) < 10 ? 8 * (i % 4) : $urandom_range(span - 8);
+        if (w == 0) v = $urandom_range(255);
+        if ($urandom_range(99) < 90) v = v & ~64'd7;
+        for (int b = 0; b < ib; b++) begin
+          int g = i * ib + b;
+          int sl = 2 * (24 + 2 * w) + g / 32;
+          vrf[sl][(g%32)*8+:8] = v[b*8+:8];
+          ref_vrf[sl][(g%32)*8+:8] = v[b*8+:8];
+        end
+      end
+    end
+  endtask
+
+  // A random segment op of any form, NF 2 to 8, data groups below v24
+  function automatic item_t random_segment(longint unsigned lo, longint unsigned span, bit masks);
+    int nf = $urandom_range(2, 8);
+    int fregs = nf > 4 ? 1 : nf > 2 ? (1 << $urandom_range(1)) : (1 << $urandom_range(2));
+    int eew = $urandom_range(3);
+    int maxvl = fregs * 64 >> eew;
+    int vl;
+    int vd;
+    item_t it;
+    case ($urandom_range(2))
+      0: begin
+        it = random_strided(lo, span, masks);
+        it.eew = eew[1:0];
+      end
+      1: begin
+        it = random_indexed(lo, masks);
+        it.eew = eew[1:0];
+        if ((128 >> it.ieew) < maxvl) maxvl = 128 >> it.ieew;
+      end
+      default: it = op($urandom_range(1), eew, 0, lo + $urandom_range(span - 1), 1);
+    endcase
+    if (!it.indexed && it.strided && it.stride == 0) it.stride = nf * (1 << eew);
+    vl = 1 + $urandom_range(maxvl - 1);
+    if (it.strided && (it.stride >= 4096 || it.stride <= -4096) && vl > 40) vl = 40;
+    vd = $urandom_range(1, (24 - nf * fregs) / fregs) * fregs;
+    it.vl = vl;
+    it.vstart = $urandom_range(99) < 20 ? $urandom_range(vl - 1) : 0;
+    it.vd = vd[4:0];
+    it.nf = nf;
+    it.fregs = fregs;
+    it.umop = BV_UMOP_NORMAL;
+    if (!it.strided && !it.indexed && it.base + vl * nf * (1 << eew) > lo + span) it.base = lo;
+    if ($urandom_range(99) < 85) it.base = it.base & ~longint'((1 << eew) - 1);
+    if (!it.store && !it.strided && !it.indexed && $urandom_range(99) < 20) it.umop = BV_UMOP_FF;
+    return it;
+  endfunction
+
+  // a random strided op: positive, negative, zero and page-crossing strides
+  function automatic item_t random_strided(longint unsigned lo, longint unsigned span, bit masks);
+    item_t it = random_op(lo, span, masks);
+    int eb = 1 << it.eew;
+    longint stride;
+    case ($urandom_range(5))
+      0: stride = 0;
+      1: stride = eb * $urandom_range(1, 4);
+      2: stride = -eb * $urandom_range(1, 4);
+      3: stride = 64 * $urandom_range(1, 3);
+      4: begin
+        stride = 4096 + eb * $urandom_range(0, 2);
+        if (it.vl > 40) it.vl = 40;
+        if (it.vstart >= it.vl) it.vstart = 0;
+      end
+      default: stride = $urandom_range(1, 40) - 20;
+    endcase
+    // keep the walk inside the region
+    if (stride > 0 && it.base + longint'(it.vl) * stride > lo + span + 8 * 4096)
+      it.base = lo;
+    if (stride < 0 && longint'(it.vl) * -stride > it.base - lo) it.base = lo + span - eb;
+    if ($urandom_range(99) < 85) it.base = it.base & ~longint'(eb - 1);
+    it.strided = 1;
+    it.stride  = stride;
     return it;
   endfunction
 

@@ -337,6 +337,239 @@ task automatic t_copy_rate();
   end_test();
 endtask
 
+// Strided loads and stores at every EEW: positive, negative, zero and page strides,
+// masked and unmasked, with vstart
+task automatic t_strided_basic();
+  begin_test("strided_basic", 31);
+  for (int eew = 0; eew < 4; eew++) begin
+    int eb = 1 << eew;
+    prog.push_back(sop(0, eew, 8, REGION_A + 64, 2 * eb, 64));
+    prog.push_back(sop(1, eew, 8, REGION_B + 8, 3 * eb, 64));
+    prog.push_back(sop(0, eew, 16, REGION_B + 8, 3 * eb, 64, 5));
+    prog.push_back(sop(0, eew, 16, REGION_A + 4000, -eb, 100 > 512 / eb ? 512 / eb : 100));
+    prog.push_back(sop(1, eew, 24, REGION_B + 600, -5 * eb, 60, 3));
+    prog.push_back(sop(1, eew, 24, REGION_B + 40, 0, 20));
+    prog.push_back(sop(0, eew, 4, REGION_B + 40, 0, 20));
+    prog.push_back(sop(0, eew, 2, REGION_A + 64, 4096 + eb, 24));
+    prog.push_back(sop(1, eew, 2, REGION_B + 3 * eb, 64, 50, 0, 0));
+    prog.push_back(sop(0, eew, 6, REGION_B + 3 * eb, 64, 50, 2, 0));
+    prog.push_back(sop(0, eew, 6, REGION_A + 1, 2 * eb, 10));
+  end
+  run_prog(100000);
+  end_test();
+endtask
+
+// Strided, unit-stride and whole-register accesses together on the same bytes, with
+// faults and restarts, fault-only-first, a SLVERR page and fences
+task automatic t_strided_random(int seed);
+  begin_test($sformatf("strided_random_%0d", seed), seed);
+  mem.lat_max = 40;
+  for (int p = 0; p < 8; p++) begin
+    if ($urandom_range(99) < 30) begin
+      fault_pct[(REGION_A>>12)+p]  = 20;
+      fault_kind[(REGION_A>>12)+p] = $urandom_range(1) ? BV_XLT_PAGE_FAULT : BV_XLT_ACCESS_FAULT;
+    end
+  end
+  mem.err_page[ppn_of((REGION_A>>12)+6)] = 2'd2;
+  for (int i = 0; i < 200; i++) begin
+    item_t it;
+    if ($urandom_range(99) < 55) it = random_strided(REGION_A, 16384, 1);
+    else begin
+      it = random_op(REGION_A, 16384, 1);
+      if (!it.store && $urandom_range(99) < 20) it.umop = BV_UMOP_FF;
+    end
+    it.restart = 1;
+    prog.push_back(it);
+    if ($urandom_range(99) < 4) prog.push_back(fence($urandom_range(1)));
+  end
+  run_prog(600000);
+  end_test();
+endtask
+
+// A vlse8 over 512 pages whose translations change after each answer (DR-6), and a
+// strided load whose later element hits an older store's bytes while the page queue
+// is full (R-3)
+task automatic t_strided_pages();
+  item_t remap;
+  begin_test("strided_pages", 33);
+  remap.kind = ITEM_REMAP;
+  xlt_lat_max   = 2;
+  mem.b_lat_max = 80;
+  prog.push_back(sop(0, 0, 8, REGION_A + 3, 4096, 512));
+  prog.push_back(remap);
+  prog.push_back(sop(0, 0, 16, REGION_A + 5, 4096, 512));
+  prog.push_back(remap);
+  prog.push_back(fence(0));
+  for (int i = 0; i < 6; i++) begin
+    prog.push_back(op(1, 2, 2, REGION_B + 4096 * 20 + 64 * i, 16));
+    prog.push_back(sop(0, 2, 8, REGION_B + 64 * i, 4096, 32));
+    prog.push_back(sop(1, 2, 16, REGION_B + 4096 * 3 + 64 * i, 4096, 32));
+    prog.push_back(op(0, 2, 24, REGION_B + 4096 * 10 + 64 * i, 16));
+  end
+  run_prog(400000);
+  end_test();
+endtask
+
+// Indexed loads and stores: every index EEW against every data EEW, ordered and
+// unordered, masked and unmasked, with vstart and repeated indices
+task automatic t_indexed_basic();
+  begin_test("indexed_basic", 41);
+  set_indices(3 * 4096);
+  for (int ieew = 0; ieew < 4; ieew++) begin
+    for (int eew = 0; eew < 4; eew++) begin
+      int vl = (128 >> ieew) < (512 >> eew) ? 128 >> ieew : 512 >> eew;
+      int emul = ((vl << eew) + 63) / 64;
+      int vd = emul > 4 ? 8 : emul > 2 ? 4 : emul > 1 ? 2 : 2;
+      prog.push_back(iop(0, eew, vd, REGION_A, 24 + 2 * ieew, ieew, vl, 0));
+      prog.push_back(iop(1, eew, vd, REGION_B, 24 + 2 * ieew, ieew, vl, eew[0]));
+      prog.push_back(iop(0, eew, 16, REGION_B, 24 + 2 * ieew, ieew, vl, 1, vl / 3));
+      prog.push_back(iop(1, eew, 16, REGION_A + 8, 24 + 2 * ieew, ieew, vl, 0, 0, 0));
+      prog.push_back(iop(0, eew, vd, REGION_A + 8, 24 + 2 * ieew, ieew, vl, 1, 1, 0));
+    end
+  end
+  run_prog(200000);
+  end_test();
+endtask
+
+// Indexed, strided and unit-stride accesses together, with faults, restarts, a
+// SLVERR page and fences
+task automatic t_indexed_random(int seed);
+  begin_test($sformatf("indexed_random_%0d", seed), seed);
+  mem.lat_max = 40;
+  set_indices(4 * 4096);
+  for (int p = 0; p < 5; p++) begin
+    if ($urandom_range(99) < 30) begin
+      fault_pct[(REGION_A>>12)+p]  = 20;
+      fault_kind[(REGION_A>>12)+p] = $urandom_range(1) ? BV_XLT_PAGE_FAULT : BV_XLT_ACCESS_FAULT;
+    end
+  end
+  mem.err_page[ppn_of((REGION_A>>12)+2)] = 2'd2;
+  for (int i = 0; i < 200; i++) begin
+    item_t it;
+    case ($urandom_range(2))
+      0: it = random_indexed(REGION_A, 1);
+      1: it = random_strided(REGION_A, 16384, 1);
+      default: it = random_op(REGION_A, 16384, 1);
+    endcase
+    if (!it.store && !it.indexed && it.vd >= 16) it.vd = it.vd - 16;
+    if (!it.store && it.vd == 0) it.vd = 8;
+    it.restart = 1;
+    prog.push_back(it);
+    if ($urandom_range(99) < 4) prog.push_back(fence($urandom_range(1)));
+  end
+  run_prog(600000);
+  end_test();
+endtask
+
+// An ordered indexed load reads its elements in element order although memory
+// answers reads out of order (the R-5 case: a flag and its data on other pages)
+task automatic t_indexed_order();
+  begin_test("indexed_order", 43);
+  mem.lat_min = 5;
+  mem.lat_max = 60;
+  mem.switch_pct = 60;
+  set_indices(4 * 4096);
+  for (int round = 0; round < 6; round++) begin
+    int ieew = round % 4;
+    int eew = (round + 1) % 4;
+    int vl = 16;
+    item_t it = iop(0, eew, 8, REGION_A, 24 + 2 * ieew, ieew, vl, 1);
+    longint unsigned expect_beats[$];
+    ar_log.delete();
+    ar_overlap = 0;
+    prog.push_back(it);
+    prog.push_back(fence(0));
+    run_prog(100000);
+    for (int i = 0; i < vl; i++) begin
+      longint unsigned va = elem_addr(it, i);
+      if (va % (1 << eew) == 0)
+        expect_beats.push_back(((ppn_of(va >> 12) << 12) | (va & 12'hfe0)) & ((64'd1 << 56) - 1));
+      else break;
+    end
+    if (ar_overlap != 0) fail($sformatf("%0d ordered reads issued with a read outstanding", ar_overlap));
+    if (ar_log.size() != expect_beats.size())
+      fail($sformatf("ordered load issued %0d reads, expected %0d", ar_log.size(),
+                     expect_beats.size()));
+    else
+      foreach (ar_log[i])
+      if (ar_log[i] != expect_beats[i])
+        fail($sformatf("ordered load read %0d at %h, expected %h", i, ar_log[i], expect_beats[i]));
+  end
+  end_test();
+endtask
+
+// Segment loads and stores of every form, NF 2 to 8, at every EEW
+task automatic t_segment_basic();
+  begin_test("segment_basic", 51);
+  set_indices(3 * 4096);
+  for (int nf = 2; nf <= 8; nf++) begin
+    int eew = nf % 4;
+    int eb = 1 << eew;
+    item_t it;
+    it = op(0, eew, 2, REGION_A + 40 * nf, 64 >> eew);
+    it.nf = nf;
+    prog.push_back(it);
+    it = op(1, eew, 2, REGION_B + 8 * nf, 64 >> eew, nf % 3);
+    it.nf = nf;
+    prog.push_back(it);
+    it = sop(0, eew, 4, REGION_B + 8, -nf * eb - 16, 20 < 64 / eb ? 20 : 64 / eb, 2);
+    it.nf = nf;
+    prog.push_back(it);
+    it = sop(1, eew, 3, REGION_A + 4000, nf * eb + 8, 30 < 64 / eb ? 30 : 64 / eb, 0, 0);
+    it.nf = nf;
+    prog.push_back(it);
+    it = iop(0, eew, 1, REGION_A, 24 + 2 * (nf % 4), nf % 4, 16 < 64 / eb ? 16 : 64 / eb, nf[0]);
+    it.nf = nf;
+    prog.push_back(it);
+    it = iop(1, eew, 5, REGION_B, 24 + 2 * ((nf + 1) % 4), (nf + 1) % 4, 16 < 64 / eb ? 16 : 64 / eb,
+             nf[0], 3);
+    it.nf = nf;
+    prog.push_back(it);
+  end
+  begin
+    item_t it = op(0, 0, 8, REGION_A + 3, 128);
+    it.nf = 2;
+    it.fregs = 4;
+    prog.push_back(it);
+    it = op(1, 1, 8, REGION_B + 2, 64);
+    it.nf = 2;
+    it.fregs = 4;
+    prog.push_back(it);
+  end
+  run_prog(200000);
+  end_test();
+endtask
+
+// Segment accesses among the other forms, with faults across pages and restarts,
+// fault-only-first segments, a SLVERR page and fences
+task automatic t_segment_random(int seed);
+  begin_test($sformatf("segment_random_%0d", seed), seed);
+  mem.lat_max = 40;
+  set_indices(4 * 4096);
+  for (int p = 0; p < 5; p++) begin
+    if ($urandom_range(99) < 40) begin
+      fault_pct[(REGION_A>>12)+p]  = 25;
+      fault_kind[(REGION_A>>12)+p] = $urandom_range(1) ? BV_XLT_PAGE_FAULT : BV_XLT_ACCESS_FAULT;
+    end
+  end
+  mem.err_page[ppn_of((REGION_A>>12)+3)] = 2'd2;
+  for (int i = 0; i < 160; i++) begin
+    item_t it;
+    if ($urandom_range(99) < 60) it = random_segment(REGION_A, 16384, 1);
+    else if ($urandom_range(1)) it = random_indexed(REGION_A, 1);
+    else begin
+      it = random_op(REGION_A, 16384, 1);
+      if (!it.store && it.vd >= 16) it.vd = it.vd - 16;
+      if (!it.store && it.vd == 0) it.vd = 8;
+    end
+    it.restart = 1;
+    prog.push_back(it);
+    if ($urandom_range(99) < 4) prog.push_back(fence($urandom_range(1)));
+  end
+  run_prog(600000);
+  end_test();
+endtask
+
 task automatic run_tests();
   string only = "";
   void'($value$plusargs("test=%s", only));
@@ -357,5 +590,16 @@ task automatic run_tests();
   if (only == "" || only == "t_reset_mid") t_reset_mid(10, 1);
   if (only == "" || only == "t_axi_reset_idle") t_axi_reset_idle();
   if (only == "" || only == "t_random_all") t_random_all(17);
+  if (only == "" || only == "t_strided_basic") t_strided_basic();
+  if (only == "" || only == "t_strided_random") t_strided_random(34);
+  if (only == "" || only == "t_strided_random") t_strided_random(35);
+  if (only == "" || only == "t_strided_pages") t_strided_pages();
+  if (only == "" || only == "t_indexed_basic") t_indexed_basic();
+  if (only == "" || only == "t_indexed_random") t_indexed_random(44);
+  if (only == "" || only == "t_indexed_random") t_indexed_random(45);
+  if (only == "" || only == "t_indexed_order") t_indexed_order();
+  if (only == "" || only == "t_segment_basic") t_segment_basic();
+  if (only == "" || only == "t_segment_random") t_segment_random(52);
+  if (only == "" || only == "t_segment_random") t_segment_random(53);
   if (only == "" || only == "t_copy_rate") t_copy_rate();
 endtask

@@ -40,7 +40,7 @@ module bv_lsu #(
     output wire [     26:0] lsu_rd_mask_idx,
     input  wire [      2:0] vrf_rd_grant,
     input  wire [      2:0] vrf_rd_valid,
-    // The load side and the probe read mask bits only
+    // The load drain reads mask bits only
     // verilator lint_off UNUSEDSIGNAL
     input  wire [    767:0] vrf_rd_data,
     // verilator lint_on UNUSEDSIGNAL
@@ -116,6 +116,8 @@ module bv_lsu #(
     output wire             lsu_idle
 );
 
+  `include "bv_lsu_defs.vh"
+
   // Unit alive one cycle after reset
   reg lsu_alive_q;
   always @(posedge clk or negedge rst_n) begin
@@ -127,18 +129,18 @@ module bv_lsu #(
   end
 
   // Fence
-  reg         fence_ready_q;
-  wire        fence_drop = fence_ready_q;
-  wire        fence_flush = fence_ready_q && fence_flush_tlb;
+  reg                 fence_ready_q;
+  wire                fence_drop = fence_ready_q;
+  wire                fence_flush = fence_ready_q && fence_flush_tlb;
 
   // Probe and page queue
-  wire        pageq_push;
-  wire [46:0] pageq_push_data;
-  wire        pageq_valid;
-  wire [46:0] pageq_head;
-  wire [ 4:0] pageq_count;
-  wire        pageq_pop;
-  wire        probe_idle;
+  wire                pageq_push;
+  wire [LSU_PQ_W-1:0] pageq_push_data;
+  wire                pageq_valid;
+  wire [LSU_PQ_W-1:0] pageq_head;
+  wire [         4:0] pageq_count;
+  wire                pageq_pop;
+  wire                probe_idle;
 
   bv_lsu_probe #(
       .UOP_W(UOP_W)
@@ -171,6 +173,7 @@ module bv_lsu #(
       .prb_rd_grant     (vrf_rd_grant[2]),
       .prb_rd_data_valid(vrf_rd_valid[2]),
       .prb_rd_mask      (vrf_rd_mask[64+:32]),
+      .prb_rd_data      (vrf_rd_data[512+:256]),
       .pageq_push       (pageq_push),
       .pageq_push_data  (pageq_push_data),
       .pageq_room       (pageq_count != 5'd16),
@@ -179,8 +182,8 @@ module bv_lsu #(
   );
 
   bv_lsu_fifo #(
-      .DEPTH(16),
-      .WIDTH(47)
+      .DEPTH(LSU_PAGEQ_DEPTH),
+      .WIDTH(LSU_PQ_W)
   ) u_pageq (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -193,94 +196,103 @@ module bv_lsu #(
   );
 
   // Launch order
-  wire       ld_launch_ready;
-  wire [2:0] ld_launch_entry;
-  wire       st_launch_ready;
-  wire [2:0] st_launch_entry;
-  wire       launch_valid;
-  wire [3:0] launch_head;
-  wire [4:0] launch_count;
-  wire       ld_launch = seq_ld_valid && lsu_ld_ready;
-  wire       st_launch = seq_st_valid && lsu_st_ready;
+  wire                ld_launch_ready;
+  wire [         2:0] ld_launch_entry;
+  wire                st_launch_ready;
+  wire [         2:0] st_launch_entry;
+  wire                launch_valid;
+  wire [LSU_LQ_W-1:0] launch_head;
+  wire                ld_elem_launch;
+  wire                st_elem_launch;
+  wire [         4:0] launch_count;
+  wire                ld_launch = seq_ld_valid && lsu_ld_ready;
+  wire                st_launch = seq_st_valid && lsu_st_ready;
 
   assign lsu_ld_ready = lsu_alive_q && ld_launch_ready && launch_count != 5'd16;
   assign lsu_st_ready = lsu_alive_q && st_launch_ready && launch_count != 5'd16;
 
   bv_lsu_fifo #(
       .DEPTH(16),
-      .WIDTH(4)
+      .WIDTH(LSU_LQ_W)
   ) u_launch (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (ld_launch || st_launch),
-      .push_data (st_launch ? {1'b1, st_launch_entry} : {1'b0, ld_launch_entry}),
-      .pop       (pageq_pop && pageq_head[0]),
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(ld_launch || st_launch),
+      .push_data (st_launch ? {st_elem_launch, 1'b1, st_launch_entry} :
+          {ld_elem_launch, 1'b0, ld_launch_entry}),
+      .pop(pageq_pop && pageq_head[LSU_PQ_LAST_BIT]),
       .head_valid(launch_valid),
-      .head_data (launch_head),
-      .count     (launch_count)
+      .head_data(launch_head),
+      .count(launch_count)
   );
 
-  // Page distributor
-  reg  dist_page_q;
-  wire dist_fire = pageq_valid && launch_valid;
+  // Page distributor. Element forms take their entries straight from the queue head.
+  reg dist_page_q;
+  wire ld_elem_take;
+  wire st_elem_take;
+  wire head_elem = launch_head[LSU_LQ_ELEM_BIT];
+  wire head_store = launch_head[LSU_LQ_STORE_BIT];
+  wire [2:0] head_entry = launch_head[LSU_LQ_ENTRY_LSB+:3];
+  wire dist_fire = pageq_valid && launch_valid && !head_elem;
+  wire ld_elem_valid = pageq_valid && launch_valid && head_elem && !head_store;
+  wire st_elem_valid = pageq_valid && launch_valid && head_elem && head_store;
+  wire [1:0] pageq_state = pageq_head[LSU_PQ_STATE_LSB+:2];
+  wire [LSU_PPN_W-1:0] pageq_ppn = pageq_head[LSU_PQ_PPN_LSB+:LSU_PPN_W];
 
-  assign pageq_pop = dist_fire;
+  assign pageq_pop = dist_fire || ld_elem_take || st_elem_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dist_page_q <= 1'b0;
     end else if (dist_fire) begin
-      dist_page_q <= !pageq_head[0];
+      dist_page_q <= !pageq_head[LSU_PQ_LAST_BIT];
     end
   end
 
   // Pipes
-  wire [  7:0] ld_live;
-  wire [  7:0] ld_recv;
-  wire [ 15:0] ld_piece_valid;
-  wire [703:0] ld_piece_ppn;
-  wire [191:0] ld_piece_lo;
-  wire [191:0] ld_piece_hi;
-  wire [  7:0] st_live;
-  wire [  7:0] st_retire;
-  wire [ 15:0] st_piece_valid;
-  wire [703:0] st_piece_ppn;
-  wire [191:0] st_piece_lo;
-  wire [191:0] st_piece_hi;
-  wire         st_dist_valid;
-  wire [ 43:0] st_dist_ppn;
-  wire [ 11:0] st_dist_lo;
-  wire [ 11:0] st_dist_hi;
+  wire [            7:0] ld_live;
+  wire [            7:0] ld_recv;
+  wire [           15:0] ld_piece_valid;
+  wire [16*LSU_PA_W-1:0] ld_piece_lo;
+  wire [16*LSU_PA_W-1:0] ld_piece_hi;
+  wire [            7:0] st_live;
+  wire [            7:0] st_retire;
+  wire [           15:0] st_piece_valid;
+  wire [16*LSU_PA_W-1:0] st_piece_lo;
+  wire [16*LSU_PA_W-1:0] st_piece_hi;
+  wire                   st_dist_valid;
+  wire [   LSU_PA_W-1:0] st_dist_lo;
+  wire [   LSU_PA_W-1:0] st_dist_hi;
 
-  wire         ar_valid;
-  wire         ar_ready;
-  wire [  4:0] ar_id;
-  wire [ 55:0] ar_addr;
-  wire [  7:0] ar_len;
-  wire         r_valid;
-  wire [  4:0] r_id;
-  wire [255:0] r_data;
-  wire [  1:0] r_resp;
-  wire         aw_valid;
-  wire         aw_ready;
-  wire [ 55:0] aw_addr;
-  wire [  7:0] aw_len;
-  wire         w_valid;
-  wire         w_ready;
-  wire [255:0] w_data;
-  wire [ 31:0] w_strb;
-  wire         b_valid;
-  wire [  1:0] b_resp;
-  wire         axi_idle;
+  wire                   ar_valid;
+  wire                   ar_ready;
+  wire [            4:0] ar_id;
+  wire [           55:0] ar_addr;
+  wire [            7:0] ar_len;
+  wire                   r_valid;
+  wire [            4:0] r_id;
+  wire [          255:0] r_data;
+  wire [            1:0] r_resp;
+  wire                   aw_valid;
+  wire                   aw_ready;
+  wire [           55:0] aw_addr;
+  wire [            7:0] aw_len;
+  wire                   w_valid;
+  wire                   w_ready;
+  wire [          255:0] w_data;
+  wire [           31:0] w_strb;
+  wire                   b_valid;
+  wire [            1:0] b_resp;
+  wire                   axi_idle;
 
-  wire         ld_err_valid;
-  wire [  1:0] ld_err_resp;
-  wire [ 55:0] ld_err_addr;
-  wire         st_err_valid;
-  wire [  1:0] st_err_resp;
-  wire [ 55:0] st_err_addr;
-  wire         ld_idle;
-  wire         st_idle;
+  wire                   ld_err_valid;
+  wire [            1:0] ld_err_resp;
+  wire [           55:0] ld_err_addr;
+  wire                   st_err_valid;
+  wire [            1:0] st_err_resp;
+  wire [           55:0] st_err_addr;
+  wire                   ld_idle;
+  wire                   st_idle;
 
   bv_lsu_ld #(
       .UOP_W(UOP_W)
@@ -292,25 +304,27 @@ module bv_lsu #(
       .ld_launch_tag   (seq_mem_tag),
       .ld_launch_ready (ld_launch_ready),
       .ld_launch_entry (ld_launch_entry),
-      .ld_dist_valid   (dist_fire && !launch_head[3]),
-      .ld_dist_entry   (launch_head[2:0]),
+      .ld_launch_elem  (ld_elem_launch),
+      .ld_dist_valid   (dist_fire && !head_store),
+      .ld_dist_entry   (head_entry),
       .ld_dist_page    (dist_page_q),
-      .ld_dist_state   (pageq_head[46:45]),
-      .ld_dist_ppn     (pageq_head[44:1]),
+      .ld_dist_state   (pageq_state),
+      .ld_dist_ppn     (pageq_ppn),
+      .ld_elem_valid   (ld_elem_valid),
+      .ld_elem_entry   (head_entry),
+      .ld_elem_data    (pageq_head),
+      .ld_elem_take    (ld_elem_take),
       .st_live         (st_live),
       .st_retire       (st_retire),
       .st_piece_valid  (st_piece_valid),
-      .st_piece_ppn    (st_piece_ppn),
       .st_piece_lo     (st_piece_lo),
       .st_piece_hi     (st_piece_hi),
       .st_dist_valid   (st_dist_valid),
-      .st_dist_ppn     (st_dist_ppn),
       .st_dist_lo      (st_dist_lo),
       .st_dist_hi      (st_dist_hi),
       .ld_live         (ld_live),
       .ld_recv         (ld_recv),
       .ld_piece_valid  (ld_piece_valid),
-      .ld_piece_ppn    (ld_piece_ppn),
       .ld_piece_lo     (ld_piece_lo),
       .ld_piece_hi     (ld_piece_hi),
       .ld_ar_valid     (ar_valid),
@@ -359,25 +373,27 @@ module bv_lsu #(
       .st_launch_tag   (seq_mem_tag),
       .st_launch_ready (st_launch_ready),
       .st_launch_entry (st_launch_entry),
-      .st_slot_valid   (dist_fire && launch_head[3]),
-      .st_slot_entry   (launch_head[2:0]),
+      .st_launch_elem  (st_elem_launch),
+      .st_slot_valid   (dist_fire && head_store),
+      .st_slot_entry   (head_entry),
       .st_slot_page    (dist_page_q),
-      .st_slot_state   (pageq_head[46:45]),
-      .st_slot_ppn     (pageq_head[44:1]),
+      .st_slot_state   (pageq_state),
+      .st_slot_ppn     (pageq_ppn),
+      .st_elem_valid   (st_elem_valid),
+      .st_elem_entry   (head_entry),
+      .st_elem_data    (pageq_head),
+      .st_elem_take    (st_elem_take),
       .ld_live         (ld_live),
       .ld_recv         (ld_recv),
       .ld_piece_valid  (ld_piece_valid),
-      .ld_piece_ppn    (ld_piece_ppn),
       .ld_piece_lo     (ld_piece_lo),
       .ld_piece_hi     (ld_piece_hi),
       .st_live         (st_live),
       .st_retire       (st_retire),
       .st_piece_valid  (st_piece_valid),
-      .st_piece_ppn    (st_piece_ppn),
       .st_piece_lo     (st_piece_lo),
       .st_piece_hi     (st_piece_hi),
       .st_dist_valid   (st_dist_valid),
-      .st_dist_ppn     (st_dist_ppn),
       .st_dist_lo      (st_dist_lo),
       .st_dist_hi      (st_dist_hi),
       .seq_rd_ok       (seq_rd_ok),

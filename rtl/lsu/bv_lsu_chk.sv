@@ -48,7 +48,7 @@ module bv_lsu_chk (
     input logic         buserr_valid,
     input logic         buserr_ready,
     input logic         pageq_push,
-    input logic [ 46:0] pageq_push_data,
+    input logic [ 70:0] pageq_push_data,
     input logic [  4:0] pageq_count,
     input logic         pageq_pop
 );

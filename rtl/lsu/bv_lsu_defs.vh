@@ -17,6 +17,56 @@ localparam [1:0] LSU_SLOT_SKIP = 2'd2;
 localparam [1:0] LSU_SLOT_STOP = 2'd3;
 
 // load drain descriptor
-localparam integer LSU_DESC_W = 38;
+localparam integer LSU_DESC_W = 42;
 // load mask descriptor
 localparam integer LSU_MDESC_W = 14;
+
+// page queue entry
+localparam integer LSU_PQ_LAST_BIT = 0;
+localparam integer LSU_PQ_PPN_LSB = 1;
+localparam integer LSU_PQ_STATE_LSB = 45;
+localparam integer LSU_PQ_OFF_LSB = 47;
+localparam integer LSU_PQ_ELEM_LSB = 59;
+localparam integer LSU_PQ_FIELD_LSB = 68;
+localparam integer LSU_PQ_W = 71;
+localparam integer LSU_PPN_W = 44;
+localparam integer LSU_PA_W = 56;
+localparam integer LSU_ELEM_W = 9;
+
+// launch order entry
+localparam integer LSU_LQ_ENTRY_LSB = 0;
+localparam integer LSU_LQ_STORE_BIT = 3;
+localparam integer LSU_LQ_ELEM_BIT = 4;
+localparam integer LSU_LQ_W = 5;
+
+// load drain descriptor fields
+localparam integer LSU_DESC_KEPT_BIT = 0;
+localparam integer LSU_DESC_ROT_LSB = 1;
+localparam integer LSU_DESC_EFF_LSB = 6;
+localparam integer LSU_DESC_LO_LSB = 16;
+localparam integer LSU_DESC_VM_BIT = 26;
+localparam integer LSU_DESC_EEW_LSB = 27;
+localparam integer LSU_DESC_VD_LSB = 29;
+localparam integer LSU_DESC_TAG_LSB = 34;
+localparam integer LSU_DESC_ELEM_BIT = 38;
+localparam integer LSU_DESC_SEG_BIT = 39;
+localparam integer LSU_DESC_FLOG_LSB = 40;
+
+// load element queue entry
+localparam integer LSU_EQ_LAST_BIT = 0;
+localparam integer LSU_EQ_BEAT_BIT = 1;
+localparam integer LSU_EQ_OFF_LSB = 2;
+localparam integer LSU_EQ_ELEM_LSB = 7;
+localparam integer LSU_EQ_FIELD_LSB = 16;
+localparam integer LSU_EQ_W = 19;
+
+// store burst entry
+localparam integer LSU_BU_ENTRY_LSB = 0;
+localparam integer LSU_BU_DROP_BIT = 3;
+localparam integer LSU_BU_BEATS_LSB = 4;
+localparam integer LSU_BU_ELEM_BIT = 7;
+localparam integer LSU_BU_END_BIT = 8;
+localparam integer LSU_BU_OFF_LSB = 9;
+localparam integer LSU_BU_IDX_LSB = 14;
+localparam integer LSU_BU_FIELD_LSB = 23;
+localparam integer LSU_BU_W = 26;

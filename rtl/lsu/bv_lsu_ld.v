@@ -6,7 +6,9 @@
 // bytes against the complete ranges of older unacknowledged stores. The last
 // beat of a load is the kept beat candidate; the next load may take it instead
 // of reading it again unless a store that overlaps the beat was unacknowledged
-// at the read or has its page distributed since. Ops count as received, in
+// at the read or has its page distributed since. An element op takes one page queue
+// entry a cycle and reads the beat of each element, with the element index and
+// offset queued beside the reorder buffer for the drain. Ops count as received, in
 // order, once every read has returned, and the drain writes the register file.
 module bv_lsu_ld #(
     parameter integer UOP_W = 330
@@ -19,30 +21,36 @@ module bv_lsu_ld #(
     input  wire [      3:0] ld_launch_tag,
     output wire             ld_launch_ready,
     output wire [      2:0] ld_launch_entry,
+    output wire             ld_launch_elem,
     // page slots
     input  wire             ld_dist_valid,
     input  wire [      2:0] ld_dist_entry,
     input  wire             ld_dist_page,
     input  wire [      1:0] ld_dist_state,
     input  wire [     43:0] ld_dist_ppn,
+    // page queue head of an element form
+    input  wire             ld_elem_valid,
+    input  wire [      2:0] ld_elem_entry,
+    // The last flag is implied by a SKIP or STOP entry
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [     70:0] ld_elem_data,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire             ld_elem_take,
     // store side
     input  wire [      7:0] st_live,
     input  wire [      7:0] st_retire,
     input  wire [     15:0] st_piece_valid,
-    input  wire [16*44-1:0] st_piece_ppn,
-    input  wire [16*12-1:0] st_piece_lo,
-    input  wire [16*12-1:0] st_piece_hi,
+    input  wire [16*56-1:0] st_piece_lo,
+    input  wire [16*56-1:0] st_piece_hi,
     input  wire             st_dist_valid,
-    input  wire [     43:0] st_dist_ppn,
-    input  wire [     11:0] st_dist_lo,
-    input  wire [     11:0] st_dist_hi,
+    input  wire [     55:0] st_dist_lo,
+    input  wire [     55:0] st_dist_hi,
     // load side for the store pipe
     output wire [      7:0] ld_live,
     output reg  [      7:0] ld_recv,
     output wire [     15:0] ld_piece_valid,
-    output wire [16*44-1:0] ld_piece_ppn,
-    output wire [16*12-1:0] ld_piece_lo,
-    output wire [16*12-1:0] ld_piece_hi,
+    output wire [16*56-1:0] ld_piece_lo,
+    output wire [16*56-1:0] ld_piece_hi,
     // read address
     output wire             ld_ar_valid,
     input  wire             ld_ar_ready,
@@ -103,8 +111,15 @@ module bv_lsu_ld #(
   reg [43:0] op_ppn_q[0:15];
   reg [7:0] op_older_q[0:7];
   reg [7:0] op_gen_q;
-  reg [2:0] op_issued_q[0:7];
-  reg [2:0] op_done_q[0:7];
+  reg [7:0] op_elem_q;
+  reg [7:0] op_ord_q;
+  reg [7:0] op_seg_q;
+  reg [1:0] op_flog_q[0:7];
+  reg [7:0] op_range_q;
+  reg [LSU_PA_W-1:0] op_min_q[0:7];
+  reg [LSU_PA_W-1:0] op_max_q[0:7];
+  reg [5:0] op_issued_q[0:7];
+  reg [5:0] op_done_q[0:7];
   reg [2:0] op_tail_q;
   reg [2:0] op_recv_q;
 
@@ -112,6 +127,7 @@ module bv_lsu_ld #(
   reg [2:0] ag_ptr_q;
   reg [LSU_BYTES_W-1:0] ag_off_q;
   reg ag_kept_q;
+  reg ag_estart_q;
 
   // Kept beat candidate
   reg cand_valid_q;
@@ -123,7 +139,9 @@ module bv_lsu_ld #(
   reg [2:0] lrb_owner_q[0:31];
 
   // launch fields
-  wire [1:0] launch_eew = ld_launch_uop[BV_UOP_EEW_LSB+:2];
+  // Indexed data has the element width SEW, the encoded width is the index's
+  wire [1:0] launch_eew = ld_launch_uop[BV_UOP_MOP_LSB] ? ld_launch_uop[BV_UOP_SEW_LSB+:2] :
+      ld_launch_uop[BV_UOP_EEW_LSB+:2];
   wire [BV_VL_W-1:0] launch_vl = ld_launch_uop[BV_UOP_VL_LSB+:BV_VL_W];
   wire [BV_VSTART_W-1:0] launch_vstart = ld_launch_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W];
   wire [11:0] launch_base = ld_launch_uop[BV_UOP_SCALAR_LSB+:12];
@@ -135,9 +153,24 @@ module bv_lsu_ld #(
   wire [12:0] launch_last = launch_stop - 13'd1;
   wire launch_fire = ld_launch_valid && ld_launch_ready;
 
+  // Register count of one segment field: EMUL = LMUL x EEW / SEW (LMUL for indexed)
+  // verilator lint_off UNUSEDSIGNAL
+  wire [2:0] launch_nf = ld_launch_uop[BV_UOP_NF_LSB+:3];
+  wire launch_seg = launch_nf != 3'd0 && !(ld_launch_uop[BV_UOP_MOP_LSB+:2] == BV_MOP_UNIT &&
+      ld_launch_uop[BV_UOP_UMOP_LSB+:5] == BV_UMOP_WHOLE);
+  wire [3:0] launch_emul = {ld_launch_uop[BV_UOP_LMUL_LSB+2], ld_launch_uop[BV_UOP_LMUL_LSB+:3]} +
+      (ld_launch_uop[BV_UOP_MOP_LSB] ? 4'd0 : {2'd0, ld_launch_uop[BV_UOP_EEW_LSB+:2]} -
+      {2'd0, ld_launch_uop[BV_UOP_SEW_LSB+:2]});
+  // verilator lint_on UNUSEDSIGNAL
+  wire [1:0] launch_flog = launch_emul[3] ? 2'd0 : launch_emul[1:0];
+
+  assign ld_launch_elem = ld_launch_uop[BV_UOP_MOP_LSB+:2] != BV_MOP_UNIT || launch_seg;
+
   // current op of the address generator
   wire [2:0] ag_e = ag_ptr_q;
-  wire ag_active = op_valid_q[ag_e] && !op_gen_q[ag_e];
+  wire ag_elem = op_elem_q[ag_e];
+  wire ag_active = op_valid_q[ag_e] && !op_gen_q[ag_e] && !ag_elem;
+  wire ag_eactive = op_valid_q[ag_e] && !op_gen_q[ag_e] && ag_elem;
   wire [12:0] ag_va = {1'b0, op_start_q[ag_e]} + {3'd0, ag_off_q};
   wire ag_page = ag_va[12];
   wire [1:0] ag_slot = op_slot_q[{ag_e, ag_page}];
@@ -160,7 +193,23 @@ module bv_lsu_ld #(
   // descriptors to the drain
   wire desc_room;
   wire mdesc_room;
+  wire eq_room;
   wire ag_room = desc_room && mdesc_room;
+
+  // element form: page queue head
+  wire [1:0] ag_estate = ld_elem_data[LSU_PQ_STATE_LSB+:2];
+  wire [LSU_PA_W-1:0] ag_epa = {
+    ld_elem_data[LSU_PQ_PPN_LSB+:LSU_PPN_W], ld_elem_data[LSU_PQ_OFF_LSB+:LSU_OFF_W]
+  };
+  wire [LSU_PA_W-1:0] ag_epa_last = {
+    ag_epa[LSU_PA_W-1:3], ag_epa[2:0] | ((3'd1 << op_eew_q[ag_e]) - 3'd1)
+  };
+  wire ag_ehere = ag_eactive && ag_estart_q && ld_elem_valid && ld_elem_entry == ag_e;
+  wire ag_eok = ag_estate == LSU_SLOT_OK;
+
+  // request range for the ordering checks
+  wire [LSU_PA_W-1:0] ag_req_lo = ag_elem ? ag_epa : {ag_ppn, ag_va[11:0]};
+  wire [LSU_PA_W-1:0] ag_req_hi = ag_elem ? ag_epa_last : {ag_ppn, ag_req_last[11:0]};
 
   // ordering against older stores
   reg [7:0] ag_st_match;
@@ -182,75 +231,72 @@ module bv_lsu_ld #(
   wire ag_finish = ag_stop || (ag_step && ag_req_final) || (ag_kept && ag_kept_final);
   wire [LSU_BYTES_W-1:0] ag_eff = ag_stop ? ag_off_q : op_bytes_q[ag_e];
 
+  // element form actions: descriptor first, then one entry a cycle
+  wire ag_edesc = ag_eactive && !ag_estart_q && desc_room;
+  // An ordered indexed load issues each element's read after the previous one returned
+  wire ag_order_ok = !op_ord_q[ag_e] || op_issued_q[ag_e] == op_done_q[ag_e];
+  wire ag_ereq = ag_ehere && ag_eok && lrb_alloc_ready && eq_room && !ag_hazard && ag_order_ok;
+  wire ag_eread = ag_ereq && ld_ar_ready;
+  wire ag_eend = ag_ehere && !ag_eok && eq_room;
+
+  assign ld_elem_take = ag_eread || ag_eend;
+
   // received in order
   wire [2:0] recv_e = op_recv_q;
   wire                         recv_fire = op_valid_q[recv_e] && op_gen_q[recv_e] &&
       op_issued_q[recv_e] == op_done_q[recv_e];
 
   function automatic overlap;
-    input [43:0] ppn_a;
-    input [11:0] lo_a;
-    input [11:0] hi_a;
-    input [43:0] ppn_b;
-    input [11:0] lo_b;
-    input [11:0] hi_b;
+    input [LSU_PA_W-1:0] lo_a;
+    input [LSU_PA_W-1:0] hi_a;
+    input [LSU_PA_W-1:0] lo_b;
+    input [LSU_PA_W-1:0] hi_b;
     begin
-      overlap = ppn_a == ppn_b && lo_a <= hi_b && lo_b <= hi_a;
+      overlap = lo_a <= hi_b && lo_b <= hi_a;
     end
   endfunction
 
   // Store overlap compares
+  wire [LSU_PA_W-1:0] cand_lo = {ag_ppn, ag_req_last[11:5], 5'd0};
+  wire [LSU_PA_W-1:0] cand_hi = {ag_ppn, ag_req_last[11:5], 5'h1f};
   integer s;
   always @(*) begin
     ag_st_match   = 8'd0;
     cand_conflict = 1'b0;
     for (s = 0; s < 16; s = s + 1) begin
       if (st_piece_valid[s] && overlap(
-              st_piece_ppn[s*44+:44],
-              st_piece_lo[s*12+:12],
-              st_piece_hi[s*12+:12],
-              ag_ppn,
-              ag_va[11:0],
-              ag_req_last[11:0]
+              st_piece_lo[s*LSU_PA_W+:LSU_PA_W],
+              st_piece_hi[s*LSU_PA_W+:LSU_PA_W],
+              ag_req_lo,
+              ag_req_hi
           )) begin
         ag_st_match[s/2] = 1'b1;
       end
       if (st_piece_valid[s] && st_live[s/2] && overlap(
-              st_piece_ppn[s*44+:44],
-              st_piece_lo[s*12+:12],
-              st_piece_hi[s*12+:12],
-              ag_ppn,
-              {ag_req_last[11:5], 5'd0},
-              {ag_req_last[11:5], 5'h1f}
+              st_piece_lo[s*LSU_PA_W+:LSU_PA_W], st_piece_hi[s*LSU_PA_W+:LSU_PA_W], cand_lo, cand_hi
           )) begin
         cand_conflict = 1'b1;
       end
     end
-    if (st_dist_valid && overlap(
-            st_dist_ppn,
-            st_dist_lo,
-            st_dist_hi,
-            ag_ppn,
-            {ag_req_last[11:5], 5'd0},
-            {ag_req_last[11:5], 5'h1f}
-        )) begin
+    if (st_dist_valid && overlap(st_dist_lo, st_dist_hi, cand_lo, cand_hi)) begin
       cand_conflict = 1'b1;
     end
   end
 
-  // Pieces for the store pipe
+  // Pieces for the store pipe, one range per page, or the element range of a strided op
   genvar g;
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_piece
-      assign ld_piece_valid[2*g] = op_valid_q[g] && op_slot_q[2*g] == LSU_SLOT_OK;
-      assign ld_piece_ppn[2*g*44+:44] = op_ppn_q[2*g];
-      assign ld_piece_lo[2*g*12+:12] = op_start_q[g];
-      assign ld_piece_hi[2*g*12+:12] = op_two_q[g] ? 12'hfff : op_end_q[g];
-      assign ld_piece_valid[2*g+1] = op_valid_q[g] && op_two_q[g] &&
+      assign ld_piece_valid[2*g] = op_valid_q[g] && (op_elem_q[g] ? op_range_q[g] :
+          op_slot_q[2*g] == LSU_SLOT_OK);
+      assign ld_piece_lo[2*g*LSU_PA_W+:LSU_PA_W] = op_elem_q[g] ? op_min_q[g] :
+          {op_ppn_q[2*g], op_start_q[g]};
+      assign ld_piece_hi[2*g*LSU_PA_W+:LSU_PA_W] = op_elem_q[g] ? op_max_q[g] :
+          {op_ppn_q[2*g], op_two_q[g] ? 12'hfff : op_end_q[g]};
+      assign ld_piece_valid[2*g+1] = op_valid_q[g] && !op_elem_q[g] && op_two_q[g] &&
           op_slot_q[2*g+1] == LSU_SLOT_OK;
-      assign ld_piece_ppn[(2*g+1)*44+:44] = op_ppn_q[2*g+1];
-      assign ld_piece_lo[(2*g+1)*12+:12] = 12'd0;
-      assign ld_piece_hi[(2*g+1)*12+:12] = op_end_q[g];
+      assign ld_piece_lo[(2*g+1)*LSU_PA_W+:LSU_PA_W] = {op_ppn_q[2*g+1], 12'd0};
+      assign ld_piece_hi[(2*g+1)*LSU_PA_W+:LSU_PA_W] = {op_ppn_q[2*g+1], op_end_q[g]};
     end
   endgenerate
 
@@ -259,11 +305,11 @@ module bv_lsu_ld #(
   assign ld_launch_entry = op_tail_q;
 
   // Read request
-  assign ld_ar_valid = ag_active && ag_room && ag_slot == LSU_SLOT_OK && !ag_take &&
-      lrb_alloc_ready && !ag_hazard;
+  assign ld_ar_valid = (ag_active && ag_room && ag_slot == LSU_SLOT_OK && !ag_take &&
+      lrb_alloc_ready && !ag_hazard) || ag_ereq;
   assign ld_ar_id = lrb_alloc_id;
-  assign ld_ar_addr = {ag_ppn, ag_va[11:5], 5'd0};
-  assign ld_ar_len = ag_beats_m1;
+  assign ld_ar_addr = ag_elem ? {ag_epa[LSU_PA_W-1:5], 5'd0} : {ag_ppn, ag_va[11:5], 5'd0};
+  assign ld_ar_len = ag_elem ? 8'd0 : ag_beats_m1;
 
   // Op queue state
   integer e;
@@ -278,13 +324,18 @@ module bv_lsu_ld #(
       ag_ptr_q      <= 3'd0;
       ag_off_q      <= {LSU_BYTES_W{1'b0}};
       ag_kept_q     <= 1'b0;
+      ag_estart_q   <= 1'b0;
+      op_elem_q     <= 8'd0;
+      op_ord_q      <= 8'd0;
+      op_seg_q      <= 8'd0;
+      op_range_q    <= 8'd0;
       cand_valid_q  <= 1'b0;
       cand_usable_q <= 1'b0;
       ld_recv       <= 8'd0;
       for (e = 0; e < 8; e = e + 1) begin
         op_older_q[e] <= 8'd0;
-        op_issued_q[e] <= 3'd0;
-        op_done_q[e] <= 3'd0;
+        op_issued_q[e] <= 6'd0;
+        op_done_q[e] <= 6'd0;
         op_slot_q[2*e] <= LSU_SLOT_PEND;
         op_slot_q[2*e+1] <= LSU_SLOT_PEND;
       end
@@ -296,8 +347,12 @@ module bv_lsu_ld #(
         op_valid_q[op_tail_q]        <= 1'b1;
         op_gen_q[op_tail_q]          <= 1'b0;
         op_older_q[op_tail_q]        <= st_live & ~st_retire;
-        op_issued_q[op_tail_q]       <= 3'd0;
-        op_done_q[op_tail_q]         <= 3'd0;
+        op_elem_q[op_tail_q]         <= ld_launch_elem;
+        op_ord_q[op_tail_q]          <= ld_launch_uop[BV_UOP_MOP_LSB+:2] == BV_MOP_INDEX_ORD;
+        op_seg_q[op_tail_q]          <= launch_seg;
+        op_range_q[op_tail_q]        <= 1'b0;
+        op_issued_q[op_tail_q]       <= 6'd0;
+        op_done_q[op_tail_q]         <= 6'd0;
         op_slot_q[{op_tail_q, 1'b0}] <= LSU_SLOT_PEND;
         op_slot_q[{op_tail_q, 1'b1}] <= LSU_SLOT_PEND;
         op_tail_q                    <= op_tail_q + 3'd1;
@@ -323,8 +378,19 @@ module bv_lsu_ld #(
       if (ag_kept) begin
         ag_kept_q <= 1'b1;
       end
-      if (ag_read) begin
-        op_issued_q[ag_e] <= op_issued_q[ag_e] + 3'd1;
+      if (ag_read || ag_eread) begin
+        op_issued_q[ag_e] <= op_issued_q[ag_e] + 6'd1;
+      end
+      if (ag_eread) begin
+        op_range_q[ag_e] <= 1'b1;
+      end
+      if (ag_edesc) begin
+        ag_estart_q <= 1'b1;
+      end
+      if (ag_eend) begin
+        op_gen_q[ag_e] <= 1'b1;
+        ag_ptr_q       <= ag_ptr_q + 3'd1;
+        ag_estart_q    <= 1'b0;
       end
       if (ag_finish) begin
         op_gen_q[ag_e] <= 1'b1;
@@ -334,7 +400,7 @@ module bv_lsu_ld #(
       end
 
       // kept beat candidate
-      if (ld_fence_drop) begin
+      if (ld_fence_drop || ag_edesc) begin
         cand_valid_q <= 1'b0;
       end else if (ag_null) begin
         // a skipped block passes through the drain and replaces the kept beat
@@ -345,19 +411,17 @@ module bv_lsu_ld #(
         cand_ppn_q    <= ag_ppn;
         cand_beat_q   <= ag_req_last[11:5];
       end else if (st_dist_valid && cand_valid_q && overlap(
-              st_dist_ppn,
               st_dist_lo,
               st_dist_hi,
-              cand_ppn_q,
-              {cand_beat_q, 5'd0},
-              {cand_beat_q, 5'h1f}
+              {cand_ppn_q, cand_beat_q, 5'd0},
+              {cand_ppn_q, cand_beat_q, 5'h1f}
           )) begin
         cand_usable_q <= 1'b0;
       end
 
       // reads returned
       if (lrb_done_valid) begin
-        op_done_q[lrb_owner_q[lrb_done_id]] <= op_done_q[lrb_owner_q[lrb_done_id]] + 3'd1;
+        op_done_q[lrb_owner_q[lrb_done_id]] <= op_done_q[lrb_owner_q[lrb_done_id]] + 6'd1;
       end
 
       // received, entry freed
@@ -382,17 +446,26 @@ module bv_lsu_ld #(
       op_end_q[op_tail_q]   <= launch_last[11:0];
       op_two_q[op_tail_q]   <= launch_last[12];
       op_rot_q[op_tail_q]   <= launch_base[4:0];
+      op_flog_q[op_tail_q]  <= launch_flog;
     end
     if (ld_dist_valid) begin
       op_ppn_q[{ld_dist_entry, ld_dist_page}] <= ld_dist_ppn;
     end
-    if (ag_read) begin
+    if (ag_read || ag_eread) begin
       lrb_owner_q[lrb_alloc_id] <= ag_e;
+    end
+    if (ag_eread) begin
+      op_min_q[ag_e] <= (!op_range_q[ag_e] || ag_epa < op_min_q[ag_e]) ? ag_epa : op_min_q[ag_e];
+      op_max_q[ag_e] <= (!op_range_q[ag_e] || ag_epa_last > op_max_q[ag_e]) ? ag_epa_last :
+          op_max_q[ag_e];
     end
   end
 
   // Drain descriptors
   wire [LSU_DESC_W-1:0] desc_push_data = {
+    op_flog_q[ag_e],
+    op_seg_q[ag_e],
+    ag_elem,
     op_tag_q[ag_e],
     op_vd_q[ag_e],
     op_eew_q[ag_e],
@@ -414,6 +487,34 @@ module bv_lsu_ld #(
   wire [LSU_DESC_W-1:0] desc_data;
   wire desc_pop;
   wire [3:0] desc_count;
+  wire eq_valid;
+  wire [LSU_EQ_W-1:0] eq_data;
+  wire eq_pop;
+  wire [5:0] eq_count;
+  wire [LSU_EQ_W-1:0] eq_push_data = {
+    ld_elem_data[LSU_PQ_FIELD_LSB+:3],
+    ld_elem_data[LSU_PQ_ELEM_LSB+:LSU_ELEM_W],
+    ag_epa[4:0],
+    ag_eread,
+    ag_eend
+  };
+
+  assign eq_room = eq_count != 6'd32;
+
+  bv_lsu_fifo #(
+      .DEPTH(LSU_LRB_ENTRIES),
+      .WIDTH(LSU_EQ_W)
+  ) u_eq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (ag_eread || ag_eend),
+      .push_data (eq_push_data),
+      .pop       (eq_pop),
+      .head_valid(eq_valid),
+      .head_data (eq_data),
+      .count     (eq_count)
+  );
+
   wire mdesc_valid;
   wire [LSU_MDESC_W-1:0] mdesc_data;
   wire mdesc_pop;
@@ -428,7 +529,7 @@ module bv_lsu_ld #(
   ) u_desc (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (ag_finish),
+      .push      (ag_finish || ag_edesc),
       .push_data (desc_push_data),
       .pop       (desc_pop),
       .head_valid(desc_valid),
@@ -466,9 +567,9 @@ module bv_lsu_ld #(
   ) u_lrb (
       .clk               (clk),
       .rst_n             (rst_n),
-      .lrb_alloc_valid   (ag_step),
+      .lrb_alloc_valid   (ag_step || ag_eread),
       .lrb_alloc_null    (ag_null),
-      .lrb_alloc_beats_m1(ag_beats_m1[1:0]),
+      .lrb_alloc_beats_m1(ag_elem ? 2'd0 : ag_beats_m1[1:0]),
       .lrb_alloc_addr    (ld_ar_addr),
       .lrb_alloc_ready   (lrb_alloc_ready),
       .lrb_alloc_id      (lrb_alloc_id),
@@ -499,6 +600,9 @@ module bv_lsu_ld #(
       .desc_valid      (desc_valid),
       .desc_data       (desc_data),
       .desc_pop        (desc_pop),
+      .eq_valid        (eq_valid),
+      .eq_data         (eq_data),
+      .eq_pop          (eq_pop),
       .mdesc_valid     (mdesc_valid),
       .mdesc_data      (mdesc_data),
       .mdesc_pop       (mdesc_pop),
@@ -529,6 +633,7 @@ module bv_lsu_ld #(
       .dr_idle         (drain_idle)
   );
 
-  assign ld_idle = op_valid_q == 8'd0 && lrb_empty && drain_idle && !desc_valid && !mdesc_valid;
+  assign ld_idle = op_valid_q == 8'd0 && lrb_empty && drain_idle && !desc_valid && !mdesc_valid &&
+      !eq_valid;
 
 endmodule

@@ -6,13 +6,19 @@
 // state every new beat completes one slice. The last beat popped stays in the
 // previous-beat register; it is the kept beat that the next load may start in.
 // Masked ops read their mask bits from v0 ahead of the data on their own port.
+// An element op takes one element a cycle from the element queue and its beat,
+// gathers the elements of one destination slice and writes it when the next
+// element falls in a later slice or the op ends.
 module bv_lsu_ld_drain (
     input  wire          clk,
     input  wire          rst_n,
     // descriptors
     input  wire          desc_valid,
-    input  wire [  37:0] desc_data,
+    input  wire [  41:0] desc_data,
     output wire          desc_pop,
+    input  wire          eq_valid,
+    input  wire [  18:0] eq_data,
+    output wire          eq_pop,
     input  wire          mdesc_valid,
     input  wire [  13:0] mdesc_data,
     output wire          mdesc_pop,
@@ -45,89 +51,134 @@ module bv_lsu_ld_drain (
     output wire          dr_idle
 );
 
+  `include "bv_lsu_defs.vh"
+
   // descriptor fields
-  wire    [  3:0] d_tag = desc_data[37:34];
-  wire    [  4:0] d_vd = desc_data[33:29];
-  wire    [  1:0] d_eew = desc_data[28:27];
-  wire            d_vm = desc_data[26];
-  wire    [  9:0] d_lo = desc_data[25:16];
-  wire    [  9:0] d_eff = desc_data[15:6];
-  wire    [  4:0] d_rot = desc_data[5:1];
-  wire            d_kept = desc_data[0];
-  wire    [ 10:0] d_hi = {1'b0, d_lo} + {1'b0, d_eff};
-  wire    [ 10:0] d_hi_m1 = d_hi - 11'd1;
-  wire    [  3:0] d_jlast = d_hi_m1[8:5];
-  wire            d_first_carry = ({1'b0, d_rot} + {1'b0, d_lo[4:0]}) >= 6'd32;
-  wire    [  4:0] d_first_idx = {1'b0, d_lo[8:5]} + {4'd0, d_first_carry};
+  wire [3:0] d_tag = desc_data[LSU_DESC_TAG_LSB+:4];
+  wire [4:0] d_vd = desc_data[LSU_DESC_VD_LSB+:5];
+  wire [1:0] d_eew = desc_data[LSU_DESC_EEW_LSB+:2];
+  wire d_vm = desc_data[LSU_DESC_VM_BIT];
+  wire [9:0] d_lo = desc_data[LSU_DESC_LO_LSB+:LSU_BYTES_W];
+  wire [9:0] d_eff = desc_data[LSU_DESC_EFF_LSB+:LSU_BYTES_W];
+  wire [4:0] d_rot = desc_data[LSU_DESC_ROT_LSB+:5];
+  wire d_kept = desc_data[LSU_DESC_KEPT_BIT];
+  wire d_elem = desc_data[LSU_DESC_ELEM_BIT];
+  wire d_seg = desc_data[LSU_DESC_SEG_BIT];
+  wire [1:0] d_flog = desc_data[LSU_DESC_FLOG_LSB+:2];
+  wire [10:0] d_hi = {1'b0, d_lo} + {1'b0, d_eff};
+  wire [10:0] d_hi_m1 = d_hi - 11'd1;
+  wire [3:0] d_jlast = d_hi_m1[8:5];
+  wire d_first_carry = ({1'b0, d_rot} + {1'b0, d_lo[4:0]}) >= 6'd32;
+  wire [4:0] d_first_idx = {1'b0, d_lo[8:5]} + {4'd0, d_first_carry};
 
   // drain state
-  reg             dr_active_q;
-  reg     [  3:0] dr_j_q;
-  reg             dr_prev_ok_q;
-  reg     [  4:0] dr_prev_idx_q;
-  reg     [255:0] dr_prev_q;
-  reg             dr_prev_off_q;
+  reg dr_active_q;
+  reg [3:0] dr_j_q;
+  reg dr_prev_ok_q;
+  reg [4:0] dr_prev_idx_q;
+  reg [255:0] dr_prev_q;
+  reg dr_prev_off_q;
 
   // write register and completion
-  reg             wr_valid_q;
-  reg     [  5:0] wr_slice_q;
-  reg     [  3:0] wr_tag_q;
-  reg     [255:0] wr_data_q;
-  reg     [ 31:0] wr_be_q;
-  reg             wr_last_q;
-  reg             wrb_valid_q;
-  reg     [  3:0] wrb_tag_q;
-  reg     [  5:0] wrb_slice_q;
-  reg             cmp_stage_q;
-  reg     [  3:0] cmp_stage_tag_q;
-  reg             cmp_valid_q;
-  reg     [  3:0] cmp_tag_q;
+  reg wr_valid_q;
+  reg [5:0] wr_slice_q;
+  reg [3:0] wr_tag_q;
+  reg [255:0] wr_data_q;
+  reg [31:0] wr_be_q;
+  reg wr_last_q;
+  reg wrb_valid_q;
+  reg wr_seg_q;
+  reg [3:0] wrb_tag_q;
+  reg [5:0] wrb_slice_q;
+  reg cmp_stage_q;
+  reg [3:0] cmp_stage_tag_q;
+  reg cmp_valid_q;
+  reg [3:0] cmp_tag_q;
 
   // mask reads
-  reg             m_active_q;
-  reg     [  3:0] m_j_q;
-  reg     [  2:0] m_inflight_q;
-  wire            mask_valid;
-  wire    [ 31:0] mask_bits;
-  wire    [  2:0] mask_count;
+  reg m_active_q;
+  reg [3:0] m_j_q;
+  reg [2:0] m_inflight_q;
+  wire mask_valid;
+  wire [31:0] mask_bits;
+  wire [2:0] mask_count;
 
   // mask requester fields
-  wire    [  3:0] m_tag = mdesc_data[13:10];
-  wire    [  1:0] m_eew = mdesc_data[9:8];
-  wire    [  3:0] m_j0 = mdesc_data[7:4];
-  wire    [  3:0] m_jlast = mdesc_data[3:0];
-  wire    [  3:0] m_cur_j = m_active_q ? m_j_q : m_j0;
-  wire    [  8:0] m_idx = {m_cur_j, 5'd0} >> m_eew;
-  wire            m_credit = ({1'b0, mask_count} + {1'b0, m_inflight_q}) < 4'd4;
+  wire [3:0] m_tag = mdesc_data[13:10];
+  wire [1:0] m_eew = mdesc_data[9:8];
+  wire [3:0] m_j0 = mdesc_data[7:4];
+  wire [3:0] m_jlast = mdesc_data[3:0];
+  wire [3:0] m_cur_j = m_active_q ? m_j_q : m_j0;
+  wire [8:0] m_idx = {m_cur_j, 5'd0} >> m_eew;
+  wire m_credit = ({1'b0, mask_count} + {1'b0, m_inflight_q}) < 4'd4;
+
+  // element gather
+  reg acc_valid_q;
+  reg [5:0] acc_slice_q;
+  reg [255:0] acc_data_q;
+  reg [31:0] acc_be_q;
+  wire e_run = desc_valid && d_elem && eq_valid;
+  wire e_beat = eq_data[LSU_EQ_BEAT_BIT];
+  wire e_last = eq_data[LSU_EQ_LAST_BIT];
+  wire [4:0] e_off = eq_data[LSU_EQ_OFF_LSB+:5];
+  // verilator lint_off UNUSEDSIGNAL
+  wire [11:0] e_byte = {3'd0, eq_data[LSU_EQ_ELEM_LSB+:LSU_ELEM_W]} << d_eew;
+  // verilator lint_on UNUSEDSIGNAL
+  // Field f of a segment goes to register group vd + f x EMUL
+  wire [2:0] e_field = eq_data[LSU_EQ_FIELD_LSB+:3];
+  wire [5:0] e_slice = {d_vd, 1'b0} + ({3'd0, e_field} << ({1'b0, d_flog} + 3'd1)) +
+      {2'd0, e_byte[8:5]};
+  wire [4:0] e_pos = e_byte[4:0];
+  wire e_new_slice = acc_valid_q && e_slice != acc_slice_q;
+  wire e_fresh = !acc_valid_q || e_new_slice;
 
   // current slice
-  wire            run = dr_active_q || (desc_valid && d_eff != 10'd0);
-  wire            zero_op = !dr_active_q && desc_valid && d_eff == 10'd0;
-  wire    [  3:0] cur_j = dr_active_q ? dr_j_q : d_lo[8:5];
-  wire            cur_prev_ok = dr_active_q ? dr_prev_ok_q : d_kept;
-  wire    [  4:0] cur_prev_idx = dr_active_q ? dr_prev_idx_q : d_first_idx;
-  wire    [ 10:0] slice_base = {2'd0, cur_j, 5'd0};
-  wire    [ 10:0] lo_part_stop = slice_base + 11'd31 - {6'd0, d_rot};
-  wire    [ 10:0] hi_part_start = slice_base + 11'd32 - {6'd0, d_rot};
-  wire    [ 10:0] slice_stop = slice_base + 11'd31;
-  wire    [ 10:0] lo_first = slice_base > {1'b0, d_lo} ? slice_base : {1'b0, d_lo};
-  wire    [ 10:0] lo_last = lo_part_stop < d_hi_m1 ? lo_part_stop : d_hi_m1;
-  wire    [ 10:0] hi_first = hi_part_start > {1'b0, d_lo} ? hi_part_start : {1'b0, d_lo};
-  wire    [ 10:0] hi_last = slice_stop < d_hi_m1 ? slice_stop : d_hi_m1;
-  wire            need_lo = lo_first <= lo_last;
-  wire            need_hi = d_rot != 5'd0 && hi_first <= hi_last;
-  wire            lo_in_prev = cur_prev_ok && cur_prev_idx == {1'b0, cur_j};
-  wire            pop_lo = need_lo && !lo_in_prev;
-  wire            prime = pop_lo && need_hi;
+  wire run = dr_active_q || (desc_valid && !d_elem && d_eff != 10'd0);
+  wire zero_op = !dr_active_q && desc_valid && !d_elem && d_eff == 10'd0;
+  wire [3:0] cur_j = dr_active_q ? dr_j_q : d_lo[8:5];
+  wire cur_prev_ok = dr_active_q ? dr_prev_ok_q : d_kept;
+  wire [4:0] cur_prev_idx = dr_active_q ? dr_prev_idx_q : d_first_idx;
+  wire [10:0] slice_base = {2'd0, cur_j, 5'd0};
+  wire [10:0] lo_part_stop = slice_base + 11'd31 - {6'd0, d_rot};
+  wire [10:0] hi_part_start = slice_base + 11'd32 - {6'd0, d_rot};
+  wire [10:0] slice_stop = slice_base + 11'd31;
+  wire [10:0] lo_first = slice_base > {1'b0, d_lo} ? slice_base : {1'b0, d_lo};
+  wire [10:0] lo_last = lo_part_stop < d_hi_m1 ? lo_part_stop : d_hi_m1;
+  wire [10:0] hi_first = hi_part_start > {1'b0, d_lo} ? hi_part_start : {1'b0, d_lo};
+  wire [10:0] hi_last = slice_stop < d_hi_m1 ? slice_stop : d_hi_m1;
+  wire need_lo = lo_first <= lo_last;
+  wire need_hi = d_rot != 5'd0 && hi_first <= hi_last;
+  wire lo_in_prev = cur_prev_ok && cur_prev_idx == {1'b0, cur_j};
+  wire pop_lo = need_lo && !lo_in_prev;
+  wire prime = pop_lo && need_hi;
   // A load whose first active byte lies in the high part of its first slice may
   // find that high beat already in the register, taken as the kept beat
-  wire            hi_in_prev = cur_prev_ok && cur_prev_idx == {1'b0, cur_j} + 5'd1;
-  wire            emit_pop = pop_lo || (need_hi && !hi_in_prev);
-  wire            wr_free = !wr_valid_q || (dr_wr_valid && dr_wr_grant);
-  wire            mask_ok = d_vm || mask_valid;
-  wire            do_prime = run && prime && beat_valid;
-  wire            do_emit = run && !prime && (!emit_pop || beat_valid) && wr_free && mask_ok;
-  wire            last_slice = cur_j == d_jlast;
+  wire hi_in_prev = cur_prev_ok && cur_prev_idx == {1'b0, cur_j} + 5'd1;
+  wire emit_pop = pop_lo || (need_hi && !hi_in_prev);
+  wire wr_free = !wr_valid_q || (dr_wr_valid && dr_wr_grant);
+  wire mask_ok = d_vm || mask_valid;
+  wire do_prime = run && prime && beat_valid;
+  wire do_emit = run && !prime && (!emit_pop || beat_valid) && wr_free && mask_ok;
+  wire last_slice = cur_j == d_jlast;
+
+  // element actions: take an element (writing out the previous slice when it is
+  // done), write the last slice, or end an op that had no element
+  wire e_take = e_run && e_beat && beat_valid && (!e_new_slice || wr_free);
+  wire e_flush = e_run && e_last && acc_valid_q && wr_free;
+  wire            e_none = e_run && e_last && !acc_valid_q && !cmp_stage_q &&
+      !(dr_wr_valid && dr_wr_grant && wr_last_q);
+  wire e_emit = (e_take && e_new_slice) || e_flush;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [255:0] e_bytes = (beat_data >> {e_off, 3'd0}) << {e_pos, 3'd0};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [31:0] e_be = ~(32'hffff_ffff << (6'd1 << d_eew)) << e_pos;
+  reg [255:0] e_merged;
+  integer eb;
+  always @(*) begin
+    for (eb = 0; eb < 32; eb = eb + 1) begin
+      e_merged[eb*8+:8] = e_be[eb] ? e_bytes[eb*8+:8] : (e_fresh ? 8'd0 : acc_data_q[eb*8+:8]);
+    end
+  end
 
   // slice data and byte enables
   wire    [255:0] lo_data = lo_in_prev ? dr_prev_q : beat_data;
@@ -155,8 +206,9 @@ module bv_lsu_ld_drain (
   end
 
   assign desc_pop = (do_emit && last_slice) || (zero_op && !cmp_stage_q &&
-      !(dr_wr_valid && dr_wr_grant && wr_last_q));
-  assign beat_pop = do_prime || (do_emit && emit_pop);
+      !(dr_wr_valid && dr_wr_grant && wr_last_q)) || e_flush || e_none;
+  assign beat_pop = do_prime || (do_emit && emit_pop) || e_take;
+  assign eq_pop = e_take || e_flush || e_none;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,6 +229,9 @@ module bv_lsu_ld_drain (
       m_active_q      <= 1'b0;
       m_j_q           <= 4'd0;
       m_inflight_q    <= 3'd0;
+      acc_valid_q     <= 1'b0;
+      acc_slice_q     <= 6'd0;
+      wr_seg_q        <= 1'b0;
     end else begin
       // beat register
       if (beat_pop) begin
@@ -197,16 +252,34 @@ module bv_lsu_ld_drain (
         dr_j_q      <= cur_j + 4'd1;
       end
 
+      // element gather
+      if (e_take) begin
+        acc_valid_q <= 1'b1;
+        acc_slice_q <= e_slice;
+      end else if (e_flush) begin
+        acc_valid_q <= 1'b0;
+      end
+
       // write register
       if (do_emit) begin
         wr_valid_q <= 1'b1;
         wr_last_q  <= last_slice;
+      end else if (e_emit) begin
+        wr_valid_q <= 1'b1;
+        wr_last_q  <= e_flush;
       end else if (dr_wr_valid && dr_wr_grant) begin
         wr_valid_q <= 1'b0;
       end
 
       // write broadcast, then completion
-      wrb_valid_q <= dr_wr_valid && dr_wr_grant;
+      // A segment load writes a slice once per field element, so its slices count as
+      // written only at completion
+      wrb_valid_q <= dr_wr_valid && dr_wr_grant && !wr_seg_q;
+      if (do_emit) begin
+        wr_seg_q <= 1'b0;
+      end else if (e_emit) begin
+        wr_seg_q <= d_seg;
+      end
       if (dr_wr_valid && dr_wr_grant) begin
         wrb_tag_q   <= wr_tag_q;
         wrb_slice_q <= wr_slice_q;
@@ -214,7 +287,7 @@ module bv_lsu_ld_drain (
       if (dr_wr_valid && dr_wr_grant && wr_last_q) begin
         cmp_stage_q     <= 1'b1;
         cmp_stage_tag_q <= wr_tag_q;
-      end else if (zero_op && !cmp_stage_q) begin
+      end else if ((zero_op && !cmp_stage_q) || e_none) begin
         cmp_stage_q     <= 1'b1;
         cmp_stage_tag_q <= d_tag;
       end else begin
@@ -241,6 +314,15 @@ module bv_lsu_ld_drain (
       wr_tag_q   <= d_tag;
       wr_data_q  <= pair[255:0];
       wr_be_q    <= slice_be;
+    end else if (e_emit) begin
+      wr_slice_q <= acc_slice_q;
+      wr_tag_q   <= d_tag;
+      wr_data_q  <= acc_data_q;
+      wr_be_q    <= acc_be_q;
+    end
+    if (e_take) begin
+      acc_data_q <= e_merged;
+      acc_be_q   <= (e_fresh ? 32'd0 : acc_be_q) | (beat_off ? 32'd0 : e_be);
     end
   end
 
@@ -276,7 +358,7 @@ module bv_lsu_ld_drain (
       .count     (mask_count)
   );
 
-  assign dr_idle = !dr_active_q && !desc_valid && !mdesc_valid && !wr_valid_q && !wrb_valid_q &&
+  assign dr_idle = !dr_active_q && !acc_valid_q && !desc_valid && !mdesc_valid && !wr_valid_q && !wrb_valid_q &&
       !cmp_stage_q && !cmp_valid_q && m_inflight_q == 3'd0 && !mask_valid;
 
 endmodule

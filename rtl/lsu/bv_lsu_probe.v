@@ -1,12 +1,13 @@
 // Probe engine: checks and translates every page of a memory op before its answer
 //
-// The probe takes one op at a time in program order. It finds the first active
-// element of each page from vstart (reading v0 in 32-bit chunks for a masked op),
-// checks natural alignment, and translates each page that holds an active element
-// through the micro-TLB and, on a miss, the translation port. Each page goes into
-// the page queue as a translation, a skip (no active element) or a stop marker at
-// the faulting page; the answer leaves with the last entry. Unit-stride, whole-
-// register and mask accesses span at most two pages.
+// The probe takes one op at a time in program order. For a block form (unit-stride,
+// whole-register, mask) it finds the first active element of each of its one or two
+// pages from vstart, reading v0 in 32-bit chunks for a masked op, and pushes one page
+// queue entry per page: a translation, a skip or a stop marker. For an element form
+// (strided, indexed) it walks the active elements one a cycle and pushes one entry per
+// element with its physical address, looking up the micro-TLB only when the page
+// changes, and ends the op with a skip or stop entry. Indexed ops read their index
+// group one slice at a time on the mask port. The answer leaves with the last entry.
 module bv_lsu_probe #(
     parameter integer UOP_W = 330
 ) (
@@ -41,9 +42,10 @@ module bv_lsu_probe #(
     input  wire             prb_rd_grant,
     input  wire             prb_rd_data_valid,
     input  wire [     31:0] prb_rd_mask,
+    input  wire [    255:0] prb_rd_data,
     // page queue
     output wire             pageq_push,
-    output wire [     46:0] pageq_push_data,
+    output wire [     70:0] pageq_push_data,
     input  wire             pageq_room,
     // fence
     input  wire             prb_flush,
@@ -63,6 +65,10 @@ module bv_lsu_probe #(
   localparam [3:0] PS_XREQ = 4'd6;
   localparam [3:0] PS_XWAIT = 4'd7;
   localparam [3:0] PS_PUSH = 4'd8;
+  localparam [3:0] PS_EMUL = 4'd9;
+  localparam [3:0] PS_EWALK = 4'd10;
+  localparam [3:0] PS_ELOOK = 4'd11;
+  localparam [3:0] PS_EIDX = 4'd12;
 
   reg [3:0] ps_q;
 
@@ -79,6 +85,34 @@ module bv_lsu_probe #(
   reg [51:0] p_last_q;
   reg [9:0] p_e1_q;
   reg p_page_q;
+  reg p_elem_q;
+  reg p_index_q;
+  reg [1:0] p_ieew_q;
+  reg [4:0] p_vs2_q;
+  reg [63:0] p_stride_q;
+
+  // index slice
+  reg [255:0] e_islice_q;
+  reg [3:0] e_islice_num_q;
+  reg e_islice_valid_q;
+  reg e_islice_pend_q;
+
+  // element walk
+  reg [9:0] e_idx_q;
+  reg [63:0] e_addr_q;
+  reg [3:0] e_mul_q;
+  reg [1:0] e_page_valid_q;
+  reg [51:0] e_vpn_q[0:1];
+  reg [43:0] e_ppn_q[0:1];
+  reg [2:0] e_field_q;
+  reg e_filling_q;
+  reg p_seg_q;
+  reg [2:0] p_nf_q;
+  reg [31:0] e_mask_q;
+  reg [4:0] e_mask_chunk_q;
+  reg e_mask_valid_q;
+  reg e_mask_pend_q;
+  reg [63:0] fault_tval_q;
 
   // active elements per page
   reg [1:0] act_q;
@@ -96,6 +130,11 @@ module bv_lsu_probe #(
   reg [9:0] fault_k_q;
 
   wire [1:0] uop_eew = disp_prb_uop[BV_UOP_EEW_LSB+:2];
+  wire [1:0] uop_sew = disp_prb_uop[BV_UOP_SEW_LSB+:2];
+  wire [2:0] uop_nf = disp_prb_uop[BV_UOP_NF_LSB+:3];
+  // Whole-register accesses use NFIELDS as a register count and are block forms
+  wire uop_seg = uop_nf != 3'd0 && !(disp_prb_uop[BV_UOP_MOP_LSB+:2] == BV_MOP_UNIT &&
+      disp_prb_uop[BV_UOP_UMOP_LSB+:5] == BV_UMOP_WHOLE);
   wire [2:0] uop_unit = disp_prb_uop[BV_UOP_UNIT_LSB+:3];
   wire [1:0] uop_mop = disp_prb_uop[BV_UOP_MOP_LSB+:2];
   wire [4:0] uop_umop = disp_prb_uop[BV_UOP_UMOP_LSB+:5];
@@ -149,20 +188,75 @@ module bv_lsu_probe #(
     end
   end
 
-  assign prb_rd_valid    = scan_issue;
-  assign prb_rd_slice    = {5'd0, scan_req_q[3]};
-  assign prb_rd_tag      = p_tag_q;
-  assign prb_rd_mask_idx = {scan_req_q[3:0], 5'd0};
+  // element walk
+  wire e_walk = ps_q == PS_EWALK;
+  wire e_done = e_idx_q >= p_vl_q;
+  wire e_mask_here = p_vm_q || (e_mask_valid_q && e_mask_chunk_q == e_idx_q[9:5]);
+  wire e_active = p_vm_q || e_mask_q[e_idx_q[4:0]];
+  // Field f of a segment; a segment's fields are all checked before any is pushed
+  wire [63:0] e_faddr = e_addr_q + ({61'd0, e_field_q} << p_eew_q);
+  wire e_misaligned = (e_faddr[2:0] & ((3'd1 << p_eew_q) - 3'd1)) != 3'd0;
+  wire e_hit0 = e_page_valid_q[0] && e_vpn_q[0] == e_faddr[63:12];
+  wire e_hit1 = e_page_valid_q[1] && e_vpn_q[1] == e_faddr[63:12];
+  wire e_same_page = e_hit0 || e_hit1;
+  wire [43:0] e_ppn = e_hit0 ? e_ppn_q[0] : e_ppn_q[1];
+  wire e_field_last = e_field_q == p_nf_q;
+  wire e_fill_sel = e_page_valid_q[0] && e_vpn_q[0] == e_addr_q[63:12];
+  wire e_ready = e_walk && !e_done && e_mask_here;
+  wire e_push = e_ready && e_active && (e_filling_q || !p_seg_q) && !e_misaligned &&
+      e_same_page && pageq_room;
+  wire e_checked = e_ready && e_active && p_seg_q && !e_filling_q && !e_misaligned && e_same_page;
+  wire e_fault = e_ready && e_active && !e_filling_q && e_misaligned;
+  wire e_skip = e_ready && !e_active;
+  wire e_next = e_skip || (e_push && e_field_last);
+  wire e_look = e_ready && e_active && !e_filling_q && !e_misaligned && !e_same_page;
+  wire        e_mask_issue = e_walk && !e_done && !e_mask_here && !e_mask_pend_q &&
+      seq_rd_ok[{p_tag_q, 5'd0, e_idx_q[8]}];
+  wire [63:0] e_mul_add = e_addr_q + (p_stride_q << e_mul_q);
+
+  // index of the current and of the next element
+  // verilator lint_off UNUSEDSIGNAL
+  wire [12:0] i_byte = {3'd0, e_idx_q} << p_ieew_q;
+  wire [12:0] n_byte = {3'd0, e_idx_q + 10'd1} << p_ieew_q;
+  wire [255:0] i_shift = e_islice_q >> {i_byte[4:0], 3'd0};
+  wire [255:0] n_shift = e_islice_q >> {n_byte[4:0], 3'd0};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [63:0] i_value = index_value(i_shift[63:0], p_ieew_q);
+  wire [63:0] n_value = index_value(n_shift[63:0], p_ieew_q);
+  wire i_here = e_islice_valid_q && e_islice_num_q == i_byte[8:5];
+  wire n_here = e_islice_valid_q && e_islice_num_q == n_byte[8:5];
+  wire [5:0] i_slice = {p_vs2_q, 1'b0} + {2'd0, i_byte[8:5]};
+  wire e_idx_issue = ps_q == PS_EIDX && !e_done && !i_here && !e_islice_pend_q &&
+      seq_rd_ok[{p_tag_q, i_slice}];
+
+  function automatic [63:0] index_value;
+    input [63:0] bits;
+    input [1:0] width;
+    begin
+      case (width)
+        2'd0: index_value = {56'd0, bits[7:0]};
+        2'd1: index_value = {48'd0, bits[15:0]};
+        2'd2: index_value = {32'd0, bits[31:0]};
+        default: index_value = bits;
+      endcase
+    end
+  endfunction
+
+  assign prb_rd_valid = scan_issue || e_mask_issue || e_idx_issue;
+  assign prb_rd_slice    = ps_q == PS_EIDX ? i_slice : e_walk ? {5'd0, e_idx_q[8]} :
+      {5'd0, scan_req_q[3]};
+  assign prb_rd_tag = p_tag_q;
+  assign prb_rd_mask_idx = e_walk ? {e_idx_q[8:5], 5'd0} : {scan_req_q[3:0], 5'd0};
 
   // current page
-  wire [51:0] page_vpn = p_page_q ? p_last_q : p_start_q[63:12];
+  wire [51:0] page_vpn = p_elem_q ? e_faddr[63:12] : p_page_q ? p_last_q : p_start_q[63:12];
   wire        page_final = p_page_q || !p_two;
   wire        page_active = act_q[p_page_q];
   wire [ 9:0] page_first = first_q[p_page_q];
 
   // An unmasked, aligned op starts its first lookup in the plan cycle
-  wire        plan_look = ps_q == PS_PLAN && p_vm_q && !p_misaligned;
-  wire        look_start = (ps_q == PS_PAGE && page_active) || plan_look;
+  wire        plan_look = ps_q == PS_PLAN && p_vm_q && !p_misaligned && !p_elem_q;
+  wire        look_start = (ps_q == PS_PAGE && page_active) || plan_look || e_look;
   wire        result_valid;
   wire        result_hit;
   wire [43:0] result_ppn;
@@ -191,9 +285,10 @@ module bv_lsu_probe #(
   wire push_stop = push_state_q == LSU_SLOT_STOP;
   wire push_fire = ps_q == PS_PUSH && pageq_room;
   wire hit_push = ps_q == PS_LOOK && result_valid && result_hit && pageq_room;
-  assign pageq_push = push_fire || hit_push;
-  assign pageq_push_data = hit_push ? {LSU_SLOT_OK, result_ppn, page_final} :
-      {push_state_q, push_ppn_q, push_last_q || push_stop};
+  assign pageq_push = push_fire || hit_push || e_push;
+  assign pageq_push_data = e_push ? {e_field_q, e_idx_q[LSU_ELEM_W-1:0], e_faddr[11:0],
+      LSU_SLOT_OK, e_ppn, 1'b0} : hit_push ? {24'd0, LSU_SLOT_OK, result_ppn, page_final} :
+      {24'd0, push_state_q, push_ppn_q, push_last_q || push_stop};
 
   assign lsu_prb_ready = ps_q == PS_IDLE && prb_alive;
   assign prb_idle = ps_q == PS_IDLE;
@@ -204,23 +299,36 @@ module bv_lsu_probe #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fault_cause_q  <= 5'd0;
-      fault_k_q      <= 10'd0;
-      lsu_ans_cause  <= 5'd0;
-      lsu_ans_tval   <= 64'd0;
-      lsu_ans_vstart <= 9'd0;
-      p_e1_q         <= 10'd0;
-      push_ppn_q     <= 44'd0;
-      ps_q           <= PS_IDLE;
-      p_page_q       <= 1'b0;
-      act_q          <= 2'd0;
-      scan_req_q     <= 5'd0;
-      scan_rsp_q     <= 5'd0;
-      push_state_q   <= LSU_SLOT_PEND;
-      push_last_q    <= 1'b0;
-      lsu_ans_valid  <= 1'b0;
-      lsu_ans_fault  <= 1'b0;
-      lsu_ans_trim   <= 1'b0;
+      fault_cause_q    <= 5'd0;
+      fault_k_q        <= 10'd0;
+      lsu_ans_cause    <= 5'd0;
+      lsu_ans_tval     <= 64'd0;
+      lsu_ans_vstart   <= 9'd0;
+      p_e1_q           <= 10'd0;
+      push_ppn_q       <= 44'd0;
+      ps_q             <= PS_IDLE;
+      p_page_q         <= 1'b0;
+      act_q            <= 2'd0;
+      scan_req_q       <= 5'd0;
+      scan_rsp_q       <= 5'd0;
+      push_state_q     <= LSU_SLOT_PEND;
+      push_last_q      <= 1'b0;
+      lsu_ans_valid    <= 1'b0;
+      lsu_ans_fault    <= 1'b0;
+      lsu_ans_trim     <= 1'b0;
+      e_idx_q          <= 10'd0;
+      e_addr_q         <= 64'd0;
+      e_mul_q          <= 4'd0;
+      e_page_valid_q   <= 2'd0;
+      e_field_q        <= 3'd0;
+      e_filling_q      <= 1'b0;
+      e_mask_valid_q   <= 1'b0;
+      e_mask_pend_q    <= 1'b0;
+      e_mask_chunk_q   <= 5'd0;
+      fault_tval_q     <= 64'd0;
+      e_islice_valid_q <= 1'b0;
+      e_islice_pend_q  <= 1'b0;
+      e_islice_num_q   <= 4'd0;
     end else begin
       lsu_ans_valid <= 1'b0;
       case (ps_q)
@@ -233,7 +341,21 @@ module bv_lsu_probe #(
 
         PS_PLAN: begin
           p_e1_q <= p_vstart_q + p_page0_elems;
-          if (p_vm_q) begin
+          e_idx_q <= p_vstart_q;
+          e_addr_q <= p_base_q;
+          e_mul_q <= 4'd0;
+          e_page_valid_q <= 2'd0;
+          e_field_q <= 3'd0;
+          e_filling_q <= 1'b0;
+          e_mask_valid_q <= 1'b0;
+          e_mask_pend_q <= 1'b0;
+          e_islice_valid_q <= 1'b0;
+          e_islice_pend_q <= 1'b0;
+          if (p_index_q) begin
+            ps_q <= PS_EIDX;
+          end else if (p_elem_q) begin
+            ps_q <= p_vstart_q == 10'd0 ? PS_EWALK : PS_EMUL;
+          end else if (p_vm_q) begin
             act_q      <= {p_two, 1'b1};
             first_q[0] <= p_vstart_q;
             first_q[1] <= p_vstart_q + p_page0_elems;
@@ -321,7 +443,21 @@ module bv_lsu_probe #(
         end
 
         PS_XWAIT: begin
-          if (xlt_rsp_valid) begin
+          if (xlt_rsp_valid && p_elem_q) begin
+            if (xlt_rsp_fault == BV_XLT_OK) begin
+              e_page_valid_q[e_fill_sel] <= 1'b1;
+              e_vpn_q[e_fill_sel]        <= e_faddr[63:12];
+              e_ppn_q[e_fill_sel]        <= xlt_rsp_ppn;
+              ps_q                       <= PS_EWALK;
+            end else begin
+              push_state_q  <= LSU_SLOT_STOP;
+              push_last_q   <= 1'b1;
+              fault_cause_q <= xlt_rsp_fault == BV_XLT_PAGE_FAULT ? cause_page : cause_access;
+              fault_k_q     <= e_idx_q;
+              fault_tval_q  <= e_faddr;
+              ps_q          <= PS_PUSH;
+            end
+          end else if (xlt_rsp_valid) begin
             push_ppn_q  <= xlt_rsp_ppn;
             push_last_q <= page_final;
             ps_q        <= PS_PUSH;
@@ -335,16 +471,105 @@ module bv_lsu_probe #(
           end
         end
 
+        // start address, base + vstart x stride by shift and add
+        PS_EMUL: begin
+          if (p_vstart_q[e_mul_q]) begin
+            e_addr_q <= e_mul_add;
+          end
+          e_mul_q <= e_mul_q + 4'd1;
+          if (e_mul_q == 4'd8) begin
+            ps_q <= PS_EWALK;
+          end
+        end
+
+        PS_EWALK: begin
+          if (e_mask_issue && prb_rd_grant) begin
+            e_mask_pend_q <= 1'b1;
+          end
+          if (prb_rd_data_valid) begin
+            e_mask_q       <= prb_rd_mask;
+            e_mask_chunk_q <= e_idx_q[9:5];
+            e_mask_valid_q <= 1'b1;
+            e_mask_pend_q  <= 1'b0;
+          end
+          if (e_walk && e_done) begin
+            push_state_q <= LSU_SLOT_SKIP;
+            push_last_q  <= 1'b1;
+            ps_q         <= PS_PUSH;
+          end else if (e_fault) begin
+            push_state_q  <= LSU_SLOT_STOP;
+            push_last_q   <= 1'b1;
+            fault_cause_q <= cause_misaligned;
+            fault_k_q     <= e_idx_q;
+            fault_tval_q  <= e_faddr;
+            ps_q          <= PS_PUSH;
+          end else if (e_checked) begin
+            // check pass of a segment, then its push pass from field 0
+            e_field_q   <= e_field_last ? 3'd0 : e_field_q + 3'd1;
+            e_filling_q <= e_field_last;
+          end else if (e_push && !e_field_last) begin
+            e_field_q <= e_field_q + 3'd1;
+          end else if (e_next && p_index_q) begin
+            e_field_q <= 3'd0;
+            e_filling_q <= 1'b0;
+            e_idx_q <= e_idx_q + 10'd1;
+            e_addr_q <= p_base_q + n_value;
+            if (!n_here) begin
+              ps_q <= PS_EIDX;
+            end
+          end else if (e_next) begin
+            e_field_q   <= 3'd0;
+            e_filling_q <= 1'b0;
+            e_idx_q     <= e_idx_q + 10'd1;
+            e_addr_q    <= e_addr_q + p_stride_q;
+          end else if (e_look) begin
+            ps_q <= PS_ELOOK;
+          end
+        end
+
+        // index slice of the current element
+        PS_EIDX: begin
+          if (e_idx_issue && prb_rd_grant) begin
+            e_islice_pend_q <= 1'b1;
+          end
+          if (prb_rd_data_valid) begin
+            e_islice_q       <= prb_rd_data;
+            e_islice_num_q   <= i_byte[8:5];
+            e_islice_valid_q <= 1'b1;
+            e_islice_pend_q  <= 1'b0;
+          end
+          if (e_done) begin
+            ps_q <= PS_EWALK;
+          end else if (i_here) begin
+            e_addr_q <= p_base_q + i_value;
+            ps_q     <= PS_EWALK;
+          end
+        end
+
+        PS_ELOOK: begin
+          if (result_valid) begin
+            if (result_hit) begin
+              e_page_valid_q[e_fill_sel] <= 1'b1;
+              e_vpn_q[e_fill_sel]        <= e_faddr[63:12];
+              e_ppn_q[e_fill_sel]        <= result_ppn;
+              ps_q                       <= PS_EWALK;
+            end else begin
+              ps_q <= PS_XREQ;
+            end
+          end
+        end
+
         PS_PUSH: begin
           if (push_fire) begin
             if (push_stop || push_last_q) begin
-              lsu_ans_valid  <= 1'b1;
-              lsu_ans_fault  <= push_stop && !(p_ff_q && fault_k_q != 10'd0);
-              lsu_ans_trim   <= push_stop && p_ff_q && fault_k_q != 10'd0;
-              lsu_ans_cause  <= push_stop ? fault_cause_q : 5'd0;
+              lsu_ans_valid <= 1'b1;
+              lsu_ans_fault <= push_stop && !(p_ff_q && fault_k_q != 10'd0);
+              lsu_ans_trim <= push_stop && p_ff_q && fault_k_q != 10'd0;
+              lsu_ans_cause <= push_stop ? fault_cause_q : 5'd0;
               lsu_ans_vstart <= push_stop ? fault_k_q[8:0] : 9'd0;
-              lsu_ans_tval   <= push_stop ? p_base_q + ({54'd0, fault_k_q} << p_eew_q) : 64'd0;
-              ps_q           <= PS_IDLE;
+              lsu_ans_tval   <= !push_stop ? 64'd0 : p_elem_q ? fault_tval_q :
+                  p_base_q + ({54'd0, fault_k_q} << p_eew_q);
+              ps_q <= PS_IDLE;
             end else begin
               p_page_q <= 1'b1;
               ps_q     <= PS_PAGE;
@@ -362,9 +587,17 @@ module bv_lsu_probe #(
     if (prb_fire) begin
       p_tag_q <= disp_prb_tag;
       p_store_q <= uop_unit == BV_UNIT_ST;
-      p_eew_q <= uop_eew;
+      p_eew_q <= uop_mop[0] ? uop_sew : uop_eew;
+      p_ieew_q <= uop_eew;
+      p_vs2_q <= disp_prb_uop[BV_UOP_VS2_LSB+:5];
+      p_index_q <= uop_mop[0];
       p_vm_q <= disp_prb_uop[BV_UOP_VM_BIT];
       p_ff_q <= uop_unit == BV_UNIT_LD && uop_mop == BV_MOP_UNIT && uop_umop == BV_UMOP_FF;
+      p_elem_q <= uop_mop != BV_MOP_UNIT || uop_seg;
+      p_seg_q <= uop_seg;
+      p_nf_q <= uop_seg ? uop_nf : 3'd0;
+      p_stride_q <= uop_mop == BV_MOP_UNIT ? {60'd0, {1'b0, uop_nf} + 4'd1} << uop_eew :
+          disp_prb_uop[BV_UOP_SCALAR2_LSB+:64];
       p_base_q <= disp_prb_uop[BV_UOP_SCALAR_LSB+:64];
       p_vstart_q <= {1'b0, disp_prb_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]};
       p_vl_q <= disp_prb_uop[BV_UOP_VL_LSB+:BV_VL_W];

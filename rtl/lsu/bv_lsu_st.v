@@ -5,7 +5,9 @@
 // strobes, and the address generator splits the op into 256-byte aligned bursts,
 // each checked against the complete ranges of older loads that have not received
 // their data. Bursts on a page without active elements, or past a fault, are
-// dropped with their beats. Writes use one ID, so responses return in order.
+// dropped with their beats. An element op takes one page queue entry a cycle and
+// writes each element as a single beat, moved out of its source slice in the W
+// stage. Writes use one ID, so responses return in order.
 module bv_lsu_st #(
     parameter integer UOP_W = 330
 ) (
@@ -17,30 +19,36 @@ module bv_lsu_st #(
     input  wire [      3:0] st_launch_tag,
     output wire             st_launch_ready,
     output wire [      2:0] st_launch_entry,
+    output wire             st_launch_elem,
     // page slots
     input  wire             st_slot_valid,
     input  wire [      2:0] st_slot_entry,
     input  wire             st_slot_page,
     input  wire [      1:0] st_slot_state,
     input  wire [     43:0] st_slot_ppn,
+    // page queue head of an element form
+    input  wire             st_elem_valid,
+    input  wire [      2:0] st_elem_entry,
+    // The last flag is implied by a SKIP or STOP entry
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [     70:0] st_elem_data,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire             st_elem_take,
     // load side
     input  wire [      7:0] ld_live,
     input  wire [      7:0] ld_recv,
     input  wire [     15:0] ld_piece_valid,
-    input  wire [16*44-1:0] ld_piece_ppn,
-    input  wire [16*12-1:0] ld_piece_lo,
-    input  wire [16*12-1:0] ld_piece_hi,
+    input  wire [16*56-1:0] ld_piece_lo,
+    input  wire [16*56-1:0] ld_piece_hi,
     // store side for the load pipe
     output wire [      7:0] st_live,
     output reg  [      7:0] st_retire,
     output wire [     15:0] st_piece_valid,
-    output wire [16*44-1:0] st_piece_ppn,
-    output wire [16*12-1:0] st_piece_lo,
-    output wire [16*12-1:0] st_piece_hi,
+    output wire [16*56-1:0] st_piece_lo,
+    output wire [16*56-1:0] st_piece_hi,
     output wire             st_dist_valid,
-    output wire [     43:0] st_dist_ppn,
-    output wire [     11:0] st_dist_lo,
-    output wire [     11:0] st_dist_hi,
+    output wire [     55:0] st_dist_lo,
+    output wire [     55:0] st_dist_hi,
     // register file
     input  wire [   1023:0] seq_rd_ok,
     output wire             st_rd_valid,
@@ -79,96 +87,125 @@ module bv_lsu_st #(
   `include "bv_lsu_defs.vh"
 
   // Op queue
-  reg  [            7:0] op_valid_q;
-  reg  [            3:0] op_tag_q                                                      [ 0:7];
-  reg  [            4:0] op_vd_q                                                       [ 0:7];
-  reg  [            1:0] op_eew_q                                                      [ 0:7];
-  reg  [            7:0] op_vm_q;
-  reg  [            9:0] op_lo_q                                                       [ 0:7];
-  reg  [            9:0] op_bytes_q                                                    [ 0:7];
-  reg  [           11:0] op_start_q                                                    [ 0:7];
-  reg  [           11:0] op_end_q                                                      [ 0:7];
-  reg  [            7:0] op_two_q;
-  reg  [            4:0] op_rot_q                                                      [ 0:7];
-  reg  [            1:0] op_slot_q                                                     [0:15];
-  reg  [           43:0] op_ppn_q                                                      [0:15];
-  reg  [            7:0] op_older_q                                                    [ 0:7];
-  reg  [            7:0] op_data_done_q;
-  reg  [            7:0] op_gen_q;
-  reg  [            2:0] op_pushed_q                                                   [ 0:7];
-  reg  [            2:0] op_closed_q                                                   [ 0:7];
-  reg  [            2:0] op_pend_q                                                     [ 0:7];
-  reg  [            2:0] op_tail_q;
-  reg  [            2:0] op_head_q;
+  reg [7:0] op_valid_q;
+  reg [3:0] op_tag_q[0:7];
+  reg [4:0] op_vd_q[0:7];
+  reg [1:0] op_eew_q[0:7];
+  reg [7:0] op_vm_q;
+  reg [9:0] op_lo_q[0:7];
+  reg [9:0] op_bytes_q[0:7];
+  reg [11:0] op_start_q[0:7];
+  reg [11:0] op_end_q[0:7];
+  reg [7:0] op_two_q;
+  reg [4:0] op_rot_q[0:7];
+  reg [1:0] op_slot_q[0:15];
+  reg [43:0] op_ppn_q[0:15];
+  reg [7:0] op_older_q[0:7];
+  reg [7:0] op_data_done_q;
+  reg [7:0] op_gen_q;
+  reg [2:0] op_pushed_q[0:7];
+  reg [2:0] op_closed_q[0:7];
+  reg [4:0] op_pend_q[0:7];
+  reg [7:0] op_elem_q;
+  reg [7:0] op_range_q;
+  reg [LSU_PA_W-1:0] op_min_q[0:7];
+  reg [LSU_PA_W-1:0] op_max_q[0:7];
+  reg [2:0] op_tail_q;
+  reg [2:0] op_head_q;
 
   // data reader
-  reg  [            2:0] rd_ptr_q;
-  reg                    rd_active_q;
-  reg  [            3:0] rd_j_q;
-  reg  [            2:0] rd_inflight_q;
-  reg                    rdb_valid_q;
-  reg  [            3:0] rdb_tag_q;
-  reg  [            5:0] rdb_slice_q;
-  reg                    cmp_stage_q;
-  reg  [            3:0] cmp_stage_tag_q;
-  reg                    cmp_valid_q;
-  reg  [            3:0] cmp_tag_q;
+  reg [2:0] rd_ptr_q;
+  reg rd_active_q;
+  reg [3:0] rd_j_q;
+  reg [2:0] rd_f_q;
+  reg [2:0] rd_inflight_q;
+  reg rdb_valid_q;
+  reg [3:0] rdb_tag_q;
+  reg [5:0] rdb_slice_q;
+  reg cmp_stage_q;
+  reg [3:0] cmp_stage_tag_q;
+  reg cmp_valid_q;
+  reg [3:0] cmp_tag_q;
 
   // assembler
-  reg  [            2:0] asm_ptr_q;
-  reg                    asm_active_q;
-  reg  [            4:0] asm_s_q;
-  reg  [          255:0] asm_prev_q;
-  reg  [           31:0] asm_prev_strb_q;
+  reg [2:0] asm_ptr_q;
+  reg asm_active_q;
+  reg [4:0] asm_s_q;
+  reg [255:0] asm_prev_q;
+  reg [31:0] asm_prev_strb_q;
 
   // address generator and write data
-  reg  [            2:0] aw_ptr_q;
-  reg  [            9:0] aw_off_q;
-  reg  [            2:0] w_count_q;
+  reg [2:0] aw_ptr_q;
+  reg [9:0] aw_off_q;
+  reg [2:0] w_count_q;
+  reg w_jv_q;
+  reg [4:0] w_j_q;
+  reg [3:0] w_cnt_q;
+  reg [255:0] w_buf_q[0:7];
+  reg [2:0] op_nf_q[0:7];
+  reg [1:0] op_flog_q[0:7];
 
   // launch fields
-  wire [            1:0] launch_eew = st_launch_uop[BV_UOP_EEW_LSB+:2];
-  wire [    BV_VL_W-1:0] launch_vl = st_launch_uop[BV_UOP_VL_LSB+:BV_VL_W];
+  // Indexed data has the element width SEW, the encoded width is the index's
+  wire [1:0] launch_eew = st_launch_uop[BV_UOP_MOP_LSB] ? st_launch_uop[BV_UOP_SEW_LSB+:2] :
+      st_launch_uop[BV_UOP_EEW_LSB+:2];
+  wire [BV_VL_W-1:0] launch_vl = st_launch_uop[BV_UOP_VL_LSB+:BV_VL_W];
   wire [BV_VSTART_W-1:0] launch_vstart = st_launch_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W];
-  wire [           11:0] launch_base = st_launch_uop[BV_UOP_SCALAR_LSB+:12];
-  wire [           12:0] launch_lo = {4'd0, launch_vstart} << launch_eew;
-  wire [           12:0] launch_hi = {3'd0, launch_vl} << launch_eew;
-  wire [           12:0] launch_bytes = launch_hi - launch_lo;
-  wire [           11:0] launch_start = launch_base[11:0] + launch_lo[11:0];
-  wire [           12:0] launch_last = {1'b0, launch_start} + launch_bytes - 13'd1;
-  wire                   launch_fire = st_launch_valid && st_launch_ready;
+  wire [11:0] launch_base = st_launch_uop[BV_UOP_SCALAR_LSB+:12];
+  wire [12:0] launch_lo = {4'd0, launch_vstart} << launch_eew;
+  wire [12:0] launch_hi = {3'd0, launch_vl} << launch_eew;
+  wire [12:0] launch_bytes = launch_hi - launch_lo;
+  wire [11:0] launch_start = launch_base[11:0] + launch_lo[11:0];
+  wire [12:0] launch_last = {1'b0, launch_start} + launch_bytes - 13'd1;
+  wire launch_fire = st_launch_valid && st_launch_ready;
+
+  // Register count of one segment field: EMUL = LMUL x EEW / SEW (LMUL for indexed)
+  // verilator lint_off UNUSEDSIGNAL
+  wire [2:0] launch_nf = st_launch_uop[BV_UOP_NF_LSB+:3];
+  wire launch_seg = launch_nf != 3'd0 && !(st_launch_uop[BV_UOP_MOP_LSB+:2] == BV_MOP_UNIT &&
+      st_launch_uop[BV_UOP_UMOP_LSB+:5] == BV_UMOP_WHOLE);
+  wire [3:0] launch_emul = {st_launch_uop[BV_UOP_LMUL_LSB+2], st_launch_uop[BV_UOP_LMUL_LSB+:3]} +
+      (st_launch_uop[BV_UOP_MOP_LSB] ? 4'd0 : {2'd0, st_launch_uop[BV_UOP_EEW_LSB+:2]} -
+      {2'd0, st_launch_uop[BV_UOP_SEW_LSB+:2]});
+  // verilator lint_on UNUSEDSIGNAL
+  wire [1:0] launch_flog = launch_emul[3] ? 2'd0 : launch_emul[1:0];
+
+  assign st_launch_elem = st_launch_uop[BV_UOP_MOP_LSB+:2] != BV_MOP_UNIT || launch_seg;
 
   function automatic overlap;
-    input [43:0] ppn_a;
-    input [11:0] lo_a;
-    input [11:0] hi_a;
-    input [43:0] ppn_b;
-    input [11:0] lo_b;
-    input [11:0] hi_b;
+    input [LSU_PA_W-1:0] lo_a;
+    input [LSU_PA_W-1:0] hi_a;
+    input [LSU_PA_W-1:0] lo_b;
+    input [LSU_PA_W-1:0] hi_b;
     begin
-      overlap = ppn_a == ppn_b && lo_a <= hi_b && lo_b <= hi_a;
+      overlap = lo_a <= hi_b && lo_b <= hi_a;
     end
   endfunction
 
   // Data reader
-  wire [  2:0] rd_e = rd_ptr_q;
-  wire         rd_run = op_valid_q[rd_e] && !op_data_done_q[rd_e];
+  wire [2:0] rd_e = rd_ptr_q;
+  wire rd_run = op_valid_q[rd_e] && !op_data_done_q[rd_e];
   // offset arithmetic and shifters keep only the low bits
   // verilator lint_off UNUSEDSIGNAL
-  wire [ 10:0] rd_last_byte = {1'b0, op_lo_q[rd_e]} + {1'b0, op_bytes_q[rd_e]} - 11'd1;
+  wire [10:0] rd_last_byte = {1'b0, op_lo_q[rd_e]} + {1'b0, op_bytes_q[rd_e]} - 11'd1;
   // verilator lint_on UNUSEDSIGNAL
-  wire [  3:0] rd_j = rd_active_q ? rd_j_q : op_lo_q[rd_e][8:5];
-  wire         rd_final = rd_j == rd_last_byte[8:5];
-  wire [  5:0] rd_slice = {op_vd_q[rd_e], 1'b0} + {2'd0, rd_j};
-  wire         data_valid;
+  // A segment store reads slice j of every field before slice j + 1
+  wire [3:0] rd_j = rd_active_q ? rd_j_q : op_lo_q[rd_e][8:5];
+  wire [2:0] rd_f = rd_active_q ? rd_f_q : 3'd0;
+  wire rd_field_last = rd_f == op_nf_q[rd_e];
+  wire rd_final = rd_j == rd_last_byte[8:5] && rd_field_last;
+  wire [  5:0] rd_slice = {op_vd_q[rd_e], 1'b0} +
+      ({3'd0, rd_f} << ({1'b0, op_flog_q[rd_e]} + 3'd1)) + {2'd0, rd_j};
+  wire data_valid;
+  wire data_last;
   wire [287:0] data_head;
-  wire [  2:0] data_count;
-  wire         rd_credit = ({1'b0, data_count} + {1'b0, rd_inflight_q}) < 4'd4;
-  wire         rd_fire = st_rd_valid && st_rd_grant;
+  wire [2:0] data_count;
+  wire rd_credit = ({1'b0, data_count} + {1'b0, rd_inflight_q}) < 4'd4;
+  wire rd_fire = st_rd_valid && st_rd_grant;
 
   // Mask bits come from v0, so a masked read also waits for the v0 slice that holds them
-  wire [  8:0] rd_mask_idx = {rd_j, 5'd0} >> op_eew_q[rd_e];
-  wire         rd_mask_ok = op_vm_q[rd_e] || seq_rd_ok[{op_tag_q[rd_e], 5'd0, rd_mask_idx[8]}];
+  wire [8:0] rd_mask_idx = {rd_j, 5'd0} >> op_eew_q[rd_e];
+  wire rd_mask_ok = op_vm_q[rd_e] || seq_rd_ok[{op_tag_q[rd_e], 5'd0, rd_mask_idx[8]}];
 
   assign st_rd_valid = rd_run && rd_credit && seq_rd_ok[{op_tag_q[rd_e], rd_slice}] && rd_mask_ok;
   assign st_rd_slice = rd_slice;
@@ -177,37 +214,40 @@ module bv_lsu_st #(
   assign st_rd_mask_idx = rd_mask_idx;
 
   // Assembler
-  wire    [  2:0] asm_e = asm_ptr_q;
-  wire    [ 10:0] asm_last_byte = {1'b0, op_lo_q[asm_e]} + {1'b0, op_bytes_q[asm_e]} - 11'd1;
-  wire    [  4:0] asm_jlast = {1'b0, asm_last_byte[8:5]};
+  wire [2:0] asm_e = asm_ptr_q;
+  wire [10:0] asm_last_byte = {1'b0, op_lo_q[asm_e]} + {1'b0, op_bytes_q[asm_e]} - 11'd1;
+  wire [4:0] asm_jlast = {1'b0, asm_last_byte[8:5]};
   // verilator lint_off UNUSEDSIGNAL
-  wire    [ 10:0] asm_rot_lo = {6'd0, op_rot_q[asm_e]} + {1'b0, op_lo_q[asm_e]};
-  wire    [ 10:0] asm_rot_last = {6'd0, op_rot_q[asm_e]} + asm_last_byte;
+  wire [10:0] asm_rot_lo = {6'd0, op_rot_q[asm_e]} + {1'b0, op_lo_q[asm_e]};
+  wire [10:0] asm_rot_last = {6'd0, op_rot_q[asm_e]} + asm_last_byte;
   // verilator lint_on UNUSEDSIGNAL
-  wire    [  4:0] asm_first_beat = asm_rot_lo[9:5];
-  wire    [  4:0] asm_last_beat = asm_rot_last[9:5];
-  wire            asm_run = op_valid_q[asm_e];
-  wire    [  4:0] asm_s = asm_active_q ? asm_s_q : {1'b0, op_lo_q[asm_e][8:5]};
-  wire            asm_tail = asm_s > asm_jlast;
-  wire            asm_emit = asm_tail || asm_s >= asm_first_beat;
-  wire    [ 31:0] asm_prev_strb = asm_active_q ? asm_prev_strb_q : 32'd0;
-  wire    [ 10:0] asm_slice_base = {1'b0, asm_s, 5'd0};
-  wire            beat_room;
-  reg     [ 31:0] asm_cur_strb;
-  reg     [ 31:0] asm_mask_bytes;
-  wire    [255:0] asm_cur_data = asm_tail ? 256'd0 : data_head[255:0];
-  wire    [ 31:0] asm_mask = data_head[287:256];
-  wire    [511:0] asm_pair = {asm_cur_data, asm_prev_q};
-  wire    [ 63:0] asm_pair_strb = {asm_tail ? 32'd0 : asm_cur_strb, asm_prev_strb};
-  wire    [  5:0] asm_shift = 6'd32 - {1'b0, op_rot_q[asm_e]};
+  wire [4:0] asm_first_beat = asm_rot_lo[9:5];
+  wire [4:0] asm_last_beat = asm_rot_last[9:5];
+  wire asm_run = op_valid_q[asm_e];
+  wire [4:0] asm_s = asm_active_q ? asm_s_q : {1'b0, op_lo_q[asm_e][8:5]};
+  // Element ops pass their source slices through unchanged, up to the last one read
+  wire asm_elem = op_elem_q[asm_e];
+  wire asm_tail = !asm_elem && asm_s > asm_jlast;
+  wire asm_emit = asm_elem || asm_tail || asm_s >= asm_first_beat;
+  wire [31:0] asm_prev_strb = asm_active_q ? asm_prev_strb_q : 32'd0;
+  wire [10:0] asm_slice_base = {1'b0, asm_s, 5'd0};
+  wire beat_room;
+  reg [31:0] asm_cur_strb;
+  reg [31:0] asm_mask_bytes;
+  wire [255:0] asm_cur_data = asm_tail ? 256'd0 : data_head[255:0];
+  wire [31:0] asm_mask = data_head[287:256];
+  wire [511:0] asm_pair = {asm_cur_data, asm_prev_q};
+  wire [63:0] asm_pair_strb = {asm_tail ? 32'd0 : asm_cur_strb, asm_prev_strb};
+  wire [5:0] asm_shift = 6'd32 - {1'b0, op_rot_q[asm_e]};
   // verilator lint_off UNUSEDSIGNAL
-  wire    [511:0] asm_beat_wide = asm_pair >> {asm_shift, 3'd0};
-  wire    [ 63:0] asm_strb_wide = asm_pair_strb >> asm_shift;
+  wire [511:0] asm_beat_wide = asm_pair >> {asm_shift, 3'd0};
+  wire [63:0] asm_strb_wide = asm_pair_strb >> asm_shift;
   // verilator lint_on UNUSEDSIGNAL
-  wire            asm_done_now = asm_tail || (asm_s == asm_jlast && asm_last_beat == asm_jlast);
-  wire            asm_fire = asm_run && (asm_tail || data_valid) && (!asm_emit || beat_room);
+  wire            asm_done_now = asm_elem ? data_last :
+      asm_tail || (asm_s == asm_jlast && asm_last_beat == asm_jlast);
+  wire asm_fire = asm_run && (asm_tail || data_valid) && (!asm_emit || beat_room);
 
-  integer         b;
+  integer b;
   always @(*) begin
     for (b = 0; b < 32; b = b + 1) begin
       case (op_eew_q[asm_e])
@@ -224,7 +264,9 @@ module bv_lsu_st #(
 
   // Address generator
   wire [2:0] aw_e = aw_ptr_q;
-  wire aw_run = op_valid_q[aw_e] && !op_gen_q[aw_e];
+  wire aw_elem = op_elem_q[aw_e];
+  wire aw_run = op_valid_q[aw_e] && !op_gen_q[aw_e] && !aw_elem;
+  wire aw_erun = op_valid_q[aw_e] && !op_gen_q[aw_e] && aw_elem;
   wire [12:0] aw_va = {1'b0, op_start_q[aw_e]} + {3'd0, aw_off_q};
   wire aw_page = aw_va[12];
   wire [1:0] aw_slot0 = op_slot_q[{aw_e, 1'b0}];
@@ -248,45 +290,89 @@ module bv_lsu_st #(
   wire aw_drop = aw_run && aw_skip && burst_room;
   wire aw_step = aw_write || aw_drop;
 
+  // element form: page queue head
+  wire [1:0] aw_estate = st_elem_data[LSU_PQ_STATE_LSB+:2];
+  wire [LSU_PA_W-1:0] aw_epa = {
+    st_elem_data[LSU_PQ_PPN_LSB+:LSU_PPN_W], st_elem_data[LSU_PQ_OFF_LSB+:LSU_OFF_W]
+  };
+  wire [LSU_PA_W-1:0] aw_epa_last = {
+    aw_epa[LSU_PA_W-1:3], aw_epa[2:0] | ((3'd1 << op_eew_q[aw_e]) - 3'd1)
+  };
+  wire aw_ehere = aw_erun && st_elem_valid && st_elem_entry == aw_e;
+  wire aw_eok = aw_estate == LSU_SLOT_OK;
+  wire aw_ereq = aw_ehere && aw_eok && burst_room && resp_room && !aw_hazard;
+  wire aw_ewrite = aw_ereq && st_aw_ready;
+  wire aw_eend = aw_ehere && !aw_eok && burst_room;
+  wire aw_push = aw_step || aw_ewrite || aw_eend;
+
+  assign st_elem_take = aw_ewrite || aw_eend;
+
+  // request range for the ordering checks
+  wire [LSU_PA_W-1:0] aw_req_lo = aw_elem ? aw_epa : {aw_ppn, aw_va[11:0]};
+  wire [LSU_PA_W-1:0] aw_req_hi = aw_elem ? aw_epa_last : {aw_ppn, aw_req_last[11:0]};
+
   integer l;
   always @(*) begin
     aw_ld_match = 8'd0;
     for (l = 0; l < 16; l = l + 1) begin
       if (ld_piece_valid[l] && overlap(
-              ld_piece_ppn[l*44+:44],
-              ld_piece_lo[l*12+:12],
-              ld_piece_hi[l*12+:12],
-              aw_ppn,
-              aw_va[11:0],
-              aw_req_last[11:0]
+              ld_piece_lo[l*LSU_PA_W+:LSU_PA_W],
+              ld_piece_hi[l*LSU_PA_W+:LSU_PA_W],
+              aw_req_lo,
+              aw_req_hi
           )) begin
         aw_ld_match[l/2] = 1'b1;
       end
     end
   end
 
-  assign st_aw_valid = aw_run && aw_slot == LSU_SLOT_OK && burst_room && resp_room && !aw_hazard;
-  assign st_aw_addr  = {aw_ppn, aw_va[11:5], 5'd0};
-  assign st_aw_len   = aw_beats_m1;
+  assign st_aw_valid = (aw_run && aw_slot == LSU_SLOT_OK && burst_room && resp_room &&
+      !aw_hazard) || aw_ereq;
+  assign st_aw_addr = aw_elem ? {aw_epa[LSU_PA_W-1:5], 5'd0} : {aw_ppn, aw_va[11:5], 5'd0};
+  assign st_aw_len = aw_elem ? 8'd0 : aw_beats_m1;
 
   // Write data
-  wire         burst_valid;
-  wire [  6:0] burst_head;
-  wire [  2:0] w_beats_m1 = burst_head[6:4];
-  wire         w_skip = burst_head[3];
-  wire [  2:0] w_entry = burst_head[2:0];
-  wire         beat_valid;
+  wire burst_valid;
+  wire [LSU_BU_W-1:0] burst_head;
+  wire [2:0] w_beats_m1 = burst_head[LSU_BU_BEATS_LSB+:3];
+  wire w_skip = burst_head[LSU_BU_DROP_BIT];
+  wire [2:0] w_entry = burst_head[LSU_BU_ENTRY_LSB+:3];
+  wire w_elem = burst_head[LSU_BU_ELEM_BIT];
+  wire w_end = burst_head[LSU_BU_END_BIT];
+  wire [4:0] w_off = burst_head[LSU_BU_OFF_LSB+:5];
+  wire beat_valid;
   wire [287:0] beat_head;
-  wire [  2:0] beat_count;
-  wire         w_last = w_count_q == w_beats_m1;
-  wire         w_fire = st_w_valid && st_w_ready;
-  wire         w_drop = burst_valid && w_skip && beat_valid;
-  wire         w_beat_done = w_fire || w_drop;
+  wire [2:0] beat_count;
+  wire w_last = w_count_q == w_beats_m1;
+  wire w_fire = st_w_valid && st_w_ready && !w_elem;
+  wire w_drop = burst_valid && !w_elem && w_skip && beat_valid;
+  wire w_beat_done = w_fire || w_drop;
+
+  // Element bursts: the slice j of every field is loaded into the segment buffer,
+  // then its elements are written; the end marker loads and drops what is left
+  wire [2:0] w_field = burst_head[LSU_BU_FIELD_LSB+:3];
+  // verilator lint_off UNUSEDSIGNAL
+  wire [11:0] w_byte = {3'd0, burst_head[LSU_BU_IDX_LSB+:LSU_ELEM_W]} << op_eew_q[w_entry];
+  wire [10:0] w_last_byte = {1'b0, op_lo_q[w_entry]} + {1'b0, op_bytes_q[w_entry]} - 11'd1;
+  wire [255:0] w_ebytes = (w_buf_q[w_field] >> {w_byte[4:0], 3'd0}) << {w_off, 3'd0};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [4:0] w_ej = {1'b0, w_byte[8:5]};
+  wire [4:0] w_jlast = {1'b0, w_last_byte[8:5]};
+  wire [4:0] w_cur_j = w_jv_q ? w_j_q : {1'b0, op_lo_q[w_entry][8:5]};
+  wire [31:0] w_estrb = ~(32'hffff_ffff << (6'd1 << op_eew_q[w_entry])) << w_off;
+  wire [3:0] w_cur_cnt = w_jv_q ? w_cnt_q : 4'd0;
+  wire w_full = w_cur_cnt == {1'b0, op_nf_q[w_entry]} + 4'd1;
+  wire [4:0] w_target = w_end ? w_jlast + 5'd1 : w_ej;
+  wire w_eload = burst_valid && w_elem && beat_valid && !w_full && w_cur_j <= w_jlast;
+  wire w_eadv = burst_valid && w_elem && w_full && w_cur_j < w_target;
+  wire w_esend = burst_valid && w_elem && !w_end && w_full && w_cur_j == w_ej;
+  wire w_eclose = burst_valid && w_elem && w_end && w_cur_j > w_jlast;
+  wire w_burst_done = (w_beat_done && w_last) || (w_esend && st_w_ready) || w_eclose;
 
   assign beat_room  = beat_count < 3'd2;
-  assign st_w_valid = burst_valid && !w_skip && beat_valid;
-  assign st_w_data  = beat_head[255:0];
-  assign st_w_strb  = beat_head[287:256];
+  assign st_w_valid = (burst_valid && !w_elem && !w_skip && beat_valid) || w_esend;
+  assign st_w_data  = w_elem ? w_ebytes : beat_head[255:0];
+  assign st_w_strb  = w_elem ? w_estrb : beat_head[287:256];
 
   // Write responses
   wire        resp_valid;
@@ -300,29 +386,32 @@ module bv_lsu_st #(
   // Retire in order
   wire [2:0] ret_e = op_head_q;
   wire              ret_fire = op_valid_q[ret_e] && op_gen_q[ret_e] && op_data_done_q[ret_e] &&
-      op_closed_q[ret_e] == op_pushed_q[ret_e] && op_pend_q[ret_e] == 3'd0 &&
+      op_closed_q[ret_e] == op_pushed_q[ret_e] && op_pend_q[ret_e] == 5'd0 &&
       !(asm_e == ret_e && asm_active_q);
 
   // Pieces for the load pipe
   genvar g;
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_piece
-      assign st_piece_valid[2*g] = op_valid_q[g] && op_slot_q[2*g] == LSU_SLOT_OK;
-      assign st_piece_ppn[2*g*44+:44] = op_ppn_q[2*g];
-      assign st_piece_lo[2*g*12+:12] = op_start_q[g];
-      assign st_piece_hi[2*g*12+:12] = op_two_q[g] ? 12'hfff : op_end_q[g];
-      assign st_piece_valid[2*g+1] = op_valid_q[g] && op_two_q[g] &&
+      assign st_piece_valid[2*g] = op_valid_q[g] && (op_elem_q[g] ? op_range_q[g] :
+          op_slot_q[2*g] == LSU_SLOT_OK);
+      assign st_piece_lo[2*g*LSU_PA_W+:LSU_PA_W] = op_elem_q[g] ? op_min_q[g] :
+          {op_ppn_q[2*g], op_start_q[g]};
+      assign st_piece_hi[2*g*LSU_PA_W+:LSU_PA_W] = op_elem_q[g] ? op_max_q[g] :
+          {op_ppn_q[2*g], op_two_q[g] ? 12'hfff : op_end_q[g]};
+      assign st_piece_valid[2*g+1] = op_valid_q[g] && !op_elem_q[g] && op_two_q[g] &&
           op_slot_q[2*g+1] == LSU_SLOT_OK && op_slot_q[2*g] != LSU_SLOT_STOP;
-      assign st_piece_ppn[(2*g+1)*44+:44] = op_ppn_q[2*g+1];
-      assign st_piece_lo[(2*g+1)*12+:12] = 12'd0;
-      assign st_piece_hi[(2*g+1)*12+:12] = op_end_q[g];
+      assign st_piece_lo[(2*g+1)*LSU_PA_W+:LSU_PA_W] = {op_ppn_q[2*g+1], 12'd0};
+      assign st_piece_hi[(2*g+1)*LSU_PA_W+:LSU_PA_W] = {op_ppn_q[2*g+1], op_end_q[g]};
     end
   endgenerate
 
-  assign st_dist_valid = st_slot_valid && st_slot_state == LSU_SLOT_OK;
-  assign st_dist_ppn = st_slot_ppn;
-  assign st_dist_lo = st_slot_page ? 12'd0 : op_start_q[st_slot_entry];
-  assign st_dist_hi = (!st_slot_page && op_two_q[st_slot_entry]) ? 12'hfff : op_end_q[st_slot_entry];
+  // New store bytes for the kept beat check: a page slot, or an element as it is taken
+  assign st_dist_valid = (st_slot_valid && st_slot_state == LSU_SLOT_OK) || aw_ewrite;
+  assign st_dist_lo = aw_ewrite ? aw_epa : {st_slot_ppn, st_slot_page ? 12'd0 :
+      op_start_q[st_slot_entry]};
+  assign st_dist_hi = aw_ewrite ? aw_epa_last : {st_slot_ppn,
+      (!st_slot_page && op_two_q[st_slot_entry]) ? 12'hfff : op_end_q[st_slot_entry]};
 
   assign st_live = op_valid_q;
   assign st_launch_ready = !op_valid_q[op_tail_q];
@@ -355,12 +444,18 @@ module bv_lsu_st #(
       aw_ptr_q        <= 3'd0;
       aw_off_q        <= 10'd0;
       w_count_q       <= 3'd0;
+      w_jv_q          <= 1'b0;
+      w_j_q           <= 5'd0;
+      w_cnt_q         <= 4'd0;
+      rd_f_q          <= 3'd0;
+      op_elem_q       <= 8'd0;
+      op_range_q      <= 8'd0;
       st_retire       <= 8'd0;
       for (e = 0; e < 8; e = e + 1) begin
         op_older_q[e]    <= 8'd0;
         op_pushed_q[e]   <= 3'd0;
         op_closed_q[e]   <= 3'd0;
-        op_pend_q[e]     <= 3'd0;
+        op_pend_q[e]     <= 5'd0;
         op_slot_q[2*e]   <= LSU_SLOT_PEND;
         op_slot_q[2*e+1] <= LSU_SLOT_PEND;
       end
@@ -375,7 +470,9 @@ module bv_lsu_st #(
         op_older_q[op_tail_q]        <= ld_live & ~ld_recv;
         op_pushed_q[op_tail_q]       <= 3'd0;
         op_closed_q[op_tail_q]       <= 3'd0;
-        op_pend_q[op_tail_q]         <= 3'd0;
+        op_pend_q[op_tail_q]         <= 5'd0;
+        op_elem_q[op_tail_q]         <= st_launch_elem;
+        op_range_q[op_tail_q]        <= 1'b0;
         op_slot_q[{op_tail_q, 1'b0}] <= LSU_SLOT_PEND;
         op_slot_q[{op_tail_q, 1'b1}] <= LSU_SLOT_PEND;
         op_tail_q                    <= op_tail_q + 3'd1;
@@ -396,7 +493,8 @@ module bv_lsu_st #(
         rdb_tag_q   <= op_tag_q[rd_e];
         rdb_slice_q <= rd_slice;
         rd_active_q <= !rd_final;
-        rd_j_q      <= rd_j + 4'd1;
+        rd_f_q      <= rd_field_last ? 3'd0 : rd_f + 3'd1;
+        rd_j_q      <= rd_field_last ? rd_j + 4'd1 : rd_j;
         if (rd_final) begin
           op_data_done_q[rd_e] <= 1'b1;
           rd_ptr_q             <= rd_ptr_q + 3'd1;
@@ -422,8 +520,17 @@ module bv_lsu_st #(
       end
 
       // address generator
-      if (aw_step) begin
+      if (aw_push) begin
         op_pushed_q[aw_e] <= op_pushed_q[aw_e] + 3'd1;
+      end
+      if (aw_ewrite) begin
+        op_range_q[aw_e] <= 1'b1;
+      end
+      if (aw_eend) begin
+        op_gen_q[aw_e] <= 1'b1;
+        aw_ptr_q       <= aw_ptr_q + 3'd1;
+      end
+      if (aw_step) begin
         if (aw_final) begin
           op_gen_q[aw_e] <= 1'b1;
           aw_ptr_q       <= aw_ptr_q + 3'd1;
@@ -437,14 +544,25 @@ module bv_lsu_st #(
       if (w_beat_done) begin
         w_count_q <= w_last ? 3'd0 : w_count_q + 3'd1;
       end
-      if (w_beat_done && w_last) begin
+      if (w_burst_done) begin
         op_closed_q[w_entry] <= op_closed_q[w_entry] + 3'd1;
+      end
+      if (w_eload) begin
+        w_jv_q  <= 1'b1;
+        w_j_q   <= w_cur_j;
+        w_cnt_q <= w_cur_cnt + 4'd1;
+      end else if (w_eadv) begin
+        w_jv_q  <= 1'b1;
+        w_j_q   <= w_cur_j + 5'd1;
+        w_cnt_q <= 4'd0;
+      end else if (w_eclose) begin
+        w_jv_q <= 1'b0;
       end
 
       // pending responses
       for (e = 0; e < 8; e = e + 1) begin
-        op_pend_q[e] <= op_pend_q[e] + {2'd0, aw_write && aw_e == e[2:0]} -
-            {2'd0, st_b_valid && resp_valid && resp_entry == e[2:0]};
+        op_pend_q[e] <= op_pend_q[e] + {4'd0, (aw_write || aw_ewrite) && aw_e == e[2:0]} -
+            {4'd0, st_b_valid && resp_valid && resp_entry == e[2:0]};
       end
 
       // retire
@@ -467,13 +585,23 @@ module bv_lsu_st #(
       op_start_q[op_tail_q] <= launch_start;
       op_end_q[op_tail_q]   <= launch_last[11:0];
       op_two_q[op_tail_q]   <= launch_last[12];
-      op_rot_q[op_tail_q]   <= launch_base[4:0];
+      op_rot_q[op_tail_q]   <= st_launch_elem ? 5'd0 : launch_base[4:0];
+      op_nf_q[op_tail_q]    <= launch_seg ? launch_nf : 3'd0;
+      op_flog_q[op_tail_q]  <= launch_flog;
+    end
+    if (aw_ewrite) begin
+      op_min_q[aw_e] <= (!op_range_q[aw_e] || aw_epa < op_min_q[aw_e]) ? aw_epa : op_min_q[aw_e];
+      op_max_q[aw_e] <= (!op_range_q[aw_e] || aw_epa_last > op_max_q[aw_e]) ? aw_epa_last :
+          op_max_q[aw_e];
     end
     if (st_slot_valid) begin
       op_ppn_q[{st_slot_entry, st_slot_page}] <= st_slot_ppn;
     end
     if (asm_fire) begin
       asm_prev_q <= asm_cur_data;
+    end
+    if (w_eload) begin
+      w_buf_q[w_cur_cnt[2:0]] <= beat_head[255:0];
     end
   end
 
@@ -483,18 +611,39 @@ module bv_lsu_st #(
   assign st_cmp_valid  = cmp_valid_q;
   assign st_cmp_tag    = cmp_tag_q;
 
-  // Source slices
+  // Source slices, each with the flag of the op's last read. Data returns in
+  // request order, so the flags wait in a queue of their own.
+  wire data_last_in;
+  // verilator lint_off UNUSEDSIGNAL
+  wire last_valid;
+  wire [2:0] last_count;
+  // verilator lint_on UNUSEDSIGNAL
+
   bv_lsu_fifo #(
       .DEPTH(4),
-      .WIDTH(288)
+      .WIDTH(1)
+  ) u_rd_last (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (rd_fire),
+      .push_data (rd_final),
+      .pop       (st_rd_data_valid),
+      .head_valid(last_valid),
+      .head_data (data_last_in),
+      .count     (last_count)
+  );
+
+  bv_lsu_fifo #(
+      .DEPTH(4),
+      .WIDTH(289)
   ) u_data (
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (st_rd_data_valid),
-      .push_data ({st_rd_mask, st_rd_data}),
+      .push_data ({data_last_in, st_rd_mask, st_rd_data}),
       .pop       (asm_fire && !asm_tail),
       .head_valid(data_valid),
-      .head_data (data_head),
+      .head_data ({data_last, data_head}),
       .count     (data_count)
   );
 
@@ -503,27 +652,38 @@ module bv_lsu_st #(
       .DEPTH(2),
       .WIDTH(288)
   ) u_beat (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (asm_fire && asm_emit),
-      .push_data ({asm_strb_wide[31:0], asm_beat_wide[255:0]}),
-      .pop       (w_beat_done),
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(asm_fire && asm_emit),
+      .push_data (asm_elem ? {32'd0, data_head[255:0]} : {asm_strb_wide[31:0], asm_beat_wide[255:0]}),
+      .pop(w_beat_done || w_eload),
       .head_valid(beat_valid),
-      .head_data (beat_head),
-      .count     (beat_count[1:0])
+      .head_data(beat_head),
+      .count(beat_count[1:0])
   );
   assign beat_count[2] = 1'b0;
 
   // Bursts in address order, dropped ones included
+  wire [LSU_BU_W-1:0] burst_push_data = {
+    st_elem_data[LSU_PQ_FIELD_LSB+:3],
+    st_elem_data[LSU_PQ_ELEM_LSB+:LSU_ELEM_W],
+    aw_epa[4:0],
+    aw_eend,
+    aw_elem,
+    aw_elem ? 3'd0 : aw_beats_m1[2:0],
+    aw_drop,
+    aw_e
+  };
+
   bv_lsu_fifo #(
       .DEPTH(4),
-      .WIDTH(7)
+      .WIDTH(LSU_BU_W)
   ) u_burst (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (aw_step),
-      .push_data ({aw_beats_m1[2:0], aw_drop, aw_e}),
-      .pop       (w_beat_done && w_last),
+      .push      (aw_push),
+      .push_data (burst_push_data),
+      .pop       (w_burst_done),
       .head_valid(burst_valid),
       .head_data (burst_head),
       .count     (burst_count[2:0])
@@ -537,7 +697,7 @@ module bv_lsu_st #(
   ) u_resp (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (aw_write),
+      .push      (aw_write || aw_ewrite),
       .push_data ({aw_e, st_aw_addr}),
       .pop       (st_b_valid && resp_valid),
       .head_valid(resp_valid),
