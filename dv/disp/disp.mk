@@ -11,10 +11,10 @@ disp_has_FDIV := 1
 disp_has_DOT := 1
 disp_has_PERM := 0
 disp_has_LSU := 1
-disp_has_LSU_STRIDE := 0
-disp_has_LSU_INDEX := 0
-disp_has_LSU_SEGMENT := 0
-disp_has_LSU_FF := 0
+disp_has_LSU_STRIDE := 1
+disp_has_LSU_INDEX := 1
+disp_has_LSU_SEGMENT := 1
+disp_has_LSU_FF := 1
 DISP_UNITS := $(strip $(foreach unit,IALU IMUL FMA FDIV DOT PERM LSU LSU_STRIDE LSU_INDEX LSU_SEGMENT LSU_FF,\
   $(if $(filter 1,$(disp_has_$(unit))),+define+BV_TB_HAS_$(unit))))
 

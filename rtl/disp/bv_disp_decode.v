@@ -79,10 +79,10 @@ module bv_disp_decode (
   localparam integer BV_DISP_HAS_DOT = BV_DISP_ALL | 1;
   localparam integer BV_DISP_HAS_PERM = BV_DISP_ALL | 0;
   localparam integer BV_DISP_HAS_LSU = BV_DISP_ALL | 1;
-  localparam integer BV_DISP_HAS_LSU_STRIDE = BV_DISP_ALL | 0;
-  localparam integer BV_DISP_HAS_LSU_INDEX = BV_DISP_ALL | 0;
-  localparam integer BV_DISP_HAS_LSU_SEGMENT = BV_DISP_ALL | 0;
-  localparam integer BV_DISP_HAS_LSU_FF = BV_DISP_ALL | 0;
+  localparam integer BV_DISP_HAS_LSU_STRIDE = BV_DISP_ALL | 1;
+  localparam integer BV_DISP_HAS_LSU_INDEX = BV_DISP_ALL | 1;
+  localparam integer BV_DISP_HAS_LSU_SEGMENT = BV_DISP_ALL | 1;
+  localparam integer BV_DISP_HAS_LSU_FF = BV_DISP_ALL | 1;
 
   // Major opcodes and OP-V operand forms
   localparam [6:0] OPC_LOAD_FP = 7'h07;
