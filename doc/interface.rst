@@ -460,14 +460,17 @@ discarded, a write has their strobes low).
    * - Form
      - Reads
      - Writes
-   * - Unit-stride, unit-stride segment, whole-register, mask, fault-only-first
+   * - Unit-stride, whole-register, mask, fault-only-first (``vle<eew>ff.v``)
      - The needed beats of each aligned 128-byte block the access covers, one read
        per block
      - Bursts of the needed beats of each aligned 256-byte block, strobes on the
        active bytes
-   * - Strided, indexed, and their segment forms
-     - One single-beat read per active field, of the beat that holds it
-     - One single-beat write per active field, strobes on that field's bytes only
+   * - Strided, indexed, and every segment form (unit-stride, strided, indexed and
+       ``vlseg<nf>e<eew>ff.v``)
+     - One single-beat read per field of each active segment, of the beat that holds
+       it, in element and field order
+     - One single-beat write per field of each active segment, strobes on that
+       field's bytes only
 
 The reads of one load instruction are issued in any order with respect to each other,
 except for ``vloxei`` and ``vloxseg``, whose element reads are issued in element order,

@@ -224,8 +224,7 @@ exceptions as listed above. Integer loads, stores and arithmetic at SEW 16 and 6
 not affected.
 
 The decoder also keeps one flag per executing unit. The current build has every unit
-except bv_perm, and bv_lsu executes unit-stride, whole-register and mask accesses only,
-so these classes are answered as illegal instructions:
+except bv_perm, so these classes are answered as illegal instructions:
 
 .. list-table::
    :header-rows: 1
@@ -235,9 +234,7 @@ so these classes are answered as illegal instructions:
    * - Slides, gathers, ``vcompress``, reductions, mask logic, ``vcpop``, ``vfirst``,
        ``vmsbf``/``vmsif``/``vmsof``, ``viota``, ``vid``, scalar moves
      - bv_perm not present
-   * - Strided, indexed, segment and fault-only-first accesses
-     - not yet executed by bv_lsu
 
 Everything else in the supported set is executed: the vsetvl family, unit-stride,
-whole-register and mask loads and stores, and the instructions of bv_ialu, bv_imul,
-bv_fma, bv_fdiv and bv_dot.
+strided, indexed, segment, fault-only-first, whole-register and mask loads and stores,
+and the instructions of bv_ialu, bv_imul, bv_fma, bv_fdiv and bv_dot.

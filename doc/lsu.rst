@@ -11,13 +11,13 @@ pipes order their AXI requests against each other by physical byte ranges.
 
 The ports and their protocols are specified in the interface specification. This
 version executes unit-stride accesses at every EEW, masked and unmasked,
-fault-only-first loads, whole-register loads and stores, and ``vlm.v``/``vsm.v``.
-Strided, indexed and segment accesses are not built yet, and ``bv_disp`` answers them
-as illegal instructions. The sections on element forms below give the design they
-follow. We call unit-stride, whole-register
+fault-only-first loads, whole-register loads and stores, ``vlm.v``/``vsm.v``,
+strided and indexed (ordered and unordered) loads and stores, and segment loads and
+stores of every form with NFIELDS 2 to 8, including fault-only-first segment loads. We call unit-stride, whole-register
 and mask accesses block forms: each covers at most 512 contiguous bytes, so it spans
-at most two pages. Strided and indexed accesses are element forms, which are walked
-one element at a time.
+at most two pages. Strided, indexed and segment accesses are element forms, which are
+walked one element (one field of a segment) at a time. A unit-stride segment access is
+walked as a strided one with a stride of NFIELDS x EEW/8.
 
 .. code-block:: text
 
@@ -72,9 +72,14 @@ Element walk
 ~~~~~~~~~~~~
 
 For an element form the probe walks the active elements from ``vstart`` in element
-order. It keeps the address of the current element and adds the stride for the next
-one, so no multiplier is needed beyond the start address (base + ``vstart`` x stride,
-formed by shift and add over the nine bits of ``vstart`` before the walk). Every
+order. For a strided access it keeps the address of the current element and adds the
+stride for the next one, so no multiplier is needed beyond the start address (base +
+``vstart`` x stride, formed by shift and add over the nine bits of ``vstart`` before
+the walk). For an indexed access it reads the index group one slice at a time on its
+register-file port, under the same ``seq_rd_ok`` permission as any other read (the
+index group is in the instruction's read set), and adds the zero-extended index of
+the next element to the base while the current one is pushed. Masked element forms
+read v0 in 32-element chunks on the same port. Every
 active element is checked for natural alignment, and its page is compared with the
 page of the last translation. On the same page the element goes into the page queue
 in the same cycle, otherwise the new page is looked up in the micro-TLB (and on a
@@ -93,7 +98,16 @@ active element, carrying the element's physical address and index:
    * - STOP
      - The element *k* faults. Nothing from *k* on is accessed.
 
-A stride of zero is not special. Every active element gets its own entry and its own
+A segment is probed whole. The probe first checks every field of the segment for
+alignment and translates the one or two pages its fields touch (it keeps two
+translations for this), and only then pushes one entry per field, so a segment whose
+later field faults has no entry in the page queue and none of its fields is read or
+written. The fault reports the segment index and the address of the first faulting
+field. Each entry carries its field number as well as the segment index.
+
+Note that an indexed access can come back to a page it left. The page is then looked
+up in the micro-TLB again, and if its entry was replaced in the meantime it is
+translated again. A stride of zero is not special. Every active element gets its own entry and its own
 AXI transaction, and a zero-stride store writes its elements in element order, so the
 last active one stays in memory. The probe runs at most 16 elements ahead of
 execution, because the page queue holds 16 entries, and the answer leaves with the
@@ -166,7 +180,8 @@ read per slice, ahead of the data.
 A load counts as received once all its reads have returned. Loads become received in
 program order, which matters for the kept beat below.
 
-A strided load issues one single-beat read per active element, one element a cycle
+An element load (strided or indexed) issues one single-beat read per active element,
+one element a cycle
 while reorder buffer entries are free, so up to 32 element reads are in flight. Its
 drain descriptor is pushed when the address generator reaches it, and an element
 queue beside the reorder buffer records, for each read, the element index and the
@@ -174,7 +189,17 @@ element's byte offset in its beat. The drain takes one element a cycle from the 
 in allocation order, moves its bytes to the element's place in the destination slice
 and writes the slice when the next element belongs to a later slice or the
 instruction ends. An element whose read failed with SLVERR or DECERR keeps its old
-bytes. A strided load drops the kept beat candidate.
+bytes. An element load drops the kept beat candidate.
+
+A segment load writes each field element into register group vd + *f* x EMUL (EMUL
+rounded up to 1) as it arrives, so a destination slice is written once per element
+that it holds. Its slices therefore count as written only when the load completes,
+like the other units whose results do not come out in slice order.
+
+An ordered indexed load (``vloxei``) issues each element's read only when every
+earlier read of the instruction has returned, so memory sees its reads in element
+order even though it answers reads with different IDs out of order. This costs one
+memory latency per element. The unordered form has up to 32 reads in flight.
 
 Kept beat
 ~~~~~~~~~
@@ -213,11 +238,13 @@ A store completes towards ``bv_seq`` once all its source slices are read. Its en
 stays until every write response is back, and only then do younger loads stop
 comparing against it.
 
-A strided store reads its source slices as a unit-stride store does, without
-rotation. Its address generator issues one single-beat write per active element, in
+An element store (strided or indexed) reads its source slices as a unit-stride
+store does, without rotation. The index group has been read by the probe already. Its address generator issues one single-beat write per active element, in
 element order, and the W stage moves the element's bytes from its slice to its
-offset in the beat, with strobes on those bytes only. Source slices that hold no
-active element are dropped.
+offset in the beat, with strobes on those bytes only. A segment store reads slice *j*
+of every field before slice *j* + 1, and the W stage holds the slices *j* of all
+fields in a segment buffer of eight slices while it writes the segments of that slice
+in element and field order. Source slices that hold no active element are dropped.
 
 Bus errors
 ----------
@@ -277,7 +304,15 @@ every channel. Writes become visible in memory with their response, so reads rac
 with them. A reference model applies every instruction in program order when it is
 answered. It checks the answer (fault element, cause, tval, trim), every register
 write and every translation request, and at the end the register file and memory.
-The bound checkers ``bv_lsu_chk`` and ``bv_lsu_lrb_chk`` run in every test.
+Indexed accesses use four index groups (v24 to v31, one per index EEW) that the
+test fills before it starts and that no load of the test writes. Within one probe the
+translation model answers a page it was asked for again with the same fault status,
+so the model can attribute every element to one answer. The bound checkers
+``bv_lsu_chk``, ``bv_lsu_lrb_chk``, ``bv_lsu_probe_chk`` (page queue entries of each
+form in element and field order, each element op ended by one SKIP or STOP entry, at
+most two entries for a block form), ``bv_lsu_ld_chk`` and ``bv_lsu_st_chk`` (no read
+or write request without a translated page queue entry or page slot, so nothing at or
+past a fault marker reaches AXI) run in every test.
 
 .. list-table::
    :header-rows: 1
@@ -314,6 +349,31 @@ The bound checkers ``bv_lsu_chk`` and ``bv_lsu_lrb_chk`` run in every test.
      - unit and bus resets together with traffic in flight
    * - axi_reset_idle
      - bus-side reset alone while the unit is idle, then traffic
+   * - strided_basic
+     - strided loads and stores at every EEW with positive, negative, zero and
+       page-sized strides, masked, with ``vstart`` > 0 and a misaligned element
+   * - strided_random_34, strided_random_35
+     - 200 strided and unit-stride accesses with masks, faults and restarts,
+       fault-only-first, a SLVERR page and fences
+   * - strided_pages
+     - DR-6: two ``vlse8`` over 512 pages with translations that change after each
+       answer; R-3: strided loads and stores against older stores and younger loads on
+       the same bytes while the page queue is full
+   * - indexed_basic
+     - every index EEW against every data EEW, ordered and unordered, masked and
+       unmasked, repeated indices, ``vstart`` > 0
+   * - indexed_random_44, indexed_random_45
+     - 200 indexed, strided and unit-stride accesses with faults, restarts, a SLVERR
+       page and fences
+   * - indexed_order
+     - R-5: ``vloxei`` under out-of-order read data; every read must be issued with no
+       read outstanding, and in element order
+   * - segment_basic
+     - unit-stride, strided and indexed segment loads and stores for NFIELDS 2 to 8,
+       fields of one and of four registers
+   * - segment_random_52, segment_random_53
+     - 160 segment and other accesses with faults across pages (segments probed
+       whole), fault-only-first segment loads, a SLVERR page and fences
    * - copy_rate
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
@@ -335,8 +395,11 @@ Known issues
 
 * The copy rate at the unit is 27.6 to 28.5 B a cycle depending on the seed, so it
   misses the target of 28 on three of four seeds.
-* Strided, indexed and segment accesses are not built. Ordered indexed loads must read in
-  element order (each element's read after the previous element's data has
-  returned), and ordered indexed stores must write in element order.
+* Unit-stride segment accesses are walked as element forms, one beat read per field,
+  and not as block reads deinterleaved by the drain one slice a cycle. They reach at
+  most one field a cycle.
+* A segment load writes its destination slices once per element, so a younger
+  instruction that reads them waits for the load's completion.
+* An ordered indexed load runs at one element per memory latency.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not
   measured.

@@ -124,7 +124,9 @@ module bv_tb_core
   // Final-state results
   int unsigned final_mismatches;
 
+  // The excused bytes start empty; a random initial value would excuse real writes
   initial begin
+    foreach (excused_vreg[r]) excused_vreg[r] = '0;
     model = new();
     disp_req_valid = 1'b0;
     disp_rsp_ready = 1'b0;

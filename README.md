@@ -40,10 +40,11 @@ for one clock near 400 MHz on ASAP7.
 - bv_imul: pipelined multiply, multiply-add and vsmul at one slice a cycle, and an
   iterative divide and remainder.
 - bv_fdiv: divide and square root in FP16, FP32 and FP64.
-- bv_lsu: unit-stride loads and stores at every EEW (masked and unmasked),
-  whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight reordered
-  into element order, 16 outstanding writes, load/store ordering, a fence handshake with
-  micro-TLB flush, and bus-error reporting.
+- bv_lsu: unit-stride, strided, indexed (ordered and unordered) and segment loads and
+  stores at every EEW (masked and unmasked), fault-only-first loads including segment
+  ones, whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight
+  reordered into element order, 16 outstanding writes, load/store ordering by physical
+  byte ranges, a fence handshake with micro-TLB flush, and bus-error reporting.
 - Build options that remove FP64, FP16/BF16 and the dot-product extension.
 
 The interface is specified in `doc/interface.rst`, the design in
@@ -116,9 +117,10 @@ reads.
   their own testbench (`make test-perm`); FP reductions, slides, vrgather,
   vrgatherei16 and vcompress are not built. Its reduction tree, 256-bit population
   count and prefix OR each sit in one cycle and are not yet timed.
-- Strided, indexed, segment and fault-only-first accesses are not executed by bv_lsu yet
-  and are answered illegal; `top/dr6` fails on vlse8. The ordered-indexed-load rule and
-  its test wait for indexed accesses.
+- Unit-stride segment accesses are executed as element forms (one single-beat read or
+  write per field), not as block reads deinterleaved one slice a cycle, and an ordered
+  indexed load (`vloxei`) runs at one element per memory latency. Their rates are not
+  measured at the top level yet.
 - Five random ISS programs fail one or two register-file write checks each
   (`top/rand_int_2`, `top/rand_int_3`, `top/rand_fp_1`, `top/rand_fp_3`,
   `top/rand_mix_1`) while their final state matches the ISS. For the integer cases the
