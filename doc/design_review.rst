@@ -63,7 +63,7 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - high
      - Every translation passes from the probe to the pipes in a 16-entry page queue.
        Execution never translates, and the probe runs at most the queue depth ahead.
-     - ``lsu/page_queue_full`` and ``lsu/tlb_change`` pass; ``top/dr6`` fails because strided accesses are not built yet
+     - ``lsu/page_queue_full``, ``lsu/tlb_change``, ``lsu/strided_pages`` and ``top/dr6`` pass
    * - DR-7
      - vle8ff trimmed vl from 512 to 100, but the following vmseq and vfirst had already
        been decoded with vl 512. A vsetvli queued behind a faulting vle32 survived the
@@ -115,7 +115,8 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - high
      - Each AXI request's translated address is compared, when issued, with the ranges
        of older ops, which are complete because decode waits for each answer.
-     - ``lsu/page_queue_full`` passes; the strided case waits for strided accesses
+     - ``lsu/page_queue_full`` and ``lsu/strided_pages`` (strided loads and stores against
+       older stores and younger loads while the page queue is full) pass
    * - R-4
      - A unit reset with a read outstanding on ARID 0 and a write burst half sent. The
        shared L2 is not reset, so the old read data went to the first new load and the
@@ -130,7 +131,7 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
        read as 1 paired with data read as 0, which RVV forbids for ordered loads.
      - medium
      - vloxei issues each element's read after the previous element's data has returned.
-     - Not built yet: the rule is in the interface specification and the indexed-load test is planned with indexed accesses
+     - ``lsu/indexed_order`` passes (it fails when the rule is removed); the top-level flag-and-data test is not written yet
    * - R-6
      - The fence covered instructions "accepted before it", and a store still waiting in
        the dispatch queue behind a long vluxei had no response yet, so a scalar load

@@ -374,12 +374,15 @@ past a fault marker reaches AXI) run in every test.
    * - segment_random_52, segment_random_53
      - 160 segment and other accesses with faults across pages (segments probed
        whole), fault-only-first segment loads, a SLVERR page and fences
+   * - strided_rate, gather_rate
+     - 16 ``vlse32`` at LMUL 8 with a 64-byte stride, and 16 ``vluxei32`` gathers of 32
+       elements, under the memory conditions of the copy test (reported figures)
    * - copy_rate
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
 
-``make test-lsu`` runs the 18 tests with four seeds (0, 6, 8 and 10), 72 runs in all,
-and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
+``make test-lsu`` runs the 31 tests with four seeds (0, 6, 8 and 10), 124 runs in
+all, and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.
 
@@ -389,6 +392,13 @@ first read beat to the last write beat, as the requirements do. It gives 27.6 to
 ceiling of 28.8 that 10% read-channel stalls leave. The load reorder buffer is full
 in about half of the cycles: an unaligned 512-byte load needs five reads of 3.2
 beats on average, and entries wait for older ones under random latency.
+
+The element forms are measured by ``make test-lsu`` from the first read request to
+the last register write. A ``vlse32`` at LMUL 8 with a 64-byte stride reaches 0.49
+elements a cycle: every element needs its own read and reorder buffer entry, so 32
+reads in flight over about 60 cycles of latency set the rate. The ``vluxei32`` gather
+of 32 elements reaches 0.23 to 0.25 elements a cycle, because each instruction also
+waits for its index slices and its probe before the first read.
 
 Known issues
 ------------

@@ -934,13 +934,13 @@ module tb_lsu;
   endfunction
 
   // Index groups: offsets below span, mostly aligned to 8 bytes, some repeated
-  task automatic set_indices(longint unsigned span);
+  task automatic set_indices(longint unsigned span, bit aligned = 0);
     for (int w = 0; w < 4; w++) begin
       int ib = 1 << w;
       for (int i = 0; i < 128 >> w; i++) begin
         longint unsigned v = $urandom_range(99) < 10 ? 8 * (i % 4) : $urandom_range(span - 8);
         if (w == 0) v = $urandom_range(255);
-        if ($urandom_range(99) < 90) v = v & ~64'd7;
+        if (aligned || $urandom_range(99) < 90) v = v & ~64'd7;
         for (int b = 0; b < ib; b++) begin
           int g = i * ib + b;
           int sl = 2 * (24 + 2 * w) + g / 32;

@@ -570,6 +570,44 @@ task automatic t_segment_random(int seed);
   end_test();
 endtask
 
+// Element rate of a vlse32 at LMUL 8 with a 64-byte stride and of a vluxei32 gather,
+// under the memory conditions of the copy test; reported figures, not targets
+task automatic t_element_rate(bit gather);
+  longint unsigned first_ar = 0, last_write = 0;
+  int elements = 0;
+  begin_test(gather ? "gather_rate" : "strided_rate", 61);
+  mem.lat_min = 40;
+  mem.lat_max = 60;
+  mem.r_stall_pct = 10;
+  mem.ready_pct = 100;
+  mem.switch_pct = 0;
+  mem.due_order = 1;
+  grant_pct = 100;
+  xlt_ready_pct = 100;
+  launch_pct = 100;
+  set_indices(4 * 4096, 1);
+  for (int i = 0; i < 16; i++) begin
+    if (gather) prog.push_back(iop(0, 2, 8 * (i % 2) + 8, REGION_A, 28, 2, 32));
+    else prog.push_back(sop(0, 2, 8 * (i % 2) + 8, REGION_A + 4 * i, 64, 128));
+    elements += gather ? 32 : 128;
+  end
+  fork
+    run_prog(200000);
+    while (prog_idx < prog.size() || ops_completed != ops_issued) begin
+      @(posedge clk);
+      if (axi_arvalid && axi_arready && first_ar == 0) first_ar = $time;
+      if (lsu_wr_valid && vrf_wr_grant) last_write = $time;
+    end
+  join
+  if (gather)
+    $display("figure: lsu vluxei32 gather (e32, 40 to 60 cycles latency, 10%% R stalls) %0.2f elements/cycle",
+             real'(elements) / (real'(last_write - first_ar) / 10.0 + 1.0));
+  else
+    $display("figure: lsu vlse32 LMUL 8 stride 64 (40 to 60 cycles latency, 10%% R stalls) %0.2f elements/cycle",
+             real'(elements) / (real'(last_write - first_ar) / 10.0 + 1.0));
+  end_test();
+endtask
+
 task automatic run_tests();
   string only = "";
   void'($value$plusargs("test=%s", only));
@@ -601,5 +639,7 @@ task automatic run_tests();
   if (only == "" || only == "t_segment_basic") t_segment_basic();
   if (only == "" || only == "t_segment_random") t_segment_random(52);
   if (only == "" || only == "t_segment_random") t_segment_random(53);
+  if (only == "" || only == "t_element_rate") t_element_rate(0);
+  if (only == "" || only == "t_element_rate") t_element_rate(1);
   if (only == "" || only == "t_copy_rate") t_copy_rate();
 endtask

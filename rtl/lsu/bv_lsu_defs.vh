@@ -20,6 +20,10 @@ localparam [1:0] LSU_SLOT_STOP = 2'd3;
 localparam integer LSU_DESC_W = 42;
 // load mask descriptor
 localparam integer LSU_MDESC_W = 14;
+localparam integer LSU_MDESC_JLAST_LSB = 0;
+localparam integer LSU_MDESC_J0_LSB = 4;
+localparam integer LSU_MDESC_EEW_LSB = 8;
+localparam integer LSU_MDESC_TAG_LSB = 10;
 
 // page queue entry
 localparam integer LSU_PQ_LAST_BIT = 0;

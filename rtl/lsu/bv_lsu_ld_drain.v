@@ -104,10 +104,10 @@ module bv_lsu_ld_drain (
   wire [2:0] mask_count;
 
   // mask requester fields
-  wire [3:0] m_tag = mdesc_data[13:10];
-  wire [1:0] m_eew = mdesc_data[9:8];
-  wire [3:0] m_j0 = mdesc_data[7:4];
-  wire [3:0] m_jlast = mdesc_data[3:0];
+  wire [3:0] m_tag = mdesc_data[LSU_MDESC_TAG_LSB+:4];
+  wire [1:0] m_eew = mdesc_data[LSU_MDESC_EEW_LSB+:2];
+  wire [3:0] m_j0 = mdesc_data[LSU_MDESC_J0_LSB+:4];
+  wire [3:0] m_jlast = mdesc_data[LSU_MDESC_JLAST_LSB+:4];
   wire [3:0] m_cur_j = m_active_q ? m_j_q : m_j0;
   wire [8:0] m_idx = {m_cur_j, 5'd0} >> m_eew;
   wire m_credit = ({1'b0, mask_count} + {1'b0, m_inflight_q}) < 4'd4;

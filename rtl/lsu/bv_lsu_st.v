@@ -375,13 +375,13 @@ module bv_lsu_st #(
   assign st_w_strb  = w_elem ? w_estrb : beat_head[287:256];
 
   // Write responses
-  wire        resp_valid;
-  wire [58:0] resp_head;
-  wire [ 2:0] resp_entry = resp_head[58:56];
+  wire                resp_valid;
+  wire [LSU_PA_W+2:0] resp_head;
+  wire [         2:0] resp_entry = resp_head[LSU_PA_W+:3];
 
   assign st_err_valid = st_b_valid && resp_valid && st_b_resp[1];
   assign st_err_resp  = st_b_resp;
-  assign st_err_addr  = resp_head[55:0];
+  assign st_err_addr  = resp_head[LSU_PA_W-1:0];
 
   // Retire in order
   wire [2:0] ret_e = op_head_q;
@@ -693,7 +693,7 @@ module bv_lsu_st #(
   // Writes awaiting their response
   bv_lsu_fifo #(
       .DEPTH(16),
-      .WIDTH(59)
+      .WIDTH(LSU_PA_W + 3)
   ) u_resp (
       .clk       (clk),
       .rst_n     (rst_n),
