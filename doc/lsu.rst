@@ -385,6 +385,9 @@ past a fault marker reaches AXI) run in every test.
 all, and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.
+``indexed_order`` fails when the ordered-load rule is removed, and the three segment
+tests fail when the drain's field register offset or the segment buffer's field
+select in the W stage is changed (each fault applied to a copy by hand).
 
 The copy test returns due reads in the order they became due and measures from the
 first read beat to the last write beat, as the requirements do. It gives 27.6 to
