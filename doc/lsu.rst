@@ -387,7 +387,7 @@ drain of a load that takes the kept beat. The kept-beat test fails when the kept
 rule is removed, and five tests fail when the store-after-load check is removed.
 ``indexed_order`` fails when the ordered-load rule is removed, and the three segment
 tests fail when the drain's field register offset or the segment buffer's field
-select in the W stage is changed (each fault applied to a copy by hand).
+select in the W stage is changed (each fault planted by hand, run, and reverted).
 
 The copy test returns due reads in the order they became due and measures from the
 first read beat to the last write beat, as the requirements do. It gives 27.6 to
