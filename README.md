@@ -40,10 +40,11 @@ for one clock near 400 MHz on ASAP7.
 - bv_imul: pipelined multiply, multiply-add and vsmul at one slice a cycle, and an
   iterative divide and remainder.
 - bv_fdiv: divide and square root in FP16, FP32 and FP64.
-- bv_lsu: unit-stride loads and stores at every EEW (masked and unmasked),
-  whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight reordered
-  into element order, 16 outstanding writes, load/store ordering, a fence handshake with
-  micro-TLB flush, and bus-error reporting.
+- bv_lsu: unit-stride, strided, indexed (ordered and unordered) and segment loads and
+  stores at every EEW (masked and unmasked), fault-only-first loads including segment
+  ones, whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight
+  reordered into element order, 16 outstanding writes, load/store ordering by physical
+  byte ranges, a fence handshake with micro-TLB flush, and bus-error reporting.
 - Build options that remove FP64, FP16/BF16 and the dot-product extension.
 
 The interface is specified in `doc/interface.rst`, the design in
@@ -95,6 +96,8 @@ dispatch traffic.
 | Dependent vfmacc.vv chain at LMUL 8, SEW 32 | at least 7.2 FMAs a cycle | 7.82 | `make test-top` (`perf_vfmacc`) |
 | vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 26.65 read, 26.58 write (missed) | `make test-top` (`perf_copy`) |
 | The same copy, unaligned source | at least 28 B a cycle each way | 25.70 read, 26.52 write (missed) | `make test-top` (`perf_copy_unaligned`) |
+| vlse32 at LMUL 8, 64-byte stride, same memory (LSU testbench) | reported, no target | 0.49 elements a cycle | `make test-lsu` (`strided_rate`) |
+| vluxei32 gather of 32 elements, same memory (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`gather_rate`) |
 | Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.955 | `make test-top` (`vertex_loop`) |
 | vfdot4 accuracy of the reference model on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
 | vfdot4 accuracy of bv_dot's RTL on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product, and bit for bit with the reference model | no violation; 0 of 105,000 groups (5,000 more with special operands) differ from the model | `make test-dot-accuracy` |
@@ -139,9 +142,10 @@ reads.
 - RVV 1.0 reserves `vrgatherei16.vv` whose `vs1` overlaps `vs2` at another element
   width, and QEMU rejects it, but the instruction-set document does not list it as
   illegal, so the reference model accepts it and the random programs avoid it.
-- Strided, indexed, segment and fault-only-first accesses are not executed by bv_lsu yet
-  and are answered illegal; `top/dr6` fails on vlse8. The ordered-indexed-load rule and
-  its test wait for indexed accesses.
+- Unit-stride segment accesses are executed as element forms (one single-beat read or
+  write per field), not as block reads deinterleaved one slice a cycle, and an ordered
+  indexed load (`vloxei`) runs at one element per memory latency. Their rates are not
+  measured at the top level yet.
 - Mutant row 29 (`bv_ialu` clip control set by default) survives `make test-ialu`. The
   lanes read the bit only for narrowing clips, where the decoder sets it, but the
   `dprove` proof of its 22,211-latch miter did not finish in 30 minutes on a loaded
