@@ -367,22 +367,42 @@ def vector_footprint(word, state):
     if opcode not in (OPCODE_LOAD_FP, OPCODE_STORE_FP):
         return None
     mop = field(word, 26, 2)
-    if mop != 0:
-        raise TraceError("only unit-stride, whole-register and mask accesses are traced")
     lumop = field(word, 20, 5)
     nf = field(word, 29, 3) + 1
     eew = {0: 1, 5: 2, 6: 4, 7: 8}[field(word, 12, 3)]
     base = state[f"x{field(word, 15, 5)}"]
-    if lumop == 8:
+    if mop == 0 and lumop == 8:
         return base + state["vstart"] * eew, base + nf * VLENB
-    if lumop == 11:
+    if mop == 0 and lumop == 11:
         length = (state["vl"] + 7) // 8
         return base + state["vstart"], base + length
-    if lumop == 0:
-        if state["vl"] <= state["vstart"]:
-            return None
-        return base + state["vstart"] * eew * nf, base + state["vl"] * eew * nf
-    raise TraceError(f"unsupported vector memory access {word:08x}")
+    if mop == 0 and lumop not in (0, 16):
+        raise TraceError(f"unsupported vector memory access {word:08x}")
+
+    # Every active element of the other forms, fields included
+    sew = 1 << ((state["vtype"] >> 3) & 7)
+    data_bytes = sew if mop in (1, 3) else eew
+    masked = field(word, 25, 1) == 0
+    index_group = [state[f"v{(lumop + n) % 32}"] for n in range(8)] if mop in (1, 3) else []
+    first = last = None
+    for element in range(state["vstart"], state["vl"]):
+        if masked and not (state["v0"] >> element) & 1:
+            continue
+        if mop == 0:
+            start = base + element * nf * data_bytes
+        elif mop == 2:
+            start = base + element * state[f"x{lumop}"]
+        else:
+            bit = element * eew * 8
+            index = (index_group[bit // VLEN] >> (bit % VLEN)) & ((1 << (8 * eew)) - 1)
+            start = base + index
+        for member in range(nf):
+            address = (start + member * data_bytes) & (2**64 - 1)
+            first = address if first is None else min(first, address)
+            last = address + data_bytes if last is None else max(last, address + data_bytes)
+    if first is None:
+        return None
+    return first, last
 
 
 # Stimulus writing
