@@ -852,6 +852,86 @@ module tb_ref_model;
       check("vlseg2e32ff field 1", model.get_vreg(13), {32'h8f8e_8d8c, 32'h8786_8584});
     endfunction
 
+    // Segment faults, index wrap-around and fault-only-first cases of the interface
+    // specification's trap rules
+    function void test_mem3();
+      for (int a = 0; a < 32; a++) model.write_byte(64'h2fe0 + a, 8'(8'h40 + a));
+
+      // vlseg4e32 whose segment 1 has fields 0 and 1 below page 3: no field of it written
+      setvl(2, 0, 4);
+      for (int f = 0; f < 4; f++) model.set_vreg(8 + f, '1);
+      run(vmem(0, 4, 0, 1, 0, 6, 8), 64'h2fe8);
+      check_rsp("vlseg4e32 mid-segment", 2, 13, 64'h3000, 1);
+      check("vlseg4e32 mid-segment field 0", model.get_vreg(8), {{480{1'b1}}, 32'h4b4a_4948});
+      check("vlseg4e32 mid-segment field 1", model.get_vreg(9), {{480{1'b1}}, 32'h4f4e_4d4c});
+      check("vlseg4e32 mid-segment field 2", model.get_vreg(10), {{480{1'b1}}, 32'h5352_5150});
+      check("vlseg4e32 mid-segment field 3", model.get_vreg(11), {{480{1'b1}}, 32'h5756_5554});
+
+      // The store form stores segment 0 only
+      run(vmem(1, 4, 0, 1, 0, 6, 8), 64'h2fe8);
+      check_rsp("vsseg4e32 mid-segment", 2, 15, 64'h3000, 1);
+      check("vsseg4e32 mid-segment bytes", 512'(model.store_count()), 16);
+
+      // Strided segment: segment 2 has its field 1 on page 5
+      setvl(1, 0, 4);
+      run(vmem(0, 2, 2, 1, 0, 5, 12), 64'h4ffe - 2 * 64'h400, 64'h400);
+      check_rsp("vlsseg2e16 field 1 faults", 2, 13, 64'h5000, 2);
+
+      // Index EEW 32 is zero-extended, then the address wraps at 2^64
+      setvl(2, 0, 2);
+      model.set_vreg(14, {32'h8000_0004, 32'h8000_0010});
+      run(vmem(0, 1, 1, 1, 14, 6, 15), 64'hffff_ffff_8000_1000);
+      check("vluxei32 zero-extended index", 512'(model.get_vreg(15)),
+            512'(64'h0706_0504_1312_1110));
+      setvl(3, 0, 1);
+      model.set_vreg(14, 512'(64'hffff_ffff_ffff_f008));
+      run(vmem(0, 1, 3, 1, 14, 7, 15), 64'h2000);
+      check("vloxei64 wrapped index", 512'(get_el(15, 0, 8)), 512'(64'h0f0e_0d0c_0b0a_0908));
+
+      // Fault-only-first from vstart 3 faulting at element 3 trims to 3, no trap
+      setvl(2, 0, 8);
+      run(vmem(0, 1, 0, 1, 'h10, 6, 16), 64'h3000 - 12, 0, 0, 0, 3);
+      check("vle32ff vstart 3 status", 512'(rsp.status), 0);
+      check("vle32ff vstart 3 vl", 512'({rsp.vl_valid, rsp.vl}), 512'({1'b1, 10'd3}));
+
+      // Element 0 masked off, first active element 2 on the faulting page: trimmed to 2
+      setvl(2, 0, 8);
+      model.set_vreg(0, 512'b1100);
+      run(vmem(0, 1, 0, 0, 'h10, 6, 16), 64'h3000 - 8);
+      check("masked vle32ff vl", 512'({rsp.status, rsp.vl_valid, rsp.vl}),
+            512'({2'd0, 1'b1, 10'd2}));
+
+      // Misaligned base, element 0 masked off: the first active element ends the load
+      setvl(2, 0, 8);
+      run(vmem(0, 1, 0, 0, 'h10, 6, 16), 64'h1002);
+      check("misaligned masked vle32ff vl", 512'({rsp.status, rsp.vl_valid, rsp.vl}),
+            512'({2'd0, 1'b1, 10'd2}));
+      model.set_vreg(0, '0);
+
+      // Fault-only-first with vstart >= vl and without a fault leaves vl alone
+      setvl(2, 0, 8);
+      run(vmem(0, 1, 0, 1, 'h10, 6, 16), 64'h3000, 0, 0, 0, 8);
+      check("vle32ff vstart = vl", 512'({rsp.status, rsp.vl_valid}), 0);
+      run(vmem(0, 1, 0, 1, 'h10, 6, 16), 64'h1000);
+      check("vle32ff no fault", 512'({rsp.status, rsp.vl_valid, model.get_vl()}), 512'(8));
+
+      // Ordered segment store with a repeated index: the later segment wins field by field
+      setvl(0, 0, 2);
+      model.set_vreg(20, 512'h22_11);
+      model.set_vreg(21, 512'h44_33);
+      model.set_vreg(22, 512'h00_00);
+      run(vmem(1, 2, 3, 1, 22, 0, 20), 64'h7400);
+      check("vsoxseg2ei8 repeated", 512'(model.read_dword(64'h7400) & 64'hffff), 512'(16'h4422));
+      run(vmem(1, 2, 1, 1, 22, 0, 20), 64'h7400);
+      check("vsuxseg2ei8 repeated unmodeled", 512'(model.get_unmodeled()), 1);
+
+      // Zero stride load: every element the same
+      setvl(3, 0, 3);
+      run(vmem(0, 1, 2, 1, 0, 7, 23), 64'h1008, 0);
+      check("vlse64 stride 0", 512'(model.get_vreg(23)) & {320'd0, {192{1'b1}}},
+            {320'd0, {3{64'h0f0e_0d0c_0b0a_0908}}});
+    endfunction
+
     // Unordered FP sum tree
     function void test_tree();
       setvl(2, 0, 4);
@@ -1159,6 +1239,7 @@ module tb_ref_model;
       t.test_policy();
       t.test_mem();
       t.test_mem2();
+      t.test_mem3();
       t.test_int();
       t.test_fp();
       t.test_tree();
