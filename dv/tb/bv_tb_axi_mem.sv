@@ -50,6 +50,7 @@ module bv_tb_axi_mem
     longint unsigned ready_cycle;
     logic [255:0] data[4];
     logic [1:0] resp[4];
+    int log_index;
   } read_t;
 
   typedef struct {
@@ -78,6 +79,8 @@ module bv_tb_axi_mem
   } bresp_t;
 
   read_t reads_by_id[32][$];
+  bit ar_waiting;
+  longint unsigned ar_first_cycle;
   bit read_busy;
   int unsigned read_cur_id;
   write_t writes_addr[$];
@@ -207,6 +210,7 @@ module bv_tb_axi_mem
       w_hold <= 1'b0;
       for (int i = 0; i < 32; i++) reads_by_id[i].delete();
       read_busy = 0;
+      ar_waiting = 0;
       writes_addr.delete();
       writes_data.delete();
       write_pending.delete();
@@ -234,10 +238,15 @@ module bv_tb_axi_mem
       w_strb_q <= axi_wstrb;
       w_last_q <= axi_wlast;
 
-      // Read address
+      // Read address, logged with the cycle its valid rose
+      if (axi_arvalid && !ar_waiting) begin
+        ar_waiting = 1;
+        ar_first_cycle = cycle;
+      end
       if (axi_arvalid && axi_arready) begin
         read_t read;
         longint unsigned base;
+        ar_waiting = 0;
         check_burst("ar", axi_araddr, axi_arlen, axi_arsize, axi_arburst, axi_arcache, axi_arprot,
                     128);
         if (reads_by_id[axi_arid].size() != 0)
@@ -257,6 +266,11 @@ module bv_tb_axi_mem
             read_error_beat.delete(base + k * BEAT_BYTES);
           end
         end
+        read.log_index = -1;
+        if (read_log_on) begin
+          read.log_index = read_log.size();
+          read_log.push_back('{axi_araddr, read.beats, ar_first_cycle, 0});
+        end
         if (read.beats <= 4) reads_by_id[axi_arid].push_back(read);
       end
       axi_arready <= chance(ar_ready_pct);
@@ -269,6 +283,7 @@ module bv_tb_axi_mem
         r_beats++;
         read.next_beat++;
         if (read.next_beat == read.beats) begin
+          if (read.log_index >= 0) read_log[read.log_index].done_cycle = cycle;
           void'(reads_by_id[read_cur_id].pop_front());
           read_busy = 0;
         end else begin
@@ -291,7 +306,10 @@ module bv_tb_axi_mem
           automatic read_t read = reads_by_id[read_cur_id][0];
           axi_rvalid <= 1'b1;
           axi_rid <= read.id;
-          axi_rdata <= read.data[read.next_beat];
+          if (read_sample_late && read.resp[read.next_beat] == BV_AXI_RESP_OKAY_TB)
+            axi_rdata <= read_beat((read.addr & ~longint'(BEAT_BYTES - 1)) +
+                                   read.next_beat * BEAT_BYTES);
+          else axi_rdata <= read.data[read.next_beat];
           axi_rresp <= read.resp[read.next_beat];
           axi_rlast <= (read.next_beat + 1 == read.beats);
         end else begin

@@ -78,6 +78,11 @@ module bv_tb_core
   int unsigned traps_fault;
   int unsigned traps_illegal;
   int unsigned restarts;
+  int unsigned trims;
+  logic [63:0] last_fault_tval;
+  int unsigned last_fault_vstart;
+  int unsigned last_fault_cause;
+  int unsigned last_trim_vl;
   longint unsigned first_req_cycle;
   longint unsigned last_rsp_cycle;
   longint unsigned last_cmpl_cycle;
@@ -706,6 +711,15 @@ module bv_tb_core
           if (disp_rsp_vl_valid) begin
             dut_vl = disp_rsp_vl;
             dut_vtype = disp_rsp_vtype;
+            if (is_mem(sent.item.insn)) begin
+              trims++;
+              last_trim_vl = disp_rsp_vl;
+            end
+          end
+          if (disp_rsp_status == BV_RSP_FAULT) begin
+            last_fault_tval = disp_rsp_tval;
+            last_fault_vstart = disp_rsp_vstart;
+            last_fault_cause = disp_rsp_cause;
           end
           model_fflags |= wanted.fflags;
           model_vxsat |= wanted.vxsat;

@@ -154,6 +154,20 @@ package bv_tb_pkg;
   logic [1:0] read_error_beat[longint unsigned];
   logic [1:0] write_error_beat[longint unsigned];
 
+  // Order of reads: one record per AR, completed with the cycle of its last beat
+  typedef struct {
+    longint unsigned addr;
+    int unsigned beats;
+    longint unsigned ar_cycle;
+    longint unsigned done_cycle;
+  } read_record_t;
+  read_record_t read_log[$];
+  bit read_log_on;
+
+  // Read data taken from memory when each beat is sent instead of when the AR is taken,
+  // so that a write by another agent during the read is seen by later beats only
+  bit read_sample_late;
+
   // Bytes taken from write beats, drained by the store checker
   typedef struct {
     longint unsigned pa;
@@ -239,6 +253,23 @@ package bv_tb_pkg;
 
   function automatic logic [31:0] enc_vlse(int eew_bits, int vd, int rs1, int rs2, bit vm = 1);
     return {3'b000, 1'b0, 2'b10, vm, 5'(rs2), 5'(rs1), width_field(eew_bits), 5'(vd), OPC_LOAD_FP};
+  endfunction
+
+  // Any vector load or store: MOP 0 unit-stride, 1 indexed unordered, 2 strided, 3 indexed
+  // ordered. FIELD is lumop/sumop, rs2 or vs2, and WIDTH the encoded EEW.
+  function automatic logic [31:0] enc_vmem(bit store, int nf, int mop, bit vm, int field,
+                                           int width_bits, int vd, int rs1);
+    return {
+      3'(nf - 1),
+      1'b0,
+      2'(mop),
+      vm,
+      5'(field),
+      5'(rs1),
+      width_field(width_bits),
+      5'(vd),
+      store ? OPC_STORE_FP : OPC_LOAD_FP
+    };
   endfunction
 
   function automatic logic [31:0] enc_vlre(int nregs, int eew_bits, int vd, int rs1);
@@ -352,6 +383,17 @@ package bv_tb_pkg;
     item_t item;
     item = '{kind: ITEM_F, default: 0};
     item.data = 4;
+    return item;
+  endfunction
+
+  // A read of a CSR by the core, with the value it must see
+  function automatic item_t item_csr_read(int unsigned csr, logic [63:0] value);
+    item_t item;
+    item = '{kind: ITEM_C, default: 0};
+    item.kind = ITEM_C;
+    item.csr = csr;
+    item.csr_old = value;
+    item.csr_new = value;
     return item;
   endfunction
 

@@ -610,6 +610,7 @@ task automatic test_random_mix(int unsigned count);
 endtask
 
 `include "bv_tb_tests_dot.svh"
+`include "bv_tb_tests_mem.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -641,14 +642,22 @@ task automatic run_test(string name);
     "dot4_frm": test_dot4_frm(4);
     "dot4_vstart": test_dot4_vstart(6);
     "dot_random": test_dot_random(300);
+    "fault_forms": test_fault_forms(28);
+    "ff_trim": test_ff_trim();
+    "seg_fault_page": test_seg_fault_page();
+    "r3_strided_store": test_r3();
+    "r5_vloxei_order": test_r5();
+    "perf_vlse32": test_perf_elements(0);
+    "perf_vluxei32": test_perf_elements(1);
     default: begin
       // Any other name runs the ISS program of that name, if there is one
+      // and fault_<name> runs it with faults injected on three random pages
       int fd = stim_path == "" ? 0 : $fopen(stim_path, "r");
       if (fd == 0) begin
         tb_error($sformatf("unknown test %s", name));
       end else begin
         $fclose(fd);
-        test_iss(stim_path, 0);
+        test_iss(stim_path, name.substr(0, 5) == "fault_" ? 3 : 0);
       end
     end
   endcase

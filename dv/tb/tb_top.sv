@@ -327,6 +327,11 @@ module tb_top;
     $display("figure: %s = %0.2f (target %0.1f)", name, value, target);
   endfunction
 
+  // A measured figure that has no target in the requirements
+  function automatic void print_reported(string name, real value);
+    $display("figure: %s = %0.2f (reported, no target)", name, value);
+  endfunction
+
   task automatic finish_test();
     if (bv_tb_log::errors == 0) $display("PASS top/%s seed %0d cycles %0d", test_name, seed, cycle);
     else

@@ -6,7 +6,7 @@ TB_MODELS_F ?= rtl/bv_models.f
 TB_SRC := dv/ref/bv_ref_model.sv dv/tb/bv_tb_pkg.sv dv/tb/bv_tb_ref.sv dv/tb/bv_tb_tlb.sv \
   dv/tb/bv_tb_axi_mem.sv dv/tb/bv_tb_core.sv dv/tb/tb_top.sv
 TB_CHK ?= $(wildcard rtl/*/bv_*_chk.sv)
-TB_DEPS := $(TB_SRC) dv/tb/bv_tb_tests.svh dv/tb/bv_tb_tests_dot.svh \
+TB_DEPS := $(TB_SRC) dv/tb/bv_tb_tests.svh dv/tb/bv_tb_tests_dot.svh dv/tb/bv_tb_tests_mem.svh \
   $(wildcard dv/ref/*.svh rtl/include/*.vh rtl/*/*.v rtl/*/*.vh) $(TB_CHK)
 TB_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --unroll-count 4 -Idv/ref -Idv/tb -Irtl/include --top-module tb_top
@@ -22,7 +22,11 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   dr1:1 dr2:1 dr6:1 dr7:1 dr8:1 dr10:1 vl0_vstart:1 slverr:1 fence_stores:1 \
   reset_unit:1 reset_unit:2 reset_both:3 reset_bus:1 random_mix:1 random_mix:2 random_mix:3 \
   vertex_loop:1 dot4_cancel:1 dot4_frm:1 dot4_frm:2 dot4_vstart:1 dot4_vstart:2 \
-  dot_random:1 dot_random:2 dot_random:3
+  dot_random:1 dot_random:2 dot_random:3 \
+  mem_strided:1 mem_indexed:1 mem_segment:1 mem_ff:1 vl0_forms:1 \
+  fault_mem_strided:6 fault_mem_indexed:7 fault_mem_segment:8 \
+  fault_forms:1 fault_forms:2 fault_forms:3 ff_trim:1 seg_fault_page:1 seg_fault_page:2 \
+  r3_strided_store:1 r5_vloxei_order:1 perf_vlse32:1 perf_vluxei32:1
 
 tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
 

@@ -1,0 +1,592 @@
+// Top-level tests of the strided, indexed, segment and fault-only-first forms
+
+// Loads go to v8 (up to eight registers with their fields), indices live in v16
+localparam int MEM_VD = 8;
+localparam int MEM_VI = 16;
+localparam longint unsigned MEM_FAR = 64'h0400_0000;
+localparam longint unsigned MEM_TABLES = 64'h0080_0000;
+localparam longint unsigned MEM_RESULTS = 64'h0090_0000;
+
+typedef struct {
+  int mop;
+  bit store;
+  bit ff;
+  int nf;
+  int sew;
+  int lmul_log;
+  int eew;
+  bit vm;
+  int vl;
+} mem_form_t;
+
+function automatic int log2_int(int value);
+  int result = 0;
+  while ((1 << result) < value) result++;
+  return result;
+endfunction
+
+function automatic int mem_form_vlmax(mem_form_t form);
+  return 1 << (form.lmul_log + 6 - log2_int(form.sew / 8));
+endfunction
+
+// Bytes of one element (data width) and of one segment
+function automatic int mem_elem_bytes(mem_form_t form);
+  return (form.mop == 0 || form.mop == 2) ? form.eew / 8 : form.sew / 8;
+endfunction
+
+// RVV 1.0 legality of the form with the register layout of these tests
+function automatic bit mem_form_legal(mem_form_t form);
+  int sew_log = log2_int(form.sew / 8);
+  int eew_log = log2_int(form.eew / 8);
+  int data_emul;
+  int index_emul;
+  if (form.lmul_log < sew_log - 3 || form.lmul_log > 3) return 0;
+  if (form.mop == 0 || form.mop == 2) begin
+    data_emul = eew_log - sew_log + form.lmul_log;
+  end else begin
+    data_emul  = form.lmul_log;
+    index_emul = eew_log - sew_log + form.lmul_log;
+    if (index_emul < -3 || index_emul > 3) return 0;
+  end
+  if (data_emul < -3 || data_emul > 3) return 0;
+  return form.nf * (data_emul > 0 ? 1 << data_emul : 1) <= 8;
+endfunction
+
+function automatic mem_form_t random_mem_form(int mop, bit store, bit ff, bit segment,
+                                              int max_vl);
+  mem_form_t form;
+  int widths[4] = '{8, 16, 32, 64};
+  do begin
+    form.mop = mop;
+    form.store = store;
+    form.ff = ff;
+    form.nf = segment ? $urandom_range(2, 8) : 1;
+    form.sew = widths[$urandom_range(0, 3)];
+    form.lmul_log = $urandom_range(0, 6) - 3;
+    form.eew = widths[$urandom_range(0, 3)];
+    form.vm = $urandom_range(0, 2) != 0;
+  end while (!mem_form_legal(form));
+  form.vl = $urandom_range(1, mem_form_vlmax(form) < max_vl ? mem_form_vlmax(form) : max_vl);
+  return form;
+endfunction
+
+function automatic string mem_form_text(mem_form_t form);
+  string names[4] = '{"unit", "indexed-unordered", "strided", "indexed-ordered"};
+  return $sformatf(
+      "%s %s%s nf %0d sew %0d lmul 2^%0d eew %0d vm %0d vl %0d",
+      names[form.mop],
+      form.store ? "store" : "load",
+      form.ff ? " ff" : "",
+      form.nf,
+      form.sew,
+      form.lmul_log,
+      form.eew,
+      form.vm,
+      form.vl
+  );
+endfunction
+
+function automatic void add_mem_vtype(mem_form_t form);
+  int lmuls[7] = '{-8, -4, -2, 1, 2, 4, 8};
+  add_vsetvli(form.sew, lmuls[form.lmul_log+3], form.vl, 0, 0);
+endfunction
+
+// The instruction itself, with the base in op1 and the stride in op2
+function automatic item_t mem_form_item(mem_form_t form, longint unsigned base,
+                                        longint unsigned stride, logic [8:0] vstart = 0);
+  int field;
+  case (form.mop)
+    0: field = form.ff ? 5'h10 : 5'h00;
+    2: field = XB;
+    default: field = MEM_VI;
+  endcase
+  return item_vec(enc_vmem(form.store, form.nf, form.mop, form.vm, field, form.eew, MEM_VD, XA),
+                  base, stride, vstart);
+endfunction
+
+// Index elements of the encoded EEW into the index group, through a table in memory
+function automatic void add_index_group(longint unsigned table_va, int eew, longint unsigned index[$]);
+  logic [7:0] bytes[$];
+  for (int i = 0; i < index.size(); i++)
+  for (int b = 0; b < eew / 8; b++) bytes.push_back(8'(index[i] >> (8 * b)));
+  while (bytes.size() < 512) bytes.push_back(8'($urandom));
+  u_core.preload_bytes(table_va, 512, bytes);
+  u_core.add(item_vec(enc_vlre(8, eew, MEM_VI, XA), table_va));
+endfunction
+
+// A mask in v0 with element FORCE active
+function automatic void add_random_mask(longint unsigned table_va, int force_active);
+  logic [7:0] bytes[$];
+  for (int b = 0; b < 64; b++) bytes.push_back(8'($urandom));
+  if (force_active >= 0) bytes[force_active/8][force_active%8] = 1'b1;
+  u_core.preload_bytes(table_va, 64, bytes);
+  u_core.add(item_vec(enc_vlre(1, 8, 0, XA), table_va));
+endfunction
+
+// Random old contents for the load destinations and the store sources
+function automatic void add_random_registers(longint unsigned table_va);
+  fill_random(table_va, 512);
+  u_core.add(item_vec(enc_vlre(8, 64, MEM_VD, XA), table_va));
+endfunction
+
+// Place one form so that element K (its field FIELD for unit-stride segments) is the first
+// to touch page PAGE. The layout gives the base, the stride and the index values, and
+// fills every byte the form may access with random data.
+function automatic void mem_layout(mem_form_t form, int k, int field, longint unsigned page,
+                                   output longint unsigned base, output longint unsigned stride,
+                                   output longint unsigned index[$]);
+  int element_bytes = mem_elem_bytes(form);
+  int segment_bytes = form.nf * element_bytes;
+  longint unsigned page_base = page << 12;
+  index.delete();
+  stride = 0;
+  case (form.mop)
+    0: begin
+      base = page_base - k * segment_bytes - field * element_bytes;
+      fill_random((base & ~64'h7) - 64, form.vl * segment_bytes + 128);
+    end
+    2: begin
+      // More than a page apart, so that each element has its own page
+      longint unsigned step = 4096 + 64 * $urandom_range(1, 3);
+      bit negative = $urandom_range(0, 1);
+      stride = negative ? -step : step;
+      base = negative ? page_base + k * step : page_base - k * step;
+      for (int i = 0; i < form.vl; i++)
+      fill_random(((base + i * stride) & ~64'h7) - 8, segment_bytes + 16);
+    end
+    default: begin
+      // Two pages: elements below K on the lower one, K on PAGE, later ones on either
+      int span = 128 - segment_bytes;
+      base = page_base - 128;
+      for (int i = 0; i < form.vl; i++) begin
+        int slot;
+        if (i < k) slot = $urandom_range(0, span / element_bytes);
+        else if (i == k) slot = (128 + $urandom_range(0, span)) / element_bytes;
+        else slot = $urandom_range(0, (128 + span) / element_bytes);
+        index.push_back(longint'(slot * element_bytes));
+      end
+      fill_random(base - 64, 384);
+    end
+  endcase
+endfunction
+
+// Page and access faults at a random element of every form, restarted from the handler
+task automatic test_fault_forms(int unsigned rounds);
+  int expected_traps = 0;
+  scramble_pages = 1;
+  u_core.add_zero_prologue();
+  for (int round = 0; round < rounds; round++) begin
+    mem_form_t form;
+    int choice = round % 14;
+    int k;
+    int field = 0;
+    int kind = $urandom_range(1, 2);
+    bit misaligned = 0;
+    longint unsigned page = (MEM_FAR >> 12) + 128 * round + 64;
+    longint unsigned base;
+    longint unsigned stride;
+    longint unsigned index[$];
+    longint unsigned table_va = MEM_TABLES + 1024 * round;
+    case (choice)
+      0: form = random_mem_form(0, 0, 0, 1, 64);
+      1: form = random_mem_form(0, 1, 0, 1, 64);
+      2: form = random_mem_form(2, 0, 0, 0, 40);
+      3: form = random_mem_form(2, 1, 0, 0, 40);
+      4: form = random_mem_form(2, 0, 0, 1, 24);
+      5: form = random_mem_form(2, 1, 0, 1, 24);
+      6: form = random_mem_form(1, 0, 0, 0, 64);
+      7: form = random_mem_form(3, 0, 0, 0, 64);
+      8: form = random_mem_form(1, 1, 0, 0, 64);
+      9: form = random_mem_form(3, 1, 0, 0, 64);
+      10: form = random_mem_form(1 + 2 * $urandom_range(0, 1), 0, 0, 1, 32);
+      11: form = random_mem_form(1 + 2 * $urandom_range(0, 1), 1, 0, 1, 32);
+      12: form = random_mem_form(0, 0, 1, 0, 64);
+      default: form = random_mem_form(0, 0, 1, 1, 64);
+    endcase
+    // Unit-stride accesses cover at most 512 bytes, so they reach at most two pages
+    k = $urandom_range(0, form.vl - 1);
+    if (form.mop == 0 && form.nf > 1) field = $urandom_range(0, form.nf - 1);
+    mem_layout(form, k, field, page, base, stride, index);
+
+    // Indexed forms sometimes misalign element K instead
+    if ((form.mop == 1 || form.mop == 3) && form.sew > 8 && $urandom_range(0, 3) == 0) begin
+      misaligned = 1;
+      index[k] = index[k] + 1;
+    end else if (form.store) begin
+      fault_store[page] = kind;
+    end else begin
+      fault_load[page] = kind;
+    end
+    if (!form.ff || k == 0) expected_traps++;
+    tb_note($sformatf(
+            "round %0d: %s, element %0d field %0d, %s", round, mem_form_text(form), k, field,
+            misaligned ? "misaligned" : kind == 1 ? "page fault" : "access fault"));
+
+    add_random_registers(table_va + 512 * 1024);
+    if (!form.vm) add_random_mask(table_va + 512, k);
+    add_mem_vtype(form);
+    if (form.mop == 1 || form.mop == 3) add_index_group(table_va, form.eew, index);
+    u_core.add(mem_form_item(form, base, stride));
+  end
+  finish_with_dump();
+
+  // A masked element below K on the faulting page is possible only for ff, so every
+  // other round must trap once
+  if (u_core.traps_fault < expected_traps)
+    tb_error($sformatf("%0d faults taken, at least %0d expected", u_core.traps_fault,
+                       expected_traps));
+  tb_note($sformatf("%0d faults, %0d trimmed fault-only-first loads", u_core.traps_fault,
+                    u_core.trims));
+endtask
+
+// Fault-only-first: a fault at element 0 traps, a later one trims vl for everything after
+task automatic test_ff_trim();
+  longint unsigned page = (MEM_FAR >> 12) + 8;
+  longint unsigned base;
+  int k;
+  scramble_pages = 1;
+  u_core.add_zero_prologue();
+  add_random_registers(MEM_TABLES);
+  fill_random(BUF_B, 4096);
+
+  // Element 0 on a faulting page: trap, repair, restart, full vl
+  base = page << 12;
+  fill_random(base, 512);
+  fault_load[page] = 1;
+  add_vsetvli(32, 2, 32, 0, 0);
+  u_core.add(item_vec(enc_vleff(32, MEM_VD, XA), base));
+  u_core.add(item_csr_read(12'hc20, 32));
+  u_core.add(item_vec(enc_vse(32, MEM_VD, XB), BUF_B));
+  run_part();
+  if (u_core.traps_fault != 1 || u_core.last_fault_vstart != 0 || u_core.last_fault_tval != base)
+    tb_error($sformatf(
+             "vle32ff faulting at element 0: %0d faults, vstart %0d tval %h, expected one at %h",
+             u_core.traps_fault,
+             u_core.last_fault_vstart,
+             u_core.last_fault_tval,
+             base
+             ));
+  if (u_core.trims != 0) tb_error("vle32ff faulting at element 0 trimmed vl");
+
+  // Element K > 0 on a faulting page: accepted with vl = K, seen by the next instruction,
+  // by vsetvli x0, x0 and by a read of vl
+  for (int round = 0; round < 4; round++) begin
+    int sews[4] = '{8, 16, 32, 64};
+    int sew = sews[round];
+    int vlmax = 8 * 512 / sew;
+    int trims_before = u_core.trims;
+    page = page + 4;
+    k = $urandom_range(1, vlmax - 1);
+    base = (page << 12) - k * (sew / 8);
+    fill_random(base & ~64'h7, 1024);
+    fault_load[page] = $urandom_range(1, 2);
+    add_vsetvli(sew, 8, vlmax, 0, 0);
+    u_core.add(item_vec(enc_vleff(sew, MEM_VD, XA), base));
+    u_core.add(item_csr_read(12'hc20, k));
+    u_core.add(item_vec(enc_vse(sew, MEM_VD, XB), BUF_B + 512 * round));
+    u_core.add(item_vec(enc_vsetvli(0, 0, vtype_imm(sew, 8, 0, 0))));
+    u_core.add(item_vec({6'b000000, 1'b1, 5'(MEM_VD), 5'(MEM_VD), 3'b000, 5'd16, OPC_OP_V}));
+    u_core.add(item_csr_read(12'hc20, k));
+    run_part();
+    if (u_core.trims != trims_before + 1 || u_core.last_trim_vl != k)
+      tb_error($sformatf("vle%0dff faulting at element %0d: trimmed to %0d (%0d trims)", sew, k,
+                         u_core.last_trim_vl, u_core.trims - trims_before));
+    if (u_core.model.get_vl() != k)
+      tb_error($sformatf("model vl %0d after the trim at %0d", u_core.model.get_vl(), k));
+  end
+
+  // Masked, first active element on the faulting page; and a restart from vstart = K
+  page = page + 4;
+  k = 21;
+  base = (page << 12) - k * 2;
+  fill_random(base & ~64'h7, 512);
+  fault_load[page] = 1;
+  add_vsetvli(16, 2, 64, 0, 0);
+  add_random_mask(MEM_TABLES + 4096, k);
+  u_core.add(item_vec(enc_vleff(16, MEM_VD, XA, 0), base));
+  u_core.add(item_vec(enc_vse(16, MEM_VD, XB), BUF_C));
+  add_vsetvli(16, 2, 64, 0, 0);
+  u_core.add(item_vec(enc_vleff(16, MEM_VD, XA), base, 0, 9'(k)));
+  u_core.add(item_csr_read(12'hc20, k));
+
+  // Segment fault-only-first trimmed at segment K whose last field is on the page
+  page = page + 4;
+  k = 5;
+  base = (page << 12) - k * 6 - 4;
+  fill_random(base & ~64'h7, 512);
+  fault_load[page] = 1;
+  add_vsetvli(16, 1, 32, 0, 0);
+  u_core.add(item_vec(enc_vmem(0, 3, 0, 1, 5'h10, 16, MEM_VD, XA), base));
+  u_core.add(item_csr_read(12'hc20, k));
+  u_core.add(item_vec(enc_vmem(1, 3, 0, 1, 0, 16, MEM_VD, XB), BUF_D));
+  finish_with_dump();
+  if (u_core.trims < 7) tb_error($sformatf("%0d trimmed loads, 7 expected", u_core.trims));
+endtask
+
+// Segment accesses whose segment K straddles a faulting page: no field of segment K is
+// written, tval is the first field on the page
+task automatic test_seg_fault_page();
+  scramble_pages = 1;
+  u_core.add_zero_prologue();
+  for (int round = 0; round < 8; round++) begin
+    mem_form_t form;
+    longint unsigned page = (MEM_FAR >> 12) + 64 * round + 40;
+    longint unsigned base;
+    longint unsigned stride;
+    longint unsigned index[$];
+    longint unsigned expected_tval;
+    int k;
+    int field;
+    int faults_before = u_core.traps_fault;
+    bit store = round % 2;
+    do form = random_mem_form(round < 4 ? 0 : 2, store, 0, 1, 32); while (form.nf < 3);
+    form.vm = 1;
+    if (form.vl < 2) form.vl = 2;
+    k = $urandom_range(1, form.vl - 1);
+    field = $urandom_range(1, form.nf - 1);
+    if (form.mop == 0) begin
+      mem_layout(form, k, field, page, base, stride, index);
+    end else begin
+      // Stride of exactly a page, segment K's field FIELD first on the next page
+      int bytes = mem_elem_bytes(form);
+      stride = 4096;
+      base = (page << 12) - k * 4096 - field * bytes;
+      for (int i = 0; i < form.vl; i++) fill_random(((base + i * 4096) & ~64'h7) - 8, 80);
+    end
+    expected_tval = base + k * (form.mop == 0 ? form.nf * mem_elem_bytes(form) : stride) +
+        field * mem_elem_bytes(form);
+    if (store) fault_store[page] = 1;
+    else fault_load[page] = 1;
+    tb_note($sformatf("round %0d: %s, segment %0d field %0d on the page", round,
+                      mem_form_text(form), k, field));
+    add_random_registers(MEM_TABLES + 1024 * round);
+    add_mem_vtype(form);
+    u_core.add(mem_form_item(form, base, stride));
+    run_part();
+    if (u_core.traps_fault != faults_before + 1 || u_core.last_fault_vstart != k ||
+        u_core.last_fault_tval != expected_tval ||
+        u_core.last_fault_cause != (store ? BV_CAUSE_STORE_PAGE : BV_CAUSE_LOAD_PAGE))
+      tb_error($sformatf(
+               "round %0d: fault vstart %0d tval %h cause %0d, expected segment %0d at %h",
+               round,
+               u_core.last_fault_vstart,
+               u_core.last_fault_tval,
+               u_core.last_fault_cause,
+               k,
+               expected_tval
+               ));
+  end
+  finish_with_dump();
+endtask
+
+// R-3: a strided load whose later element hits an older store's bytes while the page
+// queue is full, and the same with the roles turned round
+task automatic test_r3();
+  scramble_pages = 1;
+  xlt_lat_min = 4;
+  xlt_lat_max = 12;
+  u_core.add_zero_prologue();
+  for (int round = 0; round < 6; round++) begin
+    longint unsigned base = MEM_FAR + 64'h10_0000 * round + 64 * $urandom_range(0, 8);
+    int hit = 16 + $urandom_range(0, 15);
+    for (int i = 0; i < 32; i++) fill_random(base + 4096 * i, 64);
+    fill_random(BUF_A + 1024 * round, 512);
+    if (round % 2 == 0) begin
+      b_lat_min = 150;
+      b_lat_max = 250;
+      ar_ready_pct = 80;
+    end else begin
+      b_lat_min = 2;
+      b_lat_max = 6;
+      ar_ready_pct = 15;
+    end
+    add_vsetvli(32, 8, 32, 0, 0);
+    u_core.add(item_vec(enc_vle(32, 24, XA), BUF_A + 1024 * round));
+    if (round % 2 == 0) begin
+      // Store to element HIT's word (and its neighbours), then the strided load
+      add_vsetvli(32, 1, 4, 0, 0);
+      u_core.add(item_vec(enc_vse(32, 24, XA), base + 4096 * hit - 4));
+      add_vsetvli(32, 8, 32, 0, 0);
+      u_core.add(item_vec(enc_vlse(32, MEM_VD, XA, XB), base, 4096));
+      u_core.add(item_vec(enc_vse(32, MEM_VD, XB), BUF_B + 256 * round));
+    end else begin
+      // Strided load, then a store over element HIT that must wait for its read
+      add_vsetvli(32, 8, 32, 0, 0);
+      u_core.add(item_vec(enc_vlse(32, MEM_VD, XA, XB), base, 4096));
+      add_vsetvli(32, 1, 4, 0, 0);
+      u_core.add(item_vec(enc_vse(32, 24, XA), base + 4096 * hit - 4));
+      add_vsetvli(32, 8, 32, 0, 0);
+      u_core.add(item_vec(enc_vse(32, MEM_VD, XB), BUF_B + 256 * round));
+    end
+    // An indexed load that hits a strided store's element late in the walk
+    add_vsetvli(64, 1, 8, 0, 0);
+    u_core.add(item_vec(enc_vmem(1, 1, 2, 1, XB, 64, 24, XA), base + 8, 4096));
+    add_index_group(MEM_TABLES + 1024 * round, 64, '{0, 4096 * 3, 4096 * 7 + 8, 4096 * 5,
+                                                   4096 * 30, 4096 * 2, 4096 * 31 + 16, 8});
+    u_core.add(item_vec(enc_vmem(0, 1, 3, 1, MEM_VI, 64, MEM_VD, XA), base + 8));
+    u_core.add(item_vec(enc_vse(64, MEM_VD, XB), BUF_C + 64 * round));
+    run_part();
+  end
+  ar_ready_pct = 80;
+  finish_with_dump();
+endtask
+
+// R-5: vloxei reads each element after the previous element's data returned, checked on
+// the read order that the memory records, and a flag and its data written by another
+// agent during the load are never seen as a new flag with old data
+task automatic test_r5();
+  longint unsigned index[$];
+  longint unsigned element_of[longint unsigned];
+  int violations = 0;
+  longint unsigned flag_va = BUF_D;
+  longint unsigned data_va = BUF_D + 2048;
+  int bad_pairs = 0;
+  int new_pairs = 0;
+  axi_lat_min = 10;
+  axi_lat_max = 80;
+  u_core.add_zero_prologue();
+
+  // Scattered elements, one 128-byte block each, masked and unmasked, plain and segment
+  for (int round = 0; round < 4; round++) begin
+    int count = 64;
+    int nf = round < 2 ? 1 : 2 + round;
+    longint unsigned base = BUF_A + 64'h1_0000 * round;
+    add_vsetvli(64, 1, 8, 0, 0);
+    index.delete();
+    element_of.delete();
+    for (int i = 0; i < 8; i++) begin
+      longint unsigned offset = 128 * ($urandom_range(0, 60) * 8 + i);
+      index.push_back(offset);
+      element_of[va_to_pa(base+offset)&~64'h7f] = i;
+      fill_random(base + offset, 64);
+    end
+    add_index_group(MEM_TABLES + 1024 * round, 64, index);
+    if (round == 1) add_random_mask(MEM_TABLES + 512 + 1024 * round, -1);
+    add_fence();
+    run_part();
+    read_log.delete();
+    read_log_on = 1;
+    u_core.add(item_vec(enc_vmem(0, nf, 3, round != 1, MEM_VI, 64, MEM_VD, XA), base));
+    add_fence();
+    run_part();
+    read_log_on = 0;
+
+    // Reads of element i + 1 start after every read of element i has returned
+    begin
+      longint unsigned done_of[int];
+      longint unsigned first_ar_of[int];
+      foreach (read_log[n]) begin
+        longint unsigned block = read_log[n].addr & ~64'h7f;
+        int element;
+        if (!element_of.exists(block)) continue;
+        element = int'(element_of[block]);
+        if (!done_of.exists(element) || read_log[n].done_cycle > done_of[element])
+          done_of[element] = read_log[n].done_cycle;
+        if (!first_ar_of.exists(element) || read_log[n].ar_cycle < first_ar_of[element])
+          first_ar_of[element] = read_log[n].ar_cycle;
+      end
+      foreach (first_ar_of[element]) begin
+        int previous = -1;
+        foreach (done_of[other]) if (other < element && other > previous) previous = other;
+        if (previous >= 0 && first_ar_of[element] <= done_of[previous]) begin
+          violations++;
+          tb_error($sformatf(
+                   "vloxei round %0d: element %0d read at cycle %0d, element %0d returned at %0d",
+                   round,
+                   element,
+                   first_ar_of[element],
+                   previous,
+                   done_of[previous]
+                   ));
+        end
+      end
+      if (first_ar_of.size() == 0) tb_error($sformatf("vloxei round %0d: no read recorded", round));
+    end
+  end
+
+  // Flag at element 0, data at element 1, both written as 1 by another agent mid-load
+  read_sample_late = 1;
+  for (int round = 0; round < 24; round++) begin
+    longint unsigned result = MEM_RESULTS + 16 * round;
+    for (int b = 0; b < 8; b++) begin
+      vmem_write(flag_va + b, 0);
+      vmem_write(data_va + b, 0);
+      u_core.model.write_byte(flag_va + b, 0);
+      u_core.model.write_byte(data_va + b, 0);
+      excused_pa[va_to_pa(result+b)] = 1;
+      excused_pa[va_to_pa(result+8+b)] = 1;
+      u_core.touched_va[result+b] = 1;
+      u_core.touched_va[result+8+b] = 1;
+    end
+    add_vsetvli(64, 1, 2, 0, 0);
+    add_index_group(MEM_TABLES + 8192, 64, '{0, data_va - flag_va});
+    add_fence();
+    run_part();
+    u_core.excuse_vreg(MEM_VD, '1);
+    u_core.add(item_vec(enc_vmem(0, 1, 3, 1, MEM_VI, 64, MEM_VD, XA), flag_va));
+    u_core.add(item_vec(enc_vse(64, MEM_VD, XB), result));
+    add_fence();
+    fork
+      run_part();
+      begin
+        wait_cycles($urandom_range(5, 120));
+        for (int b = 0; b < 8; b++) begin
+          vmem_write(data_va + b, b == 0 ? 8'h01 : 8'h00);
+          u_core.model.write_byte(data_va + b, b == 0 ? 8'h01 : 8'h00);
+        end
+        for (int b = 0; b < 8; b++) begin
+          vmem_write(flag_va + b, b == 0 ? 8'h01 : 8'h00);
+          u_core.model.write_byte(flag_va + b, b == 0 ? 8'h01 : 8'h00);
+        end
+      end
+    join
+    begin
+      logic [7:0] flag = vmem_read(result);
+      logic [7:0] data = vmem_read(result + 8);
+      if (flag == 1 && data == 0) begin
+        bad_pairs++;
+        tb_error($sformatf("vloxei pair %0d: flag 1 read with data 0", round));
+      end
+      if (flag == 1) new_pairs++;
+    end
+  end
+  read_sample_late = 0;
+  tb_note($sformatf("%0d of 24 flag reads saw the new flag", new_pairs));
+  finish_with_dump();
+endtask
+
+// Strided and gather rates under the copy test's memory conditions (reported figures)
+task automatic test_perf_elements(bit gather);
+  int unsigned loads = 32;
+  longint unsigned cycles;
+  real rate;
+  longint unsigned index[$];
+  set_performance_knobs();
+  u_core.add_zero_prologue();
+  if (gather) begin
+    for (int i = 0; i < 128; i++) index.push_back(4 * $urandom_range(0, 16383));
+    add_vsetvli(32, 8, 128);
+    add_index_group(MEM_TABLES, 32, index);
+  end
+  for (int i = 0; i < 512; i++) fill_random(BUF_A + 128 * i, 8);
+  add_fence();
+  run_part();
+
+  clear_traffic_stats();
+  add_vsetvli(32, 8, 128);
+  for (int n = 0; n < loads; n++) begin
+    int vd = n % 2 == 0 ? MEM_VD : 24;
+    if (gather)
+      u_core.add(item_vec(enc_vmem(0, 1, 1, 1, MEM_VI, 32, vd, XA), BUF_A + 4 * (n % 16)));
+    else u_core.add(item_vec(enc_vlse(32, vd, XA, XB), BUF_A + 4 * n, 64));
+  end
+  add_fence();
+  run_part();
+  cycles = r_last_cycle - r_first_cycle + 1;
+  rate   = real'(loads * 128) / real'(cycles);
+  tb_note($sformatf("%s: %0d elements, %0d read beats in %0d cycles", gather ? "vluxei32" :
+                    "vlse32", loads * 128, r_beats, cycles));
+  print_reported(gather ? "vluxei32_gather_elements_per_cycle" :
+                 "vlse32_lmul8_stride64_elements_per_cycle", rate);
+  finish_with_dump();
+endtask

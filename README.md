@@ -117,8 +117,17 @@ reads.
   vrgatherei16 and vcompress are not built. Its reduction tree, 256-bit population
   count and prefix OR each sit in one cycle and are not yet timed.
 - Strided, indexed, segment and fault-only-first accesses are not executed by bv_lsu yet
-  and are answered illegal; `top/dr6` fails on vlse8. The ordered-indexed-load rule and
-  its test wait for indexed accesses.
+  and are answered illegal, so every test of those forms fails: `top/dr6` (vlse8), the
+  ISS programs `top/mem_strided`, `top/mem_indexed`, `top/mem_segment`, `top/mem_ff` and
+  `top/vl0_forms`, their fault-injected runs `top/fault_mem_strided`,
+  `top/fault_mem_indexed` and `top/fault_mem_segment`, and `top/fault_forms`,
+  `top/ff_trim`, `top/seg_fault_page`, `top/r3_strided_store`, `top/r5_vloxei_order`,
+  `top/perf_vlse32` and `top/perf_vluxei32`.
+- The testbench's fault oracle gives each page one answer per instruction. An indexed
+  access that comes back to a page after its micro-TLB entry was replaced translates it
+  again, and the specification lets each element use the answer of its own request, so
+  a test that changes a page's answer under such an access would need a per-element
+  oracle. No test does that yet.
 - Five random ISS programs fail one or two register-file write checks each
   (`top/rand_int_2`, `top/rand_int_3`, `top/rand_fp_1`, `top/rand_fp_3`,
   `top/rand_mix_1`) while their final state matches the ISS. For the integer cases the
