@@ -586,7 +586,10 @@ task automatic test_perf_elements(bit gather);
   rate   = real'(loads * 128) / real'(cycles);
   tb_note($sformatf("%s: %0d elements, %0d read beats in %0d cycles", gather ? "vluxei32" :
                     "vlse32", loads * 128, r_beats, cycles));
-  print_reported(gather ? "vluxei32_gather_elements_per_cycle" :
-                 "vlse32_lmul8_stride64_elements_per_cycle", rate);
+  // No figure from a run without its read traffic
+  if (r_beats < loads * 128 / 8) tb_error($sformatf("only %0d read beats, no rate measured", r_beats));
+  else
+    print_reported(gather ? "vluxei32_gather_elements_per_cycle" :
+                   "vlse32_lmul8_stride64_elements_per_cycle", rate);
   finish_with_dump();
 endtask
