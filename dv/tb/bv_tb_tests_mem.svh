@@ -203,7 +203,7 @@ task automatic test_fault_forms(int unsigned rounds);
       12: form = random_mem_form(0, 0, 1, 0, 64);
       default: form = random_mem_form(0, 0, 1, 1, 64);
     endcase
-    // Unit-stride accesses cover at most 512 bytes, so they reach at most two pages
+    // Element K and, for unit-stride segments, its first field on the faulting page
     k = $urandom_range(0, form.vl - 1);
     if (form.mop == 0 && form.nf > 1) field = $urandom_range(0, form.nf - 1);
     mem_layout(form, k, field, page, base, stride, index);
@@ -230,8 +230,8 @@ task automatic test_fault_forms(int unsigned rounds);
   end
   finish_with_dump();
 
-  // A masked element below K on the faulting page is possible only for ff, so every
-  // other round must trap once
+  // Element K is active and alone on its page, so every round traps at least once except
+  // a fault-only-first load trimmed at K > 0
   if (u_core.traps_fault < expected_traps)
     tb_error($sformatf("%0d faults taken, at least %0d expected", u_core.traps_fault,
                        expected_traps));
