@@ -230,7 +230,7 @@ task automatic test_fault_forms(int unsigned rounds);
   end
   finish_with_dump();
 
-  // Element K is active and alone on its page, so every round traps at least once except
+  // Element K is active and the first on its page, so every round traps at least once except
   // a fault-only-first load trimmed at K > 0
   if (u_core.traps_fault < expected_traps)
     tb_error($sformatf("%0d faults taken, at least %0d expected", u_core.traps_fault,
