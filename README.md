@@ -87,6 +87,8 @@ dispatch traffic.
 | Dependent vfmacc.vv chain at LMUL 8, SEW 32 | at least 7.2 FMAs a cycle | 7.82 | `make test-top` (`perf_vfmacc`) |
 | vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 26.65 read, 26.58 write (missed) | `make test-top` (`perf_copy`) |
 | The same copy, unaligned source | at least 28 B a cycle each way | 25.70 read, 26.52 write (missed) | `make test-top` (`perf_copy_unaligned`) |
+| vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | not measured: strided loads are not executed yet | `make test-top` (`perf_vlse32`) |
+| vluxei32 gather at LMUL 8 over 64 KB, same memory as the copy | reported, no target | not measured: indexed loads are not executed yet | `make test-top` (`perf_vluxei32`) |
 | Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.955 | `make test-top` (`vertex_loop`) |
 | vfdot4 accuracy on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
 | vfdot4 cancellation case (2, -2, 1, 0) | exactly 1 | exactly 1 in FP32, FP16 and BF16 | `make test-top` (`dot4_cancel`) |
