@@ -649,6 +649,7 @@ task automatic run_test(string name);
     "r5_vloxei_order": test_r5();
     "perf_vlse32": test_perf_elements(0);
     "perf_vluxei32": test_perf_elements(1);
+    "dr6_forms": test_dr6_forms();
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages

@@ -593,3 +593,33 @@ task automatic test_perf_elements(bit gather);
                    "vlse32_lmul8_stride64_elements_per_cycle", rate);
   finish_with_dump();
 endtask
+
+// DR-6 for the other element forms: every page's answer turns to a fault once given, so
+// an access that translated a page twice would see the fault
+task automatic test_dr6_forms();
+  longint unsigned index[$];
+  u_core.add_zero_prologue();
+  add_random_registers(MEM_TABLES);
+  for (int unsigned page = 0; page < 1024; page++) begin
+    fill_random(MEM_FAR + page * 4096, 64);
+    flip_after_answer[(MEM_FAR>>12)+page] = 1;
+  end
+
+  // Strided store and strided segment load, one page per element
+  add_vsetvli(8, 8, 256, 0, 0);
+  u_core.add(item_vec(enc_vmem(1, 1, 2, 1, XB, 8, MEM_VD, XA), MEM_FAR + 3, 4096));
+  add_vsetvli(16, 1, 32, 0, 0);
+  u_core.add(item_vec(enc_vmem(0, 4, 2, 1, XB, 16, MEM_VD, XA), MEM_FAR + 256 * 4096 + 8,
+                      64'(-4096)));
+
+  // Indexed load and ordered store over 64 pages, each visited once in element order
+  for (int i = 0; i < 64; i++) index.push_back(4096 * (300 + 5 * i) + 8 * i);
+  add_vsetvli(64, 8, 64, 0, 0);
+  add_index_group(MEM_TABLES + 1024, 64, index);
+  u_core.add(item_vec(enc_vmem(0, 1, 1, 1, MEM_VI, 64, MEM_VD, XA), MEM_FAR));
+  u_core.add(item_vec(enc_vmem(1, 1, 3, 1, MEM_VI, 64, MEM_VD, XA), MEM_FAR + 32));
+  finish_with_dump();
+  if (u_core.traps_fault != 0)
+    tb_error($sformatf("%0d faults, every page was answered without a fault first",
+                       u_core.traps_fault));
+endtask

@@ -124,7 +124,7 @@ reads.
   `top/vl0_forms`, their fault-injected runs `top/fault_mem_strided`,
   `top/fault_mem_indexed` and `top/fault_mem_segment`, and `top/fault_forms`,
   `top/ff_trim`, `top/seg_fault_page`, `top/r3_strided_store`, `top/r5_vloxei_order`,
-  `top/perf_vlse32` and `top/perf_vluxei32`.
+  `top/perf_vlse32`, `top/perf_vluxei32` and `top/dr6_forms`.
 - The testbench's fault oracle gives each page one answer per instruction. An indexed
   access that comes back to a page after its micro-TLB entry was replaced translates it
   again, and the specification lets each element use the answer of its own request, so
