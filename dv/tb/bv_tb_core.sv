@@ -401,6 +401,10 @@ module bv_tb_core
     end
     next_tag = (next_tag + 1) % 16;
     issue_count++;
+    if (trace)
+      for (int r = 0; r < 32; r++)
+      if (tag_record[tag].mask[r] != 0)
+        tb_note($sformatf("record tag %0d #%0d: v%0d bytes %h", tag, index, r, tag_record[tag].mask[r]));
 
     // Writes that came before the answer
     for (int i = 0; i < early_writes.size(); i++) begin
@@ -463,6 +467,7 @@ module bv_tb_core
     longint unsigned va;
     logic [7:0] values[$];
     int unsigned writes_left;
+    bit overwritten;
   } choice_t;
 
   choice_t store_choice[longint unsigned];
@@ -511,6 +516,7 @@ module bv_tb_core
           store_choice[pa].va = va;
           store_choice[pa].values.delete();
           store_choice[pa].writes_left = 0;
+          store_choice[pa].overwritten = 0;
         end
         store_choice[pa].values.push_back(data);
         store_choice[pa].writes_left++;
@@ -518,6 +524,8 @@ module bv_tb_core
         drain_early_choices(pa);
         continue;
       end
+      // A later store decides the byte, so the earlier choice is not settled from memory
+      if (store_choice.exists(pa)) store_choice[pa].overwritten = 1;
       if (store_early.exists(pa) && store_early[pa].size() != 0) begin
         logic [7:0] seen = store_early[pa].pop_front();
         if (seen != data && !excused_pa.exists(pa))
@@ -880,6 +888,7 @@ module bv_tb_core
     foreach (store_choice[pa]) begin
       logic [7:0] seen = mem_read(pa);
       bit allowed = 0;
+      if (store_choice[pa].overwritten) continue;
       foreach (store_choice[pa].values[i]) allowed |= store_choice[pa].values[i] == seen;
       if (!allowed && !excused_pa.exists(pa))
         tb_error($sformatf(
