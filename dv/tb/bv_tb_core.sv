@@ -435,6 +435,19 @@ module bv_tb_core
     return 1;
   endfunction
 
+  // A record whose remaining bytes are all excused is complete, but a write of those bytes
+  // still belongs to it
+  function automatic bit record_wants_excused(vrf_write_t write);
+    int unsigned reg_index = write.slice / 2;
+    int unsigned byte_base = (write.slice % 2) * 32;
+    for (int b = 0; b < 32; b++)
+    if (write.be[b] && tag_record[write.tag].mask[reg_index][byte_base+b] &&
+        !tag_record[write.tag].written[reg_index][byte_base+b] &&
+        excused_vreg[reg_index][byte_base+b])
+      return 1;
+    return 0;
+  endfunction
+
   function automatic void check_vrf_write(vrf_write_t write);
     int unsigned tag = write.tag;
     int unsigned reg_index = write.slice / 2;
@@ -581,7 +594,9 @@ module bv_tb_core
             tb_note(
                 $sformatf(
                 "vrf write port %0d tag %0d slice %0d be %h", p, write.tag, write.slice, write.be));
-          if (tag_record[write.tag].valid && !record_complete(write.tag)) check_vrf_write(write);
+          if (tag_record[write.tag].valid &&
+              (!record_complete(write.tag) || record_wants_excused(write)))
+            check_vrf_write(write);
           else early_writes.push_back(write);
         end
       end
