@@ -129,7 +129,14 @@ module bv_tb_core
   // Final-state results
   int unsigned final_mismatches;
 
+  // Testbench state starts clear, also under random initial values
   initial begin
+    foreach (excused_vreg[r]) excused_vreg[r] = '0;
+    trims = 0;
+    last_trim_vl = 0;
+    last_fault_tval = '0;
+    last_fault_vstart = 0;
+    last_fault_cause = 0;
     model = new();
     disp_req_valid = 1'b0;
     disp_rsp_ready = 1'b0;
