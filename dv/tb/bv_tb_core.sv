@@ -78,6 +78,11 @@ module bv_tb_core
   int unsigned traps_fault;
   int unsigned traps_illegal;
   int unsigned restarts;
+  int unsigned trims;
+  logic [63:0] last_fault_tval;
+  int unsigned last_fault_vstart;
+  int unsigned last_fault_cause;
+  int unsigned last_trim_vl;
   longint unsigned first_req_cycle;
   longint unsigned last_rsp_cycle;
   longint unsigned last_cmpl_cycle;
@@ -127,9 +132,14 @@ module bv_tb_core
   // Final-state results
   int unsigned final_mismatches;
 
-  // The excused bytes start empty; a random initial value would excuse real writes
+  // Testbench state starts clear, also under random initial values
   initial begin
     foreach (excused_vreg[r]) excused_vreg[r] = '0;
+    trims = 0;
+    last_trim_vl = 0;
+    last_fault_tval = '0;
+    last_fault_vstart = 0;
+    last_fault_cause = 0;
     model = new();
     disp_req_valid = 1'b0;
     disp_rsp_ready = 1'b0;
@@ -410,6 +420,10 @@ module bv_tb_core
     if (trace) tb_note($sformatf("record #%0d tag %0d micro-op %0d", index, tag, issue_count));
     next_tag = (next_tag + 1) % 16;
     issue_count++;
+    if (trace)
+      for (int r = 0; r < 32; r++)
+      if (tag_record[tag].mask[r] != 0)
+        tb_note($sformatf("record tag %0d #%0d: v%0d bytes %h", tag, index, r, tag_record[tag].mask[r]));
 
     // Writes that came before the answer
     for (int i = 0; i < early_writes.size(); i++) begin
@@ -478,6 +492,7 @@ module bv_tb_core
     longint unsigned va;
     logic [7:0] values[$];
     int unsigned writes_left;
+    bit overwritten;
   } choice_t;
 
   choice_t store_choice[longint unsigned];
@@ -526,6 +541,7 @@ module bv_tb_core
           store_choice[pa].va = va;
           store_choice[pa].values.delete();
           store_choice[pa].writes_left = 0;
+          store_choice[pa].overwritten = 0;
         end
         store_choice[pa].values.push_back(data);
         store_choice[pa].writes_left++;
@@ -533,6 +549,8 @@ module bv_tb_core
         drain_early_choices(pa);
         continue;
       end
+      // A later store decides the byte, so the earlier choice is not settled from memory
+      if (store_choice.exists(pa)) store_choice[pa].overwritten = 1;
       if (store_early.exists(pa) && store_early[pa].size() != 0) begin
         logic [7:0] seen = store_early[pa].pop_front();
         if (seen != data && !excused_pa.exists(pa))
@@ -737,6 +755,15 @@ module bv_tb_core
           if (disp_rsp_vl_valid) begin
             dut_vl = disp_rsp_vl;
             dut_vtype = disp_rsp_vtype;
+            if (is_mem(sent.item.insn)) begin
+              trims++;
+              last_trim_vl = disp_rsp_vl;
+            end
+          end
+          if (disp_rsp_status == BV_RSP_FAULT) begin
+            last_fault_tval = disp_rsp_tval;
+            last_fault_vstart = disp_rsp_vstart;
+            last_fault_cause = disp_rsp_cause;
           end
           model_fflags |= wanted.fflags;
           model_vxsat |= wanted.vxsat;
@@ -899,6 +926,7 @@ module bv_tb_core
     foreach (store_choice[pa]) begin
       logic [7:0] seen = mem_read(pa);
       bit allowed = 0;
+      if (store_choice[pa].overwritten) continue;
       foreach (store_choice[pa].values[i]) allowed |= store_choice[pa].values[i] == seen;
       if (!allowed && !excused_pa.exists(pa))
         tb_error($sformatf(

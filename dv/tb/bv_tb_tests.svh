@@ -612,6 +612,7 @@ endtask
 `include "bv_tb_tests_dot.svh"
 `include "bv_tb_tests_trim.svh"
 `include "bv_tb_tests_perm.svh"
+`include "bv_tb_tests_mem.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -647,14 +648,23 @@ task automatic run_test(string name);
     "perm_tree": test_perm_tree();
     "perm_edges": test_perm_edges();
     "perm_random": test_perm_random(400);
+    "fault_forms": test_fault_forms(28);
+    "ff_trim": test_ff_trim();
+    "seg_fault_page": test_seg_fault_page();
+    "r3_strided_store": test_r3();
+    "r5_vloxei_order": test_r5();
+    "perf_vlse32": test_perf_elements(0);
+    "perf_vluxei32": test_perf_elements(1);
+    "dr6_forms": test_dr6_forms();
     default: begin
       // Any other name runs the ISS program of that name, if there is one
+      // and fault_<name> runs it with faults injected on three random pages
       int fd = stim_path == "" ? 0 : $fopen(stim_path, "r");
       if (fd == 0) begin
         tb_error($sformatf("unknown test %s", name));
       end else begin
         $fclose(fd);
-        test_iss(stim_path, 0);
+        test_iss(stim_path, name.substr(0, 5) == "fault_" ? 3 : 0);
       end
     end
   endcase
