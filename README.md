@@ -58,8 +58,8 @@ by side, up to the number of cores the process may use (`nproc`): the builds of 
 elab, the test suites, the top-level tests (all on one Verilator model) and the mutants.
 A model that several suites use is built once before the suites start. Every mutant
 runs only the make target and seed named in its row of `dv/mutants.tsv`. Unit and
-top-level models are compiled at `-O0`, because their runs take seconds and the C++
-compile of the model takes minutes. Cycle watchdogs decide hangs; the wall-clock limits
+top-level models are compiled at `-O0` (the LSU testbench at `-O1`), because their runs
+take seconds and the C++ compile of the model takes minutes. Cycle watchdogs decide hangs; the wall-clock limits
 (1,200 s a top-level test, 1,800 s a mutant) only stop a stuck simulator and count as a
 failure.
 
@@ -161,7 +161,12 @@ reads.
   adds in element order, so ISS programs avoid order-sensitive vfredusum data.
 - In bv_ialu's own testbench no other unit writes v0, so moving its v0 read broadcast to
   the first data slice is not caught there.
-- `make ci` takes longer than the ten-minute aim, mostly for the mutant runs.
+- `make ci` has not been timed on a dedicated two-core machine, so its aim of half an
+  hour there is not shown. Under `taskset` on two cores of the shared eight-core machine
+  (load average 20 to 36 from other work), lint, elab and test took 37 minutes of wall
+  time and 24 minutes of processor time, and the first 25 mutant rows 29 minutes of
+  processor time. A mutant that hangs the LSU testbench runs until its cycle watchdogs,
+  which takes many minutes.
 
 ## Layout
 
