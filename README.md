@@ -67,7 +67,7 @@ failure.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build (default, no FP64, no FP16, no dot) |
 | `make elab` | Yosys reads each build and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | Unit testbenches and the top-level testbench; prints the measured figures and `test: N passed, M failed` |
+| `make test` | Unit testbenches and the top-level testbench, the latter also built for each trimmed build (`test-top-no_fp64`, `test-top-no_fp16`, `test-top-no_dot`); prints the measured figures and `test: N passed, M failed` |
 | `make mutants` | Runs each one-line fault of `dv/mutants.tsv` against the test and seed of its row, or proves it equivalent at the unit's ports |
 | `make model` | Murphi models of the dispatch handshake and the LSU pipes (outside CI) |
 | `make formal` | SymbiYosys proofs of the scoreboard and the load reorder buffer at two lanes and VLEN 128 (outside CI) |
@@ -128,12 +128,6 @@ reads.
 - Strided, indexed, segment and fault-only-first accesses are not executed by bv_lsu yet
   and are answered illegal; `top/dr6` fails on vlse8. The ordered-indexed-load rule and
   its test wait for indexed accesses.
-- Five random ISS programs fail one or two register-file write checks each
-  (`top/rand_int_2`, `top/rand_int_3`, `top/rand_fp_1`, `top/rand_fp_3`,
-  `top/rand_mix_1`) while their final state matches the ISS. For the integer cases the
-  testbench matches a mask destination's merged whole-slice write, from an instruction
-  with no active element, to a later instruction that reuses its tag; the bv_fma cases
-  have the same signature but their cause is not confirmed yet.
 - Mutant row 29 (`bv_ialu` clip control set by default) survives `make test-ialu`. The
   lanes read the bit only for narrowing clips, where the decoder sets it, but the
   `dprove` proof of its 22,211-latch miter did not finish in 30 minutes on a loaded
@@ -155,8 +149,6 @@ reads.
   before wire delay, and the register-file grant is combinational from the requesters,
   which makes a path from a unit's requester through arbitration to the bank read.
 - Coverage is not measured yet, and the formal proofs run outside CI (`make formal`).
-- bv_disp does not yet reject an instruction that reads v0 as a data source at another
-  element width while it is the mask (RVV 1.0 reserves it).
 - The unordered FP reductions follow the tree of `doc/custom_instructions.rst`; QEMU
   adds in element order, so ISS programs avoid order-sensitive vfredusum data.
 - In bv_ialu's own testbench no other unit writes v0, so moving its v0 read broadcast to
