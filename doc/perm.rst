@@ -46,6 +46,130 @@ five-level pairwise tree, register the partial value and fold it into the
 accumulator in the next cycle. Inactive elements enter as the identity of the
 operation. The final value is truncated to the destination width.
 
+Results
+-------
+
+This section gives what the unit writes, for the reference model and the tests. Every
+rule below holds in every build; an FP form exists only for the formats the build has.
+In the tables, *i* is an element index, ``OFFSET`` the slide amount and VLMAX =
+LMUL x VLEN/SEW.
+
+Common rules
+^^^^^^^^^^^^
+
+* Every destination element that is not written by the rules below keeps its old value
+  (tail and mask undisturbed). No instruction of the unit ever writes an agnostic
+  pattern.
+* A masked instruction writes only the active elements, those whose bit in v0 is set.
+  Inactive elements are never read as data for a result and never raise a flag.
+* With vl = 0, or with ``vstart`` >= vl, no vector register is written (reductions
+  included) and no flag is raised. ``vmv.x.s`` and ``vfmv.f.s`` still return element 0.
+* ``vstart`` other than 0 is an illegal instruction for reductions, ``vcompress``,
+  ``viota``, ``vcpop.m``, ``vfirst.m``, ``vmsbf``, ``vmsif`` and ``vmsof``. Slides and
+  gathers honour ``vstart``: elements below it keep their value.
+* An FP scalar operand (``vfslide1up``, ``vfslide1down``, ``vfmv.s.f``) that is not
+  NaN-boxed for SEW (the bits above SEW are not all ones) is used as the canonical NaN
+  of SEW. ``vfmv.f.s`` returns element 0 NaN-boxed to 64 bits, ``vmv.x.s`` returns it
+  sign-extended. ``vmv.s.x`` takes the low SEW bits of ``rs1``.
+
+Slides
+^^^^^^
+
+``OFFSET`` is ``x[rs1]`` as an unsigned 64-bit number for the ``.vx`` forms and the
+zero-extended 5-bit immediate for the ``.vi`` forms. The scalar of ``vslide1up`` and
+``vslide1down`` is the low SEW bits of ``x[rs1]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Active element *i*, ``vstart`` <= *i* < vl
+   * - ``vslideup``
+     - vd[*i*] = vs2[*i* - ``OFFSET``] for *i* >= ``OFFSET``; elements below ``OFFSET``
+       keep their value, so an ``OFFSET`` >= vl writes nothing
+   * - ``vslidedown``
+     - vd[*i*] = vs2[*i* + ``OFFSET``] if *i* + ``OFFSET`` < VLMAX, else 0. Source
+       elements from vl up to VLMAX - 1 are read; an ``OFFSET`` >= VLMAX gives 0 in every
+       active element
+   * - ``vslide1up``, ``vfslide1up``
+     - vd[0] = scalar, vd[*i*] = vs2[*i* - 1] for *i* > 0
+   * - ``vslide1down``, ``vfslide1down``
+     - vd[vl - 1] = scalar, vd[*i*] = vs2[*i* + 1] for *i* < vl - 1
+
+For example, at SEW 32, LMUL 1 and vl = 16, ``vslidedown.vi v1, v2, 14`` writes
+v2[14], v2[15] and then fourteen zeros, and ``vslideup.vx`` with ``x[rs1]`` = 2^63
+leaves ``v1`` unchanged. ``vslideup``, ``vslide1up`` and ``vfslide1up`` with ``vd``
+overlapping ``vs2`` are illegal instructions, as is any masked slide whose ``vd`` group
+contains v0. The down slides may overlap their source.
+
+Gathers and vcompress
+^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Result
+   * - ``vrgather.vv``
+     - vd[*i*] = vs2[vs1[*i*]] if vs1[*i*] < VLMAX, else 0; the index is vs1[*i*] at
+       SEW, unsigned
+   * - ``vrgather.vx``, ``.vi``
+     - every active vd[*i*] = vs2[``x[rs1]``] (64-bit unsigned) or vs2[``uimm``], or 0
+       when that index is >= VLMAX
+   * - ``vrgatherei16.vv``
+     - as ``vrgather.vv`` with 16-bit unsigned indices at any SEW; ``vs1`` has
+       EEW 16 and EMUL = (16/SEW) x LMUL, which must be legal (1/8 to 8) and aligned
+   * - ``vcompress.vm``
+     - the elements vs2[*i*], *i* < vl, whose bit *i* of ``vs1`` is set, are packed in
+       order into vd[0], vd[1], ...; every vd element from the count of set bits on keeps
+       its value
+
+A gather index is compared with VLMAX, not with vl, so an index between vl and VLMAX
+reads that element of ``vs2``. The gathers and ``vcompress`` are illegal when ``vd``
+overlaps ``vs2`` or ``vs1`` (for ``vcompress``, ``vs1`` is the one mask register).
+``vcompress`` must be unmasked (``vm`` = 1); its bit source is ``vs1``, never v0.
+
+Reductions
+^^^^^^^^^^
+
+A reduction reads element 0 of ``vs1`` and the active elements of ``vs2`` below vl and
+writes element 0 of ``vd`` only. The widening forms read ``vs1`` and write ``vd`` at
+2 x SEW. When no element is active (vl > 0) the result is ``vs1``\ [0] unchanged, bit
+for bit, and no flag is raised.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Result
+   * - ``vredsum`` ... ``vredmax``
+     - ``vs1``\ [0] combined with every active element, modulo 2^SEW
+   * - ``vwredsumu``, ``vwredsum``
+     - elements zero-extended (``vwredsumu``) or sign-extended (``vwredsum``) to
+       2 x SEW, summed modulo 2^(2 x SEW) with ``vs1``\ [0]
+   * - ``vfredosum``
+     - acc = ``vs1``\ [0], then acc = acc + vs2[*i*] for every active *i* in increasing
+       order, each addition rounded once to SEW with ``frm``
+   * - ``vfredusum``
+     - ``vs1``\ [0] + root of the pairwise tree fixed in the custom instructions
+       document (section Unordered FP reductions), each addition rounded once with
+       ``frm``
+   * - ``vfredmin``, ``vfredmax``
+     - the minimum or maximum of ``vs1``\ [0] and the active elements with the rules of
+       ``vfmin`` and ``vfmax``: a NaN operand is ignored when the other is a number,
+       -0 is below +0, and only NaNs give the canonical NaN
+   * - ``vfwredosum``, ``vfwredusum``
+     - as ``vfredosum`` and ``vfredusum`` with every active element first widened
+       exactly to 2 x SEW (FP16 to FP32, FP32 to FP64); the additions round at 2 x SEW
+
+The additions follow IEEE 754: x + (-x) is +0 except under RDN, where it is -0, and
+-0 + -0 is -0 in every mode, so an ordered sum of only -0 terms starting from
+``vs1``\ [0] = -0 is -0. Every NaN produced by an addition is the canonical NaN of the
+destination width. fflags of a reduction are the OR of the flags of every addition,
+comparison and widening it performs (NV for a signaling NaN operand or for
+infinity - infinity, OF, UF and NX from rounding with tininess after rounding), and
+they are reported once, on the instruction's completion.
+
 Ports
 -----
 
