@@ -4,14 +4,15 @@ PERM_BUILD := build/perm
 PERM_SEED ?= 1
 PERM_RTL := $(filter-out +incdir%,$(shell cat rtl/perm/bv_perm.f)) rtl/perm/bv_perm_chk.sv
 PERM_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
-  +incdir+rtl/include +incdir+dv/perm --top-module tb_perm \
+  +incdir+rtl/include +incdir+rtl/fma +incdir+dv/perm +incdir+dv/ref --top-module tb_perm \
   --x-initial unique --x-assign unique -MAKEFLAGS OPT_FAST=-O0
 
 .PHONY: test-perm
 
-$(PERM_BUILD)/obj/Vtb_perm: $(PERM_RTL) dv/perm/tb_perm.sv dv/perm/tb_perm_model.svh
+$(PERM_BUILD)/obj/Vtb_perm: $(PERM_RTL) dv/perm/tb_perm.sv dv/perm/tb_perm_model.svh dv/perm/tb_perm_fp_pkg.sv \
+  dv/ref/bv_ref_fp.svh
 	@mkdir -p $(PERM_BUILD)
-	verilator $(PERM_VFLAGS) -Mdir $(PERM_BUILD)/obj $(PERM_RTL) dv/perm/tb_perm.sv \
+	verilator $(PERM_VFLAGS) -Mdir $(PERM_BUILD)/obj $(PERM_RTL) dv/perm/tb_perm_fp_pkg.sv dv/perm/tb_perm.sv \
 	  >$(PERM_BUILD)/build.log 2>&1 || \
 	  { tail -30 $(PERM_BUILD)/build.log; echo "perm: 0 passed, 1 failed"; exit 1; }
 

@@ -158,6 +158,7 @@ module tb_perm;
   int launched;
   int completed;
   logic [63:0] xres_expect[$];
+  logic [4:0] flags_expect[$];
 
   always @(posedge clk) begin
     for (int t = 0; t < 16; t++) begin
@@ -208,9 +209,15 @@ module tb_perm;
           $display("ERROR %s: completion of dead tag %0d", test_name, perm_cmp_tag);
           errors++;
         end
-        if (perm_cmp_fflags != 5'd0) begin
-          $display("ERROR %s: flags %b from an integer operation", test_name, perm_cmp_fflags);
+        if (flags_expect.size() == 0) begin
+          $display("ERROR %s: completion without a launch", test_name);
           errors++;
+        end else begin
+          automatic logic [4:0] f = flags_expect.pop_front();
+          if (perm_cmp_fflags !== f) begin
+            $display("ERROR %s: flags %b, expected %b", test_name, perm_cmp_fflags, f);
+            errors++;
+          end
         end
         live[perm_cmp_tag] = 1'b0;
         completed++;
@@ -297,6 +304,30 @@ module tb_perm;
         uvstart = 0;
         ws = slice_range(in.vd, 0, 0);
       end
+      BV_PERM_SLIDEUP, BV_PERM_SLIDEDOWN, BV_PERM_SLIDE1UP, BV_PERM_SLIDE1DOWN,
+      BV_PERM_FSLIDE1UP, BV_PERM_FSLIDE1DOWN: begin
+        if (in.vstart >= in.vl) return 1'b0;
+        case (in.op)
+          BV_PERM_SLIDEDOWN: rs = slice_range(in.vs2, 0, vlmax_of(in) * ew - 1);
+          BV_PERM_SLIDE1DOWN, BV_PERM_FSLIDE1DOWN:
+          rs = slice_range(in.vs2, in.vstart * ew, in.vl * ew - 1);
+          default: rs = slice_range(in.vs2, 0, in.vl * ew - 1);
+        endcase
+        ws = slice_range(in.vd, in.vstart * ew, in.vl * ew - 1);
+      end
+      BV_PERM_COMPRESS: begin
+        vs1_en = 1'b1;
+        rs = mask_range(in.vs1, 0, in.vl - 1) | slice_range(in.vs2, 0, in.vl * ew - 1);
+        ws = slice_range(in.vd, 0, in.vl * ew - 1);
+      end
+      BV_PERM_RGATHER, BV_PERM_RGATHEREI16: begin
+        if (in.vstart >= in.vl) return 1'b0;
+        vs1_en = !in.vx;
+        rs = slice_range(in.vs2, 0, vlmax_of(in) * ew - 1);
+        if (in.op == BV_PERM_RGATHEREI16) rs |= slice_range(in.vs1, in.vstart * 2, in.vl * 2 - 1);
+        else if (!in.vx) rs |= slice_range(in.vs1, in.vstart * ew, in.vl * ew - 1);
+        ws = slice_range(in.vd, in.vstart * ew, in.vl * ew - 1);
+      end
       default: begin
         vs1_en = 1'b1;
         rs = slice_range(in.vs1, 0, 0) | slice_range(in.vs2, 0, in.vl * ew - 1);
@@ -308,16 +339,20 @@ module tb_perm;
     uop[BV_UOP_UNIT_LSB+:BV_UNIT_W] = BV_UNIT_PERM;
     uop[BV_UOP_OP_LSB+:BV_UOP_OP_W] = in.op;
     uop[BV_UOP_SEW_LSB+:BV_SEW_W] = in.sew;
+    uop[BV_UOP_LMUL_LSB+:BV_LMUL_W] = 3'(in.lmul_log);
     uop[BV_UOP_VD_LSB+:5] = 5'(in.vd);
     uop[BV_UOP_VS1_LSB+:5] = 5'(in.vs1);
     uop[BV_UOP_VS2_LSB+:5] = 5'(in.vs2);
     uop[BV_UOP_VM_BIT] = in.vm;
-    uop[BV_UOP_VD_WIDE_BIT] = (in.op == BV_PERM_WREDSUMU) || (in.op == BV_PERM_WREDSUM);
+    uop[BV_UOP_VD_WIDE_BIT] = (in.op == BV_PERM_WREDSUMU) || (in.op == BV_PERM_WREDSUM) ||
+        (in.op == BV_PERM_FWREDOSUM) || (in.op == BV_PERM_FWREDUSUM);
+    uop[BV_UOP_FRM_LSB+:BV_RM_W] = in.frm;
     uop[BV_UOP_VS1_EN_BIT] = vs1_en;
     uop[BV_UOP_VS2_EN_BIT] = vs2_en;
     uop[BV_UOP_VD_RD_BIT] = vd_rd;
     uop[BV_UOP_VD_WR_BIT] = vd_wr;
-    uop[BV_UOP_SCALAR_EN_BIT] = (in.op == BV_PERM_MV_S_X) || (in.op == BV_PERM_FMV_S_F);
+    uop[BV_UOP_SCALAR_EN_BIT] = (in.op == BV_PERM_MV_S_X) || (in.op == BV_PERM_FMV_S_F) ||
+        (in.op <= BV_PERM_FSLIDE1DOWN) || in.vx;
     uop[BV_UOP_XD_BIT] = xd;
     uop[BV_UOP_VL_LSB+:BV_VL_W] = 10'(uvl);
     uop[BV_UOP_VSTART_LSB+:BV_VSTART_W] = 9'(uvstart);
@@ -339,8 +374,13 @@ module tb_perm;
       $display("%0d launch op %0d sew %0d lmul %0d vd %0d vs1 %0d vs2 %0d vm %b vl %0d vstart %0d",
                cycle, in.op, in.sew, in.lmul, in.vd, in.vs1, in.vs2, in.vm, in.vl, in.vstart);
     end
+    if ($test$plusargs("trace")) begin
+      $display("  vs1 %h vs2 %h frm %0d", ref_regs[in.vs1][63:0], ref_regs[in.vs2][255:0], in.frm);
+    end
+    model_fflags = '0;
     x = model_exec(ref_regs, in);
     if (uop[BV_UOP_XD_BIT]) xres_expect.push_back(x);
+    flags_expect.push_back(model_fflags);
     while (live[next_tag]) @(posedge clk);
     live[next_tag] = 1'b1;
     rdset[next_tag] = rs;
@@ -372,6 +412,7 @@ module tb_perm;
     if (op == BV_PERM_FMV_F_S || op == BV_PERM_FMV_S_F) in.sew = 2'($urandom_range(3, 1));
     lmul_log = $urandom_range(3);
     in.lmul = 1 << lmul_log;
+    in.lmul_log = lmul_log;
     vlmax = in.lmul * 64 / (1 << in.sew);
     case ($urandom_range(
         4
@@ -382,6 +423,8 @@ module tb_perm;
     endcase
     in.vm = ($urandom_range(1) == 0);
     in.vstart = 0;
+    in.frm = 3'($urandom_range(4));
+    in.vx = 1'b0;
     in.scalar = {$urandom, $urandom};
     if ($urandom_range(3) == 0) in.scalar = {32'hffff_ffff, $urandom};
     if ($urandom_range(3) == 0) in.scalar = {48'hffff_ffff_ffff, 16'($urandom)};
@@ -424,6 +467,117 @@ module tb_perm;
         in.vm = 1'b1;
         in.vstart = ($urandom_range(3) == 0) ? $urandom_range(in.vl + 1) : 0;
       end
+      BV_PERM_SLIDEUP, BV_PERM_SLIDEDOWN, BV_PERM_SLIDE1UP, BV_PERM_SLIDE1DOWN,
+      BV_PERM_FSLIDE1UP, BV_PERM_FSLIDE1DOWN: begin
+        if (op == BV_PERM_FSLIDE1UP || op == BV_PERM_FSLIDE1DOWN) begin
+          in.sew = 2'($urandom_range(3, 1));
+        end
+        // Fractional LMUL now and then, with SEW <= LMUL x ELEN
+        if ($urandom_range(3) == 0 && in.sew != 2'd3) begin
+          in.lmul_log = -$urandom_range(3 - in.sew, 1);
+          in.lmul = 1;
+        end else begin
+          in.lmul_log = $urandom_range(3);
+          in.lmul = 1 << in.lmul_log;
+        end
+        vlmax = vlmax_of(in);
+        case ($urandom_range(4))
+          0: in.vl = vlmax;
+          1: in.vl = 1;
+          default: in.vl = $urandom_range(vlmax, 1);
+        endcase
+        in.vstart = ($urandom_range(2) == 0) ? $urandom_range(in.vl) : 0;
+        if (op == BV_PERM_SLIDEUP || op == BV_PERM_SLIDEDOWN) begin
+          case ($urandom_range(5))
+            0: in.scalar = {$urandom, $urandom};
+            1: in.scalar = 64'(vlmax + $urandom_range(2)) - 64'd1;
+            2: in.scalar = 64'($urandom_range(31));
+            default: in.scalar = 64'($urandom_range(vlmax));
+          endcase
+        end
+        in.vd  = $urandom_range(31 / in.lmul) * in.lmul;
+        in.vs2 = $urandom_range(31 / in.lmul) * in.lmul;
+        while ((!in.vm && in.vd == 0) || ((op == BV_PERM_SLIDEUP || op == BV_PERM_SLIDE1UP ||
+                op == BV_PERM_FSLIDE1UP) && in.vd == in.vs2)) begin
+          in.vd  = $urandom_range(31 / in.lmul) * in.lmul;
+          in.vs2 = $urandom_range(31 / in.lmul) * in.lmul;
+        end
+      end
+      BV_PERM_FREDOSUM, BV_PERM_FREDUSUM, BV_PERM_FREDMIN, BV_PERM_FREDMAX, BV_PERM_FWREDOSUM,
+      BV_PERM_FWREDUSUM: begin
+        if (op == BV_PERM_FWREDOSUM || op == BV_PERM_FWREDUSUM) in.sew = 2'($urandom_range(2, 1));
+        else in.sew = 2'($urandom_range(3, 1));
+        vlmax = in.lmul * 64 / (1 << in.sew);
+        case ($urandom_range(4))
+          0: in.vl = vlmax;
+          1: in.vl = $urandom_range(3, 1);
+          default: in.vl = $urandom_range(vlmax, 1);
+        endcase
+        in.vs2 = $urandom_range(31 / in.lmul) * in.lmul;
+      end
+      BV_PERM_COMPRESS: begin
+        in.vm = 1'b1;
+        if ($urandom_range(3) == 0 && in.sew != 2'd3) begin
+          in.lmul_log = -$urandom_range(3 - in.sew, 1);
+          in.lmul = 1;
+        end
+        vlmax = vlmax_of(in);
+        case ($urandom_range(4))
+          0: in.vl = vlmax;
+          1: in.vl = $urandom_range(3, 1);
+          default: in.vl = $urandom_range(vlmax, 1);
+        endcase
+        forever begin
+          in.vd  = $urandom_range(31 / in.lmul) * in.lmul;
+          in.vs2 = $urandom_range(31 / in.lmul) * in.lmul;
+          in.vs1 = $urandom_range(31);
+          if (in.vd == in.vs2) continue;
+          if (in.vs1 >= in.vd && in.vs1 < in.vd + in.lmul) continue;
+          break;
+        end
+      end
+      BV_PERM_RGATHER, BV_PERM_RGATHEREI16: begin
+        int idx_log;
+        int idx_regs;
+        if ($urandom_range(3) == 0 && in.sew != 2'd3) begin
+          in.lmul_log = -$urandom_range(3 - in.sew, 1);
+          in.lmul = 1;
+        end else begin
+          in.lmul_log = $urandom_range(3);
+          in.lmul = 1 << in.lmul_log;
+        end
+        // The 16-bit index group must have an EMUL of at most 8
+        idx_log = in.lmul_log + 1 - in.sew;
+        if (op == BV_PERM_RGATHEREI16 && idx_log > 3) begin
+          in.lmul_log = in.lmul_log - 1;
+          in.lmul = 1 << in.lmul_log;
+          idx_log = idx_log - 1;
+        end
+        if (op == BV_PERM_RGATHER) idx_log = in.lmul_log;
+        idx_regs = (idx_log > 0) ? (1 << idx_log) : 1;
+        vlmax = vlmax_of(in);
+        case ($urandom_range(4))
+          0: in.vl = vlmax;
+          1: in.vl = 1;
+          default: in.vl = $urandom_range(vlmax, 1);
+        endcase
+        in.vstart = ($urandom_range(3) == 0) ? $urandom_range(in.vl) : 0;
+        in.vx = (op == BV_PERM_RGATHER) && ($urandom_range(2) == 0);
+        case ($urandom_range(3))
+          0: in.scalar = {$urandom, $urandom};
+          1: in.scalar = 64'(vlmax + $urandom_range(2)) - 64'd1;
+          default: in.scalar = 64'($urandom_range(vlmax - 1));
+        endcase
+        forever begin
+          in.vd  = $urandom_range(31 / in.lmul) * in.lmul;
+          in.vs2 = $urandom_range(31 / in.lmul) * in.lmul;
+          in.vs1 = $urandom_range(31 / idx_regs) * idx_regs;
+          if (!in.vm && in.vd == 0) continue;
+          if (in.vd == in.vs2) continue;
+          if (!in.vx && in.vs1 < in.vd + in.lmul && in.vd < in.vs1 + idx_regs) continue;
+          break;
+        end
+      end
       default: begin
         in.vs2 = $urandom_range(31 / in.lmul) * in.lmul;
       end
@@ -443,6 +597,61 @@ module tb_perm;
       end
       if ($urandom_range(7) == 0) v = '0;
       vrf[a] = v;
+    end
+    for (int r = 0; r < 32; r++) ref_regs[r] = {vrf[2*r+1], vrf[2*r]};
+  endtask
+
+  // FP values of one format: mostly small normals of both signs, with zeros,
+  // infinities, NaNs, tiny and huge values
+  function automatic logic [63:0] fp_value(input int fmt);
+    int ebits = (fmt == 1) ? 5 : (fmt == 2) ? 8 : 11;
+    int mbits = (fmt == 1) ? 10 : (fmt == 2) ? 23 : 52;
+    int bias = (1 << (ebits - 1)) - 1;
+    logic [63:0] sign = 64'($urandom_range(1)) << (ebits + mbits);
+    logic [63:0] mant = {$urandom, $urandom} & ((64'd1 << mbits) - 1);
+    logic [63:0] expo;
+    int pick = $urandom_range(99);
+    if (pick < 10) return sign;
+    if (pick < 14) return sign | (((64'd1 << ebits) - 1) << mbits);
+    if (pick < 17) return (((64'd1 << ebits) - 1) << mbits) | (64'd1 << (mbits - 1)) | mant;
+    if (pick < 20) return (((64'd1 << ebits) - 1) << mbits) | (mant >> 1) | 64'd1;
+    if (pick < 25) return sign | (mant >> $urandom_range(mbits - 1));
+    if (pick < 30) expo = 64'((1 << ebits) - 2 - $urandom_range(1));
+    else expo = 64'(bias - 3 + $urandom_range(6));
+    return sign | (expo << mbits) | mant;
+  endfunction
+
+  task automatic fill_fp_registers();
+    for (int a = 0; a < 64; a++) begin
+      for (int w = 0; w < 4; w++) begin
+        int fmt = $urandom_range(3, 1);
+        int width = 8 << fmt;
+        logic [63:0] word = '0;
+        for (int k = 0; k < (8 >> fmt); k++) begin
+          word |= (fp_value(fmt) & ((width == 64) ? '1 : ((64'd1 << width) - 1))) << (k * width);
+        end
+        if ($urandom_range(5) == 0) word = {$urandom, $urandom};
+        vrf[a][w*64+:64] = word;
+      end
+    end
+    for (int r = 0; r < 32; r++) ref_regs[r] = {vrf[2*r+1], vrf[2*r]};
+  endtask
+
+  // Small element values of every width, so that most gather indices fall below VLMAX
+  task automatic fill_index_registers();
+    for (int a = 0; a < 64; a++) begin
+      for (int w = 0; w < 4; w++) begin
+        int fmt = $urandom_range(3);
+        int width = 8 << fmt;
+        logic [63:0] word = {$urandom, $urandom};
+        if ($urandom_range(5) != 0 && fmt != 0) begin
+          word = '0;
+          for (int k = 0; k < (8 >> fmt); k++) begin
+            word |= 64'($urandom_range(520)) << (k * width);
+          end
+        end
+        vrf[a][w*64+:64] = word;
+      end
     end
     for (int r = 0; r < 32; r++) ref_regs[r] = {vrf[2*r+1], vrf[2*r]};
   endtask
@@ -490,7 +699,11 @@ module tb_perm;
 
   task automatic run_class(input string name, input int seed, input logic [5:0] ops[$],
                            input int count);
+    string only;
+    if ($value$plusargs("only=%s", only) && only != name) return;
     start_test(name, seed);
+    if (ops[0] >= BV_PERM_FREDUSUM && ops[0] <= BV_PERM_FWREDOSUM) fill_fp_registers();
+    if (ops[0] == BV_PERM_RGATHER) fill_index_registers();
     for (int n = 0; n < count; n++) begin
       launch(random_insn(ops[$urandom_range(ops.size()-1)]));
       if ($test$plusargs("serial")) begin
@@ -534,6 +747,7 @@ module tb_perm;
     launched  = 0;
     completed = 0;
     xres_expect.delete();
+    flags_expect.delete();
     for (int r = 0; r < 32; r++) ref_regs[r] = {vrf[2*r+1], vrf[2*r]};
     rst_n = 1'b1;
     for (int n = 0; n < 20; n++) launch(random_insn(ops[$urandom_range(ops.size()-1)]));
@@ -573,8 +787,41 @@ module tb_perm;
         BV_PERM_WREDSUMU,
         BV_PERM_WREDSUM
     };
+    static
+    logic [5:0]
+    slide_ops[$] = '{
+        BV_PERM_SLIDEUP,
+        BV_PERM_SLIDEDOWN,
+        BV_PERM_SLIDE1UP,
+        BV_PERM_SLIDE1DOWN,
+        BV_PERM_FSLIDE1UP,
+        BV_PERM_FSLIDE1DOWN
+    };
+    static
+    logic [5:0]
+    fred_ops[$] = '{
+        BV_PERM_FREDOSUM,
+        BV_PERM_FREDUSUM,
+        BV_PERM_FREDMIN,
+        BV_PERM_FREDMAX,
+        BV_PERM_FWREDOSUM,
+        BV_PERM_FWREDUSUM
+    };
+    static logic [5:0] gather_ops[$] = '{BV_PERM_RGATHER, BV_PERM_RGATHEREI16};
+    static logic [5:0] compress_ops[$] = '{BV_PERM_COMPRESS};
     logic [5:0] all_ops[$];
-    all_ops = {mask_ops, set_ops, count_ops, elem_ops, move_ops, red_ops};
+    all_ops = {
+      mask_ops,
+      set_ops,
+      count_ops,
+      elem_ops,
+      move_ops,
+      red_ops,
+      slide_ops,
+      fred_ops,
+      gather_ops,
+      compress_ops
+    };
 
     seq_perm_valid = 1'b0;
     seq_alu_uop = '0;
@@ -601,6 +848,10 @@ module tb_perm;
     run_class("iota_id", 14, elem_ops, 300);
     run_class("scalar_moves", 15, move_ops, 300);
     run_class("int_reductions", 16, red_ops, 400);
+    run_class("slides", 19, slide_ops, 600);
+    run_class("fp_reductions", 20, fred_ops, 500);
+    run_class("gathers", 21, gather_ops, 400);
+    run_class("compress", 22, compress_ops, 300);
     run_class("mixed", 17, all_ops, 600);
     run_reset(18);
 

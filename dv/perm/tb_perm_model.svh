@@ -6,6 +6,7 @@ typedef struct {
   logic [5:0]  op;
   logic [1:0]  sew;
   int          lmul;    // registers in a group (1, 2, 4, 8)
+  int          lmul_log;  // -3 to 3, fractional for slides
   int          vd;
   int          vs1;
   int          vs2;
@@ -13,7 +14,12 @@ typedef struct {
   int          vl;
   int          vstart;
   logic [63:0] scalar;
+  logic [2:0]  frm;
+  logic        vx;      // gather index from the scalar
 } perm_insn_t;
+
+// Flags of the last model_exec
+logic [4:0] model_fflags;
 
 function automatic logic [63:0] width_mask(input int bytes);
   return (bytes >= 8) ? '1 : ((64'd1 << (bytes * 8)) - 64'd1);
@@ -51,6 +57,17 @@ function automatic logic less_than(input logic [63:0] a, input logic [63:0] b, i
   logic [63:0] y = b & width_mask(bytes);
   if (signed_cmp) return $signed(sext(x, bytes)) < $signed(sext(y, bytes));
   return x < y;
+endfunction
+
+// FP scalar of SEW: canonical NaN when not NaN-boxed
+function automatic logic [63:0] unbox(input logic [63:0] v, input int bytes);
+  if (bytes < 8 && (v | width_mask(bytes)) != '1) return (bytes == 2) ? 64'h7e00 : 64'h7fc0_0000;
+  return v;
+endfunction
+
+function automatic int vlmax_of(input perm_insn_t in);
+  int bytes = (in.lmul_log >= 0) ? (64 << in.lmul_log) : (64 >> -in.lmul_log);
+  return bytes >> in.sew;
 endfunction
 
 // Executes one instruction on regs; returns the scalar result where there is one
@@ -155,6 +172,122 @@ function automatic logic [63:0] model_exec(ref vreg_t regs[32], input perm_insn_
             BV_PERM_WREDSUMU: acc = acc + x;
             default:          acc = acc + sext(x, ew);
           endcase
+        end
+      end
+      set_elem(regs, in.vd, 0, dw, acc & width_mask(dw));
+    end
+    BV_PERM_SLIDEUP, BV_PERM_SLIDEDOWN, BV_PERM_SLIDE1UP, BV_PERM_SLIDE1DOWN,
+    BV_PERM_FSLIDE1UP, BV_PERM_FSLIDE1DOWN: begin
+      vreg_t src[32] = regs;
+      int vlmax = vlmax_of(in);
+      logic [63:0] scalar = in.scalar;
+      if (in.op == BV_PERM_FSLIDE1UP || in.op == BV_PERM_FSLIDE1DOWN) scalar = unbox(scalar, ew);
+      for (int i = in.vstart; i < in.vl; i++) begin
+        if (in.vm || src[0][i]) begin
+          case (in.op)
+            BV_PERM_SLIDEUP: begin
+              if (64'(i) >= in.scalar) set_elem(regs, in.vd, i, ew,
+                                                get_elem(src, in.vs2, i - int'(in.scalar), ew));
+            end
+            BV_PERM_SLIDEDOWN: begin
+              if (in.scalar < 64'(vlmax) && i + int'(in.scalar) < vlmax)
+                set_elem(regs, in.vd, i, ew, get_elem(src, in.vs2, i + int'(in.scalar), ew));
+              else set_elem(regs, in.vd, i, ew, 64'd0);
+            end
+            BV_PERM_SLIDE1UP, BV_PERM_FSLIDE1UP: begin
+              set_elem(regs, in.vd, i, ew, (i == 0) ? scalar : get_elem(src, in.vs2, i - 1, ew));
+            end
+            default: begin
+              set_elem(regs, in.vd, i, ew, (i == in.vl - 1) ? scalar :
+                       get_elem(src, in.vs2, i + 1, ew));
+            end
+          endcase
+        end
+      end
+    end
+    BV_PERM_COMPRESS: begin
+      vreg_t src[32] = regs;
+      int count = 0;
+      for (int i = 0; i < in.vl; i++) begin
+        if (src[in.vs1][i]) begin
+          set_elem(regs, in.vd, count, ew, get_elem(src, in.vs2, i, ew));
+          count++;
+        end
+      end
+    end
+    BV_PERM_RGATHER, BV_PERM_RGATHEREI16: begin
+      vreg_t src[32] = regs;
+      int vlmax = vlmax_of(in);
+      for (int i = in.vstart; i < in.vl; i++) begin
+        if (in.vm || src[0][i]) begin
+          logic [63:0] idx;
+          if (in.vx) idx = in.scalar;
+          else if (in.op == BV_PERM_RGATHEREI16) idx = get_elem(src, in.vs1, i, 2);
+          else idx = get_elem(src, in.vs1, i, ew);
+          set_elem(regs, in.vd, i, ew, (idx < 64'(vlmax)) ? get_elem(src, in.vs2, int'(idx), ew)
+                   : 64'd0);
+        end
+      end
+    end
+    BV_PERM_FREDOSUM, BV_PERM_FREDUSUM, BV_PERM_FREDMIN, BV_PERM_FREDMAX, BV_PERM_FWREDOSUM,
+    BV_PERM_FWREDUSUM: begin
+      logic wide = (in.op == BV_PERM_FWREDOSUM) || (in.op == BV_PERM_FWREDUSUM);
+      logic [1:0] fmt = in.sew;
+      logic [1:0] dfmt = wide ? in.sew + 2'd1 : in.sew;
+      int dw = wide ? 2 * ew : ew;
+      logic [63:0] acc = get_elem(regs, in.vs1, 0, dw);
+      logic [4:0] fl;
+      if (in.op == BV_PERM_FREDUSUM || in.op == BV_PERM_FWREDUSUM) begin
+        logic [63:0] node[$];
+        logic full[$];
+        for (int i = 0; i < in.vl; i++) begin
+          logic [63:0] x = get_elem(regs, in.vs2, i, ew);
+          logic act = in.vm || regs[0][i];
+          if (act && wide) begin
+            x = tb_perm_fp_pkg::bv_fp_cvt_f_f(fmt, dfmt, x, in.frm, fl);
+            model_fflags |= fl;
+          end
+          node.push_back(x);
+          full.push_back(act);
+        end
+        while (node.size() > 1) begin
+          logic [63:0] next_node[$];
+          logic next_full[$];
+          for (int j = 0; j < node.size(); j += 2) begin
+            if (j + 1 == node.size() || !full[j+1]) begin
+              next_node.push_back(node[j]);
+              next_full.push_back(full[j]);
+            end else if (!full[j]) begin
+              next_node.push_back(node[j+1]);
+              next_full.push_back(1'b1);
+            end else begin
+              next_node.push_back(tb_perm_fp_pkg::bv_fp_add(dfmt, node[j], node[j+1], in.frm, fl));
+              next_full.push_back(1'b1);
+              model_fflags |= fl;
+            end
+          end
+          node = next_node;
+          full = next_full;
+        end
+        if (full[0]) begin
+          acc = tb_perm_fp_pkg::bv_fp_add(dfmt, acc, node[0], in.frm, fl);
+          model_fflags |= fl;
+        end
+      end else begin
+        for (int i = 0; i < in.vl; i++) begin
+          if (in.vm || regs[0][i]) begin
+            logic [63:0] x = get_elem(regs, in.vs2, i, ew);
+            if (wide) begin
+              x = tb_perm_fp_pkg::bv_fp_cvt_f_f(fmt, dfmt, x, in.frm, fl);
+              model_fflags |= fl;
+            end
+            case (in.op)
+              BV_PERM_FREDMIN: acc = tb_perm_fp_pkg::bv_fp_min(dfmt, acc, x, fl);
+              BV_PERM_FREDMAX: acc = tb_perm_fp_pkg::bv_fp_max(dfmt, acc, x, fl);
+              default: acc = tb_perm_fp_pkg::bv_fp_add(dfmt, acc, x, in.frm, fl);
+            endcase
+            model_fflags |= fl;
+          end
         end
       end
       set_elem(regs, in.vd, 0, dw, acc & width_mask(dw));

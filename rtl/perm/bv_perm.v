@@ -9,52 +9,40 @@
 module bv_perm #(
     parameter integer UOP_W = 330
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Launch
-    input wire seq_perm_valid,
-    output wire perm_ready,
-    input wire [UOP_W-1:0] seq_alu_uop,
-    input wire [3:0] seq_alu_tag,
-
-    // Permissions
-    input wire [16*64-1:0] seq_rd_ok,
-    input wire [16*64-1:0] seq_wr_ok,
-
-    // Register file reads: vs1 or v0, vs2, old vd
-    output wire [2:0] perm_rd_valid,
-    output wire [2:0] perm_rd_mask_en,
-    output wire [3*6-1:0] perm_rd_slice,
-    output wire [3*4-1:0] perm_rd_tag,
-    output wire [3*9-1:0] perm_rd_mask_idx,
-    input wire [2:0] vrf_rd_grant,
-    input wire [2:0] vrf_rd_valid,
-    input wire [3*256-1:0] vrf_rd_data,
-    input wire [3*32-1:0] vrf_rd_mask,
-
-    // Register file write
-    output wire perm_wr_valid,
-    output wire [5:0] perm_wr_slice,
-    output wire [3:0] perm_wr_tag,
-    output wire [255:0] perm_wr_data,
-    output wire [31:0] perm_wr_be,
-    input wire vrf_wr_grant,
-
-    // Broadcasts and completion
-    output reg perm_rdb_valid,
-    output reg [3:0] perm_rdb_tag,
-    output reg [63:0] perm_rdb_slices,
-    output reg perm_wrb_valid,
-    output reg [3:0] perm_wrb_tag,
-    output reg [63:0] perm_wrb_slices,
-    output reg perm_cmp_valid,
-    output reg [3:0] perm_cmp_tag,
-    output wire [4:0] perm_cmp_fflags,
-
-    // Scalar result to bv_disp
-    output reg perm_xres_valid,
-    output reg [63:0] perm_xres_data
+    clk,
+    rst_n,
+    seq_perm_valid,
+    perm_ready,
+    seq_alu_uop,
+    seq_alu_tag,
+    seq_rd_ok,
+    seq_wr_ok,
+    perm_rd_valid,
+    perm_rd_mask_en,
+    perm_rd_slice,
+    perm_rd_tag,
+    perm_rd_mask_idx,
+    vrf_rd_grant,
+    vrf_rd_valid,
+    vrf_rd_data,
+    vrf_rd_mask,
+    perm_wr_valid,
+    perm_wr_slice,
+    perm_wr_tag,
+    perm_wr_data,
+    perm_wr_be,
+    vrf_wr_grant,
+    perm_rdb_valid,
+    perm_rdb_tag,
+    perm_rdb_slices,
+    perm_wrb_valid,
+    perm_wrb_tag,
+    perm_wrb_slices,
+    perm_cmp_valid,
+    perm_cmp_tag,
+    perm_cmp_fflags,
+    perm_xres_valid,
+    perm_xres_data
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -64,6 +52,53 @@ module bv_perm #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NREQ = 3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Launch
+  input wire seq_perm_valid;
+  output wire perm_ready;
+  input wire [UOP_W-1:0] seq_alu_uop;
+  input wire [BV_TAG_W-1:0] seq_alu_tag;
+
+  // Permissions
+  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
+  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
+
+  // Register file reads: vs1 or v0, vs2, old vd
+  output wire [NREQ-1:0] perm_rd_valid;
+  output wire [NREQ-1:0] perm_rd_mask_en;
+  output wire [NREQ*BV_SLICE_IDX_W-1:0] perm_rd_slice;
+  output wire [NREQ*BV_TAG_W-1:0] perm_rd_tag;
+  output wire [NREQ*BV_ELEM_IDX_W-1:0] perm_rd_mask_idx;
+  input wire [NREQ-1:0] vrf_rd_grant;
+  input wire [NREQ-1:0] vrf_rd_valid;
+  input wire [NREQ*BV_SLICE_W-1:0] vrf_rd_data;
+  input wire [NREQ*BV_MASK_BITS_W-1:0] vrf_rd_mask;
+
+  // Register file write
+  output wire perm_wr_valid;
+  output wire [BV_SLICE_IDX_W-1:0] perm_wr_slice;
+  output wire [BV_TAG_W-1:0] perm_wr_tag;
+  output wire [BV_SLICE_W-1:0] perm_wr_data;
+  output wire [BV_SLICE_BYTES-1:0] perm_wr_be;
+  input wire vrf_wr_grant;
+
+  // Broadcasts and completion
+  output reg perm_rdb_valid;
+  output reg [BV_TAG_W-1:0] perm_rdb_tag;
+  output reg [BV_NUM_SLICES-1:0] perm_rdb_slices;
+  output reg perm_wrb_valid;
+  output reg [BV_TAG_W-1:0] perm_wrb_tag;
+  output reg [BV_NUM_SLICES-1:0] perm_wrb_slices;
+  output reg perm_cmp_valid;
+  output reg [BV_TAG_W-1:0] perm_cmp_tag;
+  output wire [BV_FFLAGS_W-1:0] perm_cmp_fflags;
+
+  // Scalar result to bv_disp
+  output reg perm_xres_valid;
+  output reg [BV_XLEN-1:0] perm_xres_data;
 
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_RUN = 3'd1;
@@ -75,7 +110,7 @@ module bv_perm #(
   // Micro-op queue
   reg q_valid[0:1];
   reg [UOP_W-1:0] q_uop[0:1];
-  reg [3:0] q_tag[0:1];
+  reg [BV_TAG_W-1:0] q_tag[0:1];
   reg q_wr_ptr;
   reg q_head;
   reg out_of_reset;
@@ -116,6 +151,7 @@ module bv_perm #(
   wire [UOP_W-1:0] head = q_uop[q_head];
   wire [5:0] h_op = head[BV_UOP_OP_LSB+:BV_UOP_OP_W];
   wire [1:0] h_sew = head[BV_UOP_SEW_LSB+:BV_SEW_W];
+  wire [2:0] h_lmul = head[BV_UOP_LMUL_LSB+:BV_LMUL_W];
   wire [4:0] h_vd = head[BV_UOP_VD_LSB+:5];
   wire [4:0] h_vs1 = head[BV_UOP_VS1_LSB+:5];
   wire [4:0] h_vs2 = head[BV_UOP_VS2_LSB+:5];
@@ -147,13 +183,68 @@ module bv_perm #(
   wire h_mvxs = (h_op == BV_PERM_MV_X_S) || (h_op == BV_PERM_FMV_F_S);
   wire h_mvsx = (h_op == BV_PERM_MV_S_X) || (h_op == BV_PERM_FMV_S_F);
   wire h_red = (h_op >= BV_PERM_REDSUM) && (h_op <= BV_PERM_WREDSUM);
+  wire h_fred = (h_op >= BV_PERM_FREDUSUM) && (h_op <= BV_PERM_FWREDOSUM);
+  wire h_anyred = h_red | h_fred;
+  wire h_slide = (h_op <= BV_PERM_FSLIDE1DOWN);
+  wire h_gather = (h_op == BV_PERM_RGATHER) || (h_op == BV_PERM_RGATHEREI16);
+  wire h_compress = (h_op == BV_PERM_COMPRESS);
+  wire h_scalar_en = head[BV_UOP_SCALAR_EN_BIT];
   wire h_mask_kind = h_mlog | h_msxf | h_cnt | h_iota;
   wire h_mask_steps = h_mlog | h_msxf | h_cnt;
-  wire h_v0_pre = (h_msxf | h_cnt | h_iota | h_id) & ~h_vm;
-  wire h_built = h_mask_kind | h_id | h_mvxs | h_mvsx | h_red;
+  wire h_built = h_mask_kind | h_id | h_mvxs | h_mvsx | h_anyred | h_slide | h_gather | h_compress;
+
+  // Slide geometry. The offset is clamped to VLMAX, which keeps its byte count within
+  // one group and gives the same result: nothing written up, zeros down.
+  wire h_slide1 = (h_op >= BV_PERM_SLIDE1UP) && (h_op <= BV_PERM_FSLIDE1DOWN);
+  wire h_up = (h_op == BV_PERM_SLIDEUP) || (h_op == BV_PERM_SLIDE1UP) ||
+      (h_op == BV_PERM_FSLIDE1UP);
+  reg [9:0] h_vlmax_bytes;
+  always @(*) begin
+    case (h_lmul)
+      3'd5: h_vlmax_bytes = 10'd8;
+      3'd6: h_vlmax_bytes = 10'd16;
+      3'd7: h_vlmax_bytes = 10'd32;
+      default: h_vlmax_bytes = 10'd64 << h_lmul[1:0];
+    endcase
+  end
+  wire [9:0] h_vlmax = h_vlmax_bytes >> h_sew;
+  wire [9:0] h_off = h_slide1 ? 10'd1 : (h_scalar >= {54'd0, h_vlmax}) ? h_vlmax : h_scalar[9:0];
+  wire [9:0] h_off_bytes = h_off << h_sew;
+  wire [9:0] h_sl_first = (h_up && !h_slide1 && h_off > {1'b0, h_vstart}) ? h_off
+      : {1'b0, h_vstart};
+  wire h_sl_none = (h_sl_first >= h_vl);
+  wire h_v0_pre = (h_msxf | h_cnt | h_iota | h_id | h_gather | (h_slide & ~h_sl_none)) & ~h_vm;
+  // Only the slice bits of an element that exists are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [12:0] h_sl_first_bytes = {3'd0, h_sl_first} << h_sew;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] h_sl_k_first = h_sl_first_bytes[8:5];
+  wire signed [6:0] h_sl_dq = h_up ? -$signed(
+      {2'b00, h_off_bytes[9:5]}
+  ) - 7'sd1 : $signed(
+      {2'b00, h_off_bytes[9:5]}
+  );
+  wire signed [6:0] h_sl_lo = $signed({3'd0, h_sl_k_first}) + h_sl_dq;
+  wire signed [6:0] h_sl_hi_last = $signed({3'd0, h_off_last}) + h_sl_dq + 7'sd1;
+  // Only the slice bits of the last VLMAX byte are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [9:0] h_vlmax_bytes_m1 = h_vlmax_bytes - 10'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] h_sl_src_last = (h_op == BV_PERM_SLIDEDOWN) ? h_vlmax_bytes_m1[8:5] : h_off_last;
+  wire signed [6:0] h_sl_src_first = (h_sl_lo < 7'sd0) ? 7'sd0 : h_sl_lo;
+  wire signed [6:0] h_sl_src_end = (h_sl_hi_last > $signed(
+      {3'd0, h_sl_src_last}
+  )) ? $signed(
+      {3'd0, h_sl_src_last}
+  ) : h_sl_hi_last;
+  wire h_sl_read = h_slide && !h_sl_none && (h_sl_src_first <= h_sl_src_end);
+  wire [5:0] h_sl_shift = h_up ? 6'd32 - {1'b0, h_off_bytes[4:0]} : {1'b0, h_off_bytes[4:0]};
+  // Source bytes at or past VLMAX read as zero, which matters for fractional LMUL only
+  wire [31:0] h_sl_keep = ((h_op == BV_PERM_SLIDEDOWN) && h_vlmax_bytes < 10'd32) ?
+      ((32'd1 << h_vlmax_bytes[4:0]) - 32'd1) : {32{1'b1}};
 
   // Current micro-op
-  reg [3:0] cur_tag;
+  reg [BV_TAG_W-1:0] cur_tag;
   reg [5:0] cur_op;
   reg [1:0] cur_sew;
   reg [4:0] cur_vd;
@@ -172,6 +263,29 @@ module bv_perm #(
   reg cur_mvxs;
   reg cur_mvsx;
   reg cur_red;
+  reg cur_slide;
+  reg cur_fred;
+  reg cur_gather;
+  reg cur_compress;
+  reg cur_gather_vx;
+  reg cur_ei16;
+  reg [4:0] cur_vs1;
+  reg [3:0] cur_k_last;
+  reg [3:0] cur_src_last;
+  reg [4:0] cur_idx_min;
+  reg [4:0] cur_idx_max;
+  reg [9:0] cur_vlmax;
+  reg [1:0] cur_fred_kind;
+  reg cur_fred_widen;
+  reg [2:0] cur_frm;
+  reg cur_fp_scalar;
+  reg [8:0] cur_sl_first;
+  reg signed [6:0] cur_sl_idx;
+  reg [3:0] cur_sl_src_last;
+  reg [5:0] cur_sl_shift;
+  reg [31:0] cur_sl_keep;
+  reg cur_sl_ins;
+  reg [8:0] cur_sl_ins_idx;
   reg [3:0] cur_step_last;
   reg [1:0] pre_n[0:NREQ-1];
   reg pre_slot[0:NREQ-1];
@@ -188,7 +302,54 @@ module bv_perm #(
   reg [NREQ-1:0] job_done_q;
   wire [NREQ-1:0] job_done;
   reg [NREQ-1:0] opq_pop;
-  wire [255:0] opq_data[0:NREQ-1];
+  wire fred_src_pop;
+  wire gather_fin;
+  wire gather_src_pop;
+  wire gather_idx_pop;
+
+  // Gather jobs: every destination slice reads its index slices and the whole vs2
+  // group again, so requesters 1 and 2 take one job per destination slice
+  reg [3:0] gather_jk1;
+  reg [3:0] gather_jk2;
+  wire [5:0] gather_job_first;
+  wire [5:0] gather_job_last;
+  wire [NREQ-1:0] job_repeat = {
+    cur_gather & (gather_jk2 != cur_k_last), cur_gather & (gather_jk1 != cur_k_last), 1'b0
+  };
+
+  // Index bytes of destination slice k: SEW-wide indices sit in slice k of vs1, 16-bit
+  // ones in 64 >> SEW bytes from byte k x (64 >> SEW)
+  function automatic [13:0] index_span;
+    input ei16;
+    input [1:0] width;
+    input [3:0] k;
+    input [4:0] min_slice;
+    input [4:0] max_slice;
+    reg [9:0] first_byte;
+    // Only the slice bits of the last byte are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [9:0] last_byte;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [4:0] lo;
+    reg [4:0] lo_clamped;
+    // A group has at most 16 slices
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [4:0] hi_clamped;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      first_byte = {6'd0, k} << (3'd6 - {1'b0, width});
+      last_byte = first_byte + (10'd64 >> width) - 10'd1;
+      lo = ei16 ? first_byte[9:5] : {1'b0, k};
+      lo_clamped = (ei16 && lo < min_slice) ? min_slice : lo;
+      hi_clamped = (ei16 && last_byte[9:5] > max_slice) ? max_slice : last_byte[9:5];
+      // lo_clamped, last slice, first byte offset, position of the first read
+      index_span = {
+        lo_clamped[3:0], ei16 ? hi_clamped[3:0] : k, ei16 ? first_byte[4:0] : 5'd0, lo_clamped != lo
+      };
+    end
+  endfunction
+
+  wire [BV_SLICE_W-1:0] opq_data[0:NREQ-1];
   wire [31:0] opq_mask[0:NREQ-1];
   wire [2:0] opq_count[0:NREQ-1];
 
@@ -202,8 +363,8 @@ module bv_perm #(
           .rst_n(rst_n),
           .job_valid((state == S_RUN) & ~job_done_q[g]),
           .job_need(job_need_q[g]),
-          .job_first(job_first_q[g]),
-          .job_last(job_last_q[g]),
+          .job_first((g == 2 && cur_gather) ? gather_job_first : job_first_q[g]),
+          .job_last((g == 2 && cur_gather) ? gather_job_last : job_last_q[g]),
           .job_tag(cur_tag),
           .job_mask_en((g == 1) & job_mask_en_q),
           .job_base(job_base_q),
@@ -229,8 +390,8 @@ module bv_perm #(
   endgenerate
 
   // Operand buffers
-  reg [255:0] buf_lo[0:NREQ-1];
-  reg [255:0] buf_hi[0:NREQ-1];
+  reg [BV_SLICE_W-1:0] buf_lo[0:NREQ-1];
+  reg [BV_SLICE_W-1:0] buf_hi[0:NREQ-1];
   reg [NREQ-1:0] pre_take;
   integer r;
 
@@ -254,30 +415,55 @@ module bv_perm #(
   reg [3:0] step;
   reg steps_done;
   wire step_sel = step[0];
-  wire step_writes = cur_mlog | cur_msxf | cur_iota | cur_id | cur_mvsx;
+  wire step_writes = cur_mlog | cur_msxf | cur_iota | cur_id | cur_mvsx | cur_slide | cur_gather |
+      cur_compress;
+
+  // Slide window: the source slice below the next destination slice's upper source
+  reg sl_primed;
+  reg [BV_SLICE_W-1:0] sl_lo;
+  wire signed [6:0] sl_hi_idx = cur_sl_idx + 7'sd1;
+  wire sl_lo_need = (cur_sl_idx >= 7'sd0) && (cur_sl_idx <= $signed({3'd0, cur_sl_src_last}));
+  wire sl_hi_need = (sl_hi_idx >= 7'sd0) && (sl_hi_idx <= $signed({3'd0, cur_sl_src_last}));
+  reg [BV_SLICE_W-1:0] sl_src_keep;
+  integer kb;
+  always @(*) begin
+    for (kb = 0; kb < 32; kb = kb + 1) sl_src_keep[kb*8+:8] = {8{cur_sl_keep[kb]}};
+  end
+  wire [BV_SLICE_W-1:0] sl_src = opq_data[1] & sl_src_keep;
+  wire [BV_SLICE_W-1:0] sl_hi = sl_hi_need ? sl_src : 256'd0;
+  wire sl_prime_go = (state == S_RUN) && preloaded && cur_slide && !sl_primed && !steps_done &&
+      (!sl_lo_need || (opq_count[1] != 3'd0));
   reg wr_v_q;
   reg [5:0] wr_slice_q;
-  reg [255:0] wr_data_q;
+  reg [BV_SLICE_W-1:0] wr_data_q;
   reg [31:0] wr_be_q;
   wire wr_ok = seq_wr_ok[{cur_tag, wr_slice_q}];
   assign perm_wr_valid = wr_v_q & wr_ok;
   wire wr_free = ~wr_v_q | (perm_wr_valid & vrf_wr_grant);
   wire step_go = (state == S_RUN) && preloaded && !steps_done && (!step_writes || wr_free) &&
-      (!cur_red || (opq_count[1] != 3'd0));
+      !cur_fred && (!cur_red || (opq_count[1] != 3'd0)) && (!cur_gather || gather_fin) &&
+      (!cur_compress || (opq_count[1] != 3'd0)) &&
+      (!cur_slide || (sl_primed && (!sl_hi_need || (opq_count[1] != 3'd0))));
   wire step_end = step_go && (step == cur_step_last);
 
   always @(*) begin
     for (r = 0; r < NREQ; r = r + 1) opq_pop[r] = pre_take[r];
     if (step_go && cur_red) opq_pop[1] = 1'b1;
+    if (sl_prime_go && sl_lo_need) opq_pop[1] = 1'b1;
+    if (step_go && cur_slide && sl_hi_need) opq_pop[1] = 1'b1;
+    if (fred_src_pop) opq_pop[1] = 1'b1;
+    if (gather_src_pop) opq_pop[1] = 1'b1;
+    if (step_go && cur_compress) opq_pop[1] = 1'b1;
+    if (gather_idx_pop) opq_pop[2] = 1'b1;
   end
 
   // Body of the mask registers
   wire [511:0] body_all = ({512{1'b1}} << cur_vstart) & ~({512{1'b1}} << cur_vl);
-  wire [255:0] body_slice = step_sel ? body_all[511:256] : body_all[255:0];
+  wire [BV_SLICE_W-1:0] body_slice = step_sel ? body_all[511:256] : body_all[BV_SLICE_W-1:0];
 
   // Mask slice
   reg found_q;
-  wire [255:0] mask_res;
+  wire [BV_SLICE_W-1:0] mask_res;
   wire mask_found;
   wire [8:0] mask_pop;
   wire mask_any;
@@ -300,10 +486,10 @@ module bv_perm #(
   );
 
   // viota and vid slice
-  reg  [  9:0] iota_cnt_q;
-  wire [255:0] elem_data;
-  wire [ 31:0] elem_be;
-  wire [  9:0] elem_cnt;
+  reg [9:0] iota_cnt_q;
+  wire [BV_SLICE_W-1:0] elem_data;
+  wire [31:0] elem_be;
+  wire [9:0] elem_cnt;
 
   bv_perm_elem u_elem (
       .sew(cur_sew),
@@ -348,8 +534,39 @@ module bv_perm #(
       .acc_next(red_acc_next)
   );
 
+  // FP reductions
+  localparam integer FRED_W = (BV_HAS_FP64 != 0) ? 64 : 32;
+  reg fred_started;
+  reg [63:0] fred_init_q;
+  wire fred_start = (state == S_RUN) && cur_fred && preloaded && !fred_started;
+  wire fred_done;
+  wire [63:0] fred_result;
+  wire [4:0] fred_flags;
+
+  bv_perm_fred #(
+      .CW(FRED_W)
+  ) u_fred (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fred_start(fred_start),
+      .fred_kind(cur_fred_kind),
+      .fred_widen(cur_fred_widen),
+      .fred_sew(cur_sew),
+      .fred_rm(cur_frm),
+      .fred_vl(cur_vl),
+      .fred_vm(cur_vm),
+      .fred_init(fred_init_q),
+      .fred_src_valid(opq_count[1] != 3'd0),
+      .fred_src_data(opq_data[1]),
+      .fred_src_mask(opq_mask[1]),
+      .fred_src_pop(fred_src_pop),
+      .fred_done(fred_done),
+      .fred_result(fred_result),
+      .fred_flags(fred_flags)
+  );
+
   // Start value: element 0 of vs1 at the destination width
-  wire red_wide = (cur_op == BV_PERM_WREDSUMU) || (cur_op == BV_PERM_WREDSUM);
+  wire red_wide = (cur_op == BV_PERM_WREDSUMU) || (cur_op == BV_PERM_WREDSUM) || cur_fred_widen;
   wire [1:0] red_wsew = cur_sew + {1'b0, red_wide};
   wire red_sign = (cur_op == BV_PERM_REDMIN) || (cur_op == BV_PERM_REDMAX);
   reg [63:0] red_init;
@@ -373,7 +590,7 @@ module bv_perm #(
   reg [63:0] move_in;
   always @(*) begin
     move_in = cur_scalar;
-    if (cur_op == BV_PERM_FMV_S_F) begin
+    if (cur_fp_scalar) begin
       case (cur_sew)
         2'd1: if (cur_scalar[63:16] != {48{1'b1}}) move_in = 64'h7e00;
         2'd2: if (cur_scalar[63:32] != {32{1'b1}}) move_in = 64'h7fc0_0000;
@@ -401,6 +618,142 @@ module bv_perm #(
     end
   end
 
+  // Slide step
+  wire [BV_SLICE_W-1:0] slide_data;
+  wire [31:0] slide_be;
+
+  bv_perm_slide u_slide (
+      .sew(cur_sew),
+      .step(step),
+      .first(cur_sl_first),
+      .vl(cur_vl),
+      .vm(cur_vm),
+      .v0({buf_hi[0], buf_lo[0]}),
+      .src_hi(sl_hi),
+      .src_lo(sl_lo),
+      .shift(cur_sl_shift),
+      .ins_en(cur_sl_ins),
+      .ins_idx(cur_sl_ins_idx),
+      .ins_val(move_in),
+      .data(slide_data),
+      .be(slide_be)
+  );
+
+  // Gather
+  // Fields of a span: first slice read, last slice, byte offset, buffer half of the first
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [13:0] gather_span_job = index_span(cur_ei16, cur_sew, gather_jk2, cur_idx_min, cur_idx_max);
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign gather_job_first = {cur_vs1, 1'b0} + {2'd0, gather_span_job[13:10]};
+  assign gather_job_last  = {cur_vs1, 1'b0} + {2'd0, gather_span_job[9:6]};
+  wire [13:0] gather_span = index_span(cur_ei16, cur_sew, step, cur_idx_min, cur_idx_max);
+  wire [1:0] gather_idx_n = cur_gather_vx ? 2'd0
+      : {1'b0, gather_span[9:6] != gather_span[13:10]} + 2'd1;
+  reg gather_phase;
+  reg [1:0] gather_idx_cnt;
+  reg [3:0] gather_s;
+  reg [BV_SLICE_W-1:0] gather_acc;
+  reg [2*BV_SLICE_W-1:0] gather_idx;
+  wire gather_run = (state == S_RUN) && cur_gather && preloaded && !steps_done;
+  assign gather_idx_pop = gather_run && !gather_phase && (gather_idx_cnt != gather_idx_n) &&
+      (opq_count[2] != 3'd0);
+  assign gather_fin = gather_phase && (opq_count[1] != 3'd0) && (gather_s == cur_src_last);
+  assign gather_src_pop = gather_run && gather_phase && (opq_count[1] != 3'd0) &&
+      ((gather_s != cur_src_last) || wr_free);
+  wire gather_idx_pos = gather_span[0] ^ gather_idx_cnt[0];
+  wire [BV_SLICE_W-1:0] gather_out;
+
+  bv_perm_gather u_gather (
+      .sew(cur_sew),
+      .ei16(cur_ei16),
+      .use_scalar(cur_gather_vx),
+      .scalar(cur_scalar),
+      .index_buf(gather_idx),
+      .index_off(gather_span[5:1]),
+      .vlmax(cur_vlmax),
+      .src_slice(gather_s),
+      .src(opq_data[1]),
+      .acc_in(gather_acc),
+      .acc_out(gather_out)
+  );
+
+  always @(posedge clk) begin
+    if (state == S_IDLE) begin
+      gather_phase <= 1'b0;
+      gather_idx_cnt <= 2'd0;
+      gather_s <= 4'd0;
+      gather_acc <= {BV_SLICE_W{1'b0}};
+    end
+    if (gather_idx_pop) begin
+      gather_idx_cnt <= gather_idx_cnt + 2'd1;
+      if (gather_idx_pos) gather_idx[2*BV_SLICE_W-1:BV_SLICE_W] <= opq_data[2];
+      else gather_idx[BV_SLICE_W-1:0] <= opq_data[2];
+    end
+    if (gather_run && !gather_phase && (gather_idx_cnt == gather_idx_n)) gather_phase <= 1'b1;
+    if (gather_src_pop) begin
+      if (gather_s == cur_src_last) begin
+        gather_phase <= 1'b0;
+        gather_idx_cnt <= 2'd0;
+        gather_s <= 4'd0;
+        gather_acc <= {BV_SLICE_W{1'b0}};
+      end else begin
+        gather_s   <= gather_s + 4'd1;
+        gather_acc <= gather_out;
+      end
+    end
+  end
+
+  // vcompress
+  reg [2*BV_SLICE_W-1:0] cmp_pending;
+  reg [5:0] cmp_fill;
+  reg [3:0] cmp_out;
+  wire [2*BV_SLICE_W-1:0] cmp_appended;
+  wire [6:0] cmp_total;
+  wire [6:0] cmp_elems = 7'd32 >> cur_sew;
+  wire cmp_emit = (cmp_total >= cmp_elems);
+  wire [5:0] cmp_left = cmp_total[5:0] - cmp_elems[5:0];
+  wire cmp_flush = (state == S_TAIL) && cur_compress && (cmp_fill != 6'd0) && wr_free;
+
+  bv_perm_compress u_compress (
+      .sew(cur_sew),
+      .step(step),
+      .vl(cur_vl),
+      .sel_bits({buf_hi[0], buf_lo[0]}),
+      .src(opq_data[1]),
+      .pending(cmp_pending),
+      .fill(cmp_fill),
+      .appended(cmp_appended),
+      .total(cmp_total)
+  );
+
+  // Byte enables of the first cmp_fill elements
+  reg [BV_SLICE_BYTES-1:0] cmp_flush_be;
+  integer fb;
+  always @(*) begin
+    for (fb = 0; fb < BV_SLICE_BYTES; fb = fb + 1) begin
+      cmp_flush_be[fb] = ({1'b0, fb[4:0]} >> cur_sew) < cmp_fill;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state == S_IDLE) begin
+      cmp_pending <= {2 * BV_SLICE_W{1'b0}};
+      cmp_fill <= 6'd0;
+      cmp_out <= 4'd0;
+    end
+    if (step_go && cur_compress) begin
+      if (cmp_emit) begin
+        cmp_pending <= {{BV_SLICE_W{1'b0}}, cmp_appended[2*BV_SLICE_W-1:BV_SLICE_W]};
+        cmp_fill <= cmp_left;
+        cmp_out <= cmp_out + 4'd1;
+      end else begin
+        cmp_pending <= cmp_appended;
+        cmp_fill <= cmp_total[5:0];
+      end
+    end
+    if (cmp_flush) cmp_fill <= 6'd0;
+  end
+
   // Counts of vcpop and vfirst
   reg [9:0] pop_q;
   reg first_found_q;
@@ -417,6 +770,10 @@ module bv_perm #(
       wr_v_q <= 1'b0;
       found_q <= 1'b0;
       first_found_q <= 1'b0;
+      gather_jk1 <= 4'd0;
+      gather_jk2 <= 4'd0;
+      sl_primed <= 1'b0;
+      fred_started <= 1'b0;
       perm_rdb_valid <= 1'b0;
       perm_wrb_valid <= 1'b0;
       perm_cmp_valid <= 1'b0;
@@ -430,7 +787,9 @@ module bv_perm #(
       perm_wrb_valid <= 1'b0;
       perm_cmp_valid <= 1'b0;
       perm_xres_valid <= 1'b0;
-      job_done_q <= job_done_q | ((state == S_RUN) ? job_done : {NREQ{1'b0}});
+      job_done_q <= job_done_q | ((state == S_RUN) ? (job_done & ~job_repeat) : {NREQ{1'b0}});
+      if (state == S_RUN && job_done[1] && job_repeat[1]) gather_jk1 <= gather_jk1 + 4'd1;
+      if (state == S_RUN && job_done[2] && job_repeat[2]) gather_jk2 <= gather_jk2 + 4'd1;
       for (r = 0; r < NREQ; r = r + 1) begin
         if (pre_take[r]) pre_cnt[r] <= pre_cnt[r] + 2'd1;
       end
@@ -442,14 +801,19 @@ module bv_perm #(
           if (q_valid[q_head]) begin
             state <= S_RUN;
             job_done_q <= {NREQ{1'b0}};
-            steps_done <= !h_built;
-            step <= h_mask_steps ? {3'd0, h_m0} : (h_id | h_iota) ? h_off_first : 4'd0;
+            steps_done <= !h_built || (h_slide && h_sl_none);
+            sl_primed <= 1'b0;
+            fred_started <= 1'b0;
+            gather_jk1 <= h_off_first;
+            gather_jk2 <= h_off_first;
+            step <= h_mask_steps ? {3'd0, h_m0} : (h_id | h_iota | h_gather | h_compress) ? h_off_first
+                : h_slide ? h_sl_k_first : 4'd0;
             found_q <= 1'b0;
             first_found_q <= 1'b0;
             pre_cnt[0] <= 2'd0;
             pre_cnt[1] <= 2'd0;
             pre_cnt[2] <= 2'd0;
-            pre_n[0] <= h_red ? 2'd1 : (h_mlog | h_v0_pre) ? h_mask_n : 2'd0;
+            pre_n[0] <= h_anyred ? 2'd1 : (h_mlog | h_compress | h_v0_pre) ? h_mask_n : 2'd0;
             pre_n[1] <= h_mask_kind ? h_mask_n : h_mvxs ? 2'd1 : 2'd0;
             pre_n[2] <= (h_mlog | h_msxf) ? h_mask_n : 2'd0;
           end
@@ -462,19 +826,33 @@ module bv_perm #(
             end else begin
               step <= step + 4'd1;
             end
-            if (step_writes) wr_v_q <= 1'b1;
+            if (step_writes && (!cur_compress || cmp_emit)) wr_v_q <= 1'b1;
             if (cur_msxf) found_q <= mask_found;
             if (cur_cnt && mask_any && !first_found_q) begin
               first_found_q <= 1'b1;
             end
             if (cur_mvxs) perm_xres_valid <= 1'b1;
+          end else if (sl_prime_go) begin
+            sl_primed <= 1'b1;
+          end else if (fred_start) begin
+            fred_started <= 1'b1;
+          end else if (cur_fred && fred_started && fred_done) begin
+            steps_done <= 1'b1;
+            state <= S_TAIL;
           end else if (steps_done) begin
             state <= S_TAIL;
           end
         end
         S_TAIL: begin
-          if (cur_red) begin
+          if (cur_red || cur_fred) begin
             if (!part_v_q && wr_free) begin
+              wr_v_q <= 1'b1;
+              state  <= S_DRAIN;
+            end
+          end else if (cur_compress) begin
+            if (cmp_fill == 6'd0) begin
+              state <= S_DRAIN;
+            end else if (wr_free) begin
               wr_v_q <= 1'b1;
               state  <= S_DRAIN;
             end
@@ -521,27 +899,63 @@ module bv_perm #(
       cur_mvxs <= h_mvxs;
       cur_mvsx <= h_mvsx;
       cur_red <= h_red;
-      cur_step_last <= h_mask_steps ? {3'd0, h_m1} : (h_id | h_iota | h_red) ? h_off_last : 4'd0;
-      pre_slot[0] <= h_red ? 1'b0 : h_m0;
+      cur_slide <= h_slide;
+      cur_fred <= h_fred;
+      cur_gather <= h_gather;
+      cur_compress <= h_compress;
+      cur_gather_vx <= h_gather & h_scalar_en;
+      cur_ei16 <= (h_op == BV_PERM_RGATHEREI16);
+      cur_vs1 <= h_vs1;
+      cur_k_last <= h_off_last;
+      cur_src_last <= h_vlmax_bytes_m1[8:5];
+      cur_idx_min <= (h_op == BV_PERM_RGATHEREI16) ? h_vstart[8:4] : {1'b0, h_off_first};
+      cur_idx_max <= h_vl_m1[8:4];
+      cur_vlmax <= h_vlmax;
+      case (h_op)
+        BV_PERM_FREDOSUM, BV_PERM_FWREDOSUM: cur_fred_kind <= 2'd0;
+        BV_PERM_FREDUSUM, BV_PERM_FWREDUSUM: cur_fred_kind <= 2'd1;
+        BV_PERM_FREDMIN: cur_fred_kind <= 2'd2;
+        default: cur_fred_kind <= 2'd3;
+      endcase
+      cur_fred_widen <= (h_op == BV_PERM_FWREDUSUM) || (h_op == BV_PERM_FWREDOSUM);
+      cur_frm <= head[BV_UOP_FRM_LSB+:BV_RM_W];
+      cur_fp_scalar <= (h_op == BV_PERM_FMV_S_F) || (h_op == BV_PERM_FSLIDE1UP) ||
+          (h_op == BV_PERM_FSLIDE1DOWN);
+      cur_sl_first <= h_sl_first[8:0];
+      cur_sl_idx <= h_sl_lo;
+      cur_sl_src_last <= h_sl_src_last;
+      cur_sl_shift <= h_sl_shift;
+      cur_sl_keep <= h_sl_keep;
+      cur_sl_ins <= h_slide1;
+      cur_sl_ins_idx <= h_up ? 9'd0 : h_vl_m1[8:0];
+      cur_step_last <= h_mask_steps ? {3'd0, h_m1}
+          : (h_id | h_iota | h_red | h_slide | h_gather | h_compress) ? h_off_last
+          : 4'd0;
+      pre_slot[0] <= h_anyred ? 1'b0 : h_m0;
       pre_slot[1] <= h_mask_kind ? h_m0 : 1'b0;
       pre_slot[2] <= h_m0;
-      job_need_q[0] <= h_red | h_mlog | h_v0_pre;
-      job_first_q[0] <= h_red ? {h_vs1, 1'b0} : h_mlog ? {h_vs1, h_m0} : {5'd0, h_m0};
-      job_last_q[0] <= h_red ? {h_vs1, 1'b0} : h_mlog ? {h_vs1, h_m1} : {5'd0, h_m1};
-      job_need_q[1] <= h_mask_kind | h_mvxs | h_red;
-      job_first_q[1] <= {h_vs2, h_mask_kind & h_m0};
-      job_last_q[1] <= h_mask_kind ? {h_vs2, h_m1} : h_red ? {h_vs2, 1'b0} + {2'd0, h_off_last}
-          : {h_vs2, 1'b0};
-      job_need_q[2] <= h_mlog | h_msxf;
+      job_need_q[0] <= h_anyred | h_mlog | h_compress | h_v0_pre;
+      job_first_q[0] <= h_anyred ? {h_vs1, 1'b0} : (h_mlog | h_compress) ? {h_vs1, h_m0}
+          : {5'd0, h_m0};
+      job_last_q[0] <= h_anyred ? {h_vs1, 1'b0} : (h_mlog | h_compress) ? {h_vs1, h_m1}
+          : {5'd0, h_m1};
+      job_need_q[1] <= h_mask_kind | h_mvxs | h_anyred | h_sl_read | h_gather | h_compress;
+      job_first_q[1] <= h_slide ? {h_vs2, 1'b0} + h_sl_src_first[5:0] : {h_vs2, h_mask_kind & h_m0};
+      job_last_q[1] <= h_mask_kind ? {h_vs2, h_m1}
+          : (h_anyred | h_compress) ? {h_vs2, 1'b0} + {2'd0, h_off_last}
+          : h_slide ? {h_vs2, 1'b0} + h_sl_src_end[5:0]
+          : h_gather ? {h_vs2, 1'b0} + {2'd0, h_vlmax_bytes_m1[8:5]} : {h_vs2, 1'b0};
+      job_need_q[2] <= h_mlog | h_msxf | (h_gather & ~h_scalar_en);
       job_first_q[2] <= {h_vd, h_m0};
       job_last_q[2] <= {h_vd, h_m1};
-      job_mask_en_q <= h_red & ~h_vm;
+      job_mask_en_q <= h_anyred & ~h_vm;
       job_base_q <= {h_vs2, 1'b0};
       job_shift_q <= 3'd5 - {1'b0, h_sew};
-      job_v0_set_q <= (h_red & ~h_vm) ? {h_m1, 1'b1} : 2'd0;
+      job_v0_set_q <= (h_anyred & ~h_vm) ? {h_m1, 1'b1} : 2'd0;
     end
 
     if (pre_take[0] && cur_red) acc_q <= red_init;
+    if (pre_take[0] && cur_fred) fred_init_q <= opq_data[0][63:0];
     if (part_v_q) acc_q <= red_acc_next;
     if (step_go && cur_red) part_q <= red_part;
     if (state == S_IDLE) begin
@@ -549,6 +963,11 @@ module bv_perm #(
       pop_q <= 10'd0;
     end
     if (step_go && cur_iota) iota_cnt_q <= elem_cnt;
+    if (sl_prime_go) sl_lo <= sl_lo_need ? sl_src : 256'd0;
+    if (step_go && cur_slide) begin
+      sl_lo <= sl_hi;
+      cur_sl_idx <= sl_hi_idx;
+    end
     if (step_go && cur_cnt) begin
       pop_q <= pop_q + {1'b0, mask_pop};
       if (mask_any && !first_found_q) first_pos_q <= {step_sel, mask_first};
@@ -563,14 +982,29 @@ module bv_perm #(
       end else if (cur_mvsx) begin
         wr_data_q <= {192'd0, move_in};
         wr_be_q   <= elem0_be(cur_sew);
+      end else if (cur_slide) begin
+        wr_data_q <= slide_data;
+        wr_be_q   <= slide_be;
+      end else if (cur_gather) begin
+        wr_data_q <= gather_out;
+        wr_be_q   <= slide_be;
+      end else if (cur_compress) begin
+        wr_slice_q <= {cur_vd, 1'b0} + {2'd0, cmp_out};
+        wr_data_q  <= cmp_appended[BV_SLICE_W-1:0];
+        wr_be_q    <= {BV_SLICE_BYTES{1'b1}};
       end else begin
         wr_data_q <= elem_data;
         wr_be_q   <= elem_be;
       end
     end
-    if (state == S_TAIL && cur_red && !part_v_q && wr_free) begin
+    if (cmp_flush) begin
+      wr_slice_q <= {cur_vd, 1'b0} + {2'd0, cmp_out};
+      wr_data_q  <= cmp_pending[BV_SLICE_W-1:0];
+      wr_be_q    <= cmp_flush_be;
+    end
+    if (state == S_TAIL && (cur_red || cur_fred) && !part_v_q && wr_free) begin
       wr_slice_q <= {cur_vd, 1'b0};
-      wr_data_q  <= {192'd0, acc_q};
+      wr_data_q  <= {192'd0, cur_fred ? fred_result : acc_q};
       wr_be_q    <= elem0_be(red_wsew);
     end
 
@@ -595,6 +1029,6 @@ module bv_perm #(
   assign perm_wr_tag = cur_tag;
   assign perm_wr_data = wr_data_q;
   assign perm_wr_be = wr_be_q;
-  assign perm_cmp_fflags = 5'd0;
+  assign perm_cmp_fflags = cur_fred ? fred_flags : 5'd0;
 
 endmodule
