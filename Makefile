@@ -45,7 +45,7 @@ elab-%:
 # (Verilator, slang, Yosys, the OpenROAD flow) reads one plain list.
 UNIT_LISTS := rtl/disp/bv_disp.f rtl/seq/bv_seq.f rtl/vrf/bv_vrf.f rtl/fma/bv_fma.f \
   rtl/lsu/bv_lsu.f rtl/dot/bv_dot.f rtl/ialu/bv_ialu.f \
-  rtl/imul/bv_imul.f rtl/fdiv/bv_fdiv.f
+  rtl/imul/bv_imul.f rtl/fdiv/bv_fdiv.f rtl/perm/bv_perm.f
 DEFINE_default :=
 DEFINE_no_fp64 := +define+BV_NO_FP64
 DEFINE_no_fp16 := +define+BV_NO_FP16

@@ -200,21 +200,18 @@ BF16, and the custom instructions. Their instructions then raise illegal-instruc
 exceptions as listed above. Integer loads, stores and arithmetic at SEW 16 and 64 are
 not affected.
 
-The decoder also keeps one flag per executing unit. The current build has every unit
-except bv_perm, and bv_lsu executes unit-stride, whole-register and mask accesses only,
-so these classes are answered as illegal instructions:
+The decoder also keeps one flag per executing unit. In the current build bv_lsu
+executes unit-stride, whole-register and mask accesses only, so these classes are
+answered as illegal instructions:
 
 .. list-table::
    :header-rows: 1
 
    * - Class
      - Reason
-   * - Slides, gathers, ``vcompress``, reductions, mask logic, ``vcpop``, ``vfirst``,
-       ``vmsbf``/``vmsif``/``vmsof``, ``viota``, ``vid``, scalar moves
-     - bv_perm not present
    * - Strided, indexed, segment and fault-only-first accesses
      - not yet executed by bv_lsu
 
 Everything else in the supported set is executed: the vsetvl family, unit-stride,
 whole-register and mask loads and stores, and the instructions of bv_ialu, bv_imul,
-bv_fma, bv_fdiv and bv_dot.
+bv_fma, bv_fdiv, bv_dot and bv_perm.

@@ -99,10 +99,17 @@ Units
      - double-buffered 4 x 4 matrix latch and four four-term FP32 dot trees
        (16 multipliers), six stages, for vftrv4 and vfdot4
      - one vertex a cycle
+   * - ``bv_perm``
+     - slides, gathers, ``vcompress``, integer and FP reductions, mask logic, ``vcpop``, ``vfirst``,
+       ``vmsbf``/``vmsif``/``vmsof``, ``viota``, ``vid``, scalar moves
+     - one slice a cycle for slides, mask operations and integer reductions;
+       one element per FP addition for FP reductions
 
-The permutation unit (``bv_perm``) has its place in the micro-op format and the
-sequencer's launch ports but is not part of this build, so its instructions are
-answered illegal.
+The permutation unit (``bv_perm``) runs slides, gathers, ``vcompress``,
+reductions, mask operations, ``viota``, ``vid`` and the scalar moves one
+micro-op at a time, and returns the scalar results of ``vmv.x.s``,
+``vfmv.f.s``, ``vcpop.m`` and ``vfirst.m`` to ``bv_disp``. Its page describes
+it.
 
 Micro-ops
 ---------

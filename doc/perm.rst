@@ -5,31 +5,30 @@ bv_perm runs one micro-op at a time behind a two-entry queue. Its three
 requesters (the shared ``bv_vrf_req``) first load the short operands into local
 buffers: the mask registers (at most two slices each), element 0 of ``vs1`` for
 a reduction and element 0 of ``vs2`` for a scalar move. A step engine then
-produces one result a cycle: one mask slice, one destination slice of ``viota``
-or ``vid``, or one reduced ``vs2`` slice. Every result leaves through a single
-write register that waits for ``seq_wr_ok`` and the register file grant. When the
-last write is granted the unit broadcasts the whole RDSET and WRSET of the
-micro-op, and completes it in the next cycle.
+produces one result a cycle: one mask slice, one destination slice of ``viota``,
+``vid`` or a slide, or one reduced ``vs2`` slice. FP reductions run in their own
+engine instead (see below). Every result leaves through a single write register
+that waits for ``seq_wr_ok`` and the register file grant. When the last write is
+granted the unit broadcasts the whole RDSET and WRSET of the micro-op, and
+completes it in the next cycle.
 
-Operations built
-----------------
+Operations
+----------
 
 =============================================  =====================================================
-operation                                      behaviour
+operation                                      how it runs
 =============================================  =====================================================
-``vmv.x.s``, ``vfmv.f.s``                      element 0 of ``vs2`` on ``perm_xres_data``, sign-extended
-                                               (``vmv.x.s``) or NaN-boxed to 64 bits (``vfmv.f.s``)
-``vmv.s.x``, ``vfmv.s.f``                      element 0 of ``vd`` by byte enables; a scalar that is
-                                               not NaN-boxed for SEW writes the canonical NaN
-``vcpop.m``, ``vfirst.m``                      count or lowest index of the active set bits below vl
-                                               on ``perm_xres_data`` (-1 when none is set)
-``vmand`` ... ``vmxnor`` (all eight)           bits [vstart, vl) of ``vd`` replaced, others kept
-``vmsbf``, ``vmsif``, ``vmsof``                active bits below vl replaced, others kept
-``viota``, ``vid``                             active elements at SEW written, others kept
-``vredsum``, ``vredand``, ``vredor``,          element 0 of ``vd`` at SEW (2 x SEW for the widening
-``vredxor``, ``vredminu``, ``vredmin``,        sums), starting from element 0 of ``vs1``
-``vredmaxu``, ``vredmax``, ``vwredsumu``,
-``vwredsum``
+``vmv.x.s``, ``vfmv.f.s``                      element 0 of ``vs2`` on ``perm_xres_data``
+``vmv.s.x``, ``vfmv.s.f``                      element 0 of ``vd`` by byte enables
+``vcpop.m``, ``vfirst.m``                      one mask slice a step, result on ``perm_xres_data``
+``vmand`` ... ``vmxnor`` (all eight)           one mask slice a step, merged with the old ``vd``
+``vmsbf``, ``vmsif``, ``vmsof``                one mask slice a step, merged with the old ``vd``
+``viota``, ``vid``                             one destination slice a step
+slides (all eight forms)                       one destination slice a step from a two-slice window
+``vrgather``, ``vrgatherei16``                 one destination slice per pass over the ``vs2`` group
+``vcompress``                                  one ``vs2`` slice a step, a destination slice when full
+``vredsum`` ... ``vredmax``, ``vwredsum[u]``   one ``vs2`` slice a step into a pairwise tree
+``vfred*``, ``vfwred*``                        one element per FP addition (FP reduction engine)
 =============================================  =====================================================
 
 A mask operation reads the old destination (``vd``) and writes each of its mask
@@ -45,6 +44,75 @@ Integer reductions extend each element to 64 bits (signed for ``vredmin``,
 five-level pairwise tree, register the partial value and fold it into the
 accumulator in the next cycle. Inactive elements enter as the identity of the
 operation. The final value is truncated to the destination width.
+
+Slides
+------
+
+A slide by ``OFFSET`` elements moves every byte by B = ``OFFSET`` x SEW/8, so
+destination slice *k* is a 32-byte window of source slices *k* + B/32 and
+*k* + B/32 + 1 (down) or *k* - B/32 - 1 and *k* - B/32 (up). Requester 1 reads
+the needed source slices once, in order, and the step engine keeps the lower one
+of the pair, so after one priming read every step takes one new source slice
+and writes one destination slice (``bv_perm_slide``: a funnel shift of the pair,
+the scalar insertion of the ``1up``/``1down`` forms, and the byte enables of
+[first, vl) and v0). ``OFFSET`` is first clamped to VLMAX, which keeps B within
+a group of 512 bytes and changes no result. Source slices outside the operand's
+read set, and for ``vslidedown`` the bytes at or past VLMAX (a fractional LMUL),
+read as zero. For example ``vslidedown`` at SEW 32 by 10 has B = 40: destination
+slice 0 takes bytes 8 to 31 of source slice 1 and bytes 0 to 7 of source
+slice 2. The v0 bits come from requester 0 before the first step.
+
+Gathers
+-------
+
+A gather builds one destination slice per pass over the whole ``vs2`` group
+(the slices that hold VLMAX elements), so it takes one source slice a cycle and
+source slices x destination slices cycles in all. Requester 1 reads the ``vs2``
+group once per destination slice and requester 2 reads the index slices of that
+destination slice: slice *k* of ``vs1`` for ``vrgather.vv``, and bytes
+*k* x (64 >> SEW) onward of the 16-bit index group for ``vrgatherei16`` (two
+slices at SEW 8, a half or a quarter slice at SEW 32 and 64). ``bv_perm_gather``
+decodes every index into a source slice and an element, and while the ``vs2``
+slices stream past each destination element takes its bytes from the slice that
+holds it. An index at or past VLMAX matches no slice and leaves the element 0.
+The ``.vx`` and ``.vi`` forms read no index slices. The write takes the byte
+enables of the slides (elements from ``vstart`` to vl, v0).
+
+vcompress
+---------
+
+``vcompress`` preloads its selection mask (``vs1``, one or two slices) on
+requester 0 and streams the ``vs2`` slices below vl on requester 1, one a step.
+``bv_perm_compress`` packs the selected elements of the slice to the bottom by
+their prefix count and appends them behind the elements still pending from
+earlier slices (at most one slice less one element). When the pending elements
+fill a destination slice it is written with every byte enabled and the rest
+moves down. After the last source slice the remaining elements, if any, are
+written with byte enables for them alone, so every element from the count of
+selected bits on keeps its value.
+
+FP reductions
+-------------
+
+``bv_perm_fred`` walks the elements of ``vs2`` in order, one ``vs2`` slice from
+requester 1 at a time with its mask bits, and drives one ``bv_fma_slot`` of
+bv_fma (five stages, every format of the build) with one operation in flight.
+An addition is the slot's multiply-add with the product operand multiplied by
+one, so each operand can have its own format and the sum is rounded once to the
+destination width with ``frm``. This is also how the widening forms add an FP16
+or FP32 element to an FP32 or FP64 value without a separate conversion.
+``vfredmin`` and ``vfredmax`` use the slot's min/max operation.
+
+``vfredosum``, ``vfwredosum``, ``vfredmin`` and ``vfredmax`` fold every active
+element into the accumulator, which starts as ``vs1``\ [0]. The unordered sums
+build the tree of the custom instructions document with a stack of nodes, each
+with its level, a full flag and a narrow flag (an element not yet widened): an
+element is pushed as a leaf of level 0, two nodes of one level are combined (one
+addition if both are full, otherwise the full one or an empty node passes up),
+and when the elements are exhausted the stack is folded from the top, which is
+the same as padding the tree with empty leaves. Ten entries cover the 256
+leaves of FP16 at LMUL 8. The flags of every slot operation are ORed and
+reported with the completion.
 
 Results
 -------
@@ -180,36 +248,36 @@ completion with ``perm_cmp_fflags`` (always 0 for the operations above) and the
 scalar result (``perm_xres_valid``, ``perm_xres_data``), which is pulsed once
 per XD micro-op in order, before its completion.
 
-Not built
----------
-
-Slides, ``vrgather``, ``vrgatherei16``, ``vcompress`` and every FP reduction
-(``vfredosum``, ``vfredusum``, ``vfredmin``, ``vfredmax``, ``vfwredosum``,
-``vfwredusum``) are not built and must be decoded as illegal instructions. If
-such a micro-op reaches the unit anyway it completes without reading or
-writing anything.
-
 Limits
 ------
 
-The reduction tree, the 256-bit population count and the prefix OR each sit in
-one cycle and have not been timed at 2.5 ns. Only one micro-op runs at a time,
-and results are broadcast at completion only, so a consumer of a bv_perm result
-cannot chain on it.
+Only one micro-op runs at a time, and results are broadcast at completion only,
+so a consumer of a bv_perm result cannot chain on it. The FP reductions take one
+element per slot latency (about six cycles an active element, one cycle an
+inactive one), which meets the rate the ordered forms allow but not one source
+slice a cycle for ``vfredusum``, ``vfwredusum``, ``vfredmin`` and
+``vfredmax``. The integer reduction tree, the 256-bit population count and the
+prefix OR each sit in one cycle and have not been timed at 2.5 ns.
 
 Verification
 ------------
 
-``make -f dv/perm/perm.mk test-perm`` runs ``dv/perm/tb_perm.sv`` through the
-unit's ports with a behavioural register file (random read and write grants,
-two-cycle read latency) and a sequencer model that grants a tag only the slices
-of its own RDSET and WRSET, after older writers and readers, with random delays.
-Expected values come from an element-level model written from RVV 1.0
-(``dv/perm/tb_perm_model.svh``). The eight tests (mask logic, vmsbf/vmsif/vmsof,
-vcpop/vfirst, viota/vid, scalar moves, integer reductions, a mix of all, and a
-reset in mid-traffic followed by a request in the first cycle after reset) run
-about 2,500 random instructions and compare the whole register file and every
-scalar result. The bound checker ``bv_perm_chk`` checks permissions, stable
-requests, quiet outputs in reset, and one completion per micro-op in order after
-its scalar result. The plusargs ``+trace`` and ``+serial`` print every
-instruction and write, and check the register file after each instruction.
+``make test-perm`` runs ``dv/perm/tb_perm.sv`` through the unit's ports with a
+behavioural register file (random read and write grants, two-cycle read latency)
+and a sequencer model that grants a tag only the slices of its own RDSET and
+WRSET, after older writers and readers, with random delays. Expected values come
+from an element-level model written from RVV 1.0 (``dv/perm/tb_perm_model.svh``),
+whose FP arithmetic is the reference model's (``dv/ref/bv_ref_fp.svh``). The twelve
+tests (mask logic, vmsbf/vmsif/vmsof, vcpop/vfirst, viota/vid, scalar moves,
+integer reductions, slides, FP reductions, gathers, ``vcompress``, a mix of all, and a reset in
+mid-traffic followed by a request in the first cycle after reset) run about
+4,600 random instructions at every SEW and LMUL, masked and unmasked, and
+compare the whole register file, every scalar result and the fflags of every
+completion. Slides and gathers draw fractional LMUL, nonzero ``vstart`` and offsets or
+indices at, past and far past VLMAX; the FP reductions draw every rounding mode and registers
+filled with signed zeros, infinities, quiet and signaling NaNs, tiny and huge
+values. The bound checker ``bv_perm_chk`` checks permissions, stable requests,
+quiet outputs in reset, and one completion per micro-op in order after its
+scalar result. The plusargs ``+trace`` and ``+serial`` print every instruction
+and write and check the register file after each instruction, and ``+only=NAME``
+runs one test.

@@ -9,13 +9,17 @@ disp_has_IMUL := 1
 disp_has_FMA := 1
 disp_has_FDIV := 1
 disp_has_DOT := 1
-disp_has_PERM := 0
+disp_has_PERM := 1
+disp_has_PERM_SLIDE := 1
+disp_has_PERM_GATHER := 1
+disp_has_PERM_COMPRESS := 1
+disp_has_PERM_FRED := 1
 disp_has_LSU := 1
 disp_has_LSU_STRIDE := 0
 disp_has_LSU_INDEX := 0
 disp_has_LSU_SEGMENT := 0
 disp_has_LSU_FF := 0
-DISP_UNITS := $(strip $(foreach unit,IALU IMUL FMA FDIV DOT PERM LSU LSU_STRIDE LSU_INDEX LSU_SEGMENT LSU_FF,\
+DISP_UNITS := $(strip $(foreach unit,IALU IMUL FMA FDIV DOT PERM PERM_SLIDE PERM_GATHER PERM_COMPRESS PERM_FRED LSU LSU_STRIDE LSU_INDEX LSU_SEGMENT LSU_FF,\
   $(if $(filter 1,$(disp_has_$(unit))),+define+BV_TB_HAS_$(unit))))
 
 disp_define_default :=

@@ -46,6 +46,26 @@ module tb_disp;
 `else
   localparam bit HAS_PERM = ALL_UNITS;
 `endif
+`ifdef BV_TB_HAS_PERM_SLIDE
+  localparam bit HAS_PERM_SLIDE = 1'b1;
+`else
+  localparam bit HAS_PERM_SLIDE = ALL_UNITS;
+`endif
+`ifdef BV_TB_HAS_PERM_GATHER
+  localparam bit HAS_PERM_GATHER = 1'b1;
+`else
+  localparam bit HAS_PERM_GATHER = ALL_UNITS;
+`endif
+`ifdef BV_TB_HAS_PERM_COMPRESS
+  localparam bit HAS_PERM_COMPRESS = 1'b1;
+`else
+  localparam bit HAS_PERM_COMPRESS = ALL_UNITS;
+`endif
+`ifdef BV_TB_HAS_PERM_FRED
+  localparam bit HAS_PERM_FRED = 1'b1;
+`else
+  localparam bit HAS_PERM_FRED = ALL_UNITS;
+`endif
 `ifdef BV_TB_HAS_LSU
   localparam bit HAS_LSU = 1'b1;
 `else
@@ -86,11 +106,19 @@ module tb_disp;
     UNIT_LSU_INDEX,
     UNIT_LSU_SEGMENT,
     UNIT_LSU_FF,
+    UNIT_PERM_SLIDE,
+    UNIT_PERM_GATHER,
+    UNIT_PERM_FRED,
+    UNIT_PERM_COMPRESS,
     NUM_UNITS
   } unit_e;
   typedef logic [NUM_UNITS-1:0] unit_set_t;
 
   localparam unit_set_t UNIT_PRESENT = {
+    HAS_PERM_COMPRESS,
+    HAS_PERM_FRED,
+    HAS_PERM_GATHER,
+    HAS_PERM_SLIDE,
     HAS_LSU_FF,
     HAS_LSU_SEGMENT,
     HAS_LSU_INDEX,
@@ -344,6 +372,8 @@ module tb_disp;
             if (f6 inside {['h0c : 'h0f], 'h30, 'h31}) needed[UNIT_PERM] = 1'b1;
             else if (f6 == 'h27 && f3 != 3) needed[UNIT_IMUL] = 1'b1;
             else needed[UNIT_IALU] = 1'b1;
+            if (f6 == 'h0c || (f6 == 'h0e && f3 == 0)) needed[UNIT_PERM_GATHER] = 1'b1;
+            if ((f6 == 'h0e && f3 != 0) || f6 == 'h0f) needed[UNIT_PERM_SLIDE] = 1'b1;
           end
           // OPMVV, OPMVX
           2, 6: begin
@@ -351,6 +381,8 @@ module tb_disp;
               needed[UNIT_PERM] = 1'b1;
             else if (f6 inside {['h20 : 'h2f], ['h38 : 'h3f]}) needed[UNIT_IMUL] = 1'b1;
             else needed[UNIT_IALU] = 1'b1;
+            if (f6 inside {'h0e, 'h0f}) needed[UNIT_PERM_SLIDE] = 1'b1;
+            if (f6 == 'h17) needed[UNIT_PERM_COMPRESS] = 1'b1;
           end
           // OPFVV, OPFVF
           1, 5: begin
@@ -358,6 +390,8 @@ module tb_disp;
               needed[UNIT_PERM] = 1'b1;
             else if (f6 inside {'h20, 'h21} || (f6 == 'h13 && vs1 == 0)) needed[UNIT_FDIV] = 1'b1;
             else if (!(f6 == 'h13 && vs1 inside {4, 5})) needed[UNIT_FMA] = 1'b1;
+            if (f6 inside {'h01, 'h03, 'h05, 'h07, 'h31, 'h33}) needed[UNIT_PERM_FRED] = 1'b1;
+            if (f6 inside {'h0e, 'h0f}) needed[UNIT_PERM_SLIDE] = 1'b1;
           end
           default: ;
         endcase

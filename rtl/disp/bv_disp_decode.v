@@ -77,7 +77,11 @@ module bv_disp_decode (
   localparam integer BV_DISP_HAS_FMA = BV_DISP_ALL | 1;
   localparam integer BV_DISP_HAS_FDIV = BV_DISP_ALL | 1;
   localparam integer BV_DISP_HAS_DOT = BV_DISP_ALL | 1;
-  localparam integer BV_DISP_HAS_PERM = BV_DISP_ALL | 0;
+  localparam integer BV_DISP_HAS_PERM = BV_DISP_ALL | 1;
+  localparam integer BV_DISP_HAS_PERM_SLIDE = BV_DISP_ALL | 1;
+  localparam integer BV_DISP_HAS_PERM_GATHER = BV_DISP_ALL | 1;
+  localparam integer BV_DISP_HAS_PERM_COMPRESS = BV_DISP_ALL | 1;
+  localparam integer BV_DISP_HAS_PERM_FRED = BV_DISP_ALL | 1;
   localparam integer BV_DISP_HAS_LSU = BV_DISP_ALL | 1;
   localparam integer BV_DISP_HAS_LSU_STRIDE = BV_DISP_ALL | 0;
   localparam integer BV_DISP_HAS_LSU_INDEX = BV_DISP_ALL | 0;
@@ -389,7 +393,17 @@ module bv_disp_decode (
         BV_UNIT_FMA:  unit_ok = (BV_DISP_HAS_FMA != 0);
         BV_UNIT_FDIV: unit_ok = (BV_DISP_HAS_FDIV != 0);
         BV_UNIT_DOT:  unit_ok = (BV_DISP_HAS_DOT != 0) && (BV_HAS_DOT != 0);
-        BV_UNIT_PERM: unit_ok = (BV_DISP_HAS_PERM != 0);
+        BV_UNIT_PERM: begin
+          unit_ok = (BV_DISP_HAS_PERM != 0);
+          if (dec_op <= BV_PERM_FSLIDE1DOWN && BV_DISP_HAS_PERM_SLIDE == 0) unit_ok = 1'b0;
+          if (dec_op >= BV_PERM_RGATHER && dec_op <= BV_PERM_RGATHEREI16
+              && BV_DISP_HAS_PERM_GATHER == 0)
+            unit_ok = 1'b0;
+          if (dec_op == BV_PERM_COMPRESS && BV_DISP_HAS_PERM_COMPRESS == 0) unit_ok = 1'b0;
+          if (dec_op >= BV_PERM_FREDUSUM && dec_op <= BV_PERM_FWREDOSUM
+              && BV_DISP_HAS_PERM_FRED == 0)
+            unit_ok = 1'b0;
+        end
         default: begin
           unit_ok = (BV_DISP_HAS_LSU != 0);
           if (field_mop == BV_MOP_STRIDE && BV_DISP_HAS_LSU_STRIDE == 0) unit_ok = 1'b0;

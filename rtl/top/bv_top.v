@@ -1,125 +1,203 @@
 // bayadere-VPU top level. Instantiates the units and the reset synchronizers and wires
 // the register-file requesters, the scoreboard broadcasts and the completion ports.
 module bv_top (
-    input wire clk,
-    input wire rst_n,
-    input wire axi_rst_n,
-
-    // Dispatch request
-    input  wire        disp_req_valid,
-    output wire        disp_req_ready,
-    input  wire [31:0] disp_req_insn,
-    input  wire [63:0] disp_req_rs1,
-    input  wire [63:0] disp_req_rs2,
-    input  wire [ 2:0] disp_req_frm,
-    input  wire [ 1:0] disp_req_vxrm,
-    input  wire [ 8:0] disp_req_vstart,
-
-    // Dispatch response
-    output wire        disp_rsp_valid,
-    input  wire        disp_rsp_ready,
-    output wire [ 1:0] disp_rsp_status,
-    output wire [ 4:0] disp_rsp_cause,
-    output wire [63:0] disp_rsp_tval,
-    output wire [ 8:0] disp_rsp_vstart,
-    output wire [63:0] disp_rsp_result,
-    output wire        disp_rsp_vl_valid,
-    output wire [ 9:0] disp_rsp_vl,
-    output wire [63:0] disp_rsp_vtype,
-    input  wire        disp_trap_ack,
-
-    // Completion and flags
-    output wire       cmpl_valid,
-    output wire [4:0] cmpl_fflags,
-    output wire       cmpl_vxsat,
-
-    // Fence
-    input  wire fence_valid,
-    input  wire fence_flush_tlb,
-    output wire fence_ready,
-
-    // Bus error report
-    output wire        buserr_valid,
-    input  wire        buserr_ready,
-    output wire        buserr_write,
-    output wire [ 1:0] buserr_resp,
-    output wire [55:0] buserr_addr,
-    output wire        buserr_overflow,
-
-    // Translation port
-    output wire        xlt_req_valid,
-    input  wire        xlt_req_ready,
-    output wire [51:0] xlt_req_vpn,
-    output wire        xlt_req_store,
-    input  wire        xlt_rsp_valid,
-    input  wire [43:0] xlt_rsp_ppn,
-    input  wire [ 1:0] xlt_rsp_fault,
-
-    // AXI4 read
-    output wire         axi_arvalid,
-    input  wire         axi_arready,
-    output wire [  4:0] axi_arid,
-    output wire [ 55:0] axi_araddr,
-    output wire [  7:0] axi_arlen,
-    output wire [  2:0] axi_arsize,
-    output wire [  1:0] axi_arburst,
-    output wire [  3:0] axi_arcache,
-    output wire [  2:0] axi_arprot,
-    input  wire         axi_rvalid,
-    output wire         axi_rready,
-    input  wire [  4:0] axi_rid,
-    input  wire [255:0] axi_rdata,
-    input  wire [  1:0] axi_rresp,
-    input  wire         axi_rlast,
-
-    // AXI4 write
-    output wire         axi_awvalid,
-    input  wire         axi_awready,
-    output wire [  0:0] axi_awid,
-    output wire [ 55:0] axi_awaddr,
-    output wire [  7:0] axi_awlen,
-    output wire [  2:0] axi_awsize,
-    output wire [  1:0] axi_awburst,
-    output wire [  3:0] axi_awcache,
-    output wire [  2:0] axi_awprot,
-    output wire         axi_wvalid,
-    input  wire         axi_wready,
-    output wire [255:0] axi_wdata,
-    output wire [ 31:0] axi_wstrb,
-    output wire         axi_wlast,
-    input  wire         axi_bvalid,
-    output wire         axi_bready,
-    input  wire [  0:0] axi_bid,
-    input  wire [  1:0] axi_bresp,
-
-    output wire bv_idle
+    clk,
+    rst_n,
+    axi_rst_n,
+    disp_req_valid,
+    disp_req_ready,
+    disp_req_insn,
+    disp_req_rs1,
+    disp_req_rs2,
+    disp_req_frm,
+    disp_req_vxrm,
+    disp_req_vstart,
+    disp_rsp_valid,
+    disp_rsp_ready,
+    disp_rsp_status,
+    disp_rsp_cause,
+    disp_rsp_tval,
+    disp_rsp_vstart,
+    disp_rsp_result,
+    disp_rsp_vl_valid,
+    disp_rsp_vl,
+    disp_rsp_vtype,
+    disp_trap_ack,
+    cmpl_valid,
+    cmpl_fflags,
+    cmpl_vxsat,
+    fence_valid,
+    fence_flush_tlb,
+    fence_ready,
+    buserr_valid,
+    buserr_ready,
+    buserr_write,
+    buserr_resp,
+    buserr_addr,
+    buserr_overflow,
+    xlt_req_valid,
+    xlt_req_ready,
+    xlt_req_vpn,
+    xlt_req_store,
+    xlt_rsp_valid,
+    xlt_rsp_ppn,
+    xlt_rsp_fault,
+    axi_arvalid,
+    axi_arready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arcache,
+    axi_arprot,
+    axi_rvalid,
+    axi_rready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_awvalid,
+    axi_awready,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awcache,
+    axi_awprot,
+    axi_wvalid,
+    axi_wready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_bvalid,
+    axi_bready,
+    axi_bid,
+    axi_bresp,
+    bv_idle
 );
 
   `include "bv_defs.vh"
   `include "bv_uop.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire axi_rst_n;
+
+  // Dispatch request
+  input wire disp_req_valid;
+  output wire disp_req_ready;
+  input wire [BV_INSN_W-1:0] disp_req_insn;
+  input wire [BV_XLEN-1:0] disp_req_rs1;
+  input wire [BV_XLEN-1:0] disp_req_rs2;
+  input wire [BV_RM_W-1:0] disp_req_frm;
+  input wire [BV_VXRM_W-1:0] disp_req_vxrm;
+  input wire [BV_VSTART_W-1:0] disp_req_vstart;
+
+  // Dispatch response
+  output wire disp_rsp_valid;
+  input wire disp_rsp_ready;
+  output wire [BV_RSP_STATUS_W-1:0] disp_rsp_status;
+  output wire [BV_CAUSE_W-1:0] disp_rsp_cause;
+  output wire [BV_XLEN-1:0] disp_rsp_tval;
+  output wire [BV_VSTART_W-1:0] disp_rsp_vstart;
+  output wire [BV_XLEN-1:0] disp_rsp_result;
+  output wire disp_rsp_vl_valid;
+  output wire [BV_VL_W-1:0] disp_rsp_vl;
+  output wire [BV_XLEN-1:0] disp_rsp_vtype;
+  input wire disp_trap_ack;
+
+  // Completion and flags
+  output wire cmpl_valid;
+  output wire [BV_FFLAGS_W-1:0] cmpl_fflags;
+  output wire cmpl_vxsat;
+
+  // Fence
+  input wire fence_valid;
+  input wire fence_flush_tlb;
+  output wire fence_ready;
+
+  // Bus error report
+  output wire buserr_valid;
+  input wire buserr_ready;
+  output wire buserr_write;
+  output wire [BV_AXI_RESP_W-1:0] buserr_resp;
+  output wire [BV_PADDR_W-1:0] buserr_addr;
+  output wire buserr_overflow;
+
+  // Translation port
+  output wire xlt_req_valid;
+  input wire xlt_req_ready;
+  output wire [BV_VPN_W-1:0] xlt_req_vpn;
+  output wire xlt_req_store;
+  input wire xlt_rsp_valid;
+  input wire [BV_PPN_W-1:0] xlt_rsp_ppn;
+  input wire [BV_XLT_FAULT_W-1:0] xlt_rsp_fault;
+
+  // AXI4 read
+  output wire axi_arvalid;
+  input wire axi_arready;
+  output wire [BV_AXI_RID_W-1:0] axi_arid;
+  output wire [BV_AXI_ADDR_W-1:0] axi_araddr;
+  output wire [BV_AXI_LEN_W-1:0] axi_arlen;
+  output wire [BV_AXI_SIZE_W-1:0] axi_arsize;
+  output wire [BV_AXI_BURST_W-1:0] axi_arburst;
+  output wire [BV_AXI_CACHE_W-1:0] axi_arcache;
+  output wire [BV_AXI_PROT_W-1:0] axi_arprot;
+  input wire axi_rvalid;
+  output wire axi_rready;
+  input wire [BV_AXI_RID_W-1:0] axi_rid;
+  input wire [BV_AXI_DATA_W-1:0] axi_rdata;
+  input wire [BV_AXI_RESP_W-1:0] axi_rresp;
+  input wire axi_rlast;
+
+  // AXI4 write
+  output wire axi_awvalid;
+  input wire axi_awready;
+  output wire [BV_AXI_WID_W-1:0] axi_awid;
+  output wire [BV_AXI_ADDR_W-1:0] axi_awaddr;
+  output wire [BV_AXI_LEN_W-1:0] axi_awlen;
+  output wire [BV_AXI_SIZE_W-1:0] axi_awsize;
+  output wire [BV_AXI_BURST_W-1:0] axi_awburst;
+  output wire [BV_AXI_CACHE_W-1:0] axi_awcache;
+  output wire [BV_AXI_PROT_W-1:0] axi_awprot;
+  output wire axi_wvalid;
+  input wire axi_wready;
+  output wire [BV_AXI_DATA_W-1:0] axi_wdata;
+  output wire [BV_AXI_STRB_W-1:0] axi_wstrb;
+  output wire axi_wlast;
+  input wire axi_bvalid;
+  output wire axi_bready;
+  input wire [BV_AXI_WID_W-1:0] axi_bid;
+  input wire [BV_AXI_RESP_W-1:0] axi_bresp;
+
+  output wire bv_idle;
+
   // Register-file requesters and writers
   // The dot-product unit's requesters and writer come last, so a build without it
   // simply has fewer register-file ports
-  localparam integer NUM_RD = 14 + 2 * BV_HAS_DOT;
-  localparam integer NUM_WR = 5 + BV_HAS_DOT;
+  localparam integer NUM_RD = 17 + 2 * BV_HAS_DOT;
+  localparam integer NUM_WR = 6 + BV_HAS_DOT;
   localparam integer RD_FMA = 0;
   localparam integer RD_LSU = 3;
   localparam integer RD_IALU = 6;
   localparam integer RD_IMUL = 9;
   localparam integer RD_FDIV = 12;
-  localparam integer RD_DOT = 14;
+  localparam integer RD_PERM = 14;
+  localparam integer RD_DOT = 17;
   localparam integer WR_FMA = 0;
   localparam integer WR_LSU = 1;
   localparam integer WR_IALU = 2;
   localparam integer WR_IMUL = 3;
   localparam integer WR_FDIV = 4;
-  localparam integer WR_DOT = 5;
+  localparam integer WR_PERM = 5;
+  localparam integer WR_DOT = 6;
 
   // Scoreboard broadcast and completion ports
-  localparam integer NUM_RDB = 7;
-  localparam integer NUM_WRB = 6;
-  localparam integer NUM_CMP = 7;
+  localparam integer NUM_RDB = 8;
+  localparam integer NUM_WRB = 7;
+  localparam integer NUM_CMP = 8;
 
   localparam integer PERM_W = BV_NUM_TAGS * BV_NUM_SLICES;
 
@@ -242,6 +320,16 @@ module bv_top (
   wire [BV_TAG_W-1:0] fdiv_cmp_tag;
   wire [BV_FFLAGS_W-1:0] fdiv_cmp_fflags;
   wire fdiv_ready;
+  wire perm_rdb_valid;
+  wire [BV_TAG_W-1:0] perm_rdb_tag;
+  wire [BV_NUM_SLICES-1:0] perm_rdb_slices;
+  wire perm_wrb_valid;
+  wire [BV_TAG_W-1:0] perm_wrb_tag;
+  wire [BV_NUM_SLICES-1:0] perm_wrb_slices;
+  wire perm_cmp_valid;
+  wire [BV_TAG_W-1:0] perm_cmp_tag;
+  wire [BV_FFLAGS_W-1:0] perm_cmp_fflags;
+  wire perm_ready;
   wire [1:0] lsu_rdb_valid;
   wire [2*BV_TAG_W-1:0] lsu_rdb_tag;
   wire [2*BV_NUM_SLICES-1:0] lsu_rdb_slices;
@@ -251,20 +339,27 @@ module bv_top (
   wire [1:0] lsu_cmp_valid;
   wire [2*BV_TAG_W-1:0] lsu_cmp_tag;
 
-  // Scalar results of XD micro-ops come from bv_perm, which is not part of this build
-  wire xres_valid = 1'b0;
-  wire [BV_XLEN-1:0] xres_data = {BV_XLEN{1'b0}};
+  // Scalar results of XD micro-ops
+  wire xres_valid;
+  wire [BV_XLEN-1:0] xres_data;
 
   // Launch readiness by unit code: IALU, IMUL, FMA, FDIV, DOT, PERM
-  assign alu_ready = {1'b0, dot_ready, fdiv_ready, fma_ready, imul_ready, ialu_ready};
+  assign alu_ready = {perm_ready, dot_ready, fdiv_ready, fma_ready, imul_ready, ialu_ready};
 
   assign unit_rdb_valid = {
-    fdiv_rdb_valid, imul_rdb_valid, ialu_rdb_valid, dot_rdb_valid, lsu_rdb_valid, fma_rdb_valid
+    perm_rdb_valid,
+    fdiv_rdb_valid,
+    imul_rdb_valid,
+    ialu_rdb_valid,
+    dot_rdb_valid,
+    lsu_rdb_valid,
+    fma_rdb_valid
   };
   assign unit_rdb_tag = {
-    fdiv_rdb_tag, imul_rdb_tag, ialu_rdb_tag, dot_rdb_tag, lsu_rdb_tag, fma_rdb_tag
+    perm_rdb_tag, fdiv_rdb_tag, imul_rdb_tag, ialu_rdb_tag, dot_rdb_tag, lsu_rdb_tag, fma_rdb_tag
   };
   assign unit_rdb_slices = {
+    perm_rdb_slices,
     fdiv_rdb_slices,
     imul_rdb_slices,
     ialu_rdb_slices,
@@ -273,12 +368,19 @@ module bv_top (
     fma_rdb_slices
   };
   assign unit_wrb_valid = {
-    fdiv_wrb_valid, imul_wrb_valid, ialu_wrb_valid, dot_wrb_valid, lsu_wrb_valid, fma_wrb_valid
+    perm_wrb_valid,
+    fdiv_wrb_valid,
+    imul_wrb_valid,
+    ialu_wrb_valid,
+    dot_wrb_valid,
+    lsu_wrb_valid,
+    fma_wrb_valid
   };
   assign unit_wrb_tag = {
-    fdiv_wrb_tag, imul_wrb_tag, ialu_wrb_tag, dot_wrb_tag, lsu_wrb_tag, fma_wrb_tag
+    perm_wrb_tag, fdiv_wrb_tag, imul_wrb_tag, ialu_wrb_tag, dot_wrb_tag, lsu_wrb_tag, fma_wrb_tag
   };
   assign unit_wrb_slices = {
+    perm_wrb_slices,
     fdiv_wrb_slices,
     imul_wrb_slices,
     ialu_wrb_slices,
@@ -287,20 +389,27 @@ module bv_top (
     fma_wrb_slices
   };
   assign unit_cmp_valid = {
-    fdiv_cmp_valid, imul_cmp_valid, ialu_cmp_valid, dot_cmp_valid, lsu_cmp_valid, fma_cmp_valid
+    perm_cmp_valid,
+    fdiv_cmp_valid,
+    imul_cmp_valid,
+    ialu_cmp_valid,
+    dot_cmp_valid,
+    lsu_cmp_valid,
+    fma_cmp_valid
   };
   assign unit_cmp_tag = {
-    fdiv_cmp_tag, imul_cmp_tag, ialu_cmp_tag, dot_cmp_tag, lsu_cmp_tag, fma_cmp_tag
+    perm_cmp_tag, fdiv_cmp_tag, imul_cmp_tag, ialu_cmp_tag, dot_cmp_tag, lsu_cmp_tag, fma_cmp_tag
   };
   // Only the FP units raise fflags and only the integer units saturate
   assign unit_cmp_fflags = {
+    perm_cmp_fflags,
     fdiv_cmp_fflags,
     {(2 * BV_FFLAGS_W) {1'b0}},
     dot_cmp_fflags,
     {(2 * BV_FFLAGS_W) {1'b0}},
     fma_cmp_fflags
   };
-  assign unit_cmp_vxsat = {1'b0, imul_cmp_vxsat, ialu_cmp_vxsat, 4'b0000};
+  assign unit_cmp_vxsat = {2'b00, imul_cmp_vxsat, ialu_cmp_vxsat, 4'b0000};
 
   assign bv_idle = disp_idle & seq_idle & lsu_idle;
 
@@ -559,6 +668,43 @@ module bv_top (
       .fdiv_cmp_valid  (fdiv_cmp_valid),
       .fdiv_cmp_tag    (fdiv_cmp_tag),
       .fdiv_cmp_fflags (fdiv_cmp_fflags)
+  );
+
+  bv_perm u_perm (
+      .clk             (clk),
+      .rst_n           (rst_core_n),
+      .seq_perm_valid  (seq_alu_valid[BV_UNIT_PERM]),
+      .perm_ready      (perm_ready),
+      .seq_alu_uop     (seq_alu_uop),
+      .seq_alu_tag     (seq_alu_tag),
+      .seq_rd_ok       (seq_rd_ok),
+      .seq_wr_ok       (seq_wr_ok),
+      .perm_rd_valid   (unit_rd_valid[RD_PERM+:3]),
+      .perm_rd_mask_en (unit_rd_mask_en[RD_PERM+:3]),
+      .perm_rd_slice   (unit_rd_slice[RD_PERM*BV_SLICE_IDX_W+:3*BV_SLICE_IDX_W]),
+      .perm_rd_tag     (unit_rd_tag[RD_PERM*BV_TAG_W+:3*BV_TAG_W]),
+      .perm_rd_mask_idx(unit_rd_mask_idx[RD_PERM*BV_ELEM_IDX_W+:3*BV_ELEM_IDX_W]),
+      .vrf_rd_grant    (vrf_rd_grant[RD_PERM+:3]),
+      .vrf_rd_valid    (vrf_rd_valid[RD_PERM+:3]),
+      .vrf_rd_data     (vrf_rd_data[RD_PERM*BV_SLICE_W+:3*BV_SLICE_W]),
+      .vrf_rd_mask     (vrf_rd_mask[RD_PERM*BV_MASK_BITS_W+:3*BV_MASK_BITS_W]),
+      .perm_wr_valid   (unit_wr_valid[WR_PERM]),
+      .perm_wr_slice   (unit_wr_slice[WR_PERM*BV_SLICE_IDX_W+:BV_SLICE_IDX_W]),
+      .perm_wr_tag     (unit_wr_tag[WR_PERM*BV_TAG_W+:BV_TAG_W]),
+      .perm_wr_data    (unit_wr_data[WR_PERM*BV_SLICE_W+:BV_SLICE_W]),
+      .perm_wr_be      (unit_wr_be[WR_PERM*BV_SLICE_BYTES+:BV_SLICE_BYTES]),
+      .vrf_wr_grant    (vrf_wr_grant[WR_PERM]),
+      .perm_rdb_valid  (perm_rdb_valid),
+      .perm_rdb_tag    (perm_rdb_tag),
+      .perm_rdb_slices (perm_rdb_slices),
+      .perm_wrb_valid  (perm_wrb_valid),
+      .perm_wrb_tag    (perm_wrb_tag),
+      .perm_wrb_slices (perm_wrb_slices),
+      .perm_cmp_valid  (perm_cmp_valid),
+      .perm_cmp_tag    (perm_cmp_tag),
+      .perm_cmp_fflags (perm_cmp_fflags),
+      .perm_xres_valid (xres_valid),
+      .perm_xres_data  (xres_data)
   );
 
   generate

@@ -17,6 +17,7 @@ for one clock near 400 MHz on ASAP7.
   |  bv_seq   |------------------+            |
   |  tags,    |------> bv_ialu, bv_imul,      |
   | scoreboard|        bv_fma, bv_fdiv, bv_dot|
+  |           |        bv_perm        |       |
   +-----+-----+          |       |            |
         | permissions    |       |            |
   +-----v----------------v-------v------------v------+
@@ -40,6 +41,9 @@ for one clock near 400 MHz on ASAP7.
 - bv_imul: pipelined multiply, multiply-add and vsmul at one slice a cycle, and an
   iterative divide and remainder.
 - bv_fdiv: divide and square root in FP16, FP32 and FP64.
+- bv_perm: slides, vrgather, vrgatherei16, vcompress, integer and FP reductions
+  (ordered, and unordered on a fixed tree), mask logic, vcpop, vfirst,
+  vmsbf/vmsif/vmsof, viota, vid and the scalar moves.
 - bv_lsu: unit-stride loads and stores at every EEW (masked and unmasked),
   whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight reordered
   into element order, 16 outstanding writes, load/store ordering, a fence handshake with
@@ -110,12 +114,12 @@ reads.
   26.52 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`). The load
   reorder buffer is full about half the time, because an unaligned 512-byte load needs
   five reads of about 3.2 beats each.
-- bv_perm is not wired into bv_top yet, so its instructions are answered illegal and
-  `top/fp_mix` and `top/scalar_results` fail on them. Its scalar moves, vcpop, vfirst,
-  mask logic, vmsbf/vmsif/vmsof, viota, vid and integer reductions are built and pass
-  their own testbench (`make test-perm`); FP reductions, slides, vrgather,
-  vrgatherei16 and vcompress are not built. Its reduction tree, 256-bit population
-  count and prefix OR each sit in one cycle and are not yet timed.
+- bv_perm's FP reductions add one element per FP slot latency, so
+  vfredusum, vfwredusum, vfredmin and vfredmax fall short of one source slice a cycle.
+  Its integer reduction tree, 256-bit population count and prefix OR each sit in one
+  cycle and are not yet timed.
+- Slides, gathers, vcompress and the FP reductions are checked by bv_perm's own
+  testbench (`make test-perm`) only; no top-level or ISS program exercises them yet.
 - Strided, indexed, segment and fault-only-first accesses are not executed by bv_lsu yet
   and are answered illegal; `top/dr6` fails on vlse8. The ordered-indexed-load rule and
   its test wait for indexed accesses.
