@@ -81,6 +81,10 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr
 
+# One unit synthesized and timed before placement, for example make synth-bv_perm
+synth-%:
+	$(MAKE) -C syn $@
+
 clean:
 	rm -rf $(BUILD_DIR)
 

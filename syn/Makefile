@@ -21,6 +21,14 @@ synth:
 	$(FLOW) DESIGN_NAME=bv_top floorplan
 	cat $(WORK)/reports/asap7/bv_top/base/2_bv_synth_timing.rpt
 
+# One unit, timed at the slow corner before placement (make synth-bv_perm). Buffers
+# are removed at floorplan as for the whole build, because the reset nets are not
+# buffered yet and repairing them would take hours.
+synth-%:
+	$(FLOW) DESIGN_NAME=$* synth
+	$(FLOW) DESIGN_NAME=$* REMOVE_ABC_BUFFERS=1 floorplan
+	cat $(WORK)/reports/asap7/$*/base/2_bv_synth_timing.rpt
+
 # Units one by one, then one table for all of them
 pnr:
 	@status=0; \

@@ -18,6 +18,12 @@ BV_UNIT_DIR = $(BV_ROOT)/rtl/$(patsubst bv_%,%,$(DESIGN_NAME))
 export VERILOG_FILES = $(sort $(wildcard $(BV_UNIT_DIR)/*.v $(BV_ROOT)/rtl/lib/*.v))
 export VERILOG_INCLUDE_DIRS = $(BV_ROOT)/rtl/include $(BV_UNIT_DIR)
 endif
+# bv_perm adds with one FMA slot of bv_fma
+ifeq ($(DESIGN_NAME),bv_perm)
+BV_FMA_SLOT = unpack mul misc align add norm round slot
+export VERILOG_FILES += $(foreach part,$(BV_FMA_SLOT),$(BV_ROOT)/rtl/fma/bv_fma_$(part).v)
+export VERILOG_INCLUDE_DIRS += $(BV_ROOT)/rtl/fma
+endif
 export SDC_FILE = $(BV_ROOT)/syn/bv.sdc
 
 # Synthesis

@@ -465,7 +465,7 @@ module bv_perm #(
   reg found_q;
   wire [BV_SLICE_W-1:0] mask_res;
   wire mask_found;
-  wire [8:0] mask_pop;
+  wire [79:0] mask_pop_groups;
   wire mask_any;
   wire [7:0] mask_first;
 
@@ -480,7 +480,7 @@ module bv_perm #(
       .found_in(found_q),
       .res(mask_res),
       .found_out(mask_found),
-      .pop(mask_pop),
+      .pop_groups(mask_pop_groups),
       .any(mask_any),
       .first_idx(mask_first)
   );
@@ -506,12 +506,23 @@ module bv_perm #(
       .cnt_out(elem_cnt)
   );
 
+  // Start value: element 0 of vs1 at the destination width
+  wire red_wide = (cur_op == BV_PERM_WREDSUMU) || (cur_op == BV_PERM_WREDSUM) || cur_fred_widen;
+  wire [1:0] red_wsew = cur_sew + {1'b0, red_wide};
+  wire red_sign = (cur_op == BV_PERM_REDMIN) || (cur_op == BV_PERM_REDMAX);
+  reg [63:0] red_init;
+  always @(*) begin
+    case (red_wsew)
+      2'd0: red_init = {{56{red_sign & opq_data[0][7]}}, opq_data[0][7:0]};
+      2'd1: red_init = {{48{red_sign & opq_data[0][15]}}, opq_data[0][15:0]};
+      2'd2: red_init = {{32{red_sign & opq_data[0][31]}}, opq_data[0][31:0]};
+      default: red_init = opq_data[0][63:0];
+    endcase
+  end
+
   // Integer reduction
-  reg [63:0] acc_q;
-  reg [63:0] part_q;
-  reg part_v_q;
-  wire [63:0] red_part;
-  wire [63:0] red_acc_next;
+  wire [63:0] acc_q;
+  wire red_busy;
   reg [31:0] red_act;
   wire [2:0] red_shift = 3'd5 - {1'b0, cur_sew};
   wire [9:0] red_base = {6'd0, step} << red_shift;
@@ -524,14 +535,17 @@ module bv_perm #(
   end
 
   bv_perm_red u_red (
+      .clk(clk),
+      .rst_n(rst_n),
       .op(cur_op),
       .sew(cur_sew),
+      .in_valid(step_go & cur_red),
       .data(opq_data[1]),
       .act(red_act),
-      .part(red_part),
+      .acc_load(pre_take[0] & cur_red),
+      .acc_init(red_init),
       .acc(acc_q),
-      .acc_part(part_q),
-      .acc_next(red_acc_next)
+      .busy(red_busy)
   );
 
   // FP reductions
@@ -565,19 +579,6 @@ module bv_perm #(
       .fred_flags(fred_flags)
   );
 
-  // Start value: element 0 of vs1 at the destination width
-  wire red_wide = (cur_op == BV_PERM_WREDSUMU) || (cur_op == BV_PERM_WREDSUM) || cur_fred_widen;
-  wire [1:0] red_wsew = cur_sew + {1'b0, red_wide};
-  wire red_sign = (cur_op == BV_PERM_REDMIN) || (cur_op == BV_PERM_REDMAX);
-  reg [63:0] red_init;
-  always @(*) begin
-    case (red_wsew)
-      2'd0: red_init = {{56{red_sign & opq_data[0][7]}}, opq_data[0][7:0]};
-      2'd1: red_init = {{48{red_sign & opq_data[0][15]}}, opq_data[0][15:0]};
-      2'd2: red_init = {{32{red_sign & opq_data[0][31]}}, opq_data[0][31:0]};
-      default: red_init = opq_data[0][63:0];
-    endcase
-  end
 
   // Element 0 size and scalar forms
   function automatic [31:0] elem0_be;
@@ -756,6 +757,14 @@ module bv_perm #(
 
   // Counts of vcpop and vfirst
   reg [9:0] pop_q;
+  reg pop_v_q;
+  reg [79:0] pop_groups_q;
+  reg [8:0] pop_sum;
+  integer pg;
+  always @(*) begin
+    pop_sum = 9'd0;
+    for (pg = 0; pg < 16; pg = pg + 1) pop_sum = pop_sum + {4'd0, pop_groups_q[pg*5+:5]};
+  end
   reg first_found_q;
   reg [8:0] first_pos_q;
 
@@ -766,10 +775,10 @@ module bv_perm #(
       job_done_q <= {NREQ{1'b0}};
       steps_done <= 1'b0;
       step <= 4'd0;
-      part_v_q <= 1'b0;
       wr_v_q <= 1'b0;
       found_q <= 1'b0;
       first_found_q <= 1'b0;
+      pop_v_q <= 1'b0;
       gather_jk1 <= 4'd0;
       gather_jk2 <= 4'd0;
       sl_primed <= 1'b0;
@@ -794,7 +803,7 @@ module bv_perm #(
         if (pre_take[r]) pre_cnt[r] <= pre_cnt[r] + 2'd1;
       end
       if (perm_wr_valid && vrf_wr_grant) wr_v_q <= 1'b0;
-      part_v_q <= step_go & cur_red;
+      pop_v_q <= step_go & cur_cnt;
 
       case (state)
         S_IDLE: begin
@@ -845,10 +854,12 @@ module bv_perm #(
         end
         S_TAIL: begin
           if (cur_red || cur_fred) begin
-            if (!part_v_q && wr_free) begin
+            if (!red_busy && wr_free) begin
               wr_v_q <= 1'b1;
               state  <= S_DRAIN;
             end
+          end else if (cur_cnt && pop_v_q) begin
+            state <= S_TAIL;
           end else if (cur_compress) begin
             if (cmp_fill == 6'd0) begin
               state <= S_DRAIN;
@@ -954,14 +965,12 @@ module bv_perm #(
       job_v0_set_q <= (h_anyred & ~h_vm) ? {h_m1, 1'b1} : 2'd0;
     end
 
-    if (pre_take[0] && cur_red) acc_q <= red_init;
     if (pre_take[0] && cur_fred) fred_init_q <= opq_data[0][63:0];
-    if (part_v_q) acc_q <= red_acc_next;
-    if (step_go && cur_red) part_q <= red_part;
     if (state == S_IDLE) begin
       iota_cnt_q <= 10'd0;
       pop_q <= 10'd0;
     end
+    if (pop_v_q) pop_q <= pop_q + {1'b0, pop_sum};
     if (step_go && cur_iota) iota_cnt_q <= elem_cnt;
     if (sl_prime_go) sl_lo <= sl_lo_need ? sl_src : 256'd0;
     if (step_go && cur_slide) begin
@@ -969,7 +978,7 @@ module bv_perm #(
       cur_sl_idx <= sl_hi_idx;
     end
     if (step_go && cur_cnt) begin
-      pop_q <= pop_q + {1'b0, mask_pop};
+      pop_groups_q <= mask_pop_groups;
       if (mask_any && !first_found_q) first_pos_q <= {step_sel, mask_first};
     end
 
@@ -1002,7 +1011,7 @@ module bv_perm #(
       wr_data_q  <= cmp_pending[BV_SLICE_W-1:0];
       wr_be_q    <= cmp_flush_be;
     end
-    if (state == S_TAIL && (cur_red || cur_fred) && !part_v_q && wr_free) begin
+    if (state == S_TAIL && (cur_red || cur_fred) && !red_busy && wr_free) begin
       wr_slice_q <= {cur_vd, 1'b0};
       wr_data_q  <= {192'd0, cur_fred ? fred_result : acc_q};
       wr_be_q    <= elem0_be(red_wsew);
@@ -1010,7 +1019,7 @@ module bv_perm #(
 
     // Scalar result
     if (step_go && cur_mvxs) perm_xres_data <= move_out;
-    if (state == S_TAIL && cur_cnt) begin
+    if (state == S_TAIL && cur_cnt && !pop_v_q) begin
       if (cur_op == BV_PERM_CPOP) perm_xres_data <= {54'd0, pop_q};
       else perm_xres_data <= first_found_q ? {55'd0, first_pos_q} : {64{1'b1}};
     end

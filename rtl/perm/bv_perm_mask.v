@@ -14,7 +14,7 @@ module bv_perm_mask (
     input wire found_in,
     output reg [255:0] res,
     output wire found_out,
-    output wire [8:0] pop,
+    output reg [79:0] pop_groups,
     output wire any,
     output wire [7:0] first_idx
 );
@@ -64,27 +64,22 @@ module bv_perm_mask (
 
   assign found_out = found_in | (|src);
 
-  // Population count, a tree over 16-bit groups
-  reg [4:0] group_cnt[0:15];
-  reg [8:0] sum_cnt;
+  // Population count of 16-bit groups; the caller adds the groups in the next cycle
+  reg [4:0] group_cnt;
   integer g;
   integer b;
   always @(*) begin
     for (g = 0; g < 16; g = g + 1) begin
-      group_cnt[g] = 5'd0;
+      group_cnt = 5'd0;
       for (b = 0; b < 16; b = b + 1) begin
-        group_cnt[g] = group_cnt[g] + {4'd0, src[g*16+b]};
+        group_cnt = group_cnt + {4'd0, src[g*16+b]};
       end
-    end
-    sum_cnt = 9'd0;
-    for (g = 0; g < 16; g = g + 1) begin
-      sum_cnt = sum_cnt + {4'd0, group_cnt[g]};
+      pop_groups[g*5+:5] = group_cnt;
     end
   end
-  assign pop = sum_cnt;
 
-  // Lowest set bit
-  wire [255:0] lowest = src & (~src + 256'd1);
+  // Lowest set bit, from the prefix OR rather than a 256-bit increment
+  wire [255:0] lowest = src & ~{incl[254:0], 1'b0};
   reg [7:0] enc;
   integer k;
   always @(*) begin

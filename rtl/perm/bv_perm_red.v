@@ -1,22 +1,30 @@
-// Integer reduction of one source slice to a single 64-bit value
+// Integer reduction of one source slice a cycle, pipelined one tree level a stage
 //
 // Elements are extended to 64 bits (signed for vredmin, vredmax and vwredsum), so one
 // 64-bit operator serves every width and the caller truncates the final value.
-// Inactive elements enter as the identity of the operation.
+// Inactive elements enter as the identity of the operation. Each of the five tree
+// levels has its own register, so a stage holds one 64-bit add or compare, and the
+// slice's value is folded into the accumulator after the last level.
 module bv_perm_red (
-    input  wire [  5:0] op,
-    input  wire [  1:0] sew,
-    input  wire [255:0] data,
-    input  wire [ 31:0] act,
-    output wire [ 63:0] part,
-    input  wire [ 63:0] acc,
-    input  wire [ 63:0] acc_part,
-    output wire [ 63:0] acc_next
+    input wire clk,
+    input wire rst_n,
+    input wire [5:0] op,
+    input wire [1:0] sew,
+    input wire in_valid,
+    input wire [255:0] data,
+    input wire [31:0] act,
+    input wire acc_load,
+    input wire [63:0] acc_init,
+    output reg [63:0] acc,
+    output wire busy
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LEAVES = 32;
+  localparam integer LEVELS = 5;
 
   wire sign = (op == BV_PERM_REDMIN) || (op == BV_PERM_REDMAX) || (op == BV_PERM_WREDSUM);
 
@@ -28,21 +36,6 @@ module bv_perm_red (
       BV_PERM_REDMAX: identity = {1'b1, 63'd0};
       default: identity = 64'd0;
     endcase
-  end
-
-  // Element extraction
-  reg [63:0] leaf[0:31];
-  integer j;
-  always @(*) begin
-    for (j = 0; j < 32; j = j + 1) begin
-      case (sew)
-        2'd0: leaf[j] = {{56{sign & data[j*8+7]}}, data[j*8+:8]};
-        2'd1: leaf[j] = {{48{sign & data[(j%16)*16+15]}}, data[(j%16)*16+:16]};
-        2'd2: leaf[j] = {{32{sign & data[(j%8)*32+31]}}, data[(j%8)*32+:32]};
-        default: leaf[j] = data[(j%4)*64+:64];
-      endcase
-      if (!act[j] || (j >= (32 >> sew))) leaf[j] = identity;
-    end
   end
 
   function automatic [63:0] combine;
@@ -63,21 +56,48 @@ module bv_perm_red (
     end
   endfunction
 
-  // Pairwise tree
-  reg [63:0] node[0:31];
-  integer width;
-  integer n;
+  // Element extraction
+  reg [63:0] leaf[0:LEAVES-1];
+  integer j;
   always @(*) begin
-    for (n = 0; n < 32; n = n + 1) node[n] = leaf[n];
-    for (width = 16; width >= 1; width = width / 2) begin
-      for (n = 0; n < width; n = n + 1) begin
-        node[n] = combine(op, node[2*n], node[2*n+1]);
-      end
+    for (j = 0; j < LEAVES; j = j + 1) begin
+      case (sew)
+        2'd0: leaf[j] = {{56{sign & data[j*8+7]}}, data[j*8+:8]};
+        2'd1: leaf[j] = {{48{sign & data[(j%16)*16+15]}}, data[(j%16)*16+:16]};
+        2'd2: leaf[j] = {{32{sign & data[(j%8)*32+31]}}, data[(j%8)*32+:32]};
+        default: leaf[j] = data[(j%4)*64+:64];
+      endcase
+      if (!act[j] || (j >= (LEAVES >> sew))) leaf[j] = identity;
     end
   end
-  assign part = node[0];
 
-  // Accumulator step
-  assign acc_next = combine(op, acc, acc_part);
+  // Tree levels: level L holds LEAVES >> L nodes
+  reg [63:0] level1[0:15];
+  reg [63:0] level2[0:7];
+  reg [63:0] level3[0:3];
+  reg [63:0] level4[0:1];
+  reg [63:0] level5;
+  reg [LEVELS:1] valid;
+  integer n;
+
+  always @(posedge clk) begin
+    for (n = 0; n < 16; n = n + 1) level1[n] <= combine(op, leaf[2*n], leaf[2*n+1]);
+    for (n = 0; n < 8; n = n + 1) level2[n] <= combine(op, level1[2*n], level1[2*n+1]);
+    for (n = 0; n < 4; n = n + 1) level3[n] <= combine(op, level2[2*n], level2[2*n+1]);
+    for (n = 0; n < 2; n = n + 1) level4[n] <= combine(op, level3[2*n], level3[2*n+1]);
+    level5 <= combine(op, level4[0], level4[1]);
+    if (acc_load) acc <= acc_init;
+    else if (valid[LEVELS]) acc <= combine(op, acc, level5);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid <= {LEVELS{1'b0}};
+    end else begin
+      valid <= {valid[LEVELS-1:1], in_valid};
+    end
+  end
+
+  assign busy = |valid;
 
 endmodule
