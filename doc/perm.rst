@@ -267,16 +267,21 @@ behavioural register file (random read and write grants, two-cycle read latency)
 and a sequencer model that grants a tag only the slices of its own RDSET and
 WRSET, after older writers and readers, with random delays. Expected values come
 from an element-level model written from RVV 1.0 (``dv/perm/tb_perm_model.svh``),
-whose FP arithmetic is the reference model's (``dv/ref/bv_ref_fp.svh``). The twelve
+whose FP arithmetic is the reference model's (``dv/ref/bv_ref_fp.svh``). The thirteen
 tests (mask logic, vmsbf/vmsif/vmsof, vcpop/vfirst, viota/vid, scalar moves,
-integer reductions, slides, FP reductions, gathers, ``vcompress``, a mix of all, and a reset in
+integer reductions, slides, FP reductions, gathers, ``vcompress``, a mix of all,
+the FP corner cases, and a reset in
 mid-traffic followed by a request in the first cycle after reset) run about
 4,600 random instructions at every SEW and LMUL, masked and unmasked, and
 compare the whole register file, every scalar result and the fflags of every
 completion. Slides and gathers draw fractional LMUL, nonzero ``vstart`` and offsets or
 indices at, past and far past VLMAX; the FP reductions draw every rounding mode and registers
 filled with signed zeros, infinities, quiet and signaling NaNs, tiny and huge
-values. The bound checker ``bv_perm_chk`` checks permissions, stable requests,
+values. The FP corner test runs ``vfredosum`` and ``vfredusum`` under every
+rounding mode on all -0 terms (-0), +0 and -0 terms (-0 under RDN only, +0
+otherwise), an active signaling NaN (canonical NaN and NV), a quiet NaN
+(canonical NaN, no NV) and a masked-off signaling NaN (no NV), and checks those
+results against their IEEE 754 values as well as the model. The bound checker ``bv_perm_chk`` checks permissions, stable requests,
 quiet outputs in reset, and one completion per micro-op in order after its
 scalar result. The plusargs ``+trace`` and ``+serial`` print every instruction
 and write and check the register file after each instruction, and ``+only=NAME``

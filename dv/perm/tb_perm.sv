@@ -725,6 +725,64 @@ module tb_perm;
   endtask
 
   // Reset in mid-traffic, then a request in the first cycle after reset
+  // The ordered and unordered FP sums with signed zeros and NaNs under every rounding
+  // mode, with results also checked against the values IEEE 754 gives
+  task automatic run_fp_corner();
+    logic [31:0] vals[6][4] = '{
+        '{32'h8000_0000, 32'h8000_0000, 32'h8000_0000, 32'h8000_0000},
+        '{32'h0000_0000, 32'h8000_0000, 32'h0000_0000, 32'h8000_0000},
+        '{32'h3f80_0000, 32'h7f80_0001, 32'h3f80_0000, 32'h3f80_0000},
+        '{32'h3f80_0000, 32'h7fc1_2345, 32'hbf80_0000, 32'h0000_0000},
+        '{32'h7f80_0001, 32'h3f80_0000, 32'h4000_0000, 32'hc000_0000},
+        '{32'h3f80_0000, 32'hbf80_0000, 32'h0000_0000, 32'h8000_0000}
+    };
+    logic [31:0] init[6] = '{32'h8000_0000, 32'h0000_0000, 32'h0, 32'h0, 32'h0, 32'h8000_0000};
+    start_test("fp_corner", 23);
+    for (int c = 0; c < 6; c++) begin
+      for (int w = 0; w < 8; w++) begin
+        vrf[2*(8+c)][w*32+:32]  = (w < 4) ? vals[c][w] : 32'h0;
+        vrf[2*(16+c)][w*32+:32] = init[c];
+      end
+    end
+    // v0 masks off element 0 of every group of four, so the sNaN of case 4 is inactive
+    vrf[0] = {64{4'b1110}};
+    for (int r = 0; r < 32; r++) ref_regs[r] = {vrf[2*r+1], vrf[2*r]};
+    for (int rm = 0; rm < 5; rm++) begin
+      for (int c = 0; c < 6; c++) begin
+        for (int k = 0; k < 2; k++) begin
+          perm_insn_t in;
+          in.op = (k == 0) ? BV_PERM_FREDOSUM : BV_PERM_FREDUSUM;
+          in.sew = 2'd2;
+          in.lmul = 1;
+          in.lmul_log = 0;
+          in.vd = 24 + c;
+          in.vs1 = 16 + c;
+          in.vs2 = 8 + c;
+          in.vm = (c != 4);
+          in.vl = 4;
+          in.vstart = 0;
+          in.scalar = '0;
+          in.frm = 3'(rm);
+          in.vx = 1'b0;
+          launch(in);
+          while (completed != launched) @(posedge clk);
+          repeat (2) @(posedge clk);
+          if ($test$plusargs("trace")) begin
+            $display("case %0d rm %0d op %0d: %h", c, rm, in.op, vrf[2*in.vd][31:0]);
+          end
+          case (c)
+            0: if (vrf[2*in.vd][31:0] !== 32'h8000_0000) errors++;
+            1: if (vrf[2*in.vd][31:0] !== ((rm == 2) ? 32'h8000_0000 : 32'h0000_0000)) errors++;
+            2, 3: if (vrf[2*in.vd][31:0] !== 32'h7fc0_0000) errors++;
+            4: if (vrf[2*in.vd][31:0] !== 32'h3f80_0000) errors++;
+            default: ;
+          endcase
+        end
+      end
+    end
+    finish_test();
+  endtask
+
   task automatic run_reset(input int seed);
     logic [5:0] ops[$] = '{BV_PERM_REDSUM, BV_PERM_IOTA, BV_PERM_MAND, BV_PERM_CPOP};
     start_test("reset_mid_traffic", seed);
@@ -809,6 +867,7 @@ module tb_perm;
     };
     static logic [5:0] gather_ops[$] = '{BV_PERM_RGATHER, BV_PERM_RGATHEREI16};
     static logic [5:0] compress_ops[$] = '{BV_PERM_COMPRESS};
+    string only_name;
     logic [5:0] all_ops[$];
     all_ops = {
       mask_ops,
@@ -853,6 +912,7 @@ module tb_perm;
     run_class("gathers", 21, gather_ops, 400);
     run_class("compress", 22, compress_ops, 300);
     run_class("mixed", 17, all_ops, 600);
+    if (!$value$plusargs("only=%s", only_name) || only_name == "fp_corner") run_fp_corner();
     run_reset(18);
 
     $display("perm: %0d passed, %0d failed", passed, failed);
