@@ -40,10 +40,19 @@ slice to the second. ``viota`` counts the set bits of active elements only (RVV
 operand on requester 0; reductions take their v0 bits beside each ``vs2`` slice.
 
 Integer reductions extend each element to 64 bits (signed for ``vredmin``,
-``vredmax`` and ``vwredsum``), combine the active elements of a slice in a
-five-level pairwise tree, register the partial value and fold it into the
-accumulator in the next cycle. Inactive elements enter as the identity of the
-operation. The final value is truncated to the destination width.
+``vredmax`` and ``vwredsum``) and combine the active elements of a slice in a
+five-level pairwise tree with a register after every level, so a stage holds one
+64-bit add or compare. The slice's value is folded into the accumulator after the
+fifth level, and the result is written once the tree is empty. Inactive elements
+enter as the identity of the operation. The final value is truncated to the
+destination width.
+
+``vcpop.m`` counts the active bits of a mask slice in 16-bit groups in the step
+cycle and adds the sixteen group counts to its total in the next one. The prefix
+OR of ``vmsbf``, ``vmsif`` and ``vmsof`` is a log-depth network of eight OR
+levels and stays in the step cycle. ``vfirst.m`` takes its lowest set bit from
+the same prefix OR (a bit with no set bit below it) instead of a 256-bit
+increment.
 
 Slides
 ------
@@ -256,8 +265,15 @@ so a consumer of a bv_perm result cannot chain on it. The FP reductions take one
 element per slot latency (about six cycles an active element, one cycle an
 inactive one), which meets the rate the ordered forms allow but not one source
 slice a cycle for ``vfredusum``, ``vfwredusum``, ``vfredmin`` and
-``vfredmax``. The integer reduction tree, the 256-bit population count and the
-prefix OR each sit in one cycle and have not been timed at 2.5 ns.
+``vfredmax``.
+
+Timing
+------
+
+The slack of the reduction tree, the population count and the prefix OR before
+placement is to be measured with ``make synth-bv_perm`` (Yosys and OpenSTA of
+the OpenROAD flow, slow corner, data pins only). That run had not finished when
+this page was written, so no figure is given yet.
 
 Verification
 ------------

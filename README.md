@@ -116,8 +116,8 @@ reads.
   five reads of about 3.2 beats each.
 - bv_perm's FP reductions add one element per FP slot latency, so
   vfredusum, vfwredusum, vfredmin and vfredmax fall short of one source slice a cycle.
-  Its integer reduction tree, 256-bit population count and prefix OR each sit in one
-  cycle and are not yet timed.
+  Its pipelined integer reduction tree, two-stage population count and one-cycle
+  prefix OR have no measured slack yet (`make synth-bv_perm` has not completed).
 - Slides, gathers, vcompress and the FP reductions are checked by bv_perm's own
   testbench (`make test-perm`) only; no top-level or ISS program exercises them yet.
 - Strided, indexed, segment and fault-only-first accesses are not executed by bv_lsu yet
