@@ -4,19 +4,36 @@
 // running count of active set bits to a prefix count within the slice, vid writes
 // the element index. Inactive elements keep their bytes through the byte enables.
 module bv_perm_elem (
-    input wire [1:0] sew,
-    input wire iota,
-    input wire vm,
-    input wire [3:0] step,
-    input wire [8:0] vstart,
-    input wire [9:0] vl,
-    input wire [511:0] v0,
-    input wire [511:0] src,
-    input wire [9:0] cnt_in,
-    output reg [255:0] data,
-    output reg [31:0] be,
-    output wire [9:0] cnt_out
+    sew,
+    iota,
+    vm,
+    step,
+    vstart,
+    vl,
+    v0,
+    src,
+    cnt_in,
+    data,
+    be,
+    cnt_out
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [BV_SEW_W-1:0] sew;
+  input wire iota;
+  input wire vm;
+  input wire [3:0] step;
+  input wire [BV_VSTART_W-1:0] vstart;
+  input wire [BV_VL_W-1:0] vl;
+  input wire [2*BV_SLICE_W-1:0] v0;
+  input wire [2*BV_SLICE_W-1:0] src;
+  input wire [BV_VL_W-1:0] cnt_in;
+  output reg [BV_SLICE_W-1:0] data;
+  output reg [31:0] be;
+  output wire [BV_VL_W-1:0] cnt_out;
 
   wire [2:0] elem_shift = 3'd5 - {1'b0, sew};
   wire [8:0] base = {5'd0, step} << elem_shift;

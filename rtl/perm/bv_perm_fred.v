@@ -10,35 +10,53 @@
 module bv_perm_fred #(
     parameter integer CW = 64
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Micro-op
-    input wire fred_start,
-    input wire [1:0] fred_kind,
-    input wire fred_widen,
-    input wire [1:0] fred_sew,
-    input wire [2:0] fred_rm,
-    input wire [9:0] fred_vl,
-    input wire fred_vm,
-    input wire [63:0] fred_init,
-
-    // vs2 slices with their mask bits
-    input wire fred_src_valid,
-    input wire [255:0] fred_src_data,
-    input wire [31:0] fred_src_mask,
-    output wire fred_src_pop,
-
-    // Result
-    output wire fred_done,
-    output wire [63:0] fred_result,
-    output reg [4:0] fred_flags
+    clk,
+    rst_n,
+    fred_start,
+    fred_kind,
+    fred_widen,
+    fred_sew,
+    fred_rm,
+    fred_vl,
+    fred_vm,
+    fred_init,
+    fred_src_valid,
+    fred_src_data,
+    fred_src_mask,
+    fred_src_pop,
+    fred_done,
+    fred_result,
+    fred_flags
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_fma_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  // Micro-op
+  input wire fred_start;
+  input wire [1:0] fred_kind;
+  input wire fred_widen;
+  input wire [BV_SEW_W-1:0] fred_sew;
+  input wire [BV_RM_W-1:0] fred_rm;
+  input wire [BV_VL_W-1:0] fred_vl;
+  input wire fred_vm;
+  input wire [63:0] fred_init;
+
+  // vs2 slices with their mask bits
+  input wire fred_src_valid;
+  input wire [BV_SLICE_W-1:0] fred_src_data;
+  input wire [BV_MASK_BITS_W-1:0] fred_src_mask;
+  output wire fred_src_pop;
+
+  // Result
+  output wire fred_done;
+  output wire [63:0] fred_result;
+  output reg [BV_FFLAGS_W-1:0] fred_flags;
 
   localparam [1:0] KIND_OSUM = 2'd0;
   localparam [1:0] KIND_USUM = 2'd1;

@@ -5,29 +5,40 @@
 // slice is the current one take their bytes, so a destination slice is complete
 // after one pass. Indices at or past VLMAX never match and leave the zero start.
 module bv_perm_gather (
-    input wire [1:0] sew,
-    input wire ei16,
-    input wire use_scalar,
-    input wire [63:0] scalar,
-    input wire [511:0] index_buf,
-    input wire [4:0] index_off,
-    input wire [9:0] vlmax,
-    input wire [3:0] src_slice,
-    input wire [255:0] src,
-    input wire [255:0] acc_in,
-    output reg [255:0] acc_out
+    sew,
+    ei16,
+    use_scalar,
+    scalar,
+    index_buf,
+    index_off,
+    vlmax,
+    src_slice,
+    src,
+    acc_in,
+    acc_out
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer SLICE_BYTES = 32;
+  input wire [BV_SEW_W-1:0] sew;
+  input wire ei16;
+  input wire use_scalar;
+  input wire [63:0] scalar;
+  input wire [2*BV_SLICE_W-1:0] index_buf;
+  input wire [4:0] index_off;
+  input wire [BV_VL_W-1:0] vlmax;
+  input wire [3:0] src_slice;
+  input wire [BV_SLICE_W-1:0] src;
+  input wire [BV_SLICE_W-1:0] acc_in;
+  output reg [BV_SLICE_W-1:0] acc_out;
+
 
   // Index of each destination element
-  reg [63:0] index[0:SLICE_BYTES-1];
-  reg hit[0:SLICE_BYTES-1];
-  reg [4:0] byte_in_slice[0:SLICE_BYTES-1];
+  reg [63:0] index[0:BV_SLICE_BYTES-1];
+  reg hit[0:BV_SLICE_BYTES-1];
+  reg [4:0] byte_in_slice[0:BV_SLICE_BYTES-1];
   // An index below VLMAX is below 512 bytes
   /* verilator lint_off UNUSEDSIGNAL */
   reg [12:0] byte_pos;
@@ -38,7 +49,7 @@ module bv_perm_gather (
   /* verilator lint_on UNUSEDSIGNAL */
   integer j;
   always @(*) begin
-    for (j = 0; j < SLICE_BYTES; j = j + 1) begin
+    for (j = 0; j < BV_SLICE_BYTES; j = j + 1) begin
       if (use_scalar) begin
         shifted = {448'd0, scalar};
       end else if (ei16) begin
@@ -63,7 +74,7 @@ module bv_perm_gather (
   reg [4:0] elem;
   reg [4:0] offset;
   always @(*) begin
-    for (b = 0; b < SLICE_BYTES; b = b + 1) begin
+    for (b = 0; b < BV_SLICE_BYTES; b = b + 1) begin
       elem = b[4:0] >> sew;
       offset = b[4:0] & ((5'd1 << sew) - 5'd1);
       acc_out[b*8+:8] = hit[elem] ? src[{byte_in_slice[elem]+offset, 3'b000}+:8] : acc_in[b*8+:8];

@@ -4,24 +4,39 @@
 // found flag from the step seen_below, and the prefix OR is built in eight doubling
 // levels rather than as a ripple over the slice.
 module bv_perm_mask (
-    input wire [5:0] op,
-    input wire vm,
-    input wire [255:0] body,
-    input wire [255:0] v0,
-    input wire [255:0] vs1,
-    input wire [255:0] vs2,
-    input wire [255:0] old,
-    input wire found_in,
-    output reg [255:0] res,
-    output wire found_out,
-    output reg [79:0] pop_groups,
-    output wire any,
-    output wire [7:0] first_idx
+    op,
+    vm,
+    body,
+    v0,
+    vs1,
+    vs2,
+    old,
+    found_in,
+    res,
+    found_out,
+    pop_groups,
+    any,
+    first_idx
 );
 
   /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
   `include "bv_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [5:0] op;
+  input wire vm;
+  input wire [BV_SLICE_W-1:0] body;
+  input wire [BV_SLICE_W-1:0] v0;
+  input wire [BV_SLICE_W-1:0] vs1;
+  input wire [BV_SLICE_W-1:0] vs2;
+  input wire [BV_SLICE_W-1:0] old;
+  input wire found_in;
+  output reg [BV_SLICE_W-1:0] res;
+  output wire found_out;
+  output reg [79:0] pop_groups;
+  output wire any;
+  output wire [7:0] first_idx;
 
   wire [255:0] active = body & (vm ? {256{1'b1}} : v0);
   wire [255:0] src = vs2 & active;

@@ -6,22 +6,35 @@
 // levels has its own register, so a stage holds one 64-bit add or compare, and the
 // slice's value is folded into the accumulator after the last level.
 module bv_perm_red (
-    input wire clk,
-    input wire rst_n,
-    input wire [5:0] op,
-    input wire [1:0] sew,
-    input wire in_valid,
-    input wire [255:0] data,
-    input wire [31:0] act,
-    input wire acc_load,
-    input wire [63:0] acc_init,
-    output reg [63:0] acc,
-    output wire busy
+    clk,
+    rst_n,
+    op,
+    sew,
+    in_valid,
+    data,
+    act,
+    acc_load,
+    acc_init,
+    acc,
+    busy
 );
 
   /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
   `include "bv_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [5:0] op;
+  input wire [BV_SEW_W-1:0] sew;
+  input wire in_valid;
+  input wire [BV_SLICE_W-1:0] data;
+  input wire [31:0] act;
+  input wire acc_load;
+  input wire [63:0] acc_init;
+  output reg [63:0] acc;
+  output wire busy;
 
   localparam integer LEAVES = 32;
   localparam integer LEVELS = 5;

@@ -5,24 +5,41 @@
 // vslide1down replaces one element, and the byte enables keep elements outside
 // [first, vl) and inactive elements.
 module bv_perm_slide (
-    input wire [1:0] sew,
-    input wire [3:0] step,
-    input wire [8:0] first,
-    input wire [9:0] vl,
-    input wire vm,
-    input wire [511:0] v0,
-    input wire [255:0] src_hi,
-    input wire [255:0] src_lo,
-    input wire [5:0] shift,
-    input wire ins_en,
-    input wire [8:0] ins_idx,
-    input wire [63:0] ins_val,
-    output reg [255:0] data,
-    output reg [31:0] be
+    sew,
+    step,
+    first,
+    vl,
+    vm,
+    v0,
+    src_hi,
+    src_lo,
+    shift,
+    ins_en,
+    ins_idx,
+    ins_val,
+    data,
+    be
 );
 
-  localparam integer SLICE_W = 256;
-  localparam integer SLICE_BYTES = SLICE_W / 8;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [BV_SEW_W-1:0] sew;
+  input wire [3:0] step;
+  input wire [BV_VSTART_W-1:0] first;
+  input wire [BV_VL_W-1:0] vl;
+  input wire vm;
+  input wire [2*BV_SLICE_W-1:0] v0;
+  input wire [BV_SLICE_W-1:0] src_hi;
+  input wire [BV_SLICE_W-1:0] src_lo;
+  input wire [5:0] shift;
+  input wire ins_en;
+  input wire [BV_VSTART_W-1:0] ins_idx;
+  input wire [63:0] ins_val;
+  output reg [BV_SLICE_W-1:0] data;
+  output reg [BV_SLICE_BYTES-1:0] be;
+
 
   wire [2:0] elem_shift = 3'd5 - {1'b0, sew};
   wire [8:0] base = {5'd0, step} << elem_shift;
@@ -39,7 +56,7 @@ module bv_perm_slide (
   reg [2:0] offset;
   reg [9:0] index;
   always @(*) begin
-    for (byte_idx = 0; byte_idx < SLICE_BYTES; byte_idx = byte_idx + 1) begin
+    for (byte_idx = 0; byte_idx < BV_SLICE_BYTES; byte_idx = byte_idx + 1) begin
       elem = byte_idx[4:0] >> sew;
       offset = byte_idx[2:0] & ((3'd1 << sew) - 3'd1);
       index = {1'b0, base} + {5'd0, elem};
