@@ -270,10 +270,13 @@ slice a cycle for ``vfredusum``, ``vfwredusum``, ``vfredmin`` and
 Timing
 ------
 
-The slack of the reduction tree, the population count and the prefix OR before
-placement is to be measured with ``make synth-bv_perm`` (Yosys and OpenSTA of
-the OpenROAD flow, slow corner, data pins only). That run had not finished when
-this page was written, so no figure is given yet.
+``make synth-bv_perm`` synthesizes the unit alone with the OpenROAD flow and
+times it at the slow corner after floorplan, data pins only. Its synthesis
+step gives 219,398 cells (25,661 square micrometres), of which the integer
+reduction tree is 30,574, the gather network 29,474, the ``vcompress`` network
+21,878 and the FMA slot of the FP engine about 36,800. The floorplan and timing step
+did not finish in the time of that run, so the slack of the reduction tree, the
+population count and the prefix OR before placement is not measured yet.
 
 Verification
 ------------

@@ -117,7 +117,8 @@ reads.
 - bv_perm's FP reductions add one element per FP slot latency, so
   vfredusum, vfwredusum, vfredmin and vfredmax fall short of one source slice a cycle.
   Its pipelined integer reduction tree, two-stage population count and one-cycle
-  prefix OR have no measured slack yet (`make synth-bv_perm` has not completed).
+  prefix OR have no measured slack yet: `make synth-bv_perm` synthesized the unit
+  (219,398 cells) but its floorplan and timing step did not complete.
 - Slides, gathers, vcompress and the FP reductions are checked by bv_perm's own
   testbench (`make test-perm`) only; no top-level or ISS program exercises them yet.
 - Strided, indexed, segment and fault-only-first accesses are not executed by bv_lsu yet
