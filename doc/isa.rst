@@ -229,18 +229,7 @@ BF16, and the custom instructions. Their instructions then raise illegal-instruc
 exceptions as listed above. Integer loads, stores and arithmetic at SEW 16 and 64 are
 not affected.
 
-The decoder also keeps one flag per executing unit. The current build has every unit
-except bv_perm, so these classes are answered as illegal instructions:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Class
-     - Reason
-   * - Slides, gathers, ``vcompress``, reductions, mask logic, ``vcpop``, ``vfirst``,
-       ``vmsbf``/``vmsif``/``vmsof``, ``viota``, ``vid``, scalar moves
-     - bv_perm not present
-
-Everything else in the supported set is executed: the vsetvl family, unit-stride,
-strided, indexed, segment, fault-only-first, whole-register and mask loads and stores,
-and the instructions of bv_ialu, bv_imul, bv_fma, bv_fdiv and bv_dot.
+The decoder also keeps one flag per executing unit, so that a unit can be left out of a
+test build. Every flag is set in the shipped builds, and the whole supported set is
+executed: the vsetvl family, every load and store form, and the instructions of
+bv_ialu, bv_imul, bv_fma, bv_fdiv, bv_dot and bv_perm.

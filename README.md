@@ -17,6 +17,7 @@ for one clock near 400 MHz on ASAP7.
   |  bv_seq   |------------------+            |
   |  tags,    |------> bv_ialu, bv_imul,      |
   | scoreboard|        bv_fma, bv_fdiv, bv_dot|
+  |           |        bv_perm        |       |
   +-----+-----+          |       |            |
         | permissions    |       |            |
   +-----v----------------v-------v------------v------+
@@ -40,6 +41,9 @@ for one clock near 400 MHz on ASAP7.
 - bv_imul: pipelined multiply, multiply-add and vsmul at one slice a cycle, and an
   iterative divide and remainder.
 - bv_fdiv: divide and square root in FP16, FP32 and FP64.
+- bv_perm: slides, vrgather, vrgatherei16, vcompress, integer and FP reductions
+  (ordered, and unordered on a fixed tree), mask logic, vcpop, vfirst,
+  vmsbf/vmsif/vmsof, viota, vid and the scalar moves.
 - bv_lsu: unit-stride, strided, indexed (ordered and unordered) and segment loads and
   stores at every EEW (masked and unmasked), fault-only-first loads including segment
   ones, whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight
@@ -124,23 +128,11 @@ reads.
   26.52 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`). The load
   reorder buffer is full about half the time, because an unaligned 512-byte load needs
   five reads of about 3.2 beats each.
-- bv_perm is not wired into bv_top yet, so its instructions are answered illegal and
-  `top/fp_mix` and `top/scalar_results` fail on them. Its scalar moves, vcpop, vfirst,
-  mask logic, vmsbf/vmsif/vmsof, viota, vid and integer reductions are built and pass
-  their own testbench (`make test-perm`); FP reductions, slides, vrgather,
-  vrgatherei16 and vcompress are not built. Its reduction tree, 256-bit population
-  count and prefix OR each sit in one cycle and are not yet timed.
-- The permutation tests at the top level fail for the same reason, because bv_perm's
-  instructions are answered illegal: the ISS programs `top/perm_slide`,
-  `top/perm_gather`, `top/perm_ired`, `top/perm_fred`, `top/perm_mask`,
-  `top/fred_zero_nan` (the ordered reduction with signed zeros and NaNs) and
-  `top/rand_perm_1` to `top/rand_perm_3`, and the directed `top/perm_tree`,
-  `top/perm_edges` and `top/perm_random`. The reference model matches the ISS on all of
-  these programs (`make test-ref-model`).
-- With bv_perm wired in (branch `perm` merged), `vrgather.vx` compares only the low 9
-  bits of `x[rs1]` with VLMAX, so an index of 512, 2^32 or -1 reads an element of `vs2`
-  instead of giving 0. `top/perm_gather`, `top/rand_perm_1`, `top/rand_perm_2` and
-  `top/perm_random` (seeds 2 and 3) fail on it.
+- bv_perm's FP reductions add one element per FP slot latency, so
+  vfredusum, vfwredusum, vfredmin and vfredmax fall short of one source slice a cycle.
+  Its pipelined integer reduction tree, two-stage population count and one-cycle
+  prefix OR have no measured slack yet: `make synth-bv_perm` synthesized the unit
+  (219,398 cells) but its floorplan and timing step did not complete.
 - RVV 1.0 reserves `vrgatherei16.vv` whose `vs1` overlaps `vs2` at another element
   width, and QEMU rejects it, but the instruction-set document does not list it as
   illegal, so the reference model accepts it and the random programs avoid it.
