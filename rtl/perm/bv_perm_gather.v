@@ -63,6 +63,8 @@ module bv_perm_gather (
         BV_SEW_32: index[j] = {32'd0, shifted[31:0]};
         default:   index[j] = shifted[63:0];
       endcase
+      // vrgather.vx compares the whole of x[rs1] with VLMAX, never its low SEW bits
+      if (use_scalar) index[j] = scalar;
       byte_pos = index[j][12:0] << sew;
       hit[j] = (index[j] < {54'd0, vlmax}) && (byte_pos[8:5] == src_slice);
       byte_in_slice[j] = byte_pos[4:0];
