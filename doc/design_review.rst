@@ -63,7 +63,8 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - high
      - Every translation passes from the probe to the pipes in a 16-entry page queue.
        Execution never translates, and the probe runs at most the queue depth ahead.
-     - ``lsu/page_queue_full``, ``lsu/tlb_change``, ``lsu/strided_pages`` and ``top/dr6`` pass
+     - ``lsu/page_queue_full``, ``lsu/tlb_change``, ``lsu/strided_pages`` and ``top/dr6`` and ``top/dr6_forms``
+       (strided and indexed accesses whose translation changes after the answer) pass
    * - DR-7
      - vle8ff trimmed vl from 512 to 100, but the following vmseq and vfirst had already
        been decoded with vl 512. A vsetvli queued behind a faulting vle32 survived the
@@ -83,7 +84,7 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - vfdiv by zero, then csrwi fflags, 0: the divide's DZ flag arrived after the clear.
      - medium
      - The core uses the fence before every access to fflags, fcsr, vxsat and vcsr.
-     - The scalar-core model fences before every flag CSR access of the ISS programs (``top/fp_mix``, which fails until bv_perm is built, and ``top/fence_stores``)
+     - The scalar-core model fences before every flag CSR access of the ISS programs (``top/fp_mix`` and ``top/fence_stores`` pass)
    * - DR-10
      - After reset (vill set) vl8re32.v trapped although it does not depend on vtype, and
        vmsof.m with vstart 3 was accepted.
@@ -116,7 +117,8 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - Each AXI request's translated address is compared, when issued, with the ranges
        of older ops, which are complete because decode waits for each answer.
      - ``lsu/page_queue_full`` and ``lsu/strided_pages`` (strided loads and stores against
-       older stores and younger loads while the page queue is full) pass
+       older stores and younger loads while the page queue is full) and
+       ``top/r3_strided_store`` pass
    * - R-4
      - A unit reset with a read outstanding on ARID 0 and a write burst half sent. The
        shared L2 is not reset, so the old read data went to the first new load and the
@@ -131,7 +133,8 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
        read as 1 paired with data read as 0, which RVV forbids for ordered loads.
      - medium
      - vloxei issues each element's read after the previous element's data has returned.
-     - ``lsu/indexed_order`` passes (it fails when the rule is removed); the top-level flag-and-data test is not written yet
+     - ``lsu/indexed_order`` (it fails when the rule is removed) and ``top/r5_vloxei_order``
+       (a vloxei of a flag and its data under out-of-order reads) pass
    * - R-6
      - The fence covered instructions "accepted before it", and a store still waiting in
        the dispatch queue behind a long vluxei had no response yet, so a scalar load
