@@ -247,6 +247,10 @@ module bv_lsu #(
   wire [703:0] st_piece_ppn;
   wire [191:0] st_piece_lo;
   wire [191:0] st_piece_hi;
+  wire [ 15:0] st_wr_valid;
+  wire [703:0] st_wr_ppn;
+  wire [191:0] st_wr_lo;
+  wire [191:0] st_wr_hi;
   wire         st_dist_valid;
   wire [ 43:0] st_dist_ppn;
   wire [ 11:0] st_dist_lo;
@@ -303,6 +307,10 @@ module bv_lsu #(
       .st_piece_ppn    (st_piece_ppn),
       .st_piece_lo     (st_piece_lo),
       .st_piece_hi     (st_piece_hi),
+      .st_wr_valid     (st_wr_valid),
+      .st_wr_ppn       (st_wr_ppn),
+      .st_wr_lo        (st_wr_lo),
+      .st_wr_hi        (st_wr_hi),
       .st_dist_valid   (st_dist_valid),
       .st_dist_ppn     (st_dist_ppn),
       .st_dist_lo      (st_dist_lo),
@@ -376,6 +384,10 @@ module bv_lsu #(
       .st_piece_ppn    (st_piece_ppn),
       .st_piece_lo     (st_piece_lo),
       .st_piece_hi     (st_piece_hi),
+      .st_wr_valid     (st_wr_valid),
+      .st_wr_ppn       (st_wr_ppn),
+      .st_wr_lo        (st_wr_lo),
+      .st_wr_hi        (st_wr_hi),
       .st_dist_valid   (st_dist_valid),
       .st_dist_ppn     (st_dist_ppn),
       .st_dist_lo      (st_dist_lo),

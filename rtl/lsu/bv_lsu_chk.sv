@@ -50,7 +50,11 @@ module bv_lsu_chk (
     input logic         pageq_push,
     input logic [ 46:0] pageq_push_data,
     input logic [  4:0] pageq_count,
-    input logic         pageq_pop
+    input logic         pageq_pop,
+    input logic         aw_valid,
+    input logic         aw_ready,
+    input logic         b_valid,
+    input logic [ 15:0] st_wr_valid
 );
 
   // Reads in flight per ID, writes in flight, burst lengths seen on AW and W
@@ -63,6 +67,7 @@ module bv_lsu_chk (
   logic [15:0] tag_live_q;
   logic        xlt_open_q;
   logic [ 2:0] rd_inflight_q[3];
+  logic [ 4:0] wr_table_q;
 
   // Write data may go out before its address, so each burst's beat count is
   // matched with its AW length whichever comes first
@@ -99,6 +104,7 @@ module bv_lsu_chk (
       prb_open_q <= 1'b0;
       tag_live_q <= '0;
       xlt_open_q <= 1'b0;
+      wr_table_q <= '0;
       for (int k = 0; k < 3; k++) begin
         rd_inflight_q[k] <= '0;
       end
@@ -110,6 +116,7 @@ module bv_lsu_chk (
         tag_live_q[seq_mem_tag] <= 1'b1;
       if (xlt_req_valid && xlt_req_ready) xlt_open_q <= 1'b1;
       else if (xlt_rsp_valid) xlt_open_q <= 1'b0;
+      wr_table_q <= wr_table_q + 5'(aw_valid && aw_ready) - 5'(b_valid);
       for (int k = 0; k < 3; k++)
       rd_inflight_q[k] <= rd_inflight_q[k] + 3'(lsu_rd_valid[k] && vrf_rd_grant[k]) -
           3'(vrf_rd_valid[k]);
@@ -145,6 +152,12 @@ module bv_lsu_chk (
       axi_bvalid && axi_bready |-> wr_out_q != 5'd0 || (axi_awvalid && axi_awready));
   writes_bounded :
   assert property (@(posedge clk) disable iff (!axi_rst_n) wr_out_q <= 5'd16);
+
+  // Write table: one entry per accepted write until its response
+  write_table_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(st_wr_valid) == wr_table_q);
+  write_response_known :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> st_wr_valid != 16'd0);
   read_burst_in_page :
   assert property (@(posedge clk) disable iff (!axi_rst_n)
       axi_arvalid |-> axi_araddr[4:0] == 5'd0 && axi_arlen <= 8'd3 &&

@@ -6,7 +6,8 @@
 // bytes against the complete ranges of older unacknowledged stores. The last
 // beat of a load is the kept beat candidate; the next load may take it instead
 // of reading it again unless a store that overlaps the beat was unacknowledged
-// at the read or has its page distributed since. Ops count as received, in
+// at the read or has its page distributed since. Stores that have left the store
+// pipe's op queue are checked through its table of writes awaiting a response. Ops count as received, in
 // order, once every read has returned, and the drain writes the register file.
 module bv_lsu_ld #(
     parameter integer UOP_W = 330
@@ -32,6 +33,10 @@ module bv_lsu_ld #(
     input  wire [16*44-1:0] st_piece_ppn,
     input  wire [16*12-1:0] st_piece_lo,
     input  wire [16*12-1:0] st_piece_hi,
+    input  wire [     15:0] st_wr_valid,
+    input  wire [16*44-1:0] st_wr_ppn,
+    input  wire [16*12-1:0] st_wr_lo,
+    input  wire [16*12-1:0] st_wr_hi,
     input  wire             st_dist_valid,
     input  wire [     43:0] st_dist_ppn,
     input  wire [     11:0] st_dist_lo,
@@ -164,8 +169,9 @@ module bv_lsu_ld #(
 
   // ordering against older stores
   reg [7:0] ag_st_match;
+  reg ag_wr_match;
   reg cand_conflict;
-  wire ag_hazard = |(op_older_q[ag_e] & ag_st_match);
+  wire ag_hazard = |(op_older_q[ag_e] & ag_st_match) || ag_wr_match;
 
   wire lrb_alloc_ready;
   wire [4:0] lrb_alloc_id;
@@ -226,6 +232,33 @@ module bv_lsu_ld #(
         cand_conflict = 1'b1;
       end
     end
+
+    // A write that overlaps the load is always from an older store, because a
+    // younger one waits for the load to be received before it sends the burst.
+    ag_wr_match = 1'b0;
+    for (s = 0; s < LSU_MAX_WRITES; s = s + 1) begin
+      if (st_wr_valid[s] && overlap(
+              st_wr_ppn[s*44+:44],
+              st_wr_lo[s*12+:12],
+              st_wr_hi[s*12+:12],
+              ag_ppn,
+              ag_va[11:0],
+              ag_req_last[11:0]
+          )) begin
+        ag_wr_match = 1'b1;
+      end
+      if (st_wr_valid[s] && overlap(
+              st_wr_ppn[s*44+:44],
+              st_wr_lo[s*12+:12],
+              st_wr_hi[s*12+:12],
+              ag_ppn,
+              {ag_req_last[11:5], 5'd0},
+              {ag_req_last[11:5], 5'h1f}
+          )) begin
+        cand_conflict = 1'b1;
+      end
+    end
+
     if (st_dist_valid && overlap(
             st_dist_ppn,
             st_dist_lo,

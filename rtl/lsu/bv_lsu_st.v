@@ -5,7 +5,9 @@
 // strobes, and the address generator splits the op into 256-byte aligned bursts,
 // each checked against the complete ranges of older loads that have not received
 // their data. Bursts on a page without active elements, or past a fault, are
-// dropped with their beats. Writes use one ID, so responses return in order.
+// dropped with their beats. Writes use one ID, so responses return in order. An
+// op retires once its last beat is sent, and the write table keeps the range of
+// every write still waiting for its response, for the load pipe to check.
 module bv_lsu_st #(
     parameter integer UOP_W = 330
 ) (
@@ -37,6 +39,10 @@ module bv_lsu_st #(
     output wire [16*44-1:0] st_piece_ppn,
     output wire [16*12-1:0] st_piece_lo,
     output wire [16*12-1:0] st_piece_hi,
+    output wire [     15:0] st_wr_valid,
+    output wire [16*44-1:0] st_wr_ppn,
+    output wire [16*12-1:0] st_wr_lo,
+    output wire [16*12-1:0] st_wr_hi,
     output wire             st_dist_valid,
     output wire [     43:0] st_dist_ppn,
     output wire [     11:0] st_dist_lo,
@@ -97,7 +103,6 @@ module bv_lsu_st #(
   reg  [            7:0] op_gen_q;
   reg  [            2:0] op_pushed_q                                                   [ 0:7];
   reg  [            2:0] op_closed_q                                                   [ 0:7];
-  reg  [            2:0] op_pend_q                                                     [ 0:7];
   reg  [            2:0] op_tail_q;
   reg  [            2:0] op_head_q;
 
@@ -125,6 +130,14 @@ module bv_lsu_st #(
   reg  [            2:0] aw_ptr_q;
   reg  [            9:0] aw_off_q;
   reg  [            2:0] w_count_q;
+
+  // write table
+  reg  [           15:0] wr_valid_q;
+  reg  [           43:0] wr_ppn_q                                                      [0:15];
+  reg  [           11:0] wr_lo_q                                                       [0:15];
+  reg  [            7:0] wr_hi_q                                                       [0:15];
+  reg  [            3:0] wr_head_q;
+  reg  [            3:0] wr_tail_q;
 
   // launch fields
   wire [            1:0] launch_eew = st_launch_uop[BV_UOP_EEW_LSB+:2];
@@ -240,9 +253,8 @@ module bv_lsu_st #(
   reg [7:0] aw_ld_match;
   wire aw_hazard = |(op_older_q[aw_e] & aw_ld_match);
   wire [4:0] burst_count;
-  wire [4:0] resp_count;
   wire burst_room = burst_count < 5'd4;
-  wire resp_room = resp_count < 5'd16;
+  wire resp_room = !wr_valid_q[wr_tail_q];
   wire              aw_write = aw_run && aw_slot == LSU_SLOT_OK && burst_room && resp_room &&
       !aw_hazard && st_aw_ready;
   wire aw_drop = aw_run && aw_skip && burst_room;
@@ -289,18 +301,17 @@ module bv_lsu_st #(
   assign st_w_strb  = beat_head[287:256];
 
   // Write responses
-  wire        resp_valid;
-  wire [58:0] resp_head;
-  wire [ 2:0] resp_entry = resp_head[58:56];
+  wire resp_valid = wr_valid_q[wr_head_q];
+  wire resp_fire = st_b_valid && resp_valid;
 
-  assign st_err_valid = st_b_valid && resp_valid && st_b_resp[1];
+  assign st_err_valid = resp_fire && st_b_resp[1];
   assign st_err_resp  = st_b_resp;
-  assign st_err_addr  = resp_head[55:0];
+  assign st_err_addr  = {wr_ppn_q[wr_head_q], wr_lo_q[wr_head_q][11:5], 5'd0};
 
   // Retire in order
   wire [2:0] ret_e = op_head_q;
   wire              ret_fire = op_valid_q[ret_e] && op_gen_q[ret_e] && op_data_done_q[ret_e] &&
-      op_closed_q[ret_e] == op_pushed_q[ret_e] && op_pend_q[ret_e] == 3'd0 &&
+      op_closed_q[ret_e] == op_pushed_q[ret_e] &&
       !(asm_e == ret_e && asm_active_q);
 
   // Pieces for the load pipe
@@ -316,6 +327,16 @@ module bv_lsu_st #(
       assign st_piece_ppn[(2*g+1)*44+:44] = op_ppn_q[2*g+1];
       assign st_piece_lo[(2*g+1)*12+:12] = 12'd0;
       assign st_piece_hi[(2*g+1)*12+:12] = op_end_q[g];
+    end
+  endgenerate
+
+  // Writes for the load pipe
+  generate
+    for (g = 0; g < LSU_MAX_WRITES; g = g + 1) begin : g_write
+      assign st_wr_valid[g] = wr_valid_q[g];
+      assign st_wr_ppn[g*44+:44] = wr_ppn_q[g];
+      assign st_wr_lo[g*12+:12] = wr_lo_q[g];
+      assign st_wr_hi[g*12+:12] = {wr_lo_q[g][11:8], wr_hi_q[g]};
     end
   endgenerate
 
@@ -356,11 +377,13 @@ module bv_lsu_st #(
       aw_off_q        <= 10'd0;
       w_count_q       <= 3'd0;
       st_retire       <= 8'd0;
+      wr_valid_q      <= 16'd0;
+      wr_head_q       <= 4'd0;
+      wr_tail_q       <= 4'd0;
       for (e = 0; e < 8; e = e + 1) begin
         op_older_q[e]    <= 8'd0;
         op_pushed_q[e]   <= 3'd0;
         op_closed_q[e]   <= 3'd0;
-        op_pend_q[e]     <= 3'd0;
         op_slot_q[2*e]   <= LSU_SLOT_PEND;
         op_slot_q[2*e+1] <= LSU_SLOT_PEND;
       end
@@ -375,7 +398,6 @@ module bv_lsu_st #(
         op_older_q[op_tail_q]        <= ld_live & ~ld_recv;
         op_pushed_q[op_tail_q]       <= 3'd0;
         op_closed_q[op_tail_q]       <= 3'd0;
-        op_pend_q[op_tail_q]         <= 3'd0;
         op_slot_q[{op_tail_q, 1'b0}] <= LSU_SLOT_PEND;
         op_slot_q[{op_tail_q, 1'b1}] <= LSU_SLOT_PEND;
         op_tail_q                    <= op_tail_q + 3'd1;
@@ -441,10 +463,14 @@ module bv_lsu_st #(
         op_closed_q[w_entry] <= op_closed_q[w_entry] + 3'd1;
       end
 
-      // pending responses
-      for (e = 0; e < 8; e = e + 1) begin
-        op_pend_q[e] <= op_pend_q[e] + {2'd0, aw_write && aw_e == e[2:0]} -
-            {2'd0, st_b_valid && resp_valid && resp_entry == e[2:0]};
+      // write table
+      if (aw_write) begin
+        wr_valid_q[wr_tail_q] <= 1'b1;
+        wr_tail_q             <= wr_tail_q + 1'b1;
+      end
+      if (resp_fire) begin
+        wr_valid_q[wr_head_q] <= 1'b0;
+        wr_head_q             <= wr_head_q + 1'b1;
       end
 
       // retire
@@ -474,6 +500,11 @@ module bv_lsu_st #(
     end
     if (asm_fire) begin
       asm_prev_q <= asm_cur_data;
+    end
+    if (aw_write) begin
+      wr_ppn_q[wr_tail_q] <= aw_ppn;
+      wr_lo_q[wr_tail_q]  <= aw_va[11:0];
+      wr_hi_q[wr_tail_q]  <= aw_req_last[7:0];
     end
   end
 
@@ -530,22 +561,7 @@ module bv_lsu_st #(
   );
   assign burst_count[4:3] = 2'd0;
 
-  // Writes awaiting their response
-  bv_lsu_fifo #(
-      .DEPTH(16),
-      .WIDTH(59)
-  ) u_resp (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (aw_write),
-      .push_data ({aw_e, st_aw_addr}),
-      .pop       (st_b_valid && resp_valid),
-      .head_valid(resp_valid),
-      .head_data (resp_head),
-      .count     (resp_count)
-  );
-
   assign st_idle = op_valid_q == 8'd0 && !data_valid && !beat_valid && !burst_valid &&
-      !resp_valid && rd_inflight_q == 3'd0 && !rdb_valid_q && !cmp_stage_q && !cmp_valid_q;
+      wr_valid_q == 16'd0 && rd_inflight_q == 3'd0 && !rdb_valid_q && !cmp_stage_q && !cmp_valid_q;
 
 endmodule
