@@ -764,6 +764,7 @@ module tb_lsu;
     mem.r_stall_pct  = 10;
     mem.switch_pct   = 30;
     mem.b_lat_max    = 8;
+    mem.b_lat_min    = 0;
     mem.due_order    = 0;
     ppn_salt         = 64'h3a5;
     fault_pct.delete();

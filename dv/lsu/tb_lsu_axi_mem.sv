@@ -34,6 +34,7 @@ module tb_lsu_axi_mem (
   int unsigned ready_pct = 80;
   int unsigned r_stall_pct = 10;
   int unsigned switch_pct = 30;
+  int unsigned b_lat_min = 0;
   int unsigned b_lat_max = 8;
   bit due_order = 0;
 
@@ -192,7 +193,7 @@ module tb_lsu_axi_mem (
           assert (wq[0].last == (writes[k].seen == writes[k].beats))
           else $error("wlast on the wrong beat");
           if (writes[k].seen == writes[k].beats)
-            writes[k].due = cycle + 1 + $urandom_range(b_lat_max);
+            writes[k].due = cycle + 1 + $urandom_range(b_lat_max, b_lat_min);
           void'(wq.pop_front());
         end
       end

@@ -124,6 +124,43 @@ task automatic t_kept_source();
   end_test();
 endtask
 
+// A store leaves the op queue once its beats are sent, long before its late
+// write response, and the load of the same bytes right behind it must still
+// wait for that response
+task automatic t_late_write();
+  begin_test("late_write_load", 22);
+  mem.b_lat_min = 40;
+  mem.b_lat_max = 80;
+  for (int i = 0; i < 30; i++) begin
+    longint unsigned x = REGION_A + 256 * i + 8 * (i % 5);
+    prog.push_back(op(1, 0, 2, x, 16 + i % 17));
+    prog.push_back(op(0, 0, 4, x + i % 9, 8 + i % 13));
+  end
+  run_prog(100000);
+  end_test();
+endtask
+
+// A kept beat read while a write that overlaps it waits for its response must
+// not be reused. The first load waits behind an older store's late response, so
+// the second store has left the op queue when the load before the kept beat
+// reads it, and the load after takes the written bytes from that beat.
+task automatic t_kept_late_write();
+  begin_test("kept_beat_late_write", 23);
+  mem.b_lat_min = 40;
+  mem.b_lat_max = 80;
+  for (int i = 0; i < 40; i++) begin
+    longint unsigned x = REGION_A + 256 * i;
+    longint unsigned y = REGION_B + 256 * i;
+    prog.push_back(op(1, 0, 2, y, 8));
+    prog.push_back(op(1, 0, 4, x + 40, 8));
+    prog.push_back(op(0, 0, 6, y, 8));
+    prog.push_back(op(0, 0, 8, x, 36));
+    prog.push_back(op(0, 0, 10, x + 36, 28));
+  end
+  run_prog(100000);
+  end_test();
+endtask
+
 // More pages in flight than the page queue holds, behind a slow store that
 // overlaps them (model counterexample, op waiting for its own range)
 task automatic t_pages();
@@ -349,6 +386,8 @@ task automatic run_tests();
   if (only == "" || only == "t_faults") t_faults(7);
   if (only == "" || only == "t_kept_store") t_kept_store();
   if (only == "" || only == "t_kept_source") t_kept_source();
+  if (only == "" || only == "t_late_write") t_late_write();
+  if (only == "" || only == "t_kept_late_write") t_kept_late_write();
   if (only == "" || only == "t_pages") t_pages();
   if (only == "" || only == "t_tlb_change") t_tlb_change();
   if (only == "" || only == "t_buserr") t_buserr();
