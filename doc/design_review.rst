@@ -40,7 +40,8 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
        loads, and a copy loop reached about 21 bytes a cycle.
      - high
      - Sixteen tags freed at the last register-file access, and eight micro-ops in each
-       of the load and store pipes.
+       of the load and store pipes. A store leaves its pipe when its last beat is sent,
+       and a 16-entry table of unacknowledged writes orders the loads behind it.
      - ``top/perf_copy`` fails: the copy runs below 28 bytes a cycle (known issue)
    * - DR-4
      - An unaligned copy source reads 17 beats for 16 slices because the beat shared by

@@ -84,9 +84,12 @@ in 128-byte aligned blocks and issues one AXI read per block for the beats the
 instruction needs (one to four beats, never across 4 KB). Each read takes the next
 entry of the load reorder buffer, and the entry index is the ARID. A read is issued
 only when no older store that is not fully acknowledged overlaps the bytes the load
-needs from the block. The compare uses the read's physical address and the complete
-physical ranges of older stores, which are known because their page slots were
-filled first.
+needs from the block. The compare uses the read's physical address against two sets
+of ranges: the complete physical ranges of older stores still in the store pipe,
+which are known because their page slots were filled first, and the byte range of
+every write in the store pipe's write table (see Store pipe). The write table is
+compared without regard to age, because a younger store never sends a write that
+overlaps a load still waiting for its data.
 
 The reorder buffer holds 32 entries of four 256-bit beats in a 1R1W RAM
 (``bv_ram_1r1w``, four ``fakeregfile_128x64`` macros in synthesis). Beats are
@@ -117,7 +120,8 @@ so the rule is:
 
 * when the read of a load's last beat is issued, the beat becomes the candidate, and
   it is usable only if no store that overlaps any byte of the beat is unacknowledged
-  at that moment (older or younger);
+  at that moment (older or younger, in the store pipe or with a write in the write
+  table);
 * a store whose page slot is filled later and overlaps the beat makes it unusable;
 * a fence drops the candidate.
 
@@ -136,12 +140,19 @@ memory beats with strobes. The address generator splits the instruction into bur
 of 256-byte aligned blocks (up to eight beats) and issues each AW once no older load
 that overlaps its bytes is still waiting for data. Bursts on a SKIP or STOP page are
 dropped together with their beats. The W stage sends the beats of each burst in
-order. All writes use AWID 0, so the 16 write responses return in order and are
-matched with a 16-entry queue.
+order. All writes use AWID 0, so write responses return in order. Each write takes
+the tail entry of the 16-entry write table when its AW is issued, and the entry holds
+the write's physical page, first byte and last byte until its response frees the head
+entry. A full table holds back the next AW.
 
-A store completes towards ``bv_seq`` once all its source slices are read. Its entry
-stays until every write response is back, and only then do younger loads stop
-comparing against it.
+A store completes towards ``bv_seq`` once all its source slices are read, and it
+leaves the store pipe once its last beat is sent, without waiting for its write
+responses. From then on the write table stands for its bytes: younger loads compare
+against it, the kept-beat rule checks it, and the fence waits for it to empty. We do
+not keep the store's entry until its last response because, with responses 40 to 60
+cycles late, three or four of the eight entries would hold stores that only wait.
+The memory queue launches in order, so the loads behind a store that cannot launch
+would wait as well.
 
 Bus errors
 ----------
@@ -164,7 +175,8 @@ can never be matched to a new read with the same ID. ``lsu_prb_ready``,
 
 The fence is answered (``fence_ready``, one cycle) when ``fence_valid``,
 ``disp_idle`` and ``seq_idle`` are high and the unit is idle: probe idle, page queue
-and launch queue empty, both pipes empty and no AXI transaction outstanding. The
+and launch queue empty, both pipes and the write table empty and no AXI transaction
+outstanding. The
 micro-TLB flush happens in the answer cycle.
 
 Sizes
@@ -183,8 +195,8 @@ Sizes
      - 8 instructions each
    * - load reorder buffer
      - 32 entries x 4 beats x 256 bits (32 Kbit RAM)
-   * - writes awaiting a response
-     - 16
+   * - write table (writes awaiting a response)
+     - 16 entries
    * - store bursts between AW and W
      - 4
 
@@ -225,6 +237,12 @@ The bound checkers ``bv_lsu_chk`` and ``bv_lsu_lrb_chk`` run in every test.
      - model counterexample: kept beat read before an older store was written
    * - kept_beat_source
      - model counterexample: younger store ahead of the read that filled the kept beat
+   * - late_write_load
+     - a load of the bytes of the store just before it, with write responses 40 to 80
+       cycles late, so the store has left the store pipe before the load reads
+   * - kept_beat_late_write
+     - a kept beat read while an overlapping write waits for its response, then a load
+       that needs the written bytes from that beat
    * - page_queue_full
      - model counterexample: more pages in flight than the page queue holds, behind a
        slow overlapping store
@@ -242,10 +260,13 @@ The bound checkers ``bv_lsu_chk`` and ``bv_lsu_lrb_chk`` run in every test.
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
 
-``make test-lsu`` runs the 18 tests with four seeds (0, 6, 8 and 10), 72 runs in all,
+``make test-lsu`` runs the 20 tests with four seeds (0, 6, 8 and 10), 80 runs in all,
 and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.
+With seeds 0 and 6, ``kept_beat_late_write`` fails when the write table is left out of
+the kept-beat rule, and ``late_write_load`` fails when it is left out of the load's
+ordering check.
 
 The copy test returns due reads in the order they became due and measures from the
 first read beat to the last write beat, as the requirements do. It gives 27.6 to
@@ -258,7 +279,10 @@ Known issues
 ------------
 
 * The copy rate at the unit is 27.6 to 28.5 B a cycle depending on the seed, so it
-  misses the target of 28 on three of four seeds.
+  misses the target of 28 on three of four seeds. At the top level, with write
+  responses 40 to 60 cycles late as well, the copy runs at 27.59 B a cycle read and
+  27.28 write aligned, and 26.30 and 26.86 unaligned (``make test-top``,
+  ``perf_copy`` and ``perf_copy_unaligned``).
 * Strided, indexed and segment accesses are not built. Ordered indexed loads must
   read in element order (each element's read after the previous element's data has
   returned), and ordered indexed stores must write in element order.

@@ -85,8 +85,8 @@ dispatch traffic.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dependent vfmacc.vv chain at LMUL 8, SEW 32 | at least 7.2 FMAs a cycle | 7.82 | `make test-top` (`perf_vfmacc`) |
-| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 26.65 read, 26.58 write (missed) | `make test-top` (`perf_copy`) |
-| The same copy, unaligned source | at least 28 B a cycle each way | 25.70 read, 26.52 write (missed) | `make test-top` (`perf_copy_unaligned`) |
+| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 27.59 read, 27.28 write (missed) | `make test-top` (`perf_copy`) |
+| The same copy, unaligned source | at least 28 B a cycle each way | 26.30 read, 26.86 write (missed) | `make test-top` (`perf_copy_unaligned`) |
 | Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.955 | `make test-top` (`vertex_loop`) |
 | vfdot4 accuracy on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
 | vfdot4 cancellation case (2, -2, 1, 0) | exactly 1 | exactly 1 in FP32, FP16 and BF16 | `make test-top` (`dot4_cancel`) |
@@ -106,10 +106,11 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 reason. The failing tests are also listed in `dv/known_failures.txt`, which `make test`
 reads.
 
-- Copy bandwidth below target: 26.65 B a cycle read and 26.58 write aligned, 25.70 and
-  26.52 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`). The load
-  reorder buffer is full about half the time, because an unaligned 512-byte load needs
-  five reads of about 3.2 beats each.
+- Copy bandwidth below target: 27.59 B a cycle read and 27.28 write aligned, 26.30 and
+  26.86 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`). Stores now
+  leave the store pipe when their last beat is sent, which raised the figures from
+  26.65/26.58 and 25.70/26.52. The load reorder buffer is full about half the time,
+  because an unaligned 512-byte load needs five reads of about 3.2 beats each.
 - bv_perm is not wired into bv_top yet, so its instructions are answered illegal and
   `top/fp_mix` and `top/scalar_results` fail on them. Its scalar moves, vcpop, vfirst,
   mask logic, vmsbf/vmsif/vmsof, viota, vid and integer reductions are built and pass
