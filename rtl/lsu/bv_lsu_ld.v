@@ -6,9 +6,10 @@
 // bytes against the complete ranges of older unacknowledged stores. The last
 // beat of a load is the kept beat candidate; the next load may take it instead
 // of reading it again unless a store that overlaps the beat was unacknowledged
-// at the read or has its page distributed since. Stores that have left the store
-// pipe's op queue are checked through its table of writes awaiting a response. Ops count as received, in
-// order, once every read has returned, and the drain writes the register file.
+// at the read or has its page distributed since. Stores that have left the
+// store pipe are checked through its table of writes awaiting a response. Ops
+// count as received, in order, once every read has returned, and the drain
+// writes the register file.
 module bv_lsu_ld #(
     parameter integer UOP_W = 330
 ) (
