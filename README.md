@@ -109,8 +109,12 @@ reads.
 - Copy bandwidth below target: 27.59 B a cycle read and 27.28 write aligned, 26.30 and
   26.86 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`). Stores now
   leave the store pipe when their last beat is sent, which raised the figures from
-  26.65/26.58 and 25.70/26.52. The load reorder buffer is full about half the time,
-  because an unaligned 512-byte load needs five reads of about 3.2 beats each.
+  26.65/26.58 and 25.70/26.52. A per-cycle trace of the two tests shows what limits
+  them now. In the aligned copy all 16 tags are in use in 62% of the cycles and the
+  load address generator has no load to work on in 67%, so loads are not launched far
+  enough ahead to cover the read latency (13 reads in flight on average). In the
+  unaligned copy the load reorder buffer is full in 63% of the cycles, because a
+  512-byte load needs five reads of about 3.2 beats each.
 - bv_perm is not wired into bv_top yet, so its instructions are answered illegal and
   `top/fp_mix` and `top/scalar_results` fail on them. Its scalar moves, vcpop, vfirst,
   mask logic, vmsbf/vmsif/vmsof, viota, vid and integer reductions are built and pass
