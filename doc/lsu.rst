@@ -176,8 +176,7 @@ can never be matched to a new read with the same ID. ``lsu_prb_ready``,
 The fence is answered (``fence_ready``, one cycle) when ``fence_valid``,
 ``disp_idle`` and ``seq_idle`` are high and the unit is idle: probe idle, page queue
 and launch queue empty, both pipes and the write table empty and no AXI transaction
-outstanding. The
-micro-TLB flush happens in the answer cycle.
+outstanding. The micro-TLB flush happens in the answer cycle.
 
 Sizes
 -----
