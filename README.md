@@ -130,6 +130,9 @@ reads.
   testbench matches a mask destination's merged whole-slice write, from an instruction
   with no active element, to a later instruction that reuses its tag; the bv_fma cases
   have the same signature but their cause is not confirmed yet.
+- The LSU pipeline model (`make model`) does not cover the write table of
+  unacknowledged writes that now orders loads behind a store that has left the store
+  pipe. It was not changed or run again with it.
 - Four mutants survive their unit tests and are listed in `dv/known_failures.txt`
   (rows 1, 19, 27 and 29 of `dv/mutants.tsv`); each needs a new test or a proof of
   equivalence. Rows 5 and 9 are waived as equivalent at the ports, with the reason in
