@@ -22,9 +22,10 @@ Targets
    * - ``make -C syn pnr-bv_seq``
      - One unit and its check.
    * - ``make synth``
-     - Synthesis and floorplan of ``bv_top`` from ``rtl/bv_top_default.f``, then prints
-       the worst setup slack at the slow corner, over the whole unit and into each
-       unit below the top.
+     - Synthesis of ``bv_top`` from ``rtl/bv_top_default.f`` at 2.5 ns, timed at the
+       slow corner before placement. It prints the worst setup slack and the total
+       negative slack of the data paths, the cell count and worst setup slack of each
+       unit, and the 20 worst paths with their start and end points.
 
 The results go to ``build/orfs`` (``WORK`` overrides it), under ``results``,
 ``reports`` and ``logs`` of ``asap7/<unit>/base``. A unit normally runs to the
@@ -65,10 +66,6 @@ Configuration
        a macro simply does not use them.
    * - ``CORE_UTILIZATION = 45``, ``PLACE_DENSITY = 0.60``
      - Leaves room for hold buffers and for the router on the wide datapaths.
-   * - ``REMOVE_ABC_BUFFERS = 1`` on ``bv_top`` only
-     - The whole unit is timed with its reset nets still unbuffered, so every
-       recovery check fails by tens of nanoseconds and the floorplan repair would
-       spend hours on them.
    * - ``NUM_CORES = 4``
      - The flow shares the machine with simulation.
 
@@ -102,10 +99,11 @@ them paths that meet hold at the top level. With the reference pin, 13 remained.
      - These pins drive only the reset synchronizers, which assert asynchronously and
        release through two registers. The synchronized resets are timed as usual.
 
-There is no other exception. Before placement, ``make synth`` times the ``clk`` group
-into register data pins and outputs only, because the reset nets are not buffered until
-placement and their recovery checks mean nothing yet. A reset that reaches a data pin,
-through a flop mapped with a synchronous reset, is still timed.
+There is no other exception in the constraints. The report that ``syn/synth_timing.tcl``
+writes after synthesis (``1_bv_synth_timing.rpt``, for ``make synth`` and for every unit
+of ``make pnr``) leaves out the recovery and removal checks of the asynchronous resets,
+because the reset nets have no buffer tree before placement and those checks would fail
+by tens of nanoseconds. They are timed from placement on, like everything else.
 
 Results
 -------
@@ -184,9 +182,43 @@ for wires.
 
 In the whole build the units have these cell counts: ``bv_fma`` 309,855, ``bv_vrf``
 135,937, ``bv_lsu`` 94,130 (with four ``fakeregfile_128x64`` macros), ``bv_seq`` 55,503
-and ``bv_disp`` 25,900. Its slack before placement says little about the logic,
-because no net is buffered yet. The worst path starts at the synchronized core reset,
-whose second stage drives 7,518 loads through one inverter into flops that Yosys maps
-with a synchronous reset (the worst is ``u_lsu/u_probe/lsu_ans_tval``). The wide
-select nets of the register-file banks and the LSU load the same way. The figure
-becomes useful once the netlist is buffered, as placement does.
+and ``bv_disp`` 25,900. That run timed the register data pins as returned by
+``all_registers -data_pins``, which include the asynchronous reset pins, so its -52 ns
+was the recovery check of the synchronized core reset, whose second stage drives 7,518
+reset pins through one inverter before placement. The report now leaves the recovery
+and removal checks out (see Constraints).
+
+``make synth`` has not completed on the current RTL. On this machine, shared with other
+jobs, one run was killed by the out-of-memory killer after 53 minutes in Yosys, and a
+second was stopped after 50 minutes while still in technology mapping, so the table
+above keeps the last completed whole-build figure.
+
+The two restructured paths were measured on their own instead, at 2.5 ns and the slow
+corner before placement, with the same flow step and report script:
+
+.. list-table:: Restructured paths before placement
+   :header-rows: 1
+
+   * - Block
+     - Measured by
+     - Cells
+     - Worst setup slack (ps)
+   * - ``bv_fma_slot`` (FP64 slot, registered inputs), former multiplier
+     - flow synthesis step, outside the make targets
+     - 36,812
+     - 397.4 (stage 1, ``ctl_s0`` into the quarter products)
+   * - ``bv_fma_slot`` (FP64 slot, registered inputs), Booth multiplier
+     - flow synthesis step, outside the make targets
+     - 37,031
+     - 895.9 (stage 4), 996.1 in stage 1
+   * - ``bv_vrf``, grant registered, banks accessed in the next cycle
+     - ``make -C syn pnr-bv_vrf PNR_STAGE_bv_vrf=synth``
+     - 128,534
+     - 673.8 (inputs to ``vrf_rd_grant``, both port budgets), 1,204.1 into the bank
+       read address registers
+
+Every port of a unit run carries the 625 ps budget, so a path from an input to an
+output, such as the grant, is left with the period minus both budgets. In the register
+file the grant now ends in the bank address and write-port registers, and the bank read
+and crossbar of the next cycle have 1,887 ps. The earlier unit run, with the bank read
+in the grant cycle, had 558 ps after floorplan sizing.

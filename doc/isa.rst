@@ -153,6 +153,12 @@ instruction word) in any of these cases. The check happens before anything is wr
 * A masked instruction whose destination is a vector group (not a mask and not the
   scalar of a reduction) has ``vd`` = v0. ``vadc``, ``vsbc`` and ``vmerge`` count as
   masked. ``vmsbf``, ``vmsif`` and ``vmsof`` also must not write v0 when masked.
+* A masked instruction reads v0 as data, so one register would be read at two element
+  widths. This covers every source group that starts at v0 and is not a mask operand:
+  ``vs1`` and ``vs2``, the data of a store, the index of an indexed access and the
+  scalar ``vs1`` of a reduction. ``vadc``, ``vsbc``, ``vmerge``, ``vfmerge`` and
+  ``vmadc``/``vmsbc`` with carry-in count as masked. A mask operand at v0 stays legal,
+  as in ``vcpop.m a0, v0, v0.t``.
 * A mandatory mask field is wrong: ``vadc``/``vsbc`` with ``vm`` = 1; mask logic,
   ``vcompress``, the scalar moves, ``vmv<nr>r.v``, whole-register and mask loads and
   stores with ``vm`` = 0; ``vmv.v.*``, ``vfmv.v.f`` and ``vid`` with a nonzero ``vs2``
@@ -184,6 +190,29 @@ the encoded EEW. Every active element must be naturally aligned, otherwise the a
 faults with cause 4 (load) or 6 (store) at that element. A faulting access completes
 the elements below the faulting element *k* and reports *k* as the new ``vstart``.
 
+The address of field *f* of element *i* is computed modulo 2^64 as follows, where
+*b* is the element size in bytes (EEW/8 for unit-stride and strided forms, SEW/8 for
+indexed forms) and NF is 1 without segments.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Address
+   * - Unit-stride (also fault-only-first)
+     - x[rs1] + (*i* x NF + *f*) x *b*
+   * - Strided
+     - x[rs1] + *i* x x[rs2] + *f* x *b*, with x[rs2] taken as a signed 64-bit value
+   * - Indexed
+     - x[rs1] + zext(vs2[*i*]) + *f* x *b*, with the index element of the encoded EEW
+       zero-extended to 64 bits
+
+Field *f* of a segment access lives in register group vd + *f* x max(EMUL, 1), so a
+segment group occupies NF x max(EMUL, 1) registers. A zero stride (rs2 = x0 or
+x[rs2] = 0) gets no special treatment: every active element is accessed, exactly as
+for any other stride. The access order and the transactions seen on the bus are given
+in the interface specification, section Memory access forms.
+
 Scalar results
 --------------
 
@@ -201,8 +230,7 @@ exceptions as listed above. Integer loads, stores and arithmetic at SEW 16 and 6
 not affected.
 
 The decoder also keeps one flag per executing unit. The current build has every unit
-except bv_perm, and bv_lsu executes unit-stride, whole-register and mask accesses only,
-so these classes are answered as illegal instructions:
+except bv_perm, so these classes are answered as illegal instructions:
 
 .. list-table::
    :header-rows: 1
@@ -212,9 +240,7 @@ so these classes are answered as illegal instructions:
    * - Slides, gathers, ``vcompress``, reductions, mask logic, ``vcpop``, ``vfirst``,
        ``vmsbf``/``vmsif``/``vmsof``, ``viota``, ``vid``, scalar moves
      - bv_perm not present
-   * - Strided, indexed, segment and fault-only-first accesses
-     - not yet executed by bv_lsu
 
 Everything else in the supported set is executed: the vsetvl family, unit-stride,
-whole-register and mask loads and stores, and the instructions of bv_ialu, bv_imul,
-bv_fma, bv_fdiv and bv_dot.
+strided, indexed, segment, fault-only-first, whole-register and mask loads and stores,
+and the instructions of bv_ialu, bv_imul, bv_fma, bv_fdiv and bv_dot.

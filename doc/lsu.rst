@@ -11,10 +11,13 @@ pipes order their AXI requests against each other by physical byte ranges.
 
 The ports and their protocols are specified in the interface specification. This
 version executes unit-stride accesses at every EEW, masked and unmasked,
-fault-only-first loads, whole-register loads and stores, and ``vlm.v``/``vsm.v``.
-Strided, indexed and segment accesses are not built yet, and ``bv_disp`` must answer
-them as illegal instructions. Every access built here spans at most two pages, since
-it covers at most 512 bytes.
+fault-only-first loads, whole-register loads and stores, ``vlm.v``/``vsm.v``,
+strided and indexed (ordered and unordered) loads and stores, and segment loads and
+stores of every form with NFIELDS 2 to 8, including fault-only-first segment loads. We call unit-stride, whole-register
+and mask accesses block forms: each covers at most 512 contiguous bytes, so it spans
+at most two pages. Strided, indexed and segment accesses are element forms, which are
+walked one element (one field of a segment) at a time. A unit-stride segment access is
+walked as a strided one with a stride of NFIELDS x EEW/8.
 
 .. code-block:: text
 
@@ -65,6 +68,54 @@ its virtual address. A fault-only-first load with *k* > 0 is answered with
 ``lsu_ans_trim`` and ``vl`` = *k* instead. An unmasked, aligned instruction whose
 single page hits in the micro-TLB is answered four cycles after the request.
 
+Element walk
+~~~~~~~~~~~~
+
+For an element form the probe walks the active elements from ``vstart`` in element
+order. For a strided access it keeps the address of the current element and adds the
+stride for the next one, so no multiplier is needed beyond the start address (base +
+``vstart`` x stride, formed by shift and add over the nine bits of ``vstart`` before
+the walk). For an indexed access it reads the index group one slice at a time on its
+register-file port, under the same ``seq_rd_ok`` permission as any other read (the
+index group is in the instruction's read set), and adds the zero-extended index of
+the next element to the base while the current one is pushed. Masked element forms
+read v0 in 32-element chunks on the same port. Every
+active element is checked for natural alignment, and its page is compared with the
+page of the last translation. On the same page the element goes into the page queue
+in the same cycle, otherwise the new page is looked up in the micro-TLB (and on a
+miss translated) first. An element form therefore pushes one page queue entry per
+active element, carrying the element's physical address and index:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Meaning for an element form
+   * - OK
+     - Active element at this physical address. The last one is marked.
+   * - SKIP
+     - No active element at all (pushed alone, marked last).
+   * - STOP
+     - The element *k* faults. Nothing from *k* on is accessed.
+
+A segment is probed whole. The probe first checks every field of the segment for
+alignment and translates the one or two pages its fields touch (it keeps two
+translations for this), and only then pushes one entry per field, so a segment whose
+later field faults has no entry in the page queue and none of its fields is read or
+written. The fault reports the segment index and the address of the first faulting
+field. Each entry carries its field number as well as the segment index.
+
+Note that an indexed access can come back to a page it left. The page is then looked
+up in the micro-TLB again, and if its entry was replaced in the meantime it is
+translated again. A stride of zero is not special. Every active element gets its own entry and its own
+AXI transaction, and a zero-stride store writes its elements in element order, so the
+last active one stays in memory. The probe runs at most 16 elements ahead of
+execution, because the page queue holds 16 entries, and the answer leaves with the
+last entry as for the block forms. A 4096-byte stride with 512 elements (the DR-6
+case of the design review) is therefore translated 512 times, each answer is used by
+exactly one element, and a translation that changes after the answer cannot reach
+the execution pass.
+
 Page distribution
 -----------------
 
@@ -75,6 +126,31 @@ instruction that still needs pages and writes the entry into that instruction's 
 slot (one slot per page). Because both queues are in program order, every older
 instruction has all its page slots before a younger one gets its first. A store
 waiting for its data therefore never holds back the pages of a younger load.
+
+An element form has no page slots. Its pipe's address generator takes the entries
+straight from the head of the page queue, one element a cycle, once it has reached
+that instruction, and the launch queue moves on with the last entry. Every older
+instruction's entries have been taken by then, and no younger instruction gets an
+entry before the last one is taken, so the address range of an element form (the
+lowest and highest physical byte of its elements, gathered as the entries are taken)
+is complete before any younger instruction can issue a request.
+
+Ordering
+--------
+
+Each live instruction publishes its physical byte range to the other pipe: one range
+per page for the block forms, and one range from its lowest to its highest element
+byte for the element forms. A load's read is issued only when no older store that is
+not fully acknowledged has a range overlapping the read's bytes. A store that has left
+the store pipe is represented instead by the byte range of each of its writes that
+still awaits a response, held in the write table (see Store pipe). A store's write is
+issued only when no older load that has not received all its data has a range
+overlapping the write's bytes. The check is made when each AXI request issues, with
+the complete ranges of the older instructions (the R-3 case of the design review: a
+strided load whose later element hits an older store's bytes waits for that store,
+even when the page queue could not hold the load's whole walk). The range of an
+element form is conservative, so a strided access with a large stride waits for any
+older instruction of the other kind between its lowest and highest byte.
 
 Load pipe
 ---------
@@ -108,6 +184,27 @@ read per slice, ahead of the data.
 
 A load counts as received once all its reads have returned. Loads become received in
 program order, which matters for the kept beat below.
+
+An element load (strided or indexed) issues one single-beat read per active element,
+one element a cycle
+while reorder buffer entries are free, so up to 32 element reads are in flight. Its
+drain descriptor is pushed when the address generator reaches it, and an element
+queue beside the reorder buffer records, for each read, the element index and the
+element's byte offset in its beat. The drain takes one element a cycle from the beats
+in allocation order, moves its bytes to the element's place in the destination slice
+and writes the slice when the next element belongs to a later slice or the
+instruction ends. An element whose read failed with SLVERR or DECERR keeps its old
+bytes. An element load drops the kept beat candidate.
+
+A segment load writes each field element into register group vd + *f* x EMUL (EMUL
+rounded up to 1) as it arrives, so a destination slice is written once per element
+that it holds. Its slices therefore count as written only when the load completes,
+like the other units whose results do not come out in slice order.
+
+An ordered indexed load (``vloxei``) issues each element's read only when every
+earlier read of the instruction has returned, so memory sees its reads in element
+order even though it answers reads with different IDs out of order. This costs one
+memory latency per element. The unordered form has up to 32 reads in flight.
 
 Kept beat
 ~~~~~~~~~
@@ -153,6 +250,14 @@ not keep the store's entry until its last response because, with responses 40 to
 cycles late, three or four of the eight entries would hold stores that only wait.
 The memory queue launches in order, so the loads behind a store that cannot launch
 would wait as well.
+
+An element store (strided or indexed) reads its source slices as a unit-stride
+store does, without rotation. The index group has been read by the probe already. Its address generator issues one single-beat write per active element, in
+element order, and the W stage moves the element's bytes from its slice to its
+offset in the beat, with strobes on those bytes only. A segment store reads slice *j*
+of every field before slice *j* + 1, and the W stage holds the slices *j* of all
+fields in a segment buffer of eight slices while it writes the segments of that slice
+in element and field order. Source slices that hold no active element are dropped.
 
 Bus errors
 ----------
@@ -212,7 +317,15 @@ every channel. Writes become visible in memory with their response, so reads rac
 with them. A reference model applies every instruction in program order when it is
 answered. It checks the answer (fault element, cause, tval, trim), every register
 write and every translation request, and at the end the register file and memory.
-The bound checkers ``bv_lsu_chk`` and ``bv_lsu_lrb_chk`` run in every test.
+Indexed accesses use four index groups (v24 to v31, one per index EEW) that the
+test fills before it starts and that no load of the test writes. Within one probe the
+translation model answers a page it was asked for again with the same fault status,
+so the model can attribute every element to one answer. The bound checkers
+``bv_lsu_chk``, ``bv_lsu_lrb_chk``, ``bv_lsu_probe_chk`` (page queue entries of each
+form in element and field order, each element op ended by one SKIP or STOP entry, at
+most two entries for a block form), ``bv_lsu_ld_chk`` and ``bv_lsu_st_chk`` (no read
+or write request without a translated page queue entry or page slot, so nothing at or
+past a fault marker reaches AXI) run in every test.
 
 .. list-table::
    :header-rows: 1
@@ -242,6 +355,9 @@ The bound checkers ``bv_lsu_chk`` and ``bv_lsu_lrb_chk`` run in every test.
    * - kept_beat_late_write
      - a kept beat read while an overlapping write waits for its response, then a load
        that needs the written bytes from that beat
+   * - kept_beat_stream
+     - 24 back-to-back unaligned 512-byte loads, no store: every 32-byte beat is read
+       from memory exactly once
    * - page_queue_full
      - model counterexample: more pages in flight than the page queue holds, behind a
        slow overlapping store
@@ -255,14 +371,47 @@ The bound checkers ``bv_lsu_chk`` and ``bv_lsu_lrb_chk`` run in every test.
      - unit and bus resets together with traffic in flight
    * - axi_reset_idle
      - bus-side reset alone while the unit is idle, then traffic
+   * - strided_basic
+     - strided loads and stores at every EEW with positive, negative, zero and
+       page-sized strides, masked, with ``vstart`` > 0 and a misaligned element
+   * - strided_random_34, strided_random_35
+     - 200 strided and unit-stride accesses with masks, faults and restarts,
+       fault-only-first, a SLVERR page and fences
+   * - strided_pages
+     - DR-6: two ``vlse8`` over 512 pages with translations that change after each
+       answer; R-3: strided loads and stores against older stores and younger loads on
+       the same bytes while the page queue is full
+   * - indexed_basic
+     - every index EEW against every data EEW, ordered and unordered, masked and
+       unmasked, repeated indices, ``vstart`` > 0
+   * - indexed_random_44, indexed_random_45
+     - 200 indexed, strided and unit-stride accesses with faults, restarts, a SLVERR
+       page and fences
+   * - indexed_order
+     - R-5: ``vloxei`` under out-of-order read data; every read must be issued with no
+       read outstanding, and in element order
+   * - segment_basic
+     - unit-stride, strided and indexed segment loads and stores for NFIELDS 2 to 8,
+       fields of one and of four registers
+   * - segment_random_52, segment_random_53
+     - 160 segment and other accesses with faults across pages (segments probed
+       whole), fault-only-first segment loads, a SLVERR page and fences
+   * - strided_rate, gather_rate
+     - 16 ``vlse32`` at LMUL 8 with a 64-byte stride, and 16 ``vluxei32`` gathers of 32
+       elements, under the memory conditions of the copy test (reported figures)
    * - copy_rate
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
 
-``make test-lsu`` runs the 20 tests with four seeds (0, 6, 8 and 10), 80 runs in all,
-and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
+``make test-lsu`` runs the 33 tests with four seeds (0, 6, 8 and 10), 132 runs in
+all, and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.
+``indexed_order`` fails when the ordered-load rule is removed, and the three segment
+tests fail when the drain's field register offset or the segment buffer's field
+select in the W stage is changed (each fault planted by hand, run, and reverted).
+``kept_beat_stream`` fails when the kept beat is never usable (row 19 of the mutant
+table), which costs only bandwidth.
 With seeds 0 and 6, ``kept_beat_late_write`` fails when the write table is left out of
 the kept-beat rule, and ``late_write_load`` fails when it is left out of the load's
 ordering check.
@@ -274,6 +423,13 @@ ceiling of 28.8 that 10% read-channel stalls leave. The load reorder buffer is f
 in about half of the cycles: an unaligned 512-byte load needs five reads of 3.2
 beats on average, and entries wait for older ones under random latency.
 
+The element forms are measured by ``make test-lsu`` from the first read request to
+the last register write. A ``vlse32`` at LMUL 8 with a 64-byte stride reaches 0.49
+elements a cycle: every element needs its own read and reorder buffer entry, so 32
+reads in flight over about 60 cycles of latency set the rate. The ``vluxei32`` gather
+of 32 elements reaches 0.23 to 0.25 elements a cycle, because each instruction also
+waits for its index slices and its probe before the first read.
+
 Known issues
 ------------
 
@@ -282,9 +438,12 @@ Known issues
   responses 40 to 60 cycles late as well, the copy runs at 27.59 B a cycle read and
   27.28 write aligned, and 26.30 and 26.86 unaligned (``make test-top``,
   ``perf_copy`` and ``perf_copy_unaligned``).
-* Strided, indexed and segment accesses are not built. Ordered indexed loads must
-  read in element order (each element's read after the previous element's data has
-  returned), and ordered indexed stores must write in element order.
+* Unit-stride segment accesses are walked as element forms, one beat read per field,
+  and not as block reads deinterleaved by the drain one slice a cycle. They reach at
+  most one field a cycle.
+* A segment load writes its destination slices once per element, so a younger
+  instruction that reads them waits for the load's completion.
+* An ordered indexed load runs at one element per memory latency.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not
   measured.
 * The LSU pipeline model (``make model``) still orders a load against the whole range

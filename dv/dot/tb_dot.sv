@@ -321,10 +321,19 @@ module tb_dot;
     end
   endtask
 
+  `include "tb_dot_accuracy.svh"
+
   initial begin
     string path;
+    string results;
     bit got;
     int index;
+    void'($urandom(1));
+    if ($value$plusargs("accuracy=%s", path)) begin
+      if (!$value$plusargs("results=%s", results)) results = "build/dot/accuracy/results.txt";
+      run_accuracy(path, results);
+      $finish;
+    end
     if (!$value$plusargs("vectors=%s", path)) path = "build/dot/vectors.txt";
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -332,7 +341,6 @@ module tb_dot;
       $display("dot: 0 passed, 1 failed");
       $fatal(1);
     end
-    void'($urandom(1));
     index = 0;
     forever begin
       read_group(got);

@@ -2,13 +2,13 @@
 LSU_DIR := $(BUILD_DIR)/lsu/tb
 LSU_SRC := -f rtl/lsu/bv_lsu.f -f rtl/bv_models.f $(wildcard rtl/lsu/*_chk.sv) dv/lsu/tb_lsu_axi_mem.sv dv/lsu/tb_lsu.sv
 # Seeds 6, 8 and 10 found kept-beat drain faults
-LSU_SEEDS ?= 0 6 8 10
+LSU_SEEDS ?= $(or $(SEED),0 6 8 10)
 
 .PHONY: test-lsu
 
 test-lsu:
 	@mkdir -p $(LSU_DIR)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
+	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0 \
 	  --x-assign unique --x-initial unique +incdir+rtl/include +incdir+dv/lsu $(LSU_SRC) \
 	  --top-module tb_lsu -Mdir $(LSU_DIR) -o tb_lsu >$(LSU_DIR)/build.log 2>&1 || \
 	  { cat $(LSU_DIR)/build.log; echo "FAIL lsu/build"; echo "lsu: 0 passed, 1 failed"; exit 1; }

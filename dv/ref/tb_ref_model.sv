@@ -203,6 +203,14 @@ module tb_ref_model;
       expect_illegal("e32m2 misaligned vs2", opv('h00, 1, 3, 4, 0, 2));
       expect_illegal("masked vd v0", opv('h00, 0, 2, 4, 0, 0));
       expect_accept("masked compare into v0", opv('h18, 0, 2, 4, 0, 0));
+      expect_illegal("masked vs2 v0", opv('h00, 0, 0, 4, 0, 6));
+      expect_illegal("masked vs1 v0", opv('h00, 0, 2, 0, 0, 6));
+      expect_illegal("vmerge.vvm vs2 v0", opv('h17, 0, 0, 4, 0, 6));
+      expect_illegal("vadc.vvm vs1 v0", opv('h10, 0, 2, 0, 0, 6));
+      expect_illegal("vredsum masked vs1 v0", opv('h00, 0, 2, 0, 2, 6));
+      expect_accept("vredsum masked vd v0", opv('h00, 0, 2, 4, 2, 0));
+      expect_accept("vcpop.m masked of v0", opv('h10, 0, 0, 5'h10, 2, 6));
+      expect_accept("unmasked vs2 v0", opv('h00, 1, 0, 4, 0, 6));
       expect_illegal("compare vd inside upper source", opv('h18, 1, 2, 4, 0, 3));
       expect_illegal("vadc vm=1", opv('h10, 1, 2, 4, 0, 6));
       expect_illegal("vmv.v.v vs2 nonzero", opv('h17, 1, 2, 4, 0, 6));
@@ -254,7 +262,7 @@ module tb_ref_model;
       expect_illegal("vle32 lumop 1", vmem(0, 1, 0, 1, 1, 6, 8), 64'h1000);
       expect_illegal("vse32ff", vmem(1, 1, 0, 1, 'h10, 6, 8), 64'h1000);
       expect_illegal("vle32 masked into v0", vmem(0, 1, 0, 0, 0, 6, 0), 64'h1000);
-      expect_accept("vse32 masked from v0", vmem(1, 1, 0, 0, 0, 6, 0), 64'h1000);
+      expect_illegal("vse32 masked from v0", vmem(1, 1, 0, 0, 0, 6, 0), 64'h1000);
       expect_illegal("vlm eew16", vmem(0, 1, 0, 1, 'h0b, 5, 8), 64'h1000);
       expect_illegal("vl3re32", vmem(0, 3, 0, 1, 8, 6, 6), 64'h1000);
       expect_illegal("vl2re32 odd vd", vmem(0, 2, 0, 1, 8, 6, 7), 64'h1000);
@@ -852,6 +860,86 @@ module tb_ref_model;
       check("vlseg2e32ff field 1", model.get_vreg(13), {32'h8f8e_8d8c, 32'h8786_8584});
     endfunction
 
+    // Segment faults, index wrap-around and fault-only-first cases of the interface
+    // specification's trap rules
+    function void test_mem3();
+      for (int a = 0; a < 32; a++) model.write_byte(64'h2fe0 + a, 8'(8'h40 + a));
+
+      // vlseg4e32 whose segment 1 has fields 0 and 1 below page 3: no field of it written
+      setvl(2, 0, 4);
+      for (int f = 0; f < 4; f++) model.set_vreg(8 + f, '1);
+      run(vmem(0, 4, 0, 1, 0, 6, 8), 64'h2fe8);
+      check_rsp("vlseg4e32 mid-segment", 2, 13, 64'h3000, 1);
+      check("vlseg4e32 mid-segment field 0", model.get_vreg(8), {{480{1'b1}}, 32'h4b4a_4948});
+      check("vlseg4e32 mid-segment field 1", model.get_vreg(9), {{480{1'b1}}, 32'h4f4e_4d4c});
+      check("vlseg4e32 mid-segment field 2", model.get_vreg(10), {{480{1'b1}}, 32'h5352_5150});
+      check("vlseg4e32 mid-segment field 3", model.get_vreg(11), {{480{1'b1}}, 32'h5756_5554});
+
+      // The store form stores segment 0 only
+      run(vmem(1, 4, 0, 1, 0, 6, 8), 64'h2fe8);
+      check_rsp("vsseg4e32 mid-segment", 2, 15, 64'h3000, 1);
+      check("vsseg4e32 mid-segment bytes", 512'(model.store_count()), 16);
+
+      // Strided segment: segment 2 has its field 1 on page 5
+      setvl(1, 0, 4);
+      run(vmem(0, 2, 2, 1, 0, 5, 12), 64'h4ffe - 2 * 64'h400, 64'h400);
+      check_rsp("vlsseg2e16 field 1 faults", 2, 13, 64'h5000, 2);
+
+      // Index EEW 32 is zero-extended, then the address wraps at 2^64
+      setvl(2, 0, 2);
+      model.set_vreg(14, {32'h8000_0004, 32'h8000_0010});
+      run(vmem(0, 1, 1, 1, 14, 6, 15), 64'hffff_ffff_8000_1000);
+      check("vluxei32 zero-extended index", 512'(model.get_vreg(15)),
+            512'(64'h0706_0504_1312_1110));
+      setvl(3, 0, 1);
+      model.set_vreg(14, 512'(64'hffff_ffff_ffff_f008));
+      run(vmem(0, 1, 3, 1, 14, 7, 15), 64'h2000);
+      check("vloxei64 wrapped index", 512'(get_el(15, 0, 8)), 512'(64'h0f0e_0d0c_0b0a_0908));
+
+      // Fault-only-first from vstart 3 faulting at element 3 trims to 3, no trap
+      setvl(2, 0, 8);
+      run(vmem(0, 1, 0, 1, 'h10, 6, 16), 64'h3000 - 12, 0, 0, 0, 3);
+      check("vle32ff vstart 3 status", 512'(rsp.status), 0);
+      check("vle32ff vstart 3 vl", 512'({rsp.vl_valid, rsp.vl}), 512'({1'b1, 10'd3}));
+
+      // Element 0 masked off, first active element 2 on the faulting page: trimmed to 2
+      setvl(2, 0, 8);
+      model.set_vreg(0, 512'b1100);
+      run(vmem(0, 1, 0, 0, 'h10, 6, 16), 64'h3000 - 8);
+      check("masked vle32ff vl", 512'({rsp.status, rsp.vl_valid, rsp.vl}),
+            512'({2'd0, 1'b1, 10'd2}));
+
+      // Misaligned base, element 0 masked off: the first active element ends the load
+      setvl(2, 0, 8);
+      run(vmem(0, 1, 0, 0, 'h10, 6, 16), 64'h1002);
+      check("misaligned masked vle32ff vl", 512'({rsp.status, rsp.vl_valid, rsp.vl}),
+            512'({2'd0, 1'b1, 10'd2}));
+      model.set_vreg(0, '0);
+
+      // Fault-only-first with vstart >= vl and without a fault leaves vl alone
+      setvl(2, 0, 8);
+      run(vmem(0, 1, 0, 1, 'h10, 6, 16), 64'h3000, 0, 0, 0, 8);
+      check("vle32ff vstart = vl", 512'({rsp.status, rsp.vl_valid}), 0);
+      run(vmem(0, 1, 0, 1, 'h10, 6, 16), 64'h1000);
+      check("vle32ff no fault", 512'({rsp.status, rsp.vl_valid, model.get_vl()}), 512'(8));
+
+      // Ordered segment store with a repeated index: the later segment wins field by field
+      setvl(0, 0, 2);
+      model.set_vreg(20, 512'h22_11);
+      model.set_vreg(21, 512'h44_33);
+      model.set_vreg(22, 512'h00_00);
+      run(vmem(1, 2, 3, 1, 22, 0, 20), 64'h7400);
+      check("vsoxseg2ei8 repeated", 512'(model.read_dword(64'h7400) & 64'hffff), 512'(16'h4422));
+      run(vmem(1, 2, 1, 1, 22, 0, 20), 64'h7400);
+      check("vsuxseg2ei8 repeated unmodeled", 512'(model.get_unmodeled()), 1);
+
+      // Zero stride load: every element the same
+      setvl(3, 0, 3);
+      run(vmem(0, 1, 2, 1, 0, 7, 23), 64'h1008, 0);
+      check("vlse64 stride 0", 512'(model.get_vreg(23)) & {320'd0, {192{1'b1}}},
+            {320'd0, {3{64'h0f0e_0d0c_0b0a_0908}}});
+    endfunction
+
     // Unordered FP sum tree
     function void test_tree();
       setvl(2, 0, 4);
@@ -894,6 +982,135 @@ module tb_ref_model;
       model.set_vreg(2, 512'h3f80_0000);
       run(opv('h31, 1, 1, 2, 1, 4));
       check("vfwredusum e16", 512'(get_el(4, 0, 4)), 512'(32'h40e0_0000));
+`endif
+    endfunction
+
+    // Slides, gathers, vcompress, reductions and scalar moves, with the examples of the
+    // permutation unit's results section
+    function void test_perm();
+      logic [511:0] source;
+      logic [511:0] old;
+      for (int i = 0; i < 16; i++) source[32*i+:32] = 32'h1000 + i;
+      old = fill32(32'hdead_beef);
+      setvl(2, 0, 16);
+
+      // vslidedown.vi v1, v2, 14 gives v2[14], v2[15], then zeros
+      model.set_vreg(2, source);
+      model.set_vreg(1, old);
+      run(opv('h0f, 1, 2, 14, 3, 1));
+      check("vslidedown.vi 14", model.get_vreg(1), {448'd0, 32'h100f, 32'h100e});
+
+      // vslideup.vx by 2^63 leaves vd; by 3 keeps the three lowest
+      model.set_vreg(1, old);
+      run(opv('h0e, 1, 2, 10, 4, 1), 64'h8000_0000_0000_0000);
+      check("vslideup.vx 2^63", model.get_vreg(1), old);
+      run(opv('h0e, 1, 2, 10, 4, 1), 64'd3);
+      check("vslideup.vx 3", model.get_vreg(1), {source[415:0], old[95:0]});
+      expect_illegal("vslideup vd = vs2", opv('h0e, 1, 2, 10, 4, 2), 64'd1);
+
+      // vslidedown reads source elements between vl and VLMAX
+      setvl(2, 0, 4);
+      model.set_vreg(1, old);
+      run(opv('h0f, 1, 2, 10, 4, 1), 64'd10);
+      check("vslidedown past vl", model.get_vreg(1), {old[511:128], 32'h100d, 32'h100c,
+                                                        32'h100b, 32'h100a});
+      run(opv('h0f, 1, 2, 10, 4, 1), 64'd16);
+      check("vslidedown VLMAX", model.get_vreg(1), {old[511:128], 128'd0});
+
+      // vslide1down puts the scalar at vl - 1, vfslide1up an unboxed scalar as the canonical NaN
+      run(opv('h0f, 1, 2, 10, 6, 1), 64'hffff_ffff_8765_4321);
+      check("vslide1down", model.get_vreg(1), {old[511:128], 32'h8765_4321, 32'h1003, 32'h1002,
+                                                32'h1001});
+      run(opv('h0e, 1, 2, 1, 5, 1), 64'h0000_0000_3f80_0000);
+      check("vfslide1up unboxed", model.get_vreg(1), {old[511:128], 32'h1002, 32'h1001, 32'h1000,
+                                                       32'h7fc0_0000});
+
+      // Gather indices are compared with VLMAX, not vl
+      model.set_vreg(3, {32'd0, 32'd16, 32'd9, 32'd5});
+      run(opv('h0c, 1, 2, 3, 0, 1));
+      check("vrgather.vv", model.get_vreg(1), {old[511:128], 32'h1000, 32'd0, 32'h1009, 32'h1005}
+            );
+      run(opv('h0c, 1, 2, 10, 4, 1), 64'h1_0000_0002);
+      check("vrgather.vx 2^32 + 2", model.get_vreg(1), {old[511:128], 128'd0});
+      model.set_vreg(3, {16'd1, 16'hffff, 16'd15, 16'd3});
+      run(opv('h0e, 1, 2, 3, 0, 1));
+      check("vrgatherei16", model.get_vreg(1), {old[511:128], 32'h1001, 32'd0, 32'h100f,
+                                                 32'h1003});
+      expect_illegal("vrgather vd = vs1", opv('h0c, 1, 2, 1, 0, 1));
+
+      // vcompress packs the selected elements and keeps the rest
+      model.set_vreg(3, 512'b1010);
+      run(opv('h17, 1, 2, 3, 2, 1));
+      check("vcompress", model.get_vreg(1), {old[511:128], 32'h1001, 32'd0, 32'h1003, 32'h1001});
+      expect_illegal("vcompress masked", opv('h17, 0, 2, 3, 2, 1));
+      expect_illegal("vcompress vstart", opv('h17, 1, 2, 3, 2, 1), 0, 0, 1);
+
+      // Reductions: nothing active copies vs1[0] bit for bit, vl = 0 writes nothing
+      model.set_vreg(0, '0);
+      model.set_vreg(4, {32'h1, 32'h7f80_0001});
+      model.set_vreg(1, old);
+      run(opv('h03, 0, 2, 4, 1, 1));
+      check("vfredosum none active", model.get_vreg(1), {old[511:32], 32'h7f80_0001});
+      check("vfredosum none active flags", 512'(rsp.fflags), 0);
+      run(opv('h03, 1, 2, 4, 1, 1));
+      check("vfredosum sNaN vs1", 512'(get_el(1, 0, 4)), 512'(32'h7fc0_0000));
+      check("vfredosum sNaN vs1 NV", 512'(rsp.fflags), 512'(5'h10));
+      expect_illegal("vredsum vstart", opv('h00, 1, 2, 4, 2, 1), 0, 0, 2);
+      setvl(2, 0, 0);
+      model.set_vreg(1, old);
+      run(opv('h00, 1, 2, 4, 2, 1));
+      check("vredsum vl 0", model.get_vreg(1), old);
+
+      // Ordered sums of signed zeros: -0 + -0 = -0, +0 + -0 = +0 except under RDN
+      setvl(2, 0, 3);
+      model.set_vreg(2, {32'h8000_0000, 32'h8000_0000, 32'h8000_0000});
+      model.set_vreg(4, 512'h8000_0000);
+      run(opv('h03, 1, 2, 4, 1, 1));
+      check("vfredosum -0", 512'(get_el(1, 0, 4)), 512'(32'h8000_0000));
+      model.set_vreg(4, 512'h0);
+      run(opv('h03, 1, 2, 4, 1, 1));
+      check("vfredosum +0 -0 RNE", 512'(get_el(1, 0, 4)), 512'(32'h0));
+      run(opv('h03, 1, 2, 4, 1, 1), 0, 0, 2);
+      check("vfredosum +0 -0 RDN", 512'(get_el(1, 0, 4)), 512'(32'h8000_0000));
+
+      // An inactive signaling NaN neither joins the sum nor raises NV
+      model.set_vreg(2, {32'h3f80_0000, 32'h7f80_0001, 32'h3f80_0000});
+      model.set_vreg(0, 512'b101);
+      run(opv('h03, 0, 2, 4, 1, 1));
+      check("vfredosum inactive sNaN", 512'(get_el(1, 0, 4)), 512'(32'h4000_0000));
+      check("vfredosum inactive sNaN flags", 512'(rsp.fflags), 0);
+      run(opv('h03, 1, 2, 4, 1, 1));
+      check("vfredosum active sNaN", 512'(get_el(1, 0, 4)), 512'(32'h7fc0_0000));
+      check("vfredosum active sNaN NV", 512'(rsp.fflags), 512'(5'h10));
+
+      // vfredmin: -0 is below +0
+      model.set_vreg(2, {32'h0, 32'h8000_0000, 32'h0});
+      run(opv('h05, 1, 2, 4, 1, 1));
+      check("vfredmin -0", 512'(get_el(1, 0, 4)), 512'(32'h8000_0000));
+
+      // Widening integer sum at SEW 8: -1 + -1 + 255 sign- and zero-extended
+      setvl(0, 0, 3);
+      model.set_vreg(2, 512'hff_ff_ff);
+      model.set_vreg(4, 512'h0100);
+      run(opv('h31, 1, 2, 4, 0, 1));
+      check("vwredsum", 512'(get_el(1, 0, 2)), 512'(16'h00fd));
+      run(opv('h30, 1, 2, 4, 0, 1));
+      check("vwredsumu", 512'(get_el(1, 0, 2)), 512'(16'h03fd));
+
+      // Scalar moves: sign extension, NaN boxing, vl = 0
+      setvl(1, 0, 0);
+      model.set_vreg(2, 512'h8001);
+      run(opv('h10, 1, 2, 0, 2, 5));
+      check("vmv.x.s vl 0", rsp.result, 512'(64'hffff_ffff_ffff_8001));
+      model.set_vreg(1, old);
+      run(opv('h10, 1, 0, 10, 6, 1), 64'h1234);
+      check("vmv.s.x vl 0", model.get_vreg(1), old);
+`ifndef BV_NO_FP16
+      run(opv('h10, 1, 2, 0, 1, 5));
+      check("vfmv.f.s", rsp.result, 512'(64'hffff_ffff_ffff_8001));
+      setvl(1, 0, 2);
+      run(opv('h10, 1, 0, 1, 5, 1), 64'hffff_fffe_ffff_3c00);
+      check("vfmv.s.f unboxed", model.get_vreg(1), {old[511:16], 16'h7e00});
 `endif
     endfunction
 
@@ -1159,9 +1376,11 @@ module tb_ref_model;
       t.test_policy();
       t.test_mem();
       t.test_mem2();
+      t.test_mem3();
       t.test_int();
       t.test_fp();
       t.test_tree();
+      t.test_perm();
       t.test_custom();
     end
     $display("refmodel: %0d passed, %0d failed", t.passed, t.failed);

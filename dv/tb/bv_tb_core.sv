@@ -78,6 +78,11 @@ module bv_tb_core
   int unsigned traps_fault;
   int unsigned traps_illegal;
   int unsigned restarts;
+  int unsigned trims;
+  logic [63:0] last_fault_tval;
+  int unsigned last_fault_vstart;
+  int unsigned last_fault_cause;
+  int unsigned last_trim_vl;
   longint unsigned first_req_cycle;
   longint unsigned last_rsp_cycle;
   longint unsigned last_cmpl_cycle;
@@ -98,6 +103,8 @@ module bv_tb_core
   typedef struct {
     bit valid;
     int unsigned index;
+    int unsigned uop;
+    logic [31:0] insn;
     logic [511:0] after[32];
     logic [63:0] mask[32];
     logic [63:0] written[32];
@@ -107,6 +114,7 @@ module bv_tb_core
 
   typedef struct {
     int unsigned tag;
+    int unsigned uop;
     int unsigned slice;
     logic [31:0] be;
     logic [255:0] data;
@@ -124,7 +132,14 @@ module bv_tb_core
   // Final-state results
   int unsigned final_mismatches;
 
+  // Testbench state starts clear, also under random initial values
   initial begin
+    foreach (excused_vreg[r]) excused_vreg[r] = '0;
+    trims = 0;
+    last_trim_vl = 0;
+    last_fault_tval = '0;
+    last_fault_vstart = 0;
+    last_fault_cause = 0;
     model = new();
     disp_req_valid = 1'b0;
     disp_rsp_ready = 1'b0;
@@ -314,6 +329,10 @@ module bv_tb_core
     // Whole-register moves ignore vl and count elements of SEW
     if (insn[6:0] == 7'h57 && insn[14:12] == 3'b011 && insn[31:26] == 6'b100111)
       return (int'(insn[19:15]) + 1) * 64 / (1 << dut_vtype[5:3]);
+    // vmv.x.s and vfmv.f.s read element 0 whatever vl and vstart are
+    if (insn[6:0] == 7'h57 && insn[31:26] == 6'b010000 && insn[19:15] == 5'd0 &&
+        (insn[14:12] == 3'b010 || insn[14:12] == 3'b001))
+      return 512;
     return vl_before;
   endfunction
 
@@ -375,6 +394,8 @@ module bv_tb_core
         3:
         if (status != BV_RSP_ILLEGAL)
           tb_error($sformatf("%s: status %0d, expected illegal", where, status));
+        else if (cause != 5'd2 || tval != 64'(item.insn))
+          tb_error($sformatf("%s: illegal with cause %0d tval %h", where, cause, tval));
         4:
         if (status != BV_RSP_FAULT)
           tb_error($sformatf("%s: status %0d, expected fault", where, status));
@@ -389,17 +410,24 @@ module bv_tb_core
     if (tag_record[tag].valid) close_record(tag);
     tag_record[tag].valid = 1;
     tag_record[tag].index = index;
+    tag_record[tag].uop   = issue_count;
+    tag_record[tag].insn = index < program_items.size() ? program_items[index].insn : '0;
     for (int r = 0; r < 32; r++) begin
       tag_record[tag].after[r] = model.get_vreg(r);
       tag_record[tag].mask[r] = model.get_wr_mask(r);
       tag_record[tag].written[r] = '0;
     end
+    if (trace) tb_note($sformatf("record #%0d tag %0d micro-op %0d", index, tag, issue_count));
     next_tag = (next_tag + 1) % 16;
     issue_count++;
+    if (trace)
+      for (int r = 0; r < 32; r++)
+      if (tag_record[tag].mask[r] != 0)
+        tb_note($sformatf("record tag %0d #%0d: v%0d bytes %h", tag, index, r, tag_record[tag].mask[r]));
 
     // Writes that came before the answer
     for (int i = 0; i < early_writes.size(); i++) begin
-      if (early_writes[i].tag == tag) begin
+      if (early_writes[i].uop == issue_count - 1) begin
         vrf_write_t write = early_writes[i];
         early_writes.delete(i);
         i--;
@@ -415,30 +443,36 @@ module bv_tb_core
       if (missing != 0)
         tb_error(
             $sformatf(
-            "tag %0d (#%0d): v%0d bytes %h never written", tag, tag_record[tag].index, r, missing));
+            "tag %0d (#%0d insn %h): v%0d bytes %h never written", tag, tag_record[tag].index,
+            tag_record[tag].insn, r, missing));
     end
     tag_record[tag].valid = 0;
-  endfunction
-
-  function automatic bit record_complete(int unsigned tag);
-    for (int r = 0; r < 32; r++)
-    if ((tag_record[tag].mask[r] & ~tag_record[tag].written[r] & ~excused_vreg[r]) != 0) return 0;
-    return 1;
   endfunction
 
   function automatic void check_vrf_write(vrf_write_t write);
     int unsigned tag = write.tag;
     int unsigned reg_index = write.slice / 2;
     int unsigned byte_base = (write.slice % 2) * 32;
+    if (!tag_record[tag].valid || tag_record[tag].uop != write.uop) begin
+      tb_error($sformatf(
+               "vrf write cycle %0d tag %0d slice %0d belongs to micro-op %0d, which has no record",
+               write.at_cycle,
+               tag,
+               write.slice,
+               write.uop
+               ));
+      return;
+    end
     for (int b = 0; b < 32; b++) begin
       if (write.be[b]) begin
         logic [7:0] wanted = tag_record[tag].after[reg_index][8*(byte_base+b)+:8];
         if (write.data[8*b+:8] != wanted && !excused_vreg[reg_index][byte_base+b]) begin
           tb_error($sformatf(
-                   "vrf write cycle %0d tag %0d (#%0d) slice %0d byte %0d: %h, model %h",
+                   "vrf write cycle %0d tag %0d (#%0d insn %h) slice %0d byte %0d: %h, model %h",
                    write.at_cycle,
                    tag,
                    tag_record[tag].index,
+                   tag_record[tag].insn,
                    write.slice,
                    b,
                    write.data[8*b+:8],
@@ -458,6 +492,7 @@ module bv_tb_core
     longint unsigned va;
     logic [7:0] values[$];
     int unsigned writes_left;
+    bit overwritten;
   } choice_t;
 
   choice_t store_choice[longint unsigned];
@@ -506,6 +541,7 @@ module bv_tb_core
           store_choice[pa].va = va;
           store_choice[pa].values.delete();
           store_choice[pa].writes_left = 0;
+          store_choice[pa].overwritten = 0;
         end
         store_choice[pa].values.push_back(data);
         store_choice[pa].writes_left++;
@@ -513,6 +549,8 @@ module bv_tb_core
         drain_early_choices(pa);
         continue;
       end
+      // A later store decides the byte, so the earlier choice is not settled from memory
+      if (store_choice.exists(pa)) store_choice[pa].overwritten = 1;
       if (store_early.exists(pa) && store_early[pa].size() != 0) begin
         logic [7:0] seen = store_early[pa].pop_front();
         if (seen != data && !excused_pa.exists(pa))
@@ -554,12 +592,23 @@ module bv_tb_core
   // ---------------------------------------------------------------------------------------
   // Register-file write monitor
 
+  // Micro-ops take the sixteen tags in program order and complete in program order, and a
+  // tag is reused only after its owner completed. So the owner of a write with tag t is
+  // the micro-op n with n mod 16 = t among the sixteen from cmpl_count on. A write of an
+  // owner that has already written all its bytes still belongs to it (a mask destination
+  // is written as a whole slice with the old bits merged), never to the next user of the
+  // tag.
+  function automatic int unsigned write_owner(int unsigned tag);
+    return cmpl_count + ((tag - cmpl_count) % 16);
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < TB_WR_PORTS; p++) begin
         if (vrf_wr_valid[p] && vrf_wr_grant[p] && vrf_wr_be[32*p+:32] != 0) begin
           vrf_write_t write;
           write.tag = vrf_wr_tag[4*p+:4];
+          write.uop = write_owner(write.tag);
           write.slice = vrf_wr_slice[6*p+:6];
           write.be = vrf_wr_be[32*p+:32];
           write.data = vrf_wr_data[256*p+:256];
@@ -568,7 +617,7 @@ module bv_tb_core
             tb_note(
                 $sformatf(
                 "vrf write port %0d tag %0d slice %0d be %h", p, write.tag, write.slice, write.be));
-          if (tag_record[write.tag].valid && !record_complete(write.tag)) check_vrf_write(write);
+          if (write.uop < issue_count) check_vrf_write(write);
           else early_writes.push_back(write);
         end
       end
@@ -706,10 +755,21 @@ module bv_tb_core
           if (disp_rsp_vl_valid) begin
             dut_vl = disp_rsp_vl;
             dut_vtype = disp_rsp_vtype;
+            if (is_mem(sent.item.insn)) begin
+              trims++;
+              last_trim_vl = disp_rsp_vl;
+            end
+          end
+          if (disp_rsp_status == BV_RSP_FAULT) begin
+            last_fault_tval = disp_rsp_tval;
+            last_fault_vstart = disp_rsp_vstart;
+            last_fault_cause = disp_rsp_cause;
           end
           model_fflags |= wanted.fflags;
           model_vxsat |= wanted.vxsat;
-          if (wanted.status == BV_RSP_FAULT || (wanted.status == BV_RSP_ACCEPT && !is_vset(
+          // The unit's own answer says whether it took a tag, so a wrong answer does not
+          // shift the tags of every later instruction
+          if (disp_rsp_status == BV_RSP_FAULT || (disp_rsp_status == BV_RSP_ACCEPT && !is_vset(
                   sent.item.insn
               ) && effective_vl(
                   sent.item.insn, vl_before
@@ -866,6 +926,7 @@ module bv_tb_core
     foreach (store_choice[pa]) begin
       logic [7:0] seen = mem_read(pa);
       bit allowed = 0;
+      if (store_choice[pa].overwritten) continue;
       foreach (store_choice[pa].values[i]) allowed |= store_choice[pa].values[i] == seen;
       if (!allowed && !excused_pa.exists(pa))
         tb_error($sformatf(
@@ -944,10 +1005,11 @@ module bv_tb_core
     foreach (tag_record[t]) if (tag_record[t].valid) close_record(t);
     foreach (early_writes[i])
     tb_error($sformatf(
-             "vrf write cycle %0d tag %0d slice %0d matches no instruction",
+             "vrf write cycle %0d tag %0d slice %0d of micro-op %0d matches no instruction",
              early_writes[i].at_cycle,
              early_writes[i].tag,
-             early_writes[i].slice
+             early_writes[i].slice,
+             early_writes[i].uop
              ));
     foreach (store_expect[pa])
     if (store_expect[pa].size() != 0)

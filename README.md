@@ -40,10 +40,11 @@ for one clock near 400 MHz on ASAP7.
 - bv_imul: pipelined multiply, multiply-add and vsmul at one slice a cycle, and an
   iterative divide and remainder.
 - bv_fdiv: divide and square root in FP16, FP32 and FP64.
-- bv_lsu: unit-stride loads and stores at every EEW (masked and unmasked),
-  whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight reordered
-  into element order, 16 outstanding writes, load/store ordering, a fence handshake with
-  micro-TLB flush, and bus-error reporting.
+- bv_lsu: unit-stride, strided, indexed (ordered and unordered) and segment loads and
+  stores at every EEW (masked and unmasked), fault-only-first loads including segment
+  ones, whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight
+  reordered into element order, 16 outstanding writes, load/store ordering by physical
+  byte ranges, a fence handshake with micro-TLB flush, and bus-error reporting.
 - Build options that remove FP64, FP16/BF16 and the dot-product extension.
 
 The interface is specified in `doc/interface.rst`, the design in
@@ -52,15 +53,23 @@ The interface is specified in `doc/interface.rst`, the design in
 
 ## Building and testing
 
-The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` in that
-order. `.ci/run` installs the packages the flow uses and runs it.
+The test command is `make ci`, which runs `lint` and `elab`, then `test`, then `mutants`.
+`.ci/run` installs the packages the flow uses and runs it. Each step runs its parts side
+by side, up to the number of cores the process may use (`nproc`): the builds of lint and
+elab, the test suites, the top-level tests (all on one Verilator model) and the mutants.
+A model that several suites use is built once before the suites start. Every mutant
+runs only the make target and seed named in its row of `dv/mutants.tsv`. Unit and
+top-level models are compiled at `-O0`, because their runs take seconds and the C++
+compile of the model takes minutes. Cycle watchdogs decide hangs; the wall-clock limits
+(1,200 s a top-level test, 1,800 s a mutant) only stop a stuck simulator and count as a
+failure.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build (default, no FP64, no FP16, no dot) |
 | `make elab` | Yosys reads each build and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | Unit testbenches and the top-level testbench; prints the measured figures and `test: N passed, M failed` |
-| `make mutants` | Runs the one-line faults of `dv/mutants.tsv` against their unit tests |
+| `make test` | Unit testbenches and the top-level testbench, the latter also built for each trimmed build (`test-top-no_fp64`, `test-top-no_fp16`, `test-top-no_dot`); prints the measured figures and `test: N passed, M failed` |
+| `make mutants` | Runs each one-line fault of `dv/mutants.tsv` against the test and seed of its row, or proves it equivalent at the unit's ports |
 | `make model` | Murphi models of the dispatch handshake and the LSU pipes (outside CI) |
 | `make formal` | SymbiYosys proofs of the scoreboard and the load reorder buffer at two lanes and VLEN 128 (outside CI) |
 | `make synth`, `make pnr` | ASAP7 synthesis and place-and-route with the OpenROAD flow (outside CI) |
@@ -87,8 +96,13 @@ dispatch traffic.
 | Dependent vfmacc.vv chain at LMUL 8, SEW 32 | at least 7.2 FMAs a cycle | 7.82 | `make test-top` (`perf_vfmacc`) |
 | vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 27.59 read, 27.28 write (missed) | `make test-top` (`perf_copy`) |
 | The same copy, unaligned source | at least 28 B a cycle each way | 26.30 read, 26.86 write (missed) | `make test-top` (`perf_copy_unaligned`) |
+| vlse32 at LMUL 8, 64-byte stride, same memory (LSU testbench) | reported, no target | 0.49 elements a cycle | `make test-lsu` (`strided_rate`) |
+| vluxei32 gather of 32 elements, same memory (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`gather_rate`) |
+| vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | not measured: strided loads are not executed yet | `make test-top` (`perf_vlse32`) |
+| vluxei32 gather at LMUL 8 over 64 KB, same memory as the copy | reported, no target | not measured: indexed loads are not executed yet | `make test-top` (`perf_vluxei32`) |
 | Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.955 | `make test-top` (`vertex_loop`) |
-| vfdot4 accuracy on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
+| vfdot4 accuracy of the reference model on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
+| vfdot4 accuracy of bv_dot's RTL on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product, and bit for bit with the reference model | no violation; 0 of 105,000 groups (5,000 more with special operands) differ from the model | `make test-dot-accuracy` |
 | vfdot4 cancellation case (2, -2, 1, 0) | exactly 1 | exactly 1 in FP32, FP16 and BF16 | `make test-top` (`dot4_cancel`) |
 | Sequencer issue rate, independent stream | one micro-op a cycle | 1.000 | `make test-seq` |
 | bv_fma, LMUL 8 vfmacc.vv stream in its own testbench | one slice a cycle | 0.960 (1.0 in steady state) | `make test-fma` |
@@ -96,7 +110,7 @@ dispatch traffic.
 | bv_imul, dependent vmul.vv at e32 m8 | one slice a cycle | 1.000 | `make test-imul` |
 | Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
 | LSU pipeline model | no error, no deadlock | 225,699 states, no error | `make model` |
-| Whole default build, synthesized | near 400 MHz on ASAP7 | 622,180 cells; timing not yet meaningful (see known issues) | `make synth` |
+| Whole default build, synthesized | near 400 MHz on ASAP7 | not completed on the current RTL (see known issues); 622,180 cells on an older RTL | `make synth` |
 
 Place and route of the units has not completed yet (see known issues).
 
@@ -121,38 +135,51 @@ reads.
   their own testbench (`make test-perm`); FP reductions, slides, vrgather,
   vrgatherei16 and vcompress are not built. Its reduction tree, 256-bit population
   count and prefix OR each sit in one cycle and are not yet timed.
-- Strided, indexed, segment and fault-only-first accesses are not executed by bv_lsu yet
-  and are answered illegal; `top/dr6` fails on vlse8. The ordered-indexed-load rule and
-  its test wait for indexed accesses.
-- Five random ISS programs fail one or two register-file write checks each
-  (`top/rand_int_2`, `top/rand_int_3`, `top/rand_fp_1`, `top/rand_fp_3`,
-  `top/rand_mix_1`) while their final state matches the ISS. For the integer cases the
-  testbench matches a mask destination's merged whole-slice write, from an instruction
-  with no active element, to a later instruction that reuses its tag; the bv_fma cases
-  have the same signature but their cause is not confirmed yet.
+- The permutation tests at the top level fail for the same reason, because bv_perm's
+  instructions are answered illegal: the ISS programs `top/perm_slide`,
+  `top/perm_gather`, `top/perm_ired`, `top/perm_fred`, `top/perm_mask`,
+  `top/fred_zero_nan` (the ordered reduction with signed zeros and NaNs) and
+  `top/rand_perm_1` to `top/rand_perm_3`, and the directed `top/perm_tree`,
+  `top/perm_edges` and `top/perm_random`. The reference model matches the ISS on all of
+  these programs (`make test-ref-model`).
+- With bv_perm wired in (branch `perm` merged), `vrgather.vx` compares only the low 9
+  bits of `x[rs1]` with VLMAX, so an index of 512, 2^32 or -1 reads an element of `vs2`
+  instead of giving 0. `top/perm_gather`, `top/rand_perm_1`, `top/rand_perm_2` and
+  `top/perm_random` (seeds 2 and 3) fail on it.
+- RVV 1.0 reserves `vrgatherei16.vv` whose `vs1` overlaps `vs2` at another element
+  width, and QEMU rejects it, but the instruction-set document does not list it as
+  illegal, so the reference model accepts it and the random programs avoid it.
+- Unit-stride segment accesses are executed as element forms (one single-beat read or
+  write per field), not as block reads deinterleaved one slice a cycle, and an ordered
+  indexed load (`vloxei`) runs at one element per memory latency. Their rates are not
+  measured at the top level yet.
+- Mutant row 29 (`bv_ialu` clip control set by default) survives `make test-ialu`. The
+  lanes read the bit only for narrowing clips, where the decoder sets it, but the
+  `dprove` proof of its 22,211-latch miter did not finish in 30 minutes on a loaded
+  machine (about 6 minutes of processor time). Rows 5 and 9 survive and are waived as
+  equivalent at the ports, with the reason in the table, and have no proof. Row 27 is
+  proved equivalent (see the formal verification document), on the condition that
+  registers without a reset power up alike in both copies.
 - The LSU pipeline model (`make model`) does not cover the write table of
   unacknowledged writes that now orders loads behind a store that has left the store
   pipe. It was not changed or run again with it.
-- Four mutants survive their unit tests and are listed in `dv/known_failures.txt`
-  (rows 1, 19, 27 and 29 of `dv/mutants.tsv`); each needs a new test or a proof of
-  equivalence. Rows 5 and 9 are waived as equivalent at the ports, with the reason in
-  the table.
 - `make pnr` routes no unit yet. bv_seq reached global route (WC setup slack 560.8 ps,
   WC hold 32.5 ps, BC hold 2.2 ps) and its detailed route ran out of memory; bv_vrf
   reached clock tree synthesis (setup 121.9 ps, hold 8.3 ps). Most units are far past
   the 30,000 cells the flow routes in an hour (bv_vrf 136k, bv_fma 312k, bv_imul 275k
   cells), so a reduced-size configuration or register-file macros are needed.
-- `make synth` reports -52 ns at WC on the whole build because nothing is buffered
-  before placement (the core reset net drives 7,518 loads); the number is not a real
-  timing result. Unit-level synthesis before placement meets 2.5 ns for bv_vrf (558 ps),
-  bv_seq, bv_fma (301 ps), bv_fdiv (691 ps), bv_imul (807 ps) and one bv_dot tree
-  (502 ps).
-- Timing risks found in synthesis: the bv_fma partial-product stage has 301 ps left
-  before wire delay, and the register-file grant is combinational from the requesters,
-  which makes a path from a unit's requester through arbitration to the bank read.
+- `make synth` has not completed on the current RTL, so the README has no whole-build
+  cell count or data-path slack for it. One run was killed by the out-of-memory killer
+  after 53 minutes in Yosys and a second was stopped after about 50 minutes, still in
+  technology mapping, on a machine shared with other jobs. The report now leaves out
+  the reset recovery checks before placement; the former -52 ns was one of them.
+- Paths below about 500 ps before placement: the bv_fma multiplier stage now has
+  996 ps (FP64 slot synthesized alone, 397 ps before the change), and the register-file
+  grant ends in registers instead of the bank read (see `doc/implementation.rst`). The
+  other units have not been timed on the current RTL; the last figures before placement
+  were bv_seq 1,119 ps, bv_fdiv 691 ps, bv_imul 807 ps and one bv_dot tree 502 ps, and
+  bv_lsu, bv_disp and bv_ialu have no unit figure.
 - Coverage is not measured yet, and the formal proofs run outside CI (`make formal`).
-- bv_disp does not yet reject an instruction that reads v0 as a data source at another
-  element width while it is the mask (RVV 1.0 reserves it).
 - The unordered FP reductions follow the tree of `doc/custom_instructions.rst`; QEMU
   adds in element order, so ISS programs avoid order-sensitive vfredusum data.
 - In bv_ialu's own testbench no other unit writes v0, so moving its v0 read broadcast to
