@@ -403,7 +403,7 @@ past a fault marker reaches AXI) run in every test.
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
 
-``make test-lsu`` runs the 33 tests with four seeds (0, 6, 8 and 10), 132 runs in
+``make test-lsu`` runs the 34 tests with four seeds (0, 6, 8 and 10), 136 runs in
 all, and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.
