@@ -141,7 +141,9 @@ Ordering
 Each live instruction publishes its physical byte range to the other pipe: one range
 per page for the block forms, and one range from its lowest to its highest element
 byte for the element forms. A load's read is issued only when no older store that is
-not fully acknowledged has a range overlapping the read's bytes. A store's write is
+not fully acknowledged has a range overlapping the read's bytes. A store that has left
+the store pipe is represented instead by the byte range of each of its writes that
+still awaits a response, held in the write table (see Store pipe). A store's write is
 issued only when no older load that has not received all its data has a range
 overlapping the write's bytes. The check is made when each AXI request issues, with
 the complete ranges of the older instructions (the R-3 case of the design review: a
@@ -158,9 +160,12 @@ in 128-byte aligned blocks and issues one AXI read per block for the beats the
 instruction needs (one to four beats, never across 4 KB). Each read takes the next
 entry of the load reorder buffer, and the entry index is the ARID. A read is issued
 only when no older store that is not fully acknowledged overlaps the bytes the load
-needs from the block. The compare uses the read's physical address and the complete
-physical ranges of older stores, which are known because their page slots were
-filled first.
+needs from the block. The compare uses the read's physical address against two sets
+of ranges: the complete physical ranges of older stores still in the store pipe,
+which are known because their page slots were filled first, and the byte range of
+every write in the store pipe's write table (see Store pipe). The write table is
+compared without regard to age, because a younger store never sends a write that
+overlaps a load still waiting for its data.
 
 The reorder buffer holds 32 entries of four 256-bit beats in a 1R1W RAM
 (``bv_ram_1r1w``, four ``fakeregfile_128x64`` macros in synthesis). Beats are
@@ -212,7 +217,8 @@ so the rule is:
 
 * when the read of a load's last beat is issued, the beat becomes the candidate, and
   it is usable only if no store that overlaps any byte of the beat is unacknowledged
-  at that moment (older or younger);
+  at that moment (older or younger, in the store pipe or with a write in the write
+  table);
 * a store whose page slot is filled later and overlaps the beat makes it unusable;
 * a fence drops the candidate.
 
@@ -231,12 +237,19 @@ memory beats with strobes. The address generator splits the instruction into bur
 of 256-byte aligned blocks (up to eight beats) and issues each AW once no older load
 that overlaps its bytes is still waiting for data. Bursts on a SKIP or STOP page are
 dropped together with their beats. The W stage sends the beats of each burst in
-order. All writes use AWID 0, so the 16 write responses return in order and are
-matched with a 16-entry queue.
+order. All writes use AWID 0, so write responses return in order. Each write takes
+the tail entry of the 16-entry write table when its AW is issued, and the entry holds
+the write's physical page, first byte and last byte until its response frees the head
+entry. A full table holds back the next AW.
 
-A store completes towards ``bv_seq`` once all its source slices are read. Its entry
-stays until every write response is back, and only then do younger loads stop
-comparing against it.
+A store completes towards ``bv_seq`` once all its source slices are read, and it
+leaves the store pipe once its last beat is sent, without waiting for its write
+responses. From then on the write table stands for its bytes: younger loads compare
+against it, the kept-beat rule checks it, and the fence waits for it to empty. We do
+not keep the store's entry until its last response because, with responses 40 to 60
+cycles late, three or four of the eight entries would hold stores that only wait.
+The memory queue launches in order, so the loads behind a store that cannot launch
+would wait as well.
 
 An element store (strided or indexed) reads its source slices as a unit-stride
 store does, without rotation. The index group has been read by the probe already. Its address generator issues one single-beat write per active element, in
@@ -267,8 +280,8 @@ can never be matched to a new read with the same ID. ``lsu_prb_ready``,
 
 The fence is answered (``fence_ready``, one cycle) when ``fence_valid``,
 ``disp_idle`` and ``seq_idle`` are high and the unit is idle: probe idle, page queue
-and launch queue empty, both pipes empty and no AXI transaction outstanding. The
-micro-TLB flush happens in the answer cycle.
+and launch queue empty, both pipes and the write table empty and no AXI transaction
+outstanding. The micro-TLB flush happens in the answer cycle.
 
 Sizes
 -----
@@ -286,8 +299,8 @@ Sizes
      - 8 instructions each
    * - load reorder buffer
      - 32 entries x 4 beats x 256 bits (32 Kbit RAM)
-   * - writes awaiting a response
-     - 16
+   * - write table (writes awaiting a response)
+     - 16 entries
    * - store bursts between AW and W
      - 4
 
@@ -336,6 +349,12 @@ past a fault marker reaches AXI) run in every test.
      - model counterexample: kept beat read before an older store was written
    * - kept_beat_source
      - model counterexample: younger store ahead of the read that filled the kept beat
+   * - late_write_load
+     - a load of the bytes of the store just before it, with write responses 40 to 80
+       cycles late, so the store has left the store pipe before the load reads
+   * - kept_beat_late_write
+     - a kept beat read while an overlapping write waits for its response, then a load
+       that needs the written bytes from that beat
    * - kept_beat_stream
      - 24 back-to-back unaligned 512-byte loads, no store: every 32-byte beat is read
        from memory exactly once
@@ -384,7 +403,7 @@ past a fault marker reaches AXI) run in every test.
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
 
-``make test-lsu`` runs the 31 tests with four seeds (0, 6, 8 and 10), 124 runs in
+``make test-lsu`` runs the 34 tests with four seeds (0, 6, 8 and 10), 136 runs in
 all, and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.
@@ -393,6 +412,9 @@ tests fail when the drain's field register offset or the segment buffer's field
 select in the W stage is changed (each fault planted by hand, run, and reverted).
 ``kept_beat_stream`` fails when the kept beat is never usable (row 19 of the mutant
 table), which costs only bandwidth.
+With seeds 0 and 6, ``kept_beat_late_write`` fails when the write table is left out of
+the kept-beat rule, and ``late_write_load`` fails when it is left out of the load's
+ordering check.
 
 The copy test returns due reads in the order they became due and measures from the
 first read beat to the last write beat, as the requirements do. It gives 27.6 to
@@ -412,7 +434,10 @@ Known issues
 ------------
 
 * The copy rate at the unit is 27.6 to 28.5 B a cycle depending on the seed, so it
-  misses the target of 28 on three of four seeds.
+  misses the target of 28 on three of four seeds. At the top level, with write
+  responses 40 to 60 cycles late as well, the copy runs at 27.59 B a cycle read and
+  27.28 write aligned, and 26.30 and 26.86 unaligned (``make test-top``,
+  ``perf_copy`` and ``perf_copy_unaligned``).
 * Unit-stride segment accesses are walked as element forms, one beat read per field,
   and not as block reads deinterleaved by the drain one slice a cycle. They reach at
   most one field a cycle.
@@ -421,3 +446,7 @@ Known issues
 * An ordered indexed load runs at one element per memory latency.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not
   measured.
+* The LSU pipeline model (``make model``) still orders a load against the whole range
+  of an older store until every write of that store is acknowledged. The write table
+  orders it against each unacknowledged write instead, which the model does not cover
+  yet. The model was not changed or run again with the write table.

@@ -260,6 +260,9 @@ module bv_lsu #(
   wire [           15:0] st_piece_valid;
   wire [16*LSU_PA_W-1:0] st_piece_lo;
   wire [16*LSU_PA_W-1:0] st_piece_hi;
+  wire [           15:0] st_wr_valid;
+  wire [16*LSU_PA_W-1:0] st_wr_lo;
+  wire [16*LSU_PA_W-1:0] st_wr_hi;
   wire                   st_dist_valid;
   wire [   LSU_PA_W-1:0] st_dist_lo;
   wire [   LSU_PA_W-1:0] st_dist_hi;
@@ -319,6 +322,9 @@ module bv_lsu #(
       .st_piece_valid  (st_piece_valid),
       .st_piece_lo     (st_piece_lo),
       .st_piece_hi     (st_piece_hi),
+      .st_wr_valid     (st_wr_valid),
+      .st_wr_lo        (st_wr_lo),
+      .st_wr_hi        (st_wr_hi),
       .st_dist_valid   (st_dist_valid),
       .st_dist_lo      (st_dist_lo),
       .st_dist_hi      (st_dist_hi),
@@ -393,6 +399,9 @@ module bv_lsu #(
       .st_piece_valid  (st_piece_valid),
       .st_piece_lo     (st_piece_lo),
       .st_piece_hi     (st_piece_hi),
+      .st_wr_valid     (st_wr_valid),
+      .st_wr_lo        (st_wr_lo),
+      .st_wr_hi        (st_wr_hi),
       .st_dist_valid   (st_dist_valid),
       .st_dist_lo      (st_dist_lo),
       .st_dist_hi      (st_dist_hi),

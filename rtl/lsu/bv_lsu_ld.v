@@ -8,8 +8,10 @@
 // of reading it again unless a store that overlaps the beat was unacknowledged
 // at the read or has its page distributed since. An element op takes one page queue
 // entry a cycle and reads the beat of each element, with the element index and
-// offset queued beside the reorder buffer for the drain. Ops count as received, in
-// order, once every read has returned, and the drain writes the register file.
+// offset queued beside the reorder buffer for the drain. Stores that have left
+// the store pipe are checked through its table of writes awaiting a response. Ops
+// count as received, in order, once every read has returned, and the drain writes
+// the register file.
 module bv_lsu_ld #(
     parameter integer UOP_W = 330
 ) (
@@ -42,6 +44,9 @@ module bv_lsu_ld #(
     input  wire [     15:0] st_piece_valid,
     input  wire [16*56-1:0] st_piece_lo,
     input  wire [16*56-1:0] st_piece_hi,
+    input  wire [     15:0] st_wr_valid,
+    input  wire [16*56-1:0] st_wr_lo,
+    input  wire [16*56-1:0] st_wr_hi,
     input  wire             st_dist_valid,
     input  wire [     55:0] st_dist_lo,
     input  wire [     55:0] st_dist_hi,
@@ -213,8 +218,9 @@ module bv_lsu_ld #(
 
   // ordering against older stores
   reg [7:0] ag_st_match;
+  reg ag_wr_match;
   reg cand_conflict;
-  wire ag_hazard = |(op_older_q[ag_e] & ag_st_match);
+  wire ag_hazard = |(op_older_q[ag_e] & ag_st_match) || ag_wr_match;
 
   wire lrb_alloc_ready;
   wire [4:0] lrb_alloc_id;
@@ -278,6 +284,23 @@ module bv_lsu_ld #(
         cand_conflict = 1'b1;
       end
     end
+
+    // A write that overlaps the load is always from an older store, because a
+    // younger one waits for the load to be received before it sends the write.
+    ag_wr_match = 1'b0;
+    for (s = 0; s < LSU_MAX_WRITES; s = s + 1) begin
+      if (st_wr_valid[s] && overlap(
+              st_wr_lo[s*LSU_PA_W+:LSU_PA_W], st_wr_hi[s*LSU_PA_W+:LSU_PA_W], ag_req_lo, ag_req_hi
+          )) begin
+        ag_wr_match = 1'b1;
+      end
+      if (st_wr_valid[s] && overlap(
+              st_wr_lo[s*LSU_PA_W+:LSU_PA_W], st_wr_hi[s*LSU_PA_W+:LSU_PA_W], cand_lo, cand_hi
+          )) begin
+        cand_conflict = 1'b1;
+      end
+    end
+
     if (st_dist_valid && overlap(st_dist_lo, st_dist_hi, cand_lo, cand_hi)) begin
       cand_conflict = 1'b1;
     end

@@ -7,7 +7,9 @@
 // their data. Bursts on a page without active elements, or past a fault, are
 // dropped with their beats. An element op takes one page queue entry a cycle and
 // writes each element as a single beat, moved out of its source slice in the W
-// stage. Writes use one ID, so responses return in order.
+// stage. Writes use one ID, so responses return in order. An op retires once
+// its last beat is sent, and the write table keeps the range of every write still
+// waiting for its response, for the load pipe to check.
 module bv_lsu_st #(
     parameter integer UOP_W = 330
 ) (
@@ -46,6 +48,9 @@ module bv_lsu_st #(
     output wire [     15:0] st_piece_valid,
     output wire [16*56-1:0] st_piece_lo,
     output wire [16*56-1:0] st_piece_hi,
+    output wire [     15:0] st_wr_valid,
+    output wire [16*56-1:0] st_wr_lo,
+    output wire [16*56-1:0] st_wr_hi,
     output wire             st_dist_valid,
     output wire [     55:0] st_dist_lo,
     output wire [     55:0] st_dist_hi,
@@ -105,13 +110,19 @@ module bv_lsu_st #(
   reg [7:0] op_gen_q;
   reg [2:0] op_pushed_q[0:7];
   reg [2:0] op_closed_q[0:7];
-  reg [4:0] op_pend_q[0:7];
   reg [7:0] op_elem_q;
   reg [7:0] op_range_q;
   reg [LSU_PA_W-1:0] op_min_q[0:7];
   reg [LSU_PA_W-1:0] op_max_q[0:7];
   reg [2:0] op_tail_q;
   reg [2:0] op_head_q;
+
+  // write table
+  reg [15:0] wr_valid_q;
+  reg [LSU_PA_W-1:0] wr_lo_q[0:15];
+  reg [7:0] wr_hi_q[0:15];
+  reg [3:0] wr_head_q;
+  reg [3:0] wr_tail_q;
 
   // data reader
   reg [2:0] rd_ptr_q;
@@ -282,9 +293,8 @@ module bv_lsu_st #(
   reg [7:0] aw_ld_match;
   wire aw_hazard = |(op_older_q[aw_e] & aw_ld_match);
   wire [4:0] burst_count;
-  wire [4:0] resp_count;
   wire burst_room = burst_count < 5'd4;
-  wire resp_room = resp_count < 5'd16;
+  wire resp_room = !wr_valid_q[wr_tail_q];
   wire              aw_write = aw_run && aw_slot == LSU_SLOT_OK && burst_room && resp_room &&
       !aw_hazard && st_aw_ready;
   wire aw_drop = aw_run && aw_skip && burst_room;
@@ -375,18 +385,17 @@ module bv_lsu_st #(
   assign st_w_strb  = w_elem ? w_estrb : beat_head[287:256];
 
   // Write responses
-  wire                resp_valid;
-  wire [LSU_PA_W+2:0] resp_head;
-  wire [         2:0] resp_entry = resp_head[LSU_PA_W+:3];
+  wire resp_valid = wr_valid_q[wr_head_q];
+  wire resp_fire = st_b_valid && resp_valid;
 
-  assign st_err_valid = st_b_valid && resp_valid && st_b_resp[1];
+  assign st_err_valid = resp_fire && st_b_resp[1];
   assign st_err_resp  = st_b_resp;
-  assign st_err_addr  = resp_head[LSU_PA_W-1:0];
+  assign st_err_addr  = {wr_lo_q[wr_head_q][LSU_PA_W-1:5], 5'd0};
 
   // Retire in order
   wire [2:0] ret_e = op_head_q;
   wire              ret_fire = op_valid_q[ret_e] && op_gen_q[ret_e] && op_data_done_q[ret_e] &&
-      op_closed_q[ret_e] == op_pushed_q[ret_e] && op_pend_q[ret_e] == 5'd0 &&
+      op_closed_q[ret_e] == op_pushed_q[ret_e] &&
       !(asm_e == ret_e && asm_active_q);
 
   // Pieces for the load pipe
@@ -407,6 +416,16 @@ module bv_lsu_st #(
   endgenerate
 
   // New store bytes for the kept beat check: a page slot, or an element as it is taken
+  // Writes for the load pipe. A burst stays inside one 256-byte block and an
+  // element inside one beat, so the last byte keeps only its low bits.
+  generate
+    for (g = 0; g < LSU_MAX_WRITES; g = g + 1) begin : g_write
+      assign st_wr_valid[g] = wr_valid_q[g];
+      assign st_wr_lo[g*LSU_PA_W+:LSU_PA_W] = wr_lo_q[g];
+      assign st_wr_hi[g*LSU_PA_W+:LSU_PA_W] = {wr_lo_q[g][LSU_PA_W-1:8], wr_hi_q[g]};
+    end
+  endgenerate
+
   assign st_dist_valid = (st_slot_valid && st_slot_state == LSU_SLOT_OK) || aw_ewrite;
   assign st_dist_lo = aw_ewrite ? aw_epa : {st_slot_ppn, st_slot_page ? 12'd0 :
       op_start_q[st_slot_entry]};
@@ -451,11 +470,13 @@ module bv_lsu_st #(
       op_elem_q       <= 8'd0;
       op_range_q      <= 8'd0;
       st_retire       <= 8'd0;
+      wr_valid_q      <= 16'd0;
+      wr_head_q       <= 4'd0;
+      wr_tail_q       <= 4'd0;
       for (e = 0; e < 8; e = e + 1) begin
         op_older_q[e]    <= 8'd0;
         op_pushed_q[e]   <= 3'd0;
         op_closed_q[e]   <= 3'd0;
-        op_pend_q[e]     <= 5'd0;
         op_slot_q[2*e]   <= LSU_SLOT_PEND;
         op_slot_q[2*e+1] <= LSU_SLOT_PEND;
       end
@@ -470,7 +491,6 @@ module bv_lsu_st #(
         op_older_q[op_tail_q]        <= ld_live & ~ld_recv;
         op_pushed_q[op_tail_q]       <= 3'd0;
         op_closed_q[op_tail_q]       <= 3'd0;
-        op_pend_q[op_tail_q]         <= 5'd0;
         op_elem_q[op_tail_q]         <= st_launch_elem;
         op_range_q[op_tail_q]        <= 1'b0;
         op_slot_q[{op_tail_q, 1'b0}] <= LSU_SLOT_PEND;
@@ -559,10 +579,14 @@ module bv_lsu_st #(
         w_jv_q <= 1'b0;
       end
 
-      // pending responses
-      for (e = 0; e < 8; e = e + 1) begin
-        op_pend_q[e] <= op_pend_q[e] + {4'd0, (aw_write || aw_ewrite) && aw_e == e[2:0]} -
-            {4'd0, st_b_valid && resp_valid && resp_entry == e[2:0]};
+      // write table
+      if (aw_write || aw_ewrite) begin
+        wr_valid_q[wr_tail_q] <= 1'b1;
+        wr_tail_q             <= wr_tail_q + 1'b1;
+      end
+      if (resp_fire) begin
+        wr_valid_q[wr_head_q] <= 1'b0;
+        wr_head_q             <= wr_head_q + 1'b1;
       end
 
       // retire
@@ -596,6 +620,10 @@ module bv_lsu_st #(
     end
     if (st_slot_valid) begin
       op_ppn_q[{st_slot_entry, st_slot_page}] <= st_slot_ppn;
+    end
+    if (aw_write || aw_ewrite) begin
+      wr_lo_q[wr_tail_q] <= aw_req_lo;
+      wr_hi_q[wr_tail_q] <= aw_req_hi[7:0];
     end
     if (asm_fire) begin
       asm_prev_q <= asm_cur_data;
@@ -690,22 +718,7 @@ module bv_lsu_st #(
   );
   assign burst_count[4:3] = 2'd0;
 
-  // Writes awaiting their response
-  bv_lsu_fifo #(
-      .DEPTH(16),
-      .WIDTH(LSU_PA_W + 3)
-  ) u_resp (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (aw_write || aw_ewrite),
-      .push_data ({aw_e, st_aw_addr}),
-      .pop       (st_b_valid && resp_valid),
-      .head_valid(resp_valid),
-      .head_data (resp_head),
-      .count     (resp_count)
-  );
-
   assign st_idle = op_valid_q == 8'd0 && !data_valid && !beat_valid && !burst_valid &&
-      !resp_valid && rd_inflight_q == 3'd0 && !rdb_valid_q && !cmp_stage_q && !cmp_valid_q;
+      wr_valid_q == 16'd0 && rd_inflight_q == 3'd0 && !rdb_valid_q && !cmp_stage_q && !cmp_valid_q;
 
 endmodule

@@ -98,8 +98,8 @@ dispatch traffic.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dependent vfmacc.vv chain at LMUL 8, SEW 32 | at least 7.2 FMAs a cycle | 7.82 | `make test-top` (`perf_vfmacc`) |
-| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 26.65 read, 26.58 write (missed) | `make test-top` (`perf_copy`) |
-| The same copy, unaligned source | at least 28 B a cycle each way | 25.70 read, 26.52 write (missed) | `make test-top` (`perf_copy_unaligned`) |
+| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 27.59 read, 27.28 write (missed) | `make test-top` (`perf_copy`) |
+| The same copy, unaligned source | at least 28 B a cycle each way | 26.30 read, 26.86 write (missed) | `make test-top` (`perf_copy_unaligned`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory (LSU testbench) | reported, no target | 0.49 elements a cycle | `make test-lsu` (`strided_rate`) |
 | vluxei32 gather of 32 elements, same memory (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`gather_rate`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | not measured: strided loads are not executed yet | `make test-top` (`perf_vlse32`) |
@@ -124,10 +124,15 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 reason. The failing tests are also listed in `dv/known_failures.txt`, which `make test`
 reads.
 
-- Copy bandwidth below target: 26.65 B a cycle read and 26.58 write aligned, 25.70 and
-  26.52 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`). The load
-  reorder buffer is full about half the time, because an unaligned 512-byte load needs
-  five reads of about 3.2 beats each.
+- Copy bandwidth below target: 27.59 B a cycle read and 27.28 write aligned, 26.30 and
+  26.86 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`). Stores now
+  leave the store pipe when their last beat is sent, which raised the figures from
+  26.65/26.58 and 25.70/26.52. A per-cycle trace of the two tests shows what limits
+  them now. In the aligned copy all 16 tags are in use in 62% of the cycles and the
+  load address generator has no load to work on in 67%, so loads are not launched far
+  enough ahead to cover the read latency (13 reads in flight on average). In the
+  unaligned copy the load reorder buffer is full in 63% of the cycles, because a
+  512-byte load needs five reads of about 3.2 beats each.
 - bv_perm's FP reductions add one element per FP slot latency, so
   vfredusum, vfwredusum, vfredmin and vfredmax fall short of one source slice a cycle.
   Its pipelined integer reduction tree, two-stage population count and one-cycle
@@ -147,6 +152,9 @@ reads.
   equivalent at the ports, with the reason in the table, and have no proof. Row 27 is
   proved equivalent (see the formal verification document), on the condition that
   registers without a reset power up alike in both copies.
+- The LSU pipeline model (`make model`) does not cover the write table of
+  unacknowledged writes that now orders loads behind a store that has left the store
+  pipe. It was not changed or run again with it.
 - `make pnr` routes no unit yet. bv_seq reached global route (WC setup slack 560.8 ps,
   WC hold 32.5 ps, BC hold 2.2 ps) and its detailed route ran out of memory; bv_vrf
   reached clock tree synthesis (setup 121.9 ps, hold 8.3 ps). Most units are far past
