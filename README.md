@@ -102,8 +102,8 @@ dispatch traffic.
 | The same copy, unaligned source | at least 28 B a cycle each way | 26.30 read, 26.86 write (missed) | `make test-top` (`perf_copy_unaligned`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory (LSU testbench) | reported, no target | 0.49 elements a cycle | `make test-lsu` (`strided_rate`) |
 | vluxei32 gather of 32 elements, same memory (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`gather_rate`) |
-| vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | not measured: strided loads are not executed yet | `make test-top` (`perf_vlse32`) |
-| vluxei32 gather at LMUL 8 over 64 KB, same memory as the copy | reported, no target | not measured: indexed loads are not executed yet | `make test-top` (`perf_vluxei32`) |
+| vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | 0.49 elements a cycle | `make test-top` (`perf_vlse32`) |
+| vluxei32 gather at LMUL 8 over 64 KB, same memory as the copy | reported, no target | 0.23 elements a cycle | `make test-top` (`perf_vluxei32`) |
 | Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.955 | `make test-top` (`vertex_loop`) |
 | vfdot4 accuracy of the reference model on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
 | vfdot4 accuracy of bv_dot's RTL on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product, and bit for bit with the reference model | no violation; 0 of 105,000 groups (5,000 more with special operands) differ from the model | `make test-dot-accuracy` |
@@ -155,11 +155,15 @@ reads.
 - The LSU pipeline model (`make model`) does not cover the write table of
   unacknowledged writes that now orders loads behind a store that has left the store
   pipe. It was not changed or run again with it.
-- `make pnr` routes no unit yet. bv_seq reached global route (WC setup slack 560.8 ps,
-  WC hold 32.5 ps, BC hold 2.2 ps) and its detailed route ran out of memory; bv_vrf
-  reached clock tree synthesis (setup 121.9 ps, hold 8.3 ps). Most units are far past
-  the 30,000 cells the flow routes in an hour (bv_vrf 136k, bv_fma 312k, bv_imul 275k
-  cells), so a reduced-size configuration or register-file macros are needed.
+- `make pnr` routes no unit yet. In the last run (units bv_disp and bv_seq only, each
+  job limited to 10 GB of virtual memory on a shared machine) bv_disp (25,658 cells)
+  reached global route with WC setup slack 28.4 ps, WC hold 24.2 ps and BC hold 0.6 ps,
+  and its detailed route was stopped by that memory limit at 30% with 1,320 open
+  violations. bv_seq (59,609 cells) reached global route with WC setup 610.7 ps, WC
+  hold 43.4 ps and BC hold 1.3 ps. Most units are far past the 30,000 cells the flow
+  routes in an hour (bv_vrf 129k and bv_perm 219k cells on the current RTL, bv_fma
+  312k and bv_imul 275k on an older one), so a reduced-size configuration or register-file macros are
+  needed.
 - `make synth` has not completed on the current RTL, so the README has no whole-build
   cell count or data-path slack for it. One run was killed by the out-of-memory killer
   after 53 minutes in Yosys and a second was stopped after about 50 minutes, still in
@@ -170,7 +174,14 @@ reads.
   grant ends in registers instead of the bank read (see `doc/implementation.rst`). The
   other units have not been timed on the current RTL; the last figures before placement
   were bv_seq 1,119 ps, bv_fdiv 691 ps, bv_imul 807 ps and one bv_dot tree 502 ps, and
-  bv_lsu, bv_disp and bv_ialu have no unit figure.
+  bv_lsu, bv_disp and bv_ialu have no unit figure. The
+  LSU probe's element walk puts a 64-bit address add and a 52-bit page compare in one
+  cycle, and the ordering checks of the new access forms compare 16 x 2 56-bit ranges a
+  pipe; neither has been through synthesis.
+- The top-level testbench matches each register-file write to its micro-op by tag and
+  completion count, which relies on the in-order completion report of the sequencer.
+  If that order changed, the check would report errors rather than hide them.
+- No top-level test measures bv_perm's throughput.
 - Coverage is not measured yet, and the formal proofs run outside CI (`make formal`).
 - The unordered FP reductions follow the tree of `doc/custom_instructions.rst`; QEMU
   adds in element order, so ISS programs avoid order-sensitive vfredusum data.
