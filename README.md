@@ -160,7 +160,8 @@ reads.
   reached global route with WC setup slack 28.4 ps, WC hold 24.2 ps and BC hold 0.6 ps,
   and its detailed route was stopped by that memory limit at 30% with 1,320 open
   violations. bv_seq (59,609 cells) reached global route with WC setup 610.7 ps, WC
-  hold 43.4 ps and BC hold 1.3 ps. Most units are far past the 30,000 cells the flow
+  hold 43.4 ps and BC hold 1.3 ps, and its detailed route ran out of that memory after
+  10% of its first pass. Most units are far past the 30,000 cells the flow
   routes in an hour (bv_vrf 129k and bv_perm 219k cells on the current RTL, bv_fma
   312k and bv_imul 275k on an older one), so a reduced-size configuration or register-file macros are
   needed.
