@@ -49,7 +49,8 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - high
      - The aligner keeps the last beat of a unit-stride load for the next load that
        starts in it. An overlapping older store or a fence drops it.
-     - ``lsu/kept_beat_store`` and ``lsu/copy_rate`` pass; ``top/perf_copy_unaligned`` fails on the rate (known issue)
+     - ``lsu/kept_beat_store``, ``lsu/kept_beat_stream`` and ``lsu/copy_rate`` pass;
+       ``top/perf_copy_unaligned`` fails on the rate (known issue)
    * - DR-5
      - vfdot4 under round-up: pairs (1, 1), (2^-15, 2^-15), (0, 0), (0, 0) give 1 + 2^-23
        against an exact 1 + 2^-30, almost one ulp.
