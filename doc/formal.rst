@@ -182,11 +182,16 @@ ports of ``bv_wr_buf`` with its default parameters, where ``dprove`` takes about
 seconds (5,064 latches in the miter).
 
 Row 29 sets the clip control of ``bv_ialu_decode`` for every operation. The lanes read it
-only for the narrowing class, where the decoder sets it explicitly, so the row is
-equivalent at the ports as far as we can see. The miter of the whole ``bv_ialu`` has
-22,211 latches, and ``dprove`` did not finish on it in 30 minutes on a loaded machine
-(about 6 minutes of processor time), so the row runs its unit test, survives, and stays
-in the known failures.
+only for the narrowing class, where the decoder sets it explicitly. The miter of the
+whole ``bv_ialu`` has 22,211 latches and ``dprove`` did not finish on it, so the proof is
+made on ``formal/mutants/bv_ialu_ctl_lane.v``, which feeds the decoder's control word
+straight into one lane and brings out every other decoder output. In ``bv_ialu`` the
+control word only passes through the micro-op queue and the stage 1 register on its
+way to the four identical lanes, and no other logic reads its clip bit, so equivalence
+of this pair carries over to the unit's ports. ``dprove`` takes about 30 seconds. As a
+check that the pair can show a difference, setting the clip bit for every narrowing
+shift (line ``clip = (op == BV_IALU_NCLIPU || op == BV_IALU_NCLIP);``) makes the same
+proof report the outputs as different.
 
 We use a miter rather than eqy because eqy proves each partition from arbitrary
 register values, while both equivalences depend on the reset values.

@@ -145,13 +145,10 @@ reads.
   write per field), not as block reads deinterleaved one slice a cycle, and an ordered
   indexed load (`vloxei`) runs at one element per memory latency. Their rates are not
   measured at the top level yet.
-- Mutant row 29 (`bv_ialu` clip control set by default) survives `make test-ialu`. The
-  lanes read the bit only for narrowing clips, where the decoder sets it, but the
-  `dprove` proof of its 22,211-latch miter did not finish in 30 minutes on a loaded
-  machine (about 6 minutes of processor time). Rows 5 and 9 survive and are waived as
-  equivalent at the ports, with the reason in the table, and have no proof. Row 27 is
-  proved equivalent (see the formal verification document), on the condition that
-  registers without a reset power up alike in both copies.
+- Rows 5 and 9 of the mutant table survive and are waived as equivalent at the ports,
+  with the reason in the table, and have no proof. Rows 27 and 29 are proved equivalent
+  (see the formal verification document), on the condition that registers without a
+  reset power up alike in both copies.
 - The LSU pipeline model (`make model`) does not cover the write table of
   unacknowledged writes that now orders loads behind a store that has left the store
   pipe. It was not changed or run again with it.
