@@ -186,7 +186,9 @@ reads.
 - In bv_ialu's own testbench no other unit writes v0, so moving its v0 read broadcast to
   the first data slice is not caught there.
 - `make ci` has not been timed on a dedicated two-core machine, so its aim of half an
-  hour there is not shown. Under `taskset` on two cores of the shared eight-core machine
+  hour there is not shown. In a fresh clone on eight cores, with one synthesis job
+  running beside it, `.ci/run` took 15 minutes of wall time and 95 minutes of processor
+  time, so two cores need at least 48 minutes and miss that aim. Under `taskset` on two cores of the shared eight-core machine
   (load average 20 to 36 from other work), lint, elab and test took 37 minutes of wall
   time and 24 minutes of processor time, and the first 25 mutant rows 29 minutes of
   processor time. A mutant that hangs the LSU testbench runs until its cycle watchdogs,
