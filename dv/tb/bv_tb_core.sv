@@ -333,10 +333,6 @@ module bv_tb_core
     // Whole-register moves ignore vl and count elements of SEW
     if (insn[6:0] == 7'h57 && insn[14:12] == 3'b011 && insn[31:26] == 6'b100111)
       return (int'(insn[19:15]) + 1) * 64 / (1 << dut_vtype[5:3]);
-    // vmv.x.s and vfmv.f.s read element 0 whatever vl and vstart are
-    if (insn[6:0] == 7'h57 && insn[31:26] == 6'b010000 && insn[19:15] == 5'd0 &&
-        (insn[14:12] == 3'b010 || insn[14:12] == 3'b001))
-      return 512;
     return vl_before;
   endfunction
 
