@@ -50,21 +50,19 @@ module bv_perm_gather (
   integer j;
   always @(*) begin
     for (j = 0; j < BV_SLICE_BYTES; j = j + 1) begin
-      if (use_scalar) begin
-        shifted = {448'd0, scalar};
-      end else if (ei16) begin
-        shifted = index_buf >> ({4'd0, index_off, 3'b000} + j[11:0] * 12'd16);
-      end else begin
-        shifted = index_buf >> (j << ({1'b0, sew} + 3'd3));
-      end
-      case ((ei16 && !use_scalar) ? BV_SEW_16 : sew)
-        BV_SEW_8:  index[j] = {56'd0, shifted[7:0]};
-        BV_SEW_16: index[j] = {48'd0, shifted[15:0]};
-        BV_SEW_32: index[j] = {32'd0, shifted[31:0]};
-        default:   index[j] = shifted[63:0];
-      endcase
+      shifted = ei16 ? index_buf >> ({4'd0, index_off, 3'b000} + j[11:0] * 12'd16)
+                     : index_buf >> (j << ({1'b0, sew} + 3'd3));
       // vrgather.vx compares the whole of x[rs1] with VLMAX, never its low SEW bits
-      if (use_scalar) index[j] = scalar;
+      if (use_scalar) begin
+        index[j] = scalar;
+      end else begin
+        case (ei16 ? BV_SEW_16 : sew)
+          BV_SEW_8:  index[j] = {56'd0, shifted[7:0]};
+          BV_SEW_16: index[j] = {48'd0, shifted[15:0]};
+          BV_SEW_32: index[j] = {32'd0, shifted[31:0]};
+          default:   index[j] = shifted[63:0];
+        endcase
+      end
       byte_pos = index[j][12:0] << sew;
       hit[j] = (index[j] < {54'd0, vlmax}) && (byte_pos[8:5] == src_slice);
       byte_in_slice[j] = byte_pos[4:0];
