@@ -21,13 +21,14 @@ synth:
 	$(FLOW) DESIGN_NAME=bv_top synth
 	cat $(WORK)/reports/asap7/bv_top/base/1_bv_synth_timing.rpt
 
-# One unit, timed at the slow corner before placement (make synth-bv_perm). Buffers
-# are removed at floorplan as for the whole build, because the reset nets are not
-# buffered yet and repairing them would take hours.
+# One unit, timed at the slow corner before placement (make synth-bv_perm), on the
+# synthesized netlist as the whole build is. A floorplan with the synthesis buffers
+# removed leaves wide multiplexer selects unbuffered, which puts nanoseconds of slew
+# on every queue read, so that netlist is not timed.
 synth-%:
+	$(FLOW) DESIGN_NAME=$* clean_synth
 	$(FLOW) DESIGN_NAME=$* synth
-	$(FLOW) DESIGN_NAME=$* REMOVE_ABC_BUFFERS=1 floorplan
-	cat $(WORK)/reports/asap7/$*/base/2_bv_synth_timing.rpt
+	cat $(WORK)/reports/asap7/$*/base/1_bv_synth_timing.rpt
 
 # Units one by one, then one table for all of them
 pnr:
