@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+rtl/disp
 rtl/disp/bv_disp_queue.v
 rtl/disp/bv_disp_vcfg.v
 rtl/disp/bv_disp_decode_int.v

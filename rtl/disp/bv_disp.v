@@ -49,6 +49,7 @@ module bv_disp (
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_uop.vh"
+  `include "bv_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -91,6 +92,8 @@ module bv_disp (
   output wire disp_idle;
 
   localparam integer REQ_W = BV_INSN_W + 2 * BV_XLEN + BV_RM_W + BV_VXRM_W + BV_VSTART_W;
+  localparam integer QUEUE_DEPTH = 16;
+  localparam integer QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
 
   // Request queue
   wire             queue_empty;
@@ -109,8 +112,8 @@ module bv_disp (
   assign disp_req_ready = disp_live_q && !queue_full && !trap_block;
 
   bv_disp_queue #(
-      .DEPTH(16),
-      .PTR_W(4),
+      .DEPTH(QUEUE_DEPTH),
+      .PTR_W(QUEUE_PTR_W),
       .WIDTH(REQ_W)
   ) u_queue (
       .clk(clk),
@@ -170,47 +173,49 @@ module bv_disp (
   );
 
   // Decode
-  wire                            dec_cfg;
-  wire                            dec_mem;
-  wire                            dec_xd;
-  wire                            dec_bad;
-  wire                            dec_noop;
-  wire        [      BV_XLEN-1:0] dec_noop_result;
-  wire        [    BV_UNIT_W-1:0] dec_unit;
-  wire        [  BV_UOP_OP_W-1:0] dec_op;
-  wire        [     BV_SEW_W-1:0] dec_sew;
-  wire                            dec_vd_wide;
-  wire                            dec_vs2_wide;
-  wire                            dec_vs1_en;
-  wire                            dec_vs2_en;
-  wire                            dec_vd_rd;
-  wire                            dec_vd_wr;
-  wire                            dec_masked;
-  wire                            dec_scalar_en;
-  wire        [      BV_XLEN-1:0] dec_scalar;
-  wire        [      BV_RM_W-1:0] dec_frm;
-  wire        [ BV_UOP_MOP_W-1:0] dec_mop;
-  wire        [BV_UOP_UMOP_W-1:0] dec_umop;
-  wire        [  BV_UOP_NF_W-1:0] dec_nf;
-  wire        [     BV_SEW_W-1:0] dec_eew;
-  wire        [      BV_VL_W-1:0] dec_uvl;
-  wire        [  BV_VSTART_W-1:0] dec_uvstart;
-  wire        [              2:0] dec_vd_kind;
-  wire        [              2:0] dec_vs1_kind;
-  wire        [              2:0] dec_vs2_kind;
-  wire        [              2:0] dec_vd_u;
-  wire        [              2:0] dec_vs1_u;
-  wire        [              2:0] dec_vs2_u;
-  wire signed [              4:0] dec_vd_emul;
-  wire signed [              4:0] dec_vs1_emul;
-  wire signed [              4:0] dec_vs2_emul;
-  wire        [              2:0] dec_vd_ewb;
-  wire        [              2:0] dec_vs1_ewb;
-  wire        [              2:0] dec_vs2_ewb;
-  wire        [              3:0] dec_vd_fields;
-  wire                            dec_ovl_none1;
-  wire                            dec_ovl_none2;
-  wire                            dec_v0_check;
+  wire                               dec_cfg;
+  wire                               dec_mem;
+  wire                               dec_xd;
+  wire                               dec_bad;
+  wire                               dec_noop;
+  wire        [         BV_XLEN-1:0] dec_noop_result;
+  wire        [       BV_UNIT_W-1:0] dec_unit;
+  wire        [     BV_UOP_OP_W-1:0] dec_op;
+  wire        [        BV_SEW_W-1:0] dec_sew;
+  wire                               dec_vd_wide;
+  wire                               dec_vs2_wide;
+  wire                               dec_vs1_en;
+  wire                               dec_vs2_en;
+  wire                               dec_vd_rd;
+  wire                               dec_vd_wr;
+  wire                               dec_masked;
+  wire                               dec_scalar_en;
+  wire        [         BV_XLEN-1:0] dec_scalar;
+  wire        [         BV_RM_W-1:0] dec_frm;
+  wire        [    BV_UOP_MOP_W-1:0] dec_mop;
+  wire        [   BV_UOP_UMOP_W-1:0] dec_umop;
+  wire        [     BV_UOP_NF_W-1:0] dec_nf;
+  wire        [        BV_SEW_W-1:0] dec_eew;
+  wire        [         BV_VL_W-1:0] dec_uvl;
+  wire        [     BV_VSTART_W-1:0] dec_uvstart;
+  wire        [      BV_RANGE_W-1:0] dec_vd_kind;
+  wire        [      BV_RANGE_W-1:0] dec_vs1_kind;
+  wire        [      BV_RANGE_W-1:0] dec_vs2_kind;
+  wire        [     BV_DESC_U_W-1:0] dec_vd_u;
+  wire        [     BV_DESC_U_W-1:0] dec_vs1_u;
+  wire        [     BV_DESC_U_W-1:0] dec_vs2_u;
+  wire signed [  BV_DESC_EMUL_W-1:0] dec_vd_emul;
+  wire signed [  BV_DESC_EMUL_W-1:0] dec_vs1_emul;
+  wire signed [  BV_DESC_EMUL_W-1:0] dec_vs2_emul;
+  wire        [   BV_DESC_EWB_W-1:0] dec_vd_ewb;
+  wire        [   BV_DESC_EWB_W-1:0] dec_vs1_ewb;
+  wire        [   BV_DESC_EWB_W-1:0] dec_vs2_ewb;
+  wire        [BV_DESC_FIELDS_W-1:0] dec_vd_fields;
+  wire                               dec_ovl_none1;
+  wire                               dec_ovl_none2;
+  wire                               dec_v0_check;
+  wire                               dec_cfg_ok;
+  wire                               dec_src_eew;
 
   bv_disp_decode u_decode (
       .dec_insn       (insn_s1),
@@ -222,6 +227,7 @@ module bv_disp (
       .cfg_lmul       (cfg_lmul),
       .cfg_vl         (cfg_vl),
       .dec_cfg        (dec_cfg),
+      .dec_cfg_ok     (dec_cfg_ok),
       .dec_mem        (dec_mem),
       .dec_xd         (dec_xd),
       .dec_bad        (dec_bad),
@@ -261,7 +267,8 @@ module bv_disp (
       .dec_vd_fields  (dec_vd_fields),
       .dec_ovl_none1  (dec_ovl_none1),
       .dec_ovl_none2  (dec_ovl_none2),
-      .dec_v0_check   (dec_v0_check)
+      .dec_v0_check   (dec_v0_check),
+      .dec_src_eew    (dec_src_eew)
   );
 
   // Register groups and slice sets
@@ -296,6 +303,7 @@ module bv_disp (
       .dec_ovl_none1(dec_ovl_none1),
       .dec_ovl_none2(dec_ovl_none2),
       .dec_v0_check (dec_v0_check),
+      .dec_src_eew  (dec_src_eew),
       .grp_bad      (grp_bad),
       .grp_rdset    (grp_rdset),
       .grp_wrset    (grp_wrset)
@@ -397,14 +405,19 @@ module bv_disp (
   wire [BV_XLEN-1:0] push_vtype = ans_trim ? cfg_vtype :
       (disp_vl_valid_s2 ? disp_vtype_s2 : {BV_XLEN{1'b0}});
 
-  // Trap decision and stage 1 advance; a trimmed vl is taken before the next decode
-  wire s2_free = !disp_valid_s2 || (rsp_push && !ans_fault && !ans_trim);
+  // Trap decision and stage 1 advance; a trimmed vl is taken before the next decode.
+  // An illegal instruction traps when its response leaves stage 2, not in decode, to
+  // keep the legality verdict off the queue and flush logic. The instruction behind
+  // it waits in stage 1 and is flushed with the queue.
+  wire s2_free = !disp_valid_s2 || (rsp_push && !ans_fault && !ans_trim && !disp_illegal_s2);
   wire s1_adv = disp_valid_s1 && s2_free;
-  wire trap_illegal = s1_adv && illegal_s1;
+  wire trap_illegal = disp_valid_s2 && disp_illegal_s2 && rsp_space;
 
   assign disp_flush = trap_illegal || ans_fault;
   assign s1_load = !queue_empty && (!disp_valid_s1 || s1_adv) && !disp_flush;
-  assign cfg_set = s1_adv && dec_cfg && !illegal_s1;
+  // A configuration instruction is illegal only by its own encoding, so vtype and vl
+  // are written without waiting for the full verdict
+  assign cfg_set = s1_adv && dec_cfg_ok;
   assign cfg_trim = ans_trim;
 
   always @(posedge clk or negedge rst_n) begin

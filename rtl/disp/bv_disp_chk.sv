@@ -1,28 +1,30 @@
 // Bound assertions of bv_disp
 module bv_disp_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         disp_req_valid,
-    input logic         disp_req_ready,
-    input logic         disp_rsp_valid,
-    input logic         disp_rsp_ready,
-    input logic [  1:0] disp_rsp_status,
-    input logic [  4:0] disp_rsp_cause,
-    input logic [ 63:0] disp_rsp_tval,
-    input logic [ 63:0] disp_rsp_result,
-    input logic         disp_rsp_vl_valid,
-    input logic [  9:0] disp_rsp_vl,
-    input logic         disp_trap_ack,
-    input logic         disp_iss_valid,
-    input logic         seq_iss_ready,
-    input logic [329:0] disp_iss_uop,
-    input logic         disp_prb_valid,
-    input logic         lsu_prb_ready,
-    input logic         lsu_ans_valid,
-    input logic         xres_valid,
-    input logic         disp_idle,
-    input logic         queue_full,
-    input logic [  4:0] queue_count
+    clk,
+    rst_n,
+    disp_req_valid,
+    disp_req_ready,
+    disp_rsp_valid,
+    disp_rsp_ready,
+    disp_rsp_status,
+    disp_rsp_cause,
+    disp_rsp_tval,
+    disp_rsp_result,
+    disp_rsp_vl_valid,
+    disp_rsp_vl,
+    disp_trap_ack,
+    disp_iss_valid,
+    seq_iss_ready,
+    disp_iss_uop,
+    disp_prb_valid,
+    lsu_prb_ready,
+    lsu_ans_valid,
+    xres_valid,
+    disp_idle,
+    queue_full,
+    queue_count,
+    cfg_set,
+    illegal_s1
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -30,12 +32,40 @@ module bv_disp_chk (
   `include "bv_uop.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam int QUEUE_COUNT_W = 5;
+
+  input logic clk;
+  input logic rst_n;
+  input logic disp_req_valid;
+  input logic disp_req_ready;
+  input logic disp_rsp_valid;
+  input logic disp_rsp_ready;
+  input logic [BV_RSP_STATUS_W-1:0] disp_rsp_status;
+  input logic [BV_CAUSE_W-1:0] disp_rsp_cause;
+  input logic [BV_XLEN-1:0] disp_rsp_tval;
+  input logic [BV_XLEN-1:0] disp_rsp_result;
+  input logic disp_rsp_vl_valid;
+  input logic [BV_VL_W-1:0] disp_rsp_vl;
+  input logic disp_trap_ack;
+  input logic disp_iss_valid;
+  input logic seq_iss_ready;
+  input logic [BV_UOP_W-1:0] disp_iss_uop;
+  input logic disp_prb_valid;
+  input logic lsu_prb_ready;
+  input logic lsu_ans_valid;
+  input logic xres_valid;
+  input logic disp_idle;
+  input logic queue_full;
+  input logic [QUEUE_COUNT_W-1:0] queue_count;
+  input logic cfg_set;
+  input logic illegal_s1;
+
   wire req_fire = disp_req_valid && disp_req_ready;
   wire rsp_fire = disp_rsp_valid && disp_rsp_ready;
   wire rsp_trap = rsp_fire && (disp_rsp_status != BV_RSP_ACCEPT);
   wire iss_fire = disp_iss_valid && seq_iss_ready;
   wire prb_fire = disp_prb_valid && lsu_prb_ready;
-  wire [2:0] iss_unit = disp_iss_uop[BV_UOP_UNIT_LSB+:BV_UNIT_W];
+  wire [BV_UNIT_W-1:0] iss_unit = disp_iss_uop[BV_UOP_UNIT_LSB+:BV_UNIT_W];
   wire iss_mem = (iss_unit == BV_UNIT_LD) || (iss_unit == BV_UNIT_ST);
 
   // Bookkeeping
@@ -129,6 +159,10 @@ module bv_disp_chk (
       iss_fire |-> {1'b0, disp_iss_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]}
                    < disp_iss_uop[BV_UOP_VL_LSB+:BV_VL_W]);
 
+  // vtype and vl are written from the encoding check alone
+  a_cfg_set_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_set |-> !illegal_s1);
+
   c_trap_then_req :
   cover property (@(posedge clk) disable iff (!rst_n) rsp_trap ##[1:20] disp_trap_ack ##[1:5] req_fire);
 
@@ -157,5 +191,7 @@ bind bv_disp bv_disp_chk u_disp_chk (
     .xres_valid       (xres_valid),
     .disp_idle        (disp_idle),
     .queue_full       (queue_full),
-    .queue_count      (u_queue.queue_count_q)
+    .queue_count      (u_queue.queue_count_q),
+    .cfg_set          (cfg_set),
+    .illegal_s1       (illegal_s1)
 );

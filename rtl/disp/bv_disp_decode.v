@@ -5,65 +5,120 @@
 // bv_disp_group turns into alignment, overlap and slice-set results. Everything that
 // makes an encoding illegal without looking at register groups is collected here.
 module bv_disp_decode (
-    // The vd field is checked by bv_disp_group
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire       [31:0] dec_insn,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire       [63:0] dec_rs1,
-    input  wire       [ 2:0] dec_req_frm,
-    input  wire       [ 8:0] dec_vstart,
-    input  wire              cfg_vill,
-    input  wire       [ 1:0] cfg_sew,
-    input  wire       [ 2:0] cfg_lmul,
-    input  wire       [ 9:0] cfg_vl,
-    output reg               dec_cfg,
-    output reg               dec_mem,
-    output reg               dec_xd,
-    output reg               dec_bad,
-    output reg               dec_noop,
-    output reg        [63:0] dec_noop_result,
-    output reg        [ 2:0] dec_unit,
-    output reg        [ 5:0] dec_op,
-    output reg        [ 1:0] dec_sew,
-    output reg               dec_vd_wide,
-    output reg               dec_vs2_wide,
-    output reg               dec_vs1_en,
-    output reg               dec_vs2_en,
-    output reg               dec_vd_rd,
-    output reg               dec_vd_wr,
-    output reg               dec_masked,
-    output reg               dec_scalar_en,
-    output reg        [63:0] dec_scalar,
-    output reg        [ 2:0] dec_frm,
-    output reg        [ 1:0] dec_mop,
-    output reg        [ 4:0] dec_umop,
-    output reg        [ 2:0] dec_nf,
-    output reg        [ 1:0] dec_eew,
-    output reg        [ 9:0] dec_uvl,
-    output reg        [ 8:0] dec_uvstart,
-    output reg        [ 2:0] dec_vd_kind,
-    output reg        [ 2:0] dec_vs1_kind,
-    output reg        [ 2:0] dec_vs2_kind,
-    output reg        [ 2:0] dec_vd_u,
-    output reg        [ 2:0] dec_vs1_u,
-    output reg        [ 2:0] dec_vs2_u,
-    output reg signed [ 4:0] dec_vd_emul,
-    output reg signed [ 4:0] dec_vs1_emul,
-    output reg signed [ 4:0] dec_vs2_emul,
-    output reg        [ 2:0] dec_vd_ewb,
-    output reg        [ 2:0] dec_vs1_ewb,
-    output reg        [ 2:0] dec_vs2_ewb,
-    output reg        [ 3:0] dec_vd_fields,
-    output reg               dec_ovl_none1,
-    output reg               dec_ovl_none2,
-    output reg               dec_v0_check
+    dec_insn,
+    dec_rs1,
+    dec_req_frm,
+    dec_vstart,
+    cfg_vill,
+    cfg_sew,
+    cfg_lmul,
+    cfg_vl,
+    dec_cfg,
+    dec_cfg_ok,
+    dec_mem,
+    dec_xd,
+    dec_bad,
+    dec_noop,
+    dec_noop_result,
+    dec_unit,
+    dec_op,
+    dec_sew,
+    dec_vd_wide,
+    dec_vs2_wide,
+    dec_vs1_en,
+    dec_vs2_en,
+    dec_vd_rd,
+    dec_vd_wr,
+    dec_masked,
+    dec_scalar_en,
+    dec_scalar,
+    dec_frm,
+    dec_mop,
+    dec_umop,
+    dec_nf,
+    dec_eew,
+    dec_uvl,
+    dec_uvstart,
+    dec_vd_kind,
+    dec_vs1_kind,
+    dec_vs2_kind,
+    dec_vd_u,
+    dec_vs1_u,
+    dec_vs2_u,
+    dec_vd_emul,
+    dec_vs1_emul,
+    dec_vs2_emul,
+    dec_vd_ewb,
+    dec_vs1_ewb,
+    dec_vs2_ewb,
+    dec_vd_fields,
+    dec_ovl_none1,
+    dec_ovl_none2,
+    dec_v0_check,
+    dec_src_eew
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_uop.vh"
   `include "bv_ops.vh"
+  `include "bv_disp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // The vd field is checked by bv_disp_group
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BV_INSN_W-1:0] dec_insn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BV_XLEN-1:0] dec_rs1;
+  input wire [BV_RM_W-1:0] dec_req_frm;
+  input wire [BV_VSTART_W-1:0] dec_vstart;
+  input wire cfg_vill;
+  input wire [BV_SEW_W-1:0] cfg_sew;
+  input wire [BV_LMUL_W-1:0] cfg_lmul;
+  input wire [BV_VL_W-1:0] cfg_vl;
+  output reg dec_cfg;
+  output wire dec_cfg_ok;
+  output reg dec_mem;
+  output reg dec_xd;
+  output reg dec_bad;
+  output reg dec_noop;
+  output reg [BV_XLEN-1:0] dec_noop_result;
+  output reg [BV_UNIT_W-1:0] dec_unit;
+  output reg [BV_UOP_OP_W-1:0] dec_op;
+  output reg [BV_SEW_W-1:0] dec_sew;
+  output reg dec_vd_wide;
+  output reg dec_vs2_wide;
+  output reg dec_vs1_en;
+  output reg dec_vs2_en;
+  output reg dec_vd_rd;
+  output reg dec_vd_wr;
+  output reg dec_masked;
+  output reg dec_scalar_en;
+  output reg [BV_XLEN-1:0] dec_scalar;
+  output reg [BV_RM_W-1:0] dec_frm;
+  output reg [BV_UOP_MOP_W-1:0] dec_mop;
+  output reg [BV_UOP_UMOP_W-1:0] dec_umop;
+  output reg [BV_UOP_NF_W-1:0] dec_nf;
+  output reg [BV_SEW_W-1:0] dec_eew;
+  output reg [BV_VL_W-1:0] dec_uvl;
+  output reg [BV_VSTART_W-1:0] dec_uvstart;
+  output reg [BV_RANGE_W-1:0] dec_vd_kind;
+  output reg [BV_RANGE_W-1:0] dec_vs1_kind;
+  output reg [BV_RANGE_W-1:0] dec_vs2_kind;
+  output reg [BV_DESC_U_W-1:0] dec_vd_u;
+  output reg [BV_DESC_U_W-1:0] dec_vs1_u;
+  output reg [BV_DESC_U_W-1:0] dec_vs2_u;
+  output reg signed [BV_DESC_EMUL_W-1:0] dec_vd_emul;
+  output reg signed [BV_DESC_EMUL_W-1:0] dec_vs1_emul;
+  output reg signed [BV_DESC_EMUL_W-1:0] dec_vs2_emul;
+  output reg [BV_DESC_EWB_W-1:0] dec_vd_ewb;
+  output reg [BV_DESC_EWB_W-1:0] dec_vs1_ewb;
+  output reg [BV_DESC_EWB_W-1:0] dec_vs2_ewb;
+  output reg [BV_DESC_FIELDS_W-1:0] dec_vd_fields;
+  output reg dec_ovl_none1;
+  output reg dec_ovl_none2;
+  output reg dec_v0_check;
+  output wire dec_src_eew;
 
   // Units present in bv_top; enabling one is a one-line change. The dispatch testbench
   // defines BV_DISP_ALL_UNITS to check the decode of every class before its unit exists.
@@ -89,42 +144,48 @@ module bv_disp_decode (
   localparam integer BV_DISP_HAS_LSU_FF = BV_DISP_ALL | 1;
 
   // Major opcodes and OP-V operand forms
-  localparam [6:0] OPC_LOAD_FP = 7'h07;
-  localparam [6:0] OPC_STORE_FP = 7'h27;
-  localparam [6:0] OPC_OP_V = 7'h57;
-  localparam [6:0] OPC_CUSTOM2 = 7'h5b;
-  localparam [2:0] F3_IVV = 3'd0;
-  localparam [2:0] F3_FVV = 3'd1;
-  localparam [2:0] F3_MVV = 3'd2;
-  localparam [2:0] F3_IVI = 3'd3;
-  localparam [2:0] F3_IVX = 3'd4;
-  localparam [2:0] F3_FVF = 3'd5;
-  localparam [2:0] F3_MVX = 3'd6;
-  localparam [2:0] F3_CFG = 3'd7;
+  localparam [BV_INSN_OPCODE_W-1:0] OPC_LOAD_FP = 7'h07;
+  localparam [BV_INSN_OPCODE_W-1:0] OPC_STORE_FP = 7'h27;
+  localparam [BV_INSN_OPCODE_W-1:0] OPC_OP_V = 7'h57;
+  localparam [BV_INSN_OPCODE_W-1:0] OPC_CUSTOM2 = 7'h5b;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_IVV = 3'd0;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_FVV = 3'd1;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_MVV = 3'd2;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_IVI = 3'd3;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_IVX = 3'd4;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_FVF = 3'd5;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_MVX = 3'd6;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_CFG = 3'd7;
+
+  // Gather with a 16-bit index
+  localparam [BV_INSN_FUNCT6_W-1:0] F6_RGATHEREI16 = 6'b001110;
 
   // Custom-2 encodings
-  localparam [5:0] F6_TRV4 = 6'b000000;
-  localparam [5:0] F6_DOT4 = 6'b000001;
-  localparam [2:0] F3_DOT_IEEE = 3'b001;
-  localparam [2:0] F3_DOT_BF16 = 3'b010;
+  localparam [BV_INSN_FUNCT6_W-1:0] F6_TRV4 = 6'b000000;
+  localparam [BV_INSN_FUNCT6_W-1:0] F6_DOT4 = 6'b000001;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_DOT_IEEE = 3'b001;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_DOT_BF16 = 3'b010;
 
   // Instruction fields
-  wire [6:0] opcode = dec_insn[6:0];
-  wire [2:0] funct3 = dec_insn[14:12];
-  wire [5:0] funct6 = dec_insn[31:26];
-  wire vm = dec_insn[25];
-  wire [4:0] field_vs2 = dec_insn[24:20];
-  wire [2:0] field_nf = dec_insn[31:29];
-  wire field_mew = dec_insn[28];
-  wire [1:0] field_mop = dec_insn[27:26];
-  wire [63:0] simm5 = {{59{dec_insn[19]}}, dec_insn[19:15]};
+  wire [BV_INSN_OPCODE_W-1:0] opcode = dec_insn[BV_INSN_OPCODE_LSB+:BV_INSN_OPCODE_W];
+  wire [BV_INSN_FUNCT3_W-1:0] funct3 = dec_insn[BV_INSN_FUNCT3_LSB+:BV_INSN_FUNCT3_W];
+  wire [BV_INSN_FUNCT6_W-1:0] funct6 = dec_insn[BV_INSN_FUNCT6_LSB+:BV_INSN_FUNCT6_W];
+  wire vm = dec_insn[BV_INSN_VM_BIT];
+  wire [BV_VREG_IDX_W-1:0] field_vs2 = dec_insn[BV_INSN_VS2_LSB+:BV_VREG_IDX_W];
+  wire [BV_UOP_NF_W-1:0] field_nf = dec_insn[BV_INSN_NF_LSB+:BV_UOP_NF_W];
+  wire field_mew = dec_insn[BV_INSN_MEW_BIT];
+  wire [BV_UOP_MOP_W-1:0] field_mop = dec_insn[BV_INSN_MOP_LSB+:BV_UOP_MOP_W];
+  wire [BV_XLEN-1:0] simm5 = {
+    {(BV_XLEN - BV_INSN_IMM5_W) {dec_insn[BV_INSN_VS1_LSB+BV_INSN_IMM5_W-1]}},
+    dec_insn[BV_INSN_VS1_LSB+:BV_INSN_IMM5_W]
+  };
 
   wire form_v = (funct3 == F3_IVV) || (funct3 == F3_MVV) || (funct3 == F3_FVV);
   wire form_x = (funct3 == F3_IVX) || (funct3 == F3_MVX) || (funct3 == F3_FVF);
   wire form_i = (funct3 == F3_IVI);
 
   function fp_ok;
-    input [2:0] ew;
+    input [BV_DESC_U_W-1:0] ew;
     begin
       case (ew)
         3'd1: fp_ok = (BV_HAS_FP16 != 0);
@@ -135,17 +196,17 @@ module bv_disp_decode (
     end
   endfunction
 
-  function [9:0] whole_len;
-    input [2:0] nregs_m1;
-    input [1:0] ew;
+  function [BV_VL_W-1:0] whole_len;
+    input [BV_UOP_NF_W-1:0] nregs_m1;
+    input [BV_SEW_W-1:0] ew;
     begin
-      whole_len = ({7'd0, nregs_m1} + 10'd1) << (3'd6 - {1'b0, ew});
+      whole_len = ({{(BV_VL_W - BV_UOP_NF_W) {1'b0}}, nregs_m1} + 1'b1) << (BV_VLENB_LOG2[BV_DESC_U_W-1:0] - {1'b0, ew});
     end
   endfunction
 
   // OP-V arithmetic forms
-  wire [134:0] int_dec;
-  wire [134:0] fp_dec;
+  wire [BV_DISP_DEC_W-1:0] int_dec;
+  wire [BV_DISP_DEC_W-1:0] fp_dec;
 
   bv_disp_decode_int u_int (
       .dec_insn   (dec_insn),
@@ -166,6 +227,15 @@ module bv_disp_decode (
       .fp_dec_out(fp_dec)
   );
 
+  // Configuration forms; vsetvl needs bits 30:25 clear
+  wire cfg_known = !dec_insn[BV_INSN_VSETVL_BIT] || dec_insn[BV_INSN_VSETIVLI_BIT]
+      || (dec_insn[BV_INSN_VSETIVLI_BIT-1:BV_INSN_VM_BIT] == 0);
+
+  assign dec_cfg_ok  = (opcode == OPC_OP_V) && (funct3 == F3_CFG) && cfg_known;
+
+  // vrgatherei16 reads its index at EEW 16 beside data at SEW
+  assign dec_src_eew = (opcode == OPC_OP_V) && (funct3 == F3_IVV) && (funct6 == F6_RGATHEREI16);
+
   // Working variables
   reg known;
   reg need_vtype;
@@ -177,15 +247,15 @@ module bv_disp_decode (
   reg noop_first;
   reg scalar_move;
   reg dot4;
-  reg [2:0] vd_ew;
-  reg [2:0] vs1_ew;
-  reg [2:0] vs2_ew;
-  reg [1:0] src_adj;
-  reg [2:0] whole_log;
-  reg [9:0] chk_vl;
-  reg [8:0] chk_vstart;
+  reg [BV_DESC_U_W-1:0] vd_ew;
+  reg [BV_DESC_U_W-1:0] vs1_ew;
+  reg [BV_DESC_U_W-1:0] vs2_ew;
+  reg [BV_SEW_W-1:0] src_adj;
+  reg [BV_LMUL_W-1:0] whole_log;
+  reg [BV_VL_W-1:0] chk_vl;
+  reg [BV_VSTART_W-1:0] chk_vstart;
   reg unit_ok;
-  reg [1:0] mem_ew;
+  reg [BV_SEW_W-1:0] mem_ew;
   reg mem_whole;
   reg mem_mask;
   reg mem_ff;
@@ -249,7 +319,7 @@ module bv_disp_decode (
       OPC_OP_V: begin
         case (funct3)
           F3_CFG: begin
-            known = !dec_insn[31] || dec_insn[30] || (dec_insn[29:25] == 5'd0);
+            known = cfg_known;
             dec_cfg = 1'b1;
             need_vtype = 1'b0;
             dec_vd_wr = 1'b0;
@@ -341,7 +411,7 @@ module bv_disp_decode (
           if (!vm || field_nf != 3'd0 || mem_ew != 2'd0) known = 1'b0;
           vd_ew = 3'd0;
           dec_vd_kind = BV_RANGE_MASKLS;
-          dec_uvl = {3'd0, cfg_vl[9:3]} + {9'd0, |cfg_vl[2:0]};
+          dec_uvl = (cfg_vl >> 3) + {{(BV_VL_W - 1) {1'b0}}, |cfg_vl[2:0]};
         end else if (mem_index) begin
           vs2_ew = {1'b0, mem_ew};
           dec_vs2_en = 1'b1;
@@ -418,11 +488,11 @@ module bv_disp_decode (
     chk_vl = scalar_move ? cfg_vl : dec_uvl;
     chk_vstart = scalar_move ? dec_vstart : dec_uvstart;
     dec_noop = !dec_cfg && !always_issue && ({1'b0, chk_vstart} >= chk_vl);
-    dec_noop_result = {64{noop_first}};
+    dec_noop_result = {BV_XLEN{noop_first}};
 
     // Verdict without register groups
     dec_bad = !known || !unit_ok || (need_vtype && cfg_vill) || fp_fail || wide_fail
-        || (uses_rm && dec_req_frm > BV_RM_RMM) || (need_vstart0 && dec_vstart != 9'd0);
+        || (uses_rm && dec_req_frm > BV_RM_RMM) || (need_vstart0 && dec_vstart != {BV_VSTART_W{1'b0}});
 
     // Operand descriptors
     dec_vd_u = vd_ew;

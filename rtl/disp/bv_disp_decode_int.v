@@ -1,43 +1,57 @@
 // Decode of the integer, mask and permutation forms of OP-V (OPIVV/X/I, OPMVV/X)
 module bv_disp_decode_int (
-    // Only the OP-V fields are decoded here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 31:0] dec_insn,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [ 63:0] dec_rs1,
-    input  wire [  8:0] dec_vstart,
-    input  wire         cfg_vill,
-    input  wire [  1:0] cfg_sew,
-    input  wire [  9:0] cfg_vl,
-    output wire [134:0] int_dec_out
+    dec_insn,
+    dec_rs1,
+    dec_vstart,
+    cfg_vill,
+    cfg_sew,
+    cfg_vl,
+    int_dec_out
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_uop.vh"
   `include "bv_ops.vh"
+  `include "bv_disp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [2:0] F3_IVV = 3'd0;
-  localparam [2:0] F3_FVV = 3'd1;
-  localparam [2:0] F3_MVV = 3'd2;
-  localparam [2:0] F3_IVI = 3'd3;
-  localparam [2:0] F3_IVX = 3'd4;
-  localparam [2:0] F3_FVF = 3'd5;
-  localparam [2:0] F3_MVX = 3'd6;
+  // Only the OP-V fields are decoded here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BV_INSN_W-1:0] dec_insn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BV_XLEN-1:0] dec_rs1;
+  input wire [BV_VSTART_W-1:0] dec_vstart;
+  input wire cfg_vill;
+  input wire [BV_SEW_W-1:0] cfg_sew;
+  input wire [BV_VL_W-1:0] cfg_vl;
+  output wire [BV_DISP_DEC_W-1:0] int_dec_out;
+
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_IVV = 3'd0;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_FVV = 3'd1;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_MVV = 3'd2;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_IVI = 3'd3;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_IVX = 3'd4;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_FVF = 3'd5;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_MVX = 3'd6;
 
   // Instruction fields
-  wire [2:0] funct3 = dec_insn[14:12];
-  wire [5:0] funct6 = dec_insn[31:26];
-  wire vm = dec_insn[25];
-  wire [4:0] field_vs1 = dec_insn[19:15];
-  wire [4:0] field_vs2 = dec_insn[24:20];
-  wire [63:0] simm5 = {{59{dec_insn[19]}}, dec_insn[19:15]};
-  wire [63:0] uimm5 = {59'd0, dec_insn[19:15]};
+  wire [BV_INSN_FUNCT3_W-1:0] funct3 = dec_insn[BV_INSN_FUNCT3_LSB+:BV_INSN_FUNCT3_W];
+  wire [BV_INSN_FUNCT6_W-1:0] funct6 = dec_insn[BV_INSN_FUNCT6_LSB+:BV_INSN_FUNCT6_W];
+  wire vm = dec_insn[BV_INSN_VM_BIT];
+  wire [BV_VREG_IDX_W-1:0] field_vs1 = dec_insn[BV_INSN_VS1_LSB+:BV_VREG_IDX_W];
+  wire [BV_VREG_IDX_W-1:0] field_vs2 = dec_insn[BV_INSN_VS2_LSB+:BV_VREG_IDX_W];
+  wire [BV_XLEN-1:0] simm5 = {
+    {(BV_XLEN - BV_INSN_IMM5_W) {dec_insn[BV_INSN_VS1_LSB+BV_INSN_IMM5_W-1]}},
+    dec_insn[BV_INSN_VS1_LSB+:BV_INSN_IMM5_W]
+  };
+  wire [BV_XLEN-1:0] uimm5 = {
+    {(BV_XLEN - BV_INSN_IMM5_W) {1'b0}}, dec_insn[BV_INSN_VS1_LSB+:BV_INSN_IMM5_W]
+  };
   wire form_v = (funct3 == F3_IVV) || (funct3 == F3_MVV) || (funct3 == F3_FVV);
   wire form_x = (funct3 == F3_IVX) || (funct3 == F3_MVX) || (funct3 == F3_FVF);
   wire form_i = (funct3 == F3_IVI);
-  wire [2:0] sew_p1 = {1'b0, cfg_sew} + 3'd1;
+  wire [BV_DESC_U_W-1:0] sew_p1 = {1'b0, cfg_sew} + 3'd1;
 
   // Class decode
   reg known;
@@ -49,9 +63,9 @@ module bv_disp_decode_int (
   reg always_issue;
   reg noop_first;
   reg scalar_move;
-  reg [2:0] dec_unit;
-  reg [5:0] dec_op;
-  reg [1:0] dec_sew;
+  reg [BV_UNIT_W-1:0] dec_unit;
+  reg [BV_UOP_OP_W-1:0] dec_op;
+  reg [BV_SEW_W-1:0] dec_sew;
   reg dec_vd_wide;
   reg dec_vs2_wide;
   reg dec_vs1_en;
@@ -60,25 +74,25 @@ module bv_disp_decode_int (
   reg dec_vd_wr;
   reg dec_scalar_en;
   reg dec_xd;
-  reg [63:0] dec_scalar;
-  reg [9:0] dec_uvl;
-  reg [8:0] dec_uvstart;
-  reg [2:0] vd_ew;
-  reg [2:0] vs1_ew;
-  reg [2:0] vs2_ew;
-  reg [2:0] dec_vd_kind;
-  reg [2:0] dec_vs1_kind;
-  reg [2:0] dec_vs2_kind;
-  reg [2:0] whole_log;
+  reg [BV_XLEN-1:0] dec_scalar;
+  reg [BV_VL_W-1:0] dec_uvl;
+  reg [BV_VSTART_W-1:0] dec_uvstart;
+  reg [BV_DESC_U_W-1:0] vd_ew;
+  reg [BV_DESC_U_W-1:0] vs1_ew;
+  reg [BV_DESC_U_W-1:0] vs2_ew;
+  reg [BV_RANGE_W-1:0] dec_vd_kind;
+  reg [BV_RANGE_W-1:0] dec_vs1_kind;
+  reg [BV_RANGE_W-1:0] dec_vs2_kind;
+  reg [BV_LMUL_W-1:0] whole_log;
   reg dec_ovl_none1;
   reg dec_ovl_none2;
   reg dec_v0_check;
 
-  function [9:0] whole_len;
-    input [2:0] nregs_m1;
-    input [1:0] ew;
+  function [BV_VL_W-1:0] whole_len;
+    input [BV_UOP_NF_W-1:0] nregs_m1;
+    input [BV_SEW_W-1:0] ew;
     begin
-      whole_len = ({7'd0, nregs_m1} + 10'd1) << (3'd6 - {1'b0, ew});
+      whole_len = ({{(BV_VL_W - BV_UOP_NF_W) {1'b0}}, nregs_m1} + 1'b1) << (BV_VLENB_LOG2[BV_DESC_U_W-1:0] - {1'b0, ew});
     end
   endfunction
 
@@ -323,8 +337,8 @@ module bv_disp_decode_int (
                   dec_op = BV_PERM_MV_X_S;
                   dec_vs2_kind = BV_RANGE_ELEM0;
                   always_issue = 1'b1;
-                  dec_uvl = 10'd1;
-                  dec_uvstart = 9'd0;
+                  dec_uvl = BV_DISP_VL_ONE;
+                  dec_uvstart = {BV_VSTART_W{1'b0}};
                 end
                 5'b10000: begin
                   known = 1'b1;
@@ -345,8 +359,8 @@ module bv_disp_decode_int (
               scalar_move = 1'b1;
               dec_vs2_en = 1'b0;
               dec_vd_kind = BV_RANGE_ELEM0;
-              dec_uvl = 10'd1;
-              dec_uvstart = 9'd0;
+              dec_uvl = BV_DISP_VL_ONE;
+              dec_uvstart = {BV_VSTART_W{1'b0}};
             end
           end
           6'b010010: begin

@@ -30,6 +30,7 @@ module bv_disp_group (
     dec_ovl_none1,
     dec_ovl_none2,
     dec_v0_check,
+    dec_src_eew,
     grp_bad,
     grp_rdset,
     grp_wrset
@@ -37,7 +38,9 @@ module bv_disp_group (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
+  `include "bv_uop.vh"
   `include "bv_ops.vh"
+  `include "bv_disp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire [BV_VREG_IDX_W-1:0] grp_vd;
@@ -66,6 +69,7 @@ module bv_disp_group (
   input wire dec_ovl_none1;
   input wire dec_ovl_none2;
   input wire dec_v0_check;
+  input wire dec_src_eew;
   output wire grp_bad;
   output wire [BV_NUM_SLICES-1:0] grp_rdset;
   output wire [BV_NUM_SLICES-1:0] grp_wrset;
@@ -74,7 +78,7 @@ module bv_disp_group (
   /* verilator lint_off UNUSEDSIGNAL */
 
   // First slice of element vstart, relative to the group
-  function [3:0] first_off;
+  function [BV_DISP_OFF_W-1:0] first_off;
     input [BV_DESC_U_W-1:0] u;
     input [BV_VSTART_W-1:0] vstart;
     begin
@@ -90,7 +94,7 @@ module bv_disp_group (
   endfunction
 
   // Last slice of element vl-1; vl = 0 never issues, so its wrapped value is unused
-  function [3:0] last_off;
+  function [BV_DISP_OFF_W-1:0] last_off;
     input [BV_DESC_U_W-1:0] u;
     input [BV_VL_W-1:0] vl_m1;
     begin
@@ -107,7 +111,7 @@ module bv_disp_group (
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function [3:0] group_end;
+  function [BV_DISP_OFF_W-1:0] group_end;
     input signed [BV_DESC_EMUL_W-1:0] emul;
     begin
       case (emul)
@@ -121,7 +125,7 @@ module bv_disp_group (
   endfunction
 
   // First and last slice of one field group, relative to its first register
-  function [7:0] slice_offsets;
+  function [BV_DISP_OFFS_W-1:0] slice_offsets;
     input [BV_RANGE_W-1:0] kind;
     input [BV_DESC_U_W-1:0] u;
     input signed [BV_DESC_EMUL_W-1:0] emul;
@@ -145,25 +149,25 @@ module bv_disp_group (
   // 2^field_log2 slices, and each holds its slices first to last.
   function [BV_NUM_SLICES-1:0] field_set;
     input [BV_VREG_IDX_W-1:0] reg_num;
-    input [7:0] offsets;
-    input [2:0] field_log2;
+    input [BV_DISP_OFFS_W-1:0] offsets;
+    input [BV_DISP_OFF_W-2:0] field_log2;
     input [BV_DESC_FIELDS_W-1:0] fields;
     integer a;
-    reg [6:0] rel;
-    reg [3:0] inner;
-    reg [6:0] index;
+    reg [BV_SLICE_IDX_W:0] rel;
+    reg [BV_DISP_OFF_W-1:0] inner;
+    reg [BV_SLICE_IDX_W:0] index;
     begin
-      for (a = 0; a < 64; a = a + 1) begin
-        rel = a[6:0] - {1'b0, reg_num, 1'b0};
+      for (a = 0; a < BV_NUM_SLICES; a = a + 1) begin
+        rel = a[BV_SLICE_IDX_W:0] - {1'b0, reg_num, 1'b0};
         inner = rel[3:0] & ((4'd1 << field_log2) - 4'd1);
         index = rel >> field_log2;
-        field_set[a] = !rel[6] && (index < {3'd0, fields}) && (inner >= offsets[7:4])
-            && (inner <= offsets[3:0]);
+        field_set[a] = !rel[BV_SLICE_IDX_W] && (index < {3'd0, fields}) && (inner >= offsets[BV_DISP_OFFS_W-1:BV_DISP_OFF_W])
+            && (inner <= offsets[BV_DISP_OFF_W-1:0]);
       end
     end
   endfunction
 
-  function [3:0] group_regs;
+  function [BV_DISP_REGS_W-1:0] group_regs;
     input signed [BV_DESC_EMUL_W-1:0] emul;
     begin
       case (emul)
@@ -176,17 +180,17 @@ module bv_disp_group (
   endfunction
 
   // Register group counts and the segment span of vd
-  wire [3:0] vd_regs = group_regs(dec_vd_emul);
-  wire [3:0] vs1_regs = group_regs(dec_vs1_emul);
-  wire [3:0] vs2_regs = group_regs(dec_vs2_emul);
-  wire [7:0] vd_span = {4'd0, dec_vd_fields} * {4'd0, vd_regs};
+  wire [BV_DISP_REGS_W-1:0] vd_regs = group_regs(dec_vd_emul);
+  wire [BV_DISP_REGS_W-1:0] vs1_regs = group_regs(dec_vs1_emul);
+  wire [BV_DISP_REGS_W-1:0] vs2_regs = group_regs(dec_vs2_emul);
+  wire [BV_DISP_SPAN_W-1:0] vd_span = {4'd0, dec_vd_fields} * {4'd0, vd_regs};
 
   // EMUL range and alignment
   function group_fail;
-    input [3:0] reg_num;
+    input [BV_DISP_REGS_W-1:0] reg_num;
     input [BV_RANGE_W-1:0] kind;
     input signed [BV_DESC_EMUL_W-1:0] emul;
-    input [3:0] nregs;
+    input [BV_DISP_REGS_W-1:0] nregs;
     begin
       group_fail = 1'b0;
       if (kind <= BV_RANGE_WHOLE) begin
@@ -199,15 +203,15 @@ module bv_disp_group (
   // Overlap of vd with one source under the RVV 1.0 rules
   function overlap_fail;
     input [BV_VREG_IDX_W-1:0] dst;
-    input [7:0] dst_regs;
+    input [BV_DISP_SPAN_W-1:0] dst_regs;
     input [BV_DESC_EWB_W-1:0] dst_ewb;
     input [BV_VREG_IDX_W-1:0] src;
-    input [3:0] src_regs;
+    input [BV_DISP_REGS_W-1:0] src_regs;
     input [BV_DESC_EWB_W-1:0] src_ewb;
     input signed [BV_DESC_EMUL_W-1:0] src_emul;
     input none;
-    reg [7:0] dst_end;
-    reg [7:0] src_end;
+    reg [BV_DISP_SPAN_W-1:0] dst_end;
+    reg [BV_DISP_SPAN_W-1:0] src_end;
     reg hit;
     begin
       dst_end = {3'd0, dst} + dst_regs;
@@ -227,30 +231,38 @@ module bv_disp_group (
   wire vs2_grp = dec_vs2_en && (dec_vs2_kind != BV_RANGE_ELEM0);
 
   wire fail_align = (vd_used && group_fail(
-      grp_vd[3:0], dec_vd_kind, dec_vd_emul, vd_regs
+      grp_vd[BV_DISP_REGS_W-1:0], dec_vd_kind, dec_vd_emul, vd_regs
   )) || (dec_vs1_en && group_fail(
-      grp_vs1[3:0], dec_vs1_kind, dec_vs1_emul, vs1_regs
+      grp_vs1[BV_DISP_REGS_W-1:0], dec_vs1_kind, dec_vs1_emul, vs1_regs
   )) || (dec_vs2_en && group_fail(
-      grp_vs2[3:0], dec_vs2_kind, dec_vs2_emul, vs2_regs
+      grp_vs2[BV_DISP_REGS_W-1:0], dec_vs2_kind, dec_vs2_emul, vs2_regs
   ));
-  wire fail_span = vd_used && ((vd_span > 8'd8) || ({3'd0, grp_vd} + vd_span > 8'd32));
+  wire fail_span = vd_used && ((vd_span > 8'd8) || ({3'd0, grp_vd} + vd_span > BV_NUM_VREGS[BV_DISP_SPAN_W-1:0]));
   wire fail_overlap = vd_dest && ((vs1_grp && overlap_fail(
       grp_vd, vd_span, dec_vd_ewb, grp_vs1, vs1_regs, dec_vs1_ewb, dec_vs1_emul, dec_ovl_none1
   )) || (vs2_grp && overlap_fail(
       grp_vd, vd_span, dec_vd_ewb, grp_vs2, vs2_regs, dec_vs2_ewb, dec_vs2_emul, dec_ovl_none2
   )));
-  wire fail_v0 = dec_v0_check && (grp_vd == 5'd0);
+  wire fail_v0 = dec_v0_check && (grp_vd == {BV_VREG_IDX_W{1'b0}});
 
   // v0 read as data beside the mask, which RVV 1.0 reserves. Groups are aligned, so a
   // group holds v0 only when it starts there.
-  wire fail_v0_src = dec_masked && ((dec_vs1_en && grp_vs1 == 5'd0 && dec_vs1_ewb != 3'd0)
-      || (dec_vs2_en && grp_vs2 == 5'd0 && dec_vs2_ewb != 3'd0)
-      || (dec_vd_rd && grp_vd == 5'd0 && dec_vd_ewb != 3'd0));
+  wire fail_v0_src = dec_masked && ((dec_vs1_en && grp_vs1 == {BV_VREG_IDX_W{1'b0}} && dec_vs1_ewb != 3'd0)
+      || (dec_vs2_en && grp_vs2 == {BV_VREG_IDX_W{1'b0}} && dec_vs2_ewb != 3'd0)
+      || (dec_vd_rd && grp_vd == {BV_VREG_IDX_W{1'b0}} && dec_vd_ewb != 3'd0));
 
-  assign grp_bad = fail_align || fail_span || fail_overlap || fail_v0 || fail_v0_src;
+  // vs1 and vs2 sharing a register at two element widths, which RVV 1.0 reserves. Only
+  // vrgatherei16 is checked, where SEW other than 16 gives the index its own EEW.
+  wire [BV_VREG_IDX_W:0] vs1_end = {1'b0, grp_vs1} + {{(BV_VREG_IDX_W + 1 - BV_DISP_REGS_W) {1'b0}}, vs1_regs};
+  wire [BV_VREG_IDX_W:0] vs2_end = {1'b0, grp_vs2} + {{(BV_VREG_IDX_W + 1 - BV_DISP_REGS_W) {1'b0}}, vs2_regs};
+  wire fail_src_eew = dec_src_eew && dec_vs1_en && dec_vs2_en && (dec_vs1_ewb != dec_vs2_ewb)
+      && ({1'b0, grp_vs1} < vs2_end) && ({1'b0, grp_vs2} < vs1_end);
+
+  assign grp_bad = fail_align || fail_span || fail_overlap || fail_v0 || fail_v0_src
+      || fail_src_eew;
 
   // Slice sets
-  function [2:0] field_log2;
+  function [BV_DISP_OFF_W-2:0] field_log2;
     input signed [BV_DESC_EMUL_W-1:0] emul;
     begin
       case (emul)
@@ -262,7 +274,7 @@ module bv_disp_group (
     end
   endfunction
 
-  wire [63:0] set_vd = field_set(
+  wire [BV_NUM_SLICES-1:0] set_vd = field_set(
       grp_vd,
       slice_offsets(
           dec_vd_kind, dec_vd_u, dec_vd_emul, grp_vstart, cfg_vl_m1
@@ -272,7 +284,7 @@ module bv_disp_group (
       ),
       dec_vd_fields
   );
-  wire [63:0] set_vs1 = field_set(
+  wire [BV_NUM_SLICES-1:0] set_vs1 = field_set(
       grp_vs1,
       slice_offsets(
           dec_vs1_kind, dec_vs1_u, dec_vs1_emul, grp_vstart, cfg_vl_m1
@@ -282,7 +294,7 @@ module bv_disp_group (
       ),
       4'd1
   );
-  wire [63:0] set_vs2 = field_set(
+  wire [BV_NUM_SLICES-1:0] set_vs2 = field_set(
       grp_vs2,
       slice_offsets(
           dec_vs2_kind, dec_vs2_u, dec_vs2_emul, grp_vstart, cfg_vl_m1
@@ -292,12 +304,12 @@ module bv_disp_group (
       ),
       4'd1
   );
-  wire [63:0] set_v0 = field_set(
+  wire [BV_NUM_SLICES-1:0] set_v0 = field_set(
       5'd0, slice_offsets(BV_RANGE_MASK, 3'd5, 5'sd0, grp_vstart, cfg_vl_m1), 3'd1, 4'd1
   );
 
-  assign grp_rdset = ({64{dec_vs1_en}} & set_vs1) | ({64{dec_vs2_en}} & set_vs2)
-      | ({64{dec_vd_rd}} & set_vd) | ({64{dec_masked}} & set_v0);
-  assign grp_wrset = {64{dec_vd_wr}} & set_vd;
+  assign grp_rdset = ({BV_NUM_SLICES{dec_vs1_en}} & set_vs1) | ({BV_NUM_SLICES{dec_vs2_en}} & set_vs2)
+      | ({BV_NUM_SLICES{dec_vd_rd}} & set_vd) | ({BV_NUM_SLICES{dec_masked}} & set_v0);
+  assign grp_wrset = {BV_NUM_SLICES{dec_vd_wr}} & set_vd;
 
 endmodule

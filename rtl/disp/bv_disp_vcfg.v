@@ -46,72 +46,85 @@ module bv_disp_vcfg (
   output wire [BV_VL_W-1:0] cfg_new_vl;
   output wire [BV_XLEN-1:0] cfg_new_vtype;
 
-  reg                         vcfg_vill_q;
-  reg  [BV_VTYPE_FIELD_W-1:0] vcfg_vtype_q;
-  reg  [         BV_VL_W-1:0] vcfg_vl_q;
-  reg  [         BV_VL_W-1:0] vcfg_vl_m1_q;
+  localparam [BV_VL_W-1:0] VL_ONE = 1;
+  localparam [BV_XLEN-1:0] VTYPE_ILL = {1'b1, {(BV_XLEN - 1) {1'b0}}};
+
+  reg vcfg_vill_q;
+  reg [BV_VTYPE_FIELD_W-1:0] vcfg_vtype_q;
+  reg [BV_VL_W-1:0] vcfg_vl_q;
+  reg [BV_VL_W-1:0] vcfg_vl_m1_q;
 
   // New vtype by form
-  wire                        form_imm = (dec_insn[31:30] == 2'b11);
-  wire                        form_reg = dec_insn[31];
-  reg  [         BV_XLEN-1:0] new_raw;
+  wire form_imm = dec_insn[BV_INSN_VSETVL_BIT] && dec_insn[BV_INSN_VSETIVLI_BIT];
+  wire form_reg = dec_insn[BV_INSN_VSETVL_BIT];
+  reg [BV_XLEN-1:0] new_raw;
   always @* begin
-    if (!form_reg) new_raw = {53'd0, dec_insn[30:20]};
-    else if (form_imm) new_raw = {54'd0, dec_insn[29:20]};
+    if (!form_reg)
+      new_raw = {
+        {(BV_XLEN - BV_INSN_ZIMM11_W) {1'b0}}, dec_insn[BV_INSN_ZIMM_LSB+:BV_INSN_ZIMM11_W]
+      };
+    else if (form_imm)
+      new_raw = {
+        {(BV_XLEN - BV_INSN_ZIMM10_W) {1'b0}}, dec_insn[BV_INSN_ZIMM_LSB+:BV_INSN_ZIMM10_W]
+      };
     else new_raw = dec_rs2;
   end
 
   // Legality of the new vtype
-  wire [2:0] new_vsew = new_raw[5:3];
-  wire [2:0] new_vlmul = new_raw[2:0];
+  wire [BV_VTYPE_VSEW_W-1:0] new_vsew = new_raw[BV_VTYPE_VSEW_LSB+:BV_VTYPE_VSEW_W];
+  wire [BV_LMUL_W-1:0] new_vlmul = new_raw[BV_VTYPE_VLMUL_LSB+:BV_LMUL_W];
   wire new_frac_bad = (new_vlmul == 3'b111 && new_vsew > 3'd2)
       || (new_vlmul == 3'b110 && new_vsew > 3'd1)
       || (new_vlmul == 3'b101 && new_vsew > 3'd0);
-  wire new_vill = (new_raw[63:8] != 56'd0) || new_vsew[2] || (new_vlmul == 3'b100) || new_frac_bad;
+  wire new_vill = (new_raw[BV_XLEN-1:BV_VTYPE_FIELD_W] != 0) || new_vsew[2] || (new_vlmul == 3'b100) || new_frac_bad;
 
-  // VLMAX as a power of two, log2 = 6 - vsew + lmul
-  wire [3:0] vlmax_log = 4'd6 - {2'd0, new_vsew[1:0]} + {new_vlmul[2], new_vlmul};
-  wire [9:0] new_vlmax = 10'd1 << vlmax_log;
+  // VLMAX as a power of two, log2 = log2(VLEN/8) - vsew + lmul
+  localparam integer VLMAX_LOG_W = 4;
+  wire [VLMAX_LOG_W-1:0] vlmax_log = BV_VLENB_LOG2[VLMAX_LOG_W-1:0] - {2'd0, new_vsew[1:0]}
+      + {new_vlmul[2], new_vlmul};
+  wire [BV_VL_W-1:0] new_vlmax = VL_ONE << vlmax_log;
 
   // AVL
-  wire [4:0] field_rs1 = dec_insn[19:15];
+  wire [BV_XREG_IDX_W-1:0] field_rs1 = dec_insn[BV_INSN_VS1_LSB+:BV_XREG_IDX_W];
   reg [BV_XLEN-1:0] new_avl;
   always @* begin
-    if (form_imm) new_avl = {59'd0, field_rs1};
-    else if (field_rs1 != 5'd0) new_avl = dec_rs1;
-    else if (dec_rd != 5'd0) new_avl = {64{1'b1}};
-    else new_avl = {54'd0, vcfg_vl_q};
+    if (form_imm) new_avl = {{(BV_XLEN - BV_XREG_IDX_W) {1'b0}}, field_rs1};
+    else if (field_rs1 != 0) new_avl = dec_rs1;
+    else if (dec_rd != 0) new_avl = {BV_XLEN{1'b1}};
+    else new_avl = {{(BV_XLEN - BV_VL_W) {1'b0}}, vcfg_vl_q};
   end
 
   // vl = min(AVL, VLMAX); AVL >= 2^k when any bit at k or above is set
   wire [BV_XLEN-1:0] avl_high_mask = ~(({{(BV_XLEN - 1) {1'b0}}, 1'b1} << vlmax_log) - 1'b1);
   wire avl_big = |(new_avl & avl_high_mask);
-  assign cfg_new_vl = new_vill ? 10'd0 : (avl_big ? new_vlmax : new_avl[9:0]);
-  assign cfg_new_vtype = new_vill ? {1'b1, 63'd0} : {56'd0, new_raw[7:0]};
+  assign cfg_new_vl = new_vill ? {BV_VL_W{1'b0}} : (avl_big ? new_vlmax : new_avl[BV_VL_W-1:0]);
+  assign cfg_new_vtype = new_vill ? VTYPE_ILL : {
+      {(BV_XLEN - BV_VTYPE_FIELD_W) {1'b0}}, new_raw[BV_VTYPE_FIELD_W-1:0]
+  };
 
   // State
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vcfg_vill_q  <= 1'b1;
-      vcfg_vtype_q <= 8'd0;
-      vcfg_vl_q    <= 10'd0;
-      vcfg_vl_m1_q <= 10'h3ff;
+      vcfg_vtype_q <= {BV_VTYPE_FIELD_W{1'b0}};
+      vcfg_vl_q    <= {BV_VL_W{1'b0}};
+      vcfg_vl_m1_q <= {BV_VL_W{1'b1}};
     end else if (cfg_set) begin
       vcfg_vill_q  <= new_vill;
-      vcfg_vtype_q <= new_vill ? 8'd0 : new_raw[7:0];
+      vcfg_vtype_q <= new_vill ? {BV_VTYPE_FIELD_W{1'b0}} : new_raw[BV_VTYPE_FIELD_W-1:0];
       vcfg_vl_q    <= cfg_new_vl;
-      vcfg_vl_m1_q <= cfg_new_vl - 10'd1;
+      vcfg_vl_m1_q <= cfg_new_vl - VL_ONE;
     end else if (cfg_trim) begin
       vcfg_vl_q    <= {1'b0, cfg_trim_vl};
-      vcfg_vl_m1_q <= {1'b0, cfg_trim_vl} - 10'd1;
+      vcfg_vl_m1_q <= {1'b0, cfg_trim_vl} - VL_ONE;
     end
   end
 
   assign cfg_vill = vcfg_vill_q;
-  assign cfg_sew = vcfg_vtype_q[4:3];
-  assign cfg_lmul = vcfg_vtype_q[2:0];
+  assign cfg_sew = vcfg_vtype_q[BV_VTYPE_VSEW_LSB+:BV_SEW_W];
+  assign cfg_lmul = vcfg_vtype_q[BV_VTYPE_VLMUL_LSB+:BV_LMUL_W];
   assign cfg_vl = vcfg_vl_q;
   assign cfg_vl_m1 = vcfg_vl_m1_q;
-  assign cfg_vtype = {vcfg_vill_q, 55'd0, vcfg_vtype_q};
+  assign cfg_vtype = {vcfg_vill_q, {(BV_XLEN - 1 - BV_VTYPE_FIELD_W) {1'b0}}, vcfg_vtype_q};
 
 endmodule

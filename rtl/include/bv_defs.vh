@@ -16,6 +16,7 @@ localparam integer BV_MASK_BITS_W = 32;
 localparam integer BV_ELEM_IDX_W = 9;
 localparam integer BV_VL_W = 10;
 localparam integer BV_VSTART_W = 9;
+localparam integer BV_VLENB_LOG2 = $clog2(BV_VLEN / 8);
 
 // Sequencer tags
 localparam integer BV_NUM_TAGS = 16;
@@ -29,6 +30,21 @@ localparam integer BV_INSN_VD_LSB = 7;
 localparam integer BV_INSN_VS1_LSB = 15;
 localparam integer BV_INSN_VS2_LSB = 20;
 localparam integer BV_INSN_VM_BIT = 25;
+localparam integer BV_INSN_OPCODE_LSB = 0;
+localparam integer BV_INSN_OPCODE_W = 7;
+localparam integer BV_INSN_FUNCT3_LSB = 12;
+localparam integer BV_INSN_FUNCT3_W = 3;
+localparam integer BV_INSN_FUNCT6_LSB = 26;
+localparam integer BV_INSN_FUNCT6_W = 6;
+localparam integer BV_INSN_MOP_LSB = 26;
+localparam integer BV_INSN_MEW_BIT = 28;
+localparam integer BV_INSN_NF_LSB = 29;
+localparam integer BV_INSN_IMM5_W = 5;
+localparam integer BV_INSN_VSETVL_BIT = 31;
+localparam integer BV_INSN_VSETIVLI_BIT = 30;
+localparam integer BV_INSN_ZIMM_LSB = 20;
+localparam integer BV_INSN_ZIMM11_W = 11;
+localparam integer BV_INSN_ZIMM10_W = 10;
 localparam integer BV_VADDR_W = 64;
 localparam integer BV_PADDR_W = 56;
 localparam integer BV_PAGE_OFFSET_W = 12;
@@ -101,6 +117,9 @@ localparam [1:0] BV_SEW_32 = 2'd2;
 localparam [1:0] BV_SEW_64 = 2'd3;
 localparam integer BV_LMUL_W = 3;
 localparam integer BV_VTYPE_FIELD_W = 8;
+localparam integer BV_VTYPE_VLMUL_LSB = 0;
+localparam integer BV_VTYPE_VSEW_LSB = 3;
+localparam integer BV_VTYPE_VSEW_W = 3;
 
 // Build options, removed by defining BV_NO_FP64, BV_NO_FP16 or BV_NO_DOT
 `ifdef BV_NO_FP64
