@@ -30,6 +30,7 @@ techmap
 opt -fast
 
 [files]
+rtl/include/bv_defs.vh
 ~fault: rtl/seq/bv_seq_older.v
 ~fault: rtl/seq/bv_seq_sb.v
 raw: build/formal/faults/bv_seq_sb/raw/bv_seq_older.v

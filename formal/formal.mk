@@ -12,7 +12,7 @@ formal-faults:
 formal-sim:
 	@mkdir -p $(FORMAL_SIM_DIR)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-	  rtl/seq/bv_seq_older.v rtl/seq/bv_seq_sb.v formal/bv_seq_sb_slice_formal.sv \
+	  +incdir+rtl/include rtl/seq/bv_seq_older.v rtl/seq/bv_seq_sb.v formal/bv_seq_sb_slice_formal.sv \
 	  formal/bv_seq_sb_formal.sv formal/tb_bv_seq_sb_formal.sv --top-module tb_bv_seq_sb_formal \
 	  -Mdir $(FORMAL_SIM_DIR)/seq_sb -o tb >$(FORMAL_SIM_DIR)/seq_sb.log 2>&1 || \
 	  { echo "FAIL formal/sim_seq_sb (build)"; echo "formal-sim: 0 passed, 1 failed"; exit 1; }

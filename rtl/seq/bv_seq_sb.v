@@ -12,27 +12,50 @@ module bv_seq_sb #(
     parameter integer NWRB  = 2,
     parameter integer NCMP  = 3
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
-    input  wire                                 alloc_valid,
-    input  wire [             $clog2(TAGS)-1:0] alloc_tag,
-    input  wire [       32*VLEN/(LANES*64)-1:0] alloc_rdset,
-    input  wire [       32*VLEN/(LANES*64)-1:0] alloc_wrset,
-    input  wire [                     NRDB-1:0] rdb_valid,
-    input  wire [        NRDB*$clog2(TAGS)-1:0] rdb_tag,
-    input  wire [NRDB*(32*VLEN/(LANES*64))-1:0] rdb_slices,
-    input  wire [                     NWRB-1:0] wrb_valid,
-    input  wire [        NWRB*$clog2(TAGS)-1:0] wrb_tag,
-    input  wire [NWRB*(32*VLEN/(LANES*64))-1:0] wrb_slices,
-    input  wire [                     NCMP-1:0] cmp_valid,
-    input  wire [        NCMP*$clog2(TAGS)-1:0] cmp_tag,
-    input  wire [             $clog2(TAGS)-1:0] head_tag,
-    output reg  [TAGS*(32*VLEN/(LANES*64))-1:0] rd_ok,
-    output reg  [TAGS*(32*VLEN/(LANES*64))-1:0] wr_ok
+    clk,
+    rst_n,
+    alloc_valid,
+    alloc_tag,
+    alloc_rdset,
+    alloc_wrset,
+    rdb_valid,
+    rdb_tag,
+    rdb_slices,
+    wrb_valid,
+    wrb_tag,
+    wrb_slices,
+    cmp_valid,
+    cmp_tag,
+    head_tag,
+    rd_ok,
+    wr_ok
 );
 
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Sizes follow the parameters, so the proofs can run at two lanes and VLEN 128
   localparam integer TAG_W = $clog2(TAGS);
-  localparam integer SLICES = 32 * VLEN / (LANES * 64);
+  localparam integer SLICES = BV_NUM_VREGS * VLEN / (LANES * BV_LANE_W);
+
+  input wire clk;
+  input wire rst_n;
+  input wire alloc_valid;
+  input wire [TAG_W-1:0] alloc_tag;
+  input wire [SLICES-1:0] alloc_rdset;
+  input wire [SLICES-1:0] alloc_wrset;
+  input wire [NRDB-1:0] rdb_valid;
+  input wire [NRDB*TAG_W-1:0] rdb_tag;
+  input wire [NRDB*SLICES-1:0] rdb_slices;
+  input wire [NWRB-1:0] wrb_valid;
+  input wire [NWRB*TAG_W-1:0] wrb_tag;
+  input wire [NWRB*SLICES-1:0] wrb_slices;
+  input wire [NCMP-1:0] cmp_valid;
+  input wire [NCMP*TAG_W-1:0] cmp_tag;
+  input wire [TAG_W-1:0] head_tag;
+  output reg [TAGS*SLICES-1:0] rd_ok;
+  output reg [TAGS*SLICES-1:0] wr_ok;
 
   reg [TAGS*SLICES-1:0] sb_pend_rd_q;
   reg [TAGS*SLICES-1:0] sb_pend_wr_q;

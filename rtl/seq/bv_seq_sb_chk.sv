@@ -1,36 +1,34 @@
 // Scoreboard checker, bound into every bv_seq_sb
 
 module bv_seq_sb_chk #(
-    parameter int TAGS  = 16,
-    parameter int LANES = 4,
-    parameter int VLEN  = 512,
-    parameter int NRDB  = 3,
-    parameter int NWRB  = 2,
-    parameter int NCMP  = 3
+    parameter int TAGS   = 16,
+    parameter int NRDB   = 3,
+    parameter int NWRB   = 2,
+    parameter int NCMP   = 3,
+    parameter int SLICES
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 alloc_valid,
-    input logic [             $clog2(TAGS)-1:0] alloc_tag,
-    input logic [       32*VLEN/(LANES*64)-1:0] alloc_rdset,
-    input logic [       32*VLEN/(LANES*64)-1:0] alloc_wrset,
-    input logic [                     NRDB-1:0] rdb_valid,
-    input logic [        NRDB*$clog2(TAGS)-1:0] rdb_tag,
-    input logic [NRDB*(32*VLEN/(LANES*64))-1:0] rdb_slices,
-    input logic [                     NWRB-1:0] wrb_valid,
-    input logic [        NWRB*$clog2(TAGS)-1:0] wrb_tag,
-    input logic [NWRB*(32*VLEN/(LANES*64))-1:0] wrb_slices,
-    input logic [                     NCMP-1:0] cmp_valid,
-    input logic [        NCMP*$clog2(TAGS)-1:0] cmp_tag,
-    input logic [             $clog2(TAGS)-1:0] head_tag,
-    input logic [TAGS*(32*VLEN/(LANES*64))-1:0] rd_ok,
-    input logic [TAGS*(32*VLEN/(LANES*64))-1:0] wr_ok,
-    input logic [TAGS*(32*VLEN/(LANES*64))-1:0] sb_pend_rd_q,
-    input logic [TAGS*(32*VLEN/(LANES*64))-1:0] sb_pend_wr_q
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         alloc_valid,
+    input logic [     $clog2(TAGS)-1:0] alloc_tag,
+    input logic [           SLICES-1:0] alloc_rdset,
+    input logic [           SLICES-1:0] alloc_wrset,
+    input logic [             NRDB-1:0] rdb_valid,
+    input logic [NRDB*$clog2(TAGS)-1:0] rdb_tag,
+    input logic [      NRDB*SLICES-1:0] rdb_slices,
+    input logic [             NWRB-1:0] wrb_valid,
+    input logic [NWRB*$clog2(TAGS)-1:0] wrb_tag,
+    input logic [      NWRB*SLICES-1:0] wrb_slices,
+    input logic [             NCMP-1:0] cmp_valid,
+    input logic [NCMP*$clog2(TAGS)-1:0] cmp_tag,
+    input logic [     $clog2(TAGS)-1:0] head_tag,
+    input logic [      TAGS*SLICES-1:0] rd_ok,
+    input logic [      TAGS*SLICES-1:0] wr_ok,
+    input logic [      TAGS*SLICES-1:0] sb_pend_rd_q,
+    input logic [      TAGS*SLICES-1:0] sb_pend_wr_q
 );
 
   localparam int TAG_W = $clog2(TAGS);
-  localparam int SLICES = 32 * VLEN / (LANES * 64);
   localparam logic [TAG_W:0] ALL_TAGS = TAGS[TAG_W:0];
 
   typedef logic [SLICES-1:0] set_t;
@@ -214,10 +212,9 @@ module bv_seq_sb_chk #(
 endmodule
 
 bind bv_seq_sb bv_seq_sb_chk #(
-    .TAGS (TAGS),
-    .LANES(LANES),
-    .VLEN (VLEN),
-    .NRDB (NRDB),
-    .NWRB (NWRB),
-    .NCMP (NCMP)
+    .TAGS  (TAGS),
+    .NRDB  (NRDB),
+    .NWRB  (NWRB),
+    .NCMP  (NCMP),
+    .SLICES(SLICES)
 ) u_sb_chk (.*);
