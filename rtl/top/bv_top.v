@@ -198,6 +198,7 @@ module bv_top (
   localparam integer NUM_RDB = 8;
   localparam integer NUM_WRB = 7;
   localparam integer NUM_CMP = 8;
+  localparam integer LSU_PIPES = 2;
 
   localparam integer PERM_W = BV_NUM_TAGS * BV_NUM_SLICES;
 
@@ -330,14 +331,14 @@ module bv_top (
   wire [BV_TAG_W-1:0] perm_cmp_tag;
   wire [BV_FFLAGS_W-1:0] perm_cmp_fflags;
   wire perm_ready;
-  wire [1:0] lsu_rdb_valid;
-  wire [2*BV_TAG_W-1:0] lsu_rdb_tag;
-  wire [2*BV_NUM_SLICES-1:0] lsu_rdb_slices;
+  wire [LSU_PIPES-1:0] lsu_rdb_valid;
+  wire [LSU_PIPES*BV_TAG_W-1:0] lsu_rdb_tag;
+  wire [LSU_PIPES*BV_NUM_SLICES-1:0] lsu_rdb_slices;
   wire lsu_wrb_valid;
   wire [BV_TAG_W-1:0] lsu_wrb_tag;
   wire [BV_NUM_SLICES-1:0] lsu_wrb_slices;
-  wire [1:0] lsu_cmp_valid;
-  wire [2*BV_TAG_W-1:0] lsu_cmp_tag;
+  wire [LSU_PIPES-1:0] lsu_cmp_valid;
+  wire [LSU_PIPES*BV_TAG_W-1:0] lsu_cmp_tag;
 
   // Scalar results of XD micro-ops
   wire xres_valid;

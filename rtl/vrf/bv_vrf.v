@@ -60,7 +60,7 @@ module bv_vrf #(
   localparam integer WORD_W = BV_SLICE_IDX_W - BANK_W;
   localparam integer WORDS = BV_NUM_SLICES / BANKS;
   localparam integer MASK_W = BV_MASK_BITS_W;
-  localparam integer MASK_WORDS = 2 * BV_SLICE_W / MASK_W;
+  localparam integer MASK_WORDS = BV_VLEN / MASK_W;
   localparam integer MASK_WORD_IDX_W = 4;
   localparam integer MASK_SHIFT_W = 5;
   localparam [MASK_WORD_IDX_W-1:0] LAST_MASK_WORD = MASK_WORDS[MASK_WORD_IDX_W-1:0] - 1'b1;
@@ -248,12 +248,12 @@ module bv_vrf #(
   endgenerate
 
   // v0 shadow, written with the banks
-  reg [2*BV_SLICE_W-1:0] vrf_v0_q;
+  reg [BV_VLEN-1:0] vrf_v0_q;
 
   always @(posedge clk) begin : p_v0
     integer b;
     integer byte_idx;
-    for (b = 0; b < 2; b = b + 1) begin
+    for (b = 0; b < BV_SLICES_PER_REG; b = b + 1) begin
       if (bank_wr_en[b] && bank_wr_addr[b*WORD_W+:WORD_W] == {WORD_W{1'b0}}) begin
         for (byte_idx = 0; byte_idx < BV_SLICE_BYTES; byte_idx = byte_idx + 1) begin
           if (bank_wr_be[b*BV_SLICE_BYTES+byte_idx]) begin
