@@ -1282,6 +1282,10 @@ package bv_ref_pkg;
       chk_group(vd, lmul_log);
       chk_group(vs2, lmul_log);
       if (is_vv()) chk_group(vs1, idx_emul);
+      // One register read as the EEW 16 index and as SEW data is reserved
+      if (is_vv() && idx_log != sew_log &&
+          overlap(vs1, nregs(idx_emul), vs2, nregs(lmul_log)))
+        ill = 1;
       if (ill) return;
       chk_no_ovl(vd, lmul_log, vs2, lmul_log);
       if (is_vv()) chk_no_ovl(vd, lmul_log, vs1, idx_emul);

@@ -613,6 +613,7 @@ endtask
 `include "bv_tb_tests_trim.svh"
 `include "bv_tb_tests_perm.svh"
 `include "bv_tb_tests_mem.svh"
+`include "bv_tb_tests_legal.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -656,6 +657,7 @@ task automatic run_test(string name);
     "perf_vlse32": test_perf_elements(0);
     "perf_vluxei32": test_perf_elements(1);
     "dr6_forms": test_dr6_forms();
+    "gatherei16_overlap": test_gatherei16_overlap();
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages

@@ -32,7 +32,8 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   mem_strided:1 mem_indexed:1 mem_segment:1 mem_ff:1 vl0_forms:1 \
   fault_mem_strided:6 fault_mem_indexed:7 fault_mem_segment:8 \
   fault_forms:1 fault_forms:2 fault_forms:3 ff_trim:1 seg_fault_page:1 seg_fault_page:2 \
-  r3_strided_store:1 r5_vloxei_order:1 perf_vlse32:1 perf_vluxei32:1 dr6_forms:1
+  r3_strided_store:1 r5_vloxei_order:1 perf_vlse32:1 perf_vluxei32:1 dr6_forms:1 \
+  gatherei16_overlap:1
 
 tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
 
