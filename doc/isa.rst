@@ -159,6 +159,16 @@ instruction word) in any of these cases. The check happens before anything is wr
   scalar ``vs1`` of a reduction. ``vadc``, ``vsbc``, ``vmerge``, ``vfmerge`` and
   ``vmadc``/``vmsbc`` with carry-in count as masked. A mask operand at v0 stays legal,
   as in ``vcpop.m a0, v0, v0.t``.
+* ``vrgatherei16.vv`` at SEW 8, 32 or 64 whose index group ``vs1`` (EEW 16,
+  EMUL = (16/SEW) x LMUL) shares a register with its data group ``vs2`` (EEW = SEW,
+  EMUL = LMUL), because RVV 1.0 reserves reading one register at two element widths.
+  At SEW 32 and LMUL 2, for example, ``vrgatherei16.vv v4, v8, v9`` and
+  ``vrgatherei16.vv v4, v8, v8`` are illegal and ``vrgatherei16.vv v4, v8, v10`` is
+  legal. At SEW 16 both groups have one element width, so they may overlap. The unit
+  applies this rule to ``vrgatherei16.vv`` only. The other instructions whose two vector
+  sources differ in EEW (the ``.wv`` forms, the narrowing shifts and clips, and
+  ``vcompress``, whose mask ``vs1`` may lie in the data group) run with overlapping
+  sources as if the rule did not exist.
 * A mandatory mask field is wrong: ``vadc``/``vsbc`` with ``vm`` = 1; mask logic,
   ``vcompress``, the scalar moves, ``vmv<nr>r.v``, whole-register and mask loads and
   stores with ``vm`` = 0; ``vmv.v.*``, ``vfmv.v.f`` and ``vid`` with a nonzero ``vs2``

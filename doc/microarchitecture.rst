@@ -111,6 +111,25 @@ micro-op at a time, and returns the scalar results of ``vmv.x.s``,
 ``vfmv.f.s``, ``vcpop.m`` and ``vfirst.m`` to ``bv_disp``. Its page describes
 it.
 
+Dispatch
+--------
+
+``bv_disp`` takes requests into a 16-entry queue. The queue head moves into the decode
+stage, where the instruction is decoded against the current vtype and vl, checked for
+legality and turned into a micro-op with its slice sets. The issue stage holds the
+registered micro-op and sends it to ``bv_seq`` (a memory instruction also to the probe
+of ``bv_lsu``), or pushes its response without issue for a configuration instruction,
+an illegal one, or one with vstart >= vl. One instruction moves from decode to issue per
+cycle. A configuration instruction writes vtype and vl as it leaves decode, so the next
+instruction decodes against the new values without a bubble.
+
+An illegal instruction traps when its response leaves the issue stage, not when decode
+finds it. The instruction behind it waits in decode until then and is discarded with the
+rest of the queue. We do this to keep the legality verdict, the deepest logic of decode,
+off the queue pointers. A configuration instruction can only be illegal by its own
+encoding, which is checked on its own, so vtype and vl are written without waiting for
+the full verdict either.
+
 Micro-ops
 ---------
 

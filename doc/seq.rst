@@ -80,8 +80,9 @@ the head has wrapped, so it sees the whole upper group and the prefix of the low
 This avoids rotating the 16 x 64-bit sets by the head, and the path from the pending
 registers to the permission registers is a mask, four OR levels and a multiplexer.
 
-The scoreboard is its own module, ``bv_seq_sb``, parameterized by TAGS, LANES and VLEN
-with ``32*VLEN/(LANES*64)`` slices, so that it can be proved at two lanes and VLEN 128.
+The scoreboard is its own module, ``bv_seq_sb``, parameterized by TAGS, LANES and VLEN.
+It has 32 x VLEN / (LANES x 64) slices (32 registers, 64-bit lanes), so that it can be
+proved at two lanes and VLEN 128.
 
 Register file
 -------------
