@@ -26,6 +26,10 @@ Targets
        slow corner before placement. It prints the worst setup slack and the total
        negative slack of the data paths, the cell count and worst setup slack of each
        unit, and the 20 worst paths with their start and end points.
+   * - ``make synth-bv_disp``
+     - Synthesis of one unit (here ``bv_disp``) from its own folder, timed and reported
+       as ``make synth`` does, on the synthesized netlist. ``bv_vrf`` is built with the
+       19 read and 7 write requesters of the default build.
 
 The results go to ``build/orfs`` (``WORK`` overrides it), under ``results``,
 ``reports`` and ``logs`` of ``asap7/<unit>/base``. A unit normally runs to the
@@ -222,3 +226,65 @@ output, such as the grant, is left with the period minus both budgets. In the re
 file the grant now ends in the bank address and write-port registers, and the bank read
 and crossbar of the next cycle have 1,887 ps. The earlier unit run, with the bank read
 in the grant cycle, had 558 ps after floorplan sizing.
+
+Control units before placement
+------------------------------
+
+``make synth-bv_disp``, ``make synth-bv_seq`` and ``make synth-bv_vrf`` synthesize one
+unit at 2.5 ns and time its netlist at the slow corner before placement, with the
+625 ps port budgets. We keep at least 500 ps of setup slack on every path at this point,
+because wire delay after placement takes about that much. In an earlier layout run
+``bv_disp`` had 28.4 ps left after global routing. The sequencer's figures are in the
+sequencer document.
+
+.. list-table:: Dispatch and register file before placement
+   :header-rows: 1
+
+   * - Unit
+     - RTL commit
+     - Measured by
+     - Cells
+     - WC setup (ps)
+   * - ``bv_disp``, trap and vtype write in decode
+     - d76e0ff
+     - ``make synth-bv_disp``
+     - 25,906
+     - 507.3
+   * - ``bv_disp``, trap from the issue stage
+     - 19e8355
+     - ``make synth-bv_disp``
+     - 27,486
+     - 898.0
+   * - ``bv_vrf``, 6 read and 2 write requesters (module defaults)
+     - d76e0ff
+     - ``make synth-bv_vrf`` before the requester count was set
+     - 128,534
+     - 673.8
+   * - ``bv_vrf``, 19 read and 7 write requesters (default build)
+     - 351a4e5
+     - ``make synth-bv_vrf``
+     - 226,446
+     - 527.3
+
+The total negative slack is zero in every run. In ``bv_disp`` the legality verdict of
+decode, which runs through the instruction decode and the register-group checks, used
+to drive the queue flush and the vtype and vl write enables in the same cycle. The
+worst paths ran from the instruction word through that verdict into the queue head
+pointer (507.3 ps) and into ``cfg_vl`` (534.4 ps). The trap now takes effect when the
+illegal response leaves the issue stage, and a configuration instruction writes vtype
+and vl from its own encoding check, so the verdict only ends in issue-stage registers.
+The worst path is now the instruction word through decode and the group checks into
+``disp_send_s2`` (898.0 ps), and the next 19 end in the issue-stage micro-op. Issue
+rate and the latency of legal instructions are unchanged.
+
+In ``bv_vrf`` the grant is still combinational from the request to
+``vrf_rd_grant`` and ``vrf_wr_grant``. Only the bank address and the write port are
+registered behind it. All 20 worst paths run from ``seq_head_tag`` or a requester's tag
+through the age subtraction, the pairwise compares and the grant AND to a grant
+output, and carry both port budgets. With the 26 requesters of the default build the
+worst is 527.3 ps (a write grant) and the worst read grant has 544.9 ps, against 673.8
+ps with the module's default of eight. About 150 ps of it is the buffer tree of
+``seq_head_tag``, which fans out to every age subtractor. Every path is above 500 ps,
+so we left the arbitration as it is. The margin at the top level depends on the
+requester logic on both sides of the grant (``bv_vrf_req`` and the unit queues behind
+it), which only the whole-build run times.

@@ -119,14 +119,50 @@ not reset, so the rest of the register contents survive a reset.
    * - *c* + 2
      - ``vrf_rd_valid``, ``vrf_rd_data``, ``vrf_rd_mask``
 
-Synthesized alone at 2.5 ns (``make -C syn pnr-bv_vrf PNR_STAGE_bv_vrf=synth``, slow
-corner, before placement), the register file has 1,204 ps of setup slack from a
-requester input, which arrives 625 ps into the cycle, through the arbitration to the
-bank address registers, and 1,887 ps from those registers through the bank word
-multiplexer and the crossbar to ``vrf_rd_data``.
+Synthesized alone at 2.5 ns with the module's default of six read and two write
+requesters (``make -C syn pnr-bv_vrf PNR_STAGE_bv_vrf=synth``, slow corner, before
+placement), the register file has 1,204 ps of setup
+slack from a requester input, which arrives 625 ps into the cycle, through the
+arbitration to the bank address registers, and 1,887 ps from those registers through
+the bank word multiplexer and the crossbar to ``vrf_rd_data``. With the 19 read and 7
+write requesters of the default build (``make synth-bv_vrf``), the closest path is the
+combinational grant from a request to ``vrf_wr_grant``, with 527.3 ps between the two
+port budgets. The implementation document lists both runs.
 
 ``vrf_rd_mask`` holds v0 bits ``[mask_idx +: 32]``, zero past bit 511, when
 ``unit_rd_mask_en`` was set and zero otherwise.
+
+Timing
+------
+
+``make synth-bv_seq`` synthesizes the sequencer alone at 2.5 ns and times it at the slow
+corner before placement, with the 625 ps port budgets of the unit constraints.
+
+.. list-table:: bv_seq before placement (RTL of commit d76e0ff)
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Worst setup slack (ps)
+   * - ``bv_seq`` in all
+     - 55,426
+     - 1,127.1
+   * - ``u_sb`` (scoreboard)
+     - 28,723
+     - 1,294.2
+   * - ``u_alu_queue``
+     - 12,806
+     - 1,412.1
+   * - ``u_mem_queue``
+     - 12,806
+     - 1,353.4
+
+The total negative slack is zero. All 20 worst paths start at the unit field of
+``disp_iss_uop``. The worst one ends at ``seq_iss_ready``, because the target queue of
+the offered micro-op decides whether there is room, and it goes through three gates
+between the two port budgets. The next ones end in the pending-set registers of the
+scoreboard. No path of the sequencer comes within 500 ps of the period, so none was
+changed.
 
 Ports
 -----

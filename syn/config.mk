@@ -24,6 +24,11 @@ BV_FMA_SLOT = unpack mul misc align add norm round slot
 export VERILOG_FILES += $(foreach part,$(BV_FMA_SLOT),$(BV_ROOT)/rtl/fma/bv_fma_$(part).v)
 export VERILOG_INCLUDE_DIRS += $(BV_ROOT)/rtl/fma
 endif
+# The register file is built with the requesters of the default build (NUM_RD and
+# NUM_WR of bv_top), because its grant path grows with their number
+ifeq ($(DESIGN_NAME),bv_vrf)
+export VERILOG_TOP_PARAMS ?= NRD 19 NWR 7
+endif
 export SDC_FILE = $(BV_ROOT)/syn/bv.sdc
 
 # Synthesis
