@@ -267,15 +267,15 @@ sequencer document.
      - 527.3
 
 The total negative slack is zero in every run. In ``bv_disp`` the legality verdict of
-decode, which runs through the instruction decode and the register-group checks, used
-to drive the queue flush and the vtype and vl write enables in the same cycle. The
-worst paths ran from the instruction word through that verdict into the queue head
-pointer (507.3 ps) and into ``cfg_vl`` (534.4 ps). The trap now takes effect when the
-illegal response leaves the issue stage, and a configuration instruction writes vtype
-and vl from its own encoding check, so the verdict only ends in issue-stage registers.
-The worst path is now the instruction word through decode and the group checks into
-``disp_send_s2`` (898.0 ps), and the next 19 end in the issue-stage micro-op. Issue
-rate and the latency of legal instructions are unchanged.
+decode, which runs through the instruction decode and the register-group checks, used to
+drive the queue flush and the vtype and vl write enables in the same cycle. The worst
+paths ran from the instruction word through that verdict into the queue head pointer
+(507.3 ps) and into the vl registers of ``bv_disp_vcfg`` (534.4 ps). The trap now takes
+effect when the illegal response leaves the issue stage, and a configuration instruction
+writes vtype and vl from its own encoding check, so the verdict only ends in issue-stage
+registers. The worst path is now the instruction word through decode and the group
+checks into ``disp_send_s2`` (898.0 ps), and the next 19 end in the issue-stage
+micro-op. Issue rate and the latency of legal instructions are unchanged.
 
 In ``bv_vrf`` the grant is still combinational from the request to
 ``vrf_rd_grant`` and ``vrf_wr_grant``. Only the bank address and the write port are

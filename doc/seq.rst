@@ -121,10 +121,10 @@ not reset, so the rest of the register contents survive a reset.
 
 Synthesized alone at 2.5 ns with the module's default of six read and two write
 requesters (``make -C syn pnr-bv_vrf PNR_STAGE_bv_vrf=synth``, slow corner, before
-placement), the register file has 1,204 ps of setup
-slack from a requester input, which arrives 625 ps into the cycle, through the
-arbitration to the bank address registers, and 1,887 ps from those registers through
-the bank word multiplexer and the crossbar to ``vrf_rd_data``. With the 19 read and 7
+placement), the register file has 1,204 ps of setup slack from a requester input, which
+arrives 625 ps into the cycle, through the arbitration to the bank address registers,
+and 1,887 ps from those registers through the bank word multiplexer and the crossbar
+to ``vrf_rd_data``. With the 19 read and 7
 write requesters of the default build (``make synth-bv_vrf``), the closest path is the
 combinational grant from a request to ``vrf_wr_grant``, with 527.3 ps between the two
 port budgets. The implementation document lists both runs.
@@ -161,7 +161,7 @@ The total negative slack is zero. All 20 worst paths start at the unit field of
 ``disp_iss_uop``. The worst one ends at ``seq_iss_ready``, because the target queue of
 the offered micro-op decides whether there is room, and it goes through three gates
 between the two port budgets. The next ones end in the pending-set registers of the
-scoreboard. No path of the sequencer comes within 500 ps of the period, so none was
+scoreboard. Every path keeps more than 500 ps of slack for the wires, so none was
 changed.
 
 Ports
