@@ -7,7 +7,11 @@ import random
 import struct
 
 KINDS = ("int", "fp", "mem", "mix", "perm", "arith", "nofp64", "nofp16")
-SEEDS = {"nofp64": (1,), "nofp16": (1,)}
+SEEDS = {"nofp64": (1,), "nofp16": (1,), "mem": (1, 2, 3, 4, 5, 6), "mix": (1, 2, 3, 4, 5)}
+# From this seed on the mem and mix programs draw every memory form, not only
+# unit-stride and whole-register accesses
+FORMS_SEED = 4
+INDEX_TABLE_BYTES = 576
 # FP widths of the arithmetic programs for the builds without FP64 or FP16
 FP_WIDTHS = {"nofp64": (16, 32), "nofp16": (32, 64)}
 VLENB = 64
@@ -180,6 +184,8 @@ class Program:
         self.force = None
         self.last = None
         self.fp_widths = FP_WIDTHS.get(kind, (16, 32, 64))
+        self.all_forms = kind in ("mem", "mix") and seed >= FORMS_SEED
+        self.index_tables = self.make_index_tables() if self.all_forms else {}
         if kind in FP_WIDTHS:
             self.kind = "arith"
 
@@ -786,10 +792,13 @@ class Program:
 
     # Memory
 
-    def mem_unit_stride(self):
+    def mem_unit_stride(self, ff=False):
         eew = self.rng.choice((8, 16, 32, 64))
         size = self.count(eew)
         if size is None:
+            return
+        if ff:
+            self.mem_segment_unit(eew, 1, True)
             return
         store = self.rng.random() < 0.45
         suffix, masked = self.mask_suffix()
@@ -804,6 +813,209 @@ class Program:
         else:
             self.emit(f"vle{eew}.v v{register}, (a0){suffix}", True)
             self.written(register)
+
+    # Index tables of the all-forms programs: values that are multiples of 8 (any data
+    # SEW), any byte (SEW 8 only), and distinct values for the unordered stores. The EEW 64
+    # tables hold some negative offsets, reached by the address wrapping round.
+    def make_index_tables(self):
+        rng = random.Random(f"rand_{self.kind}:{self.seed}:index")
+        reach = self.buf_bytes // 2
+        tables = {}
+        for eew in (8, 16, 32, 64):
+            entries = INDEX_TABLE_BYTES * 8 // eew
+            top = min(reach - 64, (1 << eew) - 8)
+            for family in ("w", "b"):
+                values = []
+                repeat = []
+                for _ in range(entries):
+                    roll = rng.random()
+                    if roll < 0.15 and repeat:
+                        value = rng.choice(repeat)
+                    elif eew == 64 and roll < 0.27:
+                        value = -rng.randint(1, reach // 2)
+                    else:
+                        value = rng.randint(0, top if roll < 0.8 else 64)
+                    if family == "w":
+                        value -= value % 8
+                    repeat = (repeat + [value])[-8:]
+                    values.append(value)
+                tables[f"ix{family}{eew}"] = (eew, values)
+            grain = 8 if eew == 8 else 16
+            distinct = list(range(0, min(reach, 256 if eew == 8 else reach), grain))
+            rng.shuffle(distinct)
+            values = [distinct[n % len(distinct)] for n in range(entries)]
+            tables[f"ixp{eew}"] = (eew, values)
+        return tables
+
+    def index_table_lines(self):
+        lines = []
+        directive = {8: "byte", 16: "hword", 32: "word", 64: "dword"}
+        for label, (eew, values) in self.index_tables.items():
+            lines.append("    .balign 8")
+            lines.append(f"{label}:")
+            mask = (1 << eew) - 1
+            for start in range(0, len(values), 8):
+                chunk = values[start:start + 8]
+                lines.append(f"    .{directive[eew]} " + ", ".join(str(v & mask) for v in chunk))
+        return lines
+
+    def mem_vstart(self):
+        if self.vl > 0 and self.rng.random() < 0.15:
+            start = min(self.rng.randint(1, self.vl), 511)
+            self.emit(f"li t2, {start}")
+            self.emit("csrw vstart, t2")
+
+    def base_register(self, offset):
+        self.emit(f"la a0, buf{offset:+d}")
+
+    # A register group of NF fields of SIZE registers each, none of them in AVOID
+    def pick_fields(self, size, nf, avoid=(), allow_v0=True):
+        candidates = [base for base in range(0, 33 - nf * size, size)
+                      if (allow_v0 or base != 0)
+                      and not any(overlaps(base, nf * size, b, s) for b, s in avoid)]
+        if not candidates:
+            return None
+        linked = [base for base in self.recent if base in candidates]
+        if linked and self.rng.random() < self.chain():
+            return self.rng.choice(linked)
+        return self.rng.choice(candidates)
+
+    def segment_count(self, size):
+        return self.rng.randint(2, 8 // size)
+
+    # Unit-stride segments and fault-only-first loads: NF x vl x EEW/8 <= 512 bytes
+    def mem_segment_unit(self, eew, nf, ff=False):
+        size = self.count(eew)
+        if size is None or nf * size > 8:
+            return
+        store = not ff and self.rng.random() < 0.45
+        suffix, masked = self.mask_suffix()
+        register = self.pick_fields(size, nf, allow_v0=not masked)
+        if register is None:
+            return
+        offset = self.rng.randrange(0, self.buf_bytes - 512 + 1, eew // 8)
+        self.base_register(offset)
+        self.mem_vstart()
+        segment = f"seg{nf}" if nf > 1 else ""
+        if store:
+            self.emit(f"vs{segment}e{eew}.v v{register}, (a0){suffix}", True)
+        else:
+            tail = "ff" if ff else ""
+            self.emit(f"vl{segment}e{eew}{tail}.v v{register}, (a0){suffix}", True)
+            self.written(register)
+
+    # Positive, negative and zero strides, with the whole walk inside the buffer
+    def mem_strided(self, segment=False):
+        eew = self.rng.choice((8, 16, 32, 64))
+        size = self.count(eew)
+        if size is None or (segment and size > 4):
+            return
+        nf = self.segment_count(size) if segment else 1
+        grain = eew // 8
+        segment_bytes = nf * grain
+        steps = max(self.vl - 1, 1)
+        largest = (self.buf_bytes - segment_bytes) // steps // grain * grain
+        roll = self.rng.random()
+        if roll < 0.12:
+            magnitude = 0
+        elif roll < 0.35:
+            magnitude = min(largest, grain * self.rng.randint(1, nf + 1))
+        elif roll < 0.5:
+            magnitude = min(largest, segment_bytes)
+        elif roll < 0.6:
+            magnitude = largest
+        else:
+            magnitude = grain * self.rng.randint(0, largest // grain)
+        negative = magnitude and self.rng.random() < 0.35
+        walk = (self.vl - 1) * magnitude if self.vl else 0
+        if negative:
+            offset = self.rng.randrange(walk, self.buf_bytes - segment_bytes + 1, grain)
+        else:
+            offset = self.rng.randrange(0, self.buf_bytes - segment_bytes - walk + 1, grain)
+        store = self.rng.random() < 0.45
+        suffix, masked = self.mask_suffix()
+        register = self.pick_fields(size, nf, allow_v0=not masked)
+        if register is None:
+            return
+        self.base_register(offset)
+        if magnitude == 0 and self.rng.random() < 0.5:
+            stride = "zero"
+        else:
+            stride = "t1"
+            self.emit(f"li t1, {-magnitude if negative else magnitude}")
+        self.mem_vstart()
+        segment = f"seg{nf}" if nf > 1 else ""
+        if store:
+            self.emit(f"vss{segment}e{eew}.v v{register}, (a0), {stride}{suffix}", True)
+        else:
+            self.emit(f"vls{segment}e{eew}.v v{register}, (a0), {stride}{suffix}", True)
+            self.written(register)
+
+    # Ordered and unordered indexed accesses. An unordered store whose elements could
+    # write one byte twice is made ordered, because memory would then hold either value.
+    def mem_indexed(self, nf):
+        size = self.count(self.sew)
+        if nf * size > 8:
+            return
+        widths = [eew for eew in (8, 16, 32, 64) if self.count(eew) is not None]
+        index_eew = self.rng.choice(widths)
+        index_size = self.count(index_eew)
+        store = self.rng.random() < 0.45
+        ordered = self.rng.random() < 0.5
+        if store and not ordered:
+            family = "p"
+        else:
+            family = "b" if self.sew == 8 and self.rng.random() < 0.5 else "w"
+        label = f"ix{family}{index_eew}"
+        _, values = self.index_tables[label]
+        table_offset = self.rng.randrange(0, INDEX_TABLE_BYTES - index_size * VLENB + 1,
+                                          index_eew // 8)
+        used = values[table_offset * 8 // index_eew:][:max(self.vl, 1)]
+        segment_bytes = nf * self.sew // 8
+        if family == "p":
+            spans = sorted(used)
+            if any(b - a < segment_bytes for a, b in zip(spans, spans[1:])):
+                ordered = True
+        low = min(used)
+        high = max(used) + segment_bytes
+        grain = self.sew // 8
+        first = -(low // grain) * grain
+        if first > self.buf_bytes - high:
+            return
+        offset = self.rng.randrange(first, self.buf_bytes - high + 1, grain)
+
+        suffix, masked = self.mask_suffix()
+        index = self.pick(index_size, allow_v0=not masked)
+        if index is None:
+            return
+        # A register gives its sources one EEW only, so data and index never overlap
+        register = self.pick_fields(size, nf, [(index, index_size)], allow_v0=not masked)
+        if register is None:
+            return
+        self.emit(f"la a0, {label} + {table_offset}")
+        self.emit(f"vl{index_size}re{index_eew}.v v{index}, (a0)", True)
+        self.base_register(offset)
+        self.mem_vstart()
+        name = ("vs" if store else "vl") + ("ox" if ordered else "ux")
+        segment = f"seg{nf}" if nf > 1 else ""
+        self.emit(f"{name}{segment}ei{index_eew}.v v{register}, (a0), v{index}{suffix}", True)
+        if not store:
+            self.written(register)
+
+    def mem_segment(self):
+        roll = self.rng.random()
+        if roll < 0.4:
+            eew = self.rng.choice((8, 16, 32, 64))
+            size = self.count(eew)
+            if size is None or size > 4:
+                return
+            nf = self.segment_count(size)
+            self.mem_segment_unit(eew, nf, ff=self.rng.random() < 0.25)
+        elif roll < 0.65:
+            self.mem_strided(segment=True)
+        else:
+            size = self.count(self.sew)
+            self.mem_indexed(self.segment_count(size) if size <= 4 else 2)
 
     def mem_whole(self):
         count = self.rng.choice((1, 2, 4, 8))
@@ -834,6 +1046,20 @@ class Program:
 
     def mem_step(self):
         roll = self.rng.random()
+        if self.all_forms:
+            if roll < 0.18:
+                self.mem_unit_stride(ff=self.rng.random() < 0.3)
+            elif roll < 0.38:
+                self.mem_strided()
+            elif roll < 0.62:
+                self.mem_indexed(1)
+            elif roll < 0.88:
+                self.mem_segment()
+            elif roll < 0.96:
+                self.mem_whole()
+            else:
+                self.mem_mask()
+            return
         if roll < 0.6:
             self.mem_unit_stride()
         elif roll < 0.85:
@@ -1159,6 +1385,7 @@ class Program:
                 else:
                     payload += int_value(rng, sew).to_bytes(sew // 8, "little")
             bytes_block("buf", bytes(payload[:self.buf_bytes]))
+        lines += self.index_table_lines()
         if self.kind != "mem":
             ints = b"".join(int_value(rng, 8 * width).to_bytes(width, "little")
                             for width in (rng.choice((1, 2, 4, 8)) for _ in range(1024)))
