@@ -656,6 +656,11 @@ task automatic run_test(string name);
     "perf_vlse32": test_perf_elements(0);
     "perf_vluxei32": test_perf_elements(1);
     "dr6_forms": test_dr6_forms();
+    "seg_unit": test_seg_unit();
+    "seg_unit_fault": test_seg_unit_fault(24);
+    "perf_vlseg": test_perf_segments();
+    "perf_vloxei32": test_perf_elements(1, 1);
+    "r5_vloxei_pairs": test_r5_pairs(12);
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages

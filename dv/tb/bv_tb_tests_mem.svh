@@ -52,8 +52,7 @@ function automatic bit mem_form_legal(mem_form_t form);
   return form.nf * (data_emul > 0 ? 1 << data_emul : 1) <= 8;
 endfunction
 
-function automatic mem_form_t random_mem_form(int mop, bit store, bit ff, bit segment,
-                                              int max_vl);
+function automatic mem_form_t random_mem_form(int mop, bit store, bit ff, bit segment, int max_vl);
   mem_form_t form;
   int widths[4] = '{8, 16, 32, 64};
   do begin
@@ -65,7 +64,9 @@ function automatic mem_form_t random_mem_form(int mop, bit store, bit ff, bit se
     form.lmul_log = $urandom_range(0, 6) - 3;
     form.eew = widths[$urandom_range(0, 3)];
     form.vm = $urandom_range(0, 2) != 0;
-  end while (!mem_form_legal(form));
+  end while (!mem_form_legal(
+      form
+  ));
   form.vl = $urandom_range(1, mem_form_vlmax(form) < max_vl ? mem_form_vlmax(form) : max_vl);
   return form;
 endfunction
@@ -100,12 +101,19 @@ function automatic item_t mem_form_item(mem_form_t form, longint unsigned base,
     2: field = XB;
     default: field = MEM_VI;
   endcase
-  return item_vec(enc_vmem(form.store, form.nf, form.mop, form.vm, field, form.eew, MEM_VD, XA),
-                  base, stride, vstart);
+  return item_vec(
+      enc_vmem(
+          form.store, form.nf, form.mop, form.vm, field, form.eew, MEM_VD, XA
+      ),
+      base,
+      stride,
+      vstart
+  );
 endfunction
 
 // Index elements of the encoded EEW into the index group, through a table in memory
-function automatic void add_index_group(longint unsigned table_va, int eew, longint unsigned index[$]);
+function automatic void add_index_group(longint unsigned table_va, int eew,
+                                        longint unsigned index[$]);
   logic [7:0] bytes[$];
   for (int i = 0; i < index.size(); i++)
   for (int b = 0; b < eew / 8; b++) bytes.push_back(8'(index[i] >> (8 * b)));
@@ -150,7 +158,7 @@ function automatic void mem_layout(mem_form_t form, int k, int field, longint un
       longint unsigned step = 4096 + 64 * $urandom_range(1, 3);
       bit negative = $urandom_range(0, 1);
       stride = negative ? -step : step;
-      base = negative ? page_base + k * step : page_base - k * step;
+      base   = negative ? page_base + k * step : page_base - k * step;
       for (int i = 0; i < form.vl; i++)
       fill_random(((base + i * stride) & ~64'h7) - 8, segment_bytes + 16);
     end
@@ -211,7 +219,7 @@ task automatic test_fault_forms(int unsigned rounds);
     // Indexed forms sometimes misalign element K instead
     if ((form.mop == 1 || form.mop == 3) && form.sew > 8 && $urandom_range(0, 3) == 0) begin
       misaligned = 1;
-      index[k] = index[k] + 1;
+      index[k]   = index[k] + 1;
     end else if (form.store) begin
       fault_store[page] = kind;
     end else begin
@@ -219,8 +227,15 @@ task automatic test_fault_forms(int unsigned rounds);
     end
     if (!form.ff || k == 0) expected_traps++;
     tb_note($sformatf(
-            "round %0d: %s, element %0d field %0d, %s", round, mem_form_text(form), k, field,
-            misaligned ? "misaligned" : kind == 1 ? "page fault" : "access fault"));
+            "round %0d: %s, element %0d field %0d, %s",
+            round,
+            mem_form_text(
+                form
+            ),
+            k,
+            field,
+            misaligned ? "misaligned" : kind == 1 ? "page fault" : "access fault"
+            ));
 
     add_random_registers(table_va + 512 * 1024);
     if (!form.vm) add_random_mask(table_va + 512, k);
@@ -233,10 +248,10 @@ task automatic test_fault_forms(int unsigned rounds);
   // Element K is active and the first on its page, so every round traps at least once except
   // a fault-only-first load trimmed at K > 0
   if (u_core.traps_fault < expected_traps)
-    tb_error($sformatf("%0d faults taken, at least %0d expected", u_core.traps_fault,
-                       expected_traps));
-  tb_note($sformatf("%0d faults, %0d trimmed fault-only-first loads", u_core.traps_fault,
-                    u_core.trims));
+    tb_error($sformatf("%0d faults taken, at least %0d expected", u_core.traps_fault, expected_traps
+             ));
+  tb_note($sformatf(
+          "%0d faults, %0d trimmed fault-only-first loads", u_core.traps_fault, u_core.trims));
 endtask
 
 // Fault-only-first: a fault at element 0 traps, a later one trims vl for everything after
@@ -289,8 +304,13 @@ task automatic test_ff_trim();
     u_core.add(item_csr_read(12'hc20, k));
     run_part();
     if (u_core.trims != trims_before + 1 || u_core.last_trim_vl != k)
-      tb_error($sformatf("vle%0dff faulting at element %0d: trimmed to %0d (%0d trims)", sew, k,
-                         u_core.last_trim_vl, u_core.trims - trims_before));
+      tb_error($sformatf(
+               "vle%0dff faulting at element %0d: trimmed to %0d (%0d trims)",
+               sew,
+               k,
+               u_core.last_trim_vl,
+               u_core.trims - trims_before
+               ));
     if (u_core.model.get_vl() != k)
       tb_error($sformatf("model vl %0d after the trim at %0d", u_core.model.get_vl(), k));
   end
@@ -350,15 +370,16 @@ task automatic test_seg_fault_page();
       // Stride of exactly a page, segment K's field FIELD first on the next page
       int bytes = mem_elem_bytes(form);
       stride = 4096;
-      base = (page << 12) - k * 4096 - field * bytes;
+      base   = (page << 12) - k * 4096 - field * bytes;
       for (int i = 0; i < form.vl; i++) fill_random(((base + i * 4096) & ~64'h7) - 8, 80);
     end
     expected_tval = base + k * (form.mop == 0 ? form.nf * mem_elem_bytes(form) : stride) +
         field * mem_elem_bytes(form);
     if (store) fault_store[page] = 1;
     else fault_load[page] = 1;
-    tb_note($sformatf("round %0d: %s, segment %0d field %0d on the page", round,
-                      mem_form_text(form), k, field));
+    tb_note($sformatf(
+            "round %0d: %s, segment %0d field %0d on the page", round, mem_form_text(form), k, field
+            ));
     add_random_registers(MEM_TABLES + 1024 * round);
     add_mem_vtype(form);
     u_core.add(mem_form_item(form, base, stride));
@@ -421,8 +442,8 @@ task automatic test_r3();
     // An indexed load that hits a strided store's element late in the walk
     add_vsetvli(64, 1, 8, 0, 0);
     u_core.add(item_vec(enc_vmem(1, 1, 2, 1, XB, 64, 24, XA), base + 8, 4096));
-    add_index_group(MEM_TABLES + 1024 * round, 64, '{0, 4096 * 3, 4096 * 7 + 8, 4096 * 5,
-                                                   4096 * 30, 4096 * 2, 4096 * 31 + 16, 8});
+    add_index_group(MEM_TABLES + 1024 * round, 64,
+                    '{0, 4096 * 3, 4096 * 7 + 8, 4096 * 5, 4096 * 30, 4096 * 2, 4096 * 31 + 16, 8});
     u_core.add(item_vec(enc_vmem(0, 1, 3, 1, MEM_VI, 64, MEM_VD, XA), base + 8));
     u_core.add(item_vec(enc_vse(64, MEM_VD, XB), BUF_C + 64 * round));
     run_part();
@@ -555,9 +576,10 @@ task automatic test_r5();
   finish_with_dump();
 endtask
 
-// Strided and gather rates under the copy test's memory conditions (reported figures)
-task automatic test_perf_elements(bit gather);
-  int unsigned loads = 32;
+// Strided, gather and ordered gather rates under the copy test's memory conditions
+// (reported figures)
+task automatic test_perf_elements(bit gather, bit ordered = 0);
+  int unsigned loads = ordered ? 4 : 32;
   longint unsigned cycles;
   real rate;
   longint unsigned index[$];
@@ -577,20 +599,32 @@ task automatic test_perf_elements(bit gather);
   for (int n = 0; n < loads; n++) begin
     int vd = n % 2 == 0 ? MEM_VD : 24;
     if (gather)
-      u_core.add(item_vec(enc_vmem(0, 1, 1, 1, MEM_VI, 32, vd, XA), BUF_A + 4 * (n % 16)));
+      u_core.add(item_vec(
+                 enc_vmem(0, 1, ordered ? 3 : 1, 1, MEM_VI, 32, vd, XA), BUF_A + 4 * (n % 16)));
     else u_core.add(item_vec(enc_vlse(32, vd, XA, XB), BUF_A + 4 * n, 64));
   end
   add_fence();
   run_part();
   cycles = r_last_cycle - r_first_cycle + 1;
   rate   = real'(loads * 128) / real'(cycles);
-  tb_note($sformatf("%s: %0d elements, %0d read beats in %0d cycles", gather ? "vluxei32" :
-                    "vlse32", loads * 128, r_beats, cycles));
+  tb_note($sformatf(
+          "%s: %0d elements, %0d read beats in %0d cycles",
+          !gather ? "vlse32" : ordered ? "vloxei32" : "vluxei32",
+          loads * 128,
+          r_beats,
+          cycles
+          ));
   // No figure from a run without its read traffic
-  if (r_beats < loads * 128 / 8) tb_error($sformatf("only %0d read beats, no rate measured", r_beats));
-  else
-    print_reported(gather ? "vluxei32_gather_elements_per_cycle" :
-                   "vlse32_lmul8_stride64_elements_per_cycle", rate);
+  if (r_beats < loads * 128 / 8) begin
+    tb_error($sformatf("only %0d read beats, no rate measured", r_beats));
+  end else begin
+    print_reported(
+        !gather ? "vlse32_lmul8_stride64_elements_per_cycle" :
+                   ordered ? "vloxei32_gather_elements_per_cycle" :
+                   "vluxei32_gather_elements_per_cycle",
+        rate);
+    if (ordered) print_reported("vloxei32_gather_cycles_per_element", 1.0 / rate);
+  end
   finish_with_dump();
 endtask
 
@@ -609,8 +643,8 @@ task automatic test_dr6_forms();
   add_vsetvli(8, 8, 256, 0, 0);
   u_core.add(item_vec(enc_vmem(1, 1, 2, 1, XB, 8, MEM_VD, XA), MEM_FAR + 3, 4096));
   add_vsetvli(16, 1, 32, 0, 0);
-  u_core.add(item_vec(enc_vmem(0, 4, 2, 1, XB, 16, MEM_VD, XA), MEM_FAR + 256 * 4096 + 8,
-                      64'(-4096)));
+  u_core.add(item_vec(enc_vmem(0, 4, 2, 1, XB, 16, MEM_VD, XA), MEM_FAR + 256 * 4096 + 8, 64'(-4096)
+             ));
 
   // Indexed load and ordered store over 64 pages, each visited once in element order
   for (int i = 0; i < 64; i++) index.push_back(4096 * (300 + 5 * i) + 8 * i);
@@ -620,6 +654,387 @@ task automatic test_dr6_forms();
   u_core.add(item_vec(enc_vmem(1, 1, 3, 1, MEM_VI, 64, MEM_VD, XA), MEM_FAR + 32));
   finish_with_dump();
   if (u_core.traps_fault != 0)
-    tb_error($sformatf("%0d faults, every page was answered without a fault first",
-                       u_core.traps_fault));
+    tb_error($sformatf(
+             "%0d faults, every page was answered without a fault first", u_core.traps_fault));
+endtask
+
+// A unit-stride segment form with EMUL 2^EMUL_LOG at EEW, on a random SEW whose LMUL is legal
+function automatic mem_form_t seg_unit_form(int eew, int emul_log, int nf, bit store);
+  int widths[4] = '{8, 16, 32, 64};
+  int choices[$];
+  mem_form_t form;
+  foreach (widths[s]) begin
+    int lmul_log = emul_log + log2_int(widths[s] / 8) - log2_int(eew / 8);
+    if (lmul_log >= -3 && lmul_log <= 3 && lmul_log >= log2_int(widths[s] / 8) - 3)
+      choices.push_back(widths[s]);
+  end
+  form.mop = 0;
+  form.store = store;
+  form.ff = 0;
+  form.nf = nf;
+  form.eew = eew;
+  form.vm = 1;
+  form.vl = 0;
+  form.sew = choices.size() != 0 ? choices[$urandom_range(0, choices.size()-1)] : 0;
+  form.lmul_log = emul_log + log2_int(form.sew / 8) - log2_int(eew / 8);
+  return form;
+endfunction
+
+// Unit-stride segment loads and stores at every NF, EEW and EMUL with EMUL x NF <= 8, from
+// bases off the beat and the block, masked with undisturbed tail and mask, from vstart > 0,
+// with vl = 0, and fault-only-first without a fault
+task automatic test_seg_unit();
+  int widths[4] = '{8, 16, 32, 64};
+  int round = 0;
+  u_core.add_zero_prologue();
+  for (int e = 0; e < 4; e++)
+    for (int emul_log = -3; emul_log <= 2; emul_log++)
+      for (int nf = 2; nf <= 8; nf++) begin
+        int eew = widths[e];
+        int group = emul_log > 0 ? 1 << emul_log : 1;
+        mem_form_t form;
+        int vlmax;
+        longint unsigned source = BUF_A + 1024 * round;
+        longint unsigned target = BUF_B + 1024 * round;
+        logic [8:0] load_start = 0;
+        logic [8:0] store_start = 0;
+        bit ff = $urandom_range(0, 3) == 0;
+        if (nf * group > 8) continue;
+        form  = seg_unit_form(eew, emul_log, nf, 0);
+        vlmax = mem_form_vlmax(form);
+        case (round % 8)
+          0: form.vl = vlmax;
+          1: form.vl = 1;
+          5: form.vl = 0;
+          default: form.vl = $urandom_range(1, vlmax);
+        endcase
+
+        // Bases at any multiple of EEW/8 in the first 128 bytes, every eighth one block aligned
+        if (round % 8 != 3) begin
+          source += (eew / 8) * $urandom_range(0, 1024 / eew - 1);
+          target += (eew / 8) * $urandom_range(0, 1024 / eew - 1);
+        end
+        fill_random(BUF_A + 1024 * round, 1024);
+        fill_random(BUF_B + 1024 * round, 1024);
+        if (form.vl > 0 && $urandom_range(0, 3) == 0) load_start = 9'($urandom_range(1, form.vl));
+        if (form.vl > 0 && $urandom_range(0, 3) == 0) store_start = 9'($urandom_range(1, form.vl));
+        form.vm = $urandom_range(0, 2) != 0;
+        tb_note($sformatf(
+                "round %0d: %s%s, base %h, vstart %0d/%0d",
+                round,
+                mem_form_text(
+                    form
+                ),
+                ff ? " ff" : "",
+                source,
+                load_start,
+                store_start
+                ));
+
+        add_random_registers(MEM_TABLES + 2048 * round);
+        if (!form.vm) add_random_mask(MEM_TABLES + 2048 * round + 1024, -1);
+        add_mem_vtype(form);
+        u_core.add(
+            item_vec(
+            enc_vmem(0, nf, 0, form.vm, ff ? 5'h10 : 5'h00, eew, MEM_VD, XA), source, 0, load_start
+            ));
+        form.vm = $urandom_range(0, 2) != 0 || !form.vm;
+        u_core.add(item_vec(enc_vmem(1, nf, 0, form.vm, 0, eew, MEM_VD, XA), target, 0, store_start
+                   ));
+        round++;
+      end
+  tb_note($sformatf("%0d segment forms", round));
+  finish_with_dump();
+endtask
+
+// Unit-stride segments whose segment K has field FIELD > 0 first on a faulting page: loads
+// and stores trap with vstart K, fault-only-first loads are trimmed to vl = K
+task automatic test_seg_unit_fault(int unsigned rounds);
+  scramble_pages = 1;
+  u_core.add_zero_prologue();
+  for (int round = 0; round < rounds; round++) begin
+    mem_form_t form;
+    int kind = round % 3;
+    int cause_kind = $urandom_range(1, 2);
+    int k;
+    int field;
+    int faults_before = u_core.traps_fault;
+    int trims_before = u_core.trims;
+    logic [8:0] start = 0;
+    longint unsigned page = (MEM_FAR >> 12) + 32 * round + 16;
+    longint unsigned base;
+    longint unsigned stride;
+    longint unsigned index[$];
+    longint unsigned expected_tval;
+    int expected_cause;
+    do form = random_mem_form(0, kind == 1, kind == 2, 1, 64); while (form.vl < 2);
+    k = $urandom_range(1, form.vl - 1);
+    field = $urandom_range(1, form.nf - 1);
+    mem_layout(form, k, field, page, base, stride, index);
+    expected_tval = base + k * form.nf * (form.eew / 8) + field * (form.eew / 8);
+    if (kind == 1) begin
+      fault_store[page] = cause_kind;
+      expected_cause = cause_kind == 1 ? BV_CAUSE_STORE_PAGE : BV_CAUSE_STORE_ACCESS;
+    end else begin
+      fault_load[page] = cause_kind;
+      expected_cause   = cause_kind == 1 ? BV_CAUSE_LOAD_PAGE : BV_CAUSE_LOAD_ACCESS;
+    end
+    if ($urandom_range(0, 3) == 0) start = 9'($urandom_range(1, k));
+    tb_note($sformatf(
+            "round %0d: %s, segment %0d field %0d on page %h, vstart %0d",
+            round,
+            mem_form_text(
+                form
+            ),
+            k,
+            field,
+            page << 12,
+            start
+            ));
+
+    add_random_registers(MEM_TABLES + 2048 * round);
+    if (!form.vm) add_random_mask(MEM_TABLES + 2048 * round + 1024, k);
+    add_mem_vtype(form);
+    u_core.add(mem_form_item(form, base, stride, start));
+    if (kind == 2) u_core.add(item_csr_read(12'hc20, k));
+    run_part();
+
+    if (kind == 2) begin
+      if (u_core.traps_fault != faults_before || u_core.trims != trims_before + 1 ||
+          u_core.last_trim_vl != k)
+        tb_error($sformatf(
+                 "round %0d: %0d faults, %0d trims to vl %0d, expected one trim to %0d",
+                 round,
+                 u_core.traps_fault - faults_before,
+                 u_core.trims - trims_before,
+                 u_core.last_trim_vl,
+                 k
+                 ));
+    end else if (u_core.traps_fault != faults_before + 1 || u_core.last_fault_vstart != k ||
+                 u_core.last_fault_tval != expected_tval ||
+                 u_core.last_fault_cause != expected_cause) begin
+      tb_error($sformatf(
+               "round %0d: %0d faults, vstart %0d tval %h cause %0d, expected segment %0d at %h cause %0d",
+               round,
+               u_core.traps_fault - faults_before,
+               u_core.last_fault_vstart,
+               u_core.last_fault_tval,
+               u_core.last_fault_cause,
+               k,
+               expected_tval,
+               expected_cause
+               ));
+    end
+  end
+  finish_with_dump();
+endtask
+
+// Rate of back-to-back unit-stride segment loads under the copy test's memory conditions,
+// from the first to the last read beat (reported figures)
+task automatic test_perf_segments();
+  int nfs[4] = '{4, 4, 2, 2};
+  int eews[4] = '{8, 8, 32, 32};
+  int lmuls[4] = '{1, 2, 1, 2};
+  int unsigned loads = 16;
+  set_performance_knobs();
+  u_core.add_zero_prologue();
+  fill_random(BUF_A, 16 * 1024);
+  add_fence();
+  run_part();
+  for (int c = 0; c < 4; c++) begin
+    int vlmax = lmuls[c] * 512 / eews[c];
+    int bytes = vlmax * nfs[c] * eews[c] / 8;
+    longint unsigned cycles;
+    real bytes_rate;
+    clear_traffic_stats();
+    add_vsetvli(eews[c], lmuls[c], vlmax);
+    for (int n = 0; n < loads; n++)
+    u_core.add(
+        item_vec(
+        enc_vmem(0, nfs[c], 0, 1, 0, eews[c], n % 2 == 0 ? MEM_VD : 24, XA), BUF_A + bytes * n));
+    add_fence();
+    run_part();
+    cycles = r_last_cycle - r_first_cycle + 1;
+    bytes_rate = real'(loads * bytes) / real'(cycles);
+    tb_note($sformatf(
+            "vlseg%0de%0d m%0d: %0d bytes, %0d segments, %0d read beats in %0d cycles",
+            nfs[c],
+            eews[c],
+            lmuls[c],
+            loads * bytes,
+            loads * vlmax,
+            r_beats,
+            cycles
+            ));
+    if (r_beats < loads * bytes / 32) begin
+      tb_error($sformatf("only %0d read beats, no rate measured", r_beats));
+    end else begin
+      print_reported($sformatf("vlseg%0de%0d_m%0d_bytes_per_cycle", nfs[c], eews[c], lmuls[c]),
+                     bytes_rate);
+      print_reported($sformatf("vlseg%0de%0d_m%0d_segments_per_cycle", nfs[c], eews[c], lmuls[c]),
+                     real'(loads * vlmax) / real'(cycles));
+    end
+  end
+  finish_with_dump();
+endtask
+
+// R-5 with several flag and data pairs in one vloxei: another agent writes each pair's data
+// and then its flag while the load runs, under random read latencies. Each element's read
+// must be issued after the previous active element's data returned, inactive elements are
+// not read, and a new flag is never seen with old data.
+task automatic test_r5_pairs(int unsigned rounds);
+  int new_flags = 0;
+  int old_flags = 0;
+  u_core.add_zero_prologue();
+  read_sample_late = 1;
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned region = BUF_D + 64'h1_0000 * round;
+    longint unsigned result = MEM_RESULTS + 256 * round;
+    longint unsigned index[$];
+    longint unsigned element_of[longint unsigned];
+    int role[$];  // -1 filler, 2p flag of pair p, 2p+1 its data
+    bit active[$];
+    int pairs = $urandom_range(2, 6);
+    bit masked = round % 3 == 2;
+    int slots[$];
+    logic [7:0] mask_bytes[$];
+    int count;
+
+    // Elements: fillers anywhere, each pair's flag before its data
+    for (int p = 0; p < pairs; p++) begin
+      if ($urandom_range(0, 1)) role.push_back(-1);
+      role.push_back(2 * p);
+      repeat ($urandom_range(0, 1)) role.push_back(-1);
+      role.push_back(2 * p + 1);
+    end
+    count = role.size();
+    for (int s = 0; s < 64; s++) slots.push_back(s);
+    slots.shuffle();
+    for (int i = 0; i < count; i++) begin
+      longint unsigned offset = 128 * slots[i] + 8 * $urandom_range(0, 15);
+      index.push_back(offset);
+      element_of[va_to_pa(region+offset)&~64'h7f] = i;
+      active.push_back(!masked || role[i] >= 0 || $urandom_range(0, 1));
+      for (int b = 0; b < 8; b++) begin
+        logic [7:0] value = role[i] >= 0 ? 8'h00 : 8'($urandom);
+        vmem_write(region + offset + b, value);
+        u_core.model.write_byte(region + offset + b, value);
+      end
+    end
+    for (int b = 0; b < 256; b++) begin
+      excused_pa[va_to_pa(result+b)] = 1;
+      u_core.touched_va[result+b] = 1;
+    end
+
+    axi_lat_min  = $urandom_range(1, 40);
+    axi_lat_max  = axi_lat_min + $urandom_range(0, 120);
+    r_stall_pct  = $urandom_range(0, 30);
+    ar_ready_pct = $urandom_range(30, 100);
+    add_vsetvli(64, 4, count, 0, 0);
+    add_index_group(MEM_TABLES + 4096 * round, 64, index);
+    if (masked) begin
+      for (int b = 0; b < 64; b++) mask_bytes.push_back(8'h00);
+      for (int i = 0; i < count; i++) mask_bytes[i/8][i%8] = active[i];
+      u_core.preload_bytes(MEM_TABLES + 4096 * round + 2048, 64, mask_bytes);
+      u_core.add(item_vec(enc_vlre(1, 8, 0, XA), MEM_TABLES + 4096 * round + 2048));
+    end
+    add_fence();
+    run_part();
+    for (int r = 0; r < 4; r++) u_core.excuse_vreg(MEM_VD + r, '1);
+    read_log.delete();
+    read_log_on = 1;
+    u_core.add(item_vec(enc_vmem(0, 1, 3, !masked, MEM_VI, 64, MEM_VD, XA), region));
+    u_core.add(item_vec(enc_vse(64, MEM_VD, XB), result));
+    add_fence();
+    fork
+      run_part();
+      for (int p = 0; p < pairs; p++) begin
+        int flag_element = -1;
+        int data_element = -1;
+        foreach (role[i]) begin
+          if (role[i] == 2 * p) flag_element = i;
+          if (role[i] == 2 * p + 1) data_element = i;
+        end
+        wait_cycles($urandom_range(0, 40 * count / pairs));
+        for (int b = 0; b < 8; b++) begin
+          logic [7:0] value = b == 0 ? 8'(p + 1) : 8'h00;
+          vmem_write(region + index[data_element] + b, value);
+          u_core.model.write_byte(region + index[data_element] + b, value);
+        end
+        for (int b = 0; b < 8; b++) begin
+          logic [7:0] value = b == 0 ? 8'h01 : 8'h00;
+          vmem_write(region + index[flag_element] + b, value);
+          u_core.model.write_byte(region + index[flag_element] + b, value);
+        end
+      end
+    join
+    read_log_on = 0;
+
+    // Flags and data as the load saw them
+    foreach (role[i]) begin
+      if (role[i] >= 0 && role[i] % 2 == 0) begin
+        int p = role[i] / 2;
+        int data_element = -1;
+        logic [7:0] flag = vmem_read(result + 8 * i);
+        logic [7:0] data;
+        foreach (role[j]) if (role[j] == 2 * p + 1) data_element = j;
+        data = vmem_read(result + 8 * data_element);
+        if (flag == 1) new_flags++;
+        else old_flags++;
+        if (flag == 1 && data != 8'(p + 1))
+          tb_error($sformatf("vloxei round %0d pair %0d: flag 1 read with data %0d", round, p, data
+                   ));
+      end
+    end
+
+    // One read per active element, none for an inactive one, each issued after the data of
+    // the previous active element returned
+    begin
+      int reads_of[int];
+      longint unsigned done_of[int];
+      longint unsigned ar_of[int];
+      int previous = -1;
+      foreach (read_log[n]) begin
+        longint unsigned block = read_log[n].addr & ~64'h7f;
+        int element;
+        if (!element_of.exists(block)) continue;
+        element = int'(element_of[block]);
+        reads_of[element] = reads_of.exists(element) ? reads_of[element] + 1 : 1;
+        ar_of[element] = read_log[n].ar_cycle;
+        done_of[element] = read_log[n].done_cycle;
+      end
+      for (int i = 0; i < count; i++) begin
+        int reads = reads_of.exists(i) ? reads_of[i] : 0;
+        if (reads != (active[i] ? 1 : 0)) begin
+          tb_error($sformatf(
+                   "vloxei round %0d: element %0d (%s) read %0d times",
+                   round,
+                   i,
+                   active[i] ? "active" : "inactive",
+                   reads
+                   ));
+        end else if (active[i]) begin
+          if (previous >= 0 && ar_of[i] <= done_of[previous])
+            tb_error($sformatf(
+                     "vloxei round %0d: element %0d read at cycle %0d, element %0d returned at %0d",
+                     round,
+                     i,
+                     ar_of[i],
+                     previous,
+                     done_of[previous]
+                     ));
+          previous = i;
+        end
+      end
+    end
+  end
+  read_sample_late = 0;
+  axi_lat_min = 4;
+  axi_lat_max = 12;
+  r_stall_pct = 10;
+  ar_ready_pct = 80;
+  tb_note($sformatf("%0d flags read new, %0d old", new_flags, old_flags));
+  if (new_flags == 0 || old_flags == 0)
+    tb_error("the writes of the other agent never fell inside a load, nothing was checked");
+  finish_with_dump();
 endtask

@@ -18,6 +18,7 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   copy_stream:1 fmacc_chain:1 fp_mix:1 mask_ops:1 scalar_order:1 scalar_results:1 \
   rand_int_1:1 rand_int_2:1 rand_int_3:1 rand_fp_1:1 rand_fp_2:1 rand_fp_3:1 \
   rand_mem_1:1 rand_mem_2:1 rand_mem_3:1 rand_mix_1:1 rand_mix_2:1 rand_mix_3:1 \
+  rand_mem_4:1 rand_mem_5:1 rand_mem_6:1 rand_mix_4:1 rand_mix_5:1 \
   perf_vfmacc:1 perf_copy:1 perf_copy_unaligned:1 \
   fault_copy:1 fault_copy:2 fault_load_fmacc_store:3 fault_random:4 fault_random:5 \
   dr1:1 dr2:1 dr6:1 dr7:1 dr8:1 dr10:1 vl0_vstart:1 slverr:1 fence_stores:1 \
@@ -32,7 +33,9 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   mem_strided:1 mem_indexed:1 mem_segment:1 mem_ff:1 vl0_forms:1 \
   fault_mem_strided:6 fault_mem_indexed:7 fault_mem_segment:8 \
   fault_forms:1 fault_forms:2 fault_forms:3 ff_trim:1 seg_fault_page:1 seg_fault_page:2 \
-  r3_strided_store:1 r5_vloxei_order:1 perf_vlse32:1 perf_vluxei32:1 dr6_forms:1
+  r3_strided_store:1 r5_vloxei_order:1 perf_vlse32:1 perf_vluxei32:1 dr6_forms:1 \
+  seg_unit:1 seg_unit:2 seg_unit_fault:1 seg_unit_fault:2 perf_vlseg:1 perf_vloxei32:1 \
+  r5_vloxei_pairs:1 r5_vloxei_pairs:2
 
 tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
 
@@ -84,13 +87,13 @@ test-top:
 TRIM_BUILDS := no_fp64 no_fp16 no_dot
 TOP_TESTS_TRIM := smoke:1 illegal_vill:1 trim_illegal:1 vsetvl_edges:1 copy:1 whole_reg:1 \
   copy_stream:1 fmacc_chain:1 mask_ops:1 rand_int_1:1 rand_int_2:1 rand_int_3:1 \
-  rand_mem_1:1 rand_mem_2:1 rand_mem_3:1 fault_copy:1 random_mix:1
+  rand_mem_1:1 rand_mem_2:1 rand_mem_3:1 rand_mem_4:1 fault_copy:1 random_mix:1
 TOP_TESTS_no_fp64 := $(TOP_TESTS_TRIM) rand_nofp64_1:1 dot4_vstart:1 vertex_loop:1
 TOP_TESTS_no_fp16 := $(TOP_TESTS_TRIM) rand_nofp16_1:1 load_fmacc_store:1 scalar_order:1 \
   vertex_loop:1
 TOP_TESTS_no_dot := $(TOP_TESTS_TRIM) load_fmacc_store:1 scalar_order:1 \
   rand_fp_1:1 rand_fp_2:1 rand_fp_3:1 rand_mix_1:1 rand_mix_2:1 \
-  rand_mix_3:1 rand_arith_1:1 rand_arith_2:1 rand_arith_3:1 rand_nofp64_1:1 \
+  rand_mix_3:1 rand_mix_4:1 rand_arith_1:1 rand_arith_2:1 rand_arith_3:1 rand_nofp64_1:1 \
   rand_nofp16_1:1 div_special:1
 
 .PHONY: $(addprefix test-top-,$(TRIM_BUILDS))
