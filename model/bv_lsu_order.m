@@ -25,12 +25,24 @@ const
   -- slot before its first request, as a check of the op's whole range would.
   OWN_RANGE_WAIT: false;
 
+  -- A store leaves the store pipe with its last write. From then on the write
+  -- table (one entry per write awaiting its response) stands for its bytes in
+  -- the load's ordering check and in the kept-beat rule. False gives the
+  -- older rule, where a load waits for the whole range of every older store
+  -- that is not fully acknowledged.
+  WRITE_TABLE: true;
+
+  -- A fence sits before the last op or nowhere. With the fence, a scalar
+  -- store writes SCALAR to byte SCALAR_BYTE when the fence is answered.
+  SCALAR: OPS + 1;
+  SCALAR_BYTE: 1;
+
 type
   op_t: 0..OPS - 1;
   op_count_t: 0..OPS;
   beat_t: 0..BEATS - 1;
   byte_t: 0..BYTES - 1;
-  value_t: 0..OPS;
+  value_t: 0..OPS + 1;
   entry_t: 0..LRB_ENTRIES - 1;
   kind_t: enum { LOAD, STORE };
   entry_state_t: enum { FREE, ISSUED, FILLED };
@@ -58,6 +70,12 @@ var
   op_kind: array [op_t] of kind_t;
   op_low: array [op_t] of byte_t;
   op_high: array [op_t] of byte_t;
+
+  -- fence before op fence_at (OPS for none), then a scalar store to
+  -- scalar_byte (BYTES for none)
+  fence_at: 1..OPS;
+  scalar_byte: 0..BYTES;
+  fence_done: boolean;
 
   -- memory
   memory: array [byte_t] of value_t;
@@ -168,7 +186,24 @@ var
 begin
   value := 0;
   for j: op_t do
+    if j = fence_at & j <= op & scalar_byte = b then
+      value := SCALAR;
+    end;
     if j < op & op_kind[j] = STORE & covers(j, b) then
+      value := j + 1;
+    end;
+  end;
+  return value;
+end;
+
+-- the youngest store before op LIMIT to the byte
+function stored_before(limit: op_count_t; b: byte_t): value_t;
+var
+  value: value_t;
+begin
+  value := 0;
+  for j: op_t do
+    if j < limit & op_kind[j] = STORE & covers(j, b) then
       value := j + 1;
     end;
   end;
@@ -182,9 +217,21 @@ begin
     return true;
   end;
   for j: op_t do
-    if j < op & op_kind[j] = STORE & !store_acknowledged(j)
+    if j < op & op_kind[j] = STORE
+       & (WRITE_TABLE ? !op_generated[j] : !store_acknowledged(j))
        & overlaps(j, beat, op_low[op], op_high[op]) then
       return true;
+    end;
+  end;
+
+  -- writes awaiting a response, whatever their age
+  if WRITE_TABLE then
+    for w: 0..WRITES - 1 do
+      if w < write_count then
+        if writes[w].beat = beat & overlaps(writes[w].op, beat, op_low[op], op_high[op]) then
+          return true;
+        end;
+      end;
     end;
   end;
   return false;
@@ -207,12 +254,42 @@ end;
 function live_store_on_beat(beat: beat_t): boolean;
 begin
   for j: op_t do
-    if j < launched & op_kind[j] = STORE & !store_acknowledged(j)
+    if j < launched & op_kind[j] = STORE
+       & (WRITE_TABLE ? !op_generated[j] : !store_acknowledged(j))
        & overlaps(j, beat, beat_low(beat), beat_high(beat)) then
       return true;
     end;
   end;
+  if WRITE_TABLE then
+    for w: 0..WRITES - 1 do
+      if w < write_count then
+        if writes[w].beat = beat then
+          return true;
+        end;
+      end;
+    end;
+  end;
   return false;
+end;
+
+-- loads before the fence drained, stores before it out of the store pipe,
+-- and no write awaiting its response
+function fence_can_answer(): boolean;
+begin
+  if fence_at = OPS | fence_done | write_count != 0 then
+    return false;
+  end;
+  for j: op_t do
+    if j < fence_at then
+      if op_kind[j] = LOAD & !op_drained[j] then
+        return false;
+      end;
+      if op_kind[j] = STORE & !op_generated[j] then
+        return false;
+      end;
+    end;
+  end;
+  return true;
 end;
 
 -- oldest launched op of a kind still generating requests
@@ -302,9 +379,12 @@ end;
 -- programs: two loads and one store, any byte ranges
 
 ruleset store_at: op_t; low0: byte_t; high0: byte_t; low1: byte_t; high1: byte_t;
-        low2: byte_t; high2: byte_t do
+        low2: byte_t; high2: byte_t; fence: OPS - 1..OPS do
   startstate
   begin
+    fence_at := fence;
+    scalar_byte := (fence < OPS) ? SCALAR_BYTE : BYTES;
+    fence_done := false;
     for j: op_t do
       op_kind[j] := (j = store_at) ? STORE : LOAD;
     end;
@@ -453,8 +533,26 @@ ruleset respond: 0..LRB_ENTRIES; commit: boolean; acknowledge: boolean;
       head := page_queue[page_queue_head];
       do_distribute := !slot_valid[head.op];
     end;
-    do_probe := probe_op < OPS & page_queue_count < PAGE_QUEUE_DEPTH;
+    do_probe := probe_op < OPS & page_queue_count < PAGE_QUEUE_DEPTH
+                & (probe_op != fence_at | fence_done);
     do_launch := launched < OPS & launched <= probe_op;
+
+    -- fence answer: the core sees every effect of the ops before it, then
+    -- stores its scalar byte, which a kept beat read before the fence misses
+    if fence_can_answer() then
+      for b: byte_t do
+        assert memory[b] = stored_before(fence_at, b)
+          "fence answered before an older write reached memory";
+      end;
+      fence_done := true;
+      if scalar_byte < BYTES then
+        memory[scalar_byte] := SCALAR;
+      end;
+      candidate_valid := false;
+      candidate_usable := false;
+      undefine candidate_beat;
+      undefine candidate_op;
+    end;
 
     -- read data: the memory samples at the response
     if respond < LRB_ENTRIES then
@@ -632,6 +730,16 @@ invariant "every write in flight awaits exactly one response"
 
 invariant "buffer entries allocated and released in order"
   buffer_in_order();
+
+invariant "the write table holds writes in program order"
+  forall w: 0..WRITES - 2 do
+    w + 1 < write_count -> writes[w].op <= writes[w + 1].op
+  end;
+
+invariant "a write in the table belongs to a store that has issued it"
+  forall w: 0..WRITES - 1 do
+    w < write_count -> (op_kind[writes[w].op] = STORE & writes[w].op < launched)
+  end;
 
 liveness "every op completes"
   all_done();
