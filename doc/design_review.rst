@@ -135,8 +135,10 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
        read as 1 paired with data read as 0, which RVV forbids for ordered loads.
      - medium
      - vloxei issues each element's read after the previous element's data has returned.
-     - ``lsu/indexed_order`` (it fails when the rule is removed) and ``top/r5_vloxei_order``
-       (a vloxei of a flag and its data under out-of-order reads) pass
+     - ``lsu/indexed_order`` (it fails when the rule is removed), ``top/r5_vloxei_order``
+       (a vloxei of a flag and its data under out-of-order reads) and
+       ``top/r5_vloxei_pairs`` (two to six flag and data pairs per vloxei, masked and
+       unmasked, under random read latencies) pass
    * - R-6
      - The fence covered instructions "accepted before it", and a store still waiting in
        the dispatch queue behind a long vluxei had no response yet, so a scalar load

@@ -446,7 +446,3 @@ Known issues
 * An ordered indexed load runs at one element per memory latency.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not
   measured.
-* The LSU pipeline model (``make model``) still orders a load against the whole range
-  of an older store until every write of that store is acknowledged. The write table
-  orders it against each unacknowledged write instead, which the model does not cover
-  yet. The model was not changed or run again with the write table.

@@ -67,17 +67,26 @@ oldest write is committed to memory and whether the oldest committed write gets 
 response, whether the register file refuses the drain, and whether store data arrives.
 The memory samples read data at the response and applies a write at its commit, so
 reads and writes race in both orders. The program is two loads and one store in every
-order over every byte range of a four-byte memory, 3,000 programs in all.
+order over every byte range of a four-byte memory, either without a fence or with a
+fence before the third op, 6,000 programs in all. When the fence is answered the core
+stores a byte of its own (byte 1), which a load after the fence must return.
 
 Inside the cycle, the probe pushes one page a cycle into the page queue, each page
 moves to its op's page slot, the memory queue launches one op a cycle in program order,
 the load address generator issues one read per beat into the next load reorder buffer
 entry (which must be free), or takes the kept beat, the store address generator issues
 one write per beat, the buffer drains in allocation order one beat a cycle, and the last
-beat of every load is kept at the drain. A read waits while an older unacknowledged
-store overlaps the load's bytes in that beat. A write waits while an older load that
-overlaps the store's bytes in that beat has not received its data. Both compare the
-one request with the complete range of every older op.
+beat of every load is kept at the drain. A store leaves the store pipe with its last
+write, and each write holds an entry of the write table until its response. A read
+waits while an older store still in the store pipe overlaps the load's bytes in that
+beat, or while a write in the table (of any age) overlaps them. A write waits while an
+older load that overlaps the store's bytes in that beat has not received its data. The
+kept beat is usable only if no store in the store pipe and no write in the table
+overlaps the beat when its read is issued. The fence is answered when every load before
+it has drained, every store before it has left the store pipe and the write table is
+empty, and it drops the kept-beat candidate. Setting ``WRITE_TABLE`` to false gives
+the earlier rule, where a load waits for the whole range of every older store until
+all its writes are acknowledged.
 
 .. list-table::
    :header-rows: 1
@@ -92,8 +101,10 @@ one request with the complete range of every older op.
      - 2 entries, read responses in any order
    * - page queue, page slots per op
      - 1, 1
-   * - writes in flight
+   * - writes in flight (write table)
      - 2, responses in order
+   * - fences
+     - none, or one before the third op, with one scalar byte stored at its answer
 
 The checks are:
 
@@ -102,16 +113,37 @@ The checks are:
 * every outstanding read has exactly one buffer entry, and every outstanding write
   exactly one response to come;
 * buffer entries are in use exactly from head to tail;
+* the write table holds the writes in program order, each of a store that has
+  launched;
+* when the fence is answered, memory holds the bytes of the youngest store before it;
 * from every reachable state, a state with every load drained and every store
   acknowledged is reachable.
 
-The model explores 225,699 states in about 60 s with two threads and finds no error.
+The model explores 375,662 states and finds no error. The run took about 120 s of
+processor time (two threads, 116 s of wall time on a quiet machine, 272 s under a load
+average above 30). The earlier version without the write table and the fence explored
+225,699 states. Four faults, each planted in a copy of the model and run once, give a
+counterexample, which shows that the new checks can fail:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault planted in a copy
+     - Assertion that fails
+   * - the load's check leaves out the write table
+     - load returned a wrong byte
+   * - the kept-beat rule leaves out the write table
+     - load returned a wrong byte from the kept beat
+   * - the fence keeps the kept-beat candidate
+     - load returned a wrong byte from the kept beat
+   * - the fence does not wait for the write table to empty
+     - fence answered before an older write reached memory
 
 Counterexamples
 ---------------
 
 Each counterexample below is a directed test of the ``bv_lsu`` testbench
-(``make test-lsu``).
+(``make test-lsu``), or of the top-level testbench where the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -145,14 +177,26 @@ Each counterexample below is a directed test of the ``bv_lsu`` testbench
      - Each request is compared with the complete ranges of older ops only, so an op
        never waits for its own later pages.
      - ``page_queue_full``
+   * - kept beat across a fence
+     - A load keeps beat 0. After the fence the core stores byte 1, and the next load,
+       which starts in beat 0, takes the kept beat and misses the scalar byte.
+     - The fence drops the kept-beat candidate.
+     - ``kept_beat_fence`` (top-level testbench, ``make test-top``)
+   * - load behind a store that has left the store pipe
+     - A store's write is still unacknowledged when the store leaves the pipe. A younger
+       load of the same bytes that looked only at the store pipe would read old data.
+     - A read also waits for every overlapping write in the write table, and the kept
+       beat is unusable while one overlaps it.
+     - ``late_write_load`` and ``kept_beat_late_write``
    * - stale micro-TLB entry
      - A page translated before a change of satp hits in the micro-TLB after it.
      - The core sends a fence with micro-TLB flush after every change of effective
        privilege, satp, SUM or MXR and before the next vector instruction.
      - ``tlb_change``
 
-The three ``bv_lsu_order`` cases are reproduced by setting ``KEPT_BEAT_FIX`` or
-``KEPT_SOURCE_RECEIVED`` to false or ``OWN_RANGE_WAIT`` to true.
+The first three ``bv_lsu_order`` cases are reproduced by setting ``KEPT_BEAT_FIX`` or
+``KEPT_SOURCE_RECEIVED`` to false or ``OWN_RANGE_WAIT`` to true, and the two write-table
+and fence cases by the planted faults above.
 
 Decisions
 ---------
@@ -176,8 +220,8 @@ What the models leave out
 
 The dispatch model has no data, no bus errors and no reset. It does not distinguish
 loads from stores, and execution is abstracted to one step per page. The order model
-has identity translation, no faults, no fences and no bus errors, and its read blocks
-are one beat, so the 128-byte block reads of the RTL, strided and indexed accesses, and
+has identity translation, no faults and no bus errors, a fence only before the last of
+its three ops, no scalar loads, and read blocks of one beat, so the 128-byte block reads of the RTL, strided and indexed accesses, and
 masked elements are not in it. Neither model has a reset, so the unit reset in
 mid-traffic and the bus reset are covered by directed tests only. Ordered indexed loads
 and stores (element order) are a rule of the specification that no model checks.

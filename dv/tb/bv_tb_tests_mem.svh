@@ -1038,3 +1038,44 @@ task automatic test_r5_pairs(int unsigned rounds);
     tb_error("the writes of the other agent never fell inside a load, nothing was checked");
   finish_with_dump();
 endtask
+
+// Model counterexample: a load keeps its last beat, a fence and a scalar store change that
+// beat, and the next load starts in it. The fence drops the kept beat, so the load must
+// return the scalar store's bytes.
+task automatic test_kept_beat_fence();
+  u_core.add_zero_prologue();
+  fill_random(BUF_A, 8192);
+  fill_random(BUF_B, 8192);
+  for (int round = 0; round < 16; round++) begin
+    longint unsigned first = BUF_A + 512 * round + 4 * $urandom_range(0, 7);
+    int elements = $urandom_range(4, 32);
+    longint unsigned last_beat = (first + 4 * elements - 1) & ~64'h1f;
+    longint unsigned second = last_beat + 4 * $urandom_range(0, 7);
+    bit beat_read = 0;
+    add_vsetvli(32, 1, elements);
+    u_core.add(item_vec(enc_vle(32, MEM_VD, XA), first));
+    add_fence();
+    run_part();
+
+    // After the fence the beat must come from memory again
+    read_log.delete();
+    read_log_on = 1;
+    u_core.add(item_store(second, 4, {32'h0, $urandom}));
+    add_vsetvli(32, 1, 16);
+    u_core.add(item_vec(enc_vle(32, 24, XA), second));
+    u_core.add(item_vec(enc_vse(32, 24, XB), BUF_B + 512 * round));
+    add_fence();
+    run_part();
+    read_log_on = 0;
+    foreach (read_log[n]) begin
+      longint unsigned start = read_log[n].addr & ~64'h1f;
+      if (start <= va_to_pa(last_beat) && va_to_pa(last_beat) < start + 32 * read_log[n].beats)
+        beat_read = 1;
+    end
+    if (!beat_read)
+      tb_error($sformatf(
+               "round %0d: the load after the fence did not read the beat at %h", round, last_beat
+               ));
+  end
+  finish_with_dump();
+endtask
