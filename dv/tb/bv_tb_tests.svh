@@ -662,6 +662,7 @@ task automatic run_test(string name);
     "perf_vloxei32": test_perf_elements(1, 1);
     "r5_vloxei_pairs": test_r5_pairs(12);
     "kept_beat_fence": test_kept_beat_fence();
+    "seg_stream": test_seg_stream(60);
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages

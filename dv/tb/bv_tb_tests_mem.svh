@@ -1079,3 +1079,53 @@ task automatic test_kept_beat_fence();
   end
   finish_with_dump();
 endtask
+
+// A stream of unit-stride segment loads, each starting in the last beat of the one before,
+// with stores into those shared beats now and then, under random read and write latencies
+task automatic test_seg_stream(int unsigned loads);
+  longint unsigned address = BUF_C + 4 * $urandom_range(1, 7);
+  u_core.add_zero_prologue();
+  fill_random(BUF_C, 32768);
+  fill_random(BUF_B, 4096);
+  add_vsetvli(64, 8, 64);
+  u_core.add(item_vec(enc_vle(64, 24, XB), BUF_B));
+  for (int n = 0; n < loads; n++) begin
+    int widths[4] = '{8, 16, 32, 64};
+    int eew = widths[$urandom_range(0, 3)];
+    int nf = $urandom_range(2, 8);
+    int lmul = 1;
+    int vl;
+    int bytes;
+    if ($urandom_range(0, 5) == 0) begin
+      axi_lat_min = $urandom_range(1, 40);
+      axi_lat_max = axi_lat_min + $urandom_range(0, 60);
+      b_lat_min   = $urandom_range(1, 60);
+      b_lat_max   = b_lat_min + $urandom_range(0, 60);
+    end
+    address = (address + eew / 8 - 1) & ~longint'(eew / 8 - 1);
+    vl = $urandom_range(1, 512 / eew);
+    bytes = vl * nf * eew / 8;
+    add_vsetvli(eew, lmul, vl, 0, 0);
+    u_core.add(item_vec(enc_vmem(0, nf, 0, 1, 0, eew, MEM_VD, XA), address));
+
+    // A store into the beat the next load starts in, or a copy of the fields out
+    case ($urandom_range(
+        0, 3
+    ))
+      0: begin
+        add_vsetvli(8, 1, $urandom_range(1, 16), 0, 0);
+        u_core.add(item_vec(enc_vse(8, 24, XA), (address + bytes - 8) & ~64'h3));
+      end
+      1: begin
+        add_vsetvli(eew, lmul, vl, 0, 0);
+        u_core.add(item_vec(
+                   enc_vmem(1, nf, 0, 1, 0, eew, MEM_VD, XA), BUF_B + 4096 + 256 * (n % 8) + eew / 8
+                   ));
+      end
+      default: ;
+    endcase
+    address = address + bytes - eew / 8 * $urandom_range(0, 1);
+    if (address > BUF_C + 30000) address = BUF_C + 4 * $urandom_range(1, 7);
+  end
+  finish_with_dump();
+endtask
