@@ -440,9 +440,13 @@ Known issues
   ``perf_copy`` and ``perf_copy_unaligned``).
 * Unit-stride segment accesses are walked as element forms, one beat read per field,
   and not as block reads deinterleaved by the drain one slice a cycle. They reach at
-  most one field a cycle.
+  most one field a cycle. Under the copy test's memory conditions ``vlseg4e8`` loads
+  run at 0.49 B a cycle at LMUL 1 and 0.50 at LMUL 2, and ``vlseg2e32`` loads at 1.78
+  and 1.88 B a cycle (``make test-top``, ``perf_vlseg``, first to last read beat).
 * A segment load writes its destination slices once per element, so a younger
   instruction that reads them waits for the load's completion.
-* An ordered indexed load runs at one element per memory latency.
+* An ordered indexed load runs at one element per memory latency: a ``vloxei32``
+  gather at LMUL 8 takes 52 cycles an element under the copy test's memory conditions
+  (``make test-top``, ``perf_vloxei32``).
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not
   measured.

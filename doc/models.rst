@@ -143,7 +143,8 @@ Counterexamples
 ---------------
 
 Each counterexample below is a directed test of the ``bv_lsu`` testbench
-(``make test-lsu``), or of the top-level testbench where the row says so.
+(``make test-lsu``), or of the top-level testbench (``make test-top``) where its name
+begins with ``top/``.
 
 .. list-table::
    :header-rows: 1
@@ -181,7 +182,7 @@ Each counterexample below is a directed test of the ``bv_lsu`` testbench
      - A load keeps beat 0. After the fence the core stores byte 1, and the next load,
        which starts in beat 0, takes the kept beat and misses the scalar byte.
      - The fence drops the kept-beat candidate.
-     - ``kept_beat_fence`` (top-level testbench, ``make test-top``)
+     - ``top/kept_beat_fence``
    * - load behind a store that has left the store pipe
      - A store's write is still unacknowledged when the store leaves the pipe. A younger
        load of the same bytes that looked only at the store pipe would read old data.

@@ -878,10 +878,11 @@ task automatic test_perf_segments();
   finish_with_dump();
 endtask
 
-// R-5 with several flag and data pairs in one vloxei: another agent writes each pair's data
-// and then its flag while the load runs, under random read latencies. Each element's read
-// must be issued after the previous active element's data returned, inactive elements are
-// not read, and a new flag is never seen with old data.
+// R-5 with several flag and data pairs in one vloxei (every fourth round a vloxseg2, the
+// pair in field 0): another agent writes each pair's data and then its flag while the load
+// runs, under random read latencies. Each element's reads (one per field) must be issued
+// after the previous active element's data returned, inactive elements are not read, and a
+// new flag is never seen with old data.
 task automatic test_r5_pairs(int unsigned rounds);
   int new_flags = 0;
   int old_flags = 0;
@@ -896,6 +897,7 @@ task automatic test_r5_pairs(int unsigned rounds);
     bit active[$];
     int pairs = $urandom_range(2, 6);
     bit masked = round % 3 == 2;
+    int nf = round % 4 == 3 ? 2 : 1;
     int slots[$];
     logic [7:0] mask_bytes[$];
     int count;
@@ -911,12 +913,12 @@ task automatic test_r5_pairs(int unsigned rounds);
     for (int s = 0; s < 64; s++) slots.push_back(s);
     slots.shuffle();
     for (int i = 0; i < count; i++) begin
-      longint unsigned offset = 128 * slots[i] + 8 * $urandom_range(0, 15);
+      longint unsigned offset = 128 * slots[i] + 8 * $urandom_range(0, 16 - nf);
       index.push_back(offset);
       element_of[va_to_pa(region+offset)&~64'h7f] = i;
       active.push_back(!masked || role[i] >= 0 || $urandom_range(0, 1));
-      for (int b = 0; b < 8; b++) begin
-        logic [7:0] value = role[i] >= 0 ? 8'h00 : 8'($urandom);
+      for (int b = 0; b < 8 * nf; b++) begin
+        logic [7:0] value = role[i] >= 0 && b < 8 ? 8'h00 : 8'($urandom);
         vmem_write(region + offset + b, value);
         u_core.model.write_byte(region + offset + b, value);
       end
@@ -940,10 +942,10 @@ task automatic test_r5_pairs(int unsigned rounds);
     end
     add_fence();
     run_part();
-    for (int r = 0; r < 4; r++) u_core.excuse_vreg(MEM_VD + r, '1);
+    for (int r = 0; r < 4 * nf; r++) u_core.excuse_vreg(MEM_VD + r, '1);
     read_log.delete();
     read_log_on = 1;
-    u_core.add(item_vec(enc_vmem(0, 1, 3, !masked, MEM_VI, 64, MEM_VD, XA), region));
+    u_core.add(item_vec(enc_vmem(0, nf, 3, !masked, MEM_VI, 64, MEM_VD, XA), region));
     u_core.add(item_vec(enc_vse(64, MEM_VD, XB), result));
     add_fence();
     fork
@@ -1000,12 +1002,14 @@ task automatic test_r5_pairs(int unsigned rounds);
         if (!element_of.exists(block)) continue;
         element = int'(element_of[block]);
         reads_of[element] = reads_of.exists(element) ? reads_of[element] + 1 : 1;
-        ar_of[element] = read_log[n].ar_cycle;
-        done_of[element] = read_log[n].done_cycle;
+        if (!ar_of.exists(element) || read_log[n].ar_cycle < ar_of[element])
+          ar_of[element] = read_log[n].ar_cycle;
+        if (!done_of.exists(element) || read_log[n].done_cycle > done_of[element])
+          done_of[element] = read_log[n].done_cycle;
       end
       for (int i = 0; i < count; i++) begin
         int reads = reads_of.exists(i) ? reads_of[i] : 0;
-        if (reads != (active[i] ? 1 : 0)) begin
+        if (reads != (active[i] ? nf : 0)) begin
           tb_error($sformatf(
                    "vloxei round %0d: element %0d (%s) read %0d times",
                    round,
