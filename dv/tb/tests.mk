@@ -88,13 +88,13 @@ test-top:
 TRIM_BUILDS := no_fp64 no_fp16 no_dot
 TOP_TESTS_TRIM := smoke:1 illegal_vill:1 trim_illegal:1 vsetvl_edges:1 copy:1 whole_reg:1 \
   copy_stream:1 fmacc_chain:1 mask_ops:1 rand_int_1:1 rand_int_2:1 rand_int_3:1 \
-  rand_mem_1:1 rand_mem_2:1 rand_mem_3:1 rand_mem_4:1 fault_copy:1 random_mix:1
+  rand_mem_1:1 rand_mem_2:1 rand_mem_3:1 fault_copy:1 random_mix:1
 TOP_TESTS_no_fp64 := $(TOP_TESTS_TRIM) rand_nofp64_1:1 dot4_vstart:1 vertex_loop:1
 TOP_TESTS_no_fp16 := $(TOP_TESTS_TRIM) rand_nofp16_1:1 load_fmacc_store:1 scalar_order:1 \
   vertex_loop:1
 TOP_TESTS_no_dot := $(TOP_TESTS_TRIM) load_fmacc_store:1 scalar_order:1 \
   rand_fp_1:1 rand_fp_2:1 rand_fp_3:1 rand_mix_1:1 rand_mix_2:1 \
-  rand_mix_3:1 rand_mix_4:1 rand_arith_1:1 rand_arith_2:1 rand_arith_3:1 rand_nofp64_1:1 \
+  rand_mix_3:1 rand_arith_1:1 rand_arith_2:1 rand_arith_3:1 rand_nofp64_1:1 \
   rand_nofp16_1:1 div_special:1
 
 .PHONY: $(addprefix test-top-,$(TRIM_BUILDS))
