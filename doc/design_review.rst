@@ -138,7 +138,8 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - ``lsu/indexed_order`` (it fails when the rule is removed), ``top/r5_vloxei_order``
        (a vloxei of a flag and its data under out-of-order reads) and
        ``top/r5_vloxei_pairs`` (two to six flag and data pairs per vloxei, masked and
-       unmasked, under random read latencies) pass
+       unmasked, under random read latencies; its order check fires when the load in a
+       copy of the test is made unordered) pass
    * - R-6
      - The fence covered instructions "accepted before it", and a store still waiting in
        the dispatch queue behind a long vluxei had no response yet, so a scalar load
