@@ -19,8 +19,11 @@ operator of OPERATORS, rotated by the line number. Rows are only ever added.
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants.tsv"
@@ -118,6 +121,27 @@ def draw(unit, count, test):
     print(f"added {len(new_rows)} rows for {unit}")
 
 
+def call(command, log, limit, cwd=None):
+    """Run command into log. Returns (exit code or None on the wall-clock limit, CPU s, wall s)."""
+    start = time.time()
+    with open(log, "a") as f:
+        child = subprocess.Popen(command, stdout=f, stderr=subprocess.STDOUT, cwd=cwd,
+                                 start_new_session=True)
+    expired = []
+
+    def stop():
+        expired.append(True)
+        os.killpg(child.pid, signal.SIGKILL)
+
+    timer = threading.Timer(limit, stop)
+    timer.start()
+    _, status, usage = os.wait4(child.pid, 0)
+    timer.cancel()
+    child.returncode = os.waitstatus_to_exitcode(status)
+    rc = None if expired else child.returncode
+    return rc, usage.ru_utime + usage.ru_stime, time.time() - start
+
+
 PROOF_SCRIPT = """read_slang --top {top} {incs} {gold}
 proc
 flatten
@@ -205,12 +229,10 @@ def run_one(row):
     command = ["make", "--no-print-directory", "-C", work, target]
     if seed:
         command.append("SEED=" + seed)
-    with open(log, "w") as f:
-        try:
-            rc = subprocess.run(command, stdout=f, stderr=subprocess.STDOUT,
-                                timeout=WALL_LIMIT).returncode
-        except subprocess.TimeoutExpired:
-            return row, "error", f"wall-clock limit of {WALL_LIMIT} s: a time-out is no kill"
+    rc, cpu, wall = call(command, log, WALL_LIMIT)
+    row["cpu"], row["wall"] = cpu, wall
+    if rc is None:
+        return row, "error", f"wall-clock limit of {WALL_LIMIT} s: a time-out is no kill"
     text = open(log).read()
     if re.search(r"^FAIL \S+/build\b", text, re.M):
         return row, "error", "the mutant does not build: no kill"
@@ -249,7 +271,8 @@ def run(only=()):
         name = f"mutants/{row['id']}"
         if not ok and name not in known:
             unlisted += 1
-        print(f"{'PASS' if ok else 'FAIL'} {name} {row['unit']} {status}: {note}")
+        print(f"{'PASS' if ok else 'FAIL'} {name} {row['unit']} {status}: {note}"
+              f" ({row.get('cpu', 0):.0f} s CPU, {row.get('wall', 0):.0f} s)")
     print(f"mutants: {killed} passed, {bad} failed")
     return 1 if unlisted else 0
 

@@ -9,9 +9,19 @@ mkdir -p "$log_dir"
 known=dv/known_failures.txt
 jobs=${TEST_JOBS:-$(nproc)}
 
+# Processor seconds of the finished children of this shell. The times builtin must run
+# in this shell, because a subshell starts with no children of its own.
+cpu_seconds() {
+  times >"$1"
+  tail -n 1 "$1" | awk '{ t = 0; for (i = 1; i <= 2; i++) { split($i, p, /[ms]/); t += p[1] * 60 + p[2] } printf "%.0f", t }'
+}
+
 # Models that more than one suite runs are built once, before the suites start
+start=$SECONDS
 make --no-print-directory -j"$jobs" test-models >"$log_dir/models.log" 2>&1 ||
   echo "note: a shared model did not build (see $log_dir/models.log); its suites report it"
+cpu_seconds "$log_dir/models.times" >"$log_dir/models.cpu"
+echo "== shared models ($((SECONDS - start)) s, $(cat "$log_dir/models.cpu") s CPU)"
 
 # Suites side by side, up to $jobs at once
 for suite in "$@"; do
@@ -20,7 +30,9 @@ for suite in "$@"; do
   (
     start=$SECONDS
     make --no-print-directory "$suite" >"$log_dir/$suite.log" 2>&1
-    echo "$? $((SECONDS - start))" >"$log_dir/$suite.rc"
+    rc=$?
+    cpu_seconds "$log_dir/$suite.times" >"$log_dir/$suite.cpu"
+    echo "$rc $((SECONDS - start)) $(cat "$log_dir/$suite.cpu")" >"$log_dir/$suite.rc"
   ) &
 done
 wait
@@ -32,8 +44,8 @@ known_hit=0
 
 for suite in "$@"; do
   log="$log_dir/$suite.log"
-  read -r rc seconds <"$log_dir/$suite.rc" 2>/dev/null || { rc=255; seconds=0; }
-  echo "== $suite (${seconds} s)"
+  read -r rc seconds cpu <"$log_dir/$suite.rc" 2>/dev/null || { rc=255; seconds=0; cpu=0; }
+  echo "== $suite (${seconds} s, ${cpu} s CPU)"
   grep -E '^(figure:|FAIL )' "$log"
   line=$(grep -E '^[A-Za-z0-9_-]+: [0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ -z "$line" ]; then
