@@ -165,36 +165,70 @@ Equivalent mutants
 ------------------
 
 Some rows of the mutant table change a line that makes no difference at the unit's
-ports, so no test can kill them. ``make mutants`` proves such a row equivalent instead
-when its test column names the unit's top module and file list
-(``prove:bv_wr_buf:rtl/dot/bv_dot.f``). ``scripts/mutants.py`` reads the original and
-the mutated unit with ``read_slang``, builds a Yosys miter of the two, starts both copies
-in reset and writes it as AIGER for ABC's ``dprove``, which proves that no input
-sequence makes any output differ. Registers without a reset start at zero in both
-copies, so a difference that shows only with other power-up contents of such a register
-would be missed. A proof that finds a difference is a surviving mutant, and one that
-does not decide within the mutant time limit fails the run.
+ports, so no test can kill them. ``make mutants`` proves such a row equivalent with eqy
+instead when its test column names an eqy configuration
+(``eqy:formal/mutants/bv_wr_buf.eqy``). ``scripts/mutants.py`` fills in the original
+sources as gold and the mutated copy as gate and runs eqy in the mutant's folder. The
+row passes only when eqy ends with ``DONE (PASS, rc=0)``. A partition that eqy could not
+prove, whether the strategy found a difference or ran out of depth, makes the row a
+survivor, and one that does not end within the mutant time limit fails the run.
 
-Row 27 resets ``wr_hold`` of the shared write buffer ``bv_wr_buf`` to one. The hold only
-matters while the buffer has an entry, and the buffer is empty in reset and in the first
-cycle after it, when ``wr_hold`` takes its first computed value. The proof is made at the
-ports of ``bv_wr_buf`` with its default parameters, where ``dprove`` takes about 45
-seconds (5,064 latches in the miter).
+Both configurations read the unit with ``read_slang``, simulate one clock edge in reset
+and write the resulting register values back as initial values (``sim -w``). eqy proves
+each partition from those values, so the proofs hold from reset. eqy matches the two
+copies by signal name and cuts the design into partitions at every matched signal,
+which is why each configuration leaves unmatched the signals whose difference only
+cancels further on.
 
-Row 29 sets the clip control of ``bv_ialu_decode`` for every operation. The lanes read it
-only for the narrowing class, where the decoder sets it explicitly. The miter of the
-whole ``bv_ialu`` has 22,211 latches and ``dprove`` did not finish on it, so the proof is
-made on ``formal/mutants/bv_ialu_ctl_lane.v``, which feeds the decoder's control word
-straight into one lane and brings out every other decoder output. In ``bv_ialu`` the
-control word only passes through the micro-op queue and the stage 1 register on its
-way to the four identical lanes, and no other logic reads its clip bit, so equivalence
-of this pair carries over to the unit's ports. ``dprove`` takes about 30 seconds. As a
-check that the pair can show a difference, setting the clip bit for every narrowing
-shift (line ``clip = (op == BV_IALU_NCLIPU || op == BV_IALU_NCLIP);``) makes the same
-proof report the outputs as different.
+.. list-table::
+   :header-rows: 1
 
-We use a miter rather than eqy because eqy proves each partition from arbitrary
-register values, while both equivalences depend on the reset values.
+   * - Row
+     - Change
+     - Proof
+     - Result
+   * - 27
+     - ``bv_wr_buf`` resets ``wr_hold`` to one
+     - ``formal/mutants/bv_wr_buf.eqy``, ports of ``bv_wr_buf`` with its default
+       parameters
+     - proved, 328 partitions, about 50 s of processor time
+   * - 29
+     - ``bv_ialu_decode`` sets its clip control for every operation
+     - ``formal/mutants/bv_ialu_ctl_lane.eqy``, decoder feeding one lane
+     - proved, one partition, about 85 s of processor time
+
+Row 27 only matters while the buffer holds an entry, and the buffer is empty in reset
+and in the first cycle after it, when ``wr_hold`` takes its first computed value. We
+leave ``wr_hold`` and ``wb_count`` unmatched, so they are proved together with
+``wr_valid``. The SAT strategy cannot close the induction on that partition, and the
+``abc pdr`` strategy proves it. With ``wr_hold`` matched, eqy reports that partition as
+different, because it then starts both flags from any equal value while the reset values
+differ.
+
+Row 29 is proved on ``formal/mutants/bv_ialu_ctl_lane.v``, which feeds the decoder's
+control word straight into one lane and brings out every other decoder output. In
+``bv_ialu`` the control word only passes through the micro-op queue and the stage 1
+register on its way to the four identical lanes, and no other logic reads its clip bit,
+so equivalence of this pair carries over to the unit's ports. The lanes read the clip
+bit only for the narrowing class, where the decoder sets it explicitly. Only the ports
+are matched and all outputs form one partition, which SAT induction at depth 3 proves.
+A split into partitions at the decoder's fields fails, because the class and the clip
+bit then reach the lane as unrelated inputs. The lane's data registers have no reset,
+and the configuration starts them at zero in both copies, so a difference that shows
+only with other power-up contents of those registers would be missed.
+
+We checked that both configurations can find a difference. With ``wr_hold`` loaded
+from ``wr_valid`` alone (the grant ignored), eqy fails partition ``wr_valid``. With the
+clip bit set for every narrowing shift (``clip = 1'b1;`` in place of
+``clip = (op == BV_IALU_NCLIPU || op == BV_IALU_NCLIP);``), eqy fails the merged
+partition.
+
+Rows 5 and 9 stay waived without a proof. Row 5 resets ``cmpl_fflags`` of ``bv_seq``
+to all ones. That output port then differs in reset and in the first cycle after it,
+while ``cmpl_valid`` is low, so the two copies are not equivalent at the ports and eqy
+cannot prove it. Row 9 enables every bank read of ``bv_vrf``, so an idle bank loads
+address zero into its read address register instead of holding it. We have not tried
+eqy or sby on row 9.
 
 Left out
 --------

@@ -6,7 +6,8 @@
                                     or only the rows named
 
 A row's test is a make target and the seed it runs, as target:seed; the run passes
-the seed as SEED=. Mutants run side by side, up to MUTANT_JOBS (default: the cores
+the seed as SEED=. A row whose test is eqy:CONFIG is proved equivalent at the unit's
+ports by eqy instead, and only a proof that passes counts. Mutants run side by side, up to MUTANT_JOBS (default: the cores
 this process may use).
 
 A survivor passes only with a waiver reason in its row; one listed in
@@ -142,67 +143,26 @@ def call(command, log, limit, cwd=None):
     return rc, usage.ru_utime + usage.ru_stime, time.time() - start
 
 
-PROOF_SCRIPT = """read_slang --top {top} {incs} {gold}
-proc
-flatten
-rename {top} gold
-design -stash gold
-read_slang --top {top} {incs} {gate}
-proc
-flatten
-rename {top} gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-miter -equiv -flatten gold gate miter
-hierarchy -top miter
-memory_map
-opt_clean
-sim -clock in_clk -resetn in_rst_n -rstlen 3 -n 2 -w miter
-setundef -zero -init
-async2sync
-dffunmap
-techmap
-opt -fast
-dffunmap
-techmap
-aigmap
-setundef -zero
-opt_clean
-write_aiger -zinit {aig}
-"""
-
-
-def prove(row, work, spec):
-    # Sequential equivalence of the unit at its ports, from reset. Both copies start in
-    # reset, and registers without reset start at zero in both.
-    top, _, filelist = spec.partition(":")
-    entries = [l.strip() for l in open(filelist) if l.strip() and not l.startswith("//")]
-    incs = " ".join("-I " + e[len("+incdir+"):] for e in entries if e.startswith("+incdir+"))
-    files = [e for e in entries if not e.startswith("+")]
-    aig = os.path.join(work, "miter.aig")
-    script = PROOF_SCRIPT.format(incs=incs, top=top, gold=" ".join(files),
-                                 gate=" ".join(os.path.join(work, f) for f in files), aig=aig)
-    with open(os.path.join(work, "proof.ys"), "w") as f:
-        f.write(script)
+def prove(row, work, config):
+    # Equivalence at the unit's ports with eqy. The config reads the original sources
+    # under @GOLD@ and the mutated copy under @GATE@.
+    root = os.getcwd()
+    text = open(config).read().replace("@GOLD@", root).replace("@GATE@", os.path.abspath(work))
+    with open(os.path.join(work, "proof.eqy"), "w") as f:
+        f.write(text)
     log = os.path.join(work, "mutant.log")
-    with open(log, "w") as f:
-        try:
-            subprocess.run(["yosys", "-q", "-l", os.path.join(work, "proof.log"),
-                            os.path.join(work, "proof.ys")], stdout=f, stderr=subprocess.STDOUT,
-                           timeout=WALL_LIMIT, check=True)
-            subprocess.run(["yosys-abc", "-c", f"read_aiger {aig}; dprove"],
-                           stdout=f, stderr=subprocess.STDOUT, timeout=WALL_LIMIT)
-        except subprocess.TimeoutExpired:
-            return row, "error", f"wall-clock limit of {WALL_LIMIT} s: an undecided proof is no pass"
-        except subprocess.CalledProcessError:
-            return row, "error", "the miter did not build"
+    rc, cpu, wall = call(["eqy", "-j", "1", "-f", "proof.eqy", "-d", "eqy"], log, WALL_LIMIT,
+                         cwd=work)
+    row["cpu"], row["wall"] = cpu, wall
+    if rc is None:
+        return row, "error", f"wall-clock limit of {WALL_LIMIT} s: an undecided proof is no pass"
     text = open(log).read()
-    if "Networks are equivalent" in text:
-        return row, "proved", "equivalent at the ports from reset (dprove)"
-    if "Networks are not equivalent" in text:
-        return row, "survived", "the proof found a difference at the ports"
-    return row, "error", "the proof did not decide"
+    if rc == 0 and re.search(r"DONE \(PASS, rc=0\)", text):
+        return row, "proved", "equivalent at the ports from reset (eqy)"
+    failed = re.findall(r"Failed to prove equivalence of partition (\S+)", text)
+    if failed:
+        return row, "survived", "eqy did not prove partition " + ", ".join(failed)
+    return row, "error", f"eqy ended without a verdict (exit {rc})"
 
 
 def run_one(row):
@@ -222,8 +182,8 @@ def run_one(row):
     lines[lines.index(row["old"])] = row["new"]
     with open(target, "w") as f:
         f.write("\n".join(lines))
-    if row["test"].startswith("prove:"):
-        return prove(row, work, row["test"][len("prove:"):])
+    if row["test"].startswith("eqy:"):
+        return prove(row, work, row["test"][len("eqy:"):])
     log = os.path.join(work, "mutant.log")
     target, _, seed = row["test"].partition(":")
     command = ["make", "--no-print-directory", "-C", work, target]
