@@ -6,9 +6,11 @@ LSU_SEEDS ?= $(or $(SEED),0 6 8 10)
 
 .PHONY: test-lsu
 
+# Built at -O0, because the compile costs more than a run, and every LSU row of the
+# mutant table builds the model again for one seed
 test-lsu:
 	@mkdir -p $(LSU_DIR)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
+	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0 \
 	  --x-assign unique --x-initial unique +incdir+rtl/include +incdir+dv/lsu $(LSU_SRC) \
 	  --top-module tb_lsu -Mdir $(LSU_DIR) -o tb_lsu >$(LSU_DIR)/build.log 2>&1 || \
 	  { cat $(LSU_DIR)/build.log; echo "FAIL lsu/build"; echo "lsu: 0 passed, 1 failed"; exit 1; }

@@ -1109,8 +1109,9 @@ module tb_lsu;
   `include "tb_lsu_tests.svh"
   `include "tb_lsu_beats.svh"
 
-  // Whole-run cycle watchdog, for a wait that no test-level limit covers
-  localparam int RUN_WATCHDOG = 4000000;
+  // Whole-run cycle watchdog, for a wait that no test-level limit covers. A whole run
+  // of seed 0, 6, 8 or 10 takes about 165,000 cycles.
+  localparam int RUN_WATCHDOG = 400000;
   int run_cycles = 0;
   always @(posedge clk) begin
     run_cycles <= run_cycles + 1;
