@@ -24,12 +24,11 @@ TEST_SUITES := $(strip $(file < dv/suites.txt))
 help:
 	@echo "targets: ci lint elab test mutants model formal synth pnr clean filelists"
 
-# Each step runs its own parts side by side on the cores this process may use. The
-# tests and the mutants run at the same time, so that neither waits on the other's
-# last long job.
+# Each step runs its own parts side by side on the cores this process may use
 ci:
 	$(MAKE) --no-print-directory -j$(NPROC) -O lint elab
-	$(MAKE) --no-print-directory -j2 -O test mutants
+	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory mutants
 
 lint: $(addprefix lint-,$(BUILDS))
 

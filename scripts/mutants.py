@@ -122,12 +122,26 @@ def draw(unit, count, test):
     print(f"added {len(new_rows)} rows for {unit}")
 
 
+RUNNING = set()
+
+
+def stop_all(signum, frame):
+    # Each row runs in its own process group, which a signal to ours does not reach
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
 def call(command, log, limit, cwd=None):
     """Run command into log. Returns (exit code or None on the wall-clock limit, CPU s, wall s)."""
     start = time.time()
     with open(log, "a") as f:
         child = subprocess.Popen(command, stdout=f, stderr=subprocess.STDOUT, cwd=cwd,
                                  start_new_session=True)
+    RUNNING.add(child.pid)
     expired = []
 
     def stop():
@@ -138,6 +152,7 @@ def call(command, log, limit, cwd=None):
     timer.start()
     _, status, usage = os.wait4(child.pid, 0)
     timer.cancel()
+    RUNNING.discard(child.pid)
     child.returncode = os.waitstatus_to_exitcode(status)
     rc = None if expired else child.returncode
     return rc, usage.ru_utime + usage.ru_stime, time.time() - start
@@ -218,6 +233,8 @@ def run(only=()):
         print("mutants: 0 passed, 0 failed")
         return 0
     jobs = int(os.environ.get("MUTANT_JOBS", "0")) or len(os.sched_getaffinity(0))
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
     with ThreadPoolExecutor(jobs) as pool:
         results = list(pool.map(run_one, rows))
     known = set()
