@@ -191,11 +191,12 @@ cancels further on.
      - ``bv_wr_buf`` resets ``wr_hold`` to one
      - ``formal/mutants/bv_wr_buf.eqy``, ports of ``bv_wr_buf`` with its default
        parameters
-     - proved, 328 partitions, about 50 s of processor time
+     - proved, 328 partitions, 50 s of processor time in a mutant run
    * - 29
      - ``bv_ialu_decode`` sets its clip control for every operation
      - ``formal/mutants/bv_ialu_ctl_lane.eqy``, decoder feeding one lane
-     - proved, one partition, about 85 s of processor time
+     - proved, one partition, 87 s of processor time alone and 345 s in a mutant run
+       on the loaded build machine
 
 Row 27 only matters while the buffer holds an entry, and the buffer is empty in reset
 and in the first cycle after it, when ``wr_hold`` takes its first computed value. We
