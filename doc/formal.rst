@@ -202,9 +202,7 @@ Row 27 only matters while the buffer holds an entry, and the buffer is empty in 
 and in the first cycle after it, when ``wr_hold`` takes its first computed value. We
 leave ``wr_hold`` and ``wb_count`` unmatched, so they are proved together with
 ``wr_valid``. The SAT strategy cannot close the induction on that partition, and the
-``abc pdr`` strategy proves it. With ``wr_hold`` matched, eqy reports that partition as
-different, because it then starts both flags from any equal value while the reset values
-differ.
+``abc pdr`` strategy proves it.
 
 Row 29 is proved on ``formal/mutants/bv_ialu_ctl_lane.v``, which feeds the decoder's
 control word straight into one lane and brings out every other decoder output. In
