@@ -6,7 +6,8 @@
                                     or only the rows named
 
 A row's test is a make target and the seed it runs, as target:seed; the run passes
-the seed as SEED=. Mutants run side by side, up to MUTANT_JOBS (default: the cores
+the seed as SEED=. A row whose test is eqy:CONFIG is proved equivalent at the unit's
+ports by eqy instead, and only a proof that passes counts. Mutants run side by side, up to MUTANT_JOBS (default: the cores
 this process may use).
 
 A survivor passes only with a waiver reason in its row; one listed in
@@ -19,8 +20,11 @@ operator of OPERATORS, rotated by the line number. Rows are only ever added.
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants.tsv"
@@ -118,67 +122,62 @@ def draw(unit, count, test):
     print(f"added {len(new_rows)} rows for {unit}")
 
 
-PROOF_SCRIPT = """read_slang --top {top} {incs} {gold}
-proc
-flatten
-rename {top} gold
-design -stash gold
-read_slang --top {top} {incs} {gate}
-proc
-flatten
-rename {top} gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-miter -equiv -flatten gold gate miter
-hierarchy -top miter
-memory_map
-opt_clean
-sim -clock in_clk -resetn in_rst_n -rstlen 3 -n 2 -w miter
-setundef -zero -init
-async2sync
-dffunmap
-techmap
-opt -fast
-dffunmap
-techmap
-aigmap
-setundef -zero
-opt_clean
-write_aiger -zinit {aig}
-"""
+RUNNING = set()
 
 
-def prove(row, work, spec):
-    # Sequential equivalence of the unit at its ports, from reset. Both copies start in
-    # reset, and registers without reset start at zero in both.
-    top, _, filelist = spec.partition(":")
-    entries = [l.strip() for l in open(filelist) if l.strip() and not l.startswith("//")]
-    incs = " ".join("-I " + e[len("+incdir+"):] for e in entries if e.startswith("+incdir+"))
-    files = [e for e in entries if not e.startswith("+")]
-    aig = os.path.join(work, "miter.aig")
-    script = PROOF_SCRIPT.format(incs=incs, top=top, gold=" ".join(files),
-                                 gate=" ".join(os.path.join(work, f) for f in files), aig=aig)
-    with open(os.path.join(work, "proof.ys"), "w") as f:
-        f.write(script)
-    log = os.path.join(work, "mutant.log")
-    with open(log, "w") as f:
+def stop_all(signum, frame):
+    # Each row runs in its own process group, which a signal to ours does not reach
+    for pid in list(RUNNING):
         try:
-            subprocess.run(["yosys", "-q", "-l", os.path.join(work, "proof.log"),
-                            os.path.join(work, "proof.ys")], stdout=f, stderr=subprocess.STDOUT,
-                           timeout=WALL_LIMIT, check=True)
-            subprocess.run(["yosys-abc", "-c", f"read_aiger {aig}; dprove"],
-                           stdout=f, stderr=subprocess.STDOUT, timeout=WALL_LIMIT)
-        except subprocess.TimeoutExpired:
-            return row, "error", f"wall-clock limit of {WALL_LIMIT} s: an undecided proof is no pass"
-        except subprocess.CalledProcessError:
-            return row, "error", "the miter did not build"
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
+def call(command, log, limit, cwd=None):
+    """Run command into log. Returns (exit code or None on the wall-clock limit, CPU s, wall s)."""
+    start = time.time()
+    with open(log, "a") as f:
+        child = subprocess.Popen(command, stdout=f, stderr=subprocess.STDOUT, cwd=cwd,
+                                 start_new_session=True)
+    RUNNING.add(child.pid)
+    expired = []
+
+    def stop():
+        expired.append(True)
+        os.killpg(child.pid, signal.SIGKILL)
+
+    timer = threading.Timer(limit, stop)
+    timer.start()
+    _, status, usage = os.wait4(child.pid, 0)
+    timer.cancel()
+    RUNNING.discard(child.pid)
+    child.returncode = os.waitstatus_to_exitcode(status)
+    rc = None if expired else child.returncode
+    return rc, usage.ru_utime + usage.ru_stime, time.time() - start
+
+
+def prove(row, work, config):
+    # Equivalence at the unit's ports with eqy. The config reads the original sources
+    # under @GOLD@ and the mutated copy under @GATE@.
+    root = os.getcwd()
+    text = open(config).read().replace("@GOLD@", root).replace("@GATE@", os.path.abspath(work))
+    with open(os.path.join(work, "proof.eqy"), "w") as f:
+        f.write(text)
+    log = os.path.join(work, "mutant.log")
+    rc, cpu, wall = call(["eqy", "-j", "1", "-f", "proof.eqy", "-d", "eqy"], log, WALL_LIMIT,
+                         cwd=work)
+    row["cpu"], row["wall"] = cpu, wall
+    if rc is None:
+        return row, "error", f"wall-clock limit of {WALL_LIMIT} s: an undecided proof is no pass"
     text = open(log).read()
-    if "Networks are equivalent" in text:
-        return row, "proved", "equivalent at the ports from reset (dprove)"
-    if "Networks are not equivalent" in text:
-        return row, "survived", "the proof found a difference at the ports"
-    return row, "error", "the proof did not decide"
+    if rc == 0 and re.search(r"DONE \(PASS, rc=0\)", text):
+        return row, "proved", "equivalent at the ports from reset (eqy)"
+    failed = re.findall(r"Failed to prove equivalence of partition (\S+)", text)
+    if failed:
+        return row, "survived", "eqy did not prove partition " + ", ".join(failed)
+    return row, "error", f"eqy ended without a verdict (exit {rc})"
 
 
 def run_one(row):
@@ -198,19 +197,17 @@ def run_one(row):
     lines[lines.index(row["old"])] = row["new"]
     with open(target, "w") as f:
         f.write("\n".join(lines))
-    if row["test"].startswith("prove:"):
-        return prove(row, work, row["test"][len("prove:"):])
+    if row["test"].startswith("eqy:"):
+        return prove(row, work, row["test"][len("eqy:"):])
     log = os.path.join(work, "mutant.log")
     target, _, seed = row["test"].partition(":")
     command = ["make", "--no-print-directory", "-C", work, target]
     if seed:
         command.append("SEED=" + seed)
-    with open(log, "w") as f:
-        try:
-            rc = subprocess.run(command, stdout=f, stderr=subprocess.STDOUT,
-                                timeout=WALL_LIMIT).returncode
-        except subprocess.TimeoutExpired:
-            return row, "error", f"wall-clock limit of {WALL_LIMIT} s: a time-out is no kill"
+    rc, cpu, wall = call(command, log, WALL_LIMIT)
+    row["cpu"], row["wall"] = cpu, wall
+    if rc is None:
+        return row, "error", f"wall-clock limit of {WALL_LIMIT} s: a time-out is no kill"
     text = open(log).read()
     if re.search(r"^FAIL \S+/build\b", text, re.M):
         return row, "error", "the mutant does not build: no kill"
@@ -236,6 +233,8 @@ def run(only=()):
         print("mutants: 0 passed, 0 failed")
         return 0
     jobs = int(os.environ.get("MUTANT_JOBS", "0")) or len(os.sched_getaffinity(0))
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
     with ThreadPoolExecutor(jobs) as pool:
         results = list(pool.map(run_one, rows))
     known = set()
@@ -249,7 +248,8 @@ def run(only=()):
         name = f"mutants/{row['id']}"
         if not ok and name not in known:
             unlisted += 1
-        print(f"{'PASS' if ok else 'FAIL'} {name} {row['unit']} {status}: {note}")
+        print(f"{'PASS' if ok else 'FAIL'} {name} {row['unit']} {status}: {note}"
+              f" ({row.get('cpu', 0):.0f} s CPU, {row.get('wall', 0):.0f} s)")
     print(f"mutants: {killed} passed, {bad} failed")
     return 1 if unlisted else 0
 
