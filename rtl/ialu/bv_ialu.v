@@ -57,7 +57,6 @@ module bv_ialu #(
   localparam integer STEP_W = 4;
   localparam integer COUNT_W = 3;
   localparam integer ELEM_OFF_W = 5;
-  localparam integer LANE_BYTES = BV_LANE_W / 8;
   localparam integer MASK_PAD = BV_SLICE_W - BV_SLICE_BYTES;
 
   input wire clk;
@@ -123,8 +122,8 @@ module bv_ialu #(
 
   // Decode
   wire [IALU_CTL_W-1:0] dec_ctl;
-  wire [1:0] dec_lw;
-  wire [1:0] dec_ratio_a;
+  wire [BV_SEW_W-1:0] dec_lw;
+  wire [IALU_RATIO_W-1:0] dec_ratio_a;
   wire dec_ratio_b;
   wire dec_sgn_a;
   wire dec_sgn_b;
@@ -206,13 +205,13 @@ module bv_ialu #(
   wire [NREQ*COUNT_W-1:0] opq_count_flat;
 
   // Issue-side fields, kept in the queue entry
-  localparam integer ISS_W = IALU_CTL_W + BV_SEW_W + 2 + BV_XLEN + BV_VREG_IDX_W
+  localparam integer ISS_W = IALU_CTL_W + BV_SEW_W + IALU_RATIO_W + BV_XLEN + BV_VREG_IDX_W
       + 2 * ELEM_OFF_W + 10;
 
   wire [ISS_W-1:0] iss_data;
   wire [IALU_CTL_W-1:0] iss_ctl;
   wire [BV_SEW_W-1:0] iss_lw;
-  wire [1:0] iss_ratio_a;
+  wire [IALU_RATIO_W-1:0] iss_ratio_a;
   wire iss_ratio_b;
   wire iss_sgn_a;
   wire iss_sgn_b;
@@ -335,13 +334,13 @@ module bv_ialu #(
   reg [2:0] mwr_pend;
   wire wb_room;
 
-  wire [1:0] i_lw = iss_lw;
-  wire [1:0] i_ratio_a = iss_ratio_a;
+  wire [BV_SEW_W-1:0] i_lw = iss_lw;
+  wire [IALU_RATIO_W-1:0] i_ratio_a = iss_ratio_a;
   wire i_ratio_b = iss_ratio_b;
   wire i_narrow = iss_narrow;
   wire i_mask = iss_mask_dst;
-  wire [2:0] i_amask = (3'd1 << i_ratio_a) - 3'd1;
-  wire [2:0] i_part_a = i_k[2:0] & i_amask;
+  wire [IALU_PART_W-1:0] i_amask = (3'd1 << i_ratio_a) - 3'd1;
+  wire [IALU_PART_W-1:0] i_part_a = i_k[IALU_PART_W-1:0] & i_amask;
   wire i_part_b = i_k[0] & i_ratio_b;
   wire [8:0] i_ebase = {5'd0, i_k} << (3'd5 - {1'b0, i_lw});
   wire i_mask_wr = i_last | (i_lw == BV_SEW_8 && i_k == 4'd7);
@@ -400,8 +399,8 @@ module bv_ialu #(
 
   bv_ialu_route u_route_b (
       .slice(opq_data[REQ_VS1]),
-      .ratio({1'b0, i_ratio_b}),
-      .part({2'd0, i_part_b}),
+      .ratio({{(IALU_RATIO_W - 1) {1'b0}}, i_ratio_b}),
+      .part({{(IALU_PART_W - 1) {1'b0}}, i_part_b}),
       .lw(i_lw),
       .sgn(iss_sgn_b),
       .lanes(route_b)
@@ -441,11 +440,11 @@ module bv_ialu #(
           .rst_n(rst_n),
           .lane_a_s1(opa_s1[g*BV_LANE_W+:BV_LANE_W]),
           .lane_b_s1(opb_s1[g*BV_LANE_W+:BV_LANE_W]),
-          .lane_vbit_s1(vbit_s1[g*LANE_BYTES+:LANE_BYTES]),
+          .lane_vbit_s1(vbit_s1[g*BV_LANE_BYTES+:BV_LANE_BYTES]),
           .lane_ctl_s1(ctl_s1),
           .lane_res_s3(res_s3[g*BV_LANE_W+:BV_LANE_W]),
-          .lane_bits_s3(bits_s3[g*LANE_BYTES+:LANE_BYTES]),
-          .lane_sat_s3(sat_s3[g*LANE_BYTES+:LANE_BYTES])
+          .lane_bits_s3(bits_s3[g*BV_LANE_BYTES+:BV_LANE_BYTES]),
+          .lane_sat_s3(sat_s3[g*BV_LANE_BYTES+:BV_LANE_BYTES])
       );
     end
   endgenerate

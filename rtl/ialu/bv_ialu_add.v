@@ -5,24 +5,38 @@
 // sum bit of a starting separator is then the carry out of the element below,
 // so one carry chain serves 8, 16, 32 and 64-bit elements.
 module bv_ialu_add (
-    input  wire [63:0] add_x,
-    input  wire [63:0] add_y,
-    input  wire [ 7:0] add_start,
-    input  wire [ 7:0] add_cin,
-    output reg  [63:0] add_sum,
-    output reg  [ 7:0] add_cout
+    add_x,
+    add_y,
+    add_start,
+    add_cin,
+    add_sum,
+    add_cout
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  `include "bv_ialu_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [BV_LANE_W-1:0] add_x;
+  input wire [BV_LANE_W-1:0] add_y;
+  input wire [BV_LANE_BYTES-1:0] add_start;
+  input wire [BV_LANE_BYTES-1:0] add_cin;
+  output reg [BV_LANE_W-1:0] add_sum;
+  output reg [BV_LANE_BYTES-1:0] add_cout;
+
+  localparam integer WIDE_W = BV_LANE_W + BV_LANE_BYTES + 1;
 
   integer j;
 
-  reg [72:0] wide_x;
-  reg [72:0] wide_y;
-  reg [72:0] wide_sum;
+  reg [WIDE_W-1:0] wide_x;
+  reg [WIDE_W-1:0] wide_y;
+  reg [WIDE_W-1:0] wide_sum;
 
   always @(*) begin
-    wide_x = 73'd0;
-    wide_y = 73'd0;
-    for (j = 0; j < 8; j = j + 1) begin
+    wide_x = {WIDE_W{1'b0}};
+    wide_y = {WIDE_W{1'b0}};
+    for (j = 0; j < BV_LANE_BYTES; j = j + 1) begin
       wide_x[9*j] = add_start[j] ? add_cin[j] : 1'b1;
       wide_y[9*j] = add_start[j] & add_cin[j];
       wide_x[9*j+1+:8] = add_x[8*j+:8];
@@ -31,9 +45,9 @@ module bv_ialu_add (
     wide_sum = wide_x + wide_y;
 
     // Carry out of byte j, valid where byte j ends an element
-    for (j = 0; j < 8; j = j + 1) begin
+    for (j = 0; j < BV_LANE_BYTES; j = j + 1) begin
       add_sum[8*j+:8] = wide_sum[9*j+1+:8];
-      add_cout[j] = (j == 7) ? wide_sum[72] : wide_sum[9*j+9];
+      add_cout[j] = (j == BV_LANE_BYTES - 1) ? wide_sum[WIDE_W-1] : wide_sum[9*j+9];
     end
   end
 

@@ -1,30 +1,48 @@
 // Micro-op decode into the lane control word and the operand routing
 module bv_ialu_decode (
-    input wire [5:0] op,
-    input wire [1:0] sew,
-    input wire vd_wide,
-    input wire vs2_wide,
-    input wire vm,
-    input wire [1:0] vxrm,
-    output reg [18:0] ctl,
-    output reg [1:0] lw,
-    output reg [1:0] ratio_a,
-    output reg ratio_b,
-    output reg sgn_a,
-    output reg sgn_b,
-    output reg narrow_out,
-    output reg mask_dst,
-    output reg v0_data
+    op,
+    sew,
+    vd_wide,
+    vs2_wide,
+    vm,
+    vxrm,
+    ctl,
+    lw,
+    ratio_a,
+    ratio_b,
+    sgn_a,
+    sgn_b,
+    narrow_out,
+    mask_dst,
+    v0_data
 );
 
   /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  `include "bv_uop.vh"
   `include "bv_ops.vh"
   `include "bv_ialu_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  reg [3:0] cls;
-  reg [2:0] sub;
-  reg [1:0] cin;
+  input wire [BV_UOP_OP_W-1:0] op;
+  input wire [BV_SEW_W-1:0] sew;
+  input wire vd_wide;
+  input wire vs2_wide;
+  input wire vm;
+  input wire [BV_VXRM_W-1:0] vxrm;
+  output reg [IALU_CTL_W-1:0] ctl;
+  output reg [BV_SEW_W-1:0] lw;
+  output reg [IALU_RATIO_W-1:0] ratio_a;
+  output reg ratio_b;
+  output reg sgn_a;
+  output reg sgn_b;
+  output reg narrow_out;
+  output reg mask_dst;
+  output reg v0_data;
+
+  reg [IALU_CLS_W-1:0] cls;
+  reg [IALU_SUB_W-1:0] sub;
+  reg [IALU_CIN_W-1:0] cin;
   reg sgn;
   reg inv;
   reg swap;
@@ -180,11 +198,11 @@ module bv_ialu_decode (
     sgn_b = sgn;
 
     ctl = {IALU_CTL_W{1'b0}};
-    ctl[IALU_CTL_CLS_LSB+:4] = cls;
-    ctl[IALU_CTL_SUB_LSB+:3] = sub;
-    ctl[IALU_CTL_CIN_LSB+:2] = cin;
-    ctl[IALU_CTL_LW_LSB+:2] = lw;
-    ctl[IALU_CTL_VXRM_LSB+:2] = vxrm;
+    ctl[IALU_CTL_CLS_LSB+:IALU_CLS_W] = cls;
+    ctl[IALU_CTL_SUB_LSB+:IALU_SUB_W] = sub;
+    ctl[IALU_CTL_CIN_LSB+:IALU_CIN_W] = cin;
+    ctl[IALU_CTL_LW_LSB+:BV_SEW_W] = lw;
+    ctl[IALU_CTL_VXRM_LSB+:BV_VXRM_W] = vxrm;
     ctl[IALU_CTL_SGN_BIT] = sgn;
     ctl[IALU_CTL_INV_BIT] = inv;
     ctl[IALU_CTL_SWAP_BIT] = swap;

@@ -1,6 +1,7 @@
 // bv_ialu internal encodings
 
 // Result classes
+localparam integer IALU_CLS_W = 4;
 localparam [3:0] IALU_CLS_ADD = 4'd0;
 localparam [3:0] IALU_CLS_SAT = 4'd1;
 localparam [3:0] IALU_CLS_AVG = 4'd2;
@@ -15,6 +16,7 @@ localparam [3:0] IALU_CLS_MERGE = 4'd10;
 localparam [3:0] IALU_CLS_MOVE = 4'd11;
 
 // Sub-operations
+localparam integer IALU_SUB_W = 3;
 localparam [2:0] IALU_SUB_AND = 3'd0;
 localparam [2:0] IALU_SUB_OR = 3'd1;
 localparam [2:0] IALU_SUB_XOR = 3'd2;
@@ -29,6 +31,7 @@ localparam [2:0] IALU_SUB_LE = 3'd3;
 localparam [2:0] IALU_SUB_GT = 3'd4;
 
 // Carry-in sources
+localparam integer IALU_CIN_W = 2;
 localparam [1:0] IALU_CIN_ZERO = 2'd0;
 localparam [1:0] IALU_CIN_ONE = 2'd1;
 localparam [1:0] IALU_CIN_V0 = 2'd2;
@@ -53,3 +56,7 @@ localparam integer IALU_CTL_RND_BIT = 16;
 localparam integer IALU_CTL_CLIP_BIT = 17;
 localparam integer IALU_CTL_ALL_BIT = 18;
 localparam integer IALU_CTL_W = 19;
+
+// Operand routing: log2 of the widening ratio and the part of the source slice
+localparam integer IALU_RATIO_W = 2;
+localparam integer IALU_PART_W = 3;

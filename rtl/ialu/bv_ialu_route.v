@@ -1,16 +1,28 @@
 // Operand routing: a part of a source slice extended to the step element width
 module bv_ialu_route (
-    input wire [255:0] slice,
-    input wire [1:0] ratio,
-    input wire [2:0] part,
-    input wire [1:0] lw,
-    input wire sgn,
-    output reg [255:0] lanes
+    slice,
+    ratio,
+    part,
+    lw,
+    sgn,
+    lanes
 );
 
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  `include "bv_ialu_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [BV_SLICE_W-1:0] slice;
+  input wire [IALU_RATIO_W-1:0] ratio;
+  input wire [IALU_PART_W-1:0] part;
+  input wire [BV_SEW_W-1:0] lw;
+  input wire sgn;
+  output reg [BV_SLICE_W-1:0] lanes;
+
   // Elements of 2^from_log bytes at the bottom of src become 2^to_log bytes wide
-  function automatic [255:0] extend;
-    input [255:0] src;
+  function automatic [BV_SLICE_W-1:0] extend;
+    input [BV_SLICE_W-1:0] src;
     input integer from_log;
     input integer to_log;
     input sgn_ext;
@@ -18,7 +30,7 @@ module bv_ialu_route (
     integer idx;
     integer bi;
     begin
-      for (ob = 0; ob < 32; ob = ob + 1) begin
+      for (ob = 0; ob < BV_SLICE_BYTES; ob = ob + 1) begin
         idx = ob >> to_log;
         bi  = ob - (idx << to_log);
         if (bi < (1 << from_log)) begin
@@ -30,13 +42,13 @@ module bv_ialu_route (
     end
   endfunction
 
-  reg [255:0] picked;
+  reg [BV_SLICE_W-1:0] picked;
 
   always @(*) begin
     case (ratio)
-      2'd1: picked = {128'd0, slice[part[0]*128+:128]};
-      2'd2: picked = {192'd0, slice[part[1:0]*64+:64]};
-      2'd3: picked = {224'd0, slice[part*32+:32]};
+      2'd1: picked = {{(BV_SLICE_W / 2) {1'b0}}, slice[part[0]*(BV_SLICE_W/2)+:BV_SLICE_W/2]};
+      2'd2: picked = {{(BV_SLICE_W * 3 / 4) {1'b0}}, slice[part[1:0]*(BV_SLICE_W/4)+:BV_SLICE_W/4]};
+      2'd3: picked = {{(BV_SLICE_W * 7 / 8) {1'b0}}, slice[part*(BV_SLICE_W/8)+:BV_SLICE_W/8]};
       default: picked = slice;
     endcase
     lanes = slice;

@@ -1,17 +1,31 @@
 // SIMD barrel shifter with the guard and sticky bits of a right shift
 module bv_ialu_shift (
-    input wire [63:0] sh_a,
-    // Only the low log2(element bits) bits of each amount element count
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [63:0] sh_amount,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [1:0] sh_lw,
-    input wire sh_left,
-    input wire sh_arith,
-    output reg [63:0] sh_res,
-    output reg [7:0] sh_guard,
-    output reg [7:0] sh_sticky
+    sh_a,
+    sh_amount,
+    sh_lw,
+    sh_left,
+    sh_arith,
+    sh_res,
+    sh_guard,
+    sh_sticky
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  `include "bv_ialu_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [BV_LANE_W-1:0] sh_a;
+  // Only the low log2(element bits) bits of each amount element count
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BV_LANE_W-1:0] sh_amount;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BV_SEW_W-1:0] sh_lw;
+  input wire sh_left;
+  input wire sh_arith;
+  output reg [BV_LANE_W-1:0] sh_res;
+  output reg [BV_LANE_BYTES-1:0] sh_guard;
+  output reg [BV_LANE_BYTES-1:0] sh_sticky;
 
   integer e;
 
@@ -21,7 +35,7 @@ module bv_ialu_shift (
   reg [7:0] low8;
   reg [15:0] low16;
   reg [31:0] low32;
-  reg [63:0] low64;
+  reg [BV_LANE_W-1:0] low64;
   reg [2:0] d8;
   reg [3:0] d16;
   reg [4:0] d32;
@@ -30,23 +44,23 @@ module bv_ialu_shift (
   // The low mask covers the bits shifted out: the guard is its top bit and
   // the sticky is the rest
   always @(*) begin
-    sh_res = 64'd0;
-    sh_guard = 8'd0;
-    sh_sticky = 8'd0;
+    sh_res = {BV_LANE_W{1'b0}};
+    sh_guard = {BV_LANE_BYTES{1'b0}};
+    sh_sticky = {BV_LANE_BYTES{1'b0}};
     a8 = 8'd0;
     a16 = 16'd0;
     a32 = 32'd0;
     low8 = 8'd0;
     low16 = 16'd0;
     low32 = 32'd0;
-    low64 = 64'd0;
+    low64 = {BV_LANE_W{1'b0}};
     d8 = 3'd0;
     d16 = 4'd0;
     d32 = 5'd0;
     d64 = 6'd0;
     case (sh_lw)
       2'd0: begin
-        for (e = 0; e < 8; e = e + 1) begin
+        for (e = 0; e < BV_LANE_BYTES; e = e + 1) begin
           a8   = sh_a[8*e+:8];
           d8   = sh_amount[8*e+:3];
           low8 = ~(8'hff << d8);

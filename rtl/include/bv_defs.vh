@@ -5,6 +5,7 @@ localparam integer BV_VLEN = 512;
 localparam integer BV_ELEN = 64;
 localparam integer BV_LANES = 4;
 localparam integer BV_LANE_W = 64;
+localparam integer BV_LANE_BYTES = BV_LANE_W / 8;
 localparam integer BV_SLICE_W = BV_LANES * BV_LANE_W;
 localparam integer BV_SLICE_BYTES = BV_SLICE_W / 8;
 localparam integer BV_SLICES_PER_REG = BV_VLEN / BV_SLICE_W;
@@ -84,6 +85,10 @@ localparam [2:0] BV_RM_RUP = 3'd3;
 localparam [2:0] BV_RM_RMM = 3'd4;
 localparam [2:0] BV_RM_DYN = 3'd7;
 localparam integer BV_VXRM_W = 2;
+localparam [1:0] BV_VXRM_RNU = 2'd0;
+localparam [1:0] BV_VXRM_RNE = 2'd1;
+localparam [1:0] BV_VXRM_RDN = 2'd2;
+localparam [1:0] BV_VXRM_ROD = 2'd3;
 
 // Accrued flags, fflags bit positions
 localparam integer BV_FFLAGS_W = 5;
