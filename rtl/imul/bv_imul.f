@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+rtl/imul
 rtl/imul/bv_imul_fin.v
 rtl/imul/bv_imul_lane.v
 rtl/imul/bv_imul_div_elem.v

@@ -1,28 +1,46 @@
 // Operation decode: operand signs, product half, accumulate and divide controls,
 // and the scalar operand cut to SEW and extended for widening
 module bv_imul_decode (
-    input wire [5:0] op,
-    input wire [1:0] sew,
-    input wire wide,
-    input wire [63:0] scalar,
-    output reg sgn_a,
-    output reg sgn_b,
-    output reg high,
-    output reg smul,
-    output reg neg,
-    output reg acc,
-    output reg swap,
-    output reg div,
-    output reg div_sgn,
-    output reg div_rem,
-    output reg [63:0] scalar_ext,
-    output wire [1:0] lw
+    op,
+    sew,
+    wide,
+    scalar,
+    sgn_a,
+    sgn_b,
+    high,
+    smul,
+    neg,
+    acc,
+    swap,
+    div,
+    div_sgn,
+    div_rem,
+    scalar_ext,
+    lw
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
+  `include "bv_uop.vh"
   `include "bv_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [BV_UOP_OP_W-1:0] op;
+  input wire [BV_SEW_W-1:0] sew;
+  input wire wide;
+  input wire [BV_XLEN-1:0] scalar;
+  output reg sgn_a;
+  output reg sgn_b;
+  output reg high;
+  output reg smul;
+  output reg neg;
+  output reg acc;
+  output reg swap;
+  output reg div;
+  output reg div_sgn;
+  output reg div_rem;
+  output reg [BV_LANE_W-1:0] scalar_ext;
+  output wire [BV_SEW_W-1:0] lw;
 
   always @(*) begin
     sgn_a = 1'b0;

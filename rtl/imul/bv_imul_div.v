@@ -1,29 +1,44 @@
 // One lane of the SIMD divider: every element of the lane divides at once, one
 // quotient bit a cycle, so a slice takes its element width in cycles plus two
 module bv_imul_div (
-    input wire clk,
-    input wire div_load,
-    input wire div_step,
-    input wire div_fix,
-    input wire [1:0] div_lw,
-    input wire div_sgn,
-    input wire div_rem,
-    input wire [63:0] div_a,
-    input wire [63:0] div_b,
-    output reg [63:0] div_res
+    clk,
+    div_load,
+    div_step,
+    div_fix,
+    div_lw,
+    div_sgn,
+    div_rem,
+    div_a,
+    div_b,
+    div_res
 );
 
-  reg [63:0] a_q;
-  reg [63:0] b_q;
-  reg [63:0] quo_q;
-  reg [63:0] rem_q;
-  reg [63:0] dvs_q;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
-  wire [63:0] a_mag[0:3];
-  wire [63:0] b_mag[0:3];
-  wire [63:0] quo_next[0:3];
-  wire [63:0] rem_next[0:3];
-  wire [63:0] res[0:3];
+  input wire clk;
+  input wire div_load;
+  input wire div_step;
+  input wire div_fix;
+  input wire [BV_SEW_W-1:0] div_lw;
+  input wire div_sgn;
+  input wire div_rem;
+  input wire [BV_LANE_W-1:0] div_a;
+  input wire [BV_LANE_W-1:0] div_b;
+  output reg [BV_LANE_W-1:0] div_res;
+
+  reg [BV_LANE_W-1:0] a_q;
+  reg [BV_LANE_W-1:0] b_q;
+  reg [BV_LANE_W-1:0] quo_q;
+  reg [BV_LANE_W-1:0] rem_q;
+  reg [BV_LANE_W-1:0] dvs_q;
+
+  wire [BV_LANE_W-1:0] a_mag[0:3];
+  wire [BV_LANE_W-1:0] b_mag[0:3];
+  wire [BV_LANE_W-1:0] quo_next[0:3];
+  wire [BV_LANE_W-1:0] rem_next[0:3];
+  wire [BV_LANE_W-1:0] res[0:3];
 
   genvar g;
   generate
@@ -53,7 +68,7 @@ module bv_imul_div (
       b_q   <= div_b;
       quo_q <= a_mag[div_lw];
       dvs_q <= b_mag[div_lw];
-      rem_q <= 64'd0;
+      rem_q <= {BV_LANE_W{1'b0}};
     end else if (div_step) begin
       quo_q <= quo_next[div_lw];
       rem_q <= rem_next[div_lw];

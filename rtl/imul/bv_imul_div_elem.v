@@ -3,21 +3,38 @@
 module bv_imul_div_elem #(
     parameter integer W = 8
 ) (
-    input wire sgn,
-    input wire rem_sel,
-    input wire [63:0] a,
-    input wire [63:0] b,
-    input wire [63:0] quo,
-    input wire [63:0] rem,
-    input wire [63:0] dvs,
-    output reg [63:0] a_mag,
-    output reg [63:0] b_mag,
-    output reg [63:0] quo_next,
-    output reg [63:0] rem_next,
-    output reg [63:0] res
+    sgn,
+    rem_sel,
+    a,
+    b,
+    quo,
+    rem,
+    dvs,
+    a_mag,
+    b_mag,
+    quo_next,
+    rem_next,
+    res
 );
 
-  localparam integer N = 64 / W;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire sgn;
+  input wire rem_sel;
+  input wire [BV_LANE_W-1:0] a;
+  input wire [BV_LANE_W-1:0] b;
+  input wire [BV_LANE_W-1:0] quo;
+  input wire [BV_LANE_W-1:0] rem;
+  input wire [BV_LANE_W-1:0] dvs;
+  output reg [BV_LANE_W-1:0] a_mag;
+  output reg [BV_LANE_W-1:0] b_mag;
+  output reg [BV_LANE_W-1:0] quo_next;
+  output reg [BV_LANE_W-1:0] rem_next;
+  output reg [BV_LANE_W-1:0] res;
+
+  localparam integer N = BV_LANE_W / W;
 
   always @(*) begin : elements
     integer e;
@@ -29,11 +46,11 @@ module bv_imul_div_elem #(
     reg [W:0] diff;
     reg neg_a;
     reg neg_b;
-    a_mag = 64'd0;
-    b_mag = 64'd0;
-    quo_next = 64'd0;
-    rem_next = 64'd0;
-    res = 64'd0;
+    a_mag = {BV_LANE_W{1'b0}};
+    b_mag = {BV_LANE_W{1'b0}};
+    quo_next = {BV_LANE_W{1'b0}};
+    rem_next = {BV_LANE_W{1'b0}};
+    res = {BV_LANE_W{1'b0}};
     for (e = 0; e < N; e = e + 1) begin
       ae = a[e*W+:W];
       be = b[e*W+:W];

@@ -3,18 +3,32 @@
 module bv_imul_fin #(
     parameter integer W = 8
 ) (
-    input wire [127:0] prod,
-    input wire [63:0] addend,
-    input wire high,
-    input wire smul,
-    input wire neg,
-    input wire acc,
-    input wire [1:0] vxrm,
-    output reg [63:0] res,
-    output reg [7:0] sat
+    prod,
+    addend,
+    high,
+    smul,
+    neg,
+    acc,
+    vxrm,
+    res,
+    sat
 );
 
-  localparam integer N = 64 / W;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [2*BV_LANE_W-1:0] prod;
+  input wire [BV_LANE_W-1:0] addend;
+  input wire high;
+  input wire smul;
+  input wire neg;
+  input wire acc;
+  input wire [BV_VXRM_W-1:0] vxrm;
+  output reg [BV_LANE_W-1:0] res;
+  output reg [BV_LANE_BYTES-1:0] sat;
+
+  localparam integer N = BV_LANE_W / W;
   localparam integer NB = W / 8;
   localparam [W-1:0] MAX_POS = {1'b0, {(W - 1) {1'b1}}};
 
@@ -31,17 +45,17 @@ module bv_imul_fin #(
     reg lsb;
     reg round;
     reg over;
-    res = 64'd0;
-    sat = 8'd0;
+    res = {BV_LANE_W{1'b0}};
+    sat = {BV_LANE_BYTES{1'b0}};
     for (e = 0; e < N; e = e + 1) begin
       p = prod[e*2*W+:2*W];
       guard = p[W-2];
       lsb = p[W-1];
       sticky = |p[W-3:0];
       case (vxrm)
-        2'd0: round = guard;
-        2'd1: round = guard & (sticky | lsb);
-        2'd2: round = 1'b0;
+        BV_VXRM_RNU: round = guard;
+        BV_VXRM_RNE: round = guard & (sticky | lsb);
+        BV_VXRM_RDN: round = 1'b0;
         default: round = ~lsb & (guard | sticky);
       endcase
       over = smul & ~p[2*W-1] & p[2*W-2];

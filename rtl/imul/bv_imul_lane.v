@@ -6,29 +6,10 @@
 // unsigned double-width products at the end. A signed high half is then corrected,
 // and the last stage negates, accumulates, rounds (vsmul) and saturates.
 module bv_imul_lane (
-    input wire clk,
-
-    // Operands and control, stage 1
-    input wire [63:0] lane_a_s1,
-    input wire [63:0] lane_b_s1,
-    input wire [63:0] lane_c_s1,
-    input wire [1:0] lane_lw_s1,
-    input wire lane_sgn_a_s1,
-    input wire lane_sgn_b_s1,
-    input wire lane_high_s1,
-    input wire lane_smul_s1,
-    input wire lane_neg_s1,
-    input wire lane_acc_s1,
-    input wire [1:0] lane_vxrm_s1,
-
-    // Result, stage 7
-    output reg [63:0] lane_res_s7,
-    output reg [ 7:0] lane_sat_s7
-);
-
-  localparam integer CTL_W = 2 + 1 + 1 + 1 + 1 + 1 + 1 + 2;
-
-  wire [CTL_W-1:0] ctl_s1 = {
+    clk,
+    lane_a_s1,
+    lane_b_s1,
+    lane_c_s1,
     lane_lw_s1,
     lane_sgn_a_s1,
     lane_sgn_b_s1,
@@ -36,21 +17,61 @@ module bv_imul_lane (
     lane_smul_s1,
     lane_neg_s1,
     lane_acc_s1,
-    lane_vxrm_s1
-  };
+    lane_vxrm_s1,
+    lane_res_s7,
+    lane_sat_s7
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  `include "bv_imul_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+
+  // Operands and control, stage 1
+  input wire [BV_LANE_W-1:0] lane_a_s1;
+  input wire [BV_LANE_W-1:0] lane_b_s1;
+  input wire [BV_LANE_W-1:0] lane_c_s1;
+  input wire [BV_SEW_W-1:0] lane_lw_s1;
+  input wire lane_sgn_a_s1;
+  input wire lane_sgn_b_s1;
+  input wire lane_high_s1;
+  input wire lane_smul_s1;
+  input wire lane_neg_s1;
+  input wire lane_acc_s1;
+  input wire [BV_VXRM_W-1:0] lane_vxrm_s1;
+
+  // Result, stage 7
+  output reg [BV_LANE_W-1:0] lane_res_s7;
+  output reg [BV_LANE_BYTES-1:0] lane_sat_s7;
+
+  reg [IMUL_CTL_W-1:0] ctl_s1;
+
+  always @(*) begin
+    ctl_s1 = {IMUL_CTL_W{1'b0}};
+    ctl_s1[IMUL_CTL_LW_LSB+:BV_SEW_W] = lane_lw_s1;
+    ctl_s1[IMUL_CTL_SGN_A_BIT] = lane_sgn_a_s1;
+    ctl_s1[IMUL_CTL_SGN_B_BIT] = lane_sgn_b_s1;
+    ctl_s1[IMUL_CTL_HIGH_BIT] = lane_high_s1;
+    ctl_s1[IMUL_CTL_SMUL_BIT] = lane_smul_s1;
+    ctl_s1[IMUL_CTL_NEG_BIT] = lane_neg_s1;
+    ctl_s1[IMUL_CTL_ACC_BIT] = lane_acc_s1;
+    ctl_s1[IMUL_CTL_VXRM_LSB+:BV_VXRM_W] = lane_vxrm_s1;
+  end
 
   // Byte products
   reg [15:0] pp8_s2[0:63];
-  reg [63:0] a_s2;
-  reg [63:0] b_s2;
-  reg [63:0] c_s2;
-  reg [CTL_W-1:0] ctl_s2;
+  reg [BV_LANE_W-1:0] a_s2;
+  reg [BV_LANE_W-1:0] b_s2;
+  reg [BV_LANE_W-1:0] c_s2;
+  reg [IMUL_CTL_W-1:0] ctl_s2;
 
   always @(posedge clk) begin : byte_products
     integer p;
     integer q;
-    for (p = 0; p < 8; p = p + 1) begin
-      for (q = 0; q < 8; q = q + 1) begin
+    for (p = 0; p < BV_LANE_BYTES; p = p + 1) begin
+      for (q = 0; q < BV_LANE_BYTES; q = q + 1) begin
         pp8_s2[p*8+q] <= lane_a_s1[p*8+:8] * lane_b_s1[q*8+:8];
       end
     end
@@ -63,10 +84,10 @@ module bv_imul_lane (
   // 16x16 products
   reg [31:0] pp16_s3[0:15];
   reg [15:0] diag8_s3[0:7];
-  reg [63:0] a_s3;
-  reg [63:0] b_s3;
-  reg [63:0] c_s3;
-  reg [CTL_W-1:0] ctl_s3;
+  reg [BV_LANE_W-1:0] a_s3;
+  reg [BV_LANE_W-1:0] b_s3;
+  reg [BV_LANE_W-1:0] c_s3;
+  reg [IMUL_CTL_W-1:0] ctl_s3;
 
   always @(posedge clk) begin : half_products
     integer p;
@@ -91,10 +112,10 @@ module bv_imul_lane (
   reg [63:0] pp32_s4[0:3];
   reg [31:0] diag16_s4[0:3];
   reg [15:0] diag8_s4[0:7];
-  reg [63:0] a_s4;
-  reg [63:0] b_s4;
-  reg [63:0] c_s4;
-  reg [CTL_W-1:0] ctl_s4;
+  reg [BV_LANE_W-1:0] a_s4;
+  reg [BV_LANE_W-1:0] b_s4;
+  reg [BV_LANE_W-1:0] c_s4;
+  reg [IMUL_CTL_W-1:0] ctl_s4;
 
   always @(posedge clk) begin : word_products
     integer p;
@@ -123,10 +144,10 @@ module bv_imul_lane (
   reg [63:0] diag32_s5[0:1];
   reg [31:0] diag16_s5[0:3];
   reg [15:0] diag8_s5[0:7];
-  reg [63:0] a_s5;
-  reg [63:0] b_s5;
-  reg [63:0] c_s5;
-  reg [CTL_W-1:0] ctl_s5;
+  reg [BV_LANE_W-1:0] a_s5;
+  reg [BV_LANE_W-1:0] b_s5;
+  reg [BV_LANE_W-1:0] c_s5;
+  reg [IMUL_CTL_W-1:0] ctl_s5;
 
   always @(posedge clk) begin : double_product
     integer p;
@@ -147,13 +168,13 @@ module bv_imul_lane (
     ctl_s5 <= ctl_s4;
   end
 
-  wire [1:0] lw_s5 = ctl_s5[CTL_W-1-:2];
-  wire sgn_a_s5 = ctl_s5[CTL_W-3];
-  wire sgn_b_s5 = ctl_s5[CTL_W-4];
+  wire [BV_SEW_W-1:0] lw_s5 = ctl_s5[IMUL_CTL_LW_LSB+:BV_SEW_W];
+  wire sgn_a_s5 = ctl_s5[IMUL_CTL_SGN_A_BIT];
+  wire sgn_b_s5 = ctl_s5[IMUL_CTL_SGN_B_BIT];
 
   // Signed high-half correction: a signed operand that is negative subtracts
   // the other operand from the high half of the unsigned product
-  reg [127:0] prod_fix;
+  reg [2*BV_LANE_W-1:0] prod_fix;
 
   always @(*) begin : correct
     integer e;
@@ -192,9 +213,9 @@ module bv_imul_lane (
     endcase
   end
 
-  reg [127:0] prod_s6;
-  reg [63:0] c_s6;
-  reg [CTL_W-1:0] ctl_s6;
+  reg [2*BV_LANE_W-1:0] prod_s6;
+  reg [  BV_LANE_W-1:0] c_s6;
+  reg [ IMUL_CTL_W-1:0] ctl_s6;
 
   always @(posedge clk) begin
     prod_s6 <= prod_fix;
@@ -202,16 +223,16 @@ module bv_imul_lane (
     ctl_s6 <= ctl_s5;
   end
 
-  wire [1:0] lw_s6 = ctl_s6[CTL_W-1-:2];
-  wire high_s6 = ctl_s6[CTL_W-5];
-  wire smul_s6 = ctl_s6[CTL_W-6];
-  wire neg_s6 = ctl_s6[CTL_W-7];
-  wire acc_s6 = ctl_s6[CTL_W-8];
-  wire [1:0] vxrm_s6 = ctl_s6[1:0];
+  wire [BV_SEW_W-1:0] lw_s6 = ctl_s6[IMUL_CTL_LW_LSB+:BV_SEW_W];
+  wire high_s6 = ctl_s6[IMUL_CTL_HIGH_BIT];
+  wire smul_s6 = ctl_s6[IMUL_CTL_SMUL_BIT];
+  wire neg_s6 = ctl_s6[IMUL_CTL_NEG_BIT];
+  wire acc_s6 = ctl_s6[IMUL_CTL_ACC_BIT];
+  wire [BV_VXRM_W-1:0] vxrm_s6 = ctl_s6[IMUL_CTL_VXRM_LSB+:BV_VXRM_W];
 
   // Half select, negate, accumulate, round and saturate at each width
-  wire [63:0] fin_res[0:3];
-  wire [7:0] fin_sat[0:3];
+  wire [BV_LANE_W-1:0] fin_res[0:3];
+  wire [BV_LANE_BYTES-1:0] fin_sat[0:3];
 
   genvar g;
   generate
@@ -232,8 +253,8 @@ module bv_imul_lane (
     end
   endgenerate
 
-  wire [63:0] res_next = fin_res[lw_s6];
-  wire [ 7:0] sat_next = fin_sat[lw_s6];
+  wire [BV_LANE_W-1:0] res_next = fin_res[lw_s6];
+  wire [BV_LANE_BYTES-1:0] sat_next = fin_sat[lw_s6];
 
   always @(posedge clk) begin
     lane_res_s7 <= res_next;
