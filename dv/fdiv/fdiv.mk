@@ -3,10 +3,10 @@
 
 FDIV_BUILD := build/fdiv
 FDIV_SEED ?= $(or $(SEED),1)
-FDIV_RTL := $(shell cat rtl/fdiv/bv_fdiv.f) rtl/fdiv/bv_fdiv_chk.sv \
+FDIV_RTL := $(filter-out +incdir%,$(shell cat rtl/fdiv/bv_fdiv.f)) rtl/fdiv/bv_fdiv_chk.sv \
   rtl/lib/bv_uop_queue_chk.sv rtl/lib/bv_wr_buf_chk.sv
 FDIV_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
-  +incdir+rtl/include --top-module tb_fdiv --x-initial unique --x-assign unique \
+  +incdir+rtl/include +incdir+rtl/fdiv --top-module tb_fdiv --x-initial unique --x-assign unique \
   -MAKEFLAGS OPT_FAST=-O0
 FDIV_VARIANTS := default no_fp64 no_fp16
 FDIV_DEF_default :=

@@ -1,3 +1,5 @@
++incdir+rtl/include
++incdir+rtl/fdiv
 rtl/fdiv/bv_fdiv_unpack.v
 rtl/fdiv/bv_fdiv_core.v
 rtl/fdiv/bv_fdiv_lane.v

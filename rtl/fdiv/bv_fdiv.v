@@ -47,6 +47,7 @@ module bv_fdiv #(
   `include "bv_defs.vh"
   `include "bv_uop.vh"
   `include "bv_ops.vh"
+  `include "bv_fdiv_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NREQ = 2;
@@ -55,8 +56,7 @@ module bv_fdiv #(
   localparam integer WBUF_DEPTH = 2;
   localparam integer STEP_W = 5;
   localparam integer COUNT_W = 3;
-  localparam integer LANE_SLOTS = 4;
-  localparam integer SLOTS = BV_LANES * LANE_SLOTS;
+  localparam integer SLOTS = BV_LANES * FDIV_LANE_SLOTS;
   localparam integer MW = (BV_HAS_FP64 != 0) ? 53 : 24;
 
   input wire clk;
@@ -278,7 +278,7 @@ module bv_fdiv #(
   wire [BV_LANES-1:0] lane_busy;
   wire step_done = step_busy & ~step_new & (lane_busy == {BV_LANES{1'b0}});
 
-  wire [1:0] i_sew = iss_sew;
+  wire [BV_SEW_W-1:0] i_sew = iss_sew;
   wire need_vs1 = iss_vs1_en;
   wire need_vs2 = iss_vs2_en;
   assign i_fire = i_valid & (~need_vs1 | (opq_count[REQ_VS1] != 3'd0)) &
@@ -386,7 +386,7 @@ module bv_fdiv #(
           .lane_rm(iss_frm),
           .lane_a(dividend[g*BV_LANE_W+:BV_LANE_W]),
           .lane_b(divisor[g*BV_LANE_W+:BV_LANE_W]),
-          .lane_act(slot_act[g*LANE_SLOTS+:LANE_SLOTS]),
+          .lane_act(slot_act[g*FDIV_LANE_SLOTS+:FDIV_LANE_SLOTS]),
           .lane_busy(lane_busy[g]),
           .lane_res(step_res[g*BV_LANE_W+:BV_LANE_W]),
           .lane_flags(step_flags_lane[g])

@@ -12,23 +12,37 @@ module bv_fdiv_core #(
     parameter integer HAS_FP64 = 1,
     parameter integer HAS_FP16 = 1
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire core_start,
-    input wire [1:0] core_fmt,
-    input wire core_sqrt,
-    input wire [2:0] core_rm,
-    input wire [63:0] core_a,
-    input wire [63:0] core_b,
-    output wire core_busy,
-    output reg core_done,
-    output reg [63:0] core_res,
-    output reg [4:0] core_flags
+    clk,
+    rst_n,
+    core_start,
+    core_fmt,
+    core_sqrt,
+    core_rm,
+    core_a,
+    core_b,
+    core_busy,
+    core_done,
+    core_res,
+    core_flags
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
+  `include "bv_fdiv_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire core_start;
+  input wire [BV_SEW_W-1:0] core_fmt;
+  input wire core_sqrt;
+  input wire [BV_RM_W-1:0] core_rm;
+  input wire [BV_LANE_W-1:0] core_a;
+  input wire [BV_LANE_W-1:0] core_b;
+  output wire core_busy;
+  output reg core_done;
+  output reg [BV_LANE_W-1:0] core_res;
+  output reg [BV_FFLAGS_W-1:0] core_flags;
 
   localparam integer RW = MW + 4;
   localparam integer QW = MW + 1;
@@ -42,21 +56,21 @@ module bv_fdiv_core #(
   localparam [2:0] ST_ROUND = 3'd5;
 
   reg [2:0] state;
-  reg [1:0] fmt_q;
+  reg [BV_SEW_W-1:0] fmt_q;
   reg sqrt_q;
-  reg [2:0] rm_q;
-  reg [63:0] a_q;
-  reg [63:0] b_q;
+  reg [BV_RM_W-1:0] rm_q;
+  reg [BV_LANE_W-1:0] a_q;
+  reg [BV_LANE_W-1:0] b_q;
 
   assign core_busy = (state != ST_IDLE);
 
-  wire is_d = (HAS_FP64 != 0) && (fmt_q == 2'd3);
-  wire is_h = (HAS_FP16 != 0) && (fmt_q == 2'd1);
+  wire is_d = (HAS_FP64 != 0) && (fmt_q == BV_SEW_64);
+  wire is_h = (HAS_FP16 != 0) && (fmt_q == BV_SEW_16);
 
   // Format constants
   reg [5:0] fmt_p;
-  reg [13:0] fmt_bias;
-  reg [13:0] fmt_emax;
+  reg [FDIV_EXP_W-1:0] fmt_bias;
+  reg [FDIV_EXP_W-1:0] fmt_emax;
   reg [51:0] fmt_frac;
   always @(*) begin
     if (is_d) begin
@@ -75,7 +89,7 @@ module bv_fdiv_core #(
     fmt_frac = ~({52{1'b1}} << (fmt_p - 6'd1));
   end
 
-  function automatic [63:0] pack;
+  function automatic [BV_LANE_W-1:0] pack;
     input d;
     input h;
     input sign;
@@ -97,7 +111,7 @@ module bv_fdiv_core #(
     input round_bit;
     input sticky;
     input sign;
-    input [2:0] rm;
+    input [BV_RM_W-1:0] rm;
     begin
       case (rm)
         BV_RM_RNE: round_up = round_bit & (sticky | lsb);
@@ -115,14 +129,14 @@ module bv_fdiv_core #(
   wire ua_inf;
   wire ua_nan;
   wire ua_snan;
-  wire [13:0] ua_exp;
+  wire [FDIV_EXP_W-1:0] ua_exp;
   wire [MW-1:0] ua_mant;
   wire ub_sign;
   wire ub_zero;
   wire ub_inf;
   wire ub_nan;
   wire ub_snan;
-  wire [13:0] ub_exp;
+  wire [FDIV_EXP_W-1:0] ub_exp;
   wire [MW-1:0] ub_mant;
 
   bv_fdiv_unpack #(
@@ -167,8 +181,8 @@ module bv_fdiv_core #(
   reg b_inf;
   reg b_nan;
   reg b_snan;
-  reg [13:0] ea;
-  reg [13:0] eb;
+  reg [FDIV_EXP_W-1:0] ea;
+  reg [FDIV_EXP_W-1:0] eb;
   reg [MW-1:0] ma;
   reg [MW-1:0] mb;
 
@@ -178,11 +192,11 @@ module bv_fdiv_core #(
   reg sp_dz;
   reg [1:0] sp_kind;
   reg sp_sign;
-  reg [63:0] sp_res;
+  reg [BV_LANE_W-1:0] sp_res;
   reg res_sign;
   reg shift_dividend;
-  reg [13:0] res_exp;
-  reg [13:0] shift_full;
+  reg [FDIV_EXP_W-1:0] res_exp;
+  reg [FDIV_EXP_W-1:0] shift_full;
   reg [6:0] shift_amt;
 
   localparam [1:0] SP_NAN = 2'd0;
@@ -253,7 +267,7 @@ module bv_fdiv_core #(
   reg [QW-1:0] quot;
   reg [5:0] count;
   reg sign_q;
-  reg [13:0] exp_q;
+  reg [FDIV_EXP_W-1:0] exp_q;
   reg [6:0] shift_q;
 
   wire [RW-1:0] rem_shifted = sqrt_q ? {rem[RW-3:0], radicand[MW-:2]} : rem;
@@ -275,7 +289,7 @@ module bv_fdiv_core #(
   reg inexact;
   reg tiny;
   reg overflow;
-  reg [13:0] exp_final;
+  reg [FDIV_EXP_W-1:0] exp_final;
   reg [51:0] frac;
   reg max_finite;
 

@@ -4,35 +4,53 @@ module bv_fdiv_lane #(
     parameter integer HAS_FP64 = 1,
     parameter integer HAS_FP16 = 1
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire lane_start,
-    input wire [1:0] lane_fmt,
-    input wire lane_sqrt,
-    input wire [2:0] lane_rm,
-    input wire [63:0] lane_a,
-    input wire [63:0] lane_b,
-    input wire [3:0] lane_act,
-    output wire lane_busy,
-    output reg [63:0] lane_res,
-    output reg [4:0] lane_flags
+    clk,
+    rst_n,
+    lane_start,
+    lane_fmt,
+    lane_sqrt,
+    lane_rm,
+    lane_a,
+    lane_b,
+    lane_act,
+    lane_busy,
+    lane_res,
+    lane_flags
 );
 
-  reg [3:0] pend;
-  reg [1:0] fmt_q;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  `include "bv_fdiv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire lane_start;
+  input wire [BV_SEW_W-1:0] lane_fmt;
+  input wire lane_sqrt;
+  input wire [BV_RM_W-1:0] lane_rm;
+  input wire [BV_LANE_W-1:0] lane_a;
+  input wire [BV_LANE_W-1:0] lane_b;
+  input wire [FDIV_LANE_SLOTS-1:0] lane_act;
+  output wire lane_busy;
+  output reg [BV_LANE_W-1:0] lane_res;
+  output reg [BV_FFLAGS_W-1:0] lane_flags;
+
+  reg [FDIV_LANE_SLOTS-1:0] pend;
+  reg [BV_SEW_W-1:0] fmt_q;
   reg sqrt_q;
-  reg [2:0] rm_q;
-  reg [63:0] a_q;
-  reg [63:0] b_q;
-  reg [1:0] slot_q;
+  reg [BV_RM_W-1:0] rm_q;
+  reg [BV_LANE_W-1:0] a_q;
+  reg [BV_LANE_W-1:0] b_q;
+  reg [FDIV_SLOT_IDX_W-1:0] slot_q;
 
   wire core_busy;
   wire core_done;
-  wire [63:0] core_res;
-  wire [4:0] core_flags;
+  wire [BV_LANE_W-1:0] core_res;
+  wire [BV_FFLAGS_W-1:0] core_flags;
 
   // Next element, lowest slot first
-  reg [1:0] next_slot;
+  reg [FDIV_SLOT_IDX_W-1:0] next_slot;
   always @(*) begin
     next_slot = 2'd3;
     if (pend[2]) next_slot = 2'd2;
@@ -40,12 +58,12 @@ module bv_fdiv_lane #(
     if (pend[0]) next_slot = 2'd0;
   end
 
-  wire core_start = (pend != 4'd0) & ~core_busy;
-  wire [5:0] elem_shift = (fmt_q == 2'd1) ? {next_slot, 4'd0} : {next_slot[0], 5'd0};
-  wire [63:0] elem_a = a_q >> elem_shift;
-  wire [63:0] elem_b = b_q >> elem_shift;
+  wire core_start = (|pend) & ~core_busy;
+  wire [5:0] elem_shift = (fmt_q == BV_SEW_16) ? {next_slot, 4'd0} : {next_slot[0], 5'd0};
+  wire [BV_LANE_W-1:0] elem_a = a_q >> elem_shift;
+  wire [BV_LANE_W-1:0] elem_b = b_q >> elem_shift;
 
-  assign lane_busy = (pend != 4'd0) | core_busy | core_done;
+  assign lane_busy = (|pend) | core_busy | core_done;
 
   bv_fdiv_core #(
       .MW(MW),
@@ -69,11 +87,11 @@ module bv_fdiv_lane #(
   // Element walk
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend <= 4'd0;
-      lane_flags <= 5'd0;
+      pend <= {FDIV_LANE_SLOTS{1'b0}};
+      lane_flags <= {BV_FFLAGS_W{1'b0}};
     end else if (lane_start) begin
       pend <= lane_act;
-      lane_flags <= 5'd0;
+      lane_flags <= {BV_FFLAGS_W{1'b0}};
     end else begin
       if (core_start) begin
         pend[next_slot] <= 1'b0;
@@ -91,16 +109,16 @@ module bv_fdiv_lane #(
       rm_q <= lane_rm;
       a_q <= lane_a;
       b_q <= lane_b;
-      lane_res <= 64'd0;
+      lane_res <= {BV_LANE_W{1'b0}};
     end else begin
       if (core_start) begin
         slot_q <= next_slot;
       end
       if (core_done) begin
         case (fmt_q)
-          2'd1: lane_res[{slot_q, 4'd0}+:16] <= core_res[15:0];
-          2'd2: lane_res[{slot_q[0], 5'd0}+:32] <= core_res[31:0];
-          default: lane_res <= core_res;
+          BV_SEW_16: lane_res[{slot_q, 4'd0}+:16] <= core_res[15:0];
+          BV_SEW_32: lane_res[{slot_q[0], 5'd0}+:32] <= core_res[31:0];
+          default:   lane_res <= core_res;
         endcase
       end
     end

@@ -4,24 +4,39 @@ module bv_fdiv_unpack #(
     parameter integer HAS_FP64 = 1,
     parameter integer HAS_FP16 = 1
 ) (
-    input wire [1:0] fmt,
-    input wire [63:0] x,
-    output reg sign,
-    output reg is_zero,
-    output reg is_inf,
-    output reg is_nan,
-    output reg is_snan,
-    output reg [13:0] exponent,
-    output reg [MW-1:0] mant
+    fmt,
+    x,
+    sign,
+    is_zero,
+    is_inf,
+    is_nan,
+    is_snan,
+    exponent,
+    mant
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  `include "bv_fdiv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [BV_SEW_W-1:0] fmt;
+  input wire [BV_LANE_W-1:0] x;
+  output reg sign;
+  output reg is_zero;
+  output reg is_inf;
+  output reg is_nan;
+  output reg is_snan;
+  output reg [FDIV_EXP_W-1:0] exponent;
+  output reg [MW-1:0] mant;
 
   integer i;
 
-  wire is_d = (HAS_FP64 != 0) && (fmt == 2'd3);
-  wire is_h = (HAS_FP16 != 0) && (fmt == 2'd1);
+  wire is_d = (HAS_FP64 != 0) && (fmt == BV_SEW_64);
+  wire is_h = (HAS_FP16 != 0) && (fmt == BV_SEW_16);
 
   reg [10:0] exp_field;
-  reg [13:0] bias;
+  reg [FDIV_EXP_W-1:0] bias;
   reg exp_ones;
   reg frac_zero;
   reg quiet_bit;
