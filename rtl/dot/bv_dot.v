@@ -54,12 +54,9 @@ module bv_dot #(
   localparam integer NREQ = 2;
   localparam integer REQ_VS2 = 0;
   localparam integer REQ_VS1 = 1;
-  localparam integer NTREE = 4;
   localparam integer DEPTH = 6;
   localparam integer STEP_W = 5;
   localparam integer COUNT_W = 3;
-  localparam integer RES_W = 32;
-  localparam integer GROUP_W = 4 * RES_W;
 
   input wire clk;
   input wire rst_n;
@@ -282,25 +279,25 @@ module bv_dot #(
   assign opq_pop[REQ_VS1] = (i_fire & ~i_trv) | mat_pop;
 
   // Results of the step inside vstart and vl
-  reg [  NTREE-1:0] i_act;
-  reg [BV_VL_W-1:0] elem_idx;
+  reg [DOT_TREES-1:0] i_act;
+  reg [  BV_VL_W-1:0] elem_idx;
 
   always @(*) begin
-    for (j = 0; j < NTREE; j = j + 1) begin
+    for (j = 0; j < DOT_TREES; j = j + 1) begin
       elem_idx = {3'd0, i_base} + j[BV_VL_W-1:0];
       i_act[j] = (i_quad || j < 2) && elem_idx >= {1'b0, iss_vstart} && elem_idx < iss_vl;
     end
   end
 
   // Operand routing: a matrix row against the vertex, or groups of the two sources
-  reg [GROUP_W-1:0] route_a[0:NTREE-1];
-  reg [GROUP_W-1:0] route_b[0:NTREE-1];
-  wire [GROUP_W-1:0] vertex = opq_data[REQ_VS2][i_s[0]*GROUP_W+:GROUP_W];
+  reg [DOT_GROUP_W-1:0] route_a[0:DOT_TREES-1];
+  reg [DOT_GROUP_W-1:0] route_b[0:DOT_TREES-1];
+  wire [DOT_GROUP_W-1:0] vertex = opq_data[REQ_VS2][i_s[0]*DOT_GROUP_W+:DOT_GROUP_W];
 
   always @(*) begin
-    for (j = 0; j < NTREE; j = j + 1) begin
+    for (j = 0; j < DOT_TREES; j = j + 1) begin
       if (i_trv) begin
-        route_a[j] = mat[iss_ptr][j*GROUP_W+:GROUP_W];
+        route_a[j] = mat[iss_ptr][j*DOT_GROUP_W+:DOT_GROUP_W];
         route_b[j] = vertex;
       end else if (i_quad) begin
         for (i = 0; i < 4; i = i + 1) begin
@@ -308,20 +305,20 @@ module bv_dot #(
           route_b[j][i*32+:32] = {16'd0, opq_data[REQ_VS1][j*64+i*16+:16]};
         end
       end else begin
-        route_a[j] = opq_data[REQ_VS2][(j&1)*GROUP_W+:GROUP_W];
-        route_b[j] = opq_data[REQ_VS1][(j&1)*GROUP_W+:GROUP_W];
+        route_a[j] = opq_data[REQ_VS2][(j&1)*DOT_GROUP_W+:DOT_GROUP_W];
+        route_b[j] = opq_data[REQ_VS1][(j&1)*DOT_GROUP_W+:DOT_GROUP_W];
       end
     end
   end
 
   // Stage 0 operand registers, loaded only for trees with work
-  reg [GROUP_W-1:0] opa_s0[0:NTREE-1];
-  reg [GROUP_W-1:0] opb_s0[0:NTREE-1];
-  reg [DOT_FMT_W-1:0] fmt_s0;
-  reg [NTREE-1:0] act_s0;
+  reg [DOT_GROUP_W-1:0] opa_s0 [0:DOT_TREES-1];
+  reg [DOT_GROUP_W-1:0] opb_s0 [0:DOT_TREES-1];
+  reg [  DOT_FMT_W-1:0] fmt_s0;
+  reg [  DOT_TREES-1:0] act_s0;
 
   always @(posedge clk) begin
-    for (j = 0; j < NTREE; j = j + 1) begin
+    for (j = 0; j < DOT_TREES; j = j + 1) begin
       if (i_fire && i_act[j]) begin
         opa_s0[j] <= route_a[j];
         opb_s0[j] <= route_b[j];
@@ -334,18 +331,18 @@ module bv_dot #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_s0 <= {NTREE{1'b0}};
+      act_s0 <= {DOT_TREES{1'b0}};
     end else begin
-      act_s0 <= i_fire ? i_act : {NTREE{1'b0}};
+      act_s0 <= i_fire ? i_act : {DOT_TREES{1'b0}};
     end
   end
 
   // Trees
-  wire [RES_W-1:0] res_s6[0:NTREE-1];
-  wire [BV_FFLAGS_W-1:0] flags_s6[0:NTREE-1];
+  wire [ DOT_ELEM_W-1:0] res_s6  [0:DOT_TREES-1];
+  wire [BV_FFLAGS_W-1:0] flags_s6[0:DOT_TREES-1];
 
   generate
-    for (g = 0; g < NTREE; g = g + 1) begin : g_tree
+    for (g = 0; g < DOT_TREES; g = g + 1) begin : g_tree
       bv_dot_tree u_tree (
           .clk(clk),
           .rst_n(rst_n),
@@ -361,12 +358,12 @@ module bv_dot #(
 
   // Result assembly, write buffer, write broadcast and completion
   wire [BV_SLICE_IDX_W-1:0] i_slice = {iss_vd, 1'b0} + {2'd0, i_base[6:3]};
-  wire [NTREE*RES_W-1:0] res_flat;
-  wire [NTREE*BV_FFLAGS_W-1:0] flags_flat;
+  wire [DOT_TREES*DOT_ELEM_W-1:0] res_flat;
+  wire [DOT_TREES*BV_FFLAGS_W-1:0] flags_flat;
 
   generate
-    for (g = 0; g < NTREE; g = g + 1) begin : g_flat
-      assign res_flat[g*RES_W+:RES_W] = res_s6[g];
+    for (g = 0; g < DOT_TREES; g = g + 1) begin : g_flat
+      assign res_flat[g*DOT_ELEM_W+:DOT_ELEM_W] = res_s6[g];
       assign flags_flat[g*BV_FFLAGS_W+:BV_FFLAGS_W] = flags_s6[g];
     end
   endgenerate

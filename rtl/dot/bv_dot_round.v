@@ -5,18 +5,27 @@
 // smallest normal, which yields subnormal results, and the frame keeps 25 bits below
 // the sum so that a capped shift can also move it right.
 module bv_dot_round (
-    input  wire        [98:0] rnd_mag,
-    input  wire        [ 6:0] rnd_lzc,
-    input  wire               rnd_neg,
-    input  wire signed [ 9:0] rnd_anchor,
-    input  wire               rnd_sticky,
-    output wire        [31:0] rnd_res,
-    output wire        [ 4:0] rnd_flags
+    rnd_mag,
+    rnd_lzc,
+    rnd_neg,
+    rnd_anchor,
+    rnd_sticky,
+    rnd_res,
+    rnd_flags
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
+  `include "bv_dot_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [DOT_MAG_W-1:0] rnd_mag;
+  input wire [DOT_SHIFT_W-1:0] rnd_lzc;
+  input wire rnd_neg;
+  input signed [DOT_EXP_W-1:0] rnd_anchor;
+  input wire rnd_sticky;
+  output wire [DOT_ELEM_W-1:0] rnd_res;
+  output wire [BV_FFLAGS_W-1:0] rnd_flags;
 
   // Shift, capped at the smallest normal exponent
   wire signed [10:0] cap = $signed({rnd_anchor[9], rnd_anchor}) + 11'sd129;
@@ -47,8 +56,8 @@ module bv_dot_round (
   wire tiny = ~lead & ~(&frame[122:98]);
   wire inexact = guard | rest | rnd_sticky;
 
-  reg [31:0] res;
-  reg [4:0] flags;
+  reg [DOT_ELEM_W-1:0] res;
+  reg [BV_FFLAGS_W-1:0] flags;
 
   always @(*) begin
     flags = 5'd0;

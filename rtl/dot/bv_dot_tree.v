@@ -7,22 +7,35 @@
 // the four terms to carry-save form, stage 5 adds them and takes the magnitude and
 // its leading zeros, and stage 6 rounds once to FP32.
 module bv_dot_tree (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         tree_valid_s0,
-    input  wire [  1:0] tree_fmt_s0,
-    input  wire [127:0] tree_a_s0,
-    input  wire [127:0] tree_b_s0,
-    output reg  [ 31:0] tree_res_s6,
-    output reg  [  4:0] tree_flags_s6
+    clk,
+    rst_n,
+    tree_valid_s0,
+    tree_fmt_s0,
+    tree_a_s0,
+    tree_b_s0,
+    tree_res_s6,
+    tree_flags_s6
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
+  `include "bv_dot_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [31:0] CANONICAL_NAN = 32'h7fc0_0000;
-  localparam [6:0] WINDOW_END = 7'd96;
+  input wire clk;
+  input wire rst_n;
+  input wire tree_valid_s0;
+  input wire [DOT_FMT_W-1:0] tree_fmt_s0;
+  input wire [DOT_GROUP_W-1:0] tree_a_s0;
+  input wire [DOT_GROUP_W-1:0] tree_b_s0;
+  output reg [DOT_ELEM_W-1:0] tree_res_s6;
+  output reg [BV_FFLAGS_W-1:0] tree_flags_s6;
+
+  localparam integer HALF_SIG_W = DOT_SIG_W / 2;
+  localparam integer HALF_PROD_W = DOT_SIG_W + HALF_SIG_W;
+  localparam integer DEC_W = 4;
+  localparam [DOT_ELEM_W-1:0] CANONICAL_NAN = 32'h7fc0_0000;
+  localparam [DOT_SHIFT_W-1:0] WINDOW_END = DOT_WINDOW_W[DOT_SHIFT_W-1:0];
 
   integer j;
   genvar g;
@@ -39,25 +52,25 @@ module bv_dot_tree (
   end
 
   // Stage 1: unpack
-  wire [3:0] a_sign;
-  wire [3:0] b_sign;
-  wire signed [9:0] a_exp[0:3];
-  wire signed [9:0] b_exp[0:3];
-  wire [23:0] a_sig[0:3];
-  wire [23:0] b_sig[0:3];
-  wire [3:0] a_zero;
-  wire [3:0] b_zero;
-  wire [3:0] a_inf;
-  wire [3:0] b_inf;
-  wire [3:0] a_nan;
-  wire [3:0] b_nan;
-  wire [3:0] a_snan;
-  wire [3:0] b_snan;
+  wire [DOT_TERMS-1:0] a_sign;
+  wire [DOT_TERMS-1:0] b_sign;
+  wire signed [DOT_EXP_W-1:0] a_exp[0:DOT_TERMS-1];
+  wire signed [DOT_EXP_W-1:0] b_exp[0:DOT_TERMS-1];
+  wire [DOT_SIG_W-1:0] a_sig[0:DOT_TERMS-1];
+  wire [DOT_SIG_W-1:0] b_sig[0:DOT_TERMS-1];
+  wire [DOT_TERMS-1:0] a_zero;
+  wire [DOT_TERMS-1:0] b_zero;
+  wire [DOT_TERMS-1:0] a_inf;
+  wire [DOT_TERMS-1:0] b_inf;
+  wire [DOT_TERMS-1:0] a_nan;
+  wire [DOT_TERMS-1:0] b_nan;
+  wire [DOT_TERMS-1:0] a_snan;
+  wire [DOT_TERMS-1:0] b_snan;
 
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_unpack
       bv_dot_unpack u_unpack_a (
-          .unp_elem(tree_a_s0[g*32+:32]),
+          .unp_elem(tree_a_s0[g*DOT_ELEM_W+:DOT_ELEM_W]),
           .unp_fmt (tree_fmt_s0),
           .unp_sign(a_sign[g]),
           .unp_exp (a_exp[g]),
@@ -68,7 +81,7 @@ module bv_dot_tree (
           .unp_snan(a_snan[g])
       );
       bv_dot_unpack u_unpack_b (
-          .unp_elem(tree_b_s0[g*32+:32]),
+          .unp_elem(tree_b_s0[g*DOT_ELEM_W+:DOT_ELEM_W]),
           .unp_fmt (tree_fmt_s0),
           .unp_sign(b_sign[g]),
           .unp_exp (b_exp[g]),
@@ -86,9 +99,9 @@ module bv_dot_tree (
   reg spec_pinf;
   reg spec_ninf;
   reg spec_nv;
-  reg [3:0] pair_nan;
-  reg [3:0] pair_invalid;
-  reg [3:0] pair_inf;
+  reg [DOT_TERMS-1:0] pair_nan;
+  reg [DOT_TERMS-1:0] pair_invalid;
+  reg [DOT_TERMS-1:0] pair_inf;
 
   always @(*) begin
     pair_nan = a_nan | b_nan;
@@ -100,13 +113,13 @@ module bv_dot_tree (
     spec_nv = (|a_snan) | (|b_snan) | (|pair_invalid) | (spec_pinf & spec_ninf);
   end
 
-  reg [23:0] a_sig_s1[0:3];
-  reg [23:0] b_sig_s1[0:3];
-  reg signed [9:0] esum_s1[0:3];
-  reg [3:0] live_s1;
-  reg [3:0] neg_s1;
+  reg [DOT_SIG_W-1:0] a_sig_s1[0:DOT_TERMS-1];
+  reg [DOT_SIG_W-1:0] b_sig_s1[0:DOT_TERMS-1];
+  reg signed [DOT_EXP_W-1:0] esum_s1[0:DOT_TERMS-1];
+  reg [DOT_TERMS-1:0] live_s1;
+  reg [DOT_TERMS-1:0] neg_s1;
   reg spec_s1;
-  reg [31:0] spec_res_s1;
+  reg [DOT_ELEM_W-1:0] spec_res_s1;
   reg spec_nv_s1;
   reg all_neg_s1;
 
@@ -127,10 +140,10 @@ module bv_dot_tree (
   end
 
   // Stage 2: product halves, anchor and distances
-  reg signed [9:0] max_01;
-  reg signed [9:0] max_23;
-  reg signed [9:0] anchor;
-  reg signed [9:0] esum_live[0:3];
+  reg signed [DOT_EXP_W-1:0] max_01;
+  reg signed [DOT_EXP_W-1:0] max_23;
+  reg signed [DOT_EXP_W-1:0] anchor;
+  reg signed [DOT_EXP_W-1:0] esum_live[0:DOT_TERMS-1];
 
   always @(*) begin
     for (j = 0; j < 4; j = j + 1) begin
@@ -141,22 +154,22 @@ module bv_dot_tree (
     anchor = (max_01 > max_23) ? max_01 : max_23;
   end
 
-  reg [35:0] prod_hi_s2[0:3];
-  reg [35:0] prod_lo_s2[0:3];
-  reg [9:0] dist_s2[0:3];
-  reg signed [9:0] anchor_s2;
-  reg [3:0] live_s2;
-  reg [3:0] neg_s2;
+  reg [HALF_PROD_W-1:0] prod_hi_s2[0:DOT_TERMS-1];
+  reg [HALF_PROD_W-1:0] prod_lo_s2[0:DOT_TERMS-1];
+  reg [DOT_EXP_W-1:0] dist_s2[0:DOT_TERMS-1];
+  reg signed [DOT_EXP_W-1:0] anchor_s2;
+  reg [DOT_TERMS-1:0] live_s2;
+  reg [DOT_TERMS-1:0] neg_s2;
   reg spec_s2;
-  reg [31:0] spec_res_s2;
+  reg [DOT_ELEM_W-1:0] spec_res_s2;
   reg spec_nv_s2;
   reg all_neg_s2;
 
   always @(posedge clk) begin
     if (valid[1]) begin
       for (j = 0; j < 4; j = j + 1) begin
-        prod_hi_s2[j] <= a_sig_s1[j] * b_sig_s1[j][23:12];
-        prod_lo_s2[j] <= a_sig_s1[j] * b_sig_s1[j][11:0];
+        prod_hi_s2[j] <= a_sig_s1[j] * b_sig_s1[j][DOT_SIG_W-1:HALF_SIG_W];
+        prod_lo_s2[j] <= a_sig_s1[j] * b_sig_s1[j][HALF_SIG_W-1:0];
         dist_s2[j] <= anchor - esum_s1[j];
       end
       anchor_s2 <= anchor;
@@ -170,21 +183,21 @@ module bv_dot_tree (
   end
 
   // Stage 3: product sum, distances capped at the window
-  reg [47:0] prod_s3[0:3];
-  reg [6:0] dist_s3[0:3];
-  reg signed [9:0] anchor_s3;
-  reg [3:0] live_s3;
-  reg [3:0] neg_s3;
+  reg [DOT_PROD_W-1:0] prod_s3[0:DOT_TERMS-1];
+  reg [DOT_SHIFT_W-1:0] dist_s3[0:DOT_TERMS-1];
+  reg signed [DOT_EXP_W-1:0] anchor_s3;
+  reg [DOT_TERMS-1:0] live_s3;
+  reg [DOT_TERMS-1:0] neg_s3;
   reg spec_s3;
-  reg [31:0] spec_res_s3;
+  reg [DOT_ELEM_W-1:0] spec_res_s3;
   reg spec_nv_s3;
   reg all_neg_s3;
 
   always @(posedge clk) begin
     if (valid[2]) begin
       for (j = 0; j < 4; j = j + 1) begin
-        prod_s3[j] <= {prod_hi_s2[j], 12'd0} + {12'd0, prod_lo_s2[j]};
-        dist_s3[j] <= (dist_s2[j] >= {3'd0, WINDOW_END}) ? WINDOW_END : dist_s2[j][6:0];
+        prod_s3[j] <= {prod_hi_s2[j], {HALF_SIG_W{1'b0}}} + {{HALF_SIG_W{1'b0}}, prod_lo_s2[j]};
+        dist_s3[j] <= (dist_s2[j] >= {{(DOT_EXP_W - DOT_SHIFT_W) {1'b0}}, WINDOW_END}) ? WINDOW_END : dist_s2[j][DOT_SHIFT_W-1:0];
       end
       anchor_s3 <= anchor_s2;
       live_s3 <= live_s2;
@@ -197,14 +210,14 @@ module bv_dot_tree (
   end
 
   // Stage 4: window placement and carry-save reduction
-  wire [99:0] term[0:3];
-  wire [3:0] sticky;
-  wire [3:0] inv = neg_s3 & live_s3;
+  wire [DOT_TERM_W-1:0] term[0:DOT_TERMS-1];
+  wire [DOT_TERMS-1:0] sticky;
+  wire [DOT_TERMS-1:0] inv = neg_s3 & live_s3;
 
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_align
       bv_dot_align u_align (
-          .aln_prod(live_s3[g] ? prod_s3[g] : 48'd0),
+          .aln_prod(live_s3[g] ? prod_s3[g] : {DOT_PROD_W{1'b0}}),
           .aln_dist(dist_s3[g]),
           .aln_neg(inv[g]),
           .aln_term(term[g]),
@@ -213,28 +226,28 @@ module bv_dot_tree (
     end
   endgenerate
 
-  wire [99:0] csa1_sum = term[0] ^ term[1] ^ term[2];
-  wire [99:0] csa1_carry = {
-    (term[0][98:0] & term[1][98:0]) | (term[0][98:0] & term[2][98:0]) |
-        (term[1][98:0] & term[2][98:0]),
+  wire [DOT_TERM_W-1:0] csa1_sum = term[0] ^ term[1] ^ term[2];
+  wire [DOT_TERM_W-1:0] csa1_carry = {
+    (term[0][DOT_MAG_W-1:0] & term[1][DOT_MAG_W-1:0]) | (term[0][DOT_MAG_W-1:0] & term[2][DOT_MAG_W-1:0]) |
+        (term[1][DOT_MAG_W-1:0] & term[2][DOT_MAG_W-1:0]),
     1'b0
   };
-  wire [99:0] csa2_sum = csa1_sum ^ csa1_carry ^ term[3];
-  wire [99:0] csa2_carry = {
-    (csa1_sum[98:0] & csa1_carry[98:0]) | (csa1_sum[98:0] & term[3][98:0]) |
-        (csa1_carry[98:0] & term[3][98:0]),
+  wire [DOT_TERM_W-1:0] csa2_sum = csa1_sum ^ csa1_carry ^ term[3];
+  wire [DOT_TERM_W-1:0] csa2_carry = {
+    (csa1_sum[DOT_MAG_W-1:0] & csa1_carry[DOT_MAG_W-1:0]) | (csa1_sum[DOT_MAG_W-1:0] & term[3][DOT_MAG_W-1:0]) |
+        (csa1_carry[DOT_MAG_W-1:0] & term[3][DOT_MAG_W-1:0]),
     1'b0
   };
   wire [2:0] inv_count = {2'd0, inv[0]} + {2'd0, inv[1]} + {2'd0, inv[2]} + {2'd0, inv[3]};
 
-  reg [99:0] sum_s4;
-  reg [99:0] carry_s4;
+  reg [DOT_TERM_W-1:0] sum_s4;
+  reg [DOT_TERM_W-1:0] carry_s4;
   reg [2:0] inv_count_s4;
   reg sticky_s4;
-  reg signed [9:0] anchor_s4;
+  reg signed [DOT_EXP_W-1:0] anchor_s4;
   reg live_s4;
   reg spec_s4;
-  reg [31:0] spec_res_s4;
+  reg [DOT_ELEM_W-1:0] spec_res_s4;
   reg spec_nv_s4;
   reg all_neg_s4;
 
@@ -255,43 +268,43 @@ module bv_dot_tree (
 
   // Stage 5: sum and sum minus one side by side, so the magnitude of a negative sum
   // is an inversion rather than a second carry chain
-  wire [3:0] dec_count = {1'b0, inv_count_s4} - 4'd1;
-  wire [99:0] total = sum_s4 + carry_s4 + {97'd0, inv_count_s4};
-  wire [98:0] total_m1 = sum_s4[98:0] + carry_s4[98:0] + {{95{dec_count[3]}}, dec_count};
-  wire negative = total[99];
-  wire [98:0] magnitude = negative ? ~total_m1 : total[98:0];
+  wire [DEC_W-1:0] dec_count = {1'b0, inv_count_s4} - 4'd1;
+  wire [DOT_TERM_W-1:0] total = sum_s4 + carry_s4 + {{(DOT_TERM_W - 3) {1'b0}}, inv_count_s4};
+  wire [DOT_MAG_W-1:0] total_m1 = sum_s4[DOT_MAG_W-1:0] + carry_s4[DOT_MAG_W-1:0] + {{(DOT_MAG_W - DEC_W) {dec_count[DEC_W-1]}}, dec_count};
+  wire negative = total[DOT_TERM_W-1];
+  wire [DOT_MAG_W-1:0] magnitude = negative ? ~total_m1 : total[DOT_MAG_W-1:0];
 
-  function automatic [6:0] lead_zeros99;
-    input [98:0] value;
+  function automatic [DOT_SHIFT_W-1:0] lead_zeros_mag;
+    input [DOT_MAG_W-1:0] value;
     integer k;
     reg found;
     begin
-      lead_zeros99 = 7'd99;
+      lead_zeros_mag = DOT_MAG_W[DOT_SHIFT_W-1:0];
       found = 1'b0;
-      for (k = 98; k >= 0; k = k - 1) begin
+      for (k = DOT_MAG_W - 1; k >= 0; k = k - 1) begin
         if (value[k] && !found) begin
-          lead_zeros99 = 7'd98 - k[6:0];
+          lead_zeros_mag = DOT_MAG_W[DOT_SHIFT_W-1:0] - 1'b1 - k[DOT_SHIFT_W-1:0];
           found = 1'b1;
         end
       end
     end
   endfunction
 
-  reg [98:0] mag_s5;
-  reg [6:0] lzc_s5;
+  reg [DOT_MAG_W-1:0] mag_s5;
+  reg [DOT_SHIFT_W-1:0] lzc_s5;
   reg neg_s5;
   reg sticky_s5;
-  reg signed [9:0] anchor_s5;
+  reg signed [DOT_EXP_W-1:0] anchor_s5;
   reg live_s5;
   reg spec_s5;
-  reg [31:0] spec_res_s5;
+  reg [DOT_ELEM_W-1:0] spec_res_s5;
   reg spec_nv_s5;
   reg all_neg_s5;
 
   always @(posedge clk) begin
     if (valid[4]) begin
       mag_s5 <= magnitude;
-      lzc_s5 <= lead_zeros99(magnitude);
+      lzc_s5 <= lead_zeros_mag(magnitude);
       neg_s5 <= negative;
       sticky_s5 <= sticky_s4;
       anchor_s5 <= anchor_s4;
@@ -304,8 +317,8 @@ module bv_dot_tree (
   end
 
   // Stage 6: rounding and result selection
-  wire [31:0] round_res;
-  wire [ 4:0] round_flags;
+  wire [ DOT_ELEM_W-1:0] round_res;
+  wire [BV_FFLAGS_W-1:0] round_flags;
 
   bv_dot_round u_round (
       .rnd_mag(mag_s5),
@@ -321,13 +334,13 @@ module bv_dot_tree (
     if (valid[5]) begin
       if (spec_s5) begin
         tree_res_s6   <= spec_res_s5;
-        tree_flags_s6 <= {spec_nv_s5, 4'd0};
+        tree_flags_s6 <= {spec_nv_s5, {(BV_FFLAGS_W - 1) {1'b0}}};
       end else if (!live_s5) begin
-        tree_res_s6   <= {all_neg_s5, 31'd0};
-        tree_flags_s6 <= 5'd0;
-      end else if (lzc_s5 == 7'd99) begin
-        tree_res_s6   <= 32'd0;
-        tree_flags_s6 <= {4'd0, sticky_s5};
+        tree_res_s6   <= {all_neg_s5, {(DOT_ELEM_W - 1) {1'b0}}};
+        tree_flags_s6 <= {BV_FFLAGS_W{1'b0}};
+      end else if (lzc_s5 == DOT_MAG_W[DOT_SHIFT_W-1:0]) begin
+        tree_res_s6   <= {DOT_ELEM_W{1'b0}};
+        tree_flags_s6 <= {{(BV_FFLAGS_W - 1) {1'b0}}, sticky_s5};
       end else begin
         tree_res_s6   <= round_res;
         tree_flags_s6 <= round_flags;

@@ -1,20 +1,30 @@
 // Dot-product operand unpack: FP32, FP16 or BF16 to sign, exponent and 24-bit significand
 module bv_dot_unpack (
-    input  wire        [31:0] unp_elem,
-    input  wire        [ 1:0] unp_fmt,
-    output wire               unp_sign,
-    output wire signed [ 9:0] unp_exp,
-    output wire        [23:0] unp_sig,
-    output wire               unp_zero,
-    output wire               unp_inf,
-    output wire               unp_nan,
-    output wire               unp_snan
+    unp_elem,
+    unp_fmt,
+    unp_sign,
+    unp_exp,
+    unp_sig,
+    unp_zero,
+    unp_inf,
+    unp_nan,
+    unp_snan
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_dot_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [DOT_ELEM_W-1:0] unp_elem;
+  input wire [DOT_FMT_W-1:0] unp_fmt;
+  output wire unp_sign;
+  output signed [DOT_EXP_W-1:0] unp_exp;
+  output wire [DOT_SIG_W-1:0] unp_sig;
+  output wire unp_zero;
+  output wire unp_inf;
+  output wire unp_nan;
+  output wire unp_snan;
 
   // Field split, fraction left-justified to 23 bits
   wire is_fp16 = (BV_HAS_FP16 != 0) && (unp_fmt == DOT_FMT_FP16);
@@ -24,7 +34,7 @@ module bv_dot_unpack (
   reg [7:0] bexp;
   reg [22:0] frac;
   reg exp_max;
-  reg signed [9:0] bias;
+  reg signed [DOT_EXP_W-1:0] bias;
 
   always @(*) begin
     if (is_fp16) begin
@@ -67,7 +77,7 @@ module bv_dot_unpack (
 
   wire exp_zero = (bexp == 8'd0);
   wire [4:0] lz = lead_zeros23(frac);
-  wire [23:0] sub_sig = {1'b0, frac} << (lz + 5'd1);
+  wire [DOT_SIG_W-1:0] sub_sig = {1'b0, frac} << (lz + 5'd1);
 
   assign unp_sign = sign;
   assign unp_zero = exp_zero && (frac == 23'd0);

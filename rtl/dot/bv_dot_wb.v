@@ -34,11 +34,10 @@ module bv_dot_wb (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
+  `include "bv_dot_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NTREE = 4;
-  localparam integer RES_W = 32;
-  localparam integer RES_BYTES = RES_W / 8;
+  localparam integer RES_BYTES = DOT_ELEM_W / 8;
   localparam integer POS_W = 3;
 
   input wire clk;
@@ -49,14 +48,14 @@ module bv_dot_wb (
   input wire [BV_TAG_W-1:0] step_tag;
   input wire [BV_SLICE_IDX_W-1:0] step_slice;
   input wire [POS_W-1:0] step_pos;
-  input wire [NTREE-1:0] step_act;
+  input wire [DOT_TREES-1:0] step_act;
   input wire step_write;
   input wire step_last;
   output wire wb_room;
 
   // Tree results
-  input wire [NTREE*RES_W-1:0] tree_res_s6;
-  input wire [NTREE*BV_FFLAGS_W-1:0] tree_flags_s6;
+  input wire [DOT_TREES*DOT_ELEM_W-1:0] tree_res_s6;
+  input wire [DOT_TREES*BV_FFLAGS_W-1:0] tree_flags_s6;
 
   // Register file write
   input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
@@ -85,7 +84,7 @@ module bv_dot_wb (
   localparam integer M_LAST_BIT = 0;
   localparam integer M_WRITE_BIT = M_LAST_BIT + 1;
   localparam integer M_ACT_LSB = M_WRITE_BIT + 1;
-  localparam integer M_POS_LSB = M_ACT_LSB + NTREE;
+  localparam integer M_POS_LSB = M_ACT_LSB + DOT_TREES;
   localparam integer M_SLICE_LSB = M_POS_LSB + POS_W;
   localparam integer M_TAG_LSB = M_SLICE_LSB + BV_SLICE_IDX_W;
   localparam integer M_VALID_BIT = M_TAG_LSB + BV_TAG_W;
@@ -114,7 +113,7 @@ module bv_dot_wb (
   wire [BV_TAG_W-1:0] m_tag = m6[M_TAG_LSB+:BV_TAG_W];
   wire [BV_SLICE_IDX_W-1:0] m_slice = m6[M_SLICE_LSB+:BV_SLICE_IDX_W];
   wire [POS_W-1:0] m_pos = m6[M_POS_LSB+:POS_W];
-  wire [NTREE-1:0] m_act = m6[M_ACT_LSB+:NTREE];
+  wire [DOT_TREES-1:0] m_act = m6[M_ACT_LSB+:DOT_TREES];
   wire m_write = m6[M_WRITE_BIT];
   wire m_last = m6[M_LAST_BIT];
 
@@ -131,10 +130,10 @@ module bv_dot_wb (
     out_data = asm_data;
     out_be = asm_be;
     step_flags = {BV_FFLAGS_W{1'b0}};
-    for (j = 0; j < NTREE; j = j + 1) begin
+    for (j = 0; j < DOT_TREES; j = j + 1) begin
       elem_pos = m_pos + j[POS_W-1:0];
       if (m_act[j]) begin
-        out_data[elem_pos*RES_W+:RES_W] = tree_res_s6[j*RES_W+:RES_W];
+        out_data[elem_pos*DOT_ELEM_W+:DOT_ELEM_W] = tree_res_s6[j*DOT_ELEM_W+:DOT_ELEM_W];
         out_be[elem_pos*RES_BYTES+:RES_BYTES] = {RES_BYTES{1'b1}};
         step_flags = step_flags | tree_flags_s6[j*BV_FFLAGS_W+:BV_FFLAGS_W];
       end
