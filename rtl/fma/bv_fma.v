@@ -57,8 +57,7 @@ module bv_fma #(
   localparam integer WBUF_DEPTH = 8;
   localparam integer STEP_W = 5;
   localparam integer COUNT_W = 3;
-  localparam integer LANE_SLOTS = 4;
-  localparam integer SLOTS = BV_LANES * LANE_SLOTS;
+  localparam integer SLOTS = BV_LANES * FMA_LANE_SLOTS;
   localparam integer CMP_BASE_W = 9;
   localparam [1:0] SRC_VS1 = 2'd0;
   localparam [1:0] SRC_VS2 = 2'd1;
@@ -131,9 +130,9 @@ module bv_fma #(
   // Decode
   wire [FMA_CTL_W-1:0] dec_ctl;
   wire dec_src_a_vs2;
-  wire [1:0] dec_src_b;
-  wire [1:0] dec_src_c;
-  wire [1:0] dec_lw;
+  wire [FMA_SRC_W-1:0] dec_src_b;
+  wire [FMA_SRC_W-1:0] dec_src_c;
+  wire [FMA_FMT_W-1:0] dec_lw;
   wire dec_vs1_narrow;
   wire dec_vs2_narrow;
   wire dec_narrow_out;
@@ -213,14 +212,14 @@ module bv_fma #(
   wire [NREQ*COUNT_W-1:0] opq_count_flat;
 
   // Issue-side fields, kept in the queue entry
-  localparam integer ISS_W = FMA_CTL_W + 2 + 2 + FMA_FMT_W + BV_XLEN + BV_VREG_IDX_W + BV_VL_W
+  localparam integer ISS_W = FMA_CTL_W + 2 * FMA_SRC_W + FMA_FMT_W + BV_XLEN + BV_VREG_IDX_W + BV_VL_W
       + BV_VSTART_W + 11;
 
   wire [ISS_W-1:0] iss_data;
   wire [FMA_CTL_W-1:0] iss_ctl;
   wire iss_src_a_vs2;
-  wire [1:0] iss_src_b;
-  wire [1:0] iss_src_c;
+  wire [FMA_SRC_W-1:0] iss_src_b;
+  wire [FMA_SRC_W-1:0] iss_src_c;
   wire [FMA_FMT_W-1:0] iss_lw;
   wire iss_vs1_narrow;
   wire iss_vs2_narrow;
@@ -503,9 +502,9 @@ module bv_fma #(
   end
 
   // Lanes
-  wire [ BV_SLICE_W-1:0] res_s5;
+  wire [BV_SLICE_W-1:0] res_s5;
   wire [BV_FFLAGS_W-1:0] lane_flags[0:BV_LANES-1];
-  wire [ LANE_SLOTS-1:0] lane_cmp  [0:BV_LANES-1];
+  wire [FMA_LANE_SLOTS-1:0] lane_cmp[0:BV_LANES-1];
 
   generate
     for (g = 0; g < BV_LANES; g = g + 1) begin : g_lane
@@ -516,8 +515,8 @@ module bv_fma #(
           .lane_b_s0(opb_s0[g*BV_LANE_W+:BV_LANE_W]),
           .lane_c_s0(opc_s0[g*BV_LANE_W+:BV_LANE_W]),
           .lane_ctl_s0(ctl_s0),
-          .lane_act_s0(act_s0[g*LANE_SLOTS+:LANE_SLOTS]),
-          .lane_sel_s0(sel_s0[g*LANE_SLOTS+:LANE_SLOTS]),
+          .lane_act_s0(act_s0[g*FMA_LANE_SLOTS+:FMA_LANE_SLOTS]),
+          .lane_sel_s0(sel_s0[g*FMA_LANE_SLOTS+:FMA_LANE_SLOTS]),
           .lane_res_s5(res_s5[g*BV_LANE_W+:BV_LANE_W]),
           .lane_flags_s5(lane_flags[g]),
           .lane_cmp_s5(lane_cmp[g])

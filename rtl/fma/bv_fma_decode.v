@@ -1,20 +1,20 @@
 // Micro-op to lane control and operand routing
 module bv_fma_decode (
-    input wire [5:0] op,
-    input wire [1:0] sew,
-    input wire vd_wide,
-    input wire vs2_wide,
-    input wire [2:0] frm,
-    output reg [23:0] ctl,
-    output reg src_a_vs2,
-    output reg [1:0] src_b,
-    output reg [1:0] src_c,
-    output wire [1:0] lw,
-    output wire vs1_narrow,
-    output wire vs2_narrow,
-    output wire narrow_out,
-    output wire is_cmp,
-    output wire is_merge
+    op,
+    sew,
+    vd_wide,
+    vs2_wide,
+    frm,
+    ctl,
+    src_a_vs2,
+    src_b,
+    src_c,
+    lw,
+    vs1_narrow,
+    vs2_narrow,
+    narrow_out,
+    is_cmp,
+    is_merge
 );
 
   // Shared constants, most of which this module does not use
@@ -24,14 +24,30 @@ module bv_fma_decode (
   `include "bv_fma_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [1:0] SRC_VS1 = 2'd0;
-  localparam [1:0] SRC_VS2 = 2'd1;
-  localparam [1:0] SRC_VD = 2'd2;
+  input wire [BV_UOP_OP_W-1:0] op;
+  input wire [BV_SEW_W-1:0] sew;
+  input wire vd_wide;
+  input wire vs2_wide;
+  input wire [BV_RM_W-1:0] frm;
+  output reg [FMA_CTL_W-1:0] ctl;
+  output reg src_a_vs2;
+  output reg [FMA_SRC_W-1:0] src_b;
+  output reg [FMA_SRC_W-1:0] src_c;
+  output wire [FMA_FMT_W-1:0] lw;
+  output wire vs1_narrow;
+  output wire vs2_narrow;
+  output wire narrow_out;
+  output wire is_cmp;
+  output wire is_merge;
+
+  localparam [FMA_SRC_W-1:0] SRC_VS1 = 2'd0;
+  localparam [FMA_SRC_W-1:0] SRC_VS2 = 2'd1;
+  localparam [FMA_SRC_W-1:0] SRC_VD = 2'd2;
 
   wire wide_op = vd_wide | vs2_wide;
-  wire [1:0] sew_wide = sew + 2'd1;
-  wire [1:0] fmt_vd = vd_wide ? sew_wide : sew;
-  wire [1:0] fmt_vs2 = vs2_wide ? sew_wide : sew;
+  wire [FMA_FMT_W-1:0] sew_wide = sew + 2'd1;
+  wire [FMA_FMT_W-1:0] fmt_vd = vd_wide ? sew_wide : sew;
+  wire [FMA_FMT_W-1:0] fmt_vs2 = vs2_wide ? sew_wide : sew;
 
   assign lw = wide_op ? sew_wide : sew;
   assign vs1_narrow = wide_op;
@@ -40,12 +56,12 @@ module bv_fma_decode (
   assign is_cmp = (op >= BV_FMA_FEQ) && (op <= BV_FMA_FGE);
   assign is_merge = (op == BV_FMA_MERGE);
 
-  reg [2:0] kind;
-  reg [2:0] mode;
-  reg [1:0] fmt_ab;
-  reg [1:0] fmt_c;
-  reg [1:0] fmt_r;
-  reg [2:0] rm;
+  reg [FMA_KIND_W-1:0] kind;
+  reg [FMA_MODE_W-1:0] mode;
+  reg [FMA_FMT_W-1:0] fmt_ab;
+  reg [FMA_FMT_W-1:0] fmt_c;
+  reg [FMA_FMT_W-1:0] fmt_r;
+  reg [BV_RM_W-1:0] rm;
   reg rod;
   reg use_prod;
   reg use_add;
@@ -175,12 +191,12 @@ module bv_fma_decode (
     endcase
 
     ctl = 24'd0;
-    ctl[FMA_CTL_KIND_LSB+:3] = kind;
-    ctl[FMA_CTL_MODE_LSB+:3] = mode;
-    ctl[FMA_CTL_FMT_AB_LSB+:2] = fmt_ab;
-    ctl[FMA_CTL_FMT_C_LSB+:2] = fmt_c;
-    ctl[FMA_CTL_FMT_R_LSB+:2] = fmt_r;
-    ctl[FMA_CTL_RM_LSB+:3] = rm;
+    ctl[FMA_CTL_KIND_LSB+:FMA_KIND_W] = kind;
+    ctl[FMA_CTL_MODE_LSB+:FMA_MODE_W] = mode;
+    ctl[FMA_CTL_FMT_AB_LSB+:FMA_FMT_W] = fmt_ab;
+    ctl[FMA_CTL_FMT_C_LSB+:FMA_FMT_W] = fmt_c;
+    ctl[FMA_CTL_FMT_R_LSB+:FMA_FMT_W] = fmt_r;
+    ctl[FMA_CTL_RM_LSB+:BV_RM_W] = rm;
     ctl[FMA_CTL_ROD_BIT] = rod;
     ctl[FMA_CTL_USE_PROD_BIT] = use_prod;
     ctl[FMA_CTL_USE_ADD_BIT] = use_add;
@@ -188,7 +204,7 @@ module bv_fma_decode (
     ctl[FMA_CTL_NEG_PROD_BIT] = neg_prod;
     ctl[FMA_CTL_NEG_ADD_BIT] = neg_add;
     ctl[FMA_CTL_SIGNED_BIT] = int_signed;
-    ctl[FMA_CTL_LW_LSB+:2] = lw;
+    ctl[FMA_CTL_LW_LSB+:FMA_FMT_W] = lw;
   end
 
 endmodule

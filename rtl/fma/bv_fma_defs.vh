@@ -48,3 +48,21 @@ localparam integer FMA_CTL_NEG_ADD_BIT = 20;
 localparam integer FMA_CTL_SIGNED_BIT = 21;
 localparam integer FMA_CTL_LW_LSB = 22;
 localparam integer FMA_CTL_W = 24;
+
+// Operand sources of the second and third slot inputs
+localparam integer FMA_SRC_W = 2;
+
+// Slots of one lane, one per FP16 element
+localparam integer FMA_LANE_SLOTS = 4;
+
+// Special-case and rounding controls carried from stage 2 to the rounder
+localparam integer FMA_SPEC_ROD_BIT = 0;
+localparam integer FMA_SPEC_INT_SIGNED_BIT = 1;
+localparam integer FMA_SPEC_TO_INT_BIT = 2;
+localparam integer FMA_SPEC_MISC_BIT = 3;
+localparam integer FMA_SPEC_ZERO_SIGN_BIT = 4;
+localparam integer FMA_SPEC_NV_BIT = 5;
+localparam integer FMA_SPEC_INF_SIGN_BIT = 6;
+localparam integer FMA_SPEC_INF_BIT = 7;
+localparam integer FMA_SPEC_NAN_BIT = 8;
+localparam integer FMA_SPEC_W = 9;

@@ -1,19 +1,16 @@
 // One 64-bit floating-point lane: one FP64, two FP32 or four FP16 slots
 module bv_fma_lane (
-    input wire clk,
-    input wire rst_n,
-    input wire [63:0] lane_a_s0,
-    input wire [63:0] lane_b_s0,
-    input wire [63:0] lane_c_s0,
-    input wire [23:0] lane_ctl_s0,
-    // Slots 2 and 3 are absent without FP16
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [3:0] lane_act_s0,
-    input wire [3:0] lane_sel_s0,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output reg [63:0] lane_res_s5,
-    output wire [4:0] lane_flags_s5,
-    output wire [3:0] lane_cmp_s5
+    clk,
+    rst_n,
+    lane_a_s0,
+    lane_b_s0,
+    lane_c_s0,
+    lane_ctl_s0,
+    lane_act_s0,
+    lane_sel_s0,
+    lane_res_s5,
+    lane_flags_s5,
+    lane_cmp_s5
 );
 
   // Shared constants, most of which this module does not use
@@ -22,14 +19,29 @@ module bv_fma_lane (
   `include "bv_fma_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+  input wire [BV_LANE_W-1:0] lane_a_s0;
+  input wire [BV_LANE_W-1:0] lane_b_s0;
+  input wire [BV_LANE_W-1:0] lane_c_s0;
+  input wire [FMA_CTL_W-1:0] lane_ctl_s0;
+  // Slots 2 and 3 are absent without FP16
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [FMA_LANE_SLOTS-1:0] lane_act_s0;
+  input wire [FMA_LANE_SLOTS-1:0] lane_sel_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output reg [BV_LANE_W-1:0] lane_res_s5;
+  output wire [BV_FFLAGS_W-1:0] lane_flags_s5;
+  output wire [FMA_LANE_SLOTS-1:0] lane_cmp_s5;
+
   localparam integer CW0 = (BV_HAS_FP64 != 0) ? 64 : 32;
 
-  wire [1:0] lw_s0 = lane_ctl_s0[FMA_CTL_LW_LSB+:2];
-  reg  [1:0] lw_s1;
-  reg  [1:0] lw_s2;
-  reg  [1:0] lw_s3;
-  reg  [1:0] lw_s4;
-  reg  [1:0] lw_s5;
+  wire [FMA_FMT_W-1:0] lw_s0 = lane_ctl_s0[FMA_CTL_LW_LSB+:FMA_FMT_W];
+  reg  [FMA_FMT_W-1:0] lw_s1;
+  reg  [FMA_FMT_W-1:0] lw_s2;
+  reg  [FMA_FMT_W-1:0] lw_s3;
+  reg  [FMA_FMT_W-1:0] lw_s4;
+  reg  [FMA_FMT_W-1:0] lw_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,10 +68,10 @@ module bv_fma_lane (
   wire [31:0] res1;
   wire [15:0] res2;
   wire [15:0] res3;
-  wire [4:0] flags0;
-  wire [4:0] flags1;
-  wire [4:0] flags2;
-  wire [4:0] flags3;
+  wire [BV_FFLAGS_W-1:0] flags0;
+  wire [BV_FFLAGS_W-1:0] flags1;
+  wire [BV_FFLAGS_W-1:0] flags2;
+  wire [BV_FFLAGS_W-1:0] flags3;
 
   bv_fma_slot #(
       .CW(CW0),
@@ -142,14 +154,14 @@ module bv_fma_lane (
     end else begin : g_no_half
       assign res2 = 16'd0;
       assign res3 = 16'd0;
-      assign flags2 = 5'd0;
-      assign flags3 = 5'd0;
+      assign flags2 = {BV_FFLAGS_W{1'b0}};
+      assign flags3 = {BV_FFLAGS_W{1'b0}};
       assign lane_cmp_s5[3:2] = 2'd0;
     end
   endgenerate
 
   // Result placement
-  wire [63:0] res0_wide = {{(64 - CW0) {1'b0}}, res0};
+  wire [BV_LANE_W-1:0] res0_wide = {{(BV_LANE_W - CW0) {1'b0}}, res0};
 
   always @(*) begin
     case (lw_s5)

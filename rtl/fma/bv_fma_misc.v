@@ -5,29 +5,48 @@ module bv_fma_misc #(
     parameter integer HAS_S = 1,
     parameter integer HAS_D = 1
 ) (
-    input wire [CW-1:0] a,
-    input wire [CW-1:0] b,
-    input wire [1:0] fmt,
-    input wire [2:0] kind,
-    input wire [2:0] mode,
-    input wire sel,
-    input wire a_zero,
-    input wire a_inf,
-    input wire a_nan,
-    input wire a_snan,
-    input wire a_sub,
-    input wire b_zero,
-    input wire b_nan,
-    input wire b_snan,
-    output reg [CW-1:0] misc_res,
-    output reg misc_nv,
-    output reg misc_cmp
+    a,
+    b,
+    fmt,
+    kind,
+    mode,
+    sel,
+    a_zero,
+    a_inf,
+    a_nan,
+    a_snan,
+    a_sub,
+    b_zero,
+    b_nan,
+    b_snan,
+    misc_res,
+    misc_nv,
+    misc_cmp
 );
 
   // Shared constants, most of which this module does not use
   /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
   `include "bv_fma_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [CW-1:0] a;
+  input wire [CW-1:0] b;
+  input wire [FMA_FMT_W-1:0] fmt;
+  input wire [FMA_KIND_W-1:0] kind;
+  input wire [FMA_MODE_W-1:0] mode;
+  input wire sel;
+  input wire a_zero;
+  input wire a_inf;
+  input wire a_nan;
+  input wire a_snan;
+  input wire a_sub;
+  input wire b_zero;
+  input wire b_nan;
+  input wire b_snan;
+  output reg [CW-1:0] misc_res;
+  output reg misc_nv;
+  output reg misc_cmp;
 
   wire [63:0] aw = {{(64 - CW) {1'b0}}, a};
   wire [63:0] bw = {{(64 - CW) {1'b0}}, b};

@@ -7,22 +7,22 @@ module bv_fma_round #(
     parameter integer HAS_S = 1,
     parameter integer HAS_D = 1
 ) (
-    input wire [SW-1:0] norm,
-    input wire [EXW-1:0] eoff,
-    input wire is_zero,
-    input wire sign,
-    input wire zero_sign,
-    input wire to_int,
-    input wire int_signed,
-    input wire [1:0] fmt,
-    input wire [2:0] rm,
-    input wire rod,
-    input wire res_nan,
-    input wire res_inf,
-    input wire inf_sign,
-    input wire nv_in,
-    output reg [CW-1:0] res,
-    output reg [4:0] flags
+    norm,
+    eoff,
+    is_zero,
+    sign,
+    zero_sign,
+    to_int,
+    int_signed,
+    fmt,
+    rm,
+    rod,
+    res_nan,
+    res_inf,
+    inf_sign,
+    nv_in,
+    res,
+    flags
 );
 
   // Shared constants, most of which this module does not use
@@ -30,6 +30,23 @@ module bv_fma_round #(
   `include "bv_defs.vh"
   `include "bv_fma_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [SW-1:0] norm;
+  input wire [EXW-1:0] eoff;
+  input wire is_zero;
+  input wire sign;
+  input wire zero_sign;
+  input wire to_int;
+  input wire int_signed;
+  input wire [FMA_FMT_W-1:0] fmt;
+  input wire [BV_RM_W-1:0] rm;
+  input wire rod;
+  input wire res_nan;
+  input wire res_inf;
+  input wire inf_sign;
+  input wire nv_in;
+  output reg [CW-1:0] res;
+  output reg [BV_FFLAGS_W-1:0] flags;
 
   localparam integer NW = SW + 64;
 
@@ -39,7 +56,7 @@ module bv_fma_round #(
   wire [NW-1:0] np = {norm, 64'd0};
 
   function automatic round_up;
-    input [2:0] rmode;
+    input [BV_RM_W-1:0] rmode;
     input s;
     input lsb;
     input g;
@@ -56,7 +73,7 @@ module bv_fma_round #(
   endfunction
 
   function automatic [CW-1:0] inf_word;
-    input [1:0] f;
+    input [FMA_FMT_W-1:0] f;
     input s;
     reg [63:0] w;
     begin
@@ -99,7 +116,7 @@ module bv_fma_round #(
   reg [63:0] int_half;
   reg int_carry;
   reg int_nv;
-  reg [4:0] int_flags;
+  reg [BV_FFLAGS_W-1:0] int_flags;
   integer pw;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -1,18 +1,27 @@
 // Operand stage byte routing: whole slice, half slice widened, or scalar
 module bv_fma_route (
-    input wire [255:0] slice,
-    input wire narrow,
-    input wire half,
-    input wire [1:0] lw,
-    input wire scalar_en,
-    input wire [63:0] scalar,
-    output reg [255:0] lanes
+    slice,
+    narrow,
+    half,
+    lw,
+    scalar_en,
+    scalar,
+    lanes
 );
 
   // Shared constants, most of which this module does not use
   /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
   `include "bv_fma_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [BV_SLICE_W-1:0] slice;
+  input wire narrow;
+  input wire half;
+  input wire [FMA_FMT_W-1:0] lw;
+  input wire scalar_en;
+  input wire [BV_XLEN-1:0] scalar;
+  output reg [BV_SLICE_W-1:0] lanes;
 
   integer j;
 

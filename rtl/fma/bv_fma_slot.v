@@ -12,17 +12,17 @@ module bv_fma_slot #(
     parameter integer HAS_S = 1,
     parameter integer HAS_D = 1
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire [CW-1:0] slot_a_s0,
-    input wire [CW-1:0] slot_b_s0,
-    input wire [CW-1:0] slot_c_s0,
-    input wire [23:0] slot_ctl_s0,
-    input wire slot_act_s0,
-    input wire slot_sel_s0,
-    output reg [CW-1:0] slot_res_s5,
-    output reg [4:0] slot_flags_s5,
-    output reg slot_cmp_s5
+    clk,
+    rst_n,
+    slot_a_s0,
+    slot_b_s0,
+    slot_c_s0,
+    slot_ctl_s0,
+    slot_act_s0,
+    slot_sel_s0,
+    slot_res_s5,
+    slot_flags_s5,
+    slot_cmp_s5
 );
 
   // Shared constants, most of which this module does not use
@@ -30,6 +30,18 @@ module bv_fma_slot #(
   `include "bv_defs.vh"
   `include "bv_fma_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CW-1:0] slot_a_s0;
+  input wire [CW-1:0] slot_b_s0;
+  input wire [CW-1:0] slot_c_s0;
+  input wire [FMA_CTL_W-1:0] slot_ctl_s0;
+  input wire slot_act_s0;
+  input wire slot_sel_s0;
+  output reg [CW-1:0] slot_res_s5;
+  output reg [BV_FFLAGS_W-1:0] slot_flags_s5;
+  output reg slot_cmp_s5;
 
   localparam integer MW = (HAS_D != 0) ? 53 : ((HAS_S != 0) ? 24 : 11);
   localparam integer AW = CW;
@@ -43,12 +55,12 @@ module bv_fma_slot #(
   localparam signed [EXW-1:0] SHIFT_MAX = SW[EXW-1:0] + AW[EXW-1:0];
 
   // Control fields
-  wire [2:0] kind = slot_ctl_s0[FMA_CTL_KIND_LSB+:3];
-  wire [2:0] mode = slot_ctl_s0[FMA_CTL_MODE_LSB+:3];
-  wire [1:0] fmt_ab = slot_ctl_s0[FMA_CTL_FMT_AB_LSB+:2];
-  wire [1:0] fmt_c = slot_ctl_s0[FMA_CTL_FMT_C_LSB+:2];
-  wire [1:0] fmt_r = slot_ctl_s0[FMA_CTL_FMT_R_LSB+:2];
-  wire [2:0] rm = slot_ctl_s0[FMA_CTL_RM_LSB+:3];
+  wire [FMA_KIND_W-1:0] kind = slot_ctl_s0[FMA_CTL_KIND_LSB+:FMA_KIND_W];
+  wire [FMA_MODE_W-1:0] mode = slot_ctl_s0[FMA_CTL_MODE_LSB+:FMA_MODE_W];
+  wire [FMA_FMT_W-1:0] fmt_ab = slot_ctl_s0[FMA_CTL_FMT_AB_LSB+:FMA_FMT_W];
+  wire [FMA_FMT_W-1:0] fmt_c = slot_ctl_s0[FMA_CTL_FMT_C_LSB+:FMA_FMT_W];
+  wire [FMA_FMT_W-1:0] fmt_r = slot_ctl_s0[FMA_CTL_FMT_R_LSB+:FMA_FMT_W];
+  wire [BV_RM_W-1:0] rm = slot_ctl_s0[FMA_CTL_RM_LSB+:BV_RM_W];
   wire rod = slot_ctl_s0[FMA_CTL_ROD_BIT];
   wire use_prod = slot_ctl_s0[FMA_CTL_USE_PROD_BIT];
   wire use_add = slot_ctl_s0[FMA_CTL_USE_ADD_BIT];
@@ -300,8 +312,8 @@ module bv_fma_slot #(
   reg is_misc_s1;
   reg is_f2i_s1;
   reg int_signed_s1;
-  reg [1:0] fmt_r_s1;
-  reg [2:0] rm_s1;
+  reg [FMA_FMT_W-1:0] fmt_r_s1;
+  reg [BV_RM_W-1:0] rm_s1;
   reg rod_s1;
   reg act_s1;
   reg [CW-1:0] misc_res_s1;
@@ -372,9 +384,9 @@ module bv_fma_slot #(
   reg sign_prod_s2;
   reg sign_add_s2;
   reg signed [EXW:0] room_s2;
-  reg [8:0] spec_s2;
-  reg [2:0] rm_s2;
-  reg [1:0] fmt_r_s2;
+  reg [FMA_SPEC_W-1:0] spec_s2;
+  reg [BV_RM_W-1:0] rm_s2;
+  reg [FMA_FMT_W-1:0] fmt_r_s2;
   reg [CW-1:0] misc_res_s2;
   reg misc_nv_s2;
   reg misc_cmp_s2;
@@ -386,17 +398,15 @@ module bv_fma_slot #(
     sign_prod_s2 <= sign_prod_s1;
     sign_add_s2 <= sign_add_s1;
     room_s2 <= room_s1;
-    spec_s2 <= {
-      res_nan_s1,
-      res_inf_s1,
-      inf_sign_s1,
-      nv_s1,
-      zero_sign_s1,
-      is_misc_s1,
-      is_f2i_s1,
-      int_signed_s1,
-      rod_s1
-    };
+    spec_s2[FMA_SPEC_NAN_BIT] <= res_nan_s1;
+    spec_s2[FMA_SPEC_INF_BIT] <= res_inf_s1;
+    spec_s2[FMA_SPEC_INF_SIGN_BIT] <= inf_sign_s1;
+    spec_s2[FMA_SPEC_NV_BIT] <= nv_s1;
+    spec_s2[FMA_SPEC_ZERO_SIGN_BIT] <= zero_sign_s1;
+    spec_s2[FMA_SPEC_MISC_BIT] <= is_misc_s1;
+    spec_s2[FMA_SPEC_TO_INT_BIT] <= is_f2i_s1;
+    spec_s2[FMA_SPEC_INT_SIGNED_BIT] <= int_signed_s1;
+    spec_s2[FMA_SPEC_ROD_BIT] <= rod_s1;
     rm_s2 <= rm_s1;
     fmt_r_s2 <= fmt_r_s1;
     misc_res_s2 <= misc_res_s1;
@@ -422,9 +432,9 @@ module bv_fma_slot #(
   reg [SW-1:0] mag_s3;
   reg sign_s3;
   reg signed [EXW:0] room_s3;
-  reg [8:0] spec_s3;
-  reg [2:0] rm_s3;
-  reg [1:0] fmt_r_s3;
+  reg [FMA_SPEC_W-1:0] spec_s3;
+  reg [BV_RM_W-1:0] rm_s3;
+  reg [FMA_FMT_W-1:0] fmt_r_s3;
   reg [CW-1:0] misc_res_s3;
   reg misc_nv_s3;
   reg misc_cmp_s3;
@@ -462,9 +472,9 @@ module bv_fma_slot #(
   reg [EXW-1:0] eoff_s4;
   reg zero_s4;
   reg sign_s4;
-  reg [8:0] spec_s4;
-  reg [2:0] rm_s4;
-  reg [1:0] fmt_r_s4;
+  reg [FMA_SPEC_W-1:0] spec_s4;
+  reg [BV_RM_W-1:0] rm_s4;
+  reg [FMA_FMT_W-1:0] fmt_r_s4;
   reg [CW-1:0] misc_res_s4;
   reg misc_nv_s4;
   reg misc_cmp_s4;
@@ -485,7 +495,7 @@ module bv_fma_slot #(
 
   // Stage 5
   wire [CW-1:0] round_res;
-  wire [4:0] round_flags;
+  wire [BV_FFLAGS_W-1:0] round_flags;
 
   bv_fma_round #(
       .CW(CW),
@@ -499,24 +509,24 @@ module bv_fma_slot #(
       .eoff(eoff_s4),
       .is_zero(zero_s4),
       .sign(sign_s4),
-      .zero_sign(spec_s4[4]),
-      .to_int(spec_s4[2]),
-      .int_signed(spec_s4[1]),
+      .zero_sign(spec_s4[FMA_SPEC_ZERO_SIGN_BIT]),
+      .to_int(spec_s4[FMA_SPEC_TO_INT_BIT]),
+      .int_signed(spec_s4[FMA_SPEC_INT_SIGNED_BIT]),
       .fmt(fmt_r_s4),
       .rm(rm_s4),
-      .rod(spec_s4[0]),
-      .res_nan(spec_s4[8]),
-      .res_inf(spec_s4[7]),
-      .inf_sign(spec_s4[6]),
-      .nv_in(spec_s4[5]),
+      .rod(spec_s4[FMA_SPEC_ROD_BIT]),
+      .res_nan(spec_s4[FMA_SPEC_NAN_BIT]),
+      .res_inf(spec_s4[FMA_SPEC_INF_BIT]),
+      .inf_sign(spec_s4[FMA_SPEC_INF_SIGN_BIT]),
+      .nv_in(spec_s4[FMA_SPEC_NV_BIT]),
       .res(round_res),
       .flags(round_flags)
   );
 
-  wire [4:0] misc_flags = {misc_nv_s4, 4'd0};
+  wire [BV_FFLAGS_W-1:0] misc_flags = {misc_nv_s4, {(BV_FFLAGS_W - 1) {1'b0}}};
 
   always @(posedge clk) begin
-    slot_res_s5 <= spec_s4[3] ? misc_res_s4 : round_res;
+    slot_res_s5 <= spec_s4[FMA_SPEC_MISC_BIT] ? misc_res_s4 : round_res;
     slot_cmp_s5 <= misc_cmp_s4;
   end
 
@@ -525,12 +535,13 @@ module bv_fma_slot #(
       act_s2 <= 1'b0;
       act_s3 <= 1'b0;
       act_s4 <= 1'b0;
-      slot_flags_s5 <= 5'd0;
+      slot_flags_s5 <= {BV_FFLAGS_W{1'b0}};
     end else begin
       act_s2 <= act_s1;
       act_s3 <= act_s2;
       act_s4 <= act_s3;
-      slot_flags_s5 <= act_s4 ? (spec_s4[3] ? misc_flags : round_flags) : 5'd0;
+      slot_flags_s5 <= act_s4 ? (spec_s4[FMA_SPEC_MISC_BIT] ? misc_flags : round_flags) :
+          {BV_FFLAGS_W{1'b0}};
     end
   end
 

@@ -7,22 +7,34 @@ module bv_fma_unpack #(
     parameter integer HAS_S = 1,
     parameter integer HAS_D = 1
 ) (
-    input wire [CW-1:0] x,
-    input wire [1:0] fmt,
-    output reg sign,
-    output reg signed [EXW-1:0] exponent,
-    output reg [MW-1:0] mant,
-    output reg is_zero,
-    output reg is_inf,
-    output reg is_nan,
-    output reg is_snan,
-    output reg is_sub
+    x,
+    fmt,
+    sign,
+    exponent,
+    mant,
+    is_zero,
+    is_inf,
+    is_nan,
+    is_snan,
+    is_sub
 );
 
   // Shared constants, most of which this module does not use
   /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
   `include "bv_fma_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [CW-1:0] x;
+  input wire [FMA_FMT_W-1:0] fmt;
+  output reg sign;
+  output reg signed [EXW-1:0] exponent;
+  output reg [MW-1:0] mant;
+  output reg is_zero;
+  output reg is_inf;
+  output reg is_nan;
+  output reg is_snan;
+  output reg is_sub;
 
   reg [10:0] exp_field;
   reg [51:0] frac_field;
