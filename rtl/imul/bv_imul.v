@@ -58,7 +58,6 @@ module bv_imul #(
   localparam integer STEP_W = 4;
   localparam integer COUNT_W = 3;
   localparam integer ELEM_OFF_W = 5;
-  localparam integer LANE_BYTES = BV_LANE_W / 8;
 
   input wire clk;
   input wire rst_n;
@@ -464,7 +463,7 @@ module bv_imul #(
           .lane_acc_s1(acc_s1),
           .lane_vxrm_s1(vxrm_s1),
           .lane_res_s7(mul_res_s7[g*BV_LANE_W+:BV_LANE_W]),
-          .lane_sat_s7(mul_sat_s7[g*LANE_BYTES+:LANE_BYTES])
+          .lane_sat_s7(mul_sat_s7[g*BV_LANE_BYTES+:BV_LANE_BYTES])
       );
     end
   endgenerate
