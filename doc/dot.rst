@@ -141,6 +141,31 @@ The last group streams eight back-to-back ``vftrv4`` at LMUL 8 without stalls. I
 measures 1.000 vertices a cycle in steady state (192 vertices in 192 cycles between the
 completions of the second and the last transform).
 
-One tree was synthesized on its own with the unit flow of ``syn/`` (about 32,000
-cells). After floorplan sizing it meets 2.5 ns at the slow corner with 502 ps of setup
-slack, and its worst path ends in stage 1. The whole unit has not been synthesized.
+Timing
+------
+
+``make synth-bv_dot`` synthesizes the whole unit at 2.5 ns and times it at the slow
+corner before placement, on data paths only. The figures below come from its
+synthesis step on the RTL of commit 23683da.
+
+==========================  ==================  ==================
+block                       cells               worst slack (ps)
+==========================  ==================  ==================
+whole unit                  179,845             705.9
+one tree                    31,321 to 31,739    831.2 (tree 1)
+micro-op queue              25,610              840.9
+result assembly (``u_wb``)  18,172              1,250.8
+==========================  ==================  ==================
+
+The standard-cell area is 22,336 square micrometres. The worst path of the unit runs
+from the ``seq_rd_ok`` input through a read requester of the queue to the
+``dot_rd_valid`` output and carries both 625 ps port budgets. In a tree the closest
+paths are the stage 5 add, magnitude and leading-zero count (``inv_count_s4`` into
+``lzc_s5``, 831 ps) and the stage 2 product halves (``a_sig_s1`` into ``prod_hi_s2``,
+852 ps). No path is below the 500 ps that we keep for wires after placement, so the six
+stages stay as they are. An earlier run of one tree alone, on older RTL, had 502 ps
+after floorplan sizing with its worst path in stage 1.
+
+The floorplan step of the target then times the reset recovery checks as well, which
+fail by about 17 ns because the reset nets have no buffer tree yet. Those are timed
+from placement on.

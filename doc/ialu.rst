@@ -90,6 +90,30 @@ cycles. Independent ``vadd.vv`` at SEW 32 and LMUL 8 sustain 0.92 slices a cycle
 in the unit testbench (128 slices in 139 cycles for eight micro-ops, including
 the pipeline fill).
 
+Timing
+------
+
+``make synth-bv_ialu`` synthesizes the unit alone at 2.5 ns and times it at the slow
+corner before placement, on data paths only. Its synthesis step gives the figures
+below for the RTL of commit d76e0ff. The later renaming of widths and fields does not
+change the logic.
+
+==========================  ==================  ==================
+block                       cells               worst slack (ps)
+==========================  ==================  ==================
+whole unit                  113,094             671.0
+one lane                    10,869 to 11,036    1,114.2 (lane 0)
+micro-op queue              38,540              804.7
+write buffer                14,714              1,282.6
+==========================  ==================  ==================
+
+The standard-cell area is 13,889 square micrometres. The worst path runs from the
+``seq_rd_ok`` input through the read requester of the queue to the
+``ialu_rd_valid`` output, so it carries both 625 ps port budgets. The lanes keep more
+than 1.1 ns, so no path of the unit is below the 500 ps that we keep for wires after
+placement, and the unit needs no further stage. The floorplan step of that target was
+stopped, so there is no figure after floorplan sizing.
+
 Verification
 ------------
 
