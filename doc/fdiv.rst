@@ -128,8 +128,24 @@ included), that reads stay in the micro-op's read set and never follow its read
 broadcast, that each slice of the write set is written once, that broadcasts name
 pending slices, and the order, status and broadcasts of every completion.
 
-The unit was synthesized on its own with the unit flow of ``syn/`` (about
-57,600 cells, 7,260 um2, of which each lane takes about 9,000 cells). After
-floorplan sizing it meets 2.5 ns at the slow corner with 691 ps of setup slack
-on its ports and at least 1.43 ns inside the lanes. It has not been placed or
-routed.
+Timing
+------
+
+``make synth-bv_fdiv`` synthesizes the unit alone at 2.5 ns and times it at the slow
+corner before placement, on data paths only. Its synthesis step gives these figures
+for the RTL of commit 00ba6e1:
+
+==========================  ==================  ==================
+block                       cells               worst slack (ps)
+==========================  ==================  ==================
+whole unit                  56,574              759.3
+one lane                    8,653 to 8,687      1,452.9
+micro-op queue              14,358              820.9
+write buffer                4,968               1,233.2
+==========================  ==================  ==================
+
+The standard-cell area is 7,149 square micrometres. The worst path runs from the
+``seq_rd_ok`` input through a read requester of the queue to the ``fdiv_rd_valid``
+output and carries both 625 ps port budgets. The recurrence keeps more than 1.4 ns,
+so no path is below the 500 ps that we keep for wires after placement, and the
+latency stays as it is. The unit has not been placed or routed.
