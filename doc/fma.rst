@@ -115,6 +115,11 @@ stage  path                                    slack (ps)
 5      ``fmt_r_s4`` into ``slot_res_s5``       1,279
 =====  ======================================  ===========
 
+No stage of the slot is below the 500 ps that we keep for wires after placement. The
+add, normalize and round stages (3 to 5) keep at least 896 ps, the closest being the
+normalize shift of stage 4. The slot has since changed only in the names of its widths
+and fields, which leaves the logic as it was, and it has not been timed again.
+
 The same run with the former quarter-product multiplier gives 397 ps in stage 1 and
 947 ps in stage 2, and the slot has about the same size either way (36,812 cells
 before, 37,031 after). In the unit, ``ctl_s0`` drives all sixteen slots, so its buffer

@@ -119,6 +119,11 @@ maps to about 275,000 cells. Its worst register-to-register path is 1.62 ns
 against the 2.5 ns clock, from the divider load flag through the zero-divisor
 test of the 64-bit sign cycle. Place and route has not been run.
 
+That figure predates the current RTL and the shared port budgets. ``make
+synth-bv_imul`` was started on the current RTL but its synthesis step was terminated
+during technology mapping, after about an hour on a shared machine, so the unit has no
+current figure before placement.
+
 Verification
 ------------
 
