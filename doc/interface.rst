@@ -465,8 +465,12 @@ discarded, a write has their strobes low).
        per block
      - Bursts of the needed beats of each aligned 256-byte block, strobes on the
        active bytes
-   * - Strided, indexed, and every segment form (unit-stride, strided, indexed and
-       ``vlseg<nf>e<eew>ff.v``)
+   * - Unit-stride segment (``vlseg<nf>e<eew>.v``, ``vlseg<nf>e<eew>ff.v``, ``vsseg``)
+     - As unit-stride, over the bytes of segments [vstart, vl), or up to the end of
+       the first page when the second page faults
+     - One single-beat write per field of each active segment, strobes on that
+       field's bytes only, in element and field order
+   * - Strided, indexed, and their segment forms
      - One single-beat read per field of each active segment, of the beat that holds
        it, in element and field order
      - One single-beat write per field of each active segment, strobes on that

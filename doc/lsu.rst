@@ -13,11 +13,13 @@ The ports and their protocols are specified in the interface specification. This
 version executes unit-stride accesses at every EEW, masked and unmasked,
 fault-only-first loads, whole-register loads and stores, ``vlm.v``/``vsm.v``,
 strided and indexed (ordered and unordered) loads and stores, and segment loads and
-stores of every form with NFIELDS 2 to 8, including fault-only-first segment loads. We call unit-stride, whole-register
-and mask accesses block forms: each covers at most 512 contiguous bytes, so it spans
-at most two pages. Strided, indexed and segment accesses are element forms, which are
-walked one element (one field of a segment) at a time. A unit-stride segment access is
-walked as a strided one with a stride of NFIELDS x EEW/8.
+stores of every form with NFIELDS 2 to 8, including fault-only-first segment loads.
+We call unit-stride, whole-register and mask accesses, and unit-stride segment loads,
+block forms: each covers at most 512 contiguous bytes (EMUL x NFIELDS is at most 8 for
+a segment load), so it spans at most two pages. Strided and indexed accesses and the
+other segment accesses are element forms, which are walked one element (one field of
+a segment) at a time. A unit-stride segment store is walked as a strided one with a
+stride of NFIELDS x EEW/8.
 
 .. code-block:: text
 
@@ -66,7 +68,23 @@ The answer (``lsu_ans_*``) leaves the cycle after the last entry is pushed. A fa
 reports element *k* (the first active element of the faulting page), its cause and
 its virtual address. A fault-only-first load with *k* > 0 is answered with
 ``lsu_ans_trim`` and ``vl`` = *k* instead. An unmasked, aligned instruction whose
-single page hits in the micro-TLB is answered four cycles after the request.
+single page hits in the micro-TLB is answered four cycles after the request (six for a
+unit-stride segment load, see below).
+
+Block segment loads
+~~~~~~~~~~~~~~~~~~~
+
+A unit-stride segment load is probed as a block form over its segments, each of
+NFIELDS x EEW/8 bytes. Two extra plan cycles form the first and last byte
+(base + ``vstart`` x segment bytes, by shift and add, since NFIELDS is at most 8) and
+the number of segments that touch only the first page (the page room divided by the
+segment bytes, with a reciprocal multiply that is exact below 1024). A segment that
+straddles the page boundary counts as active on both pages, so its fields are
+translated before either page queue entry is pushed, as for the element walk. The
+first active segment of a faulting page is *k*, and ``tval`` is the address of its
+first field on that page: the segment start on the first page, the page boundary on
+the second. A STOP entry carries *k*, and the load pipe writes no field of segment *k*
+or later, although it reads the bytes of the first page up to the boundary.
 
 Element walk
 ~~~~~~~~~~~~
@@ -196,10 +214,45 @@ and writes the slice when the next element belongs to a later slice or the
 instruction ends. An element whose read failed with SLVERR or DECERR keeps its old
 bytes. An element load drops the kept beat candidate.
 
-A segment load writes each field element into register group vd + *f* x EMUL (EMUL
-rounded up to 1) as it arrives, so a destination slice is written once per element
-that it holds. Its slices therefore count as written only when the load completes,
-like the other units whose results do not come out in slice order.
+A strided or indexed segment load writes each field element into register group
+vd + *f* x EMUL (EMUL rounded up to 1) as it arrives, so a destination slice is written
+once per element that it holds. Its slices therefore count as written only when the
+load completes, like the other units whose results do not come out in slice order.
+
+Block segment loads
+~~~~~~~~~~~~~~~~~~~
+
+A unit-stride segment load (``vlseg<nf>e<eew>.v`` and its fault-only-first form) is
+read like a unit-stride load over bytes ``vstart`` x *S* to vl x *S* of the segment
+array, with *S* = NFIELDS x EEW/8 bytes per segment. The drain's aligner produces the
+32-byte slices of this byte stream as for any block load, one a cycle. Because a
+destination slice holds 32 / (EEW/8) elements, the segments of one destination slice
+occupy exactly NFIELDS stream slices. We call these a group: group *g* holds slice *g*
+of every field. The aligner fills a group buffer of eight slices, and when a group is
+complete (or the load ends) it hands the group to the field stage in one cycle. The
+field stage writes one field slice a cycle, field 0 first, to register
+vd + *f* x EMUL, slice *g*. It takes field *f* from the group by shifting the buffer by
+*f* x EEW/8 bytes per step and selecting every NFIELDS-th element, so the select is a
+fixed pattern per EEW and NFIELDS. The aligner fills the next group meanwhile, so the
+drain keeps writing one destination slice a cycle and never waits for a group as long
+as beats arrive.
+
+For example, take ``vlseg3e16.v v4`` with LMUL 1 and vl = 32. A segment is 6 bytes
+and a destination slice holds 16 elements, so a group is three stream slices
+(96 bytes, segments 0 to 15). Field 0's slice 0 takes bytes 0-1, 6-7, ..., 90-91 of
+the group, field 1's bytes 2-3, 8-9, ..., 92-93, and field 2's bytes 4-5, 10-11, ...,
+94-95. The load writes v4, v5 and v6 slice 0 from group 0 and then slice 1 of each
+from group 1, six writes in six cycles.
+
+Byte enables are formed per element when the group is handed over: element
+16\ *g* + *e* (in this example) is written if it lies between ``vstart`` and the end
+element and, for a masked load, its v0 bit is set. The mask is read as for a
+unit-stride load of the same EEW, one 32-bit chunk per group. The end element is vl,
+or *k* when the second page faults, so no field of the faulting segment is written.
+Bytes of a beat answered SLVERR or DECERR are marked in the buffer and follow their
+bytes through the select, so they are not written. Each field slice is written
+exactly once, so these loads broadcast their slice writes like unit-stride loads,
+and younger instructions can chain on them.
 
 An ordered indexed load (``vloxei``) issues each element's read only when every
 earlier read of the instruction has returned, so memory sees its reads in element
@@ -396,6 +449,13 @@ past a fault marker reaches AXI) run in every test.
    * - segment_random_52, segment_random_53
      - 160 segment and other accesses with faults across pages (segments probed
        whole), fault-only-first segment loads, a SLVERR page and fences
+   * - segment_block_54, segment_block_55
+     - unit-stride segment loads for NFIELDS 2 to 8 at every EEW and every field size
+       with EMUL x NFIELDS <= 8, masked and unmasked, ``vstart`` > 0, fault-only-first,
+       random faults, and a segment straddling a faulting page with its first fields
+       before it (trap and restart, and a fault-only-first trim)
+   * - segment_rate
+     - 16 ``vlseg4e32`` at EMUL 2 (reported figure)
    * - strided_rate, gather_rate
      - 16 ``vlse32`` at LMUL 8 with a 64-byte stride, and 16 ``vluxei32`` gathers of 32
        elements, under the memory conditions of the copy test (reported figures)
@@ -403,13 +463,14 @@ past a fault marker reaches AXI) run in every test.
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
 
-``make test-lsu`` runs the 34 tests with four seeds (0, 6, 8 and 10), 136 runs in
+``make test-lsu`` runs the 37 tests with four seeds (0, 6, 8 and 10), 148 runs in
 all, and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.
 ``indexed_order`` fails when the ordered-load rule is removed, and the three segment
 tests fail when the drain's field register offset or the segment buffer's field
-select in the W stage is changed (each fault planted by hand, run, and reverted).
+select in the W stage is changed (each fault planted by hand, run, and reverted,
+before unit-stride segment loads took the block path).
 ``kept_beat_stream`` fails when the kept beat is never usable (row 19 of the mutant
 table), which costs only bandwidth.
 With seeds 0 and 6, ``kept_beat_late_write`` fails when the write table is left out of
@@ -418,7 +479,7 @@ ordering check.
 
 The copy test returns due reads in the order they became due and measures from the
 first read beat to the last write beat, as the requirements do. It gives 27.6 to
-28.5 B a cycle each way over the four seeds, against the target of 28 and the
+28.3 B a cycle each way over the four seeds, against the target of 28 and the
 ceiling of 28.8 that 10% read-channel stalls leave. The load reorder buffer is full
 in about half of the cycles: an unaligned 512-byte load needs five reads of 3.2
 beats on average, and entries wait for older ones under random latency.
@@ -430,19 +491,24 @@ reads in flight over about 60 cycles of latency set the rate. The ``vluxei32`` g
 of 32 elements reaches 0.23 to 0.25 elements a cycle, because each instruction also
 waits for its index slices and its probe before the first read.
 
+The block segment path is measured the same way by ``segment_rate``: 16
+``vlseg4e32`` loads at EMUL 2, each of 512 bytes and 16 destination slices, reach 0.72
+to 0.73 destination slices a cycle over the four seeds, one memory latency included.
+The element walk that these loads used before read one field a cycle, which for
+this load is at most one destination slice in eight cycles.
+
 Known issues
 ------------
 
-* The copy rate at the unit is 27.6 to 28.5 B a cycle depending on the seed, so it
+* The copy rate at the unit is 27.6 to 28.3 B a cycle depending on the seed, so it
   misses the target of 28 on three of four seeds. At the top level, with write
   responses 40 to 60 cycles late as well, the copy runs at 27.59 B a cycle read and
   27.28 write aligned, and 26.30 and 26.86 unaligned (``make test-top``,
   ``perf_copy`` and ``perf_copy_unaligned``).
-* Unit-stride segment accesses are walked as element forms, one beat read per field,
-  and not as block reads deinterleaved by the drain one slice a cycle. They reach at
-  most one field a cycle.
-* A segment load writes its destination slices once per element, so a younger
-  instruction that reads them waits for the load's completion.
+* Unit-stride segment stores (``vsseg``) are still walked as element forms, one
+  single-beat write per field, so they reach at most one field a cycle.
+* A strided or indexed segment load writes its destination slices once per element,
+  so a younger instruction that reads them waits for the load's completion.
 * An ordered indexed load runs at one element per memory latency.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not
   measured.

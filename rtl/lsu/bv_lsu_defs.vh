@@ -17,7 +17,7 @@ localparam [1:0] LSU_SLOT_SKIP = 2'd2;
 localparam [1:0] LSU_SLOT_STOP = 2'd3;
 
 // load drain descriptor
-localparam integer LSU_DESC_W = 42;
+localparam integer LSU_DESC_W = 65;
 // load mask descriptor
 localparam integer LSU_MDESC_W = 14;
 localparam integer LSU_MDESC_JLAST_LSB = 0;
@@ -55,6 +55,10 @@ localparam integer LSU_DESC_TAG_LSB = 34;
 localparam integer LSU_DESC_ELEM_BIT = 38;
 localparam integer LSU_DESC_SEG_BIT = 39;
 localparam integer LSU_DESC_FLOG_LSB = 40;
+localparam integer LSU_DESC_SBLK_BIT = 42;
+localparam integer LSU_DESC_NF_LSB = 43;
+localparam integer LSU_DESC_VSTART_LSB = 46;
+localparam integer LSU_DESC_VLIM_LSB = 55;
 
 // load element queue entry
 localparam integer LSU_EQ_LAST_BIT = 0;

@@ -119,6 +119,10 @@ module bv_lsu_ld #(
   reg [7:0] op_elem_q;
   reg [7:0] op_ord_q;
   reg [7:0] op_seg_q;
+  reg [7:0] op_sblk_q;
+  reg [2:0] op_nf_q[0:7];
+  reg [8:0] op_vstart_q[0:7];
+  reg [9:0] op_vlim_q[0:7];
   reg [1:0] op_flog_q[0:7];
   reg [7:0] op_range_q;
   reg [LSU_PA_W-1:0] op_min_q[0:7];
@@ -150,8 +154,14 @@ module bv_lsu_ld #(
   wire [BV_VL_W-1:0] launch_vl = ld_launch_uop[BV_UOP_VL_LSB+:BV_VL_W];
   wire [BV_VSTART_W-1:0] launch_vstart = ld_launch_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W];
   wire [11:0] launch_base = ld_launch_uop[BV_UOP_SCALAR_LSB+:12];
-  wire [12:0] launch_lo = {4'd0, launch_vstart} << launch_eew;
-  wire [12:0] launch_hi = {3'd0, launch_vl} << launch_eew;
+  wire [2:0] launch_nf = ld_launch_uop[BV_UOP_NF_LSB+:3];
+  wire launch_seg = launch_nf != 3'd0 && !(ld_launch_uop[BV_UOP_MOP_LSB+:2] == BV_MOP_UNIT &&
+      ld_launch_uop[BV_UOP_UMOP_LSB+:5] == BV_UMOP_WHOLE);
+  // A unit-stride segment load is walked in blocks over NFIELDS x EEW bytes per segment
+  wire launch_sblk = launch_seg && ld_launch_uop[BV_UOP_MOP_LSB+:2] == BV_MOP_UNIT;
+  wire [3:0] launch_fields = launch_sblk ? {1'b0, launch_nf} + 4'd1 : 4'd1;
+  wire [12:0] launch_lo = ({4'd0, launch_vstart} * {9'd0, launch_fields}) << launch_eew;
+  wire [12:0] launch_hi = ({3'd0, launch_vl} * {9'd0, launch_fields}) << launch_eew;
   wire [12:0] launch_bytes = launch_hi - launch_lo;
   wire [11:0] launch_start = launch_base[11:0] + launch_lo[11:0];
   wire [12:0] launch_stop = {1'b0, launch_start} + launch_bytes;
@@ -160,16 +170,13 @@ module bv_lsu_ld #(
 
   // Register count of one segment field: EMUL = LMUL x EEW / SEW (LMUL for indexed)
   // verilator lint_off UNUSEDSIGNAL
-  wire [2:0] launch_nf = ld_launch_uop[BV_UOP_NF_LSB+:3];
-  wire launch_seg = launch_nf != 3'd0 && !(ld_launch_uop[BV_UOP_MOP_LSB+:2] == BV_MOP_UNIT &&
-      ld_launch_uop[BV_UOP_UMOP_LSB+:5] == BV_UMOP_WHOLE);
   wire [3:0] launch_emul = {ld_launch_uop[BV_UOP_LMUL_LSB+2], ld_launch_uop[BV_UOP_LMUL_LSB+:3]} +
       (ld_launch_uop[BV_UOP_MOP_LSB] ? 4'd0 : {2'd0, ld_launch_uop[BV_UOP_EEW_LSB+:2]} -
       {2'd0, ld_launch_uop[BV_UOP_SEW_LSB+:2]});
   // verilator lint_on UNUSEDSIGNAL
   wire [1:0] launch_flog = launch_emul[3] ? 2'd0 : launch_emul[1:0];
 
-  assign ld_launch_elem = ld_launch_uop[BV_UOP_MOP_LSB+:2] != BV_MOP_UNIT || launch_seg;
+  assign ld_launch_elem = ld_launch_uop[BV_UOP_MOP_LSB+:2] != BV_MOP_UNIT;
 
   // current op of the address generator
   wire [2:0] ag_e = ag_ptr_q;
@@ -351,6 +358,7 @@ module bv_lsu_ld #(
       op_elem_q     <= 8'd0;
       op_ord_q      <= 8'd0;
       op_seg_q      <= 8'd0;
+      op_sblk_q     <= 8'd0;
       op_range_q    <= 8'd0;
       cand_valid_q  <= 1'b0;
       cand_usable_q <= 1'b0;
@@ -372,7 +380,8 @@ module bv_lsu_ld #(
         op_older_q[op_tail_q]        <= st_live & ~st_retire;
         op_elem_q[op_tail_q]         <= ld_launch_elem;
         op_ord_q[op_tail_q]          <= ld_launch_uop[BV_UOP_MOP_LSB+:2] == BV_MOP_INDEX_ORD;
-        op_seg_q[op_tail_q]          <= launch_seg;
+        op_seg_q[op_tail_q]          <= launch_seg && !launch_sblk;
+        op_sblk_q[op_tail_q]         <= launch_sblk;
         op_range_q[op_tail_q]        <= 1'b0;
         op_issued_q[op_tail_q]       <= 6'd0;
         op_done_q[op_tail_q]         <= 6'd0;
@@ -470,9 +479,16 @@ module bv_lsu_ld #(
       op_two_q[op_tail_q]   <= launch_last[12];
       op_rot_q[op_tail_q]   <= launch_base[4:0];
       op_flog_q[op_tail_q]  <= launch_flog;
+      op_nf_q[op_tail_q]    <= launch_nf;
+      op_vstart_q[op_tail_q] <= launch_vstart;
+      op_vlim_q[op_tail_q]  <= launch_vl;
     end
     if (ld_dist_valid) begin
       op_ppn_q[{ld_dist_entry, ld_dist_page}] <= ld_dist_ppn;
+    end
+    // A stop entry carries its fault element, where a segment load's writes end
+    if (ld_dist_valid && ld_dist_state == LSU_SLOT_STOP) begin
+      op_vlim_q[ld_dist_entry] <= {1'b0, ld_elem_data[LSU_PQ_ELEM_LSB+:LSU_ELEM_W]};
     end
     if (ag_read || ag_eread) begin
       lrb_owner_q[lrb_alloc_id] <= ag_e;
@@ -486,6 +502,10 @@ module bv_lsu_ld #(
 
   // Drain descriptors
   wire [LSU_DESC_W-1:0] desc_push_data = {
+    op_vlim_q[ag_e],
+    op_vstart_q[ag_e],
+    op_nf_q[ag_e],
+    op_sblk_q[ag_e],
     op_flog_q[ag_e],
     op_seg_q[ag_e],
     ag_elem,
@@ -501,9 +521,26 @@ module bv_lsu_ld #(
   // verilator lint_off UNUSEDSIGNAL
   wire [LSU_BYTES_W:0] desc_hi = {1'b0, op_lo_q[ag_e]} + {1'b0, ag_eff} - 1'b1;
   // verilator lint_on UNUSEDSIGNAL
-  wire [LSU_MDESC_W-1:0] mdesc_push_data = {
-    op_tag_q[ag_e], op_eew_q[ag_e], op_lo_q[ag_e][8:5], desc_hi[8:5]
-  };
+  // A segment load reads one mask chunk per group of NFIELDS slices
+  wire [3:0] desc_fields = {1'b0, op_nf_q[ag_e]} + 4'd1;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [11:0] desc_group0 = {3'd0, op_vstart_q[ag_e]} << op_eew_q[ag_e];
+  // verilator lint_on UNUSEDSIGNAL
+  wire [3:0] desc_j0 = op_sblk_q[ag_e] ? desc_group0[8:5] : op_lo_q[ag_e][8:5];
+  wire [3:0] desc_jlast = op_sblk_q[ag_e] ? group_of(desc_hi[8:5], desc_fields) : desc_hi[8:5];
+  wire [LSU_MDESC_W-1:0] mdesc_push_data = {op_tag_q[ag_e], op_eew_q[ag_e], desc_j0, desc_jlast};
+
+  function automatic [3:0] group_of;
+    input [3:0] slice;
+    input [3:0] fields;
+    integer q;
+    begin
+      group_of = 4'd0;
+      for (q = 1; q < 16; q = q + 1) begin
+        if ({4'd0, q[3:0]} * {4'd0, fields} <= {4'd0, slice}) group_of = q[3:0];
+      end
+    end
+  endfunction
   wire mdesc_push = ag_finish && !op_vm_q[ag_e] && ag_eff != {LSU_BYTES_W{1'b0}};
 
   wire desc_valid;

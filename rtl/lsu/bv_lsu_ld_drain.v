@@ -8,13 +8,16 @@
 // Masked ops read their mask bits from v0 ahead of the data on their own port.
 // An element op takes one element a cycle from the element queue and its beat,
 // gathers the elements of one destination slice and writes it when the next
-// element falls in a later slice or the op ends.
+// element falls in a later slice or the op ends. A unit-stride segment op collects
+// NFIELDS aligned slices of its byte stream (one group, holding the same elements of
+// every field) and hands the group to the field stage, which writes one field slice a
+// cycle while the next group is collected.
 module bv_lsu_ld_drain (
     input  wire          clk,
     input  wire          rst_n,
     // descriptors
     input  wire          desc_valid,
-    input  wire [  41:0] desc_data,
+    input  wire [  64:0] desc_data,
     output wire          desc_pop,
     input  wire          eq_valid,
     input  wire [  18:0] eq_data,
@@ -65,6 +68,10 @@ module bv_lsu_ld_drain (
   wire d_elem = desc_data[LSU_DESC_ELEM_BIT];
   wire d_seg = desc_data[LSU_DESC_SEG_BIT];
   wire [1:0] d_flog = desc_data[LSU_DESC_FLOG_LSB+:2];
+  wire d_sblk = desc_data[LSU_DESC_SBLK_BIT];
+  wire [3:0] d_fields = {1'b0, desc_data[LSU_DESC_NF_LSB+:3]} + 4'd1;
+  wire [8:0] d_vstart = desc_data[LSU_DESC_VSTART_LSB+:9];
+  wire [9:0] d_vlim = desc_data[LSU_DESC_VLIM_LSB+:10];
   wire [10:0] d_hi = {1'b0, d_lo} + {1'b0, d_eff};
   wire [10:0] d_hi_m1 = d_hi - 11'd1;
   wire [3:0] d_jlast = d_hi_m1[8:5];
@@ -78,6 +85,19 @@ module bv_lsu_ld_drain (
   reg [4:0] dr_prev_idx_q;
   reg [255:0] dr_prev_q;
   reg dr_prev_off_q;
+
+  // field stage
+  reg o_valid_q;
+  reg [2:0] o_field_q;
+  reg [2:0] o_nf_q;
+  reg [1:0] o_eew_q;
+  reg [1:0] o_flog_q;
+  reg [3:0] o_tag_q;
+  reg [5:0] o_slice_q;
+  reg o_last_q;
+  reg [31:0] o_en_q;
+  reg [2047:0] o_buf_q;
+  reg [255:0] o_ok_q;
 
   // write register and completion
   reg wr_valid_q;
@@ -117,7 +137,7 @@ module bv_lsu_ld_drain (
   reg [5:0] acc_slice_q;
   reg [255:0] acc_data_q;
   reg [31:0] acc_be_q;
-  wire e_run = desc_valid && d_elem && eq_valid;
+  wire e_run = desc_valid && d_elem && eq_valid && !o_valid_q;
   wire e_beat = eq_data[LSU_EQ_BEAT_BIT];
   wire e_last = eq_data[LSU_EQ_LAST_BIT];
   wire [4:0] e_off = eq_data[LSU_EQ_OFF_LSB+:5];
@@ -134,7 +154,7 @@ module bv_lsu_ld_drain (
 
   // current slice
   wire run = dr_active_q || (desc_valid && !d_elem && d_eff != 10'd0);
-  wire zero_op = !dr_active_q && desc_valid && !d_elem && d_eff == 10'd0;
+  wire zero_op = !dr_active_q && desc_valid && !d_elem && d_eff == 10'd0 && !o_valid_q;
   wire [3:0] cur_j = dr_active_q ? dr_j_q : d_lo[8:5];
   wire cur_prev_ok = dr_active_q ? dr_prev_ok_q : d_kept;
   wire [4:0] cur_prev_idx = dr_active_q ? dr_prev_idx_q : d_first_idx;
@@ -158,8 +178,27 @@ module bv_lsu_ld_drain (
   wire wr_free = !wr_valid_q || (dr_wr_valid && dr_wr_grant);
   wire mask_ok = d_vm || mask_valid;
   wire do_prime = run && prime && beat_valid;
-  wire do_emit = run && !prime && (!emit_pop || beat_valid) && wr_free && mask_ok;
   wire last_slice = cur_j == d_jlast;
+
+  // Segment groups: slice j of the byte stream is slot t of group g, j = g x NFIELDS + t
+  reg [2:0] s_slot_q;
+  reg [3:0] s_group_q;
+  reg [255:0] s_buf_q[0:7];
+  reg [31:0] s_ok_q[0:7];
+  // verilator lint_off UNUSEDSIGNAL
+  wire [11:0] s_group0_full = {3'd0, d_vstart} << d_eew;
+  wire [7:0] s_slot0_full = {4'd0, d_lo[8:5]} - {4'd0, s_group0_full[8:5]} * {4'd0, d_fields};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [2:0] cur_slot = dr_active_q ? s_slot_q : s_slot0_full[2:0];
+  wire [3:0] cur_group = dr_active_q ? s_group_q : s_group0_full[8:5];
+  wire s_full = {1'b0, cur_slot} == d_fields - 4'd1;
+  wire s_close = s_full || last_slice;
+
+  wire o_emit = o_valid_q && wr_free;
+  wire o_free = !o_valid_q || (o_emit && o_field_q == o_nf_q);
+  wire slice_ok = d_sblk ? !s_close || (o_free && mask_ok) : wr_free && mask_ok && !o_valid_q;
+  wire do_emit = run && !prime && (!emit_pop || beat_valid) && slice_ok;
+  wire s_hand = do_emit && d_sblk && s_close;
 
   // element actions: take an element (writing out the previous slice when it is
   // done), write the last slice, or end an op that had no element
@@ -205,9 +244,52 @@ module bv_lsu_ld_drain (
     end
   end
 
+  // Group hand-off: element enables of the group, and the new slice joins the buffer
+  reg [31:0] s_en;
+  reg [2047:0] s_group_buf;
+  reg [255:0] s_group_ok;
+  reg [31:0] slice_ok_bytes;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < 32; k = k + 1) begin
+      s_en[k] = ({1'b0, cur_group, 5'd0} >> d_eew) + k[9:0] >= {1'b0, d_vstart} &&
+          ({1'b0, cur_group, 5'd0} >> d_eew) + k[9:0] < d_vlim && (d_vm || mask_bits[k]);
+      slice_ok_bytes[k] = (k[5:0] < 6'd32 - {1'b0, d_rot}) ? !lo_off : !hi_off;
+    end
+    for (k = 0; k < 8; k = k + 1) begin
+      s_group_buf[k*256+:256] = k[2:0] == cur_slot ? pair[255:0] : s_buf_q[k];
+      s_group_ok[k*32+:32]    = k[2:0] == cur_slot ? slice_ok_bytes : s_ok_q[k];
+    end
+  end
+
+  // Field 0 of the shifted group: byte d of the slice is byte
+  // (d / EEW x NFIELDS) x EEW + d % EEW of the buffer
+  reg [255:0] o_data;
+  reg [31:0] o_be;
+  integer d;
+  integer w;
+  integer n;
+  integer src;
+  always @(*) begin
+    o_data = 256'd0;
+    o_be   = 32'd0;
+    for (d = 0; d < 32; d = d + 1) begin
+      for (w = 0; w < 4; w = w + 1) begin
+        for (n = 2; n <= 8; n = n + 1) begin
+          src = (((d >> w) * n) << w) + (d & ((1 << w) - 1));
+          if (o_eew_q == w[1:0] && {1'b0, o_nf_q} == n[3:0] - 4'd1) begin
+            o_data[d*8+:8] = o_buf_q[src*8+:8];
+            o_be[d] = o_ok_q[src] && o_en_q[d>>w];
+          end
+        end
+      end
+    end
+  end
+
   assign desc_pop = (do_emit && last_slice) || (zero_op && !cmp_stage_q &&
       !(dr_wr_valid && dr_wr_grant && wr_last_q)) || e_flush || e_none;
   assign beat_pop = do_prime || (do_emit && emit_pop) || e_take;
+  wire mask_pop = do_emit && !d_vm && (!d_sblk || s_close);
   assign eq_pop = e_take || e_flush || e_none;
 
   always @(posedge clk or negedge rst_n) begin
@@ -232,6 +314,16 @@ module bv_lsu_ld_drain (
       acc_valid_q     <= 1'b0;
       acc_slice_q     <= 6'd0;
       wr_seg_q        <= 1'b0;
+      s_slot_q        <= 3'd0;
+      s_group_q       <= 4'd0;
+      o_valid_q       <= 1'b0;
+      o_field_q       <= 3'd0;
+      o_nf_q          <= 3'd0;
+      o_eew_q         <= 2'd0;
+      o_flog_q        <= 2'd0;
+      o_tag_q         <= 4'd0;
+      o_slice_q       <= 6'd0;
+      o_last_q        <= 1'b0;
     end else begin
       // beat register
       if (beat_pop) begin
@@ -247,9 +339,29 @@ module bv_lsu_ld_drain (
       if (do_prime) begin
         dr_active_q <= 1'b1;
         dr_j_q      <= cur_j;
+        s_slot_q    <= cur_slot;
+        s_group_q   <= cur_group;
       end else if (do_emit) begin
         dr_active_q <= !last_slice;
         dr_j_q      <= cur_j + 4'd1;
+        s_slot_q    <= s_full ? 3'd0 : cur_slot + 3'd1;
+        s_group_q   <= cur_group + {3'd0, s_full};
+      end
+
+      // field stage
+      if (s_hand) begin
+        o_valid_q <= 1'b1;
+        o_field_q <= 3'd0;
+        o_nf_q    <= d_fields[2:0] - 3'd1;
+        o_eew_q   <= d_eew;
+        o_flog_q  <= d_flog;
+        o_tag_q   <= d_tag;
+        o_slice_q <= {d_vd, 1'b0} + {2'd0, cur_group};
+        o_last_q  <= last_slice;
+      end else if (o_emit) begin
+        o_valid_q <= o_field_q != o_nf_q;
+        o_field_q <= o_field_q + 3'd1;
+        o_slice_q <= o_slice_q + (6'd2 << o_flog_q);
       end
 
       // element gather
@@ -261,7 +373,10 @@ module bv_lsu_ld_drain (
       end
 
       // write register
-      if (do_emit) begin
+      if (o_emit) begin
+        wr_valid_q <= 1'b1;
+        wr_last_q  <= o_last_q && o_field_q == o_nf_q;
+      end else if (do_emit && !d_sblk) begin
         wr_valid_q <= 1'b1;
         wr_last_q  <= last_slice;
       end else if (e_emit) begin
@@ -275,7 +390,7 @@ module bv_lsu_ld_drain (
       // A segment load writes a slice once per field element, so its slices count as
       // written only at completion
       wrb_valid_q <= dr_wr_valid && dr_wr_grant && !wr_seg_q;
-      if (do_emit) begin
+      if (o_emit || (do_emit && !d_sblk)) begin
         wr_seg_q <= 1'b0;
       end else if (e_emit) begin
         wr_seg_q <= d_seg;
@@ -309,7 +424,24 @@ module bv_lsu_ld_drain (
     if (beat_pop) begin
       dr_prev_q <= beat_data;
     end
-    if (do_emit) begin
+    if (do_emit && d_sblk) begin
+      s_buf_q[cur_slot] <= pair[255:0];
+      s_ok_q[cur_slot]  <= slice_ok_bytes;
+    end
+    if (s_hand) begin
+      o_buf_q <= s_group_buf;
+      o_ok_q  <= s_group_ok;
+      o_en_q  <= s_en;
+    end else if (o_emit) begin
+      o_buf_q <= o_buf_q >> (12'd8 << o_eew_q);
+      o_ok_q  <= o_ok_q >> (4'd1 << o_eew_q);
+    end
+    if (o_emit) begin
+      wr_slice_q <= o_slice_q;
+      wr_tag_q   <= o_tag_q;
+      wr_data_q  <= o_data;
+      wr_be_q    <= o_be;
+    end else if (do_emit && !d_sblk) begin
       wr_slice_q <= {d_vd, 1'b0} + {2'd0, cur_j};
       wr_tag_q   <= d_tag;
       wr_data_q  <= pair[255:0];
@@ -352,13 +484,13 @@ module bv_lsu_ld_drain (
       .rst_n     (rst_n),
       .push      (dr_rd_data_valid),
       .push_data (dr_rd_mask),
-      .pop       (do_emit && !d_vm),
+      .pop       (mask_pop),
       .head_valid(mask_valid),
       .head_data (mask_bits),
       .count     (mask_count)
   );
 
-  assign dr_idle = !dr_active_q && !acc_valid_q && !desc_valid && !mdesc_valid && !wr_valid_q && !wrb_valid_q &&
+  assign dr_idle = !dr_active_q && !o_valid_q && !acc_valid_q && !desc_valid && !mdesc_valid && !wr_valid_q && !wrb_valid_q &&
       !cmp_stage_q && !cmp_valid_q && m_inflight_q == 3'd0 && !mask_valid;
 
 endmodule

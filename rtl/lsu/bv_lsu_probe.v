@@ -69,6 +69,8 @@ module bv_lsu_probe #(
   localparam [3:0] PS_EWALK = 4'd10;
   localparam [3:0] PS_ELOOK = 4'd11;
   localparam [3:0] PS_EIDX = 4'd12;
+  localparam [3:0] PS_SEG = 4'd13;
+  localparam [3:0] PS_SDIV = 4'd14;
 
   reg [3:0] ps_q;
 
@@ -86,6 +88,10 @@ module bv_lsu_probe #(
   reg [9:0] p_e1_q;
   reg p_page_q;
   reg p_elem_q;
+  reg p_sblk_q;
+  reg [3:0] p_fields_q;
+  reg [8:0] p_squot_q;
+  reg p_strad_q;
   reg p_index_q;
   reg [1:0] p_ieew_q;
   reg [4:0] p_vs2_q;
@@ -139,6 +145,8 @@ module bv_lsu_probe #(
   wire [1:0] uop_mop = disp_prb_uop[BV_UOP_MOP_LSB+:2];
   wire [4:0] uop_umop = disp_prb_uop[BV_UOP_UMOP_LSB+:5];
   wire prb_fire = disp_prb_valid && lsu_prb_ready;
+  // A unit-stride segment load is a block form over its segments
+  wire uop_sblk = uop_seg && uop_mop == BV_MOP_UNIT && uop_unit == BV_UNIT_LD;
   // verilator lint_off UNUSEDSIGNAL
   wire [63:0] uop_last = disp_prb_uop[BV_UOP_SCALAR_LSB+:64] +
       ({54'd0, disp_prb_uop[BV_UOP_VL_LSB+:BV_VL_W]} << uop_eew) - 64'd1;
@@ -152,7 +160,42 @@ module bv_lsu_probe #(
   wire [9:0] p_page0_elems = p_room0 >> p_eew_q;
   // verilator lint_on WIDTHTRUNC
   wire p_misaligned = (p_base_q[2:0] & ((3'd1 << p_eew_q) - 3'd1)) != 3'd0;
-  wire [9:0] p_end0 = p_two ? p_e1_q : p_vl_q;
+  wire [9:0] p_end0 = p_two ? p_e1_q + {9'd0, p_strad_q} : p_vl_q;
+
+  // Segment bytes of a block segment load
+  // verilator lint_off UNUSEDSIGNAL
+  wire [15:0] s_lo = ({7'd0, p_vstart_q[8:0]} * {12'd0, p_fields_q}) << p_eew_q;
+  wire [15:0] s_hi = ({6'd0, p_vl_q} * {12'd0, p_fields_q}) << p_eew_q;
+  wire [63:0] s_last = p_base_q + {48'd0, s_hi} - 64'd1;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Segments that start on the first page, floor(room / NFIELDS) by a reciprocal
+  // that is exact below 1024. Only an op on two pages uses it, and then the room is
+  // below 512 bytes.
+  reg [12:0] s_recip;
+  always @(*) begin
+    case (p_fields_q)
+      4'd2: s_recip = 13'd4096;
+      4'd3: s_recip = 13'd2731;
+      4'd4: s_recip = 13'd2048;
+      4'd5: s_recip = 13'd1639;
+      4'd6: s_recip = 13'd1366;
+      4'd7: s_recip = 13'd1171;
+      default: s_recip = 13'd1024;
+    endcase
+  end
+  wire [9:0] s_room = p_room0[9:0] >> p_eew_q;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [22:0] s_quot_full = {13'd0, s_room} * {10'd0, s_recip};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [8:0] s_quot = s_quot_full[21:13];
+  wire [12:0] s_quot_bytes = ({4'd0, p_squot_q} * {9'd0, p_fields_q}) << p_eew_q;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [19:0] s_fault_off = ({10'd0, fault_k_q} * {16'd0, p_fields_q}) << p_eew_q;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [63:0] s_fault_addr = p_base_q + {44'd0, s_fault_off};
+  wire [63:0] s_page1 = {p_last_q, 12'd0};
+  wire [63:0] s_tval = p_page_q && s_fault_addr < s_page1 ? s_page1 : s_fault_addr;
 
   // mask scan of one 32-element chunk
   wire [4:0] scan_last = p_vl_q[9:5] - ((p_vl_q[4:0] == 5'd0) ? 5'd1 : 5'd0);
@@ -288,7 +331,7 @@ module bv_lsu_probe #(
   assign pageq_push = push_fire || hit_push || e_push;
   assign pageq_push_data = e_push ? {e_field_q, e_idx_q[LSU_ELEM_W-1:0], e_faddr[11:0],
       LSU_SLOT_OK, e_ppn, 1'b0} : hit_push ? {24'd0, LSU_SLOT_OK, result_ppn, page_final} :
-      {24'd0, push_state_q, push_ppn_q, push_last_q || push_stop};
+      {3'd0, fault_k_q[8:0], 12'd0, push_state_q, push_ppn_q, push_last_q || push_stop};
 
   assign lsu_prb_ready = ps_q == PS_IDLE && prb_alive;
   assign prb_idle = ps_q == PS_IDLE;
@@ -305,6 +348,7 @@ module bv_lsu_probe #(
       lsu_ans_tval     <= 64'd0;
       lsu_ans_vstart   <= 9'd0;
       p_e1_q           <= 10'd0;
+      p_strad_q        <= 1'b0;
       push_ppn_q       <= 44'd0;
       ps_q             <= PS_IDLE;
       p_page_q         <= 1'b0;
@@ -334,13 +378,23 @@ module bv_lsu_probe #(
       case (ps_q)
         PS_IDLE: begin
           if (prb_fire) begin
-            ps_q     <= PS_PLAN;
+            ps_q     <= uop_sblk ? PS_SEG : PS_PLAN;
             p_page_q <= 1'b0;
           end
         end
 
+        PS_SEG: begin
+          ps_q <= PS_SDIV;
+        end
+
+        PS_SDIV: begin
+          p_squot_q <= s_quot;
+          ps_q      <= PS_PLAN;
+        end
+
         PS_PLAN: begin
-          p_e1_q <= p_vstart_q + p_page0_elems;
+          p_e1_q <= p_vstart_q + (p_sblk_q ? {1'b0, p_squot_q} : p_page0_elems);
+          p_strad_q <= p_sblk_q && s_quot_bytes != p_room0;
           e_idx_q <= p_vstart_q;
           e_addr_q <= p_base_q;
           e_mul_q <= 4'd0;
@@ -358,7 +412,7 @@ module bv_lsu_probe #(
           end else if (p_vm_q) begin
             act_q      <= {p_two, 1'b1};
             first_q[0] <= p_vstart_q;
-            first_q[1] <= p_vstart_q + p_page0_elems;
+            first_q[1] <= p_vstart_q + (p_sblk_q ? {1'b0, p_squot_q} : p_page0_elems);
             ps_q       <= p_misaligned ? PS_CHECK : PS_LOOK;
           end else begin
             act_q      <= 2'd0;
@@ -568,7 +622,7 @@ module bv_lsu_probe #(
               lsu_ans_cause <= push_stop ? fault_cause_q : 5'd0;
               lsu_ans_vstart <= push_stop ? fault_k_q[8:0] : 9'd0;
               lsu_ans_tval   <= !push_stop ? 64'd0 : p_elem_q ? fault_tval_q :
-                  p_base_q + ({54'd0, fault_k_q} << p_eew_q);
+                  p_sblk_q ? s_tval : p_base_q + ({54'd0, fault_k_q} << p_eew_q);
               ps_q <= PS_IDLE;
             end else begin
               p_page_q <= 1'b1;
@@ -593,7 +647,9 @@ module bv_lsu_probe #(
       p_index_q <= uop_mop[0];
       p_vm_q <= disp_prb_uop[BV_UOP_VM_BIT];
       p_ff_q <= uop_unit == BV_UNIT_LD && uop_mop == BV_MOP_UNIT && uop_umop == BV_UMOP_FF;
-      p_elem_q <= uop_mop != BV_MOP_UNIT || uop_seg;
+      p_elem_q <= uop_mop != BV_MOP_UNIT || (uop_seg && !uop_sblk);
+      p_sblk_q <= uop_sblk;
+      p_fields_q <= {1'b0, uop_nf} + 4'd1;
       p_seg_q <= uop_seg;
       p_nf_q <= uop_seg ? uop_nf : 3'd0;
       p_stride_q <= uop_mop == BV_MOP_UNIT ? {60'd0, {1'b0, uop_nf} + 4'd1} << uop_eew :
@@ -604,6 +660,9 @@ module bv_lsu_probe #(
       p_start_q  <= disp_prb_uop[BV_UOP_SCALAR_LSB+:64] +
           ({55'd0, disp_prb_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]} << uop_eew);
       p_last_q <= uop_last[63:12];
+    end else if (ps_q == PS_SEG) begin
+      p_start_q <= p_base_q + {48'd0, s_lo};
+      p_last_q  <= s_last[63:12];
     end
   end
 
