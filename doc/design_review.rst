@@ -134,9 +134,12 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - vloxei elements read with different ARIDs can be served out of order, so a flag
        read as 1 paired with data read as 0, which RVV forbids for ordered loads.
      - medium
-     - vloxei issues each element's read after the previous element's data has returned.
-     - ``lsu/indexed_order`` (it fails when the rule is removed) and ``top/r5_vloxei_order``
-       (a vloxei of a flag and its data under out-of-order reads) pass
+     - vloxei issues its element reads on ARID 0 in element order, and the interface
+       requires the subordinate to perform and answer ARID 0 reads in issue order, so
+       up to 32 of them are in flight.
+     - ``lsu/indexed_order`` (every read on ARID 0, in element order, at least four in
+       flight) passes. ``top/r5_vloxei_order`` still checks the former rule and needs
+       the top-level memory model to accept several reads on one ID
    * - R-6
      - The fence covered instructions "accepted before it", and a store still waiting in
        the dispatch queue behind a long vluxei had no response yet, so a scalar load

@@ -301,9 +301,14 @@ the standard ones:
      - ``axi_bvalid``, ``axi_bready``, ``axi_bid`` (1), ``axi_bresp`` (2)
 
 Every burst is INCR with 32-byte beats (``AxSIZE`` = 5), ``AxCACHE`` = 0011 and
-``AxPROT`` = 000. Reads use up to 32 IDs, one read outstanding per ID, and each read
-stays inside one aligned 128-byte block (one to four beats). Read data may return in any
-order between IDs. Writes use the single ID 0 and stay inside one aligned 256-byte block
+``AxPROT`` = 000. Reads use up to 32 IDs, and each read stays inside one aligned
+128-byte block (one to four beats). ARID 1 to 31 have at most one read outstanding
+each. ARID 0 carries the reads of ordered indexed loads and can have up to 32 reads
+outstanding. The subordinate must return the reads of one ID in issue order, as AXI
+requires, and must also perform the ARID 0 reads in issue order (read the memory
+bytes of each before those of the next), which AXI guarantees for device regions and
+which this interface requires of every region. Read data may return in any order
+between IDs. Writes use the single ID 0 and stay inside one aligned 256-byte block
 (one to eight beats). At most 16 writes wait for their responses. No burst crosses a
 4 KB boundary.
 
@@ -477,9 +482,11 @@ discarded, a write has their strobes low).
        field's bytes only
 
 The reads of one load instruction are issued in any order with respect to each other,
-except for ``vloxei`` and ``vloxseg``, whose element reads are issued in element order,
-each after the data of the previous active element has returned (all fields of one
-segment count as one element). The writes of a store instruction are issued on AWID 0
+except for ``vloxei`` and ``vloxseg``, whose element reads are issued on ARID 0 in
+element order, and the fields of each segment in field order. Up to 32 of them are in
+flight. Because the subordinate performs ARID 0 reads in issue order, memory is read
+in element order. Reads of other instructions may use ARID 0 as well and are then
+ordered with these reads, which delays them but changes no result. The writes of a store instruction are issued on AWID 0
 in element order and, within a segment, in field order, so they reach the subordinate
 in that order. This holds for every store form except ``vsuxei`` and ``vsuxseg``,
 whose write order is free: when two of their active elements write the same byte,
@@ -539,8 +546,9 @@ The table gives the outcome wherever two requests can meet on one address or res
    * - ``vsuxei`` with repeated indices
      - The order is free: memory ends with the data of one of the elements.
    * - ``vloxei``
-     - Elements are read in element order: each element's read is issued after the
-       previous element's data has returned.
+     - Elements are read in element order: every element read is issued on ARID 0 in
+       element order, and the subordinate performs and answers ARID 0 reads in issue
+       order.
    * - A fence against work in flight
      - The fence is answered after everything transferred before it has finished.
    * - A micro-TLB flush against a probe

@@ -254,10 +254,16 @@ bytes through the select, so they are not written. Each field slice is written
 exactly once, so these loads broadcast their slice writes like unit-stride loads,
 and younger instructions can chain on them.
 
-An ordered indexed load (``vloxei``) issues each element's read only when every
-earlier read of the instruction has returned, so memory sees its reads in element
-order even though it answers reads with different IDs out of order. This costs one
-memory latency per element. The unordered form has up to 32 reads in flight.
+An ordered indexed load (``vloxei``) issues its element reads in element order on
+ARID 0, which the interface specification requires the subordinate to perform and
+answer in issue order, so memory is read in element order although reads with other
+IDs are answered out of order. It issues one read a cycle while reorder buffer
+entries are free, with up to 32 reads in flight, like the unordered form. Because
+the ARID is not the entry index for these reads, every read issued on ARID 0 (the
+ordered ones and the reads of entry 0) pushes its entry into a 32-entry queue, and
+ARID 0 data is written to the entry at the head of that queue, which is popped with
+the entry's last beat. An ordered indexed store needs nothing of the kind, because
+every write goes out on AWID 0 in element order anyway.
 
 Kept beat
 ~~~~~~~~~
@@ -365,8 +371,8 @@ ports with a behavioural dispatch and sequencer (tags, RDSET/WRSET permissions w
 the scoreboard rules, launch from an in-order memory queue), a register file with
 random grants and the two-cycle read latency, a translation port that can fault on
 any request and whose mapping can change, and an AXI memory with random latency,
-out-of-order and interleaved read IDs, SLVERR and DECERR pages and backpressure on
-every channel. Writes become visible in memory with their response, so reads race
+out-of-order and interleaved read IDs (reads of one ID in issue order), SLVERR and
+DECERR pages and backpressure on every channel. Writes become visible in memory with their response, so reads race
 with them. A reference model applies every instruction in program order when it is
 answered. It checks the answer (fault element, cause, tval, trim), every register
 write and every translation request, and at the end the register file and memory.
@@ -441,8 +447,8 @@ past a fault marker reaches AXI) run in every test.
      - 200 indexed, strided and unit-stride accesses with faults, restarts, a SLVERR
        page and fences
    * - indexed_order
-     - R-5: ``vloxei`` under out-of-order read data; every read must be issued with no
-       read outstanding, and in element order
+     - R-5: ``vloxei`` under out-of-order read data with other IDs; every read must be
+       issued on ARID 0 in element order, with at least four in flight
    * - segment_basic
      - unit-stride, strided and indexed segment loads and stores for NFIELDS 2 to 8,
        fields of one and of four registers
@@ -456,14 +462,15 @@ past a fault marker reaches AXI) run in every test.
        before it (trap and restart, and a fault-only-first trim)
    * - segment_rate
      - 16 ``vlseg4e32`` at EMUL 2 (reported figure)
-   * - strided_rate, gather_rate
-     - 16 ``vlse32`` at LMUL 8 with a 64-byte stride, and 16 ``vluxei32`` gathers of 32
-       elements, under the memory conditions of the copy test (reported figures)
+   * - strided_rate, gather_rate, ordered_gather_rate
+     - 16 ``vlse32`` at LMUL 8 with a 64-byte stride, and 16 ``vluxei32`` and
+       ``vloxei32`` gathers of 32 elements, under the memory conditions of the copy test
+       (reported figures)
    * - copy_rate
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
 
-``make test-lsu`` runs the 37 tests with four seeds (0, 6, 8 and 10), 148 runs in
+``make test-lsu`` runs the 38 tests with four seeds (0, 6, 8 and 10), 152 runs in
 all, and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.
@@ -490,6 +497,9 @@ elements a cycle: every element needs its own read and reorder buffer entry, so 
 reads in flight over about 60 cycles of latency set the rate. The ``vluxei32`` gather
 of 32 elements reaches 0.23 to 0.25 elements a cycle, because each instruction also
 waits for its index slices and its probe before the first read.
+The ordered ``vloxei32`` gather of the same kind (``ordered_gather_rate``) reaches
+the same 0.23 to 0.25 elements a cycle, against one element per memory latency
+(about 0.02 elements a cycle) when each read waited for the previous one.
 
 The block segment path is measured the same way by ``segment_rate``: 16
 ``vlseg4e32`` loads at EMUL 2, each of 512 bytes and 16 destination slices, reach 0.72
@@ -509,7 +519,6 @@ Known issues
   single-beat write per field, so they reach at most one field a cycle.
 * A strided or indexed segment load writes its destination slices once per element,
   so a younger instruction that reads them waits for the load's completion.
-* An ordered indexed load runs at one element per memory latency.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not
   measured.
 * The LSU pipeline model (``make model``) still orders a load against the whole range

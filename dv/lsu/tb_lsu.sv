@@ -559,14 +559,16 @@ module tb_lsu;
     end
   endtask
 
-  // Read addresses in issue order, for the ordered indexed load test
+  // Read addresses and IDs in issue order, for the ordered indexed load test
   longint unsigned ar_log[$];
+  int ar_id_log[$];
   int ar_open = 0;
-  int ar_overlap = 0;
+  int ar_open_max = 0;
   always @(posedge clk) begin
     if (axi_arvalid && axi_arready) begin
       ar_log.push_back(axi_araddr);
-      if (ar_open != 0) ar_overlap++;
+      ar_id_log.push_back(int'(axi_arid));
+      if (ar_open + 1 > ar_open_max) ar_open_max = ar_open + 1;
     end
     if (!axi_rst_n) ar_open <= 0;
     else ar_open <= ar_open + (axi_arvalid && axi_arready) - (axi_rvalid && axi_rready && axi_rlast);

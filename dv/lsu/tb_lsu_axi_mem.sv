@@ -129,14 +129,12 @@ module tb_lsu_axi_mem (
         r.due = cycle + lat_min + $urandom_range(lat_max - lat_min);
         assert (axi_araddr[4:0] == 0 && ((axi_araddr & 56'hfff) + r.beats * 32) <= 4096)
         else $error("read crosses a page or is unaligned: %h len %0d", axi_araddr, axi_arlen);
-        foreach (reads[i])
-        assert (reads[i].id != axi_arid)
-        else $error("read ID %0d reused while outstanding", axi_arid);
         reads.push_back(r);
       end
       axi_arready <= ($urandom_range(99) < ready_pct);
 
-      // read data, any due read, bursts may interleave
+      // read data, any due read that is the oldest of its ID, bursts of different IDs
+      // may interleave
       if (axi_rvalid && axi_rready) begin
         reads[cur].next++;
         if (reads[cur].next == reads[cur].beats) begin
@@ -151,7 +149,11 @@ module tb_lsu_axi_mem (
       if (!axi_rvalid || axi_rready) begin
         automatic int due[$];
         if (cur < 0) begin
-          foreach (reads[i]) if (reads[i].due <= cycle) due.push_back(i);
+          foreach (reads[i]) begin
+            automatic bit oldest = 1;
+            for (int j = 0; j < i; j++) if (reads[j].id == reads[i].id) oldest = 0;
+            if (reads[i].due <= cycle && oldest) due.push_back(i);
+          end
           if (due.size() > 0) cur = due[$urandom_range(due.size()-1)];
           // with due_order the read that became due first goes first
           if (due_order) foreach (due[i]) if (reads[due[i]].due < reads[cur].due) cur = due[i];

@@ -498,8 +498,9 @@ task automatic t_indexed_random(int seed);
   end_test();
 endtask
 
-// An ordered indexed load reads its elements in element order although memory
-// answers reads out of order (the R-5 case: a flag and its data on other pages)
+// An ordered indexed load reads its elements in element order on ARID 0, which memory
+// answers in issue order, although it answers other IDs out of order (the R-5 case: a
+// flag and its data on other pages). The reads are pipelined.
 task automatic t_indexed_order();
   begin_test("indexed_order", 43);
   mem.lat_min = 5;
@@ -513,7 +514,8 @@ task automatic t_indexed_order();
     item_t it = iop(0, eew, 8, REGION_A, 24 + 2 * ieew, ieew, vl, 1);
     longint unsigned expect_beats[$];
     ar_log.delete();
-    ar_overlap = 0;
+    ar_id_log.delete();
+    ar_open_max = 0;
     prog.push_back(it);
     prog.push_back(fence(0));
     run_prog(100000);
@@ -523,7 +525,10 @@ task automatic t_indexed_order();
         expect_beats.push_back(((ppn_of(va >> 12) << 12) | (va & 12'hfe0)) & ((64'd1 << 56) - 1));
       else break;
     end
-    if (ar_overlap != 0) fail($sformatf("%0d ordered reads issued with a read outstanding", ar_overlap));
+    foreach (ar_id_log[i])
+    if (ar_id_log[i] != 0) fail($sformatf("ordered read %0d on ARID %0d", i, ar_id_log[i]));
+    if (expect_beats.size() > 4 && ar_open_max < 4)
+      fail($sformatf("ordered load had at most %0d reads in flight", ar_open_max));
     if (ar_log.size() != expect_beats.size())
       fail($sformatf("ordered load issued %0d reads, expected %0d", ar_log.size(),
                      expect_beats.size()));
@@ -609,10 +614,10 @@ endtask
 
 // Element rate of a vlse32 at LMUL 8 with a 64-byte stride and of a vluxei32 gather,
 // under the memory conditions of the copy test; reported figures, not targets
-task automatic t_element_rate(bit gather);
+task automatic t_element_rate(bit gather, bit ordered = 0);
   longint unsigned first_ar = 0, last_write = 0;
   int elements = 0;
-  begin_test(gather ? "gather_rate" : "strided_rate", 61);
+  begin_test(ordered ? "ordered_gather_rate" : gather ? "gather_rate" : "strided_rate", 61);
   mem.lat_min = 40;
   mem.lat_max = 60;
   mem.r_stall_pct = 10;
@@ -624,7 +629,7 @@ task automatic t_element_rate(bit gather);
   launch_pct = 100;
   set_indices(4 * 4096, 1);
   for (int i = 0; i < 16; i++) begin
-    if (gather) prog.push_back(iop(0, 2, 8 * (i % 2) + 8, REGION_A, 28, 2, 32));
+    if (gather) prog.push_back(iop(0, 2, 8 * (i % 2) + 8, REGION_A, 28, 2, 32, ordered));
     else prog.push_back(sop(0, 2, 8 * (i % 2) + 8, REGION_A + 4 * i, 64, 128));
     elements += gather ? 32 : 128;
   end
@@ -637,8 +642,8 @@ task automatic t_element_rate(bit gather);
     end
   join
   if (gather)
-    $display("figure: lsu vluxei32 gather (e32, 40 to 60 cycles latency, 10%% R stalls) %0.2f elements/cycle",
-             real'(elements) / (real'(last_write - first_ar) / 10.0 + 1.0));
+    $display("figure: lsu %s gather (e32, 40 to 60 cycles latency, 10%% R stalls) %0.2f elements/cycle",
+             ordered ? "vloxei32" : "vluxei32", real'(elements) / (real'(last_write - first_ar) / 10.0 + 1.0));
   else
     $display("figure: lsu vlse32 LMUL 8 stride 64 (40 to 60 cycles latency, 10%% R stalls) %0.2f elements/cycle",
              real'(elements) / (real'(last_write - first_ar) / 10.0 + 1.0));
@@ -779,6 +784,7 @@ task automatic run_tests();
   if (only == "" || only == "t_segment_rate") t_segment_rate();
   if (only == "" || only == "t_element_rate") t_element_rate(0);
   if (only == "" || only == "t_element_rate") t_element_rate(1);
+  if (only == "" || only == "t_element_rate") t_element_rate(1, 1);
   if (only == "" || only == "t_copy_rate") t_copy_rate();
   if (only == "" || only == "t_kept_stream") t_kept_stream();
 endtask

@@ -57,8 +57,11 @@ module bv_lsu_chk (
     input logic [ 15:0] st_wr_valid
 );
 
+  `include "bv_lsu_defs.vh"
+
   // Reads in flight per ID, writes in flight, burst lengths seen on AW and W
   logic [31:0] rd_out_q;
+  logic [ 5:0] rd_ord_q;
   logic [ 4:0] wr_out_q;
   int          aw_lens      [$];
   int          w_lens       [$];
@@ -74,6 +77,7 @@ module bv_lsu_chk (
   always_ff @(posedge clk or negedge axi_rst_n) begin
     if (!axi_rst_n) begin
       rd_out_q <= '0;
+      rd_ord_q <= '0;
       wr_out_q <= '0;
       w_beat_q = 0;
       aw_lens.delete();
@@ -81,6 +85,8 @@ module bv_lsu_chk (
     end else begin
       if (axi_arvalid && axi_arready) rd_out_q[axi_arid] <= 1'b1;
       if (axi_rvalid && axi_rready && axi_rlast) rd_out_q[axi_rid] <= 1'b0;
+      rd_ord_q <= rd_ord_q + 6'(axi_arvalid && axi_arready && axi_arid == LSU_ORD_ID) -
+          6'(axi_rvalid && axi_rready && axi_rlast && axi_rid == LSU_ORD_ID);
       wr_out_q <= wr_out_q + 5'(axi_awvalid && axi_awready) - 5'(axi_bvalid && axi_bready);
       if (axi_wvalid && axi_wready) begin
         w_beat_q = w_beat_q + 1;
@@ -140,13 +146,17 @@ module bv_lsu_chk (
       {axi_wdata, axi_wstrb, axi_wlast}
   ));
 
-  // AXI: no ID reused while in flight, every response belongs to a request
+  // AXI: no ID but the ordered one reused while in flight, at most 32 reads on it,
+  // every response belongs to a request
   ar_id_free :
   assert property (@(posedge clk) disable iff (!axi_rst_n)
-      axi_arvalid && axi_arready |-> !rd_out_q[axi_arid]);
+      axi_arvalid && axi_arready && axi_arid != LSU_ORD_ID |-> !rd_out_q[axi_arid]);
+  ar_ord_bound :
+  assert property (@(posedge clk) disable iff (!axi_rst_n)
+      axi_arvalid && axi_arready && axi_arid == LSU_ORD_ID |-> rd_ord_q < 6'd32);
   r_known :
   assert property (@(posedge clk) disable iff (!axi_rst_n)
-      axi_rvalid && axi_rready |-> rd_out_q[axi_rid]);
+      axi_rvalid && axi_rready |-> (axi_rid == LSU_ORD_ID ? rd_ord_q != 6'd0 : rd_out_q[axi_rid]));
   b_known :
   assert property (@(posedge clk) disable iff (!axi_rst_n)
       axi_bvalid && axi_bready |-> wr_out_q != 5'd0 || (axi_awvalid && axi_awready));

@@ -4,6 +4,7 @@ localparam integer LSU_OPS = 8;
 localparam integer LSU_OP_W = 3;
 localparam integer LSU_LRB_ENTRIES = 32;
 localparam integer LSU_LRB_ID_W = 5;
+localparam [4:0] LSU_ORD_ID = 5'd0;
 localparam integer LSU_PAGEQ_DEPTH = 16;
 localparam integer LSU_UTLB_ENTRIES = 16;
 localparam integer LSU_MAX_WRITES = 16;

@@ -246,9 +246,7 @@ module bv_lsu_ld #(
 
   // element form actions: descriptor first, then one entry a cycle
   wire ag_edesc = ag_eactive && !ag_estart_q && desc_room;
-  // An ordered indexed load issues each element's read after the previous one returned
-  wire ag_order_ok = !op_ord_q[ag_e] || op_issued_q[ag_e] == op_done_q[ag_e];
-  wire ag_ereq = ag_ehere && ag_eok && lrb_alloc_ready && eq_room && !ag_hazard && ag_order_ok;
+  wire ag_ereq = ag_ehere && ag_eok && lrb_alloc_ready && eq_room && !ag_hazard;
   wire ag_eread = ag_ereq && ld_ar_ready;
   wire ag_eend = ag_ehere && !ag_eok && eq_room;
 
@@ -337,7 +335,33 @@ module bv_lsu_ld #(
   // Read request
   assign ld_ar_valid = (ag_active && ag_room && ag_slot == LSU_SLOT_OK && !ag_take &&
       lrb_alloc_ready && !ag_hazard) || ag_ereq;
-  assign ld_ar_id = lrb_alloc_id;
+  // An ordered indexed load reads on ARID 0, which the subordinate answers (and, for a
+  // device, performs) in issue order. Reorder buffer entry 0 reads on ARID 0 as well,
+  // so every ARID 0 read queues its entry, and ARID 0 data goes to the oldest one.
+  assign ld_ar_id = ag_elem && op_ord_q[ag_e] ? LSU_ORD_ID : lrb_alloc_id;
+
+  wire ord_push = (ag_read || ag_eread) && ld_ar_id == LSU_ORD_ID;
+  wire [4:0] ord_entry;
+  // the checker reads the queue state
+  // verilator lint_off UNUSEDSIGNAL
+  wire ord_valid;
+  wire [5:0] ord_count;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [4:0] fill_id = ld_r_id == LSU_ORD_ID ? ord_entry : ld_r_id;
+
+  bv_lsu_fifo #(
+      .DEPTH(LSU_LRB_ENTRIES),
+      .WIDTH(LSU_LRB_ID_W)
+  ) u_ord (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (ord_push),
+      .push_data (lrb_alloc_id),
+      .pop       (ld_r_valid && ld_r_id == LSU_ORD_ID && lrb_done_valid),
+      .head_valid(ord_valid),
+      .head_data (ord_entry),
+      .count     (ord_count)
+  );
   assign ld_ar_addr = ag_elem ? {ag_epa[LSU_PA_W-1:5], 5'd0} : {ag_ppn, ag_va[11:5], 5'd0};
   assign ld_ar_len = ag_elem ? 8'd0 : ag_beats_m1;
 
@@ -634,7 +658,7 @@ module bv_lsu_ld #(
       .lrb_alloc_ready   (lrb_alloc_ready),
       .lrb_alloc_id      (lrb_alloc_id),
       .lrb_fill_valid    (ld_r_valid),
-      .lrb_fill_id       (ld_r_id),
+      .lrb_fill_id       (fill_id),
       .lrb_fill_data     (ld_r_data),
       .lrb_fill_resp     (ld_r_resp),
       .lrb_done_valid    (lrb_done_valid),

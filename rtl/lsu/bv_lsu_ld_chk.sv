@@ -8,7 +8,10 @@ module bv_lsu_ld_chk (
     input logic [2:0] ld_elem_entry,
     input logic [2:0] ag_ptr_q,
     input logic [1:0] ag_estate,
-    input logic [1:0] ag_slot
+    input logic [1:0] ag_slot,
+    input logic       ld_r_valid,
+    input logic [4:0] ld_r_id,
+    input logic       ord_valid
 );
 
   `include "bv_lsu_defs.vh"
@@ -20,6 +23,11 @@ elem_read_translated :
   block_read_translated :
   assert property (@(posedge clk) disable iff (!rst_n)
       ld_ar_valid && !ag_elem |-> ag_slot == LSU_SLOT_OK);
+
+  // ARID 0 data belongs to the oldest queued ARID 0 read
+  ord_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_r_valid && ld_r_id == LSU_ORD_ID |-> ord_valid);
 
 endmodule
 
