@@ -278,7 +278,10 @@ so the rule is:
   it is usable only if no store that overlaps any byte of the beat is unacknowledged
   at that moment (older or younger, in the store pipe or with a write in the write
   table);
-* a store whose page slot is filled later and overlaps the beat makes it unusable;
+* a store whose page slot is filled later, or an element store write issued later,
+  that overlaps the beat makes it unusable. Its range is registered first, so it
+  takes effect one cycle later, and in that cycle a load that would take the beat
+  reads it from memory instead;
 * a fence drops the candidate.
 
 Because loads are received in order, a load that took the kept beat is received only
@@ -341,6 +344,43 @@ The fence is answered (``fence_ready``, one cycle) when ``fence_valid``,
 ``disp_idle`` and ``seq_idle`` are high and the unit is idle: probe idle, page queue
 and launch queue empty, both pipes and the write table empty and no AXI transaction
 outstanding. The micro-TLB flush happens in the answer cycle.
+
+Timing
+------
+
+``make synth-bv_lsu`` synthesizes the unit alone and times it at the slow corner
+before placement, with the 2.5 ns clock. The figures below come from that run on the
+RTL before the block segment path, the pipelined ``vloxei`` and the registered store
+range (the run on the current RTL had not finished). The paths named were taken from
+the same netlist with ``report_checks``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack
+   * - Whole unit (u_ld 76,360 cells, u_st 66,230, u_probe 22,734, page queue 6,084)
+     - 54.3 ps
+   * - Element walk: 64-bit field address add and 52-bit page compare into the page
+       queue push
+     - 791.5 ps
+   * - Load ordering check: 16 store ranges and 16 write table entries against the
+       read, into the reorder buffer allocation
+     - 1,007.1 ps
+   * - Load address generator pointer through the kept-beat take compare (44-bit page
+       number) into the reorder buffer allocation
+     - 488.2 ps
+   * - Store ordering check: 16 load ranges against an element write, into the page
+       queue pop
+     - 534.8 ps
+   * - Store ordering check, element write range, then the load's kept-beat candidate
+       check (16 store ranges and 16 writes)
+     - 54.3 ps
+
+The last path ran two sets of range compares in one cycle. The store range that
+reaches the kept-beat check is now registered (see Kept beat), which cuts it after
+the store side's compare, but this has not been through synthesis yet. The kept-beat
+take compare (488.2 ps) is left as it is, at about the 500 ps margin.
 
 Sizes
 -----

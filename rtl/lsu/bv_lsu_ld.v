@@ -199,8 +199,15 @@ module bv_lsu_ld #(
   wire ag_kept_final = ag_kept_stop >= {1'b0, ag_op_stop};
   wire [12:0] ag_kept_next = ag_kept_final ? ag_op_stop : ag_kept_stop[12:0];
   // verilator lint_on UNUSEDSIGNAL
+  // A store range distributed by the store pipe is registered before the kept-beat
+  // check, to keep the store's own ordering compare out of this path. A take waits in
+  // the cycle the registered range overlaps the candidate, before it is marked unusable.
+  reg dist_valid_q;
+  reg [LSU_PA_W-1:0] dist_lo_q;
+  reg [LSU_PA_W-1:0] dist_hi_q;
+  wire dist_hit;
   wire                         ag_take = ag_off_q == {LSU_BYTES_W{1'b0}} && cand_valid_q &&
-      cand_usable_q && cand_ppn_q == ag_ppn && cand_beat_q == ag_va[11:5];
+      cand_usable_q && cand_ppn_q == ag_ppn && cand_beat_q == ag_va[11:5] && !dist_hit;
 
   // descriptors to the drain
   wire desc_room;
@@ -306,10 +313,14 @@ module bv_lsu_ld #(
       end
     end
 
-    if (st_dist_valid && overlap(st_dist_lo, st_dist_hi, cand_lo, cand_hi)) begin
+    if (dist_valid_q && overlap(dist_lo_q, dist_hi_q, cand_lo, cand_hi)) begin
       cand_conflict = 1'b1;
     end
   end
+
+  assign dist_hit = dist_valid_q && overlap(
+      dist_lo_q, dist_hi_q, {cand_ppn_q, cand_beat_q, 5'd0}, {cand_ppn_q, cand_beat_q, 5'h1f}
+  );
 
   // Pieces for the store pipe, one range per page, or the element range of a strided op
   genvar g;
@@ -386,6 +397,7 @@ module bv_lsu_ld #(
       op_range_q    <= 8'd0;
       cand_valid_q  <= 1'b0;
       cand_usable_q <= 1'b0;
+      dist_valid_q  <= 1'b0;
       ld_recv       <= 8'd0;
       for (e = 0; e < 8; e = e + 1) begin
         op_older_q[e] <= 8'd0;
@@ -466,14 +478,10 @@ module bv_lsu_ld #(
         cand_usable_q <= !cand_conflict;
         cand_ppn_q    <= ag_ppn;
         cand_beat_q   <= ag_req_last[11:5];
-      end else if (st_dist_valid && cand_valid_q && overlap(
-              st_dist_lo,
-              st_dist_hi,
-              {cand_ppn_q, cand_beat_q, 5'd0},
-              {cand_ppn_q, cand_beat_q, 5'h1f}
-          )) begin
+      end else if (dist_hit && cand_valid_q) begin
         cand_usable_q <= 1'b0;
       end
+      dist_valid_q <= st_dist_valid;
 
       // reads returned
       if (lrb_done_valid) begin
@@ -509,6 +517,10 @@ module bv_lsu_ld #(
     end
     if (ld_dist_valid) begin
       op_ppn_q[{ld_dist_entry, ld_dist_page}] <= ld_dist_ppn;
+    end
+    if (st_dist_valid) begin
+      dist_lo_q <= st_dist_lo;
+      dist_hi_q <= st_dist_hi;
     end
     // A stop entry carries its fault element, where a segment load's writes end
     if (ld_dist_valid && ld_dist_state == LSU_SLOT_STOP) begin
