@@ -351,8 +351,8 @@ Timing
 ``make synth-bv_lsu`` synthesizes the unit alone and times it at the slow corner
 before placement, with the 2.5 ns clock. The figures below come from that run on the
 RTL before the block segment path, the pipelined ``vloxei`` and the registered store
-range (the run on the current RTL had not finished). The paths named were taken from
-the same netlist with ``report_checks``.
+range. A run on the current RTL was stopped in technology mapping and gave no figure.
+The paths named were taken from the same netlist with ``report_checks``.
 
 .. list-table::
    :header-rows: 1
