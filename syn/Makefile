@@ -29,6 +29,13 @@ synth-%:
 	$(FLOW) DESIGN_NAME=$* REMOVE_ABC_BUFFERS=1 floorplan
 	cat $(WORK)/reports/asap7/$*/base/2_bv_synth_timing.rpt
 
+# A submodule of bv_perm alone (make synth-bv_perm_red), timed at the slow corner
+# right after synthesis with the unit's port budget
+synth-bv_perm_%:
+	$(FLOW) DESIGN_NAME=bv_perm_$* clean_synth
+	$(FLOW) DESIGN_NAME=bv_perm_$* synth
+	cat $(WORK)/reports/asap7/bv_perm_$*/base/1_bv_synth_timing.rpt
+
 # Units one by one, then one table for all of them
 pnr:
 	@status=0; \

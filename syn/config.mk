@@ -14,15 +14,10 @@ BV_FILELIST ?= $(BV_ROOT)/rtl/bv_top_default.f
 export VERILOG_FILES = $(addprefix $(BV_ROOT)/,$(shell grep -E '^[^-+/#].*\.v$$' $(BV_FILELIST)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(BV_ROOT)/,$(shell sed -n 's/^+incdir+//p' $(BV_FILELIST)))
 else
-BV_UNIT_DIR = $(BV_ROOT)/rtl/$(patsubst bv_%,%,$(DESIGN_NAME))
+# A bv_perm submodule (for example bv_perm_red) is timed alone from rtl/perm
+BV_UNIT_DIR = $(BV_ROOT)/rtl/$(firstword $(subst _, ,$(patsubst bv_%,%,$(DESIGN_NAME))))
 export VERILOG_FILES = $(sort $(wildcard $(BV_UNIT_DIR)/*.v $(BV_ROOT)/rtl/lib/*.v))
 export VERILOG_INCLUDE_DIRS = $(BV_ROOT)/rtl/include $(BV_UNIT_DIR)
-endif
-# bv_perm adds with one FMA slot of bv_fma
-ifeq ($(DESIGN_NAME),bv_perm)
-BV_FMA_SLOT = unpack mul misc align add norm round slot
-export VERILOG_FILES += $(foreach part,$(BV_FMA_SLOT),$(BV_ROOT)/rtl/fma/bv_fma_$(part).v)
-export VERILOG_INCLUDE_DIRS += $(BV_ROOT)/rtl/fma
 endif
 export SDC_FILE = $(BV_ROOT)/syn/bv.sdc
 

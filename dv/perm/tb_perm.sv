@@ -783,6 +783,70 @@ module tb_perm;
     finish_test();
   endtask
 
+  // Rate of the FP reductions at LMUL 8 and vl = VLMAX: cycles from launch to
+  // completion, and the cycles over which the vs2 slices are read. The unordered forms
+  // must take one slice a cycle, so their 16 reads may not spread over more than 18.
+  int rd1_first;
+  int rd1_last;
+  int rd1_count;
+  always @(posedge clk) begin
+    if (vrf_rd_grant[1]) begin
+      if (rd1_count == 0) rd1_first <= cycle;
+      rd1_last  <= cycle;
+      rd1_count <= rd1_count + 1;
+    end
+  end
+
+  task automatic run_fred_rate();
+    string only;
+    logic [5:0] ops[5] = '{
+        BV_PERM_FREDUSUM,
+        BV_PERM_FWREDUSUM,
+        BV_PERM_FREDMIN,
+        BV_PERM_FREDMAX,
+        BV_PERM_FREDOSUM
+    };
+    string names[5] = '{"vfredusum", "vfwredusum", "vfredmin", "vfredmax", "vfredosum"};
+    if ($value$plusargs("only=%s", only) && only != "fred_rate") return;
+    start_test("fred_rate", 24);
+    fill_fp_registers();
+    for (int o = 0; o < 5; o++) begin
+      for (int w = 1; w <= 3; w++) begin
+        perm_insn_t in;
+        int start;
+        int span;
+        if (ops[o] == BV_PERM_FWREDUSUM && w == 3) continue;
+        in.op = ops[o];
+        in.sew = 2'(w);
+        in.lmul = 8;
+        in.lmul_log = 3;
+        in.vl = 8 * 64 / (1 << w);
+        in.vd = 1;
+        in.vs1 = 2;
+        in.vs2 = 8;
+        in.vm = 1'b1;
+        in.vstart = 0;
+        in.scalar = '0;
+        in.frm = 3'd0;
+        in.vx = 1'b0;
+        @(negedge clk);
+        rd1_count = 0;
+        start = cycle;
+        launch(in);
+        while (completed != launched) @(posedge clk);
+        span = rd1_last - rd1_first + 1;
+        $display("figure: fred_rate %s e%0d m8: %0d cycles, %0d vs2 slices read over %0d cycles",
+                 names[o], 8 << w, cycle - start, rd1_count, span);
+        if (ops[o] != BV_PERM_FREDOSUM && (rd1_count != 16 || span > 18)) begin
+          $display("ERROR fred_rate: %s e%0d reads %0d slices over %0d cycles", names[o], 8 << w,
+                   rd1_count, span);
+          errors++;
+        end
+      end
+    end
+    finish_test();
+  endtask
+
   task automatic run_reset(input int seed);
     logic [5:0] ops[$] = '{BV_PERM_REDSUM, BV_PERM_IOTA, BV_PERM_MAND, BV_PERM_CPOP};
     start_test("reset_mid_traffic", seed);
@@ -913,6 +977,7 @@ module tb_perm;
     run_class("compress", 22, compress_ops, 300);
     run_class("mixed", 17, all_ops, 600);
     if (!$value$plusargs("only=%s", only_name) || only_name == "fp_corner") run_fp_corner();
+    run_fred_rate();
     run_reset(18);
 
     $display("perm: %0d passed, %0d failed", passed, failed);

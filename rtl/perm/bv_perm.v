@@ -549,7 +549,6 @@ module bv_perm #(
   );
 
   // FP reductions
-  localparam integer FRED_W = (BV_HAS_FP64 != 0) ? 64 : 32;
   reg fred_started;
   reg [63:0] fred_init_q;
   wire fred_start = (state == S_RUN) && cur_fred && preloaded && !fred_started;
@@ -557,9 +556,7 @@ module bv_perm #(
   wire [63:0] fred_result;
   wire [4:0] fred_flags;
 
-  bv_perm_fred #(
-      .CW(FRED_W)
-  ) u_fred (
+  bv_perm_fred u_fred (
       .clk(clk),
       .rst_n(rst_n),
       .fred_start(fred_start),

@@ -1,15 +1,12 @@
-// FP reductions on one pipelined FMA slot
+// FP reductions: an adder tree for the unordered sums, a compare-select tree for
+// vfredmin and vfredmax, and one adder looped on itself for the ordered sums
 //
-// The engine walks the elements of vs2 in order and keeps one addition in flight.
-// Ordered sums and min/max fold each active element into the accumulator. The
-// unordered sums build the fixed pairwise tree with a stack of partial nodes: a
-// leaf is pushed per element, two nodes of one level are combined, and what is
-// left is folded from the top, which is the tree padded with empty leaves.
-// Widened elements stay narrow on the stack, since the slot takes each operand
-// in its own format and adds exactly before it rounds to the destination width.
-module bv_perm_fred #(
-    parameter integer CW = 64
-) (
+// The unordered forms take one vs2 slice a cycle. The elements of a slice are the
+// leaves of an adder tree of one five-stage adder per level, whose root is the slice's
+// node in the fixed pairwise tree. Three cross-slice adders pair the slice nodes, each
+// holding the even node until its partner comes, and a last shared adder makes the
+// fourth pairing, adds the root to vs1[0] and runs the ordered sums.
+module bv_perm_fred (
     clk,
     rst_n,
     fred_start,
@@ -31,7 +28,6 @@ module bv_perm_fred #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
-  `include "bv_fma_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -58,301 +54,632 @@ module bv_perm_fred #(
   output wire [63:0] fred_result;
   output reg [BV_FFLAGS_W-1:0] fred_flags;
 
+  localparam integer DW = (BV_HAS_FP64 != 0) ? 64 : 32;
+  localparam integer LEVELS = (BV_HAS_FP16 != 0) ? 4 : 3;
+  localparam integer LEAVES = 1 << LEVELS;
+  localparam integer NODES = 2 * LEAVES;
+  localparam integer CROSS = 3;
+
   localparam [1:0] KIND_OSUM = 2'd0;
   localparam [1:0] KIND_USUM = 2'd1;
-  localparam [1:0] KIND_MIN = 2'd2;
 
-  localparam integer DEPTH = 10;
-  localparam integer SP_W = 4;
-  localparam integer LEVEL_W = 4;
-  localparam integer LATENCY = 5;
+  localparam [1:0] F_IDLE = 2'd0;
+  localparam [1:0] F_RUN = 2'd1;
+  localparam [1:0] F_DONE = 2'd2;
 
-  localparam [2:0] F_IDLE = 3'd0;
-  localparam [2:0] F_NEXT = 3'd1;
-  localparam [2:0] F_MERGE = 3'd2;
-  localparam [2:0] F_FOLD = 3'd3;
-  localparam [2:0] F_FINAL = 3'd4;
-  localparam [2:0] F_WAIT = 3'd5;
-  localparam [2:0] F_DONE = 3'd6;
+  localparam [1:0] TAG_ORD = 2'd0;
+  localparam [1:0] TAG_PAIR = 2'd1;
+  localparam [1:0] TAG_FINAL = 2'd2;
 
-  reg [2:0] state;
-  reg [2:0] resume;
-  reg [2:0] wait_cnt;
+  reg [1:0] state;
   reg [1:0] kind;
   reg widen;
   reg [1:0] sew;
   reg [2:0] rm;
   reg [9:0] vl;
   reg vm;
-  reg [63:0] acc;
-  reg [9:0] index;
-  reg [4:0] elem;
-  reg have_slice;
-  reg [255:0] slice_data;
-  reg [31:0] slice_mask;
-  reg to_stack;
-
-  // Stack of tree nodes
-  reg [63:0] stk_val[0:DEPTH-1];
-  reg [LEVEL_W-1:0] stk_level[0:DEPTH-1];
-  reg stk_full[0:DEPTH-1];
-  reg stk_narrow[0:DEPTH-1];
-  reg [SP_W-1:0] sp;
+  reg [DW-1:0] init;
+  reg [DW-1:0] acc;
 
   wire [1:0] dst_fmt = sew + {1'b0, widen};
-  wire [4:0] elems_m1 = 5'd31 >> sew;
+  wire tree_kind = (kind != KIND_OSUM);
+  wire usum = (kind == KIND_USUM);
+  wire is_max = kind[0];
+  wire start = fred_start && (state == F_IDLE || state == F_DONE);
 
-  // Current element
+  // Value at the destination width
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [DW-1:0] fit;
+    input [63:0] x;
+    input [1:0] fmt;
+    begin
+      case (fmt)
+        BV_SEW_16: fit = {{(DW - 16) {1'b0}}, x[15:0]};
+        BV_SEW_32: fit = {{(DW - 32) {1'b0}}, x[31:0]};
+        default:   fit = x[DW-1:0];
+      endcase
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Slice intake of the tree forms
+  wire [2:0] elem_shift = 3'd5 - {1'b0, sew};
+  // Only the slice bits of the last element are used
+  wire [9:0] vl_m1 = vl - 10'd1;
+  // A group has at most 16 slices
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [9:0] last_elem_slice = vl_m1 >> elem_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] last_slice = last_elem_slice[3:0];
+  reg [3:0] slice_cnt;
+  reg pop_done;
+  wire tree_pop = (state == F_RUN) && tree_kind && !pop_done && fred_src_valid;
+  wire [9:0] slice_base = {6'd0, slice_cnt} << elem_shift;
+  wire [5:0] elems = 6'd32 >> sew;
+
+  reg lf_valid;
+  reg lf_first;
+  reg lf_last;
+  reg [BV_SLICE_W-1:0] lf_data;
+  reg [LEAVES-1:0] lf_full;
+  integer j;
+
+  always @(posedge clk) begin
+    if (tree_pop) begin
+      lf_data  <= fred_src_data;
+      lf_first <= (slice_cnt == 4'd0);
+      lf_last  <= (slice_cnt == last_slice);
+      for (j = 0; j < LEAVES; j = j + 1) begin
+        lf_full[j] <= (j < elems) && ((slice_base + j[9:0]) < vl) && (vm || fred_src_mask[j]);
+      end
+    end
+  end
+
+  // Tree nodes in heap order: node 1 is the slice root, nodes LEAVES and up the leaves
+  wire [DW-1:0] node_val[1:NODES-1];
+  wire node_full[1:NODES-1];
+  wire node_valid[1:NODES-1];
+  wire [1:0] node_tag[1:NODES-1];
+  wire [BV_FFLAGS_W-1:0] node_flags[1:LEAVES-1];
+
+  genvar g;
+  genvar d;
+  genvar k;
+  generate
+    for (g = 0; g < LEAVES; g = g + 1) begin : g_leaf
+      wire [31:0] single;
+      // Without FP64 the upper half is dropped
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [63:0] double;
+      /* verilator lint_on UNUSEDSIGNAL */
+      if (g < 8) begin : g_s
+        assign single = lf_data[32*g+:32];
+      end else begin : g_ns
+        assign single = 32'd0;
+      end
+      if (g < 4) begin : g_d
+        assign double = lf_data[64*g+:64];
+      end else begin : g_nd
+        assign double = 64'd0;
+      end
+      assign node_val[LEAVES+g] = (sew == BV_SEW_16) ? {{(DW - 16) {1'b0}}, lf_data[16*g+:16]} :
+          (sew == BV_SEW_32) ? {{(DW - 32) {1'b0}}, single} : double[DW-1:0];
+      assign node_full[LEAVES+g] = lf_full[g];
+      assign node_valid[LEAVES+g] = lf_valid & usum;
+      assign node_tag[LEAVES+g] = {lf_first, lf_last};
+    end
+
+    // Adder k of depth d; only the low ones ever see an FP64 result
+    for (d = 0; d < LEVELS; d = d + 1) begin : g_level
+      for (k = 0; k < (1 << d); k = k + 1) begin : g_node
+        localparam integer N = (1 << d) + k;
+        localparam integer FROM_TOP = LEVELS - d;
+        localparam integer D_NODES = ((8 >> FROM_TOP) > 1) ? (8 >> FROM_TOP) : 1;
+        localparam integer HAS_D = ((BV_HAS_FP64 != 0) && (k < D_NODES)) ? 1 : 0;
+        localparam integer AW = (HAS_D != 0) ? 64 : 32;
+        wire [AW-1:0] res;
+        bv_perm_fadd #(
+            .HAS_D(HAS_D),
+            .TAG_W(2)
+        ) u_add (
+            .clk(clk),
+            .rst_n(rst_n),
+            .add_valid_s0(node_valid[2*N]),
+            .add_a_s0(node_val[2*N][AW-1:0]),
+            .add_a_full_s0(node_full[2*N]),
+            .add_b_s0(node_val[2*N+1][AW-1:0]),
+            .add_b_full_s0(node_full[2*N+1]),
+            .add_src_fmt_s0((FROM_TOP == 1) ? sew : dst_fmt),
+            .add_dst_fmt_s0(dst_fmt),
+            .add_rm_s0(rm),
+            .add_tag_s0(node_tag[2*N]),
+            .add_valid_s5(node_valid[N]),
+            .add_res_s5(res),
+            .add_full_s5(node_full[N]),
+            .add_flags_s5(node_flags[N]),
+            .add_tag_s5(node_tag[N])
+        );
+        if (AW < DW) begin : g_ext
+          assign node_val[N] = {{(DW - AW) {1'b0}}, res};
+        end else begin : g_same
+          assign node_val[N] = res[DW-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  // Streams of nodes: stream 0 carries slice nodes, stream c the pairs of stream c - 1
+  wire str_valid[0:CROSS];
+  wire [DW-1:0] str_val[0:CROSS];
+  wire str_full[0:CROSS];
+  wire str_first[0:CROSS];
+  wire str_last[0:CROSS];
+  wire [BV_FFLAGS_W-1:0] str_flags[1:CROSS];
+  wire [CROSS:0] str_root;
+
+  assign str_valid[0] = node_valid[1];
+  assign str_val[0]   = node_val[1];
+  assign str_full[0]  = node_full[1];
+  assign str_first[0] = node_tag[1][1];
+  assign str_last[0]  = node_tag[1][0];
+
+  // The only node of a stream is the root
+  genvar c;
+  generate
+    for (c = 0; c <= CROSS; c = c + 1) begin : g_root
+      assign str_root[c] = str_valid[c] & str_first[c] & str_last[c];
+    end
+
+    for (c = 1; c <= CROSS; c = c + 1) begin : g_cross
+      reg hold_valid;
+      reg [DW-1:0] hold_val;
+      reg hold_full;
+      reg issued;
+      wire take = str_valid[c-1] & ~str_root[c-1];
+      wire pair = take & (hold_valid | str_last[c-1]);
+      wire [1:0] res_tag;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hold_valid <= 1'b0;
+          issued <= 1'b0;
+        end else if (start) begin
+          hold_valid <= 1'b0;
+          issued <= 1'b0;
+        end else if (take) begin
+          hold_valid <= ~pair;
+          if (pair) issued <= 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (take && !pair) begin
+          hold_val  <= str_val[c-1];
+          hold_full <= str_full[c-1];
+        end
+      end
+
+      bv_perm_fadd #(
+          .HAS_D(BV_HAS_FP64),
+          .TAG_W(2)
+      ) u_add (
+          .clk(clk),
+          .rst_n(rst_n),
+          .add_valid_s0(pair),
+          .add_a_s0(hold_valid ? hold_val : str_val[c-1]),
+          .add_a_full_s0(hold_valid ? hold_full : str_full[c-1]),
+          .add_b_s0(str_val[c-1]),
+          .add_b_full_s0(hold_valid & str_full[c-1]),
+          .add_src_fmt_s0(dst_fmt),
+          .add_dst_fmt_s0(dst_fmt),
+          .add_rm_s0(rm),
+          .add_tag_s0({~issued, str_last[c-1]}),
+          .add_valid_s5(str_valid[c]),
+          .add_res_s5(str_val[c]),
+          .add_full_s5(str_full[c]),
+          .add_flags_s5(str_flags[c]),
+          .add_tag_s5(res_tag)
+      );
+      assign str_first[c] = res_tag[1];
+      assign str_last[c]  = res_tag[0];
+    end
+  endgenerate
+
+  // Shared adder: the fourth pairing, vs1[0] + root, and the ordered sums
+  reg last_hold_valid;
+  reg [DW-1:0] last_hold_val;
+  reg last_hold_full;
+  reg root_valid;
+  reg [DW-1:0] root_val;
+  reg root_full;
+  reg ord_busy;
+  reg ord_next_valid;
+  reg [DW-1:0] ord_next;
+
+  wire last_take = str_valid[CROSS] & ~str_root[CROSS];
+  wire last_pair = last_take & (last_hold_valid | str_last[CROSS]);
+  wire final_issue = root_valid & root_full;
+
+  wire fin_valid;
+  wire [DW-1:0] fin_res;
+  wire fin_full;
+  wire [BV_FFLAGS_W-1:0] fin_flags;
+  wire [1:0] fin_tag;
+  wire ord_back = fin_valid && (fin_tag == TAG_ORD);
+  wire [DW-1:0] acc_now = ord_back ? fin_res : acc;
+  wire ord_issue = (state == F_RUN) && (kind == KIND_OSUM) && ord_next_valid && (!ord_busy || ord_back);
+
+  reg fin_go;
+  reg [DW-1:0] fin_a;
+  reg fin_a_full;
+  reg [DW-1:0] fin_b;
+  reg fin_b_full;
+  reg [1:0] fin_issue_tag;
+  always @(*) begin
+    fin_go = 1'b0;
+    fin_a = acc_now;
+    fin_a_full = 1'b1;
+    fin_b = ord_next;
+    fin_b_full = 1'b1;
+    fin_issue_tag = TAG_ORD;
+    if (ord_issue) begin
+      fin_go = 1'b1;
+    end else if (last_pair) begin
+      fin_go = 1'b1;
+      fin_a = last_hold_valid ? last_hold_val : str_val[CROSS];
+      fin_a_full = last_hold_valid ? last_hold_full : str_full[CROSS];
+      fin_b = str_val[CROSS];
+      fin_b_full = last_hold_valid & str_full[CROSS];
+      fin_issue_tag = TAG_PAIR;
+    end else if (final_issue) begin
+      fin_go = 1'b1;
+      fin_a = init;
+      fin_b = root_val;
+      fin_issue_tag = TAG_FINAL;
+    end
+  end
+
+  bv_perm_fadd #(
+      .HAS_D(BV_HAS_FP64),
+      .TAG_W(2)
+  ) u_fin (
+      .clk(clk),
+      .rst_n(rst_n),
+      .add_valid_s0(fin_go),
+      .add_a_s0(fin_a),
+      .add_a_full_s0(fin_a_full),
+      .add_b_s0(fin_b),
+      .add_b_full_s0(fin_b_full),
+      .add_src_fmt_s0(dst_fmt),
+      .add_dst_fmt_s0(dst_fmt),
+      .add_rm_s0(rm),
+      .add_tag_s0(fin_issue_tag),
+      .add_valid_s5(fin_valid),
+      .add_res_s5(fin_res),
+      .add_full_s5(fin_full),
+      .add_flags_s5(fin_flags),
+      .add_tag_s5(fin_tag)
+  );
+
+  // Root of the tree, from whichever stream holds it alone
+  reg root_hit;
+  reg [DW-1:0] root_hit_val;
+  reg root_hit_full;
+  integer s;
+  always @(*) begin
+    root_hit = fin_valid && (fin_tag == TAG_PAIR);
+    root_hit_val = fin_res;
+    root_hit_full = fin_full;
+    for (s = 0; s <= CROSS; s = s + 1) begin
+      if (str_root[s]) begin
+        root_hit = 1'b1;
+        root_hit_val = str_val[s];
+        root_hit_full = str_full[s];
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Compare-select for vfredmin and vfredmax: NV for a signaling NaN, a NaN loses to
+  // a number, two NaNs give the canonical NaN and -0 is below +0
+  function automatic [DW:0] select;
+    input [DW-1:0] a;
+    input a_full;
+    input [DW-1:0] b;
+    input b_full;
+    input [1:0] fmt;
+    input want_max;
+    reg a_sign;
+    reg b_sign;
+    reg [62:0] a_mag;
+    reg [62:0] b_mag;
+    reg a_nan;
+    reg b_nan;
+    reg a_snan;
+    reg b_snan;
+    reg [63:0] qnan;
+    reg [63:0] wa;
+    reg [63:0] wb;
+    reg a_below;
+    begin
+      wa = {{(64 - DW) {1'b0}}, a};
+      wb = {{(64 - DW) {1'b0}}, b};
+      case (fmt)
+        BV_SEW_16: begin
+          a_sign = wa[15];
+          b_sign = wb[15];
+          a_mag  = {48'd0, wa[14:0]};
+          b_mag  = {48'd0, wb[14:0]};
+          a_nan  = (wa[14:10] == 5'h1f) && (wa[9:0] != 10'd0);
+          b_nan  = (wb[14:10] == 5'h1f) && (wb[9:0] != 10'd0);
+          a_snan = a_nan && !wa[9];
+          b_snan = b_nan && !wb[9];
+          qnan   = 64'h7e00;
+        end
+        BV_SEW_32: begin
+          a_sign = wa[31];
+          b_sign = wb[31];
+          a_mag  = {32'd0, wa[30:0]};
+          b_mag  = {32'd0, wb[30:0]};
+          a_nan  = (wa[30:23] == 8'hff) && (wa[22:0] != 23'd0);
+          b_nan  = (wb[30:23] == 8'hff) && (wb[22:0] != 23'd0);
+          a_snan = a_nan && !wa[22];
+          b_snan = b_nan && !wb[22];
+          qnan   = 64'h7fc0_0000;
+        end
+        default: begin
+          a_sign = wa[63];
+          b_sign = wb[63];
+          a_mag  = wa[62:0];
+          b_mag  = wb[62:0];
+          a_nan  = (wa[62:52] == 11'h7ff) && (wa[51:0] != 52'd0);
+          b_nan  = (wb[62:52] == 11'h7ff) && (wb[51:0] != 52'd0);
+          a_snan = a_nan && !wa[51];
+          b_snan = b_nan && !wb[51];
+          qnan   = 64'h7ff8_0000_0000_0000;
+        end
+      endcase
+      a_below = (a_sign != b_sign) ? a_sign : (a_sign ? (a_mag > b_mag) : (a_mag < b_mag));
+      if (!b_full) select = {1'b0, a};
+      else if (!a_full) select = {1'b0, b};
+      else if (a_nan && b_nan) select = {a_snan | b_snan, qnan[DW-1:0]};
+      else if (a_nan) select = {a_snan, b};
+      else if (b_nan) select = {b_snan, a};
+      else select = {1'b0, (a_below ^ want_max) ? a : b};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Compare-select tree, one level a cycle
+  reg [DW-1:0] mm_val[1:LEAVES-1];
+  reg mm_full[1:LEAVES-1];
+  reg mm_nv[1:LEAVES-1];
+  reg [LEVELS:1] mm_valid;
+  reg [LEVELS:1] mm_last;
+  wire [DW-1:0] mm_child_val[1:NODES-1];
+  wire mm_child_full[1:NODES-1];
+
+  generate
+    for (g = 1; g < NODES; g = g + 1) begin : g_mm_child
+      if (g < LEAVES) begin : g_inner
+        assign mm_child_val[g]  = mm_val[g];
+        assign mm_child_full[g] = mm_full[g];
+      end else begin : g_leafs
+        assign mm_child_val[g]  = node_val[g];
+        assign mm_child_full[g] = node_full[g];
+      end
+    end
+  endgenerate
+
+  integer n;
+  reg [DW:0] mm_sel[1:LEAVES-1];
+  always @(*) begin
+    for (n = 1; n < LEAVES; n = n + 1) begin
+      mm_sel[n] = select(
+        mm_child_val[2*n],
+        mm_child_full[2*n],
+        mm_child_val[2*n+1],
+        mm_child_full[2*n+1],
+        sew,
+        is_max
+      );
+    end
+  end
+
+  always @(posedge clk) begin
+    for (n = 1; n < LEAVES; n = n + 1) begin
+      mm_val[n]  <= mm_sel[n][DW-1:0];
+      mm_nv[n]   <= mm_sel[n][DW];
+      mm_full[n] <= mm_child_full[2*n] | mm_child_full[2*n+1];
+    end
+    mm_last <= {mm_last[LEVELS-1:1], lf_last};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mm_valid <= {LEVELS{1'b0}};
+    else mm_valid <= {mm_valid[LEVELS-1:1], lf_valid & tree_kind & ~usum};
+  end
+
+  // NV of every compare-select level whose inputs were valid
+  reg mm_flag;
+  integer t;
+  always @(*) begin
+    mm_flag = 1'b0;
+    for (t = 1; t < LEAVES; t = t + 1) begin
+      if (mm_nv[t] && mm_valid[LEVELS-$clog2(t+1)+1]) mm_flag = 1'b1;
+    end
+  end
+
+  wire mm_root = mm_valid[LEVELS];
+  wire [DW:0] fold = select(acc, 1'b1, mm_val[1], mm_full[1], sew, is_max);
+
+  // Ordered sums: the next active element, widened exactly to the destination width.
+  // A signaling NaN stays signaling, so the addition raises NV as the widening would.
+  reg have_slice;
+  reg [BV_SLICE_W-1:0] slice_data;
+  reg [31:0] slice_mask;
+  reg [4:0] elem;
+  reg [9:0] index;
+  wire [4:0] elems_m1 = 5'd31 >> sew;
+  wire last_in_slice = (elem == elems_m1);
   // Only the low SEW bits of the shifted slice are used
   /* verilator lint_off UNUSEDSIGNAL */
   wire [255:0] elem_shifted = slice_data >> ({3'd0, elem} << ({1'b0, sew} + 3'd3));
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [63:0] elem_val;
-  always @(*) begin
-    case (sew)
-      BV_SEW_16: elem_val = {48'd0, elem_shifted[15:0]};
-      BV_SEW_32: elem_val = {32'd0, elem_shifted[31:0]};
-      default:   elem_val = elem_shifted[63:0];
-    endcase
-  end
   wire elem_act = vm | slice_mask[elem];
-  wire last_in_slice = (elem == elems_m1);
+  wire ord_step = (state == F_RUN) && (kind == KIND_OSUM) && have_slice && (index != vl) &&
+      (!ord_next_valid || ord_issue);
+  wire ord_pop = (state == F_RUN) && (kind == KIND_OSUM) && !have_slice && (index != vl) &&
+      fred_src_valid;
 
-  // Top two nodes
-  wire [SP_W-1:0] sp_m1 = sp - 1'b1;
-  wire [SP_W-1:0] sp_m2 = sp - 4'd2;
-  wire two_nodes = (sp >= 4'd2);
-  wire top_full = stk_full[sp_m1];
-  wire low_full = stk_full[sp_m2];
-  wire same_level = (stk_level[sp_m1] == stk_level[sp_m2]);
-
-  // Slot operands. Without FP64 the slot is 32 bits wide and drops the upper halves
-  reg issue;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [63:0] op_a;
-  reg [63:0] op_b;
-  reg [63:0] op_c;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [23:0] op_ctl;
-  reg [1:0] op_fmt_a;
-  reg [1:0] op_fmt_c;
-  reg op_minmax;
-
-  always @(*) begin
-    issue = 1'b0;
-    op_a = stk_val[sp_m2];
-    op_b = 64'd0;
-    op_c = stk_val[sp_m1];
-    op_fmt_a = stk_narrow[sp_m2] ? sew : dst_fmt;
-    op_fmt_c = stk_narrow[sp_m1] ? sew : dst_fmt;
-    op_minmax = 1'b0;
-    case (state)
-      F_NEXT: begin
-        if (index != vl && have_slice && elem_act && kind != KIND_USUM) begin
-          issue = 1'b1;
-          op_minmax = kind[1];
-          op_a = kind[1] ? acc : elem_val;
-          op_b = elem_val;
-          op_c = acc;
-          op_fmt_a = kind[1] ? dst_fmt : sew;
-          op_fmt_c = dst_fmt;
+  function automatic [63:0] widen_elem;
+    input [63:0] x;
+    input [1:0] from;
+    reg [4:0] lz16;
+    reg [4:0] lz32;
+    reg [9:0] f16;
+    reg [22:0] f32;
+    integer b;
+    begin
+      lz16 = 5'd0;
+      for (b = 0; b < 10; b = b + 1) if (x[b]) lz16 = 5'd9 - b[4:0];
+      lz32 = 5'd0;
+      for (b = 0; b < 23; b = b + 1) if (x[b]) lz32 = 5'd22 - b[4:0];
+      f16 = x[9:0] << (lz16 + 5'd1);
+      f32 = x[22:0] << (lz32 + 5'd1);
+      if (from == BV_SEW_16) begin
+        if (x[14:10] == 5'h1f) begin
+          widen_elem = {32'd0, x[15], 8'hff, (x[9:0] == 10'd0) ? 23'd0 : {x[9], 21'd0, 1'b1}};
+        end else if (x[14:10] == 5'd0) begin
+          widen_elem = (x[9:0] == 10'd0) ? {32'd0, x[15], 31'd0} :
+              {32'd0, x[15], 8'd112 - {3'd0, lz16}, f16, 13'd0};
+        end else begin
+          widen_elem = {32'd0, x[15], {3'd0, x[14:10]} + 8'd112, x[9:0], 13'd0};
+        end
+      end else begin
+        if (x[30:23] == 8'hff) begin
+          widen_elem = {x[31], 11'h7ff, (x[22:0] == 23'd0) ? 52'd0 : {x[22], 50'd0, 1'b1}};
+        end else if (x[30:23] == 8'd0) begin
+          widen_elem = (x[22:0] == 23'd0) ? {x[31], 63'd0} :
+              {x[31], 11'd896 - {6'd0, lz32}, f32, 29'd0};
+        end else begin
+          widen_elem = {x[31], {3'd0, x[30:23]} + 11'd896, x[22:0], 29'd0};
         end
       end
-      F_MERGE: issue = two_nodes && same_level && top_full && low_full;
-      F_FOLD:  issue = two_nodes && top_full && low_full;
-      F_FINAL: begin
-        issue = stk_full[0];
-        op_a = stk_val[0];
-        op_c = acc;
-        op_fmt_a = stk_narrow[0] ? sew : dst_fmt;
-        op_fmt_c = dst_fmt;
-      end
-      default: ;
-    endcase
+    end
+  endfunction
 
-    op_ctl = {FMA_CTL_W{1'b0}};
-    op_ctl[FMA_CTL_KIND_LSB+:FMA_KIND_W] = op_minmax ? FMA_KIND_MINMAX : FMA_KIND_ARITH;
-    op_ctl[FMA_CTL_MODE_LSB+:FMA_MODE_W] = (kind == KIND_MIN) ? FMA_MODE_MIN : FMA_MODE_MAX;
-    op_ctl[FMA_CTL_FMT_AB_LSB+:FMA_FMT_W] = op_fmt_a;
-    op_ctl[FMA_CTL_FMT_C_LSB+:FMA_FMT_W] = op_fmt_c;
-    op_ctl[FMA_CTL_FMT_R_LSB+:FMA_FMT_W] = dst_fmt;
-    op_ctl[FMA_CTL_RM_LSB+:BV_RM_W] = rm;
-    op_ctl[FMA_CTL_USE_PROD_BIT] = 1'b1;
-    op_ctl[FMA_CTL_USE_ADD_BIT] = 1'b1;
-    op_ctl[FMA_CTL_B_ONE_BIT] = ~op_minmax;
-  end
-
-  wire [CW-1:0] slot_res;
-  wire [4:0] slot_flags;
+  wire [63:0] elem_raw = {{(64 - DW) {1'b0}}, fit(elem_shifted[63:0], sew)};
+  // Without FP64 the upper half is dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire slot_cmp;
+  wire [63:0] elem_dst = widen ? widen_elem(elem_raw, sew) : elem_raw;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  bv_fma_slot #(
-      .CW(CW),
-      .HAS_H(BV_HAS_FP16),
-      .HAS_S(1),
-      .HAS_D(BV_HAS_FP64)
-  ) u_slot (
-      .clk(clk),
-      .rst_n(rst_n),
-      .slot_a_s0(op_a[CW-1:0]),
-      .slot_b_s0(op_b[CW-1:0]),
-      .slot_c_s0(op_c[CW-1:0]),
-      .slot_ctl_s0(op_ctl),
-      .slot_act_s0(issue),
-      .slot_sel_s0(1'b0),
-      .slot_res_s5(slot_res),
-      .slot_flags_s5(slot_flags),
-      .slot_cmp_s5(slot_cmp)
-  );
+  // Flags of this cycle
+  reg [BV_FFLAGS_W-1:0] cycle_flags;
+  integer f;
+  always @(*) begin
+    cycle_flags = fin_flags;
+    for (f = 1; f < LEAVES; f = f + 1) cycle_flags = cycle_flags | node_flags[f];
+    for (f = 1; f <= CROSS; f = f + 1) cycle_flags = cycle_flags | str_flags[f];
+    cycle_flags[4] = cycle_flags[4] | mm_flag | (mm_root & fold[DW]);
+  end
 
-  wire [63:0] slot_value = {{(64 - CW) {1'b0}}, slot_res};
-
-  // Pass-through node of a pair with at most one value
-  wire [63:0] pass_val = top_full ? stk_val[sp_m1] : stk_val[sp_m2];
-  wire pass_narrow = top_full ? stk_narrow[sp_m1] : stk_narrow[sp_m2];
-
-  assign fred_src_pop = (state == F_NEXT) && (index != vl) && !have_slice && fred_src_valid;
+  assign fred_src_pop = tree_pop | ord_pop;
   assign fred_done = (state == F_DONE);
-  assign fred_result = acc;
+  assign fred_result = {{(64 - DW) {1'b0}}, acc};
 
+  // Control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= F_IDLE;
-      resume <= F_IDLE;
-      wait_cnt <= 3'd0;
+      lf_valid <= 1'b0;
+      pop_done <= 1'b0;
+      slice_cnt <= 4'd0;
+      last_hold_valid <= 1'b0;
+      root_valid <= 1'b0;
+      ord_busy <= 1'b0;
+      ord_next_valid <= 1'b0;
       have_slice <= 1'b0;
-      sp <= {SP_W{1'b0}};
-      fred_flags <= 5'd0;
-      to_stack <= 1'b0;
+      fred_flags <= {BV_FFLAGS_W{1'b0}};
     end else begin
-      case (state)
-        F_IDLE: begin
-          if (fred_start) begin
-            state <= F_NEXT;
-            have_slice <= 1'b0;
-            sp <= {SP_W{1'b0}};
-            fred_flags <= 5'd0;
-          end
+      lf_valid <= tree_pop;
+      if (start) begin
+        state <= (fred_vl == 10'd0) ? F_DONE : F_RUN;
+        pop_done <= 1'b0;
+        slice_cnt <= 4'd0;
+        last_hold_valid <= 1'b0;
+        root_valid <= 1'b0;
+        ord_busy <= 1'b0;
+        ord_next_valid <= 1'b0;
+        have_slice <= 1'b0;
+        fred_flags <= {BV_FFLAGS_W{1'b0}};
+      end else begin
+        if (state == F_RUN) fred_flags <= fred_flags | cycle_flags;
+
+        // Tree intake
+        if (tree_pop) begin
+          slice_cnt <= slice_cnt + 4'd1;
+          if (slice_cnt == last_slice) pop_done <= 1'b1;
         end
 
-        F_NEXT: begin
-          if (index == vl) begin
-            state <= (kind == KIND_USUM) ? F_FOLD : F_DONE;
-          end else if (!have_slice) begin
-            if (fred_src_valid) have_slice <= 1'b1;
-          end else begin
-            if (last_in_slice) have_slice <= 1'b0;
-            if (kind == KIND_USUM) begin
-              sp <= sp + 1'b1;
-              state <= F_MERGE;
-            end else if (issue) begin
-              state <= F_WAIT;
-              resume <= F_NEXT;
-              to_stack <= 1'b0;
-              wait_cnt <= LATENCY[2:0] - 3'd1;
-            end
-          end
-        end
+        // Fourth pairing and root
+        if (last_take) last_hold_valid <= ~last_pair;
+        if (root_hit) root_valid <= 1'b1;
+        else if (root_valid) root_valid <= 1'b0;
+        if (root_valid && !root_full) state <= F_DONE;
+        if (fin_valid && fin_tag == TAG_FINAL) state <= F_DONE;
 
-        F_MERGE, F_FOLD: begin
-          if (!two_nodes || (state == F_MERGE && !same_level)) begin
-            state <= (state == F_MERGE) ? F_NEXT : F_FINAL;
-          end else if (issue) begin
-            resume <= state;
-            state <= F_WAIT;
-            to_stack <= 1'b1;
-            wait_cnt <= LATENCY[2:0] - 3'd1;
-          end else begin
-            sp <= sp_m1;
-          end
-        end
+        // Compare-select fold
+        if (mm_root && mm_last[LEVELS]) state <= F_DONE;
 
-        F_FINAL: begin
-          if (issue) begin
-            state <= F_WAIT;
-            resume <= F_DONE;
-            to_stack <= 1'b0;
-            wait_cnt <= LATENCY[2:0] - 3'd1;
-          end else begin
-            state <= F_DONE;
-          end
+        // Ordered sums
+        if (ord_pop) have_slice <= 1'b1;
+        if (ord_step && last_in_slice) have_slice <= 1'b0;
+        if (ord_issue) ord_busy <= 1'b1;
+        else if (ord_back) ord_busy <= 1'b0;
+        if (ord_step && elem_act) ord_next_valid <= 1'b1;
+        else if (ord_issue) ord_next_valid <= 1'b0;
+        if (state == F_RUN && kind == KIND_OSUM && index == vl && !ord_next_valid && !ord_busy) begin
+          state <= F_DONE;
         end
-
-        F_WAIT: begin
-          if (wait_cnt == 3'd0) begin
-            state <= resume;
-            fred_flags <= fred_flags | slot_flags;
-            if (to_stack) sp <= sp_m1;
-          end else begin
-            wait_cnt <= wait_cnt - 3'd1;
-          end
-        end
-
-        F_DONE: begin
-          if (fred_start) begin
-            state <= F_NEXT;
-            have_slice <= 1'b0;
-            sp <= {SP_W{1'b0}};
-            fred_flags <= 5'd0;
-          end
-        end
-
-        default: state <= F_IDLE;
-      endcase
+      end
     end
   end
 
   // Data path registers
   always @(posedge clk) begin
-    if (fred_start && (state == F_IDLE || state == F_DONE)) begin
+    if (start) begin
       kind <= fred_kind;
       widen <= fred_widen;
       sew <= fred_sew;
       rm <= fred_rm;
       vl <= fred_vl;
       vm <= fred_vm;
-      acc <= fred_init;
+      init <= fit(fred_init, fred_sew + {1'b0, fred_widen});
+      acc <= fit(fred_init, fred_sew + {1'b0, fred_widen});
       index <= 10'd0;
       elem <= 5'd0;
-    end
-
-    if (fred_src_pop) begin
-      slice_data <= fred_src_data;
-      slice_mask <= fred_src_mask;
-    end
-
-    // Leaf push and element step
-    if (state == F_NEXT && index != vl && have_slice) begin
-      index <= index + 10'd1;
-      elem  <= last_in_slice ? 5'd0 : elem + 5'd1;
-      if (kind == KIND_USUM) begin
-        stk_val[sp] <= elem_val;
-        stk_level[sp] <= {LEVEL_W{1'b0}};
-        stk_full[sp] <= elem_act;
-        stk_narrow[sp] <= widen;
+    end else begin
+      if (last_take && !last_pair) begin
+        last_hold_val  <= str_val[CROSS];
+        last_hold_full <= str_full[CROSS];
       end
-    end
+      if (root_hit) begin
+        root_val  <= root_hit_val;
+        root_full <= root_hit_full;
+      end
+      if (fin_valid && fin_tag != TAG_PAIR) acc <= fin_res;
+      if (mm_root) acc <= fold[DW-1:0];
 
-    // Pair without an addition
-    if ((state == F_MERGE || state == F_FOLD) && two_nodes && !issue &&
-        (state == F_FOLD || same_level)) begin
-      stk_val[sp_m2] <= pass_val;
-      stk_full[sp_m2] <= top_full | low_full;
-      stk_narrow[sp_m2] <= pass_narrow;
-      stk_level[sp_m2] <= stk_level[sp_m2] + 1'b1;
-    end
-
-    // Result of the slot
-    if (state == F_WAIT && wait_cnt == 3'd0) begin
-      if (to_stack) begin
-        stk_val[sp_m2] <= slot_value;
-        stk_full[sp_m2] <= 1'b1;
-        stk_narrow[sp_m2] <= 1'b0;
-        stk_level[sp_m2] <= stk_level[sp_m2] + 1'b1;
-      end else begin
-        acc <= slot_value;
+      if (ord_pop) begin
+        slice_data <= fred_src_data;
+        slice_mask <= fred_src_mask;
+      end
+      if (ord_step) begin
+        index <= index + 10'd1;
+        elem  <= last_in_slice ? 5'd0 : elem + 5'd1;
+        if (elem_act) ord_next <= elem_dst[DW-1:0];
       end
     end
   end
