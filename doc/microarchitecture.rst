@@ -102,8 +102,8 @@ Units
    * - ``bv_perm``
      - slides, gathers, ``vcompress``, integer and FP reductions, mask logic, ``vcpop``, ``vfirst``,
        ``vmsbf``/``vmsif``/``vmsof``, ``viota``, ``vid``, scalar moves
-     - one slice a cycle for slides, mask operations and integer reductions;
-       one element per FP addition for FP reductions
+     - one slice a cycle for slides, mask operations, integer reductions and
+       unordered FP reductions; one element per adder latency for ordered FP sums
 
 The permutation unit (``bv_perm``) runs slides, gathers, ``vcompress``,
 reductions, mask operations, ``viota``, ``vid`` and the scalar moves one

@@ -28,7 +28,9 @@ slides (all eight forms)                       one destination slice a step from
 ``vrgather``, ``vrgatherei16``                 one destination slice per pass over the ``vs2`` group
 ``vcompress``                                  one ``vs2`` slice a step, a destination slice when full
 ``vredsum`` ... ``vredmax``, ``vwredsum[u]``   one ``vs2`` slice a step into a pairwise tree
-``vfred*``, ``vfwred*``                        one element per FP addition (FP reduction engine)
+``vfredusum``, ``vfredmin``, ``vfredmax``      one ``vs2`` slice a step into an FP tree
+``vfwredusum``                                 one ``vs2`` slice a step into an FP tree
+``vfredosum``, ``vfwredosum``                  one active element per adder latency (five cycles)
 =============================================  =====================================================
 
 A mask operation reads the old destination (``vd``) and writes each of its mask
@@ -52,7 +54,9 @@ cycle and adds the sixteen group counts to its total in the next one. The prefix
 OR of ``vmsbf``, ``vmsif`` and ``vmsof`` is a log-depth network of eight OR
 levels and stays in the step cycle. ``vfirst.m`` takes its lowest set bit from
 the same prefix OR (a bit with no set bit below it) instead of a 256-bit
-increment.
+increment. ``bv_perm_mask`` holds this logic with the registers behind it (the
+found flag of the search, the group counts, the total and the first position),
+so it can be synthesized and timed alone.
 
 Slides
 ------
@@ -103,25 +107,67 @@ selected bits on keeps its value.
 FP reductions
 -------------
 
-``bv_perm_fred`` walks the elements of ``vs2`` in order, one ``vs2`` slice from
-requester 1 at a time with its mask bits, and drives one ``bv_fma_slot`` of
-bv_fma (five stages, every format of the build) with one operation in flight.
-An addition is the slot's multiply-add with the product operand multiplied by
-one, so each operand can have its own format and the sum is rounded once to the
-destination width with ``frm``. This is also how the widening forms add an FP16
-or FP32 element to an FP32 or FP64 value without a separate conversion.
-``vfredmin`` and ``vfredmax`` use the slot's min/max operation.
+``bv_perm_fred`` takes the ``vs2`` slices from requester 1 with their mask bits.
+The unordered sums, ``vfredmin`` and ``vfredmax`` take one slice a cycle, and the
+ordered sums one active element per adder latency, which their order allows.
 
-``vfredosum``, ``vfwredosum``, ``vfredmin`` and ``vfredmax`` fold every active
-element into the accumulator, which starts as ``vs1``\ [0]. The unordered sums
-build the tree of the custom instructions document with a stack of nodes, each
-with its level, a full flag and a narrow flag (an element not yet widened): an
-element is pushed as a leaf of level 0, two nodes of one level are combined (one
-addition if both are full, otherwise the full one or an empty node passes up),
-and when the elements are exhausted the stack is folded from the top, which is
-the same as padding the tree with empty leaves. Ten entries cover the 256
-leaves of FP16 at LMUL 8. The flags of every slot operation are ORed and
-reported with the completion.
+Every addition is done by ``bv_perm_fadd``, a five-stage FP adder (unpack and
+compare, align, add, normalize, round and pack). Both operands are in one format
+and the sum is rounded once to the destination format with ``frm``, which is the
+same format or, for the first level of a widening sum, the format twice as wide.
+An operand can be an empty node. A lone value then passes through exactly,
+converted to the destination format, so every level of the tree has the same
+latency. The adder raises NV, OF and NX. It never raises UF, because a sum that is
+tiny is exact when neither operand is wider than the result.
+
+The unordered sums follow the tree of the custom instructions document (section
+Unordered FP reductions). A slice holds 16, 8 or 4 elements at SEW 16, 32 or 64,
+so its elements are always the leaves of a complete subtree, and the slices are
+the leaves of the tree above it. The elements of a slice enter a four-level adder
+tree (8, 4, 2 and 1 adders) whose root is the slice's node. At SEW 32 and 64 the
+upper levels only pass the node up. The slice nodes are then paired by three
+cross-slice adders, one per level, each holding the even node until its partner
+arrives. A node that is last in its stream is paired with an empty node. The
+first node that is alone in its stream (first and last) is the root of the whole
+tree, and a shared adder adds it to ``vs1``\ [0]. If the root is empty, the
+result is ``vs1``\ [0] unchanged. The shared adder also makes the fourth
+cross-slice pairing (LMUL 8 gives 16 slice nodes) and runs the ordered sums, which
+never overlap with the tree.
+
+For example, ``vfredusum`` at SEW 32, LMUL 2 and vl = 20 reads three slices. The
+in-slice trees give the nodes of elements 0 to 7, 8 to 15 and 16 to 19. The first
+cross-slice adder adds the first two and passes the third (last, with no partner),
+the second cross-slice adder adds those two results, which are first and last in
+its stream, and that sum is the root.
+
+The unit has 19 adders. One slice a cycle at SEW 16 needs 15 additions a cycle
+inside the slice, so the in-slice tree can not be smaller. Only the adders that
+can see an FP64 result are built 64 bits wide: 8 of the 15 (the first four of
+level 1, two of level 2, one of level 3 and the last), because a slice has at
+most four FP64 leaves or eight FP32 leaves widened to FP64. The other 7 stop at
+FP32. The cross-slice levels get an adder each, rather than sharing one, because
+their operands become ready in cycles that collide when the reads stall, and
+sharing one would need a scheduler with buffers for the waiting pairs.
+Without FP16 the in-slice tree has three levels (7 adders, 11 in all), and without
+FP64 every adder is 32 bits wide.
+
+``vfredmin`` and ``vfredmax`` use a compare-select tree of the same shape with one
+level a cycle (15 compare-selects), and fold each slice node into the accumulator,
+which starts as ``vs1``\ [0]. Minimum and maximum do not depend on the order, so
+no cross-slice tree is needed. A compare-select raises NV for a signaling NaN,
+returns the number when one operand is NaN and the canonical NaN when both are,
+and orders -0 below +0.
+
+The ordered sums walk the active elements in order. The next active element is
+widened exactly to the destination width in a register ahead of the shared adder
+(a signaling NaN stays signaling, so the addition raises NV as the widening
+would), and the adder's result is fed back to its input in the cycle it comes
+out, so an element goes in every five cycles.
+
+The flags of every addition and compare-select are ORed and reported with the
+completion. Empty nodes raise nothing, so an instruction with no active element
+raises no flag. An inner node that passes a signaling NaN up already raises NV and
+gives the canonical NaN, which is what the root addition would do with it.
 
 Results
 -------
@@ -261,22 +307,68 @@ Limits
 ------
 
 Only one micro-op runs at a time, and results are broadcast at completion only,
-so a consumer of a bv_perm result cannot chain on it. The FP reductions take one
-element per slot latency (about six cycles an active element, one cycle an
-inactive one), which meets the rate the ordered forms allow but not one source
-slice a cycle for ``vfredusum``, ``vfwredusum``, ``vfredmin`` and
-``vfredmax``.
+so a consumer of a bv_perm result can not chain on it.
 
 Timing
 ------
 
-``make synth-bv_perm`` synthesizes the unit alone with the OpenROAD flow and
-times it at the slow corner after floorplan, data pins only. Its synthesis
-step gives 219,398 cells (25,661 square micrometres), of which the integer
-reduction tree is 30,574, the gather network 29,474, the ``vcompress`` network
-21,878 and the FMA slot of the FP engine about 36,800. The floorplan and timing step
-did not finish in the time of that run, so the slack of the reduction tree, the
-population count and the prefix OR before placement is not measured yet.
+The trees are timed one submodule at a time, right after synthesis, at the slow
+corner. ``make synth-bv_perm_red``, ``make synth-bv_perm_mask`` and
+``make synth-bv_perm_fred`` synthesize ``bv_perm_red``, ``bv_perm_mask`` or
+``bv_perm_fred`` alone with the OpenROAD flow and the unit's SDC, print the flow's
+report and then the worst setup slack into every register group and at the
+outputs (``syn/perm_groups.tcl``). The SDC charges a quarter period to every input
+and every output, so a path from an input or to an output is timed against less
+than it has inside bv_perm, where these submodules sit between registers and
+short multiplexers.
+
+.. list-table:: Slack before placement, slow corner, 2.5 ns
+   :header-rows: 1
+
+   * - Submodule (cells)
+     - Path
+     - Slack
+     - Make target
+   * - ``bv_perm_red`` (31,038)
+     - first tree level, from the inputs
+     - 612 ps
+     - ``make synth-bv_perm_red``
+   * - ``bv_perm_red``
+     - tree levels 2 to 5, accumulator
+     - 1,162 ps or more
+     - ``make synth-bv_perm_red``
+   * - ``bv_perm_mask`` (9,598)
+     - population count, inputs to the 16 group counts
+     - 931 ps
+     - ``make synth-bv_perm_mask``
+   * - ``bv_perm_mask``
+     - population count, group counts to the total
+     - 1,547 ps
+     - ``make synth-bv_perm_mask``
+   * - ``bv_perm_mask``
+     - prefix OR to the ``vfirst`` position
+     - 884 ps
+     - ``make synth-bv_perm_mask``
+   * - ``bv_perm_mask``
+     - prefix OR to the mask result (an output)
+     - 316 ps
+     - ``make synth-bv_perm_mask``
+   * - ``bv_perm_fred`` (98,584)
+     - every path, the worst being stage 1 of a cross-slice adder (format
+       register to exponent difference)
+     - 468 ps
+     - ``make synth-bv_perm_fred``
+The mask result is the one path below 500 ps. It is charged a quarter period at
+both ends here, while inside bv_perm it starts at the operand buffers behind a 2:1
+multiplexer and ends in the write register behind the write-data multiplexer. We
+kept it in the step cycle, because a register there would delay every mask write by
+a cycle, but its slack in place is not measured.
+
+``make synth-bv_perm`` synthesized the whole unit before the FP trees were built
+(219,398 cells, 25,661 square micrometres, of which the integer reduction tree was
+30,574, the gather network 29,474, the ``vcompress`` network 21,878 and the FMA
+slot of the former FP engine about 36,800). Its floorplan and timing step did not
+finish in the time of that run.
 
 Verification
 ------------
@@ -286,10 +378,10 @@ behavioural register file (random read and write grants, two-cycle read latency)
 and a sequencer model that grants a tag only the slices of its own RDSET and
 WRSET, after older writers and readers, with random delays. Expected values come
 from an element-level model written from RVV 1.0 (``dv/perm/tb_perm_model.svh``),
-whose FP arithmetic is the reference model's (``dv/ref/bv_ref_fp.svh``). The thirteen
+whose FP arithmetic is the reference model's (``dv/ref/bv_ref_fp.svh``). The fourteen
 tests (mask logic, vmsbf/vmsif/vmsof, vcpop/vfirst, viota/vid, scalar moves,
 integer reductions, slides, FP reductions, gathers, ``vcompress``, a mix of all,
-the FP corner cases, and a reset in
+the FP corner cases, the FP reduction rate, and a reset in
 mid-traffic followed by a request in the first cycle after reset) run about
 4,600 random instructions at every SEW and LMUL, masked and unmasked, and
 compare the whole register file, every scalar result and the fflags of every
@@ -300,7 +392,39 @@ values. The FP corner test runs ``vfredosum`` and ``vfredusum`` under every
 rounding mode on all -0 terms (-0), +0 and -0 terms (-0 under RDN only, +0
 otherwise), an active signaling NaN (canonical NaN and NV), a quiet NaN
 (canonical NaN, no NV) and a masked-off signaling NaN (no NV), and checks those
-results against their IEEE 754 values as well as the model. The bound checker ``bv_perm_chk`` checks permissions, stable requests,
+results against their IEEE 754 values as well as the model.
+
+The rate test (``fred_rate``) runs every FP reduction at LMUL 8 with vl = VLMAX,
+unmasked, with every grant given at once, and prints the cycles from launch to
+completion and the cycles over which the 16 ``vs2`` slices are read. For the
+unordered forms those 16 reads must fit in 18 cycles, or the test fails. The
+results are checked against the model like every other test.
+
+.. list-table:: FP reductions at LMUL 8, vl = VLMAX (``make test-perm``, ``fred_rate``)
+   :header-rows: 1
+
+   * - Instruction
+     - SEW
+     - Cycles, launch to completion
+     - Cycles over which 16 ``vs2`` slices are read
+   * - ``vfredusum``
+     - 16, 32, 64
+     - 77
+     - 16
+   * - ``vfwredusum``
+     - 16, 32
+     - 77
+     - 16
+   * - ``vfredmin``, ``vfredmax``
+     - 16, 32, 64
+     - 35
+     - 16
+   * - ``vfredosum``
+     - 16 / 32 / 64
+     - 1,298 / 658 / 338
+     - 720 / 360 / 180
+
+The bound checker ``bv_perm_chk`` checks permissions, stable requests,
 quiet outputs in reset, and one completion per micro-op in order after its
 scalar result. The plusargs ``+trace`` and ``+serial`` print every instruction
 and write and check the register file after each instruction, and ``+only=NAME``

@@ -30,11 +30,13 @@ synth-%:
 	cat $(WORK)/reports/asap7/$*/base/2_bv_synth_timing.rpt
 
 # A submodule of bv_perm alone (make synth-bv_perm_red), timed at the slow corner
-# right after synthesis with the unit's port budget
+# right after synthesis with the unit's port budget, then per register group
 synth-bv_perm_%:
 	$(FLOW) DESIGN_NAME=bv_perm_$* clean_synth
 	$(FLOW) DESIGN_NAME=bv_perm_$* synth
 	cat $(WORK)/reports/asap7/bv_perm_$*/base/1_bv_synth_timing.rpt
+	LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM DESIGN=bv_perm_$* \
+	  RESULTS=$(WORK)/results/asap7/bv_perm_$*/base sta -no_splash -exit $(ROOT)/syn/perm_groups.tcl
 
 # Units one by one, then one table for all of them
 pnr:

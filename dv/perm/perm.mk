@@ -14,7 +14,7 @@ $(PERM_BUILD)/obj/Vtb_perm: $(PERM_RTL) dv/perm/tb_perm.sv dv/perm/tb_perm_model
 	@mkdir -p $(PERM_BUILD)
 	verilator $(PERM_VFLAGS) -Mdir $(PERM_BUILD)/obj $(PERM_RTL) dv/perm/tb_perm_fp_pkg.sv dv/perm/tb_perm.sv \
 	  >$(PERM_BUILD)/build.log 2>&1 || \
-	  { tail -30 $(PERM_BUILD)/build.log; echo "perm: 0 passed, 1 failed"; exit 1; }
+	  { tail -30 $(PERM_BUILD)/build.log; echo "FAIL perm/build"; echo "perm: 0 passed, 1 failed"; exit 1; }
 
 test-perm: $(PERM_BUILD)/obj/Vtb_perm
 	$(PERM_BUILD)/obj/Vtb_perm +verilator+rand+reset+2 +verilator+seed+$(PERM_SEED)

@@ -462,14 +462,20 @@ module bv_perm #(
   wire [BV_SLICE_W-1:0] body_slice = step_sel ? body_all[511:256] : body_all[BV_SLICE_W-1:0];
 
   // Mask slice
-  reg found_q;
   wire [BV_SLICE_W-1:0] mask_res;
-  wire mask_found;
-  wire [79:0] mask_pop_groups;
-  wire mask_any;
-  wire [7:0] mask_first;
+  wire count_busy;
+  wire [9:0] count_total;
+  wire first_found;
+  wire [8:0] first_pos;
 
   bv_perm_mask u_mask (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(state == S_IDLE),
+      .step_en(step_go),
+      .count_en(cur_cnt),
+      .search_en(cur_msxf),
+      .slice_sel(step_sel),
       .op(cur_op),
       .vm(cur_vm),
       .body(body_slice),
@@ -477,12 +483,11 @@ module bv_perm #(
       .vs1(step_sel ? buf_hi[0] : buf_lo[0]),
       .vs2(step_sel ? buf_hi[1] : buf_lo[1]),
       .old(step_sel ? buf_hi[2] : buf_lo[2]),
-      .found_in(found_q),
       .res(mask_res),
-      .found_out(mask_found),
-      .pop_groups(mask_pop_groups),
-      .any(mask_any),
-      .first_idx(mask_first)
+      .count_busy(count_busy),
+      .count_total(count_total),
+      .first_found(first_found),
+      .first_pos(first_pos)
   );
 
   // viota and vid slice
@@ -752,19 +757,6 @@ module bv_perm #(
     if (cmp_flush) cmp_fill <= 6'd0;
   end
 
-  // Counts of vcpop and vfirst
-  reg [9:0] pop_q;
-  reg pop_v_q;
-  reg [79:0] pop_groups_q;
-  reg [8:0] pop_sum;
-  integer pg;
-  always @(*) begin
-    pop_sum = 9'd0;
-    for (pg = 0; pg < 16; pg = pg + 1) pop_sum = pop_sum + {4'd0, pop_groups_q[pg*5+:5]};
-  end
-  reg first_found_q;
-  reg [8:0] first_pos_q;
-
   // Control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -773,9 +765,6 @@ module bv_perm #(
       steps_done <= 1'b0;
       step <= 4'd0;
       wr_v_q <= 1'b0;
-      found_q <= 1'b0;
-      first_found_q <= 1'b0;
-      pop_v_q <= 1'b0;
       gather_jk1 <= 4'd0;
       gather_jk2 <= 4'd0;
       sl_primed <= 1'b0;
@@ -800,7 +789,6 @@ module bv_perm #(
         if (pre_take[r]) pre_cnt[r] <= pre_cnt[r] + 2'd1;
       end
       if (perm_wr_valid && vrf_wr_grant) wr_v_q <= 1'b0;
-      pop_v_q <= step_go & cur_cnt;
 
       case (state)
         S_IDLE: begin
@@ -814,8 +802,6 @@ module bv_perm #(
             gather_jk2 <= h_off_first;
             step <= h_mask_steps ? {3'd0, h_m0} : (h_id | h_iota | h_gather | h_compress) ? h_off_first
                 : h_slide ? h_sl_k_first : 4'd0;
-            found_q <= 1'b0;
-            first_found_q <= 1'b0;
             pre_cnt[0] <= 2'd0;
             pre_cnt[1] <= 2'd0;
             pre_cnt[2] <= 2'd0;
@@ -833,10 +819,6 @@ module bv_perm #(
               step <= step + 4'd1;
             end
             if (step_writes && (!cur_compress || cmp_emit)) wr_v_q <= 1'b1;
-            if (cur_msxf) found_q <= mask_found;
-            if (cur_cnt && mask_any && !first_found_q) begin
-              first_found_q <= 1'b1;
-            end
             if (cur_mvxs) perm_xres_valid <= 1'b1;
           end else if (sl_prime_go) begin
             sl_primed <= 1'b1;
@@ -855,7 +837,7 @@ module bv_perm #(
               wr_v_q <= 1'b1;
               state  <= S_DRAIN;
             end
-          end else if (cur_cnt && pop_v_q) begin
+          end else if (cur_cnt && count_busy) begin
             state <= S_TAIL;
           end else if (cur_compress) begin
             if (cmp_fill == 6'd0) begin
@@ -965,18 +947,12 @@ module bv_perm #(
     if (pre_take[0] && cur_fred) fred_init_q <= opq_data[0][63:0];
     if (state == S_IDLE) begin
       iota_cnt_q <= 10'd0;
-      pop_q <= 10'd0;
     end
-    if (pop_v_q) pop_q <= pop_q + {1'b0, pop_sum};
     if (step_go && cur_iota) iota_cnt_q <= elem_cnt;
     if (sl_prime_go) sl_lo <= sl_lo_need ? sl_src : 256'd0;
     if (step_go && cur_slide) begin
       sl_lo <= sl_hi;
       cur_sl_idx <= sl_hi_idx;
-    end
-    if (step_go && cur_cnt) begin
-      pop_groups_q <= mask_pop_groups;
-      if (mask_any && !first_found_q) first_pos_q <= {step_sel, mask_first};
     end
 
     // Write register
@@ -1016,9 +992,9 @@ module bv_perm #(
 
     // Scalar result
     if (step_go && cur_mvxs) perm_xres_data <= move_out;
-    if (state == S_TAIL && cur_cnt && !pop_v_q) begin
-      if (cur_op == BV_PERM_CPOP) perm_xres_data <= {54'd0, pop_q};
-      else perm_xres_data <= first_found_q ? {55'd0, first_pos_q} : {64{1'b1}};
+    if (state == S_TAIL && cur_cnt && !count_busy) begin
+      if (cur_op == BV_PERM_CPOP) perm_xres_data <= {54'd0, count_total};
+      else perm_xres_data <= first_found ? {55'd0, first_pos} : {64{1'b1}};
     end
 
     // Broadcast payload

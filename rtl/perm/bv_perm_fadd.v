@@ -124,8 +124,29 @@ module bv_perm_fadd #(
     end
   endfunction
 
-  // Stage 1: unpack, specials, exponent difference and significand compare
-  wire [UNPACK_W-1:0] ua = unpack(add_a_full_s0 ? add_a_s0 : add_b_s0, add_src_fmt_s0);
+  // Biased exponent, with subnormals at 1
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [10:0] biased_exp;
+    input [DW-1:0] x;
+    input [1:0] fmt;
+    reg [10:0] e;
+    begin
+      case (fmt)
+        FMT_H:   e = {6'd0, x[14:10]};
+        FMT_S:   e = {3'd0, x[30:23]};
+        default: e = x[DW-2:DW-12];
+      endcase
+      biased_exp = (e == 11'd0) ? 11'd1 : e;
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Stage 1: unpack, specials, exponent difference and significand compare. Both
+  // operands share one bias, so the difference is taken on the biased exponents.
+  wire [DW-1:0] lone = add_a_full_s0 ? add_a_s0 : add_b_s0;
+  wire [UNPACK_W-1:0] ua = unpack(lone, add_src_fmt_s0);
+  wire [10:0] a_field = biased_exp(lone, add_src_fmt_s0);
+  wire [10:0] b_field = biased_exp(add_b_s0, add_src_fmt_s0);
   wire [UNPACK_W-1:0] ub_raw = unpack(add_b_s0, add_src_fmt_s0);
   wire one_only = add_a_full_s0 ^ add_b_full_s0;
 
@@ -189,7 +210,7 @@ module bv_perm_fadd #(
     b_exp_s1 <= b_exp;
     a_mant_s1 <= a_mant;
     b_mant_s1 <= b_mant;
-    diff_s1 <= $signed({a_exp[EW-1], a_exp}) - $signed({b_exp[EW-1], b_exp});
+    diff_s1 <= $signed({3'd0, a_field}) - $signed({3'd0, b_field});
     mant_ge_s1 <= (a_mant >= b_mant);
   end
 

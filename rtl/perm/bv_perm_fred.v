@@ -81,7 +81,7 @@ module bv_perm_fred (
   reg [DW-1:0] init;
   reg [DW-1:0] acc;
 
-  wire [1:0] dst_fmt = sew + {1'b0, widen};
+  reg [1:0] dst_fmt;
   wire tree_kind = (kind != KIND_OSUM);
   wire usum = (kind == KIND_USUM);
   wire is_max = kind[0];
@@ -653,6 +653,7 @@ module bv_perm_fred (
       kind <= fred_kind;
       widen <= fred_widen;
       sew <= fred_sew;
+      dst_fmt <= fred_sew + {1'b0, fred_widen};
       rm <= fred_rm;
       vl <= fred_vl;
       vm <= fred_vm;

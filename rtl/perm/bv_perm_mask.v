@@ -1,9 +1,17 @@
 // Mask-slice step: mask logic, vmsbf/vmsif/vmsof and the counts of vcpop and vfirst
 //
 // One step handles 256 mask bits. The search of vmsbf, vmsif and vmsof carries a
-// found flag from the step seen_below, and the prefix OR is built in eight doubling
-// levels rather than as a ripple over the slice.
+// found flag from step to step, and the prefix OR is built in eight doubling levels
+// rather than as a ripple over the slice. vcpop counts 16-bit groups in the step
+// cycle and adds the group counts to its total in the next one.
 module bv_perm_mask (
+    clk,
+    rst_n,
+    clear,
+    step_en,
+    count_en,
+    search_en,
+    slice_sel,
     op,
     vm,
     body,
@@ -11,12 +19,11 @@ module bv_perm_mask (
     vs1,
     vs2,
     old,
-    found_in,
     res,
-    found_out,
-    pop_groups,
-    any,
-    first_idx
+    count_busy,
+    count_total,
+    first_found,
+    first_pos
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -24,6 +31,17 @@ module bv_perm_mask (
   `include "bv_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+
+  // Step control
+  input wire clear;
+  input wire step_en;
+  input wire count_en;
+  input wire search_en;
+  input wire slice_sel;
+
+  // Operands and results
   input wire [5:0] op;
   input wire vm;
   input wire [BV_SLICE_W-1:0] body;
@@ -31,12 +49,13 @@ module bv_perm_mask (
   input wire [BV_SLICE_W-1:0] vs1;
   input wire [BV_SLICE_W-1:0] vs2;
   input wire [BV_SLICE_W-1:0] old;
-  input wire found_in;
   output reg [BV_SLICE_W-1:0] res;
-  output wire found_out;
-  output reg [79:0] pop_groups;
-  output wire any;
-  output wire [7:0] first_idx;
+  output reg count_busy;
+  output reg [BV_ELEM_IDX_W:0] count_total;
+  output reg first_found;
+  output reg [BV_ELEM_IDX_W-1:0] first_pos;
+
+  reg found_q;
 
   wire [255:0] active = body & (vm ? {256{1'b1}} : v0);
   wire [255:0] src = vs2 & active;
@@ -50,7 +69,7 @@ module bv_perm_mask (
       incl = incl | (incl << d);
     end
   end
-  wire [255:0] seen_below = {incl[254:0], 1'b0} | {256{found_in}};
+  wire [255:0] seen_below = {incl[254:0], 1'b0} | {256{found_q}};
 
   // Logic result
   reg  [255:0] logic_res;
@@ -77,9 +96,10 @@ module bv_perm_mask (
     endcase
   end
 
-  assign found_out = found_in | (|src);
+  wire found_out = found_q | (|src);
 
-  // Population count of 16-bit groups; the caller adds the groups in the next cycle
+  // Population count of 16-bit groups
+  reg [79:0] pop_groups;
   reg [4:0] group_cnt;
   integer g;
   integer b;
@@ -103,7 +123,41 @@ module bv_perm_mask (
       if (lowest[k]) enc = enc | k[7:0];
     end
   end
-  assign any = |src;
-  assign first_idx = enc;
+  wire any = |src;
+
+  // Group counts added in the cycle after the step
+  reg [79:0] groups_q;
+  reg [8:0] pop_sum;
+  integer pg;
+  always @(*) begin
+    pop_sum = 9'd0;
+    for (pg = 0; pg < 16; pg = pg + 1) pop_sum = pop_sum + {4'd0, groups_q[pg*5+:5]};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_q <= 1'b0;
+      count_busy <= 1'b0;
+      first_found <= 1'b0;
+    end else begin
+      count_busy <= step_en & count_en;
+      if (clear) begin
+        found_q <= 1'b0;
+        first_found <= 1'b0;
+      end else if (step_en) begin
+        if (search_en) found_q <= found_out;
+        if (count_en && any) first_found <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear) count_total <= {(BV_ELEM_IDX_W + 1) {1'b0}};
+    if (count_busy) count_total <= count_total + {1'b0, pop_sum};
+    if (step_en && count_en) begin
+      groups_q <= pop_groups;
+      if (any && !first_found) first_pos <= {slice_sel, enc};
+    end
+  end
 
 endmodule
