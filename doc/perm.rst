@@ -149,7 +149,9 @@ FP32. The cross-slice levels get an adder each, rather than sharing one, because
 their operands become ready in cycles that collide when the reads stall, and
 sharing one would need a scheduler with buffers for the waiting pairs.
 Without FP16 the in-slice tree has three levels (7 adders, 11 in all), and without
-FP64 every adder is 32 bits wide.
+FP64 every adder is 32 bits wide. In ``make synth-bv_perm_fred`` an adder that reaches FP64
+takes about 5,300 cells and one that stops at FP32 about 2,700 to 2,900, and the 19
+adders are 83,255 of the 98,136 cells of ``bv_perm_fred``.
 
 ``vfredmin`` and ``vfredmax`` use a compare-select tree of the same shape with one
 level a cycle (15 compare-selects), and fold each slice node into the accumulator,
@@ -353,10 +355,14 @@ short multiplexers.
      - prefix OR to the mask result (an output)
      - 316 ps
      - ``make synth-bv_perm_mask``
-   * - ``bv_perm_fred`` (98,584)
-     - every path, the worst being stage 1 of a cross-slice adder (format
-       register to exponent difference)
-     - 468 ps
+   * - ``bv_perm_fred`` (98,136)
+     - every path, the worst being stage 1 of a first-level adder (SEW register,
+       leaf selection, exponent difference)
+     - 805 ps
+     - ``make synth-bv_perm_fred``
+   * - ``bv_perm_fred``
+     - cross-slice and shared adders, compare-select tree, control
+     - 1,195 ps or more
      - ``make synth-bv_perm_fred``
 The mask result is the one path below 500 ps. It is charged a quarter period at
 both ends here, while inside bv_perm it starts at the operand buffers behind a 2:1
