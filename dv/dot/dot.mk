@@ -29,7 +29,7 @@ $(DOT_BUILD)/%/obj/Vtb_dot: $(DOT_RTL) $(DOT_TB_DEPS)
 	@mkdir -p $(DOT_BUILD)/$*
 	verilator $(DOT_VFLAGS) $(DOT_DEF_$*) -Mdir $(DOT_BUILD)/$*/obj $(DOT_RTL) $(DOT_TB) \
 	  >$(DOT_BUILD)/$*/build.log 2>&1 || \
-	  { tail -30 $(DOT_BUILD)/$*/build.log; echo "dot: 0 passed, 1 failed"; exit 1; }
+	  { tail -30 $(DOT_BUILD)/$*/build.log; echo "FAIL dot/build"; echo "dot: 0 passed, 1 failed"; exit 1; }
 
 test-dot-%: $(DOT_BUILD)/%/obj/Vtb_dot $(DOT_BUILD)/%/vectors.txt
 	$(DOT_BUILD)/$*/obj/Vtb_dot +verilator+rand+reset+2 +verilator+seed+$(DOT_SEED) \

@@ -29,7 +29,7 @@ $(FDIV_BUILD)/%/obj/Vtb_fdiv: $(FDIV_RTL) dv/common/bv_tb_unit_env.sv dv/fdiv/tb
 	verilator $(FDIV_VFLAGS) $(FDIV_DEF_$*) -Mdir $(FDIV_BUILD)/$*/obj $(FDIV_RTL) \
 	  dv/common/bv_tb_unit_env.sv dv/fdiv/tb_fdiv.sv \
 	  >$(FDIV_BUILD)/$*/build.log 2>&1 || \
-	  { tail -30 $(FDIV_BUILD)/$*/build.log; echo "fdiv: 0 passed, 1 failed"; exit 1; }
+	  { tail -30 $(FDIV_BUILD)/$*/build.log; echo "FAIL fdiv/build"; echo "fdiv: 0 passed, 1 failed"; exit 1; }
 
 test-fdiv-%: $(FDIV_BUILD)/%/obj/Vtb_fdiv $(FDIV_BUILD)/%/vectors.txt
 	$(FDIV_BUILD)/$*/obj/Vtb_fdiv +verilator+rand+reset+2 +verilator+seed+$(FDIV_SEED) \

@@ -29,7 +29,7 @@ $(FMA_BUILD)/%/obj/Vtb_fma: $(FMA_RTL) dv/common/bv_tb_unit_env.sv dv/fma/tb_fma
 	verilator $(FMA_VFLAGS) $(FMA_DEF_$*) -Mdir $(FMA_BUILD)/$*/obj $(FMA_RTL) \
 	  dv/common/bv_tb_unit_env.sv dv/fma/tb_fma.sv \
 	  >$(FMA_BUILD)/$*/build.log 2>&1 || \
-	  { tail -30 $(FMA_BUILD)/$*/build.log; echo "fma: 0 passed, 1 failed"; exit 1; }
+	  { tail -30 $(FMA_BUILD)/$*/build.log; echo "FAIL fma/build"; echo "fma: 0 passed, 1 failed"; exit 1; }
 
 test-fma-%: $(FMA_BUILD)/%/obj/Vtb_fma $(FMA_BUILD)/%/vectors.txt
 	$(FMA_BUILD)/$*/obj/Vtb_fma +verilator+rand+reset+2 +verilator+seed+$(FMA_SEED) \

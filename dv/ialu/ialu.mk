@@ -15,7 +15,7 @@ $(IALU_BUILD)/obj/Vtb_ialu: $(IALU_RTL) dv/common/bv_tb_unit_env.sv dv/ialu/tb_i
 	verilator $(IALU_VFLAGS) -Mdir $(IALU_BUILD)/obj $(IALU_RTL) \
 	  dv/common/bv_tb_unit_env.sv dv/ialu/tb_ialu.sv \
 	  >$(IALU_BUILD)/build.log 2>&1 || \
-	  { tail -30 $(IALU_BUILD)/build.log; echo "ialu: 0 passed, 1 failed"; exit 1; }
+	  { tail -30 $(IALU_BUILD)/build.log; echo "FAIL ialu/build"; echo "ialu: 0 passed, 1 failed"; exit 1; }
 
 test-ialu: $(IALU_BUILD)/obj/Vtb_ialu
 	$(IALU_BUILD)/obj/Vtb_ialu +verilator+rand+reset+2 +verilator+seed+$(IALU_SEED)

@@ -15,7 +15,7 @@ $(IMUL_BUILD)/obj/Vtb_imul: $(IMUL_RTL) dv/common/bv_tb_unit_env.sv dv/imul/tb_i
 	verilator $(IMUL_VFLAGS) -Mdir $(IMUL_BUILD)/obj $(IMUL_RTL) \
 	  dv/common/bv_tb_unit_env.sv dv/imul/tb_imul.sv \
 	  >$(IMUL_BUILD)/build.log 2>&1 || \
-	  { tail -30 $(IMUL_BUILD)/build.log; echo "imul: 0 passed, 1 failed"; exit 1; }
+	  { tail -30 $(IMUL_BUILD)/build.log; echo "FAIL imul/build"; echo "imul: 0 passed, 1 failed"; exit 1; }
 
 test-imul: $(IMUL_BUILD)/obj/Vtb_imul
 	$(IMUL_BUILD)/obj/Vtb_imul +verilator+rand+reset+2 +verilator+seed+$(IMUL_SEED) +seed=$(IMUL_SEED)
