@@ -7,7 +7,7 @@ import random
 import struct
 
 KINDS = ("int", "fp", "mem", "mix", "perm", "arith", "nofp64", "nofp16")
-SEEDS = {"nofp64": (1,), "nofp16": (1,)}
+SEEDS = {"nofp64": (1,), "nofp16": (1,), "perm": (1, 2, 3, 4, 5, 6)}
 # FP widths of the arithmetic programs for the builds without FP64 or FP16
 FP_WIDTHS = {"nofp64": (16, 32), "nofp16": (32, 64)}
 VLENB = 64
@@ -79,6 +79,15 @@ PERM_FRED = ["vfredosum", "vfredmin", "vfredmax"]
 PERM_MLOGIC = ["vmand", "vmnand", "vmandn", "vmxor", "vmor", "vmnor", "vmorn", "vmxnor"]
 PERM_MSET = ["vmsbf.m", "vmsif.m", "vmsof.m"]
 PERM_XDEST = ["a3", "a4", "a5"]
+# Every permutation-unit instruction and form; a perm program runs on until it has drawn each
+PERM_ALL = (
+    [f"{name}.{form}" for name in ("vslideup", "vslidedown") for form in ("vx", "vi")]
+    + ["vslide1up.vx", "vslide1down.vx", "vfslide1up.vf", "vfslide1down.vf"]
+    + ["vrgather.vv", "vrgather.vx", "vrgather.vi", "vrgatherei16.vv", "vcompress.vm"]
+    + [f"{name}.vs" for name in PERM_IRED + PERM_WRED + PERM_FRED]
+    + ["vfredusum.vs", "vfwredosum.vs", "vfwredusum.vs"]
+    + [f"{name}.mm" for name in PERM_MLOGIC] + PERM_MSET
+    + ["viota.m", "vid.v", "vcpop.m", "vfirst.m", "vmv.x.s", "vmv.s.x", "vfmv.f.s", "vfmv.s.f"])
 
 # Exponent width, mantissa width and the spread of random exponents around the bias
 FP_FORMATS = {16: (5, 10, 6), 32: (8, 23, 20), 64: (11, 52, 60)}
@@ -179,6 +188,7 @@ class Program:
         # Mnemonic that the next step must emit, while the arith programs cover their list
         self.force = None
         self.last = None
+        self.drawn = set()
         self.fp_widths = FP_WIDTHS.get(kind, (16, 32, 64))
         if kind in FP_WIDTHS:
             self.kind = "arith"
@@ -190,6 +200,7 @@ class Program:
         if vector:
             self.vector_count += 1
             self.last = text.split()[0]
+            self.drawn.add(self.last)
 
     # Random choices that a forced mnemonic overrides
 
@@ -1096,7 +1107,11 @@ class Program:
         catalog = self.arith_catalog() if self.kind == "arith" else {}
         pending = list(catalog)
         self.rng.shuffle(pending)
-        while self.vector_count < target or (pending and self.vector_count < 4 * target):
+        def perm_missing():
+            return self.kind == "perm" and not self.drawn.issuperset(PERM_ALL)
+
+        while self.vector_count < target or (pending and self.vector_count < 4 * target) or \
+                (perm_missing() and self.vector_count < 4 * target):
             if since_config > self.rng.randint(6, 20):
                 self.vsetvli(fp=fp_kind)
                 since_config = 0
@@ -1134,6 +1149,8 @@ class Program:
                             8 if self.kind == "int" else max(self.sew, 16), 1024)
         if pending:
             raise SystemExit(f"{self.name}: never drew {' '.join(pending)}")
+        if perm_missing():
+            raise SystemExit(f"{self.name}: never drew {' '.join(sorted(set(PERM_ALL) - self.drawn))}")
 
     def data(self):
         rng = self.rng
