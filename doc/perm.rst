@@ -305,3 +305,67 @@ quiet outputs in reset, and one completion per micro-op in order after its
 scalar result. The plusargs ``+trace`` and ``+serial`` print every instruction
 and write and check the register file after each instruction, and ``+only=NAME``
 runs one test.
+
+Top-level tests
+^^^^^^^^^^^^^^^
+
+The top-level testbench (``make test-top``) runs the unit behind the real dispatcher,
+sequencer and register file. Every register-file write is compared with the reference
+model, so the unordered FP sums are checked against the model's tree there, not against
+the reference ISS, which adds in element order. The directed tests are:
+
+=====================  ==============================================================
+test                   what it runs
+=====================  ==============================================================
+``perm_fred_hand``     FP reductions worked out by hand from IEEE 754 and the tree
+                       (rounding in the tree, signed zeros, NaNs, infinities,
+                       overflow in every rounding mode, min/max, widening)
+``perm_fred_e16``,     ``vfredusum`` and ``vfwredusum`` in every rounding mode, and
+``perm_fred_e32``,     ``vfredosum``, ``vfwredosum``, ``vfredmin`` and ``vfredmax``, on
+``perm_fred_e64``      spread, cancelling, overflowing, tiny, special, zero and
+                       masked-off special data at LMUL 1/2 to 8, with vl rarely a
+                       multiple of a slice and the flags of every reduction checked
+                       alone
+``fred_edges``         ISS program: the ordered forms and min/max on overflowing,
+                       tiny, cancelling and special data, checked against the model
+                       and the ISS
+``perm_vlmax``         slide offsets and gather indices at, past and far past VLMAX,
+                       indices between vl and VLMAX, at fractional and whole LMUL
+``perm_vl0_all``       every operation of the unit with vl = 0, with ``vstart`` at and
+                       past vl, and with ``vstart`` below vl
+=====================  ==============================================================
+
+The random programs ``rand_perm_<seed>`` (``scripts/gen_random_programs.py``) run on
+until they have drawn every instruction and form of the unit. Their ``vfredusum`` and
+``vfwredusum`` operands are small integers and signed zeros, whose sum and flags do not
+depend on the order, so that the ISS agrees.
+
+Rates
+^^^^^
+
+The ``perf_perm_*`` tests time a stream of independent instructions at VLMAX from the
+first request to the last completion. The reductions are also timed at LMUL 1, which
+gives the cost of each further slice. A figure below its target fails the test.
+
+=====================================  =================  ====================  ======================
+figure                                 target             measured              test
+=====================================  =================  ====================  ======================
+``vredsum`` at LMUL 8, SEW 8 to 64     1 source slice     0.50 (32 cycles),     ``perf_perm_ired``
+                                       a cycle            1.00 beyond LMUL 1
+``vfredusum`` at LMUL 8                1 source slice     0.01 (e16, 2,079      ``perf_perm_fred``
+                                       a cycle            cycles), 0.02 (e32),
+                                                          0.03 (e64)
+``vfredmax`` at LMUL 8                 1 source slice     0.01 (e16, 1,566      ``perf_perm_fred``
+                                       a cycle            cycles), 0.02 (e32),
+                                                          0.04 (e64)
+``vfredosum`` at LMUL 8                6 cycles an        6.12 (e16), 6.24      ``perf_perm_fredosum``
+                                       element            (e32), 6.49 (e64)
+``vslidedown.vx``, ``vslideup.vx``     1 slice a cycle    0.60, 0.64            ``perf_perm_slide``
+at e32, LMUL 8
+``vrgather.vv`` at e32, LMUL 8         1 source slice     0.81 (316 cycles)     ``perf_perm_gather``
+                                       a cycle
+``vcompress.vm`` at e32, LMUL 8        1 slice a cycle    0.45 (35.8 cycles)    ``perf_perm_compress``
+=====================================  =================  ====================  ======================
+
+The six-cycle target of ``vfredosum`` is one element per latency of the FMA slot (the
+operand register and five stages).

@@ -29,6 +29,11 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   perm_slide:1 perm_gather:1 perm_ired:1 perm_fred:1 perm_mask:1 fred_zero_nan:1 \
   rand_perm_1:1 rand_perm_2:1 rand_perm_3:1 perm_tree:1 perm_tree:2 perm_edges:1 \
   perm_random:1 perm_random:2 perm_random:3 \
+  perm_fred_hand:1 perm_fred_e16:1 perm_fred_e16:2 perm_fred_e32:1 perm_fred_e32:2 \
+  perm_fred_e64:1 perm_fred_e64:2 fred_edges:1 perm_vlmax:1 perm_vlmax:2 perm_vl0_all:1 \
+  rand_perm_4:1 rand_perm_5:1 rand_perm_6:1 \
+  perf_perm_ired:1 perf_perm_fred:1 perf_perm_fredosum:1 perf_perm_slide:1 perf_perm_gather:1 \
+  perf_perm_compress:1 \
   mem_strided:1 mem_indexed:1 mem_segment:1 mem_ff:1 vl0_forms:1 \
   fault_mem_strided:6 fault_mem_indexed:7 fault_mem_segment:8 \
   fault_forms:1 fault_forms:2 fault_forms:3 ff_trim:1 seg_fault_page:1 seg_fault_page:2 \
@@ -85,9 +90,10 @@ TRIM_BUILDS := no_fp64 no_fp16 no_dot
 TOP_TESTS_TRIM := smoke:1 illegal_vill:1 trim_illegal:1 vsetvl_edges:1 copy:1 whole_reg:1 \
   copy_stream:1 fmacc_chain:1 mask_ops:1 rand_int_1:1 rand_int_2:1 rand_int_3:1 \
   rand_mem_1:1 rand_mem_2:1 rand_mem_3:1 fault_copy:1 random_mix:1
-TOP_TESTS_no_fp64 := $(TOP_TESTS_TRIM) rand_nofp64_1:1 dot4_vstart:1 vertex_loop:1
+TOP_TESTS_no_fp64 := $(TOP_TESTS_TRIM) rand_nofp64_1:1 dot4_vstart:1 vertex_loop:1 \
+  perm_fred_hand:1 perm_fred_e16:1 perm_fred_e32:1 perm_vlmax:1 perm_vl0_all:1
 TOP_TESTS_no_fp16 := $(TOP_TESTS_TRIM) rand_nofp16_1:1 load_fmacc_store:1 scalar_order:1 \
-  vertex_loop:1
+  vertex_loop:1 perm_fred_hand:1 perm_fred_e32:1 perm_fred_e64:1 perm_vlmax:1 perm_vl0_all:1
 TOP_TESTS_no_dot := $(TOP_TESTS_TRIM) load_fmacc_store:1 scalar_order:1 \
   rand_fp_1:1 rand_fp_2:1 rand_fp_3:1 rand_mix_1:1 rand_mix_2:1 \
   rand_mix_3:1 rand_arith_1:1 rand_arith_2:1 rand_arith_3:1 rand_nofp64_1:1 \
