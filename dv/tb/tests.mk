@@ -10,9 +10,9 @@ TB_DEPS := $(TB_SRC) $(wildcard dv/tb/*.svh) \
   $(wildcard dv/ref/*.svh rtl/include/*.vh rtl/*/*.v rtl/*/*.vh) $(TB_CHK)
 TB_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --unroll-count 4 -Idv/ref -Idv/tb -Irtl/include --top-module tb_top
-# The default model runs about a hundred tests, where -O1 pays for its longer compile.
-# The trimmed models run a fifth of them and stay at -O0.
-TB_OPT_default := -MAKEFLAGS OPT_FAST=-O1
+# Every top-level model is compiled at -O0. At -O1 the largest testbench file alone takes
+# over twenty minutes of compile, more than the runs it would speed up.
+TB_OPT_default := -MAKEFLAGS OPT_FAST=-O0
 TB_OPT_trim := -MAKEFLAGS OPT_FAST=-O0
 TB_CASES := dv/tests/cases/gen
 
