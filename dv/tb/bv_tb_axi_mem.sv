@@ -249,8 +249,11 @@ module bv_tb_axi_mem
         ar_waiting = 0;
         check_burst("ar", axi_araddr, axi_arlen, axi_arsize, axi_arburst, axi_arcache, axi_arprot,
                     128);
-        if (reads_by_id[axi_arid].size() != 0)
+        // ARID 0 carries the ordered stream, which may have several reads outstanding
+        if (axi_arid != 0 && reads_by_id[axi_arid].size() != 0)
           tb_error($sformatf("axi ar: id %0d reused while a read is outstanding", axi_arid));
+        if (axi_arid == 0 && reads_by_id[0].size() >= 32)
+          tb_error("axi ar: more than 32 reads outstanding on id 0");
         read.id = axi_arid;
         read.addr = axi_araddr;
         read.beats = axi_arlen + 1;
@@ -269,7 +272,7 @@ module bv_tb_axi_mem
         read.log_index = -1;
         if (read_log_on) begin
           read.log_index = read_log.size();
-          read_log.push_back('{axi_araddr, read.beats, ar_first_cycle, 0});
+          read_log.push_back('{axi_araddr, read.beats, ar_first_cycle, 0, axi_arid});
         end
         if (read.beats <= 4) reads_by_id[axi_arid].push_back(read);
       end

@@ -154,12 +154,14 @@ package bv_tb_pkg;
   logic [1:0] read_error_beat[longint unsigned];
   logic [1:0] write_error_beat[longint unsigned];
 
-  // Order of reads: one record per AR, completed with the cycle of its last beat
+  // Order of reads: one record per AR in the order taken, completed with the cycle of its
+  // last beat
   typedef struct {
     longint unsigned addr;
     int unsigned beats;
     longint unsigned ar_cycle;
     longint unsigned done_cycle;
+    logic [4:0] id;
   } read_record_t;
   read_record_t read_log[$];
   bit read_log_on;

@@ -452,8 +452,8 @@ task automatic test_r3();
   finish_with_dump();
 endtask
 
-// R-5: vloxei reads each element after the previous element's data returned, checked on
-// the read order that the memory records, and a flag and its data written by another
+// R-5: vloxei reads every element on ARID 0 in element order, checked on the order in
+// which the memory takes its reads, and a flag and its data written by another
 // agent during the load are never seen as a new flag with old data
 task automatic test_r5();
   longint unsigned index[$];
@@ -492,36 +492,36 @@ task automatic test_r5();
     run_part();
     read_log_on = 0;
 
-    // Reads of element i + 1 start after every read of element i has returned
+    // Every read on ARID 0, taken in element order
     begin
-      longint unsigned done_of[int];
-      longint unsigned first_ar_of[int];
+      int last = -1;
+      int reads = 0;
+      longint unsigned last_addr = 0;
       foreach (read_log[n]) begin
         longint unsigned block = read_log[n].addr & ~64'h7f;
         int element;
         if (!element_of.exists(block)) continue;
         element = int'(element_of[block]);
-        if (!done_of.exists(element) || read_log[n].done_cycle > done_of[element])
-          done_of[element] = read_log[n].done_cycle;
-        if (!first_ar_of.exists(element) || read_log[n].ar_cycle < first_ar_of[element])
-          first_ar_of[element] = read_log[n].ar_cycle;
-      end
-      foreach (first_ar_of[element]) begin
-        int previous = -1;
-        foreach (done_of[other]) if (other < element && other > previous) previous = other;
-        if (previous >= 0 && first_ar_of[element] <= done_of[previous]) begin
+        reads++;
+        if (read_log[n].id != 0) begin
           violations++;
-          tb_error($sformatf(
-                   "vloxei round %0d: element %0d read at cycle %0d, element %0d returned at %0d",
-                   round,
-                   element,
-                   first_ar_of[element],
-                   previous,
-                   done_of[previous]
-                   ));
+          tb_error($sformatf("vloxei round %0d: element %0d read on ARID %0d", round, element,
+                             read_log[n].id));
         end
+        if (element < last) begin
+          violations++;
+          tb_error($sformatf("vloxei round %0d: element %0d read after element %0d", round,
+                             element, last));
+        end
+        if (element == last && read_log[n].addr < last_addr) begin
+          violations++;
+          tb_error($sformatf("vloxei round %0d: element %0d fields read out of order", round,
+                             element));
+        end
+        last = element;
+        last_addr = read_log[n].addr;
       end
-      if (first_ar_of.size() == 0) tb_error($sformatf("vloxei round %0d: no read recorded", round));
+      if (reads == 0) tb_error($sformatf("vloxei round %0d: no read recorded", round));
     end
   end
 
@@ -989,27 +989,33 @@ task automatic test_r5_pairs(int unsigned rounds);
       end
     end
 
-    // One read per active element, none for an inactive one, each issued after the data of
-    // the previous active element returned
+    // One read per active field, none for an inactive element, every read on ARID 0 and
+    // taken in element order
     begin
       int reads_of[int];
-      longint unsigned done_of[int];
-      longint unsigned ar_of[int];
-      int previous = -1;
+      int last = -1;
+      longint unsigned last_addr = 0;
       foreach (read_log[n]) begin
         longint unsigned block = read_log[n].addr & ~64'h7f;
         int element;
         if (!element_of.exists(block)) continue;
         element = int'(element_of[block]);
         reads_of[element] = reads_of.exists(element) ? reads_of[element] + 1 : 1;
-        if (!ar_of.exists(element) || read_log[n].ar_cycle < ar_of[element])
-          ar_of[element] = read_log[n].ar_cycle;
-        if (!done_of.exists(element) || read_log[n].done_cycle > done_of[element])
-          done_of[element] = read_log[n].done_cycle;
+        if (read_log[n].id != 0)
+          tb_error($sformatf("vloxei round %0d: element %0d read on ARID %0d", round, element,
+                             read_log[n].id));
+        if (element < last)
+          tb_error($sformatf("vloxei round %0d: element %0d read after element %0d", round,
+                             element, last));
+        if (element == last && read_log[n].addr < last_addr)
+          tb_error($sformatf("vloxei round %0d: element %0d fields read out of order", round,
+                             element));
+        last = element;
+        last_addr = read_log[n].addr;
       end
       for (int i = 0; i < count; i++) begin
         int reads = reads_of.exists(i) ? reads_of[i] : 0;
-        if (reads != (active[i] ? nf : 0)) begin
+        if (reads != (active[i] ? nf : 0))
           tb_error($sformatf(
                    "vloxei round %0d: element %0d (%s) read %0d times",
                    round,
@@ -1017,18 +1023,6 @@ task automatic test_r5_pairs(int unsigned rounds);
                    active[i] ? "active" : "inactive",
                    reads
                    ));
-        end else if (active[i]) begin
-          if (previous >= 0 && ar_of[i] <= done_of[previous])
-            tb_error($sformatf(
-                     "vloxei round %0d: element %0d read at cycle %0d, element %0d returned at %0d",
-                     round,
-                     i,
-                     ar_of[i],
-                     previous,
-                     done_of[previous]
-                     ));
-          previous = i;
-        end
       end
     end
   end
