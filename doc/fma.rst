@@ -39,6 +39,15 @@ stage     work
 5         round, pack, overflow and integer saturation, special values
 ========  ==================================================================
 
+The addend is aligned in a frame of ``3 * 53 + 3`` bits for FP64 (the product with
+room above it) and shifted right by the exponent difference. Its sticky bit is taken
+from the unshifted significand, masking the bits that the shift moves below the
+frame. A subnormal addend is not normalized, so its upper bits can be zero while
+its set bits fall below the shifter's low end, and only the mask keeps them. For
+example ``vfmsac.vv`` at SEW 64 under RDN with the product near -2^-878 and the
+addend 0x0000001500000014 rounds the result's magnitude up by one unit through
+that sticky bit alone.
+
 The add forms multiply by one, and conversions enter as an addend with no
 product, so the rounder is shared by every operation. Tininess is detected after
 rounding. NaN results are the canonical NaN.
@@ -76,6 +85,10 @@ the micro-op had still to read, and a micro-op completes only after all of its r
 slices are broadcast. One directed group starts ``vs1`` of three micro-ops in its
 second slice (vstart above zero) while the register below ``vs1`` is read as ``vs2``
 or ``vd``, so a wrong first ``vs1`` slice would hold back that slice's broadcast.
+Further directed groups put the addend 1 to 200 exponents below the product, often
+subnormal and mostly with an exact product, for every fused form and for ``vfadd``
+and ``vfsub``, in every rounding mode and format, with the ``vfmsac.vv`` element
+above as the first group.
 A chain of 24 dependent ``vfmacc.vv`` at LMUL 8 and SEW 32 must sustain 0.9 slices
 a cycle from the first launch to the last completion (7.2 FP32 FMAs a cycle). It
 measures 0.960 (384 slices in 400 cycles).

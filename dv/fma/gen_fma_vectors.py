@@ -332,6 +332,55 @@ def rand_fp(rng, f):
     return s | (e << mw) | rng.getrandbits(mw)
 
 
+def make_fp(f, sign, e, frac):
+    """Bits of (-1)^sign * 1.frac * 2^e, truncated to a subnormal (never zero) below the
+    normal range and clamped at the largest exponent."""
+    ew, mw = EXP_W[f], FRAC_W[f]
+    bias = mask(ew - 1)
+    emin = 1 - bias
+    s = sign << (ew + mw)
+    e = min(e, bias)
+    if e >= emin:
+        return s | ((e + bias) << mw) | frac
+    sig = ((1 << mw) | frac) >> min(emin - e, mw + 1)
+    return s | max(sig, 1)
+
+
+FUSED = ["MACC", "NMACC", "MSAC", "NMSAC", "MADD", "NMADD", "MSUB", "NMSUB"]
+
+
+def far_addend_element(rng, op, f):
+    """Operands whose addend lies 1 to 200 exponents below the product, often subnormal."""
+    ew, mw = EXP_W[f], FRAC_W[f]
+    bias = mask(ew - 1)
+    emin, emax, prec = 1 - bias, bias, mw + 1
+    if rng.random() < 0.7:
+        ep = rng.randint(emin - 2, emin + 200 + prec)
+    else:
+        ep = rng.randint(emin + 1, emax - 1)
+    d = rng.choice([rng.randint(1, 200), rng.randint(prec - 3, 2 * prec + 6), rng.randint(1, 8)])
+    lo = max(emin - prec + 2, ep - emax)
+    hi = min(emax, ep - (emin - prec + 2))
+    ea = rng.randint(lo, hi) if lo <= hi else emin
+    eb = ep - ea
+
+    def part(e, bits=mw):
+        return make_fp(f, rng.getrandbits(1), e, rng.getrandbits(mw) & ~mask(mw - bits))
+
+    # Mostly short product significands, so the product is exact and the addend's
+    # sticky decides the rounding
+    short = rng.random() < 0.7
+    a = part(ea, rng.randint(0, prec // 2) if short else mw)
+    b = part(eb, rng.randint(0, 4) if short else mw)
+    c = part(ep - d)
+    if op in ("ADD", "SUB"):
+        big, small = part(ep), c
+        return (big, small, 0) if rng.random() < 0.5 else (small, big, 0)
+    if op in ("MADD", "NMADD", "MSUB", "NMSUB"):
+        return a, c, b
+    return a, b, c
+
+
 def rand_int(rng, w):
     r = rng.random()
     if r < 0.15:
@@ -605,6 +654,40 @@ def main():
         fill_sources(near, v, u)
         uops.append(u)
     emit_group(out, "vs1_vstart_neighbours", 0, None, uops, v)
+
+    # Addend far below the product, every fused form, rounding mode and format. The
+    # first group is a vfmsac.vv element under RDN whose subnormal addend only reaches
+    # the result through the sticky bit.
+    far = random.Random(seed + 11)
+    if not NO_FP64:
+        v = Vrf()
+        u = dict(op="MSAC", sew=3, vm=1, vdw=0, vs2w=0, vs1en=1, vs2en=1, vdrd=1, scen=0,
+                 frm=2, scalar=0, vs1=8, vs2=16, vd=24, vl=1, vstart=0, lmul=1)
+        v.put(8, 0, 8, 0x4a5d3ba5d54db862)
+        v.put(16, 0, 8, 0x8000000040000000)
+        v.put(24, 0, 8, 0x0000001500000014)
+        check = Vrf()
+        check.b[:] = v.b
+        execute(check, u)
+        assert check.get(24, 0, 8) == 0x891d3ba5d54db863
+        emit_group(out, "far_addend_msac_rdn", 0, None, [u], v)
+    far_sews = [s for s in (1, 2, 3) if not (NO_FP64 and s == 3) and not (NO_FP16 and s == 1)]
+    for op in FUSED + ["ADD", "SUB"]:
+        for sew in far_sews:
+            v = Vrf()
+            uops = []
+            for frm in range(5):
+                vl = 2 * VLEN_BYTES // (BITS[sew] // 8)
+                u = dict(op=op, sew=sew, vm=1, vdw=0, vs2w=0, vs1en=1, vs2en=1,
+                         vdrd=int(op in FUSED), scen=0, frm=frm, scalar=0, vs1=2 + 6 * frm,
+                         vs2=4 + 6 * frm, vd=6 + 6 * frm, vl=vl, vstart=0, lmul=2)
+                for i in range(vl):
+                    x1, x2, xd = far_addend_element(far, op, sew)
+                    v.put(u["vs1"], i, BITS[sew] // 8, x1)
+                    v.put(u["vs2"], i, BITS[sew] // 8, x2)
+                    v.put(u["vd"], i, BITS[sew] // 8, xd)
+                uops.append(u)
+            emit_group(out, "far_addend_%s_e%d" % (op.lower(), BITS[sew]), 0, None, uops, v)
 
     with open(out_path, "w") as fh:
         fh.write("\n".join(out) + "\n")

@@ -200,7 +200,6 @@ module bv_fma_slot #(
 
   reg signed [EXW-1:0] frame_top;
   reg [SHW-1:0] shift;
-  reg shift_big;
   reg kill_prod;
   reg prod_sticky;
   reg kill_add;
@@ -211,7 +210,6 @@ module bv_fma_slot #(
     prod_sticky = 1'b0;
     kill_add = add_zero;
     shift = {SHW{1'b0}};
-    shift_big = 1'b0;
     if (prod_zero) begin
       frame_top = add_exp;
       kill_prod = 1'b1;
@@ -224,7 +222,6 @@ module bv_fma_slot #(
       frame_top = prod_top;
       if (shift_raw >= SHIFT_MAX) begin
         shift = SHIFT_MAX[SHW-1:0];
-        shift_big = 1'b1;
       end else begin
         shift = shift_raw[SHW-1:0];
       end
@@ -299,7 +296,6 @@ module bv_fma_slot #(
   reg sign_add_s1;
   reg [AW-1:0] add_mant_s1;
   reg [SHW-1:0] shift_s1;
-  reg shift_big_s1;
   reg kill_prod_s1;
   reg prod_sticky_s1;
   reg kill_add_s1;
@@ -334,7 +330,6 @@ module bv_fma_slot #(
     sign_add_s1 <= sign_add;
     add_mant_s1 <= add_mant;
     shift_s1 <= shift;
-    shift_big_s1 <= shift_big;
     kill_prod_s1 <= kill_prod;
     prod_sticky_s1 <= prod_sticky;
     kill_add_s1 <= kill_add;
@@ -373,7 +368,6 @@ module bv_fma_slot #(
   ) u_align (
       .mc(add_mant_s1),
       .sh(shift_s1),
-      .sh_big(shift_big_s1),
       .aligned(aligned)
   );
 
