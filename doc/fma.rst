@@ -39,8 +39,12 @@ stage     work
 5         round, pack, overflow and integer saturation, special values
 ========  ==================================================================
 
-The addend is aligned in a frame of ``3 * 53 + 3`` bits for FP64 (the product with
-room above it) and shifted right by the exponent difference. Its sticky bit is taken
+The addend is aligned in a frame of ``3 * 53 + 5`` bits for FP64, with the product
+in the middle, room for the addend above it and three bits below it, and shifted
+right by the exponent difference. The three low bits matter when a multiplicand is
+subnormal, because the unit does not normalize subnormal operands. The product's top
+bit can then sit up to 52 places lower, and after a one-bit cancellation the
+result still needs a guard and a round bit above the sticky bit. Its sticky bit is taken
 from the unshifted significand, masking the bits that the shift moves below the
 frame. A subnormal addend is not normalized, so its upper bits can be zero while
 its set bits fall below the shifter's low end, and only the mask keeps them. For
@@ -130,8 +134,10 @@ stage  path                                    slack (ps)
 
 No stage of the slot is below the 500 ps that we keep for wires after placement. The
 add, normalize and round stages (3 to 5) keep at least 896 ps, the closest being the
-normalize shift of stage 4. The slot has since changed only in the names of its widths
-and fields, which leaves the logic as it was, and it has not been timed again.
+normalize shift of stage 4. The slot has since changed in the names of its widths and
+fields, in the addend sticky (now a mask of the unshifted significand, formed beside
+the alignment shifter in stage 2) and in two more frame bits below the product. It has
+not been timed again since these changes.
 
 The same run with the former quarter-product multiplier gives 397 ps in stage 1 and
 947 ps in stage 2, and the slot has about the same size either way (36,812 cells

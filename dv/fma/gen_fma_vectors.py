@@ -671,6 +671,21 @@ def main():
         execute(check, u)
         assert check.get(24, 0, 8) == 0x891d3ba5d54db863
         emit_group(out, "far_addend_msac_rdn", 0, None, [u], v)
+    # vfnmsub.vv at SEW 16 under RMM in every slot of a lane. A subnormal multiplicand
+    # puts the product's top bit nine places down, below which the guard bit must fit
+    if not NO_FP16:
+        v = Vrf()
+        u = dict(op="NMSUB", sew=1, vm=1, vdw=0, vs2w=0, vs1en=1, vs2en=1, vdrd=1, scen=0,
+                 frm=4, scalar=0, vs1=8, vs2=16, vd=24, vl=4, vstart=0, lmul=1)
+        for i in range(4):
+            v.put(8, i, 2, 0x8002)
+            v.put(16, i, 2, 0x01b4)
+            v.put(24, i, 2, 0xf800)
+        check = Vrf()
+        check.b[:] = v.b
+        execute(check, u)
+        assert all(check.get(24, i, 2) == 0x9bf2 for i in range(4))
+        emit_group(out, "far_addend_nmsub_rmm_e16", 0, None, [u], v)
     far_sews = [s for s in (1, 2, 3) if not (NO_FP64 and s == 3) and not (NO_FP16 and s == 1)]
     for op in FUSED + ["ADD", "SUB"]:
         for sew in far_sews:

@@ -47,7 +47,7 @@ module bv_fma_slot #(
   localparam integer AW = CW;
   localparam integer EXW = (CW == 64) ? 14 : 12;
   localparam integer FW = 3 * MW + 2;
-  localparam integer SW = FW + 1;
+  localparam integer SW = FW + 3;
   localparam integer SHW = $clog2(SW + AW + 1);
   localparam signed [EXW-1:0] INT_TOP = AW[EXW-1:0] - 1'b1;
   localparam integer PROD_BIAS_I = MW + 3;
@@ -371,7 +371,9 @@ module bv_fma_slot #(
       .aligned(aligned)
   );
 
-  wire [SW-1:0] prod_frame = {{(SW - 2 * MW - 1) {1'b0}}, prod_s1, 1'b0};
+  // Three bits below the product keep a guard and a round bit above the addend sticky
+  // even when a subnormal multiplicand puts the product's top bit MW - 1 places down.
+  wire [SW-1:0] prod_frame = {{(SW - 2 * MW - 3) {1'b0}}, prod_s1, 3'b000};
 
   reg [SW-1:0] prod_s2;
   reg [SW-1:0] add_s2;
