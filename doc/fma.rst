@@ -39,6 +39,19 @@ stage     work
 5         round, pack, overflow and integer saturation, special values
 ========  ==================================================================
 
+The addend is aligned in a frame of ``3 * 53 + 5`` bits for FP64, with the product
+in the middle, room for the addend above it and three bits below it, and shifted
+right by the exponent difference. The three low bits matter when a multiplicand is
+subnormal, because the unit does not normalize subnormal operands. The product's top
+bit can then sit up to 52 places lower, and after a one-bit cancellation the
+result still needs a guard and a round bit above the sticky bit. Its sticky bit is taken
+from the unshifted significand, masking the bits that the shift moves below the
+frame. A subnormal addend is not normalized, so its upper bits can be zero while
+its set bits fall below the shifter's low end, and only the mask keeps them. For
+example ``vfmsac.vv`` at SEW 64 under RDN with the product near -2^-878 and the
+addend 0x0000001500000014 rounds the result's magnitude up by one unit through
+that sticky bit alone.
+
 The add forms multiply by one, and conversions enter as an addend with no
 product, so the rounder is shared by every operation. Tininess is detected after
 rounding. NaN results are the canonical NaN.
@@ -76,6 +89,10 @@ the micro-op had still to read, and a micro-op completes only after all of its r
 slices are broadcast. One directed group starts ``vs1`` of three micro-ops in its
 second slice (vstart above zero) while the register below ``vs1`` is read as ``vs2``
 or ``vd``, so a wrong first ``vs1`` slice would hold back that slice's broadcast.
+Further directed groups put the addend 1 to 200 exponents below the product, often
+subnormal and mostly with an exact product, for every fused form and for ``vfadd``
+and ``vfsub``, in every rounding mode and format, with the ``vfmsac.vv`` element
+above as the first group.
 A chain of 24 dependent ``vfmacc.vv`` at LMUL 8 and SEW 32 must sustain 0.9 slices
 a cycle from the first launch to the last completion (7.2 FP32 FMAs a cycle). It
 measures 0.960 (384 slices in 400 cycles).
@@ -117,8 +134,10 @@ stage  path                                    slack (ps)
 
 No stage of the slot is below the 500 ps that we keep for wires after placement. The
 add, normalize and round stages (3 to 5) keep at least 896 ps, the closest being the
-normalize shift of stage 4. The slot has since changed only in the names of its widths
-and fields, which leaves the logic as it was, and it has not been timed again.
+normalize shift of stage 4. The slot has since changed in the names of its widths and
+fields, in the addend sticky (now a mask of the unshifted significand, formed beside
+the alignment shifter in stage 2) and in two more frame bits below the product. It has
+not been timed again since these changes.
 
 The same run with the former quarter-product multiplier gives 397 ps in stage 1 and
 947 ps in stage 2, and the slot has about the same size either way (36,812 cells

@@ -47,7 +47,7 @@ module bv_fma_slot #(
   localparam integer AW = CW;
   localparam integer EXW = (CW == 64) ? 14 : 12;
   localparam integer FW = 3 * MW + 2;
-  localparam integer SW = FW + 1;
+  localparam integer SW = FW + 3;
   localparam integer SHW = $clog2(SW + AW + 1);
   localparam signed [EXW-1:0] INT_TOP = AW[EXW-1:0] - 1'b1;
   localparam integer PROD_BIAS_I = MW + 3;
@@ -200,7 +200,6 @@ module bv_fma_slot #(
 
   reg signed [EXW-1:0] frame_top;
   reg [SHW-1:0] shift;
-  reg shift_big;
   reg kill_prod;
   reg prod_sticky;
   reg kill_add;
@@ -211,7 +210,6 @@ module bv_fma_slot #(
     prod_sticky = 1'b0;
     kill_add = add_zero;
     shift = {SHW{1'b0}};
-    shift_big = 1'b0;
     if (prod_zero) begin
       frame_top = add_exp;
       kill_prod = 1'b1;
@@ -224,7 +222,6 @@ module bv_fma_slot #(
       frame_top = prod_top;
       if (shift_raw >= SHIFT_MAX) begin
         shift = SHIFT_MAX[SHW-1:0];
-        shift_big = 1'b1;
       end else begin
         shift = shift_raw[SHW-1:0];
       end
@@ -299,7 +296,6 @@ module bv_fma_slot #(
   reg sign_add_s1;
   reg [AW-1:0] add_mant_s1;
   reg [SHW-1:0] shift_s1;
-  reg shift_big_s1;
   reg kill_prod_s1;
   reg prod_sticky_s1;
   reg kill_add_s1;
@@ -334,7 +330,6 @@ module bv_fma_slot #(
     sign_add_s1 <= sign_add;
     add_mant_s1 <= add_mant;
     shift_s1 <= shift;
-    shift_big_s1 <= shift_big;
     kill_prod_s1 <= kill_prod;
     prod_sticky_s1 <= prod_sticky;
     kill_add_s1 <= kill_add;
@@ -373,11 +368,12 @@ module bv_fma_slot #(
   ) u_align (
       .mc(add_mant_s1),
       .sh(shift_s1),
-      .sh_big(shift_big_s1),
       .aligned(aligned)
   );
 
-  wire [SW-1:0] prod_frame = {{(SW - 2 * MW - 1) {1'b0}}, prod_s1, 1'b0};
+  // Three bits below the product keep a guard and a round bit above the addend sticky
+  // even when a subnormal multiplicand puts the product's top bit MW - 1 places down.
+  wire [SW-1:0] prod_frame = {{(SW - 2 * MW - 3) {1'b0}}, prod_s1, 3'b000};
 
   reg [SW-1:0] prod_s2;
   reg [SW-1:0] add_s2;
