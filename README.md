@@ -42,11 +42,14 @@ for one clock near 400 MHz on ASAP7.
   iterative divide and remainder.
 - bv_fdiv: divide and square root in FP16, FP32 and FP64.
 - bv_perm: slides, vrgather, vrgatherei16, vcompress, integer and FP reductions
-  (ordered, and unordered on a fixed tree), mask logic, vcpop, vfirst,
+  (ordered at one element per five-cycle adder latency; unordered sums, vfredmin and
+  vfredmax through a pipelined FP adder tree and compare-select tree that take one
+  source slice a cycle), mask logic, vcpop, vfirst,
   vmsbf/vmsif/vmsof, viota, vid and the scalar moves.
 - bv_lsu: unit-stride, strided, indexed (ordered and unordered) and segment loads and
   stores at every EEW (masked and unmasked), fault-only-first loads including segment
-  ones, whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight
+  ones, unit-stride segment loads read in blocks and deinterleaved one destination slice
+  a cycle, ordered indexed loads pipelined on ARID 0, whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight
   reordered into element order, 16 outstanding writes, load/store ordering by physical
   byte ranges, a fence handshake with micro-TLB flush, and bus-error reporting.
 - Build options that remove FP64, FP16/BF16 and the dot-product extension.
@@ -63,8 +66,9 @@ by side, up to the number of cores the process may use (`nproc`): the builds of 
 elab, the test suites, the top-level tests (all on one Verilator model) and the mutants.
 A model that several suites use is built once before the suites start. Every mutant
 runs only the make target and seed named in its row of `dv/mutants.tsv`. Unit and
-top-level models are compiled at `-O0` (the LSU testbench at `-O1`), because their runs
-take seconds and the C++ compile of the model takes minutes. Cycle watchdogs decide hangs; the wall-clock limits
+top-level models are compiled at `-O0`, because their runs take seconds and the C++
+compile of the model takes minutes. The LSU testbench's whole-run cycle watchdog is
+400,000 cycles. Cycle watchdogs decide hangs; the wall-clock limits
 (1,200 s a top-level test, 1,800 s a mutant) only stop a stuck simulator and count as a
 failure.
 
@@ -77,6 +81,7 @@ failure.
 | `make model` | Murphi models of the dispatch handshake and the LSU pipes (outside CI) |
 | `make formal` | SymbiYosys proofs of the scoreboard and the load reorder buffer at two lanes and VLEN 128 (outside CI) |
 | `make synth`, `make pnr` | ASAP7 synthesis and place-and-route with the OpenROAD flow (outside CI) |
+| `make synth-<unit>` | One unit (or a bv_perm submodule such as `bv_perm_red`) synthesized and timed at the slow corner before placement (outside CI) |
 | `make stim` | Rebuilds the test programs' stimulus from the reference ISS |
 
 Required tools: Verilator 5.052, slang, Yosys with read_slang, Python 3 with softfloatpy
@@ -104,6 +109,17 @@ dispatch traffic.
 | vluxei32 gather of 32 elements, same memory (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`gather_rate`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | 0.49 elements a cycle | `make test-top` (`perf_vlse32`) |
 | vluxei32 gather at LMUL 8 over 64 KB, same memory as the copy | reported, no target | 0.23 elements a cycle | `make test-top` (`perf_vluxei32`) |
+| vloxei32 ordered gather at LMUL 8, same memory as the copy | reported, no target | 0.23 elements a cycle (4.36 cycles an element) | `make test-top` (`perf_vloxei32`) |
+| vloxei32 ordered gather of 32 elements (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`ordered_gather_rate`) |
+| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 25.92 and 26.68 B a cycle (vlseg4e8), 16.93 and 24.38 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
+| vlseg4e32 at EMUL 2 (LSU testbench) | one destination slice a cycle in the drain | 0.72 to 0.73 destination slices a cycle, one memory latency included | `make test-lsu` (`segment_rate`) |
+| vfredusum, vfwredusum at LMUL 8 (bv_perm testbench) | one source slice a cycle | 16 source slices read in 16 cycles at every SEW, 77 cycles launch to completion | `make test-perm` (`fred_rate`) |
+| vredsum at LMUL 8, back-to-back | one source slice a cycle | 0.50 (32 cycles an instruction; 1.00 a slice beyond LMUL 1) (missed) | `make test-top` (`perf_perm_ired`) |
+| vfredusum and vfredmax at LMUL 8, back-to-back | one source slice a cycle | vfredusum 0.21 (76 cycles), vfredmax 0.47 (34 cycles) at every SEW (missed) | `make test-top` (`perf_perm_fred`) |
+| vfredosum at LMUL 8 | one element per adder latency | 5.07, 5.14 and 5.29 cycles an element at SEW 16, 32 and 64 (five-cycle adder) | `make test-top` (`perf_perm_fredosum`) |
+| vslidedown.vx and vslideup.vx at e32 LMUL 8 | one destination slice a cycle | 0.60 and 0.64 (missed) | `make test-top` (`perf_perm_slide`) |
+| vrgather.vv at e32 LMUL 8 | one source slice a cycle | 0.81 (missed) | `make test-top` (`perf_perm_gather`) |
+| vcompress.vm at e32 LMUL 8 | one source slice a cycle | 0.45 (missed) | `make test-top` (`perf_perm_compress`) |
 | Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.955 | `make test-top` (`vertex_loop`) |
 | vfdot4 accuracy of the reference model on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
 | vfdot4 accuracy of bv_dot's RTL on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product, and bit for bit with the reference model | no violation; 0 of 105,000 groups (5,000 more with special operands) differ from the model | `make test-dot-accuracy` |
@@ -113,8 +129,26 @@ dispatch traffic.
 | bv_dot, back-to-back vftrv4 at LMUL 8 | one vertex a cycle | 1.000 | `make test-dot` |
 | bv_imul, dependent vmul.vv at e32 m8 | one slice a cycle | 1.000 | `make test-imul` |
 | Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
-| LSU pipeline model | no error, no deadlock | 225,699 states, no error | `make model` |
+| LSU pipeline model, with the write table and a fence | no error, no deadlock | 375,662 states, no error | `make model` |
 | Whole default build, synthesized | near 400 MHz on ASAP7 | not completed on the current RTL (see known issues); 622,180 cells on an older RTL | `make synth` |
+
+Units synthesized alone and timed at the slow corner before placement, at 2.5 ns. Each
+port carries a quarter-period budget. About 500 ps must be left for wires after
+placement.
+
+| Unit | Cells | Worst data-path setup slack | Make target |
+|---|---|---|---|
+| bv_disp | 27,486 | 898.0 ps | `make synth-bv_disp` |
+| bv_seq (before its widths were named) | 55,426 | 1,127.1 ps | `make synth-bv_seq` |
+| bv_vrf, with the default build's 19 read and 7 write requesters | 226,446 | 527.3 ps | `make synth-bv_vrf` |
+| bv_ialu | 113,094 | 671.0 ps (lanes 1,114 ps or more) | `make synth-bv_ialu` |
+| bv_dot | 179,845 | 705.9 ps (trees 831 ps or more) | `make synth-bv_dot` |
+| bv_fdiv | 56,574 | 759.3 ps (lanes 1,453 ps or more) | `make synth-bv_fdiv` |
+| bv_fma, FP64 slot multiplier stage | | 996 ps (other stages 896 ps or more) | see `doc/fma.rst` |
+| bv_perm_red (integer reduction tree) | | 612 ps | `make synth-bv_perm_red` |
+| bv_perm_mask (population count, prefix OR) | | 316 ps (prefix OR to the mask result output) | `make synth-bv_perm_mask` |
+| bv_perm_fred (FP adder and compare-select trees) | 98,136 | 805 ps | `make synth-bv_perm_fred` |
+| bv_lsu (before the segment block path) | | 54.3 ps | `make synth-bv_lsu` |
 
 Place and route of the units has not completed yet (see known issues).
 
@@ -125,74 +159,77 @@ reason. The failing tests are also listed in `dv/known_failures.txt`, which `mak
 reads.
 
 - Copy bandwidth below target: 27.59 B a cycle read and 27.28 write aligned, 26.30 and
-  26.86 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`). Stores now
-  leave the store pipe when their last beat is sent, which raised the figures from
-  26.65/26.58 and 25.70/26.52. A per-cycle trace of the two tests shows what limits
-  them now. In the aligned copy all 16 tags are in use in 62% of the cycles and the
+  26.86 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`), after two
+  attempts. In the aligned copy all 16 tags are in use in 62% of the cycles and the
   load address generator has no load to work on in 67%, so loads are not launched far
   enough ahead to cover the read latency (13 reads in flight on average). In the
   unaligned copy the load reorder buffer is full in 63% of the cycles, because a
-  512-byte load needs five reads of about 3.2 beats each.
-- bv_perm's FP reductions add one element per FP slot latency, so
-  vfredusum, vfwredusum, vfredmin and vfredmax fall short of one source slice a cycle.
-  Its pipelined integer reduction tree, two-stage population count and one-cycle
-  prefix OR have no measured slack yet: `make synth-bv_perm` synthesized the unit
-  (219,398 cells) but its floorplan and timing step did not complete.
-- RVV 1.0 reserves `vrgatherei16.vv` whose `vs1` overlaps `vs2` at another element
-  width, and QEMU rejects it, but the instruction-set document does not list it as
-  illegal, so the reference model accepts it and the random programs avoid it.
-- Unit-stride segment accesses are executed as element forms (one single-beat read or
-  write per field), not as block reads deinterleaved one slice a cycle, and an ordered
-  indexed load (`vloxei`) runs at one element per memory latency. Their rates are not
-  measured at the top level yet.
+  512-byte load needs five reads of about 3.2 beats each. The LSU testbench's own copy
+  reaches 27.6 to 28.3 B a cycle.
+- bv_perm runs one micro-op at a time, so the fixed cost of each micro-op (10 to 16
+  cycles) is not hidden and back-to-back instructions miss one slice a cycle:
+  vredsum 0.50, vfredusum 0.21, vfredmax 0.47, vslidedown and vslideup 0.60 and 0.64,
+  vrgather.vv 0.81 and vcompress.vm 0.45 source or destination slices a cycle at LMUL 8
+  (`top/perf_perm_ired`, `perf_perm_fred`, `perf_perm_slide`, `perf_perm_gather`,
+  `perf_perm_compress`). Beyond LMUL 1 vredsum and vfredmax take one slice a cycle,
+  vfredusum about one slice in two cycles, and vcompress about 1.6 cycles a slice.
+- `top/rand_perm_2`: bv_fma rounded vfmsac.vv at e64 under RDN without the sticky bit
+  of a subnormal addend far below the product. The alignment sticky is now a mask of the
+  unshifted significand, and a second fault found beside it (two frame bits too few
+  below the product of a subnormal multiplicand) is fixed, and both pass new directed
+  cases in `make test-fma`. The test stays listed until the top-level rerun passes. No
+  mutant row covers the new sticky mask.
+- bv_perm keeps its own micro-op queue, read tracking and write buffer, and its
+  testbench its own environment. The shared `bv_uop_queue` and `bv_wr_buf` do not yet
+  cover the gathers' repeated source reads, a write set broadcast at completion, or
+  micro-ops that only return a scalar.
+- Unit-stride segment stores (vsseg) are still written as element forms, one
+  single-beat write per field, and strided and indexed segment loads write their
+  destination slices once per element.
+- The RVV 1.0 rule against reading one register at two element widths is applied to
+  vrgatherei16.vv only. The `.wv` forms, narrowing shifts and clips, and vcompress run
+  with overlapping sources. QEMU rejects the first two, so the random programs avoid
+  them.
 - Rows 5 and 9 of the mutant table survive and are waived as equivalent at the ports,
-  with the reason in the table, and have no proof. Rows 27 and 29 are proved equivalent
-  (see the formal verification document), on the condition that registers without a
-  reset power up alike in both copies.
-- The LSU pipeline model (`make model`) does not cover the write table of
-  unacknowledged writes that now orders loads behind a store that has left the store
-  pipe. It was not changed or run again with it.
-- `make pnr` routes no unit yet. In the last run (units bv_disp and bv_seq only, each
-  job limited to 10 GB of virtual memory on a shared machine) bv_disp (25,658 cells)
-  reached global route with WC setup slack 28.4 ps, WC hold 24.2 ps and BC hold 0.6 ps,
-  and its detailed route was stopped by that memory limit at 30% with 1,320 open
-  violations. bv_seq (59,609 cells) reached global route with WC setup 610.7 ps, WC
-  hold 43.4 ps and BC hold 1.3 ps, and its detailed route ran out of that memory after
-  10% of its first pass. Most units are far past the 30,000 cells the flow
-  routes in an hour (bv_vrf 129k and bv_perm 219k cells on the current RTL, bv_fma
-  312k and bv_imul 275k on an older one), so a reduced-size configuration or register-file macros are
-  needed.
+  with the reason in the table, and have no proof (row 5's port does differ in and just
+  after reset). Rows 27 and 29 are proved equivalent at the ports by eqy in
+  `make mutants`, from the reset state.
+- Paths near or below the 500 ps kept for wires, before placement: the bv_lsu kept-beat
+  take compare (488.2 ps) and a store ordering check followed by the kept-beat check
+  (54.3 ps), measured before the segment block path; the second is now cut by a
+  register but has not been timed again. The register-file grant is combinational from
+  request to grant and keeps 527.3 ps with the default build's requesters. The prefix
+  OR of `bv_perm_mask` to its mask result output keeps 316 ps timed alone with
+  quarter-period port budgets, and its slack inside bv_perm is not measured. bv_imul
+  has no figure on the current RTL (its synthesis was stopped in technology mapping),
+  and bv_fma's slot has not been timed since its sticky and frame changes.
 - `make synth` has not completed on the current RTL, so the README has no whole-build
-  cell count or data-path slack for it. One run was killed by the out-of-memory killer
-  after 53 minutes in Yosys and a second was stopped after about 50 minutes, still in
-  technology mapping, on a machine shared with other jobs. The report now leaves out
-  the reset recovery checks before placement; the former -52 ns was one of them.
-- Paths below about 500 ps before placement: the bv_fma multiplier stage now has
-  996 ps (FP64 slot synthesized alone, 397 ps before the change), and the register-file
-  grant ends in registers instead of the bank read (see `doc/implementation.rst`). The
-  other units have not been timed on the current RTL; the last figures before placement
-  were bv_seq 1,119 ps, bv_fdiv 691 ps, bv_imul 807 ps and one bv_dot tree 502 ps, and
-  bv_lsu, bv_disp and bv_ialu have no unit figure. The
-  LSU probe's element walk puts a 64-bit address add and a 52-bit page compare in one
-  cycle, and the ordering checks of the new access forms compare 16 x 2 56-bit ranges a
-  pipe; neither has been through synthesis.
+  cell count or data-path slack for it. Three runs on a machine shared with other jobs
+  ended in Yosys: one killed by the out-of-memory killer after 53 minutes, one stopped
+  after about 50 minutes in technology mapping, and one stopped after 2 hours 15
+  minutes, still in the optimization before mapping, to free memory for other work.
+  The report leaves out the reset recovery checks before placement.
+- `make pnr` routes no unit yet. In the last run of units bv_disp and bv_seq, bv_disp
+  (25,658 cells) reached global route with WC setup slack 28.4 ps, and its detailed
+  route had not converged after about two hours (531 violations left after its second
+  iteration). Most units are far past the 30,000 cells the flow routes in an hour
+  (bv_vrf 226k, bv_perm over 219k, bv_ialu 113k, bv_dot 180k), so a reduced-size
+  configuration or register-file macros are needed.
+- `make ci` is not shown to meet its half-hour aim on two cores. A two-core `.ci/run`
+  on the loaded shared machine was stopped after 47 minutes, still building the
+  top-level model. On eight cores it takes about 15 minutes of wall time.
+- The LSU order model takes 116 s on a quiet machine and 272 s at a load average of
+  30, near the 300 s limit of `make model`.
 - The top-level testbench matches each register-file write to its micro-op by tag and
   completion count, which relies on the in-order completion report of the sequencer.
   If that order changed, the check would report errors rather than hide them.
-- No top-level test measures bv_perm's throughput.
 - Coverage is not measured yet, and the formal proofs run outside CI (`make formal`).
 - The unordered FP reductions follow the tree of `doc/custom_instructions.rst`; QEMU
-  adds in element order, so ISS programs avoid order-sensitive vfredusum data.
+  adds in element order, so ISS programs avoid order-sensitive vfredusum data, and
+  `top/perm_fred_e16`, `perm_fred_e32`, `perm_fred_e64` and `perm_fred_hand` check
+  order-sensitive sums against the reference model's tree.
 - In bv_ialu's own testbench no other unit writes v0, so moving its v0 read broadcast to
   the first data slice is not caught there.
-- `make ci` has not been timed on a dedicated two-core machine, so its aim of half an
-  hour there is not shown. In a fresh clone on eight cores, with one synthesis job
-  running beside it, `.ci/run` took 15 minutes of wall time and 95 minutes of processor
-  time, so two cores need at least 48 minutes and miss that aim. Under `taskset` on two cores of the shared eight-core machine
-  (load average 20 to 36 from other work), lint, elab and test took 37 minutes of wall
-  time and 24 minutes of processor time, and the first 25 mutant rows 29 minutes of
-  processor time. A mutant that hangs the LSU testbench runs until its cycle watchdogs,
-  which takes many minutes.
 
 ## Layout
 
