@@ -349,18 +349,39 @@ Timing
 ------
 
 ``make synth-bv_lsu`` synthesizes the unit alone and times it at the slow corner
-before placement, with the 2.5 ns clock. The figures below come from that run on the
-RTL before the block segment path, the pipelined ``vloxei`` and the registered store
-range. A run on the current RTL was stopped in technology mapping and gave no figure.
-The paths named were taken from the same netlist with ``report_checks``.
+before placement, with the 2.5 ns clock. On the current RTL (block segment path,
+pipelined ``vloxei``, registered store range) the unit has 220,078 cells and its worst
+data-path setup slack is 319.3 ps, with no negative slack:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Worst setup slack
+   * - Load pipe (u_ld), from the address generator's element count into the reorder
+       buffer's beat counts
+     - 121,789
+     - 319.3 ps
+   * - Probe (u_probe)
+     - 25,076
+     - 381.3 ps
+   * - Page queue (u_pageq)
+     - 6,084
+     - 384.7 ps
+   * - Store pipe (u_st)
+     - 64,393
+     - 764.0 ps
+
+The first three are below the 500 ps we keep for wires after placement and still have
+to be pipelined. An earlier run, on the RTL before these changes, gave the paths
+below, taken from its netlist with ``report_checks``:
 
 .. list-table::
    :header-rows: 1
 
    * - Path
      - Slack
-   * - Whole unit (u_ld 76,360 cells, u_st 66,230, u_probe 22,734, page queue 6,084)
-     - 54.3 ps
    * - Element walk: 64-bit field address add and 52-bit page compare into the page
        queue push
      - 791.5 ps
@@ -378,9 +399,8 @@ The paths named were taken from the same netlist with ``report_checks``.
      - 54.3 ps
 
 The last path ran two sets of range compares in one cycle. The store range that
-reaches the kept-beat check is now registered (see Kept beat), which cuts it after
-the store side's compare, but this has not been through synthesis yet. The kept-beat
-take compare (488.2 ps) is left as it is, at about the 500 ps margin.
+reaches the kept-beat check is now registered (see Kept beat), which removed it from
+the current run's worst paths.
 
 Sizes
 -----

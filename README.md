@@ -139,7 +139,7 @@ placement.
 | Unit | Cells | Worst data-path setup slack | Make target |
 |---|---|---|---|
 | bv_disp | 27,486 | 898.0 ps | `make synth-bv_disp` |
-| bv_seq (before its widths were named) | 55,426 | 1,127.1 ps | `make synth-bv_seq` |
+| bv_seq | 55,426 | 1,127.1 ps | `make synth-bv_seq` |
 | bv_vrf, with the default build's 19 read and 7 write requesters | 226,446 | 527.3 ps | `make synth-bv_vrf` |
 | bv_ialu | 113,094 | 671.0 ps (lanes 1,114 ps or more) | `make synth-bv_ialu` |
 | bv_dot | 179,845 | 705.9 ps (trees 831 ps or more) | `make synth-bv_dot` |
@@ -148,7 +148,7 @@ placement.
 | bv_perm_red (integer reduction tree) | | 612 ps | `make synth-bv_perm_red` |
 | bv_perm_mask (population count, prefix OR) | | 316 ps (prefix OR to the mask result output) | `make synth-bv_perm_mask` |
 | bv_perm_fred (FP adder and compare-select trees) | 98,136 | 805 ps | `make synth-bv_perm_fred` |
-| bv_lsu (before the segment block path) | | 54.3 ps | `make synth-bv_lsu` |
+| bv_lsu | 220,078 | 319.3 ps (load address generator into the reorder buffer counts; probe 381.3 ps, page queue 384.7 ps, store pipe 764.0 ps) | `make synth-bv_lsu` |
 
 Place and route of the units has not completed yet (see known issues).
 
@@ -194,10 +194,11 @@ reads.
   with the reason in the table, and have no proof (row 5's port does differ in and just
   after reset). Rows 27 and 29 are proved equivalent at the ports by eqy in
   `make mutants`, from the reset state.
-- Paths near or below the 500 ps kept for wires, before placement: the bv_lsu kept-beat
-  take compare (488.2 ps) and a store ordering check followed by the kept-beat check
-  (54.3 ps), measured before the segment block path; the second is now cut by a
-  register but has not been timed again. The register-file grant is combinational from
+- Paths below the 500 ps kept for wires, before placement, not yet pipelined: in
+  bv_lsu the load address generator into the reorder buffer's beat counts (319.3 ps),
+  the probe (381.3 ps) and the page queue (384.7 ps) (`make synth-bv_lsu` on the
+  current RTL, its first run since the segment block path and the registered store
+  range, which lifted the former worst path of 54.3 ps). The register-file grant is combinational from
   request to grant and keeps 527.3 ps with the default build's requesters. The prefix
   OR of `bv_perm_mask` to its mask result output keeps 316 ps timed alone with
   quarter-period port budgets, and its slack inside bv_perm is not measured. bv_imul
