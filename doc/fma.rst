@@ -117,10 +117,17 @@ and a constant, so every row stays as wide as its own bits. Before this, stage 1
 formed four 27x27 quarter products, each with its own carry-propagate add, and had
 301 ps of setup slack before placement in the whole unit.
 
-We synthesized one FP64 slot (``bv_fma_slot``) with registered operand and control
-inputs at 2.5 ns with the flow's synthesis step and ``syn/synth_timing.tcl``. This is
-a run outside the make targets, because the whole unit takes over an hour to
-synthesize. Its worst setup slack per stage at the slow corner, before placement, is:
+``make synth-bv_fma_slot`` synthesizes one FP64 slot (``bv_fma_slot``, 35,796 cells)
+at 2.5 ns and times it at the slow corner before placement, with a quarter-period
+budget on every port. Its worst setup slack is 496.3 ps, from the control input
+``slot_ctl_s0`` into the stage 1 multiplier sums, with no negative slack. In the unit
+that input comes from a register of the lane rather than a port with a quarter-period
+budget, but it also drives all sixteen slots, so its buffer tree takes part of that
+margin. The path is within a few picoseconds of the 500 ps we keep for wires.
+
+An earlier synthesis of the slot with registered operand and control inputs, run
+outside the make targets and before the sticky and frame changes below, gave these
+per-stage figures:
 
 =====  ======================================  ===========
 stage  path                                    slack (ps)
@@ -132,12 +139,9 @@ stage  path                                    slack (ps)
 5      ``fmt_r_s4`` into ``slot_res_s5``       1,279
 =====  ======================================  ===========
 
-No stage of the slot is below the 500 ps that we keep for wires after placement. The
-add, normalize and round stages (3 to 5) keep at least 896 ps, the closest being the
-normalize shift of stage 4. The slot has since changed in the names of its widths and
-fields, in the addend sticky (now a mask of the unshifted significand, formed beside
-the alignment shifter in stage 2) and in two more frame bits below the product. It has
-not been timed again since these changes.
+The slot has since changed in the names of its widths and fields, in the addend sticky
+(now a mask of the unshifted significand, formed beside the alignment shifter in stage
+2) and in two more frame bits below the product.
 
 The same run with the former quarter-product multiplier gives 397 ps in stage 1 and
 947 ps in stage 2, and the slot has about the same size either way (36,812 cells

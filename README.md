@@ -144,7 +144,7 @@ placement.
 | bv_ialu | 113,094 | 671.0 ps (lanes 1,114 ps or more) | `make synth-bv_ialu` |
 | bv_dot | 179,845 | 705.9 ps (trees 831 ps or more) | `make synth-bv_dot` |
 | bv_fdiv | 56,574 | 759.3 ps (lanes 1,453 ps or more) | `make synth-bv_fdiv` |
-| bv_fma, FP64 slot multiplier stage | | 996 ps (other stages 896 ps or more) | see `doc/fma.rst` |
+| bv_fma, one FP64 slot | 35,796 | 496.3 ps (control input into the stage 1 multiplier sums) | `make synth-bv_fma_slot` |
 | bv_perm_red (integer reduction tree) | | 612 ps | `make synth-bv_perm_red` |
 | bv_perm_mask (population count, prefix OR) | | 316 ps (prefix OR to the mask result output) | `make synth-bv_perm_mask` |
 | bv_perm_fred (FP adder and compare-select trees) | 98,136 | 805 ps | `make synth-bv_perm_fred` |
@@ -202,8 +202,9 @@ reads.
   request to grant and keeps 527.3 ps with the default build's requesters. The prefix
   OR of `bv_perm_mask` to its mask result output keeps 316 ps timed alone with
   quarter-period port budgets, and its slack inside bv_perm is not measured. bv_imul
-  has no figure on the current RTL (its synthesis was stopped in technology mapping),
-  and bv_fma's slot has not been timed since its sticky and frame changes.
+  has no figure on the current RTL (its synthesis was stopped in technology mapping).
+  One bv_fma slot keeps 496.3 ps from its control input, which carries a quarter-period
+  port budget when the slot is timed alone (`make synth-bv_fma_slot`).
 - `make synth` has not completed on the current RTL, so the README has no whole-build
   cell count or data-path slack for it. Three runs on a machine shared with other jobs
   ended in Yosys: one killed by the out-of-memory killer after 53 minutes, one stopped
