@@ -50,7 +50,9 @@ for unit in "$@"; do
   if [[ $summary == *5_1_bv* ]]; then
     drc=-
   elif [[ -s $route_log ]]; then
-    drc=$(grep -E "Number of violations = [0-9]+" "$route_log" | tail -1 | grep -oE "[0-9]+$")
+    # The router ends the line with a period
+    drc=$(grep -E "Number of violations = [0-9]+" "$route_log" | tail -1 |
+      sed -nE 's/.*Number of violations = ([0-9]+)\.?\s*$/\1/p')
     [[ -n $drc ]] || { drc=?; problems+=("no violation count in $route_log"); }
   else
     problems+=("no $route_log")

@@ -150,7 +150,7 @@ placement.
 | bv_perm_fred (FP adder and compare-select trees) | 98,136 | 805 ps | `make synth-bv_perm_fred` |
 | bv_lsu | 220,078 | 319.3 ps (load address generator into the reorder buffer counts; probe 381.3 ps, page queue 384.7 ps, store pipe 764.0 ps) | `make synth-bv_lsu` |
 
-Place and route of the units has not completed yet (see known issues).
+No unit passes place and route yet (see known issues).
 
 ## Known issues
 
@@ -211,12 +211,14 @@ reads.
   after about 50 minutes in technology mapping, and one stopped after 2 hours 15
   minutes, still in the optimization before mapping, to free memory for other work.
   The report leaves out the reset recovery checks before placement.
-- `make pnr` routes no unit yet. In the last run of units bv_disp and bv_seq, bv_disp
-  (25,658 cells) reached global route with WC setup slack 28.4 ps, and its detailed
-  route had not converged after about two hours (531 violations left after its second
-  iteration). Most units are far past the 30,000 cells the flow routes in an hour
-  (bv_vrf 226k, bv_perm over 219k, bv_ialu 113k, bv_dot 180k), so a reduced-size
-  configuration or register-file macros are needed.
+- `make pnr` passes no unit yet. In the last run (units bv_disp and bv_seq, on the RTL
+  before the dispatch changes of this release) bv_disp (25,697 cells, 3,490 um2) was
+  routed with no router violation and no unrouted net, with WC setup slack 73.2 ps,
+  WC hold 21.0 ps and BC setup 1,149.8 ps, but BC hold -1.3 ps (total -4.8 ps), so its
+  check fails; its detailed route took 2 hours 45 minutes on two threads. bv_seq had
+  not finished when this list was written. Most units are far past the 30,000 cells the flow
+  routes in an hour (bv_vrf 226k, bv_lsu 220k, bv_perm over 219k, bv_dot 180k, bv_ialu
+  113k), so a reduced-size configuration or register-file macros are needed.
 - `make ci` is not shown to meet its half-hour aim on two cores. A two-core `.ci/run`
   on the loaded shared machine was stopped after 47 minutes, still building the
   top-level model. On eight cores it takes about 15 minutes of wall time.
