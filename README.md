@@ -173,12 +173,6 @@ reads.
   (`top/perf_perm_ired`, `perf_perm_fred`, `perf_perm_slide`, `perf_perm_gather`,
   `perf_perm_compress`). Beyond LMUL 1 vredsum and vfredmax take one slice a cycle,
   vfredusum about one slice in two cycles, and vcompress about 1.6 cycles a slice.
-- `top/rand_perm_2`: bv_fma rounded vfmsac.vv at e64 under RDN without the sticky bit
-  of a subnormal addend far below the product. The alignment sticky is now a mask of the
-  unshifted significand, and a second fault found beside it (two frame bits too few
-  below the product of a subnormal multiplicand) is fixed, and both pass new directed
-  cases in `make test-fma`. The test stays listed until the top-level rerun passes. No
-  mutant row covers the new sticky mask.
 - bv_perm keeps its own micro-op queue, read tracking and write buffer, and its
   testbench its own environment. The shared `bv_uop_queue` and `bv_wr_buf` do not yet
   cover the gathers' repeated source reads, a write set broadcast at completion, or
