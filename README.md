@@ -213,9 +213,11 @@ reads.
   not finished when this list was written. Most units are far past the 30,000 cells the flow
   routes in an hour (bv_vrf 226k, bv_lsu 220k, bv_perm over 219k, bv_dot 180k, bv_ialu
   113k), so a reduced-size configuration or register-file macros are needed.
-- `make ci` is not shown to meet its half-hour aim on two cores. A two-core `.ci/run`
-  on the loaded shared machine was stopped after 47 minutes, still building the
-  top-level model. On eight cores it takes about 15 minutes of wall time.
+- `make ci` does not meet its half-hour aim on two cores. A fresh-clone `.ci/run` limited
+  to four cores (`taskset`, `nproc` 4) of the shared machine, beside a two-thread layout
+  run, took 38 minutes of wall time; its test step alone used about 57 minutes of
+  processor time, so two cores need at least that long. A two-core run stopped
+  after 47 minutes, still building the top-level model.
 - The LSU order model takes 116 s on a quiet machine and 272 s at a load average of
   30, near the 300 s limit of `make model`.
 - The top-level testbench matches each register-file write to its micro-op by tag and
