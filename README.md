@@ -216,7 +216,8 @@ reads.
 - `make ci` does not meet its half-hour aim on two cores. A fresh-clone `.ci/run` limited
   to four cores (`taskset`, `nproc` 4) of the shared machine, beside a two-thread layout
   run, took 38 minutes of wall time; its test step alone used about 57 minutes of
-  processor time, so two cores need at least that long. A two-core run stopped
+  processor time, so on two cores the test step alone needs at least 28 minutes and the
+  whole run well over 30. A two-core run stopped
   after 47 minutes, still building the top-level model.
 - The LSU order model takes 116 s on a quiet machine and 272 s at a load average of
   30, near the 300 s limit of `make model`.
