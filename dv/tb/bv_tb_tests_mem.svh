@@ -452,13 +452,40 @@ task automatic test_r3();
   finish_with_dump();
 endtask
 
+// Reads of an ordered indexed load, from the memory's read log: every one on ARID 0 and
+// taken in element order, the fields of an element in address order. Returns the reads
+// of each element.
+task automatic check_ordered_reads(int round, longint unsigned element_of[longint unsigned],
+                                   output int reads_of[int]);
+  int last = -1;
+  longint unsigned last_addr = 0;
+  reads_of.delete();
+  foreach (read_log[n]) begin
+    longint unsigned block = read_log[n].addr & ~64'h7f;
+    int element;
+    if (!element_of.exists(block)) continue;
+    element = int'(element_of[block]);
+    reads_of[element] = reads_of.exists(element) ? reads_of[element] + 1 : 1;
+    if (read_log[n].id != 0)
+      tb_error($sformatf("vloxei round %0d: element %0d read on ARID %0d", round, element,
+                         read_log[n].id));
+    if (element < last)
+      tb_error($sformatf("vloxei round %0d: element %0d read after element %0d", round, element,
+                         last));
+    if (element == last && read_log[n].addr < last_addr)
+      tb_error($sformatf("vloxei round %0d: element %0d fields read out of order", round,
+                         element));
+    last = element;
+    last_addr = read_log[n].addr;
+  end
+endtask
+
 // R-5: vloxei reads every element on ARID 0 in element order, checked on the order in
 // which the memory takes its reads, and a flag and its data written by another
 // agent during the load are never seen as a new flag with old data
 task automatic test_r5();
   longint unsigned index[$];
   longint unsigned element_of[longint unsigned];
-  int violations = 0;
   longint unsigned flag_va = BUF_D;
   longint unsigned data_va = BUF_D + 2048;
   int bad_pairs = 0;
@@ -494,34 +521,9 @@ task automatic test_r5();
 
     // Every read on ARID 0, taken in element order
     begin
-      int last = -1;
-      int reads = 0;
-      longint unsigned last_addr = 0;
-      foreach (read_log[n]) begin
-        longint unsigned block = read_log[n].addr & ~64'h7f;
-        int element;
-        if (!element_of.exists(block)) continue;
-        element = int'(element_of[block]);
-        reads++;
-        if (read_log[n].id != 0) begin
-          violations++;
-          tb_error($sformatf("vloxei round %0d: element %0d read on ARID %0d", round, element,
-                             read_log[n].id));
-        end
-        if (element < last) begin
-          violations++;
-          tb_error($sformatf("vloxei round %0d: element %0d read after element %0d", round,
-                             element, last));
-        end
-        if (element == last && read_log[n].addr < last_addr) begin
-          violations++;
-          tb_error($sformatf("vloxei round %0d: element %0d fields read out of order", round,
-                             element));
-        end
-        last = element;
-        last_addr = read_log[n].addr;
-      end
-      if (reads == 0) tb_error($sformatf("vloxei round %0d: no read recorded", round));
+      int reads_of[int];
+      check_ordered_reads(round, element_of, reads_of);
+      if (reads_of.size() == 0) tb_error($sformatf("vloxei round %0d: no read recorded", round));
     end
   end
 
@@ -993,26 +995,7 @@ task automatic test_r5_pairs(int unsigned rounds);
     // taken in element order
     begin
       int reads_of[int];
-      int last = -1;
-      longint unsigned last_addr = 0;
-      foreach (read_log[n]) begin
-        longint unsigned block = read_log[n].addr & ~64'h7f;
-        int element;
-        if (!element_of.exists(block)) continue;
-        element = int'(element_of[block]);
-        reads_of[element] = reads_of.exists(element) ? reads_of[element] + 1 : 1;
-        if (read_log[n].id != 0)
-          tb_error($sformatf("vloxei round %0d: element %0d read on ARID %0d", round, element,
-                             read_log[n].id));
-        if (element < last)
-          tb_error($sformatf("vloxei round %0d: element %0d read after element %0d", round,
-                             element, last));
-        if (element == last && read_log[n].addr < last_addr)
-          tb_error($sformatf("vloxei round %0d: element %0d fields read out of order", round,
-                             element));
-        last = element;
-        last_addr = read_log[n].addr;
-      end
+      check_ordered_reads(round, element_of, reads_of);
       for (int i = 0; i < count; i++) begin
         int reads = reads_of.exists(i) ? reads_of[i] : 0;
         if (reads != (active[i] ? nf : 0))
