@@ -9,11 +9,8 @@ TB_CHK ?= $(wildcard rtl/*/bv_*_chk.sv)
 TB_DEPS := $(TB_SRC) $(wildcard dv/tb/*.svh) \
   $(wildcard dv/ref/*.svh rtl/include/*.vh rtl/*/*.v rtl/*/*.vh) $(TB_CHK)
 TB_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique --unroll-count 4 -Idv/ref -Idv/tb -Irtl/include --top-module tb_top
-# Every top-level model is compiled at -O0. At -O1 the largest testbench file alone takes
-# over twenty minutes of compile, more than the runs it would speed up.
-TB_OPT_default := -MAKEFLAGS OPT_FAST=-O0
-TB_OPT_trim := -MAKEFLAGS OPT_FAST=-O0
+  --x-initial unique --x-assign unique --unroll-count 4 -Idv/ref -Idv/tb -Irtl/include --top-module tb_top \
+  -MAKEFLAGS OPT_FAST=-O0
 TB_CASES := dv/tests/cases/gen
 
 # Each entry is test:seed; ISS programs find their stimulus by name
@@ -54,7 +51,7 @@ tb-build: $(TB_BUILD)/Vtb_top
 
 $(TB_BUILD)/Vtb_top: $(TB_DEPS) $(TB_DUT_F) $(TB_MODELS_F)
 	@mkdir -p $(TB_BUILD)
-	verilator $(TB_VFLAGS) $(TB_OPT_default) --Mdir $(TB_BUILD)/obj -o ../Vtb_top -f $(TB_DUT_F) -f $(TB_MODELS_F) $(TB_CHK) $(TB_SRC)
+	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o ../Vtb_top -f $(TB_DUT_F) -f $(TB_MODELS_F) $(TB_CHK) $(TB_SRC)
 
 # Tests run side by side, up to TOP_JOBS at once, on the one model. The wall-clock limit
 # only guards against a hung simulator: a test stopped by it fails.
@@ -111,7 +108,7 @@ TOP_TESTS_no_dot := $(TOP_TESTS_TRIM) load_fmacc_store:1 scalar_order:1 \
 
 build/tb_%/Vtb_top: $(TB_DEPS) rtl/bv_top_%.f $(TB_MODELS_F)
 	@mkdir -p build/tb_$*
-	verilator $(TB_VFLAGS) $(TB_OPT_trim) --Mdir build/tb_$*/obj -o ../Vtb_top -f rtl/bv_top_$*.f -f $(TB_MODELS_F) $(TB_CHK) $(TB_SRC)
+	verilator $(TB_VFLAGS) --Mdir build/tb_$*/obj -o ../Vtb_top -f rtl/bv_top_$*.f -f $(TB_MODELS_F) $(TB_CHK) $(TB_SRC)
 
 $(addprefix test-top-,$(TRIM_BUILDS)): test-top-%:
 	@mkdir -p build/tb_$*/logs
