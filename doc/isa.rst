@@ -159,16 +159,53 @@ instruction word) in any of these cases. The check happens before anything is wr
   scalar ``vs1`` of a reduction. ``vadc``, ``vsbc``, ``vmerge``, ``vfmerge`` and
   ``vmadc``/``vmsbc`` with carry-in count as masked. A mask operand at v0 stays legal,
   as in ``vcpop.m a0, v0, v0.t``.
-* ``vrgatherei16.vv`` at SEW 8, 32 or 64 whose index group ``vs1`` (EEW 16,
-  EMUL = (16/SEW) x LMUL) shares a register with its data group ``vs2`` (EEW = SEW,
-  EMUL = LMUL), because RVV 1.0 reserves reading one register at two element widths.
-  At SEW 32 and LMUL 2, for example, ``vrgatherei16.vv v4, v8, v9`` and
-  ``vrgatherei16.vv v4, v8, v8`` are illegal and ``vrgatherei16.vv v4, v8, v10`` is
-  legal. At SEW 16 both groups have one element width, so they may overlap. The unit
-  applies this rule to ``vrgatherei16.vv`` only. The other instructions whose two vector
-  sources differ in EEW (the ``.wv`` forms, the narrowing shifts and clips, and
-  ``vcompress``, whose mask ``vs1`` may lie in the data group) run with overlapping
-  sources as if the rule did not exist.
+* One vector register is read at two element widths, because RVV 1.0 reserves such
+  encodings, also when the register sits at different places in two source groups. A
+  mask source has EEW 1 here, and ``vd`` counts as a source where the instruction reads
+  it as data (the multiply-adds and the data of a store), not where a mask destination
+  keeps its old bits. The instructions whose vector sources differ in EEW are these:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Instructions
+       - Sources and their EEW
+       - Reference ISS
+     * - ``vwaddu.wv``, ``vwadd.wv``, ``vwsubu.wv``, ``vwsub.wv``, ``vfwadd.wv``,
+         ``vfwsub.wv``
+       - ``vs2`` at 2 x SEW, ``vs1`` at SEW
+       - traps
+     * - ``vnsrl.wv``, ``vnsra.wv``, ``vnclipu.wv``, ``vnclip.wv``
+       - ``vs2`` at 2 x SEW, ``vs1`` at SEW
+       - traps
+     * - ``vwmaccu``, ``vwmacc``, ``vwmaccsu``, ``vwmaccus``, ``vfwmacc``, ``vfwnmacc``,
+         ``vfwmsac``, ``vfwnmsac`` (.vv and .vx/.vf)
+       - ``vd`` at 2 x SEW, ``vs1`` and ``vs2`` at SEW
+       - traps
+     * - ``vwredsumu.vs``, ``vwredsum.vs``, ``vfwredusum.vs``, ``vfwredosum.vs``
+       - ``vs1`` (one register) at 2 x SEW, ``vs2`` at SEW
+       - accepts
+     * - ``vrgatherei16.vv`` at SEW 8, 32 or 64
+       - ``vs1`` at 16, ``vs2`` at SEW
+       - traps
+     * - ``vcompress.vm``
+       - ``vs1`` at 1, ``vs2`` at SEW
+       - accepts
+     * - Indexed stores whose index EEW differs from SEW
+       - every field group of the data at SEW, ``vs2`` at the index EEW
+       - traps when the index meets the first field, accepts it in a later field
+
+  The reference ISS column gives what QEMU does with a register shared this way. Where
+  it accepts the encoding we follow RVV 1.0, so the rule there is checked against the
+  reference model by directed tests only. At SEW 32 and LMUL 1, for example,
+  ``vwadd.wv v4, v8, v9`` (``vs1`` in the upper half of ``vs2``), ``vwmacc.vv v8, v2, v9``
+  (``vs2`` in the upper half of ``vd``, which the destination rule alone would allow),
+  ``vwredsum.vs v4, v8, v8`` and ``vsoxseg2ei8.v v8, (a0), v9`` are illegal, and
+  ``vwadd.wv v4, v8, v10``, ``vwredsum.vs v4, v8, v9`` and ``vsuxei32.v v8, (a0), v8``
+  are legal. At SEW 32 and LMUL 2, ``vrgatherei16.vv v4, v8, v9`` is illegal and
+  ``vrgatherei16.vv v4, v8, v10`` legal. Sources of one EEW may share registers freely,
+  as in ``vmacc.vv v8, v8, v8``, ``vrgatherei16.vv`` at SEW 16, or ``vfdot4`` and
+  ``vftrv4``, whose two sources are both read at SEW.
 * A mandatory mask field is wrong: ``vadc``/``vsbc`` with ``vm`` = 1; mask logic,
   ``vcompress``, the scalar moves, ``vmv<nr>r.v``, whole-register and mask loads and
   stores with ``vm`` = 0; ``vmv.v.*``, ``vfmv.v.f`` and ``vid`` with a nonzero ``vs2``

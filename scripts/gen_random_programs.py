@@ -1208,6 +1208,9 @@ class Program:
             operand = f"v{vs1}"
         elif form == "compress":
             vs1 = self.pick(1, allow_v0=True)
+            # The mask source has EEW 1, so it stays out of the data group
+            if overlaps(vs1, 1, vs2, size):
+                vs1 = self.pick(1, [(vs2, size)], allow_v0=True)
             avoid.append((vs1, 1))
             operand = f"v{vs1}"
         vd = self.pick(size, avoid, chain=0.3)
@@ -1245,6 +1248,10 @@ class Program:
             name = self.rng.choice(PERM_FRED + (["vfwredosum"] if self.sew <= 32 else []))
         else:
             name = "vfwredusum" if self.sew <= 32 and self.rng.random() < 0.4 else "vfredusum"
+        # A widening reduction reads vs1 at 2 x SEW, so it stays out of the vs2 group
+        if name[:3] in ("vwr", "vfw") and overlaps(vs1, 1, vs2, size):
+            vs1 = self.pick(1, [(vs2, size)], chain=self.chain())
+        if name.endswith("usum"):
             wide = 2 * self.sew if name == "vfwredusum" else self.sew
             offset = self.rng.randrange(0, 1024 - size * VLENB + 1, self.sew // 8)
             self.emit(f"la a0, exact{self.sew} + {offset}")

@@ -497,6 +497,34 @@ module tb_disp;
                                     EXPECT_ILLEGAL));
     directed.push_back(directed_req({3'd0, 1'b0, 2'd0, 1'b0, 5'd0, 5'd10, 3'b110, 5'd8, 7'h27},
                                     EXPECT_LEGAL));
+
+    // One register read at two EEWs: vwadd.wv and vnsrl.wv with vs1 inside the wide vs2
+    directed.push_back(directed_req(opv('h35, 1'b1, 5'd8, 5'd9, 2, 5'd4), EXPECT_ILLEGAL));
+    directed.push_back(directed_req(opv('h35, 1'b1, 5'd8, 5'd10, 2, 5'd4), EXPECT_LEGAL));
+    directed.push_back(directed_req(opv('h2c, 1'b1, 5'd8, 5'd8, 0, 5'd4), EXPECT_ILLEGAL));
+    directed.push_back(directed_req(opv('h2c, 1'b1, 5'd8, 5'd10, 0, 5'd8), EXPECT_LEGAL));
+
+    // vwmacc.vv and vfwmacc.vf with a source in the upper half of the vd they read
+    directed.push_back(directed_req(opv('h3d, 1'b1, 5'd2, 5'd9, 2, 5'd8), EXPECT_ILLEGAL));
+    directed.push_back(directed_req(opv('h3c, 1'b1, 5'd9, 5'd0, 5, 5'd8), EXPECT_ILLEGAL));
+    directed.push_back(directed_req(opv('h3d, 1'b1, 5'd2, 5'd3, 2, 5'd8), EXPECT_LEGAL));
+
+    // vwredsum.vs and vfwredosum.vs with the wide scalar in vs2, vcompress with its mask
+    // in the data, then the same with separate registers
+    directed.push_back(directed_req(opv('h31, 1'b1, 5'd8, 5'd8, 0, 5'd4), EXPECT_ILLEGAL));
+    directed.push_back(directed_req(opv('h33, 1'b1, 5'd8, 5'd8, 1, 5'd4), EXPECT_ILLEGAL));
+    directed.push_back(directed_req(opv('h17, 1'b1, 5'd8, 5'd8, 2, 5'd4), EXPECT_ILLEGAL));
+    directed.push_back(directed_req(opv('h31, 1'b1, 5'd8, 5'd9, 0, 5'd4), EXPECT_LEGAL));
+    directed.push_back(directed_req(opv('h17, 1'b1, 5'd8, 5'd9, 2, 5'd4), EXPECT_LEGAL));
+
+    // vsuxei8.v with the index in the data, vsoxseg2ei8.v with it in field 1, and
+    // vsuxei32.v where both have EEW 32
+    directed.push_back(directed_req({3'd0, 1'b0, 2'd1, 1'b1, 5'd8, 5'd10, 3'b000, 5'd8, 7'h27},
+                                    EXPECT_ILLEGAL));
+    directed.push_back(directed_req({3'd1, 1'b0, 2'd3, 1'b1, 5'd9, 5'd10, 3'b000, 5'd8, 7'h27},
+                                    EXPECT_ILLEGAL));
+    directed.push_back(directed_req({3'd0, 1'b0, 2'd1, 1'b1, 5'd8, 5'd10, 3'b110, 5'd8, 7'h27},
+                                    EXPECT_LEGAL));
     n_directed = directed.size();
   endtask
 

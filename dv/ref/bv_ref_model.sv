@@ -295,6 +295,12 @@ package bv_ref_pkg;
       if (overlap(d, nregs(d_emul), s, nregs(s_emul))) ill = 1;
     endfunction
 
+    // Two sources that share a register at different EEWs (log2 of bits, mask = 0),
+    // which RVV 1.0 reserves
+    function void chk_src_eew(int a, int a_emul, int a_eew, int b, int b_emul, int b_eew);
+      if (a_eew != b_eew && overlap(a, nregs(a_emul), b, nregs(b_emul))) ill = 1;
+    endfunction
+
     function void chk_v0(int d, int d_emul);
       if (!vm && overlap(d, nregs(d_emul), 0, 1)) ill = 1;
     endfunction
@@ -525,6 +531,10 @@ package bv_ref_pkg;
           if (nf > 1 && overlap(vd, nf * fregs, vs2, nregs(idx_emul))) ill = 1;
           else chk_ovl(vd, data_emul, data_log, vs2, idx_emul, idx_log);
         end
+        // Store data of every field against the index
+        if (is_store && (mop == BV_MOP_INDEX_UNORD || mop == BV_MOP_INDEX_ORD) &&
+            idx_log != data_log && overlap(vd, nf * fregs, vs2, nregs(idx_emul)))
+          ill = 1;
         if (ill) return;
         evl = vl;
       end
@@ -1074,6 +1084,7 @@ package bv_ref_pkg;
       if (is_vv()) chk_group(vs1, lmul_log);
       if (ill) return;
       chk_ovl(vd, lmul_log, 3 + sew_log, vs2, lmul_log + 1, 4 + sew_log);
+      if (is_vv()) chk_src_eew(vs2, lmul_log + 1, 4 + sew_log, vs1, lmul_log, 3 + sew_log);
       chk_v0(vd, lmul_log);
       if (ill) return;
       for (int i = vstart; i < vl; i++) begin
@@ -1117,6 +1128,12 @@ package bv_ref_pkg;
       if (ill) return;
       if (!wide2) chk_ovl(vd, lmul_log + 1, 4 + sew_log, vs2, lmul_log, 3 + sew_log);
       if (is_vv()) chk_ovl(vd, lmul_log + 1, 4 + sew_log, vs1, lmul_log, 3 + sew_log);
+      // The wide vs2 of the .w forms and the wide vd that vwmacc reads
+      if (wide2 && is_vv()) chk_src_eew(vs2, lmul_log + 1, 4 + sew_log, vs1, lmul_log, 3 + sew_log);
+      if (funct6 >= 'h3c) begin
+        chk_src_eew(vd, lmul_log + 1, 4 + sew_log, vs2, lmul_log, 3 + sew_log);
+        if (is_vv()) chk_src_eew(vd, lmul_log + 1, 4 + sew_log, vs1, lmul_log, 3 + sew_log);
+      end
       chk_v0(vd, lmul_log + 1);
       if (ill) return;
       for (int i = vstart; i < vl; i++) begin
@@ -1206,6 +1223,7 @@ package bv_ref_pkg;
       if (widen && sew_log == 3) ill = 1;
       chk_group(vs2, lmul_log);
       chk_v0_src(vs1);
+      if (widen) chk_src_eew(vs1, 0, 4 + sew_log, vs2, lmul_log, 3 + sew_log);
       if (ill) return;
       if (vl == 0) return;
       acc = rd_el(vs1, 0, aeb);
@@ -1282,10 +1300,7 @@ package bv_ref_pkg;
       chk_group(vd, lmul_log);
       chk_group(vs2, lmul_log);
       if (is_vv()) chk_group(vs1, idx_emul);
-      // One register read as the EEW 16 index and as SEW data is reserved
-      if (is_vv() && idx_log != sew_log &&
-          overlap(vs1, nregs(idx_emul), vs2, nregs(lmul_log)))
-        ill = 1;
+      if (is_vv()) chk_src_eew(vs1, idx_emul, 3 + idx_log, vs2, lmul_log, 3 + sew_log);
       if (ill) return;
       chk_no_ovl(vd, lmul_log, vs2, lmul_log);
       if (is_vv()) chk_no_ovl(vd, lmul_log, vs1, idx_emul);
@@ -1309,6 +1324,7 @@ package bv_ref_pkg;
       if (ill) return;
       chk_no_ovl(vd, lmul_log, vs2, lmul_log);
       chk_no_ovl(vd, lmul_log, vs1, 0);
+      chk_src_eew(vs1, 0, 0, vs2, lmul_log, 3 + sew_log);
       if (ill) return;
       j = 0;
       for (int i = 0; i < vl; i++) begin
@@ -1609,6 +1625,12 @@ package bv_ref_pkg;
       if (ill) return;
       if (!wide2) chk_ovl(vd, lmul_log + 1, 4 + sew_log, vs2, lmul_log, 3 + sew_log);
       if (is_vv()) chk_ovl(vd, lmul_log + 1, 4 + sew_log, vs1, lmul_log, 3 + sew_log);
+      // The wide vs2 of the .w forms and the wide vd that vfwmacc reads
+      if (wide2 && is_vv()) chk_src_eew(vs2, lmul_log + 1, 4 + sew_log, vs1, lmul_log, 3 + sew_log);
+      if (funct6 >= 'h3c) begin
+        chk_src_eew(vd, lmul_log + 1, 4 + sew_log, vs2, lmul_log, 3 + sew_log);
+        if (is_vv()) chk_src_eew(vd, lmul_log + 1, 4 + sew_log, vs1, lmul_log, 3 + sew_log);
+      end
       chk_v0(vd, lmul_log + 1);
       if (ill) return;
       for (int i = vstart; i < vl; i++) begin
@@ -1810,6 +1832,7 @@ package bv_ref_pkg;
       if (vstart != 0) ill = 1;
       chk_group(vs2, lmul_log);
       chk_v0_src(vs1);
+      if (widen) chk_src_eew(vs1, 0, 4 + sew_log, vs2, lmul_log, 3 + sew_log);
       if (ill) return;
       if (vl == 0) return;
       if (funct6 == 'h01 || funct6 == 'h31) begin

@@ -670,6 +670,7 @@ task automatic run_test(string name);
     "perf_vluxei32": test_perf_elements(1);
     "dr6_forms": test_dr6_forms();
     "gatherei16_overlap": test_gatherei16_overlap();
+    "src_eew_overlap": test_src_eew_overlap();
     "seg_unit": test_seg_unit();
     "seg_unit_fault": test_seg_unit_fault(24);
     "perf_vlseg": test_perf_segments();

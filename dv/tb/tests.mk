@@ -39,7 +39,7 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   fault_mem_strided:6 fault_mem_indexed:7 fault_mem_segment:8 \
   fault_forms:1 fault_forms:2 fault_forms:3 ff_trim:1 seg_fault_page:1 seg_fault_page:2 \
   r3_strided_store:1 r5_vloxei_order:1 perf_vlse32:1 perf_vluxei32:1 dr6_forms:1 \
-  gatherei16_overlap:1 \
+  gatherei16_overlap:1 src_eew_overlap:1 \
   seg_unit:1 seg_unit:2 seg_unit_fault:1 seg_unit_fault:2 perf_vlseg:1 perf_vloxei32:1 \
   r5_vloxei_pairs:1 r5_vloxei_pairs:2 kept_beat_fence:1 kept_beat_fence:2 \
   seg_stream:1 seg_stream:2

@@ -215,7 +215,6 @@ module bv_disp (
   wire                               dec_ovl_none2;
   wire                               dec_v0_check;
   wire                               dec_cfg_ok;
-  wire                               dec_src_eew;
 
   bv_disp_decode u_decode (
       .dec_insn       (insn_s1),
@@ -267,8 +266,7 @@ module bv_disp (
       .dec_vd_fields  (dec_vd_fields),
       .dec_ovl_none1  (dec_ovl_none1),
       .dec_ovl_none2  (dec_ovl_none2),
-      .dec_v0_check   (dec_v0_check),
-      .dec_src_eew    (dec_src_eew)
+      .dec_v0_check   (dec_v0_check)
   );
 
   // Register groups and slice sets
@@ -303,7 +301,6 @@ module bv_disp (
       .dec_ovl_none1(dec_ovl_none1),
       .dec_ovl_none2(dec_ovl_none2),
       .dec_v0_check (dec_v0_check),
-      .dec_src_eew  (dec_src_eew),
       .grp_bad      (grp_bad),
       .grp_rdset    (grp_rdset),
       .grp_wrset    (grp_wrset)

@@ -54,8 +54,7 @@ module bv_disp_decode (
     dec_vd_fields,
     dec_ovl_none1,
     dec_ovl_none2,
-    dec_v0_check,
-    dec_src_eew
+    dec_v0_check
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -118,7 +117,6 @@ module bv_disp_decode (
   output reg dec_ovl_none1;
   output reg dec_ovl_none2;
   output reg dec_v0_check;
-  output wire dec_src_eew;
 
   // Units present in bv_top; enabling one is a one-line change. The dispatch testbench
   // defines BV_DISP_ALL_UNITS to check the decode of every class before its unit exists.
@@ -156,9 +154,6 @@ module bv_disp_decode (
   localparam [BV_INSN_FUNCT3_W-1:0] F3_FVF = 3'd5;
   localparam [BV_INSN_FUNCT3_W-1:0] F3_MVX = 3'd6;
   localparam [BV_INSN_FUNCT3_W-1:0] F3_CFG = 3'd7;
-
-  // Gather with a 16-bit index
-  localparam [BV_INSN_FUNCT6_W-1:0] F6_RGATHEREI16 = 6'b001110;
 
   // Custom-2 encodings
   localparam [BV_INSN_FUNCT6_W-1:0] F6_TRV4 = 6'b000000;
@@ -232,9 +227,6 @@ module bv_disp_decode (
       || (dec_insn[BV_INSN_VSETIVLI_BIT-1:BV_INSN_VM_BIT] == 0);
 
   assign dec_cfg_ok  = (opcode == OPC_OP_V) && (funct3 == F3_CFG) && cfg_known;
-
-  // vrgatherei16 reads its index at EEW 16 beside data at SEW
-  assign dec_src_eew = (opcode == OPC_OP_V) && (funct3 == F3_IVV) && (funct6 == F6_RGATHEREI16);
 
   // Working variables
   reg known;

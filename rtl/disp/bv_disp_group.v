@@ -30,7 +30,6 @@ module bv_disp_group (
     dec_ovl_none1,
     dec_ovl_none2,
     dec_v0_check,
-    dec_src_eew,
     grp_bad,
     grp_rdset,
     grp_wrset
@@ -69,7 +68,6 @@ module bv_disp_group (
   input wire dec_ovl_none1;
   input wire dec_ovl_none2;
   input wire dec_v0_check;
-  input wire dec_src_eew;
   output wire grp_bad;
   output wire [BV_NUM_SLICES-1:0] grp_rdset;
   output wire [BV_NUM_SLICES-1:0] grp_wrset;
@@ -251,12 +249,35 @@ module bv_disp_group (
       || (dec_vs2_en && grp_vs2 == {BV_VREG_IDX_W{1'b0}} && dec_vs2_ewb != 3'd0)
       || (dec_vd_rd && grp_vd == {BV_VREG_IDX_W{1'b0}} && dec_vd_ewb != 3'd0));
 
-  // vs1 and vs2 sharing a register at two element widths, which RVV 1.0 reserves. Only
-  // vrgatherei16 is checked, where SEW other than 16 gives the index its own EEW.
-  wire [BV_VREG_IDX_W:0] vs1_end = {1'b0, grp_vs1} + {{(BV_VREG_IDX_W + 1 - BV_DISP_REGS_W) {1'b0}}, vs1_regs};
-  wire [BV_VREG_IDX_W:0] vs2_end = {1'b0, grp_vs2} + {{(BV_VREG_IDX_W + 1 - BV_DISP_REGS_W) {1'b0}}, vs2_regs};
-  wire fail_src_eew = dec_src_eew && dec_vs1_en && dec_vs2_en && (dec_vs1_ewb != dec_vs2_ewb)
-      && ({1'b0, grp_vs1} < vs2_end) && ({1'b0, grp_vs2} < vs1_end);
+  // One register read at two element widths, which RVV 1.0 reserves, also when it lies
+  // at different places in two source groups. A mask source counts as EEW 1, and vd
+  // counts where it is read as data (multiply-adds and store data), not where a mask
+  // destination is merged.
+  function regs_meet;
+    input [BV_VREG_IDX_W-1:0] first_a;
+    input [BV_DISP_SPAN_W-1:0] count_a;
+    input [BV_VREG_IDX_W-1:0] first_b;
+    input [BV_DISP_SPAN_W-1:0] count_b;
+    reg [BV_DISP_SPAN_W-1:0] start_a;
+    reg [BV_DISP_SPAN_W-1:0] start_b;
+    begin
+      start_a = {{(BV_DISP_SPAN_W - BV_VREG_IDX_W) {1'b0}}, first_a};
+      start_b = {{(BV_DISP_SPAN_W - BV_VREG_IDX_W) {1'b0}}, first_b};
+      regs_meet = (start_a < start_b + count_b) && (start_b < start_a + count_a);
+    end
+  endfunction
+
+  wire [BV_DISP_SPAN_W-1:0] vs1_count = {{(BV_DISP_SPAN_W - BV_DISP_REGS_W) {1'b0}}, vs1_regs};
+  wire [BV_DISP_SPAN_W-1:0] vs2_count = {{(BV_DISP_SPAN_W - BV_DISP_REGS_W) {1'b0}}, vs2_regs};
+  wire vd_src = dec_vd_rd && (dec_vd_kind != BV_RANGE_MASK);
+
+  wire eew_vs1_vs2 = dec_vs1_en && dec_vs2_en && (dec_vs1_ewb != dec_vs2_ewb)
+      && regs_meet(grp_vs1, vs1_count, grp_vs2, vs2_count);
+  wire eew_vd_vs1 = vd_src && dec_vs1_en && (dec_vd_ewb != dec_vs1_ewb)
+      && regs_meet(grp_vd, vd_span, grp_vs1, vs1_count);
+  wire eew_vd_vs2 = vd_src && dec_vs2_en && (dec_vd_ewb != dec_vs2_ewb)
+      && regs_meet(grp_vd, vd_span, grp_vs2, vs2_count);
+  wire fail_src_eew = eew_vs1_vs2 || eew_vd_vs1 || eew_vd_vs2;
 
   assign grp_bad = fail_align || fail_span || fail_overlap || fail_v0 || fail_v0_src
       || fail_src_eew;

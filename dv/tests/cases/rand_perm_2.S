@@ -648,7 +648,7 @@ _start:
     vfredosum.vs v30, v8, v8, v0.t
     la a1, out + 3584
     vs1r.v v30, (a1)
-    vcompress.vm v8, v24, v28
+    vcompress.vm v16, v24, v11
     vrgather.vv v24, v8, v16
     la a1, out + 3648
     vs4r.v v24, (a1)
@@ -833,44 +833,38 @@ _start:
     vfwredosum.vs v4, v8, v28
     vfslide1up.vf v4, v2, f8
     vfmv.f.s ft1, v3
-    vcompress.vm v20, v24, v24
-    la a1, out + 2193
-    vs4r.v v20, (a1)
-    vmsif.m v20, v28, v0.t
-    vcompress.vm v4, v10, v24
-    la a1, out + 2432
-    vs4r.v v4, (a1)
-    vmnand.mm v20, v21, v20
-    la a1, out + 2688
-    vs4r.v v20, (a1)
-    la a0, exact32 + 532
-    vl1re32.v v28, (a0)
-    la a0, exact32 + 212
-    vl1re32.v v30, (a0)
-    vfredusum.vs v22, v28, v30
-    vmandn.mm v23, v31, v12
-    vmnor.mm v15, v2, v18
-    li t1, 1
-    vsetvli t0, t1, e32, m2, ta, ma
-    la a0, fp32 + 104
-    vl2re32.v v16, (a0)
-    li t2, 32
-    vrgather.vx v30, v4, t2, v0.t
+    vcompress.vm v4, v24, v20
+    vcompress.vm v16, v17, v25
+    vmsof.m v25, v17, v0.t
+    la a1, out + 2176
+    vs1r.v v25, (a1)
+    csrwi vstart, 4
+    vid.v v9
+    vfirst.m a5, v20
+    li t2, -1159759030
+    fmv.d.x f13, t2
+    vfslide1down.vf v23, v11, f13
+    vfirst.m a5, v18
+    li t1, 15
+    vsetvli t0, t1, e64, m2, ta, mu
+    vslide1up.vx v10, v16, s3, v0.t
+    vrgather.vv v14, v10, v4, v0.t
+    vmor.mm v2, v19, v4
     vslideup.vi v28, v8, 3, v0.t
-    vfmv.s.f v25, f8
+    vfmv.s.f v25, f12
     li s7, 26
     vslide1up.vx v24, v28, s7
     viota.m v28, v19, v0.t
-    vfslide1up.vf v28, v24, f8
+    vfslide1up.vf v28, v24, f15
     vrsub.vx v28, v8, s7
-    la a1, out + 2944
+    la a1, out + 2240
     vs4r.v v28, (a1)
     la a0, index16 + 464
-    vl1re16.v v7, (a0)
-    vrgatherei16.vv v12, v30, v7
+    vl1re16.v v9, (a0)
+    vrgatherei16.vv v14, v2, v9
     vredor.vs v6, v28, v24
-    vfmv.s.f v19, f8
-    la a1, out + 3201
+    vfmv.s.f v19, f15
+    la a1, out + 2497
     vs1r.v v19, (a1)
     vslide1up.vx v6, v22, s10
     li t1, 1
@@ -900,18 +894,18 @@ _start:
     li t2, 13
     vslidedown.vx v0, v25, t2
     vmv.s.x v24, s6
-    la a1, out + 3264
+    la a1, out + 2560
     vs1r.v v24, (a1)
     vredor.vs v31, v10, v7
     vmor.mm v24, v19, v12
     vmv.s.x v31, s4
-    la a1, out + 3331
+    la a1, out + 2627
     vs1r.v v31, (a1)
     vmv.x.s a4, v11
     vslide1up.vx v4, v19, s9
     vfirst.m a4, v4, v0.t
     vcompress.vm v4, v6, v26
-    la a1, out + 3393
+    la a1, out + 2689
     vs1r.v v4, (a1)
     vsetvli t0, zero, e16, m4, tu, ma
     la a0, masks + 119
@@ -920,14 +914,14 @@ _start:
     vl4re16.v v4, (a0)
     vfredmax.vs v24, v0, v2
     vmv.s.x v7, s2
-    la a1, out + 3457
+    la a1, out + 2753
     vs1r.v v7, (a1)
     la a0, index16 + 602
     vl4re16.v v28, (a0)
     li t2, 69
     csrw vstart, t2
     vrgather.vv v16, v4, v28, v0.t
-    la a1, out + 3537
+    la a1, out + 2833
     vs4r.v v16, (a1)
     li t2, 46
     csrw vstart, t2
@@ -964,7 +958,7 @@ _start:
     li t2, 3
     vslidedown.vx v22, v18, t2
     vmorn.mm v3, v3, v18
-    la a1, out + 3779
+    la a1, out + 3075
     vs1r.v v3, (a1)
 
     # dump region and exit

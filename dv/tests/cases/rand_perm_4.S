@@ -397,293 +397,1170 @@ _start:
     la a0, exact16 + 118
     vl1re16.v v3, (a0)
     vfredusum.vs v19, v24, v3
-    vwredsumu.vs v27, v8, v13
-    vredmin.vs v26, v24, v4
+    vwredsumu.vs v27, v8, v27
+    vcompress.vm v24, v8, v4
+    vslide1up.vx v24, v8, s5, v0.t
+    vrgather.vi v0, v24, 13
     la a1, out + 0
-    vs2r.v v26, (a1)
-    li t1, 15
-    vsetvli t0, t1, e16, mf2, tu, mu
-    la a0, fp16 + 482
-    vl4re16.v v28, (a0)
-    li t2, 15
-    vrgather.vx v2, v24, t2, v0.t
-    vredand.vs v27, v27, v13
-    vmxor.mm v15, v6, v8
-    li t2, 21
-    vrgather.vx v28, v13, t2
-    vfredmax.vs v23, v8, v1, v0.t
-    vmsif.m v23, v0
-    vfirst.m a5, v12
-    la a1, out + 131
-    vs1r.v v23, (a1)
-    li t1, 0
-    vsetvli t0, t1, e64, m1, tu, ma
-    la a0, masks + 72
+    vs4r.v v0, (a1)
+    vcpop.m a3, v30, v0.t
+    vfslide1down.vf v24, v24, f11
+    la a1, out + 256
+    vs1r.v v24, (a1)
+    vsetivli t0, 23, e16, m2, ta, mu
+    la a0, masks + 33
     vlm.v v0, (a0)
-    la a0, fp64 + 176
-    vl2re64.v v2, (a0)
-    vredmaxu.vs v12, v9, v31
-    la a0, exact64 + 136
-    vl1re64.v v23, (a0)
-    la a0, exact64 + 256
-    vl1re64.v v23, (a0)
-    vfredusum.vs v15, v23, v23, v0.t
-    vfredosum.vs v2, v15, v25
-    la a1, out + 193
-    vs2r.v v2, (a1)
-    vrgather.vv v0, v15, v25
-    vmandn.mm v20, v8, v8
+    li t2, -44167
+    fmv.d.x f9, t2
+    vfslide1down.vf v22, v2, f9
+    vmsgt.vx v18, v20, s2
+    vmxnor.mm v30, v12, v11
     la a1, out + 320
-    vs2r.v v20, (a1)
-    vredmaxu.vs v12, v2, v0
-    vmnor.mm v3, v1, v10
-    vfredosum.vs v7, v20, v0
-    la a1, out + 448
-    vs1r.v v7, (a1)
-    li t1, 63
-    vsetvli t0, t1, e16, m2, tu, ma
-    la a0, masks + 5
+    vs2r.v v30, (a1)
+    vslide1up.vx v22, v30, s4, v0.t
+    vfmacc.vf v4, f10, v20
+    vmorn.mm v7, v8, v11
+    vnclipu.wi v14, v8, 21
+    la a0, index16 + 278
+    vl2re16.v v24, (a0)
+    vrgatherei16.vv v2, v0, v24
+    vcompress.vm v2, v12, v0
+    vredmax.vs v12, v2, v14
+    la a1, out + 465
+    vs2r.v v12, (a1)
+    li t1, 8
+    vsetvli t0, t1, e16, mf4, ta, mu
+    la a0, masks + 138
     vlm.v v0, (a0)
-    la a0, fp16 + 186
-    vl2re16.v v6, (a0)
-    vcompress.vm v6, v14, v4
+    vwredsumu.vs v29, v18, v9, v0.t
+    li t2, 7
+    vslidedown.vx v21, v3, t2
+    vmsbf.m v3, v18, v0.t
+    la a1, out + 593
+    vs1r.v v3, (a1)
     vmsof.m v5, v25, v0.t
     vwredsum.vs v28, v0, v7
     vwredsum.vs v5, v8, v15
-    vfmv.f.s ft2, v20
-    vfslide1down.vf v28, v16, f15, v0.t
-    vrgather.vv v28, v2, v18
-    la a1, out + 512
-    vs4r.v v28, (a1)
-    csrwi vstart, 31
-    vfnmsub.vf v28, f10, v0
-    vredor.vs v16, v6, v6
-    vssubu.vx v8, v16, s4, v0.t
-    vredxor.vs v25, v22, v30
-    la a1, out + 769
-    vs1r.v v25, (a1)
-    vfredmin.vs v24, v12, v27, v0.t
-    la a1, out + 833
-    vs2r.v v24, (a1)
+    vfmv.f.s ft2, v21
+    vfslide1down.vf v5, v16, f15, v0.t
+    vrgather.vv v5, v3, v19
+    la a1, out + 640
+    vs1r.v v5, (a1)
+    vmand.mm v10, v22, v7
+    la a0, exact16 + 160
+    vl1re16.v v4, (a0)
+    la a0, exact32 + 264
+    vl1re32.v v10, (a0)
+    vfwredusum.vs v4, v4, v10
+    li t2, 7
+    vrgather.vx v5, v8, t2
+    vfredmax.vs v5, v4, v30, v0.t
     li t2, 1
-    vslidedown.vx v26, v10, t2
-    vsetvli t0, zero, e8, mf2, ta, ma
-    vredand.vs v0, v8, v24
-    la a1, out + 960
-    vs1r.v v0, (a1)
-    csrwi vstart, 12
-    vslide1down.vx v4, v1, s8
-    vmsleu.vx v17, v24, s10
-    vslide1down.vx v10, v19, s7
-    la a1, out + 1024
-    vs2r.v v10, (a1)
-    vmsbf.m v6, v15
-    la a1, out + 1153
-    vs1r.v v6, (a1)
-    vrgather.vi v18, v20, 12
-    la a1, out + 1216
-    vs1r.v v18, (a1)
-    li t2, 1
-    vslideup.vx v18, v17, t2
-    vslide1down.vx v26, v21, s6
-    li t2, 29
-    vslidedown.vx v10, v24, t2
+    vrgather.vx v10, v28, t2
+    vfslide1up.vf v0, v13, f10
     li t1, 1
-    vsetvli t0, t1, e8, m8, tu, ma
-    vmsbf.m v3, v9
-    vredminu.vs v0, v0, v5
-    vmv.v.i v8, 7
-    la a1, out + 1297
-    vs1r.v v8, (a1)
-    vrgather.vi v0, v16, 15
-    la a0, index8 + 319
-    vl8re8.v v16, (a0)
-    vrgather.vv v8, v24, v16
-    vmv.x.s a4, v16
+    vsetvli t0, t1, e8, mf4, ta, mu
+    vslide1down.vx v31, v26, s4, v0.t
+    vrgather.vv v25, v11, v21
+    la a1, out + 704
+    vs1r.v v25, (a1)
+    vslideup.vi v24, v19, 11, v0.t
+    vmxnor.mm v2, v9, v28
+    vmsif.m v19, v22
+    vaadd.vv v28, v21, v15, v0.t
+    vredmin.vs v2, v19, v2, v0.t
+    vfirst.m a5, v1, v0.t
+    la a1, out + 785
+    vs1r.v v2, (a1)
+    vmv.x.s a5, v27
+    la a1, out + 832
+    vs2r.v v2, (a1)
+    vmv.s.x v21, s8
     li t2, 4294967297
-    vslidedown.vx v0, v8, t2
-    viota.m v16, v30
-    vsetivli t0, 24, e64, m4, ta, mu
+    vrgather.vx v22, v11, t2
+    vwsub.wx v28, v2, s3
+    la a1, out + 961
+    vs1r.v v28, (a1)
+    li t1, 16
+    vsetvli t0, t1, e32, m1, ta, ma
+    la a0, masks + 110
+    vlm.v v0, (a0)
+    la a0, index32 + 884
+    vl1re32.v v19, (a0)
+    csrwi vstart, 12
+    vrgather.vv v21, v0, v19
+    la a1, out + 1041
+    vs1r.v v21, (a1)
+    vrgather.vi v28, v22, 15
+    la a0, index16 + 860
+    vl1re16.v v10, (a0)
+    vrgatherei16.vv v12, v25, v10
+    la a0, exact32 + 176
+    vl1re32.v v2, (a0)
+    la a0, exact32 + 188
+    vl1re32.v v11, (a0)
+    vfredusum.vs v28, v2, v11, v0.t
+    la a1, out + 1088
+    vs1r.v v28, (a1)
+    li t2, 7
+    vrgather.vx v22, v31, t2
+    li t2, -3322938772
+    fmv.d.x f10, t2
+    vfmv.s.f v24, f10
+    li s2, 9069417041002954322
+    vmv.v.x v21, s2
+    la a1, out + 1152
+    vs1r.v v21, (a1)
+    li t2, 16
+    vrgather.vx v11, v22, t2
+    vrgather.vi v1, v9, 28, v0.t
+    csrwi vstart, 13
+    li t2, 15
+    vslidedown.vx v11, v16, t2
+    csrwi vstart, 15
+    vfmacc.vv v20, v26, v11
+    vrgather.vi v11, v16, 27
+    csrwi vstart, 16
+    vslide1up.vx v11, v21, s4
+    vsetivli t0, 27, e64, m1, ta, ma
+    la a0, fp64 + 240
+    vl8re64.v v16, (a0)
+    vmandn.mm v28, v23, v9
+    vredminu.vs v16, v16, v0
+    la a1, out + 1219
+    vs2r.v v16, (a1)
+    vfredosum.vs v28, v31, v16
+    vslideup.vi v16, v25, 24
+    li t2, 1
+    vslideup.vx v1, v20, t2, v0.t
+    la a1, out + 1361
+    vs1r.v v1, (a1)
+    fsrmi 1
+    vfredmax.vs v17, v31, v22
+    li t2, 2
+    vrgather.vx v17, v7, t2
+    la a1, out + 1411
+    vs1r.v v17, (a1)
+    li t2, 13
+    vrgather.vx v8, v13, t2
+    li t2, 7
+    vslideup.vx v10, v19, t2
+    li t2, -1
+    vrgather.vx v27, v3, t2
+    csrwi vstart, 6
+    vmv.s.x v0, s6
+    li t1, 0
+    vsetvli t0, t1, e16, m1, ta, ma
+    la a0, fp16 + 452
+    vl2re16.v v20, (a0)
+    vfmv.f.s ft3, v10
+    vfslide1up.vf v10, v20, f9, v0.t
+    la a1, out + 1472
+    vs1r.v v10, (a1)
+    vslidedown.vi v9, v11, 2
+    vrgather.vi v8, v0, 0
+    vrgather.vi v2, v20, 12
+    vfredosum.vs v4, v29, v2, v0.t
+    vmv.x.s a5, v0
+    vfslide1up.vf v3, v13, f11
+    la a1, out + 1536
+    vs1r.v v3, (a1)
+    li t1, 1
+    vsetvli t0, t1, e32, m4, tu, ma
+    la a0, fp32 + 476
+    vl1re32.v v19, (a0)
+    vfirst.m a5, v24
+    vwredsumu.vs v3, v0, v19
+    li t2, 17
+    vslidedown.vx v12, v12, t2
+    vfredmax.vs v8, v12, v4, v0.t
+    li t2, 1
+    vrgather.vx v8, v12, t2
+    li t2, 1
+    vslideup.vx v8, v12, t2
+    la a0, exact32 + 580
+    vl4re32.v v28, (a0)
+    la a0, exact32 + 76
+    vl1re32.v v16, (a0)
+    vfredusum.vs v4, v28, v16, v0.t
+    la a1, out + 1603
+    vs2r.v v4, (a1)
+    li s11, 5045839794017893247
+    vaadd.vx v12, v4, s11
+    vslidedown.vi v16, v12, 16
+    vwredsum.vs v19, v12, v8
+    vmv8r.v v16, v16
+    vslide1down.vx v20, v8, s3, v0.t
+    la a1, out + 1731
+    vs1r.v v20, (a1)
+    li t1, 86
+    vsetvli t0, t1, e32, m8, ta, ma
+    la a0, fp32 + 412
+    vl1re32.v v23, (a0)
+    li t2, -1220277301
+    fmv.d.x f8, t2
+    vfnmsac.vf v16, f8, v16, v0.t
+    vfredosum.vs v20, v8, v21, v0.t
+    vfmin.vf v16, v16, f8
+    li t2, 0
+    vslideup.vx v0, v16, t2
+    vmin.vv v8, v0, v24
+    csrwi vstart, 28
+    vsext.vf4 v8, v6
+    la a0, index32 + 124
+    vl8re32.v v24, (a0)
+    vrgather.vv v16, v24, v24, v0.t
+    vwredsum.vs v20, v24, v10, v0.t
+    viota.m v8, v6, v0.t
+    vfmv.f.s ft3, v8
+    li t1, 1
+    vsetvli t0, t1, e32, m1, tu, ma
+    la a0, fp32 + 160
+    vl8re32.v v24, (a0)
+    vfmv.f.s ft0, v24
+    vredmaxu.vs v22, v3, v22, v0.t
+    vredxor.vs v8, v4, v26, v0.t
+    la a1, out + 1792
+    vs2r.v v8, (a1)
+    vslidedown.vi v11, v2, 7
+    vfslide1up.vf v24, v29, f10
+    vfslide1up.vf v8, v17, f10
+    la a1, out + 1923
+    vs8r.v v8, (a1)
+    csrwi vstart, 1
+    li t2, -3088250351
+    fmv.d.x f8, t2
+    vfslide1down.vf v11, v17, f8
+    vrgather.vv v14, v25, v29
+    li t1, 121
+    vsetvli t0, t1, e32, m8, tu, mu
+    vmnor.mm v1, v5, v7
+    vrgather.vv v24, v16, v8, v0.t
+    la a0, exact32 + 452
+    vl8re32.v v24, (a0)
+    la a0, exact64 + 152
+    vl1re64.v v0, (a0)
+    vfwredusum.vs v22, v24, v0
+    li t2, 69
+    vslideup.vx v24, v16, t2
+    la a1, out + 2449
+    vs8r.v v24, (a1)
+    vsrl.vv v24, v24, v8
+    vmsbf.m v17, v8
+    vmxnor.mm v31, v6, v17
+    la a0, index32 + 492
+    vl8re32.v v8, (a0)
+    vrgather.vv v0, v24, v8
+    la a1, out + 2944
+    vs8r.v v0, (a1)
+    vfsgnj.vv v24, v24, v24, v0.t
+    csrwi vstart, 5
+    li t2, 1
+    vrgather.vx v24, v0, t2
+    la a1, out + 3459
+    vs8r.v v24, (a1)
+    la a0, exact32 + 80
+    vl8re32.v v24, (a0)
+    la a0, exact32 + 36
+    vl1re32.v v28, (a0)
+    fsrmi 4
+    vfredusum.vs v10, v24, v28, v0.t
+    la a1, out + 3968
+    vs2r.v v10, (a1)
+    li t1, 0
+    vsetvli t0, t1, e8, mf2, tu, ma
+    vcompress.vm v2, v11, v1
+    la a1, out + 0
+    vs1r.v v2, (a1)
+    vwadd.vx v28, v22, s5
+    la a0, index8 + 788
+    vl1re8.v v27, (a0)
+    vrgather.vv v10, v16, v27
+    li s4, 9223372036854775807
+    vslide1down.vx v24, v19, s4
+    li t2, 32
+    vrgather.vx v1, v22, t2, v0.t
+    vmand.mm v20, v3, v31
+    vrgather.vi v31, v20, 22, v0.t
+    vsetvli t0, zero, e32, mf2, tu, ma
+    la a0, fp32 + 136
+    vl8re32.v v24, (a0)
+    la a0, exact32 + 256
+    vl1re32.v v13, (a0)
+    la a0, exact32 + 476
+    vl1re32.v v10, (a0)
+    vfredusum.vs v15, v13, v10
+    vfmsub.vv v7, v0, v30
+    la a1, out + 64
+    vs1r.v v7, (a1)
+    la a0, index16 + 102
+    vl1re16.v v19, (a0)
+    vrgatherei16.vv v7, v28, v19, v0.t
+    li t2, 7
+    vslideup.vx v27, v19, t2
+    vredmin.vs v17, v6, v15, v0.t
+    la a1, out + 131
+    vs1r.v v17, (a1)
+    vmnand.mm v16, v6, v0
+    vid.v v17
+    vfredosum.vs v27, v29, v9
+    la a1, out + 192
+    vs1r.v v27, (a1)
+    vslide1up.vx v6, v21, s11
+    vfslide1up.vf v4, v24, f8
+    li s2, 47
+    vslide1down.vx v9, v14, s2, v0.t
+    li t1, 43
+    vsetvli t0, t1, e32, m4, ta, ma
+    la a0, masks + 80
+    vlm.v v0, (a0)
+    la a0, fp32 + 476
+    vl4re32.v v20, (a0)
+    vwredsumu.vs v29, v24, v12, v0.t
+    vrgather.vi v24, v4, 16
+    la a1, out + 257
+    vs8r.v v24, (a1)
+    vcompress.vm v0, v16, v23
+    li t2, -3225610058
+    fmv.d.x f12, t2
+    vfslide1up.vf v28, v20, f12
+    vredmaxu.vs v10, v20, v8
+    la a0, exact32 + 468
+    vl4re32.v v24, (a0)
+    la a0, exact32 + 68
+    vl1re32.v v20, (a0)
+    vfredusum.vs v24, v24, v20
+    li t2, 24
+    vslidedown.vx v28, v20, t2, v0.t
+    la a1, out + 771
+    vs4r.v v28, (a1)
+    csrwi vstart, 18
+    vmxnor.mm v8, v31, v1
+    vmxnor.mm v15, v24, v8
+    vmv.x.s a4, v16
+    vmorn.mm v24, v13, v5
+    li t1, 31
+    vsetvli t0, t1, e64, m4, tu, ma
+    la a0, fp64 + 312
+    vl8re64.v v16, (a0)
+    vfslide1up.vf v8, v16, f14, v0.t
+    vfsgnjx.vf v24, v28, f14, v0.t
+    li t2, 32
+    vrgather.vx v8, v20, t2, v0.t
+    vfredmin.vs v7, v4, v3, v0.t
+    vredand.vs v22, v12, v6, v0.t
+    la a1, out + 1041
+    vs2r.v v22, (a1)
+    li t2, 4877272806903162109
+    fmv.d.x f10, t2
+    vfmv.s.f v22, f10
+    la a0, index64 + 584
+    vl4re64.v v0, (a0)
+    csrwi vstart, 7
+    vrgather.vv v24, v28, v0
+    la a1, out + 1155
+    vs4r.v v24, (a1)
+    vmv.s.x v8, s5
+    vfslide1up.vf v16, v24, f14, v0.t
+    vrgather.vi v12, v24, 4
+    vmv.s.x v25, s2
+    vcompress.vm v12, v8, v3
+    la a1, out + 1408
+    vs1r.v v12, (a1)
+    vsetvli t0, zero, e32, mf2, tu, mu
+    la a0, fp32 + 12
+    vl1re32.v v11, (a0)
+    vmv.x.s a5, v21
+    vfredmin.vs v2, v26, v10
+    vrgather.vi v0, v25, 24
+    li t2, -2566214872
+    fmv.d.x f8, t2
+    vfmv.s.f v12, f8
+    la a1, out + 1472
+    vs2r.v v12, (a1)
+    li t2, 5
+    vrgather.vx v0, v27, t2
+    csrwi vstart, 4
+    vfnmadd.vv v11, v3, v7, v0.t
+    vfredmin.vs v19, v2, v6
+    la a1, out + 1603
+    vs1r.v v19, (a1)
+    vredmax.vs v11, v12, v21, v0.t
+    fsrmi 1
+    vfwredosum.vs v7, v21, v6, v0.t
+    vfwredosum.vs v19, v7, v11
+    la a0, index32 + 704
+    vl1re32.v v22, (a0)
+    vrgather.vv v5, v26, v22
+    vsetivli t0, 25, e64, m2, ta, ma
+    la a0, fp64 + 672
+    vl2re64.v v4, (a0)
+    vcompress.vm v4, v24, v30
+    vrgather.vi v14, v4, 14
+    la a1, out + 1667
+    vs2r.v v14, (a1)
+    li t2, 14
+    vslideup.vx v14, v10, t2
+    vcompress.vm v30, v10, v1
+    la a1, out + 1792
+    vs2r.v v30, (a1)
+    vredxor.vs v14, v0, v4
+    la a0, index64 + 344
+    vl2re64.v v22, (a0)
+    vrgather.vv v4, v8, v22
+    vcompress.vm v24, v30, v5
+    la a1, out + 1920
+    vs4r.v v24, (a1)
+    vfmv.s.f v12, f10
+    vfslide1down.vf v20, v26, f10, v0.t
+    vmnand.mm v31, v18, v10
+    li t2, 12
+    vrgather.vx v6, v20, t2, v0.t
+    vmxnor.mm v6, v22, v7
+    li t2, 15
+    vslideup.vx v6, v24, t2
+    li t1, 15
+    vsetvli t0, t1, e64, m2, tu, mu
+    la a0, masks + 147
+    vlm.v v0, (a0)
+    vmv.x.s a4, v14
+    vsadd.vi v24, v6, -13
+    la a1, out + 2179
+    vs8r.v v24, (a1)
+    vfslide1up.vf v18, v24, f14
+    li s3, 203854712531865376
+    vmv.s.x v17, s3
+    la a1, out + 2688
+    vs1r.v v17, (a1)
+    la a0, index16 + 712
+    vl1re16.v v20, (a0)
+    vrgatherei16.vv v6, v18, v20
+    vrgatherei16.vv v26, v12, v20
+    vmsof.m v18, v13, v0.t
+    vfmv.s.f v4, f14
+    li t1, 35
+    vsetvli t0, t1, e16, mf2, ta, ma
+    la a0, masks + 84
+    vlm.v v0, (a0)
+    la a0, fp16 + 914
+    vl1re16.v v16, (a0)
+    vmnand.mm v7, v2, v28
+    vmv.x.s a5, v31
+    vfredmax.vs v10, v1, v7
+    vfslide1down.vf v25, v0, f15
+    li t2, -45901
+    fmv.d.x f14, t2
+    vfmv.s.f v11, f14
+    vredand.vs v31, v18, v17
+    li t2, 21
+    vrgather.vx v11, v10, t2
+    vredsum.vs v27, v31, v10
+    vfmv.f.s ft0, v9
+    vredxor.vs v29, v20, v14
+    li t1, 2
+    vsetvli t0, t1, e64, m1, tu, mu
+    la a0, exact64 + 400
+    vl1re64.v v1, (a0)
+    la a0, exact64 + 136
+    vl1re64.v v17, (a0)
+    vfredusum.vs v9, v1, v17
+    vfmax.vv v15, v3, v0
+    viota.m v18, v27, v0.t
+    la a1, out + 2752
+    vs1r.v v18, (a1)
+    vfredmin.vs v17, v17, v29, v0.t
+    vrgather.vv v6, v17, v28, v0.t
+    li t2, 1
+    vrgather.vx v21, v15, t2, v0.t
+    vredminu.vs v7, v27, v10, v0.t
+    vfredmin.vs v19, v26, v22, v0.t
+    li t1, 31
+    vsetvli t0, t1, e8, mf2, tu, ma
+    vwredsumu.vs v6, v27, v5, v0.t
+    vslide1up.vx v6, v17, s10, v0.t
+    vredsum.vs v14, v29, v26, v0.t
+    vwredsumu.vs v7, v5, v21, v0.t
+    vmsbf.m v6, v26, v0.t
+    la a1, out + 2816
+    vs2r.v v6, (a1)
+    vmand.mm v13, v20, v5
+    la a1, out + 2944
+    vs1r.v v13, (a1)
+    vssra.vv v7, v6, v6, v0.t
+    la a1, out + 3008
+    vs1r.v v7, (a1)
+    vslide1up.vx v30, v12, s11
+    viota.m v7, v26, v0.t
+    vslide1down.vx v29, v30, s4
+    vfirst.m a4, v8
+    vwredsum.vs v20, v3, v21, v0.t
+    li t1, 131
+    vsetvli t0, t1, e8, m1, ta, mu
+    la a0, masks + 76
+    vlm.v v0, (a0)
+    vcompress.vm v8, v25, v5
+    vadc.vim v23, v12, -11, v0
+    vmv.x.s a5, v15
+    la a0, index16 + 242
+    vl2re16.v v14, (a0)
+    vrgatherei16.vv v12, v30, v14, v0.t
+    vredmax.vs v7, v23, v8
+    vcompress.vm v7, v23, v21
+    vwredsumu.vs v22, v25, v6
+    vmv.x.s a4, v15
+    vredsum.vs v20, v18, v25
+    vrgather.vi v7, v24, 8, v0.t
+    la a1, out + 3089
+    vs1r.v v7, (a1)
+    vmsle.vx v6, v23, s5, v0.t
+    vrgather.vi v16, v24, 21
+    vwredsum.vs v7, v16, v22
+    la a1, out + 3137
+    vs1r.v v7, (a1)
+    vcpop.m a3, v7
+    la a1, out + 3203
+    vs1r.v v7, (a1)
+    vrgatherei16.vv v22, v28, v24
+    vsetvli t0, zero, e16, mf2, ta, mu
     la a0, masks + 118
     vlm.v v0, (a0)
-    vfredmax.vs v0, v4, v27
-    la a1, out + 1347
-    vs2r.v v0, (a1)
-    vmv.x.s a4, v20
-    la a1, out + 1489
-    vs1r.v v0, (a1)
-    la a0, exact64 + 0
-    vl4re64.v v20, (a0)
-    la a0, exact64 + 120
-    vl1re64.v v23, (a0)
-    vfredusum.vs v17, v20, v23
-    vslidedown.vi v8, v16, 24
-    li t2, 4294967297
-    vrgather.vx v0, v24, t2
-    la a1, out + 1539
-    vs4r.v v0, (a1)
-    li t2, 31
-    vrgather.vx v20, v16, t2, v0.t
-    li t2, 1
-    vslideup.vx v8, v28, t2, v0.t
-    la a0, index16 + 636
-    vl1re16.v v23, (a0)
-    vrgatherei16.vv v8, v4, v23, v0.t
-    vmandn.mm v28, v23, v9
-    li t1, 0
-    vsetvli t0, t1, e64, m1, ta, ma
-    la a0, masks + 177
-    vlm.v v0, (a0)
-    la a0, fp64 + 392
-    vl4re64.v v8, (a0)
-    li t2, 7
-    vslidedown.vx v8, v31, t2
-    vmv.s.x v10, s8
-    vslide1down.vx v10, v13, s9
-    vfredosum.vs v29, v6, v8
-    vcompress.vm v29, v5, v11
-    vminu.vv v28, v6, v18
-    vfmv.f.s ft1, v17
-    la a1, out + 1809
-    vs4r.v v28, (a1)
-    vmsif.m v29, v16, v0.t
-    vrgather.vv v1, v28, v9
-    li t1, 0
-    vsetvli t0, t1, e64, m8, tu, mu
-    la a0, fp64 + 696
-    vl4re64.v v8, (a0)
-    vmsof.m v10, v8, v0.t
-    vcpop.m a3, v5
-    vfslide1up.vf v16, v8, f14, v0.t
-    li t2, -4368894395570388701
-    fmv.d.x f10, t2
-    vfslide1down.vf v8, v8, f10
-    vslideup.vi v8, v16, 25
-    li t2, 57
-    vslideup.vx v0, v8, t2
-    la a1, out + 2049
-    vs2r.v v0, (a1)
-    vfslide1up.vf v24, v8, f8, v0.t
-    vrgather.vv v24, v0, v8
-    vrgather.vi v16, v0, 29
-    vmxnor.mm v1, v6, v14
-    li t2, 2
-    vrgather.vx v8, v24, t2
-    vsetivli t0, 27, e16, mf4, ta, mu
-    la a0, masks + 52
-    vlm.v v0, (a0)
-    la a0, fp16 + 140
-    vl4re16.v v8, (a0)
-    vmxnor.mm v21, v15, v16
-    vfredmax.vs v11, v16, v8, v0.t
-    vfmacc.vf v25, f15, v7
-    la a1, out + 2193
-    vs1r.v v25, (a1)
-    csrwi vstart, 3
-    li t2, 13
-    vslideup.vx v8, v29, t2
-    la a1, out + 2241
-    vs2r.v v8, (a1)
-    vfslide1down.vf v13, v22, f11
-    la a0, index16 + 880
-    vl1re16.v v1, (a0)
-    vrgather.vv v11, v7, v1, v0.t
-    vslideup.vi v11, v6, 16, v0.t
-    vwredsum.vs v19, v13, v25
-    vmv8r.v v16, v8
-    vslide1down.vx v20, v5, s3, v0.t
-    la a1, out + 2371
-    vs1r.v v20, (a1)
-    vwredsum.vs v19, v6, v0
-    la a0, exact16 + 706
-    vl1re16.v v31, (a0)
-    la a0, exact16 + 50
-    vl1re16.v v19, (a0)
-    vfredusum.vs v14, v31, v19, v0.t
-    la a1, out + 2432
+    vmv.s.x v22, s11
+    vfslide1up.vf v25, v6, f14
+    vmv.x.s a5, v0
+    vslideup.vi v11, v14, 17, v0.t
+    la a1, out + 3267
+    vs1r.v v11, (a1)
+    la a0, index16 + 926
+    vl1re16.v v18, (a0)
+    vrgather.vv v5, v19, v18
+    vfwnmacc.vf v1, f11, v28
+    la a1, out + 3331
+    vs1r.v v1, (a1)
+    vrgather.vi v21, v2, 17, v0.t
+    la a1, out + 3409
+    vs1r.v v21, (a1)
+    vmv.s.x v14, s11
+    la a0, index16 + 102
+    vl1re16.v v14, (a0)
+    csrwi vstart, 1
+    vrgatherei16.vv v16, v17, v14, v0.t
+    vredmin.vs v31, v7, v4
+    vfslide1down.vf v12, v17, f15
+    vredmaxu.vs v12, v4, v10
+    vfmv.f.s ft3, v7
+    la a1, out + 3456
+    vs1r.v v12, (a1)
+    la a0, index16 + 652
+    vl1re16.v v17, (a0)
+    vrgatherei16.vv v14, v29, v17
+    la a1, out + 3520
     vs2r.v v14, (a1)
-    li t1, 65
-    vsetvli t0, t1, e32, m4, tu, mu
-    vmv.s.x v3, s3
-    la a0, exact32 + 0
-    vl4re32.v v20, (a0)
-    la a0, exact32 + 60
-    vl1re32.v v14, (a0)
-    vfredusum.vs v13, v20, v14, v0.t
-    vmand.mm v0, v17, v3
-    vmnand.mm v13, v11, v27
-    li t2, 2
-    vrgather.vx v12, v0, t2
-    la a0, index32 + 164
-    vl4re32.v v16, (a0)
-    vrgather.vv v8, v0, v16
-    vfwredosum.vs v18, v0, v8
-    la a1, out + 2561
-    vs2r.v v18, (a1)
-    vfredosum.vs v5, v16, v16, v0.t
-    vslide1down.vx v28, v4, s2
-    vfmv.f.s ft3, v20
-    li t1, 63
-    vsetvli t0, t1, e8, mf2, ta, mu
-    la a0, masks + 108
+    vfslide1up.vf v22, v23, f14
+    vredmin.vs v14, v27, v12
+    li t1, 0
+    vsetvli t0, t1, e16, mf4, tu, ma
+    la a0, masks + 161
     vlm.v v0, (a0)
-    la a0, index16 + 192
-    vl1re16.v v12, (a0)
-    vrgatherei16.vv v10, v26, v12
-    vslide1down.vx v17, v28, s4
-    vcompress.vm v15, v0, v17
-    la a1, out + 2705
-    vs1r.v v15, (a1)
-    csrwi vxrm, 1
-    vssub.vv v10, v17, v28
-    li t2, 4294967297
-    vslideup.vx v2, v25, t2
-    vmv.s.x v9, s10
-    vwredsum.vs v10, v9, v19, v0.t
-    li t2, 37
-    vrgather.vx v3, v5, t2
-    la a0, index8 + 574
-    vl1re8.v v14, (a0)
-    vrgather.vv v10, v29, v14, v0.t
-    vmv.s.x v0, s6
-    la a1, out + 2752
-    vs8r.v v0, (a1)
-    vredmaxu.vs v3, v0, v21
-    li t1, 127
-    vsetvli t0, t1, e32, m4, ta, mu
-    la a0, masks + 52
-    vlm.v v0, (a0)
-    vslide1down.vx v12, v12, s10, v0.t
-    li t2, 64
-    vslideup.vx v0, v12, t2
-    vfmv.s.f v22, f9
-    la a1, out + 3264
+    la a0, index16 + 732
+    vl1re16.v v13, (a0)
+    vrgatherei16.vv v24, v31, v13
+    li t2, 13
+    vslideup.vx v22, v31, t2, v0.t
+    la a1, out + 3648
     vs2r.v v22, (a1)
-    vmv.s.x v3, s4
-    li t2, 59
-    csrw vstart, t2
-    vmv.s.x v6, s2
-    la a1, out + 3392
-    vs2r.v v6, (a1)
-    vwredsum.vs v6, v0, v0
-    la a0, index16 + 724
-    vl2re16.v v6, (a0)
-    vrgatherei16.vv v20, v8, v6
-    vslideup.vi v12, v20, 19, v0.t
-    li t2, 64
-    csrw vstart, t2
-    li s3, -1
-    vadd.vx v12, v12, s3
-    vmnor.mm v17, v25, v25
-    la a0, index32 + 768
-    vl4re32.v v24, (a0)
-    vrgather.vv v12, v16, v24
-    vcompress.vm v0, v16, v30
+    vredor.vs v0, v5, v22
+    li t2, -1023
+    fmv.d.x f8, t2
+    vfslide1up.vf v18, v4, f8
+    vwredsum.vs v21, v20, v12
+    vredand.vs v21, v18, v0
+    vfredmin.vs v18, v21, v13
+    vrgather.vi v21, v0, 27
+    li t1, 15
+    vsetvli t0, t1, e64, m1, ta, ma
+    la a0, masks + 165
+    vlm.v v0, (a0)
+    vslide1up.vx v5, v0, s4
+    vfredmin.vs v10, v21, v21, v0.t
+    la a1, out + 3793
+    vs2r.v v10, (a1)
+    vrgather.vv v21, v5, v5
+    la a1, out + 3921
+    vs1r.v v21, (a1)
+    vslide1down.vx v25, v12, s5
+    vfredosum.vs v21, v10, v3
+    li t2, -4573930591091145398
+    fmv.d.x f14, t2
+    vfmsac.vf v31, f14, v29
+    li t2, -4495616262693082644
+    fmv.d.x f8, t2
+    vfslide1up.vf v4, v16, f8
+    vcompress.vm v23, v5, v9
+    la a1, out + 3968
+    vs1r.v v23, (a1)
+    vfslide1down.vf v23, v6, f8, v0.t
+    vssra.vx v29, v19, s6, v0.t
+    vredsum.vs v7, v4, v16
+    li t2, 4294967297
+    vslideup.vx v2, v4, t2
+    vfredosum.vs v23, v10, v9
+    csrwi vstart, 6
+    vid.v v15
+    la a0, exact64 + 488
+    vl1re64.v v15, (a0)
+    la a0, exact64 + 112
+    vl1re64.v v15, (a0)
+    vfredusum.vs v12, v15, v15
+    la a1, out + 3
+    vs4r.v v12, (a1)
+    vfredmin.vs v31, v23, v16
+    vfmv.s.f v15, f14
+    li t1, 0
+    vsetvli t0, t1, e64, m2, tu, mu
+    fsrmi 3
+    vfredmax.vs v15, v12, v19
+    vcpop.m a4, v30, v0.t
+    la a1, out + 256
+    vs1r.v v15, (a1)
+    vrgather.vv v26, v14, v28
+    vslide1down.vx v26, v16, s11
+    li t2, 21
+    vrgather.vx v30, v26, t2, v0.t
+    li t2, 1
+    vslideup.vx v12, v6, t2
+    vfmax.vv v12, v18, v12, v0.t
+    vmsof.m v24, v29, v0.t
+    la a1, out + 320
+    vs2r.v v24, (a1)
+    li s11, -7615617751498687741
+    vslide1down.vx v12, v30, s11, v0.t
     li t1, 131
     vsetvli t0, t1, e32, m4, tu, ma
-    vredmax.vs v20, v24, v24, v0.t
-    la a1, out + 3520
+    la a0, masks + 144
+    vlm.v v0, (a0)
+    la a0, fp32 + 296
+    vl8re32.v v24, (a0)
+    fsrmi 4
+    vfwredosum.vs v11, v24, v16
+    la a0, index32 + 176
+    vl4re32.v v28, (a0)
+    vrgather.vv v0, v20, v28
+    vwredsum.vs v7, v8, v25
+    vmv.v.v v24, v28
+    vmv.x.s a5, v20
+    vfwredosum.vs v22, v24, v21
+    la a0, index32 + 36
+    vl4re32.v v8, (a0)
+    vrgather.vv v0, v24, v8
+    vmv.v.x v16, s7
+    vslide1up.vx v16, v8, s11
+    vfwadd.vf v16, v4, f12, v0.t
+    la a1, out + 448
+    vs1r.v v16, (a1)
+    li t1, 31
+    vsetvli t0, t1, e16, m1, ta, mu
+    vid.v v24, v0.t
+    vwredsum.vs v6, v8, v16, v0.t
+    vslide1down.vx v4, v7, s6
+    viota.m v17, v12
+    la a1, out + 513
+    vs1r.v v17, (a1)
+    vrgather.vi v21, v20, 23, v0.t
+    li t2, -17588
+    fmv.d.x f8, t2
+    vfmv.s.f v6, f8
+    vmsof.m v27, v17, v0.t
+    fsrmi 1
+    vfredmin.vs v27, v21, v22
+    vsetvli t0, zero, e64, m2, ta, ma
+    la a0, masks + 58
+    vlm.v v0, (a0)
+    la a0, fp64 + 704
+    vl4re64.v v16, (a0)
+    vfirst.m a3, v7
+    la a0, exact64 + 136
+    vl2re64.v v26, (a0)
+    la a0, exact64 + 296
+    vl1re64.v v6, (a0)
+    vfredusum.vs v11, v26, v6, v0.t
+    vslide1up.vx v8, v16, s10
+    vredmin.vs v12, v24, v4, v0.t
+    la a1, out + 577
+    vs1r.v v12, (a1)
+    li t2, 0
+    vslideup.vx v8, v26, t2, v0.t
+    la a1, out + 640
+    vs1r.v v8, (a1)
+    vredmaxu.vs v11, v14, v16
+    vredmaxu.vs v13, v8, v26
+    vfsgnjn.vv v22, v24, v26
+    vrgather.vi v16, v22, 31, v0.t
+    li t1, 8
+    vsetvli t0, t1, e8, m1, tu, ma
+    la a0, masks + 113
+    vlm.v v0, (a0)
+    vmv.s.x v9, s9
+    vmv.s.x v18, s6
+    vrgatherei16.vv v22, v18, v10
+    la a1, out + 705
+    vs1r.v v22, (a1)
+    vslide1up.vx v14, v27, s10
+    la a1, out + 769
+    vs2r.v v14, (a1)
+    vcompress.vm v19, v21, v27
+    vwredsumu.vs v21, v23, v31
+    vwredsumu.vs v1, v3, v27, v0.t
+    la a1, out + 896
+    vs1r.v v1, (a1)
+    vredmaxu.vs v27, v31, v14
+    vredmax.vs v27, v29, v17, v0.t
+    li t1, 0
+    vsetvli t0, t1, e32, m8, ta, mu
+    la a0, masks + 55
+    vlm.v v0, (a0)
+    li t2, 4294967297
+    vslideup.vx v8, v0, t2
+    vcompress.vm v0, v8, v21
+    vxor.vi v16, v8, 10
+    la a1, out + 961
+    vs4r.v v16, (a1)
+    vmv.x.s a3, v24
+    vslide1down.vx v8, v8, s3, v0.t
+    la a1, out + 1233
+    vs1r.v v8, (a1)
+    viota.m v16, v28
+    vmorn.mm v11, v27, v19
+    vmand.mm v12, v15, v28
+    vmv.s.x v14, s8
+    vslide1up.vx v16, v8, s4
+    vmsif.m v7, v15
+    vcompress.vm v16, v0, v30
+    vslide1up.vx v8, v16, s10
+    vadc.vxm v16, v24, s3, v0
+    la a1, out + 1280
+    vs1r.v v16, (a1)
+    vfwredosum.vs v14, v0, v24
+    la a1, out + 1361
+    vs1r.v v14, (a1)
+    li t1, 274
+    vsetvli t0, t1, e8, m8, ta, ma
+    la a0, masks + 117
+    vlm.v v0, (a0)
+    li t2, 136
+    csrw vstart, t2
+    vrgather.vv v24, v8, v0
+    vredminu.vs v29, v24, v6, v0.t
+    la a1, out + 1425
+    vs1r.v v29, (a1)
+    vmv.s.x v31, s10
+    vssub.vx v24, v8, s10, v0.t
+    vmsof.m v11, v29
+    vmsbf.m v15, v6, v0.t
+    li t2, 247
+    vslidedown.vx v24, v8, t2, v0.t
+    vslide1down.vx v24, v24, s8
+    vrgather.vi v16, v24, 12, v0.t
+    vmv.x.s a5, v8
+    vmerge.vvm v8, v16, v16, v0
+    li t1, 67
+    vsetvli t0, t1, e32, m2, tu, ma
+    la a0, masks + 59
+    vlm.v v0, (a0)
+    la a0, fp32 + 420
+    vl2re32.v v18, (a0)
+    la a0, exact32 + 840
+    vl2re32.v v2, (a0)
+    la a0, exact32 + 288
+    vl1re32.v v24, (a0)
+    vfredusum.vs v16, v2, v24, v0.t
+    vmandn.mm v2, v25, v3
+    vwredsum.vs v15, v10, v14, v0.t
+    vfredosum.vs v20, v14, v27
+    li t2, -1009109826
+    fmv.d.x f8, t2
+    vfslide1up.vf v16, v18, f8
+    la a0, exact32 + 172
+    vl2re32.v v6, (a0)
+    la a0, exact32 + 28
+    vl1re32.v v7, (a0)
+    vfredusum.vs v16, v6, v7, v0.t
+    la a1, out + 1473
+    vs2r.v v16, (a1)
+    la a0, exact32 + 744
+    vl2re32.v v10, (a0)
+    la a0, exact32 + 32
+    vl1re32.v v2, (a0)
+    vfredusum.vs v2, v10, v2
+    vsetivli t0, 25, e8, m4, tu, mu
+    la a0, masks + 129
+    vlm.v v0, (a0)
+    vwredsumu.vs v11, v16, v20
+    vslideup.vi v28, v4, 9
+    vredxor.vs v20, v8, v15
+    vredmin.vs v23, v20, v0
+    csrwi vstart, 15
+    vslide1up.vx v4, v16, s7
+    vwredsumu.vs v13, v4, v17
+    vslide1up.vx v8, v16, s9
+    vwredsumu.vs v19, v20, v1
+    vmsbf.m v17, v4
+    vredsum.vs v8, v12, v17
+    la a0, index16 + 144
+    vl8re16.v v16, (a0)
+    vrgatherei16.vv v4, v8, v16, v0.t
+    vmin.vv v8, v20, v8
+    la a1, out + 1617
+    vs8r.v v8, (a1)
+    li t1, 1
+    vsetvli t0, t1, e16, m4, tu, ma
+    vmand.mm v28, v19, v23
+    li s2, 9223372036854775807
+    vslide1down.vx v24, v8, s2
+    la a1, out + 2129
+    vs2r.v v24, (a1)
+    vmv.s.x v10, s4
+    csrwi vstart, 1
+    vfrsub.vf v28, v8, f9
+    vrgather.vv v20, v28, v12, v0.t
+    vslide1up.vx v24, v4, s9, v0.t
+    li t2, 128
+    vrgather.vx v8, v0, t2
+    la a0, index16 + 490
+    vl4re16.v v28, (a0)
+    vrgather.vv v16, v24, v28
+    vredmaxu.vs v23, v4, v8, v0.t
+    vfmv.s.f v12, f9
+    li t2, -22618
+    fmv.d.x f11, t2
+    vfslide1down.vf v24, v24, f11, v0.t
+    li t1, 36
+    vsetvli t0, t1, e64, m8, ta, mu
+    la a0, fp64 + 392
+    vl2re64.v v24, (a0)
+    li t2, 4620376488687003349
+    fmv.d.x f13, t2
+    vfslide1down.vf v16, v16, f13, v0.t
+    vcompress.vm v0, v16, v28
+    vfredmax.vs v31, v8, v24, v0.t
+    vredand.vs v9, v8, v29
+    la a1, out + 2243
+    vs1r.v v9, (a1)
+    vmsif.m v6, v17, v0.t
+    la a1, out + 2304
+    vs2r.v v6, (a1)
+    vslide1down.vx v0, v24, s11
+    li t2, 64
+    vslideup.vx v0, v16, t2
+    vslideup.vi v0, v24, 24
+    la a1, out + 2435
+    vs8r.v v0, (a1)
+    vfmv.f.s ft0, v16
+    vfredmin.vs v6, v16, v23
+    li t1, 0
+    vsetvli t0, t1, e8, m8, ta, ma
+    vcompress.vm v8, v0, v27
+    vfirst.m a3, v10
+    la a1, out + 2961
+    vs8r.v v8, (a1)
+    vmsleu.vi v21, v24, -9
+    li s6, -982786660248065440
+    vadd.vx v16, v24, s6, v0.t
+    vmsof.m v22, v19, v0.t
+    la a1, out + 3459
+    vs2r.v v22, (a1)
+    vslideup.vi v16, v8, 8, v0.t
+    la a1, out + 3584
+    vs4r.v v16, (a1)
+    vslide1up.vx v16, v0, s2
+    vmnand.mm v7, v20, v24
+    vredmaxu.vs v22, v16, v1
+    vslide1down.vx v0, v16, s4
+    li t1, 1
+    vsetvli t0, t1, e16, mf2, ta, mu
+    la a0, fp16 + 908
+    vl1re16.v v18, (a0)
+    vrgather.vi v15, v4, 8, v0.t
+    fsrmi 0
+    vfredosum.vs v26, v17, v1, v0.t
+    vfwredosum.vs v19, v21, v3, v0.t
+    la a1, out + 3841
+    vs1r.v v19, (a1)
+    vmsbf.m v24, v25
+    vfredosum.vs v17, v24, v26, v0.t
+    vslide1down.vx v29, v16, s9, v0.t
+    li t2, 1
+    vrgather.vx v28, v27, t2
+    la a1, out + 3905
+    vs2r.v v28, (a1)
+    la a0, index16 + 730
+    vl1re16.v v15, (a0)
+    vrgatherei16.vv v3, v28, v15
+    vfirst.m a4, v16
+    vslide1down.vx v3, v1, s4, v0.t
+    vmsif.m v25, v2
+    li t1, 1
+    vsetvli t0, t1, e16, m2, ta, ma
+    la a0, fp16 + 792
+    vl2re16.v v2, (a0)
+    li t2, 1
+    vslideup.vx v28, v0, t2
+    viota.m v24, v18
+    li t2, -47336
+    fmv.d.x f14, t2
+    vfslide1down.vf v2, v4, f14
+    la a0, index16 + 492
+    vl2re16.v v6, (a0)
+    vrgather.vv v20, v28, v6, v0.t
+    vfmv.f.s ft0, v14
+    la a1, out + 0
     vs2r.v v20, (a1)
+    vfwredosum.vs v13, v30, v21
+    vfredosum.vs v20, v14, v31
+    li t2, 69
+    vrgather.vx v0, v28, t2
+    la a1, out + 128
+    vs1r.v v0, (a1)
+    vfirst.m a4, v0
+    vslide1down.vx v0, v14, s4
+    la a1, out + 195
+    vs1r.v v0, (a1)
+    li t2, -19897
+    fmv.d.x f11, t2
+    vfslide1down.vf v20, v22, f11
+    vfmv.f.s ft2, v26
+    vmfne.vf v21, v2, f15
+    li t1, 64
+    vsetvli t0, t1, e8, m1, tu, ma
+    vrgather.vv v0, v13, v25
+    vredmaxu.vs v25, v24, v29
+    vmnand.mm v15, v1, v23
+    vslidedown.vi v13, v0, 16
+    vmerge.vxm v15, v24, s6, v0
+    vslide1down.vx v26, v0, s8
+    vslidedown.vi v15, v3, 24, v0.t
+    vid.v v6
+    li t1, 1
+    vsetvli t0, t1, e64, m2, ta, ma
+    la a0, masks + 47
+    vlm.v v0, (a0)
+    la a0, index16 + 502
+    vl1re16.v v18, (a0)
+    vrgatherei16.vv v6, v24, v18, v0.t
+    vmv.x.s a5, v8
+    vslidedown.vi v16, v6, 8, v0.t
+    li s4, -5000212997333659063
+    vslide1down.vx v16, v10, s4, v0.t
+    fsrmi 2
+    vfredosum.vs v3, v26, v27
+    la a1, out + 257
+    vs1r.v v3, (a1)
+    la a0, exact64 + 728
+    vl2re64.v v6, (a0)
+    la a0, exact64 + 456
+    vl1re64.v v3, (a0)
+    vfredusum.vs v1, v6, v3
+    la a1, out + 321
+    vs1r.v v1, (a1)
+    csrwi vstart, 1
+    vrgather.vv v14, v30, v12
+    vfslide1up.vf v4, v2, f13
+    la a1, out + 384
+    vs2r.v v4, (a1)
+    vrgather.vi v30, v4, 14
+    la a0, exact64 + 552
+    vl2re64.v v8, (a0)
+    la a0, exact64 + 432
+    vl1re64.v v15, (a0)
+    vfredusum.vs v13, v8, v15, v0.t
+    li t2, 4
+    vrgather.vx v18, v8, t2
+    li t2, -1
+    vslidedown.vx v28, v8, t2
+    li s11, -1
+    vslide1up.vx v30, v4, s11
+    vmsbf.m v23, v30, v0.t
+    li t1, 0
+    vsetvli t0, t1, e16, m1, ta, ma
+    la a0, fp16 + 40
+    vl1re16.v v29, (a0)
+    vfmv.f.s ft0, v27
+    vfsgnjx.vf v16, v7, f15, v0.t
+    vmand.mm v23, v2, v19
+    vslide1down.vx v5, v10, s4, v0.t
+    li t2, 1
+    vslidedown.vx v16, v14, t2
+    vcompress.vm v15, v16, v3
+    la a1, out + 515
+    vs1r.v v15, (a1)
+    li t2, 4294967297
+    vrgather.vx v23, v5, t2, v0.t
+    vrgather.vi v27, v13, 29, v0.t
+    li t2, 31
+    vslideup.vx v13, v26, t2
+    la a1, out + 593
+    vs1r.v v13, (a1)
+    vmv.s.x v19, s5
+    vredsum.vs v15, v27, v27, v0.t
+    vmorn.mm v24, v2, v3
+    vrgather.vv v19, v29, v14
+    la a1, out + 640
+    vs1r.v v19, (a1)
+    li t1, 256
+    vsetvli t0, t1, e8, m4, tu, mu
+    vslide1down.vx v16, v24, s4
+    la a1, out + 705
+    vs1r.v v16, (a1)
+    vwredsumu.vs v13, v16, v25
+    la a1, out + 769
+    vs1r.v v13, (a1)
+    vfirst.m a5, v2
+    vor.vx v24, v16, s3, v0.t
+    vmandn.mm v17, v27, v29
+    vmerge.vim v28, v16, 11, v0
+    vwredsumu.vs v27, v28, v22, v0.t
+    vsetvli t0, zero, e64, m4, tu, mu
+    la a0, masks + 114
+    vlm.v v0, (a0)
+    la a0, fp64 + 80
+    vl1re64.v v21, (a0)
+    vmv.s.x v15, s9
+    vfmv.f.s ft2, v24
+    la a1, out + 835
+    vs1r.v v15, (a1)
+    csrwi vstart, 8
+    vid.v v28
+    vredminu.vs v10, v28, v25
+    csrwi vstart, 14
+    li t2, 1
+    vrgather.vx v20, v12, t2
+    la a0, index16 + 480
+    vl1re16.v v25, (a0)
+    vrgatherei16.vv v4, v16, v25, v0.t
+    vmv.x.s a3, v8
+    fsrmi 1
+    vfsub.vv v4, v4, v8, v0.t
+    vmnand.mm v3, v1, v5
+    la a0, index64 + 56
+    vl4re64.v v0, (a0)
+    vrgather.vv v8, v20, v0
+    vcompress.vm v8, v24, v23
+    li t1, 0
+    vsetvli t0, t1, e8, mf8, ta, ma
+    vsbc.vvm v8, v4, v30, v0
+    vslide1down.vx v15, v18, s10
+    la a1, out + 899
+    vs1r.v v15, (a1)
+    vmv.x.s a3, v19
+    vredmaxu.vs v15, v21, v8
+    la a0, index16 + 738
+    vl1re16.v v18, (a0)
+    vrgatherei16.vv v23, v20, v18
+    vslide1down.vx v16, v21, s8
+    la a0, index16 + 426
+    vl1re16.v v19, (a0)
+    vrgatherei16.vv v24, v8, v19, v0.t
+    la a1, out + 961
+    vs2r.v v24, (a1)
+    vmand.mm v3, v21, v8
+    la a1, out + 1105
+    vs1r.v v3, (a1)
+    li t2, 6
+    vslideup.vx v22, v11, t2, v0.t
+    vmv.s.x v31, s8
+    vredminu.vs v27, v4, v8
+    la a1, out + 1169
+    vs1r.v v27, (a1)
+    vaadd.vv v13, v20, v7
+    la a1, out + 1219
+    vs1r.v v13, (a1)
+    vcompress.vm v16, v5, v25
+    li t1, 29
+    vsetvli t0, t1, e64, m4, ta, mu
+    vredminu.vs v27, v12, v16, v0.t
+    li t2, -4722344853208589316
+    fmv.d.x f15, t2
+    vfslide1down.vf v8, v24, f15
+    vmsof.m v2, v25
+    vzext.vf8 v24, v11, v0.t
+    vredxor.vs v24, v0, v2
+    vslide1up.vx v28, v4, s8, v0.t
+    la a0, exact64 + 432
+    vl4re64.v v28, (a0)
+    la a0, exact64 + 304
+    vl1re64.v v1, (a0)
+    fsrmi 3
+    vfredusum.vs v1, v28, v1
+    vfredmax.vs v12, v12, v16
+    csrwi vstart, 27
+    vfmv.s.f v7, f10
+    la a1, out + 1281
+    vs1r.v v7, (a1)
+    viota.m v28, v1
+    vrgather.vv v4, v28, v24
+    vredmaxu.vs v14, v12, v15
+    li t2, 37
+    vrgather.vx v8, v20, t2
+    la a1, out + 1344
+    vs4r.v v8, (a1)
+    li t2, 2
+    vslidedown.vx v20, v28, t2, v0.t
+    li t1, 129
+    vsetvli t0, t1, e32, m8, tu, mu
+    la a0, masks + 185
+    vlm.v v0, (a0)
+    la a0, exact32 + 144
+    vl8re32.v v24, (a0)
+    la a0, exact64 + 296
+    vl1re64.v v20, (a0)
+    vfwredusum.vs v3, v24, v20, v0.t
+    la a0, index16 + 206
+    vl4re16.v v12, (a0)
+    vrgatherei16.vv v16, v24, v12
+    la a1, out + 1600
+    vs1r.v v16, (a1)
+    vfwredosum.vs v8, v24, v22
+    la a0, index32 + 148
+    vl8re32.v v8, (a0)
+    vrgather.vv v16, v0, v8
+    la a1, out + 1665
+    vs2r.v v16, (a1)
+    li t2, 60
+    csrw vstart, t2
+    vslide1down.vx v24, v8, s4, v0.t
+    csrwi vstart, 25
+    vrgather.vi v24, v16, 13
+    vmsbc.vvm v1, v24, v16, v0
+    la a1, out + 1792
+    vs1r.v v24, (a1)
+    li s10, 8581869418113900379
+    vslide1down.vx v24, v8, s10
+    vsbc.vvm v24, v8, v16, v0
+    la a0, index32 + 120
+    vl8re32.v v8, (a0)
+    vrgather.vv v24, v16, v8, v0.t
+    la a1, out + 1873
+    vs1r.v v24, (a1)
+    vfwredosum.vs v8, v24, v2, v0.t
+    vsetvli t0, zero, e32, m2, tu, ma
+    la a0, exact32 + 716
+    vl2re32.v v8, (a0)
+    la a0, exact32 + 284
+    vl1re32.v v12, (a0)
+    vfredusum.vs v7, v8, v12
+    la a1, out + 1920
+    vs1r.v v7, (a1)
+    vredsum.vs v6, v16, v4, v0.t
+    li t2, 31
+    vrgather.vx v8, v18, t2, v0.t
+    csrwi vstart, 26
+    vmv.s.x v2, s11
+    la a1, out + 1984
+    vs1r.v v2, (a1)
+    vredor.vs v12, v4, v17, v0.t
+    vfnmacc.vf v26, f8, v12, v0.t
+    vrgatherei16.vv v30, v22, v14, v0.t
+    vcompress.vm v2, v12, v0
+    vmxor.mm v10, v22, v13
 
     # dump region and exit
     la a1, data_begin
@@ -700,3105 +1577,3105 @@ _start:
     .balign 64
 data_begin:
 masks:
-    .byte 0xd1, 0x81, 0xaa, 0x9f, 0x72, 0x00, 0xff, 0xff, 0x99, 0xff, 0xbc, 0xff, 0x2a, 0xf5, 0xf4, 0xff
-    .byte 0xf4, 0x63, 0xff, 0x5e, 0x00, 0x00, 0x25, 0x31, 0xbd, 0x00, 0x83, 0x66, 0xff, 0x1d, 0x4e, 0xff
-    .byte 0x00, 0x42, 0xff, 0x2b, 0xfa, 0xff, 0xff, 0x00, 0x00, 0x65, 0x41, 0x16, 0xff, 0xff, 0xdc, 0x00
-    .byte 0xff, 0x2b, 0x64, 0x00, 0x10, 0x00, 0x59, 0x6e, 0x79, 0x59, 0x03, 0x93, 0x6a, 0x00, 0x00, 0xe1
-    .byte 0x2b, 0x40, 0x6f, 0x00, 0xff, 0x13, 0x16, 0x54, 0xef, 0x50, 0xf9, 0xff, 0xff, 0xff, 0xff, 0x52
-    .byte 0x7f, 0x34, 0x00, 0xff, 0xc8, 0xb0, 0x8e, 0x48, 0xcd, 0x00, 0xc7, 0x75, 0x4b, 0x5a, 0x43, 0x51
-    .byte 0x18, 0x09, 0x90, 0xbb, 0xff, 0xff, 0xff, 0x30, 0xc3, 0x90, 0xab, 0x82, 0x00, 0x00, 0x48, 0xff
-    .byte 0xff, 0x6f, 0xc4, 0xff, 0x00, 0xff, 0x00, 0xbb, 0x04, 0x22, 0xff, 0x72, 0xff, 0x3d, 0xb3, 0x00
-    .byte 0xff, 0x46, 0x00, 0x31, 0xf4, 0x17, 0x3a, 0x19, 0xf1, 0x4a, 0xbf, 0xff, 0xc5, 0x1c, 0xff, 0x00
-    .byte 0x00, 0x61, 0xff, 0xef, 0xcb, 0xb5, 0xff, 0x00, 0x73, 0xff, 0xff, 0xff, 0x59, 0xff, 0x95, 0xfd
-    .byte 0x4e, 0x00, 0x00, 0x00, 0x00, 0x32, 0xdf, 0xc4, 0x2d, 0x30, 0x00, 0x40, 0xfe, 0xff, 0xf5, 0x2e
-    .byte 0x00, 0x69, 0xff, 0x00, 0x0a, 0x00, 0x13, 0x5a, 0xbb, 0xff, 0xff, 0x31, 0x00, 0x00, 0x7b, 0xc8
-    .byte 0x81, 0xc9, 0x2c, 0xf1, 0x00, 0xff, 0xd4, 0xb7, 0xff, 0x01, 0x00, 0xff, 0x00, 0x00, 0x11, 0x0b
-    .byte 0xe2, 0x00, 0x00, 0xff, 0x00, 0x38, 0xf4, 0x04, 0xff, 0x00, 0xda, 0x2f, 0xc4, 0x00, 0x00, 0x2c
-    .byte 0x19, 0x9e, 0xff, 0xd9, 0x07, 0x00, 0x15, 0xff, 0xe9, 0xff, 0xd8, 0x2a, 0x65, 0x00, 0x97, 0x00
-    .byte 0xff, 0xff, 0x73, 0x00, 0x1b, 0xff, 0x16, 0xb1, 0xff, 0xff, 0x31, 0x1f, 0x55, 0xff, 0xb0, 0x2b
+    .byte 0x00, 0xff, 0xf3, 0xff, 0xe2, 0x00, 0x30, 0xff, 0x1a, 0x31, 0x00, 0x54, 0xa2, 0xdc, 0x9a, 0xff
+    .byte 0x00, 0x17, 0xff, 0x48, 0x3c, 0xff, 0xff, 0x00, 0x8f, 0x41, 0xdc, 0x00, 0x22, 0x00, 0x76, 0x55
+    .byte 0xff, 0xff, 0xc0, 0x9d, 0x92, 0xf9, 0x4c, 0x46, 0x00, 0xbe, 0x00, 0x00, 0x80, 0x00, 0x12, 0xff
+    .byte 0xff, 0xff, 0x0b, 0x59, 0xf5, 0x00, 0xd9, 0x48, 0x6a, 0x25, 0x00, 0xff, 0xec, 0xff, 0x27, 0xb8
+    .byte 0x00, 0xbb, 0xff, 0xa6, 0x00, 0x0b, 0x00, 0xff, 0x6b, 0x60, 0x23, 0x71, 0xbe, 0x77, 0xff, 0x8d
+    .byte 0xff, 0x00, 0x24, 0x57, 0xff, 0x00, 0xf2, 0xff, 0x00, 0xff, 0x9c, 0x45, 0x00, 0x09, 0xff, 0xb5
+    .byte 0xc1, 0x00, 0xff, 0x0b, 0x00, 0x00, 0x20, 0xe0, 0x84, 0x55, 0xba, 0x9b, 0x00, 0x00, 0x4f, 0xa0
+    .byte 0x27, 0x77, 0xca, 0x94, 0x2d, 0xff, 0xbb, 0x84, 0x00, 0xff, 0xff, 0x4c, 0xff, 0x00, 0xff, 0x00
+    .byte 0x9b, 0x00, 0x9e, 0xe2, 0xa5, 0x14, 0xc5, 0xc1, 0xff, 0x2c, 0x00, 0xff, 0x00, 0xdd, 0x1e, 0xff
+    .byte 0x00, 0xd3, 0x82, 0xac, 0x43, 0xff, 0xff, 0xff, 0x00, 0x00, 0x00, 0x00, 0xeb, 0xff, 0x00, 0xff
+    .byte 0x96, 0x18, 0x0f, 0x51, 0xc5, 0xff, 0x0d, 0x9a, 0x00, 0x54, 0x6a, 0xff, 0xa8, 0x89, 0xff, 0x3e
+    .byte 0x67, 0x7b, 0xff, 0x00, 0xff, 0xff, 0x43, 0x8f, 0xce, 0xff, 0x02, 0xe9, 0xfe, 0x19, 0x7a, 0x67
+    .byte 0x8f, 0x07, 0xff, 0xa3, 0xff, 0x00, 0x8f, 0xb2, 0x00, 0x63, 0x85, 0x00, 0xb7, 0x80, 0x09, 0x00
+    .byte 0x9e, 0x5c, 0x3d, 0x68, 0x64, 0x00, 0xff, 0xcf, 0x42, 0x1c, 0x5f, 0xab, 0x8b, 0x00, 0xfa, 0x00
+    .byte 0x71, 0xff, 0x4d, 0x00, 0xff, 0x01, 0x9b, 0x34, 0xfe, 0xc2, 0x72, 0xff, 0xff, 0xff, 0xff, 0x98
+    .byte 0x09, 0x9a, 0x00, 0xff, 0x3f, 0xff, 0x0b, 0xff, 0xb2, 0x6a, 0xff, 0xd0, 0x96, 0xb3, 0x00, 0x00
 ints:
-    .byte 0x8b, 0x66, 0xc6, 0xff, 0x7f, 0x55, 0xda, 0x67, 0x38, 0x00, 0x00, 0x00, 0x00, 0x00, 0xff, 0xff
-    .byte 0xa4, 0x44, 0xef, 0x76, 0x30, 0xf2, 0xec, 0x0a, 0x00, 0x00, 0x00, 0x00, 0x79, 0xff, 0xff, 0xff
-    .byte 0x7f, 0x62, 0x72, 0x26, 0x6d, 0x00, 0x80, 0x24, 0x66, 0x4e, 0xfd, 0xf6, 0xd7, 0x13, 0x45, 0xa0
-    .byte 0xac, 0xff, 0xff, 0x13, 0x8a, 0xea, 0xf0, 0x86, 0x8b, 0xb8, 0xfc, 0xfb, 0xf0, 0x1d, 0x6b, 0xcb
-    .byte 0x2f, 0xac, 0xa8, 0x6f, 0xf0, 0x38, 0x23, 0x62, 0x1d, 0x11, 0x0a, 0x45, 0x66, 0x1b, 0x26, 0x38
-    .byte 0xc5, 0xe4, 0xf8, 0xff, 0xff, 0xcc, 0xb8, 0xdc, 0x21, 0x9d, 0xa4, 0xf3, 0x09, 0x2f, 0x93, 0xb0
-    .byte 0xbb, 0x45, 0x2f, 0x00, 0xa9, 0x8e, 0xed, 0x9c, 0xc1, 0x65, 0x42, 0xe8, 0xe6, 0x8e, 0x8f, 0x39
-    .byte 0x04, 0x32, 0x08, 0x3d, 0x1f, 0x00, 0x00, 0x00, 0x7f, 0xe4, 0xda, 0x0f, 0x47, 0x2c, 0x71, 0x64
-    .byte 0x38, 0x19, 0x09, 0x85, 0xd7, 0x04, 0x00, 0x80, 0x0d, 0x00, 0xff, 0xff, 0xff, 0x7f, 0x4d, 0xff
-    .byte 0x15, 0x00, 0x00, 0x00, 0x00, 0x00, 0x0e, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0xff
-    .byte 0xff, 0xff, 0xff, 0x9c, 0x04, 0xff, 0xff, 0xff, 0x7f, 0xff, 0xff, 0xff, 0x7f, 0xd8, 0x32, 0xff
-    .byte 0xff, 0xff, 0xff, 0x00, 0xda, 0x14, 0x9c, 0x00, 0x45, 0xd1, 0x27, 0x03, 0x84, 0xc8, 0x20, 0x18
-    .byte 0xc9, 0xf8, 0x3a, 0x8e, 0x4b, 0xe4, 0x7e, 0xb6, 0xf6, 0x0f, 0x00, 0x00, 0x00, 0x7f, 0x82, 0x28
-    .byte 0xfc, 0x8e, 0x11, 0x02, 0xfe, 0xe9, 0x83, 0x6d, 0xfc, 0x7f, 0x62, 0x88, 0x29, 0x64, 0xd9, 0x00
-    .byte 0xd0, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x7f, 0x25, 0xaf, 0x83, 0xc2, 0xc5, 0xdd, 0xfc
-    .byte 0x00, 0x56, 0x0d, 0x7b, 0x60, 0x2d, 0x34, 0xe4, 0xa3, 0x9b, 0x06, 0x67, 0x3d, 0x1e, 0xd8, 0x9a
-    .byte 0x23, 0xf2, 0x80, 0x87, 0x6f, 0x80, 0x20, 0x5a, 0xea, 0x0d, 0x7b, 0x26, 0x54, 0x25, 0x45, 0xb1
-    .byte 0x87, 0xaf, 0x4a, 0x73, 0x77, 0xc0, 0xac, 0x27, 0x72, 0xff, 0xff, 0x8b, 0x02, 0xea, 0x16, 0x9a
-    .byte 0xf7, 0xc3, 0x79, 0xbc, 0x14, 0xff, 0xaf, 0x06, 0xa2, 0x00, 0x00, 0x08, 0xb1, 0xd5, 0xe4, 0xff
-    .byte 0x68, 0x5d, 0x7f, 0x45, 0x88, 0xae, 0x6e, 0x8b, 0x27, 0x3f, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
-    .byte 0x00, 0x62, 0x5b, 0x3e, 0x93, 0x21, 0xeb, 0x9d, 0x73, 0x17, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
-    .byte 0x00, 0x1c, 0xfa, 0x6c, 0xf4, 0x00, 0xbb, 0x71, 0x8f, 0x7d, 0x52, 0x7d, 0x13, 0xff, 0xcb, 0x39
-    .byte 0x50, 0x22, 0x16, 0x48, 0xa5, 0x44, 0xab, 0x81, 0x5e, 0xb9, 0x87, 0xaa, 0xec, 0xfe, 0x4b, 0x65
-    .byte 0x92, 0xbc, 0x9f, 0x7c, 0xf9, 0x9f, 0x9c, 0xf5, 0x13, 0xef, 0x00, 0xce, 0x91, 0x69, 0xe8, 0x32
-    .byte 0x80, 0x33, 0xb6, 0xcb, 0x41, 0x91, 0x99, 0xdf, 0xf9, 0x5c, 0x8a, 0xce, 0xa1, 0xc3, 0xff, 0x9e
-    .byte 0x40, 0xdc, 0x86, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff
-    .byte 0xff, 0xff, 0xff, 0x2e, 0xcf, 0x3e, 0xf1, 0x3f, 0x62, 0x79, 0xe4, 0x35, 0xfc, 0x00, 0x80, 0x50
-    .byte 0xd6, 0x6f, 0x2c, 0xce, 0x53, 0xc6, 0x14, 0xa0, 0x48, 0x5b, 0xf6, 0x55, 0x72, 0xc4, 0x02, 0x00
-    .byte 0x00, 0x00, 0xf8, 0xe4, 0x60, 0x15, 0xd5, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xe2
-    .byte 0xbe, 0xff, 0xe2, 0x79, 0x8f, 0x75, 0xed, 0x53, 0x57, 0x5b, 0x66, 0x00, 0x28, 0x7f, 0xcb, 0x6b
-    .byte 0x57, 0x0c, 0xae, 0xb1, 0x29, 0x78, 0x7d, 0xd0, 0x0e, 0x66, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
-    .byte 0x00, 0x80, 0xff, 0xff, 0xa3, 0x4c, 0xbc, 0xeb, 0x3c, 0x00, 0x31, 0x9c, 0x39, 0xaa, 0x36, 0xcd
-    .byte 0xdf, 0x4a, 0xa4, 0xf8, 0x00, 0x00, 0x85, 0x4b, 0x9b, 0xd4, 0x9f, 0xf2, 0x8b, 0x7e, 0x1c, 0xfa
-    .byte 0x2e, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xcb, 0x64, 0x73, 0xd1, 0x5c, 0x5b, 0x19, 0x00
-    .byte 0x00, 0x00, 0xff, 0xff, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xa6, 0x20, 0x35, 0x93
-    .byte 0x1b, 0x32, 0x41, 0xfd, 0xff, 0x40, 0x6a, 0x19, 0xe9, 0x95, 0x46, 0xa9, 0x33, 0xff, 0xff, 0x00
-    .byte 0x00, 0x51, 0x4e, 0xf0, 0x6c, 0xd0, 0x0c, 0x24, 0x1e, 0xeb, 0x0b, 0xaf, 0x80, 0x4a, 0x8a, 0x49
-    .byte 0x55, 0xe4, 0x39, 0xce, 0xd3, 0xf9, 0x6a, 0xd8, 0xef, 0xa5, 0x1d, 0x00, 0x50, 0x52, 0x09, 0xff
-    .byte 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x98, 0xdb, 0xe7, 0x06, 0x9e, 0xff, 0xff, 0xff, 0xff
-    .byte 0xff, 0xff, 0xff, 0xff, 0x56, 0x3f, 0x18, 0xe1, 0x00, 0x00, 0x00, 0x00, 0x2f, 0x86, 0xc7, 0xf7
-    .byte 0x26, 0xe1, 0x76, 0xab, 0xe3, 0x64, 0x0c, 0x82, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
-    .byte 0x6e, 0xcc, 0xfa, 0x85, 0x80, 0x00, 0x00, 0x00, 0x80, 0x74, 0x39, 0x24, 0xe1, 0x02, 0x71, 0x5f
-    .byte 0xf4, 0xbb, 0xc6, 0x06, 0x3a, 0xeb, 0xbf, 0xf4, 0x24, 0xfc, 0x4a, 0x8a, 0xd1, 0xbd, 0x02, 0xff
-    .byte 0xff, 0xff, 0x7f, 0x50, 0x39, 0x26, 0xbb, 0x19, 0x94, 0x2e, 0xf7, 0x76, 0x2d, 0x85, 0xca, 0x5e
-    .byte 0x99, 0x96, 0x85, 0xd6, 0xfc, 0xf2, 0xa8, 0x7f, 0xbc, 0x01, 0xb4, 0x57, 0x00, 0x00, 0xc3, 0xcb
-    .byte 0xdb, 0x7d, 0x78, 0x02, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xcd, 0xa8, 0x04, 0x43, 0x00
-    .byte 0x00, 0x00, 0x00, 0x90, 0x0f, 0x7e, 0x9f, 0xc0, 0x14, 0xbc, 0x97, 0x1a, 0xf6, 0x6a, 0x4c, 0x58
-    .byte 0xd8, 0x3b, 0x8e, 0xef, 0x35, 0x93, 0x32, 0x00, 0x00, 0x00, 0x00, 0x00, 0xbb, 0xe8, 0xdc, 0x87
-    .byte 0x29, 0xff, 0xfa, 0xbd, 0x2e, 0xb3, 0xf4, 0x58, 0x03, 0x00, 0xff, 0xff, 0xff, 0xff, 0xb1, 0x89
-    .byte 0xa2, 0x40, 0xff, 0xff, 0xff, 0x7f, 0x31, 0x9e, 0x18, 0x68, 0x57, 0x36, 0x00, 0x00, 0x00, 0x3b
-    .byte 0xd4, 0xfc, 0xc2, 0x2e, 0x4f, 0xf4, 0xd8, 0xf3, 0x78, 0xa7, 0x82, 0xdd, 0x10, 0x99, 0xe8, 0x00
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x88, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80
-    .byte 0x27, 0xb8, 0x62, 0xf3, 0xbf, 0xa5, 0xb1, 0x5b, 0xde, 0x54, 0x1d, 0x64, 0x33, 0x95, 0xbe, 0xba
-    .byte 0x59, 0x0f, 0x61, 0x12, 0x30, 0x21, 0x2d, 0x1a, 0xa1, 0x85, 0x3c, 0xb3, 0x28, 0x57, 0xa3, 0x00
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x4b, 0xa2, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff
-    .byte 0x7f, 0xd5, 0x78, 0x92, 0xe4, 0xff, 0x56, 0x00, 0xd4, 0x7c, 0x5b, 0x05, 0xb3, 0x0e, 0x00, 0x00
-    .byte 0x00, 0xec, 0xeb, 0xfd, 0x34, 0x14, 0x7f, 0x00, 0x00, 0x00, 0x80, 0xaf, 0x73, 0x3d, 0x71, 0x0f
-    .byte 0x09, 0x54, 0xb4, 0x98, 0xe8, 0xfc, 0xff, 0xff, 0xff, 0xff, 0xac, 0x31, 0xd2, 0x08, 0x40, 0x8e
-    .byte 0x34, 0xa9, 0x05, 0x00, 0x00, 0x00, 0x84, 0x8c, 0x53, 0xe8, 0x4e, 0x39, 0x55, 0x83, 0xdf, 0xd1
-    .byte 0xff, 0xff, 0xff, 0x7f, 0x30, 0x00, 0x46, 0xb2, 0x54, 0x43, 0x02, 0x92, 0xb6, 0x5b, 0x22, 0x98
-    .byte 0x6f, 0x24, 0x65, 0x85, 0x70, 0x36, 0xd9, 0xa7, 0xe1, 0x6f, 0xd2, 0x16, 0xff, 0xff, 0xff, 0xff
-    .byte 0xff, 0xff, 0xff, 0x7f, 0xb3, 0x1b, 0xf8, 0x37, 0xd9, 0xd9, 0xd6, 0x75, 0xa3, 0xff, 0xff, 0xff
-    .byte 0xff, 0xff, 0xff, 0xff, 0x7f, 0x6c, 0x73, 0xb3, 0x12, 0xbf, 0x1e, 0x1a, 0x3d, 0x4e, 0x05, 0x01
-    .byte 0xce, 0x88, 0x23, 0x70, 0x8f, 0x14, 0x5b, 0x62, 0x53, 0x1d, 0xca, 0x16, 0x71, 0xa4, 0x15, 0x00
+    .byte 0xec, 0xc8, 0xc8, 0xab, 0xea, 0x14, 0xc5, 0x17, 0x7f, 0x03, 0x00, 0x00, 0x00, 0x09, 0xc2, 0x4a
+    .byte 0xce, 0xc1, 0xf3, 0x20, 0xc7, 0x65, 0x74, 0x39, 0xd6, 0x9f, 0x0a, 0x00, 0x00, 0x17, 0x67, 0xac
+    .byte 0x9e, 0x8d, 0x81, 0x00, 0x00, 0x00, 0x80, 0x86, 0x8c, 0xfd, 0xab, 0x5c, 0xd4, 0xf2, 0x10, 0xf4
+    .byte 0xa6, 0x93, 0xfb, 0xa0, 0xad, 0x58, 0xd9, 0x35, 0x00, 0x00, 0x00, 0x3c, 0x8c, 0x25, 0x48, 0xe7
+    .byte 0xa9, 0x6c, 0x3c, 0x5b, 0xc3, 0x1e, 0xb8, 0x86, 0x0a, 0xde, 0x8e, 0x8a, 0x26, 0xf5, 0x97, 0xf2
+    .byte 0xeb, 0x55, 0x12, 0x4c, 0x6a, 0xf6, 0xaf, 0xfa, 0x85, 0xe7, 0x9c, 0x60, 0xaf, 0x00, 0x00, 0x00
+    .byte 0x00, 0x00, 0x00, 0x00, 0x80, 0x09, 0x6f, 0x7c, 0x17, 0x8b, 0xf2, 0x2c, 0x29, 0x7f, 0xff, 0x7f
+    .byte 0xff, 0x7f, 0xc4, 0xff, 0xff, 0xff, 0x7f, 0x27, 0xb8, 0x93, 0xd9, 0x82, 0x83, 0xcb, 0x8b, 0x42
+    .byte 0x5e, 0xb9, 0xc1, 0x6c, 0x78, 0xcb, 0xbd, 0xdf, 0xa8, 0x0c, 0x10, 0x96, 0x28, 0xff, 0x7f, 0x71
+    .byte 0x4e, 0x3c, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xff, 0x86, 0x18, 0x4c, 0x60, 0xa3, 0x30
+    .byte 0x5e, 0xfe, 0x32, 0x8c, 0x1c, 0xc7, 0xc0, 0x05, 0x00, 0x00, 0x00, 0x03, 0x75, 0x0c, 0xd5, 0xff
+    .byte 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xb4, 0x8d, 0xa0, 0x35, 0x55, 0x98, 0xcd, 0x23, 0xff
+    .byte 0xee, 0x55, 0x64, 0x6c, 0x9e, 0x0e, 0xb3, 0x1a, 0x17, 0x15, 0x00, 0x00, 0x00, 0x2d, 0x00, 0xce
+    .byte 0xe4, 0x48, 0xf9, 0xde, 0x1a, 0xb2, 0x64, 0x18, 0xee, 0x0b, 0x0e, 0xff, 0xff, 0xff, 0xff, 0xff
+    .byte 0xff, 0xff, 0xff, 0xf8, 0x03, 0x12, 0x41, 0xbf, 0x31, 0x22, 0x5b, 0x00, 0x80, 0xfc, 0x82, 0xc9
+    .byte 0xfc, 0x43, 0xb4, 0x92, 0x4f, 0x23, 0xb3, 0x4f, 0x82, 0xc5, 0x14, 0x00, 0x00, 0x00, 0x00, 0x00
+    .byte 0xf0, 0xd4, 0xc5, 0x77, 0x07, 0xf9, 0xda, 0x57, 0xfe, 0x57, 0x0e, 0x95, 0x9e, 0x26, 0xa4, 0x74
+    .byte 0x07, 0xc5, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x1a, 0x26, 0x3d, 0x00, 0x00, 0x00
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0xff, 0x2e, 0x00, 0x00, 0xff, 0x56, 0x7a, 0xa9, 0x84, 0x06, 0x73
+    .byte 0xa0, 0x9e, 0xf7, 0xe3, 0x4a, 0x01, 0x33, 0xd9, 0xe1, 0x0a, 0x0c, 0x00, 0x00, 0x00, 0x00, 0x00
+    .byte 0x00, 0x00, 0x00, 0xb4, 0x46, 0xc8, 0x60, 0x77, 0xae, 0xa6, 0xbf, 0x67, 0xc0, 0x16, 0xbd, 0xdd
+    .byte 0xbe, 0x4f, 0x4c, 0xea, 0x5c, 0x88, 0x9f, 0xde, 0x02, 0xaa, 0xb6, 0xaf, 0x84, 0xc1, 0xed, 0x44
+    .byte 0x3b, 0x2b, 0x03, 0x07, 0x75, 0x43, 0x76, 0xcc, 0xf3, 0xff, 0xff, 0xa0, 0x8f, 0x64, 0x5c, 0xc4
+    .byte 0x07, 0x88, 0x00, 0x00, 0x26, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
+    .byte 0x80, 0x00, 0x96, 0xea, 0xd6, 0x29, 0x73, 0xeb, 0xee, 0xdc, 0xb0, 0xcd, 0xff, 0x7f, 0xff, 0xff
+    .byte 0xff, 0xff, 0xff, 0xff, 0xff, 0x7f, 0x00, 0x8b, 0x00, 0x00, 0x00, 0x00, 0x1e, 0x00, 0x00, 0x00
+    .byte 0x03, 0x00, 0x00, 0x80, 0x75, 0xdf, 0xbb, 0xe9, 0x4d, 0x00, 0x80, 0x80, 0x3f, 0x6c, 0x80, 0xe2
+    .byte 0x7a, 0xbe, 0xa9, 0xcd, 0x4a, 0x05, 0x0e, 0xa8, 0xa7, 0x29, 0xbc, 0x49, 0x09, 0x7c, 0x0c, 0xe4
+    .byte 0x2b, 0xd9, 0x08, 0x94, 0x8a, 0x8f, 0xa9, 0xc9, 0xa2, 0xea, 0xc6, 0xce, 0x4f, 0x25, 0x13, 0x4d
+    .byte 0x83, 0xc5, 0x26, 0x27, 0xa7, 0xc7, 0x62, 0x64, 0x30, 0x51, 0x7f, 0xbf, 0xc2, 0x89, 0xb1, 0xeb
+    .byte 0x49, 0x9f, 0x2a, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x73, 0xdb, 0x9c, 0xe3, 0x17
+    .byte 0x6a, 0xed, 0xc4, 0x85, 0xb1, 0x38, 0x21, 0xe5, 0x91, 0x08, 0x63, 0x43, 0xf8, 0x7c, 0xc1, 0x80
+    .byte 0x0f, 0xcd, 0x23, 0x2b, 0xcc, 0x95, 0xf9, 0x72, 0x50, 0xa8, 0xa6, 0x00, 0x00, 0xd8, 0x7d, 0x36
+    .byte 0xd4, 0x00, 0x00, 0x00, 0x00, 0x0e, 0x00, 0xbf, 0xd4, 0xb4, 0xf8, 0x69, 0x7a, 0xef, 0xe6, 0x80
+    .byte 0xff, 0xff, 0xff, 0x7f, 0xff, 0x35, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x76, 0x2f, 0xd7, 0x2f, 0x5c, 0xc6, 0xc8, 0x20, 0x00, 0x80, 0x25
+    .byte 0x00, 0x00, 0x00, 0x00, 0x80, 0x5d, 0x40, 0x40, 0xc2, 0xe5, 0xb5, 0x86, 0x0f, 0x60, 0x2c, 0x00
+    .byte 0x20, 0xa1, 0x20, 0x86, 0x0e, 0x94, 0x9f, 0x1f, 0xb8, 0x4c, 0xa3, 0x6b, 0x00, 0x00, 0x00, 0x00
+    .byte 0x00, 0x00, 0x00, 0x00, 0xb7, 0x94, 0xc6, 0xf5, 0x79, 0x85, 0xe2, 0x13, 0x29, 0x00, 0xe3, 0xfd
+    .byte 0x03, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xff, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
+    .byte 0x00, 0x00, 0xff, 0xff, 0xff, 0xff, 0xe3, 0x0d, 0x18, 0xe7, 0x01, 0x18, 0xee, 0x53, 0x4d, 0x9f
+    .byte 0xd6, 0xd6, 0xd8, 0xe7, 0x32, 0xaf, 0xa6, 0x3d, 0x9d, 0x69, 0x5e, 0x4d, 0x70, 0xa4, 0xff, 0x7f
+    .byte 0x00, 0x00, 0x00, 0x00, 0x5a, 0x02, 0xeb, 0xab, 0xff, 0xff, 0xff, 0xff, 0x04, 0x00, 0x00, 0x00
+    .byte 0x00, 0x00, 0x00, 0x00, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x7f, 0xff, 0xff, 0xff, 0xff
+    .byte 0xff, 0xff, 0xff, 0xff, 0x5a, 0x08, 0x10, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x86, 0x3a
+    .byte 0xff, 0xf8, 0x9e, 0xad, 0xc6, 0x90, 0xcf, 0x12, 0x60, 0x13, 0xcb, 0xff, 0xff, 0xff, 0xff, 0xff
+    .byte 0xff, 0xff, 0x7f, 0x0d, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xb5, 0x22, 0xb8, 0xc3, 0x19
+    .byte 0xfb, 0x3f, 0x29, 0xc7, 0xeb, 0x4e, 0x0e, 0x1e, 0x27, 0x2b, 0xb1, 0x00, 0xb7, 0xb6, 0xe4, 0xb6
+    .byte 0xc1, 0x51, 0x8d, 0x0d, 0xff, 0xff, 0xff, 0x7f, 0x5e, 0x06, 0x03, 0x0a, 0x0b, 0x0f, 0x9f, 0xbb
+    .byte 0xb2, 0x13, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x5c, 0x8e, 0x97
+    .byte 0xbb, 0xc5, 0xd9, 0x8c, 0x10, 0x9a, 0x4c, 0xff, 0xff, 0xff, 0x7f, 0x3a, 0x00, 0x00, 0x00, 0x18
+    .byte 0x00, 0x00, 0x00, 0x1c, 0x69, 0xf4, 0xc6, 0x6d, 0x89, 0xdb, 0xad, 0xe8, 0x56, 0x3b, 0x00, 0x00
+    .byte 0x00, 0x26, 0xdf, 0x54, 0xb7, 0xb6, 0x3f, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xff, 0xff
+    .byte 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x12, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
+    .byte 0x00, 0x00, 0x80, 0x1b, 0x35, 0xff, 0xff, 0xff, 0xff, 0x7f, 0xe6, 0xb8, 0x32, 0x88, 0x8f, 0xbf
+    .byte 0x3a, 0x87, 0xe1, 0xb6, 0x89, 0xb5, 0x85, 0xb0, 0xb1, 0xce, 0x76, 0x37, 0x21, 0xff, 0x00, 0x80
+    .byte 0x35, 0x00, 0xb4, 0x30, 0xdc, 0xd9, 0x00, 0x80, 0xb0, 0x3a, 0x2c, 0xd9, 0xb8, 0xac, 0xac, 0x51
+    .byte 0x00, 0x00, 0x00, 0x80, 0xff, 0xff, 0xfa, 0x02, 0x19, 0xf8, 0x70, 0xfb, 0x6f, 0xf1, 0xff, 0x7f
+    .byte 0x2e, 0x91, 0x9a, 0x32, 0x22, 0x55, 0x66, 0x1b, 0x33, 0x80, 0x81, 0x5a, 0x1b, 0xf8, 0xb4, 0x00
+    .byte 0xff, 0x7f, 0x20, 0xcb, 0x32, 0xe8, 0x05, 0x73, 0xff, 0xff, 0xff, 0x7f, 0xed, 0x5c, 0x64, 0x41
+    .byte 0xca, 0xc8, 0xbc, 0x36, 0xa8, 0xd9, 0x8f, 0xed, 0xb0, 0xbf, 0x92, 0xba, 0xb3, 0xfe, 0x99, 0x7d
+    .byte 0xff, 0xa0, 0xe6, 0x44, 0x00, 0x00, 0x00, 0x80, 0xb3, 0x10, 0xbf, 0xbc, 0x45, 0x52, 0x69, 0x3c
+    .byte 0xd9, 0x45, 0xca, 0x0d, 0xe1, 0x39, 0xb3, 0x3c, 0x5d, 0x8a, 0x2c, 0xad, 0xff, 0xff, 0xff, 0xff
+    .byte 0x90, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x3a, 0x00, 0x6c, 0x7f, 0x50, 0xb9, 0xf3
 fp16:
-    .byte 0x8c, 0x43, 0x11, 0xbb, 0xac, 0xc2, 0x16, 0xaa, 0x54, 0x3b, 0x94, 0x38, 0x00, 0x84, 0x2c, 0x3e
-    .byte 0x42, 0x3b, 0xc8, 0xc2, 0x00, 0x3c, 0x58, 0xb1, 0xac, 0x45, 0x11, 0xca, 0x17, 0x33, 0x01, 0xfc
-    .byte 0xbe, 0x25, 0xab, 0x48, 0x2c, 0x31, 0x86, 0x33, 0x47, 0xaf, 0x00, 0x42, 0x49, 0xc2, 0x83, 0x27
-    .byte 0x75, 0xc5, 0x00, 0xbc, 0x70, 0x4c, 0x1f, 0xd4, 0x75, 0xce, 0x20, 0xc5, 0x87, 0xbc, 0xfb, 0x69
-    .byte 0x2b, 0xab, 0xe7, 0x3d, 0x70, 0x2d, 0x5b, 0x49, 0x00, 0x04, 0xe9, 0x3e, 0x38, 0x30, 0xbc, 0xba
-    .byte 0x5b, 0x4a, 0x01, 0x00, 0xff, 0xfb, 0x37, 0x2d, 0x29, 0x71, 0xc4, 0xca, 0xab, 0x41, 0x29, 0x45
-    .byte 0x00, 0xfe, 0xd1, 0x21, 0xd9, 0x24, 0xd1, 0xd4, 0x00, 0x7e, 0x02, 0x36, 0x00, 0x7e, 0x90, 0xb2
-    .byte 0x2b, 0x42, 0x15, 0xcc, 0x00, 0x42, 0xe4, 0xa5, 0x9a, 0xd4, 0x98, 0xbc, 0x41, 0x3b, 0x01, 0x00
-    .byte 0x48, 0x31, 0x1e, 0x71, 0xe5, 0xb7, 0x03, 0x26, 0x80, 0x3d, 0x5a, 0x2d, 0x69, 0x55, 0xb0, 0x40
-    .byte 0xb4, 0x44, 0xff, 0x03, 0xa4, 0x55, 0x70, 0xb1, 0x75, 0xd7, 0x20, 0xcc, 0xfc, 0x28, 0x6c, 0x27
-    .byte 0xa3, 0xa5, 0x22, 0xcf, 0x41, 0xd0, 0xc5, 0x46, 0xa6, 0xa7, 0x56, 0x40, 0xb1, 0xbc, 0xe2, 0xc2
-    .byte 0x39, 0xce, 0xb0, 0xcb, 0x6c, 0x56, 0xcd, 0x3a, 0x24, 0x34, 0xf2, 0xa4, 0x43, 0x41, 0xe7, 0xad
-    .byte 0xf7, 0x45, 0xe7, 0xb9, 0x49, 0xbe, 0xd9, 0x9e, 0x0c, 0x36, 0x1f, 0x40, 0xcb, 0x24, 0x9d, 0xc6
-    .byte 0xe8, 0xb6, 0xc4, 0x3b, 0x1d, 0x52, 0x4b, 0x47, 0xd6, 0x4b, 0x91, 0xc8, 0x00, 0xc2, 0x52, 0x28
-    .byte 0x81, 0x38, 0xe8, 0xb4, 0x6b, 0x47, 0xe1, 0x12, 0x15, 0xb8, 0xff, 0x7b, 0xa0, 0xbe, 0x4a, 0x4a
-    .byte 0xf5, 0x2c, 0x75, 0x7f, 0xcf, 0xa7, 0x01, 0x00, 0xff, 0x03, 0xa2, 0x50, 0xff, 0xfb, 0x7a, 0x55
-    .byte 0xad, 0x3d, 0x80, 0x40, 0x84, 0xc6, 0x93, 0xfe, 0xfd, 0xba, 0xfe, 0xcc, 0xfc, 0x3e, 0x54, 0x36
-    .byte 0x41, 0x39, 0xfd, 0xac, 0xfc, 0x3b, 0x00, 0x3c, 0x00, 0x7e, 0x09, 0xbc, 0xe9, 0xa8, 0x8d, 0xd5
-    .byte 0x55, 0xa8, 0xaf, 0xce, 0x74, 0x7e, 0x00, 0xfc, 0xa9, 0xed, 0xa0, 0xc4, 0x25, 0x29, 0x46, 0x4a
-    .byte 0x35, 0xcb, 0x91, 0x3f, 0x87, 0x40, 0x39, 0xce, 0xc6, 0xc7, 0x18, 0x2c, 0xa6, 0x31, 0x21, 0x52
-    .byte 0x08, 0xff, 0xc1, 0x79, 0x7f, 0xd5, 0xec, 0x2b, 0x8d, 0x3a, 0xab, 0xc5, 0xac, 0xb8, 0x6e, 0x3b
-    .byte 0x0a, 0xb3, 0x73, 0x47, 0xac, 0x50, 0x7c, 0x55, 0x5d, 0x29, 0xd0, 0xc3, 0x73, 0xc8, 0x4b, 0x82
-    .byte 0x41, 0xa5, 0x44, 0x8b, 0xff, 0x03, 0x28, 0x4d, 0x01, 0x80, 0xbd, 0x2b, 0x27, 0xcb, 0xc4, 0xb3
-    .byte 0xb7, 0xb0, 0xe0, 0x25, 0xf5, 0xb7, 0x68, 0x37, 0xb4, 0x32, 0x2b, 0x45, 0xb0, 0xab, 0xcb, 0x2e
-    .byte 0xe5, 0x33, 0xf7, 0x34, 0x00, 0x7e, 0xde, 0x4a, 0x1f, 0x55, 0x21, 0x4c, 0xa7, 0x2e, 0x8c, 0xc4
-    .byte 0xd3, 0xc7, 0xe8, 0x36, 0x18, 0x48, 0xcb, 0x57, 0x1d, 0x7e, 0xe1, 0xb9, 0x4f, 0x3e, 0x5f, 0xa9
-    .byte 0xbf, 0x3b, 0x00, 0x04, 0x80, 0x38, 0xaa, 0xb7, 0x92, 0x45, 0xf9, 0xd7, 0x79, 0xd4, 0x7a, 0xbc
-    .byte 0x34, 0x24, 0xb4, 0xd6, 0xb0, 0x29, 0x28, 0xb0, 0x33, 0xbb, 0xa0, 0xd7, 0x62, 0x32, 0x7b, 0xd1
-    .byte 0xcc, 0xcc, 0xbe, 0xd5, 0x13, 0x4e, 0xb7, 0xd2, 0x01, 0x29, 0x74, 0xb8, 0xf2, 0xbe, 0xc9, 0xc5
-    .byte 0x8b, 0xcf, 0xc4, 0x33, 0x29, 0x3a, 0x01, 0x00, 0xbc, 0xd3, 0xd2, 0x3b, 0x6b, 0xb9, 0x2e, 0x45
-    .byte 0x72, 0x3c, 0xbd, 0xa6, 0x00, 0x04, 0x80, 0x7b, 0xa4, 0x5f, 0x21, 0x44, 0x00, 0x84, 0x00, 0xfe
-    .byte 0xc6, 0xc3, 0x3c, 0x87, 0x9d, 0xab, 0x98, 0xc4, 0x00, 0x00, 0xc2, 0x2a, 0x00, 0xbc, 0xac, 0x25
-    .byte 0x3e, 0x28, 0x2e, 0x29, 0xdd, 0xbe, 0xff, 0x7b, 0xcc, 0x36, 0x0c, 0x41, 0xaf, 0xbf, 0x4b, 0xc4
-    .byte 0x00, 0xbc, 0xf5, 0xd0, 0xe9, 0x53, 0x04, 0xbc, 0x0f, 0x03, 0xe3, 0x44, 0x59, 0xcb, 0xd2, 0x57
-    .byte 0x00, 0x7c, 0xd5, 0xc7, 0x80, 0x32, 0x53, 0xb8, 0xf6, 0xa7, 0x9c, 0x4b, 0x51, 0xc9, 0x3b, 0x52
-    .byte 0xef, 0xbd, 0x19, 0xc9, 0x67, 0x3f, 0x6e, 0xb1, 0xfe, 0xc9, 0x01, 0xfc, 0xbe, 0xab, 0xa4, 0x38
-    .byte 0xe1, 0x32, 0x0b, 0x4e, 0x49, 0xc3, 0x7b, 0x5d, 0x00, 0x7c, 0x11, 0xc0, 0x1b, 0x28, 0x68, 0x4d
-    .byte 0x7b, 0xcf, 0xa1, 0x71, 0x00, 0x00, 0x32, 0xa9, 0x00, 0x04, 0x38, 0x4e, 0x7b, 0x42, 0xe6, 0xb1
-    .byte 0xed, 0x4f, 0xc9, 0x32, 0xfb, 0x49, 0xc7, 0xcd, 0xca, 0xce, 0x06, 0x45, 0xf1, 0x43, 0x1b, 0xb3
-    .byte 0x2d, 0xb0, 0xff, 0x83, 0x15, 0x4f, 0xe1, 0xc5, 0xff, 0x7b, 0x94, 0xd7, 0xd7, 0xd5, 0x01, 0x80
-    .byte 0xff, 0x03, 0x39, 0x3c, 0x7b, 0xb1, 0x5c, 0xbe, 0x9e, 0xa6, 0x65, 0x55, 0xd5, 0xc8, 0xd1, 0x51
-    .byte 0xa6, 0xc2, 0x73, 0xc6, 0x1d, 0xa5, 0x00, 0x3c, 0xa6, 0x42, 0xa9, 0xb7, 0xab, 0x47, 0x14, 0x2b
-    .byte 0x8c, 0xcf, 0x01, 0x00, 0x7d, 0x3a, 0x00, 0xbc, 0x63, 0xb2, 0x19, 0x35, 0xb9, 0xaf, 0xe8, 0xcc
-    .byte 0x49, 0xab, 0x9b, 0x4b, 0x05, 0x53, 0x6d, 0xa7, 0x70, 0x27, 0x34, 0xcb, 0xc7, 0xc3, 0x94, 0x49
-    .byte 0x86, 0x27, 0x3d, 0x69, 0x43, 0x54, 0x83, 0xbc, 0xd1, 0x54, 0x1e, 0x37, 0x75, 0xc4, 0x7c, 0xaa
-    .byte 0x04, 0xa7, 0xad, 0xaf, 0xff, 0x7b, 0x8c, 0x28, 0xd0, 0x30, 0xab, 0x3d, 0xe5, 0xd1, 0xf7, 0xb9
-    .byte 0x4b, 0x2d, 0xeb, 0x41, 0x49, 0xaa, 0x21, 0x56, 0x01, 0xfc, 0x9d, 0x30, 0xf5, 0xc5, 0x87, 0x2a
-    .byte 0xff, 0x03, 0x59, 0x3d, 0x2f, 0x34, 0x33, 0x52, 0x00, 0x84, 0x0a, 0x47, 0xb4, 0xae, 0xa5, 0xbf
-    .byte 0x00, 0xfc, 0x00, 0xfe, 0x06, 0xb5, 0x8c, 0xb3, 0x47, 0xc7, 0xb7, 0x2e, 0x1c, 0x2b, 0xc9, 0xb5
-    .byte 0xad, 0x2a, 0x04, 0x3b, 0x16, 0x3e, 0x3b, 0xbe, 0xd3, 0x38, 0xad, 0xc7, 0x25, 0x3e, 0x01, 0x00
-    .byte 0x00, 0x3c, 0x34, 0x40, 0x54, 0xab, 0xf2, 0x42, 0x32, 0x32, 0x57, 0xbd, 0x37, 0xce, 0x01, 0x7c
-    .byte 0xd0, 0x4b, 0xf9, 0x46, 0xe8, 0xa4, 0x1d, 0x41, 0x74, 0xc3, 0x68, 0xa9, 0xc4, 0x53, 0x90, 0xd8
-    .byte 0x41, 0xc5, 0x79, 0xc2, 0x5f, 0x50, 0xf0, 0x17, 0x3d, 0x57, 0x40, 0x4a, 0x5d, 0xaf, 0x8f, 0x42
-    .byte 0x29, 0x2b, 0x20, 0xb5, 0x6b, 0x29, 0x1f, 0x38, 0x00, 0x3c, 0x83, 0xd4, 0x4f, 0xa8, 0x47, 0xa4
-    .byte 0x82, 0xb4, 0x35, 0xbb, 0x00, 0xfe, 0x38, 0xcc, 0xec, 0x2a, 0x00, 0x80, 0x83, 0xaf, 0x9f, 0x4b
-    .byte 0xe0, 0xb3, 0xe5, 0x51, 0x7b, 0xc7, 0x32, 0x40, 0x21, 0x33, 0xa1, 0x52, 0xfe, 0xb7, 0xb7, 0x27
-    .byte 0x84, 0x25, 0x84, 0x49, 0x11, 0xb0, 0xfc, 0xad, 0x2a, 0xd5, 0x9a, 0xad, 0x9c, 0xaf, 0x81, 0x5b
-    .byte 0x9c, 0xae, 0xce, 0x33, 0x3f, 0xd5, 0xbb, 0x32, 0x4f, 0x30, 0x59, 0x2d, 0x97, 0x4b, 0xff, 0x83
-    .byte 0xbe, 0x39, 0xbc, 0x57, 0x01, 0x80, 0x9d, 0x2a, 0x97, 0x35, 0xbe, 0xd1, 0x6a, 0x3a, 0x2e, 0x3f
-    .byte 0x13, 0xaf, 0x38, 0xc3, 0x73, 0x55, 0x78, 0xa6, 0x35, 0xbc, 0xa2, 0xbc, 0xdc, 0x33, 0x22, 0x2a
-    .byte 0x15, 0xa5, 0x28, 0xba, 0xd6, 0xa5, 0x73, 0xc4, 0x41, 0x31, 0x6e, 0xae, 0x41, 0xcd, 0xe8, 0x43
-    .byte 0xec, 0xa4, 0xaf, 0x46, 0x2b, 0x38, 0x99, 0xa5, 0x75, 0x4f, 0x69, 0xbc, 0xe4, 0x42, 0x85, 0x45
-    .byte 0x1f, 0xae, 0x71, 0xb1, 0x01, 0x80, 0xe6, 0xa4, 0x6f, 0x24, 0x83, 0x25, 0xfb, 0x2c, 0xb3, 0xa8
-    .byte 0x01, 0xfc, 0xf3, 0x46, 0x88, 0xb1, 0x05, 0x6d, 0xe3, 0x97, 0x12, 0xbd, 0x71, 0xbd, 0x62, 0xb0
+    .byte 0x82, 0xc0, 0xf9, 0xb3, 0x43, 0x45, 0xbd, 0x36, 0xb0, 0x31, 0x98, 0x31, 0x60, 0x34, 0xab, 0xca
+    .byte 0x78, 0x39, 0xc3, 0xd6, 0x00, 0x7e, 0x22, 0xaf, 0x95, 0x3c, 0x42, 0x37, 0xa8, 0xcd, 0x66, 0x4a
+    .byte 0xb2, 0x52, 0x01, 0xfc, 0xd7, 0x56, 0x06, 0xaf, 0xff, 0x83, 0x32, 0xaf, 0x26, 0xad, 0x00, 0x84
+    .byte 0xaf, 0xb6, 0x84, 0xcf, 0xe0, 0xa8, 0xde, 0x2f, 0xff, 0x03, 0xae, 0x53, 0x1a, 0x32, 0x00, 0x3c
+    .byte 0x6e, 0x25, 0xc9, 0x2e, 0xb9, 0xb3, 0x00, 0xfe, 0x88, 0x55, 0x18, 0x3b, 0xae, 0x3c, 0x84, 0x43
+    .byte 0x60, 0xc4, 0x17, 0x3d, 0xf2, 0xa8, 0xbd, 0xff, 0x8e, 0x53, 0xe1, 0xac, 0xa1, 0xc9, 0x8d, 0xce
+    .byte 0x97, 0x69, 0xd8, 0x49, 0x00, 0xfe, 0xd3, 0xbd, 0xe5, 0xb4, 0xda, 0x27, 0xa7, 0x35, 0x60, 0xd7
+    .byte 0x33, 0xc0, 0x12, 0xb1, 0xff, 0x7b, 0x10, 0x30, 0xc2, 0xb1, 0x01, 0xfc, 0x9a, 0x56, 0x7e, 0xbd
+    .byte 0x00, 0xfe, 0x4c, 0xd7, 0x9b, 0xaf, 0x08, 0xa7, 0x4e, 0x03, 0x49, 0xba, 0x01, 0x7c, 0xff, 0xfb
+    .byte 0x62, 0x3d, 0x10, 0xb6, 0x57, 0xc4, 0x2d, 0x50, 0x29, 0x47, 0xa6, 0xaa, 0x41, 0xb9, 0xa9, 0x15
+    .byte 0xf6, 0x3e, 0x37, 0xd1, 0xf2, 0x48, 0x45, 0x39, 0xa7, 0x49, 0xf5, 0xd3, 0x0d, 0xc2, 0x00, 0xc2
+    .byte 0xbd, 0x30, 0x00, 0xbc, 0xaf, 0xc5, 0x1a, 0xcf, 0x01, 0x80, 0x1e, 0x53, 0x9c, 0x27, 0xc4, 0xa9
+    .byte 0x12, 0x40, 0xd1, 0x2b, 0xa9, 0x7e, 0x01, 0x7c, 0x01, 0xfc, 0x79, 0x5d, 0xa5, 0x40, 0x75, 0x30
+    .byte 0x19, 0x32, 0x10, 0xc0, 0x3c, 0x35, 0x00, 0x3c, 0x5e, 0xba, 0x01, 0x54, 0x49, 0x40, 0x1a, 0x0c
+    .byte 0xdb, 0x48, 0xaa, 0x4e, 0xaa, 0xe9, 0x00, 0x42, 0xcd, 0xb6, 0xc1, 0xbd, 0xb9, 0x26, 0x1c, 0xc6
+    .byte 0x6c, 0xc1, 0xb8, 0xd0, 0x54, 0xc7, 0x01, 0x80, 0x00, 0xfe, 0x4f, 0xd7, 0x9e, 0xd3, 0xbc, 0x25
+    .byte 0x3e, 0xc8, 0x8c, 0x52, 0x46, 0xbe, 0xfa, 0x3f, 0x92, 0xaf, 0x5a, 0xdc, 0x87, 0x55, 0xfc, 0x2c
+    .byte 0x01, 0x7c, 0x00, 0x40, 0x92, 0x57, 0xe1, 0xc8, 0xaa, 0x13, 0xa0, 0x08, 0x7b, 0x49, 0xa6, 0x54
+    .byte 0xd8, 0xb0, 0x56, 0xa4, 0x95, 0xca, 0x29, 0x56, 0xff, 0x83, 0x30, 0x44, 0xf0, 0xa4, 0x23, 0x3b
+    .byte 0x99, 0xc4, 0x9f, 0xcd, 0xff, 0xc9, 0xcc, 0x38, 0x02, 0xa8, 0x51, 0x53, 0x3c, 0x3a, 0x11, 0x2e
+    .byte 0x64, 0x2c, 0x4f, 0xb4, 0x66, 0x54, 0x00, 0xc2, 0x91, 0x4d, 0xb9, 0xa6, 0xff, 0xfb, 0x1a, 0xab
+    .byte 0x3b, 0xa7, 0x7d, 0xb0, 0xa8, 0x6a, 0xe9, 0xa7, 0x2a, 0x33, 0x07, 0xb5, 0x4b, 0xa6, 0x76, 0x32
+    .byte 0x00, 0x7e, 0x88, 0xb2, 0x43, 0xc0, 0x98, 0xb1, 0x3f, 0xd6, 0x8e, 0xb6, 0xd3, 0xc5, 0x5e, 0x40
+    .byte 0xff, 0xfb, 0x00, 0x84, 0x00, 0x80, 0x13, 0x45, 0x20, 0xa5, 0xc7, 0xc7, 0xad, 0x29, 0x00, 0x80
+    .byte 0x00, 0x3c, 0xea, 0xad, 0x01, 0xfc, 0x27, 0xbe, 0xf8, 0x2b, 0x16, 0x34, 0x2f, 0xd4, 0x7b, 0xa4
+    .byte 0xcc, 0x27, 0xdb, 0xc5, 0xd4, 0x45, 0x8e, 0x37, 0x23, 0x4a, 0x8e, 0xad, 0x22, 0xd0, 0x78, 0xd5
+    .byte 0x51, 0xf3, 0x85, 0xd4, 0xb6, 0x94, 0x20, 0xcc, 0x95, 0xb0, 0xff, 0x03, 0x76, 0xb1, 0x8f, 0x28
+    .byte 0x87, 0xa8, 0x01, 0x80, 0xd3, 0x24, 0xd7, 0x40, 0xdc, 0x3f, 0xd3, 0x76, 0xeb, 0xb2, 0x52, 0xd6
+    .byte 0xbc, 0xb3, 0x00, 0xbc, 0x11, 0x3c, 0xa1, 0x43, 0x36, 0x39, 0xce, 0xff, 0x44, 0xa8, 0xde, 0xc1
+    .byte 0x01, 0x7c, 0x95, 0x42, 0x0c, 0xaa, 0xf1, 0x27, 0x7f, 0x25, 0xd5, 0xb7, 0x34, 0xc9, 0x6b, 0x49
+    .byte 0xa1, 0xc3, 0x11, 0xa5, 0x20, 0xfb, 0x47, 0xed, 0x01, 0x7c, 0x01, 0x00, 0x77, 0xd1, 0x8f, 0xd7
+    .byte 0xe5, 0x42, 0x4a, 0xc1, 0x86, 0xd4, 0x7a, 0xcd, 0xda, 0x51, 0x00, 0x04, 0x00, 0xc0, 0x01, 0x00
+    .byte 0x7c, 0x53, 0x62, 0xcf, 0x95, 0xc7, 0x81, 0xc9, 0x01, 0x00, 0x7f, 0x54, 0x9c, 0x3f, 0x50, 0x3b
+    .byte 0x63, 0x1c, 0x26, 0xb5, 0x00, 0xfc, 0x26, 0xa8, 0x4a, 0x28, 0x4c, 0xb9, 0x00, 0x04, 0xe5, 0xc9
+    .byte 0xb1, 0x4c, 0x0a, 0x39, 0x00, 0x7c, 0x01, 0xfc, 0x01, 0x00, 0x01, 0xfc, 0xff, 0xb3, 0x01, 0x80
+    .byte 0x00, 0xfe, 0x31, 0x2e, 0x5b, 0xcd, 0xc9, 0x39, 0x0a, 0x28, 0xcd, 0xd7, 0x90, 0xbd, 0xff, 0x03
+    .byte 0x8b, 0x3a, 0x76, 0xf2, 0x17, 0xc0, 0x5e, 0xa7, 0xd4, 0x26, 0xa0, 0xbb, 0x00, 0x3c, 0x6c, 0x25
+    .byte 0x4f, 0xab, 0x45, 0xcf, 0x57, 0x42, 0xf5, 0x2f, 0xee, 0x26, 0x9b, 0x18, 0x9c, 0xcc, 0x49, 0x51
+    .byte 0xd4, 0xd3, 0x4a, 0x27, 0x19, 0x24, 0x3c, 0xd6, 0xdd, 0xc2, 0xc0, 0x25, 0x8e, 0xb7, 0x8b, 0xac
+    .byte 0x01, 0x7c, 0x9f, 0x4e, 0xcd, 0xc4, 0xc3, 0x2c, 0xe4, 0xc3, 0x07, 0xbd, 0xd6, 0x3d, 0x02, 0x29
+    .byte 0x61, 0xc0, 0xb2, 0xce, 0x5d, 0xd6, 0x75, 0x02, 0x4f, 0xad, 0xe0, 0xd6, 0x64, 0x4b, 0xce, 0x49
+    .byte 0x00, 0x3c, 0xb8, 0x41, 0x14, 0x50, 0x8a, 0x27, 0xa5, 0x3b, 0x87, 0x24, 0x35, 0xb6, 0x26, 0x53
+    .byte 0xf9, 0xad, 0x00, 0x7e, 0x35, 0xb0, 0xf5, 0xce, 0x49, 0x56, 0x89, 0xd0, 0x9a, 0xd2, 0xf9, 0xd1
+    .byte 0x1c, 0xcd, 0x96, 0x30, 0x7a, 0xaa, 0xe1, 0x25, 0x80, 0x4b, 0x8c, 0x3f, 0x9c, 0xc9, 0x5c, 0xb1
+    .byte 0xfb, 0xb9, 0x87, 0x44, 0x01, 0x80, 0xee, 0xae, 0x7b, 0xbc, 0xb3, 0xc7, 0xb5, 0x32, 0xc7, 0x4e
+    .byte 0xfb, 0x57, 0x70, 0x25, 0x14, 0xa5, 0xab, 0x27, 0x3b, 0x27, 0xfc, 0xd5, 0x0b, 0xc1, 0x1c, 0xc2
+    .byte 0xf9, 0xb8, 0xce, 0xb3, 0x07, 0x28, 0x75, 0x26, 0x01, 0x7c, 0xcb, 0x39, 0xaa, 0xd7, 0xb4, 0xc4
+    .byte 0x27, 0x47, 0x54, 0xcb, 0xf1, 0xbf, 0x08, 0xbf, 0x01, 0x00, 0x10, 0x47, 0x21, 0xbb, 0xe0, 0xaf
+    .byte 0x39, 0xcc, 0x00, 0xdb, 0x21, 0x42, 0x0c, 0x45, 0x41, 0x34, 0x51, 0xd5, 0x67, 0x40, 0xd0, 0x3d
+    .byte 0x00, 0xfe, 0xc8, 0x41, 0x6c, 0xcf, 0x25, 0x4c, 0x0c, 0xc2, 0xc1, 0x3e, 0x68, 0x62, 0x01, 0x00
+    .byte 0x92, 0x30, 0xc8, 0xc4, 0xb0, 0x36, 0xaa, 0xc3, 0x2b, 0xbb, 0x23, 0xd5, 0x7b, 0xbc, 0x21, 0xa6
+    .byte 0x98, 0x3e, 0x88, 0x3d, 0xfe, 0x26, 0x00, 0xc2, 0xa0, 0xd3, 0xb8, 0xad, 0x63, 0xcc, 0xee, 0xa5
+    .byte 0x23, 0xb0, 0xc5, 0xb5, 0x1c, 0xca, 0xd7, 0x4b, 0x00, 0x42, 0x43, 0xce, 0xde, 0xb7, 0x9f, 0x2a
+    .byte 0x74, 0xb2, 0xc9, 0x36, 0xa7, 0xa9, 0xd9, 0xb5, 0xee, 0x59, 0x58, 0xbf, 0xa7, 0x3f, 0x00, 0x04
+    .byte 0xd4, 0xb9, 0x95, 0x28, 0x01, 0xfc, 0xe8, 0xb0, 0xb9, 0x3e, 0xe4, 0x8a, 0xa3, 0x49, 0x2e, 0xd4
+    .byte 0x6c, 0xa8, 0x00, 0x42, 0xff, 0xfb, 0x24, 0xb2, 0x00, 0x7c, 0xff, 0xfb, 0x0c, 0x38, 0x1e, 0xd2
+    .byte 0x8d, 0xb5, 0xd5, 0xae, 0xb6, 0x26, 0x66, 0x25, 0xe0, 0xb6, 0xee, 0xb9, 0xaa, 0x56, 0x72, 0xb7
+    .byte 0xfd, 0x7f, 0x2d, 0xd3, 0xc4, 0xb4, 0x10, 0xc7, 0x70, 0x4a, 0xac, 0xd2, 0xa5, 0xcf, 0x4e, 0xbf
+    .byte 0xeb, 0xaa, 0x6a, 0xbe, 0x14, 0xa7, 0x86, 0xbb, 0x51, 0xc1, 0x01, 0x7c, 0xd3, 0x47, 0x7d, 0xc8
+    .byte 0x01, 0xfc, 0xfd, 0xbe, 0xab, 0xf9, 0x02, 0xad, 0xf9, 0x2d, 0x07, 0x34, 0x2a, 0x2e, 0x00, 0xa5
+    .byte 0x73, 0xb7, 0xc3, 0xbb, 0x23, 0x35, 0xa8, 0xa4, 0xff, 0xfb, 0xa4, 0xbc, 0x26, 0x48, 0x9a, 0x37
+    .byte 0xbd, 0x57, 0x48, 0xad, 0xdb, 0xb0, 0x63, 0xc2, 0xa8, 0xc9, 0x36, 0x53, 0xd4, 0x36, 0x31, 0x46
+    .byte 0xed, 0x63, 0xff, 0xfb, 0xa0, 0xcb, 0x01, 0x80, 0xbe, 0x34, 0x10, 0x3f, 0x8e, 0x36, 0x00, 0x7c
+    .byte 0x01, 0x00, 0x00, 0x42, 0x08, 0xb8, 0x31, 0x3a, 0xad, 0xd3, 0x68, 0xcd, 0x68, 0x40, 0x8e, 0x24
 fp32:
-    .byte 0x00, 0x00, 0x00, 0x80, 0x29, 0x81, 0x82, 0x3e, 0xe1, 0xcd, 0xe1, 0xc2, 0x43, 0x28, 0xe3, 0xba
-    .byte 0x00, 0x00, 0x00, 0x80, 0x91, 0x2f, 0x8a, 0xbf, 0x73, 0xaa, 0xfa, 0xf3, 0x15, 0x2f, 0x8d, 0xb6
-    .byte 0x01, 0x00, 0x00, 0x00, 0x6e, 0x42, 0xb4, 0xb7, 0xc4, 0xc6, 0x7f, 0xba, 0xa0, 0xc9, 0xfc, 0x7f
-    .byte 0xa2, 0x26, 0x56, 0xc4, 0x97, 0xed, 0x01, 0xc4, 0x80, 0x39, 0x11, 0xc2, 0xf6, 0x6b, 0x5a, 0xbc
-    .byte 0xeb, 0x93, 0xe2, 0x49, 0xdb, 0x65, 0x4c, 0xc7, 0x45, 0xe1, 0x68, 0x43, 0x96, 0xf2, 0x66, 0x49
-    .byte 0xae, 0xd0, 0x4f, 0x41, 0xf2, 0xc0, 0xc6, 0x3a, 0x17, 0xe5, 0x3d, 0xc7, 0x2c, 0x2f, 0x8e, 0x37
-    .byte 0x01, 0x00, 0x00, 0x00, 0xff, 0xff, 0x7f, 0x80, 0x01, 0x00, 0x00, 0x80, 0x00, 0x00, 0x80, 0x7f
-    .byte 0xcc, 0x76, 0xa4, 0x49, 0xb5, 0x6b, 0x55, 0x39, 0xde, 0xa4, 0x34, 0xbd, 0x24, 0x34, 0x71, 0x44
-    .byte 0x40, 0x10, 0xa8, 0x9d, 0x32, 0x23, 0xe4, 0x40, 0x15, 0xc7, 0x1a, 0xbb, 0x69, 0x06, 0x61, 0x47
-    .byte 0x4a, 0x13, 0x94, 0xc0, 0x00, 0x00, 0x00, 0x80, 0xca, 0xb5, 0x7a, 0xb9, 0xd3, 0xa9, 0x1d, 0xc1
-    .byte 0xf7, 0x54, 0x49, 0xc5, 0xdc, 0x11, 0x94, 0xc0, 0xff, 0xff, 0x7f, 0x80, 0xc3, 0x23, 0xbb, 0x41
-    .byte 0x02, 0x3c, 0xe5, 0x49, 0x06, 0x09, 0x86, 0x45, 0xf3, 0x63, 0x0b, 0x06, 0x4f, 0x14, 0x77, 0xc2
-    .byte 0x0a, 0xed, 0x2f, 0x45, 0x2b, 0x28, 0x7b, 0xc3, 0x69, 0xcb, 0xd1, 0x39, 0x48, 0x20, 0x44, 0xbb
-    .byte 0x2b, 0x6b, 0xed, 0xb8, 0x00, 0x00, 0x80, 0x00, 0xd0, 0x72, 0x79, 0xbe, 0xd5, 0x38, 0x5d, 0x49
-    .byte 0x00, 0x00, 0x80, 0xff, 0x5c, 0x5b, 0xdc, 0xb6, 0x00, 0x00, 0x80, 0xbf, 0x2a, 0x45, 0xa1, 0x3b
-    .byte 0x54, 0xcf, 0x24, 0xc3, 0x00, 0x00, 0x00, 0x80, 0x22, 0xe9, 0xcc, 0x8b, 0x9c, 0x13, 0xe2, 0xff
-    .byte 0x00, 0x00, 0xc0, 0x7f, 0x89, 0x91, 0x8a, 0x35, 0xa7, 0x9d, 0xc7, 0xbf, 0x07, 0x88, 0x0e, 0xb6
-    .byte 0x00, 0x00, 0x80, 0xff, 0x19, 0x4e, 0x65, 0xb8, 0x0a, 0x71, 0x5a, 0xc8, 0x67, 0xd8, 0x5f, 0xc2
-    .byte 0xca, 0x03, 0x48, 0x42, 0x9a, 0x40, 0xbf, 0x35, 0x89, 0x37, 0xec, 0xb6, 0x09, 0x0c, 0x84, 0xb6
-    .byte 0xa2, 0x8c, 0x7b, 0x36, 0x62, 0x59, 0x63, 0x3d, 0x6d, 0x2f, 0x28, 0xb9, 0xbf, 0x5e, 0x14, 0x3f
-    .byte 0x6b, 0xf5, 0xfc, 0xc6, 0xa5, 0x82, 0xca, 0x45, 0x00, 0x00, 0x80, 0x00, 0x43, 0x7a, 0xd2, 0xc5
-    .byte 0x61, 0xae, 0x30, 0x42, 0x8b, 0xb9, 0x81, 0xc8, 0xa7, 0xc9, 0x30, 0xc3, 0x2e, 0x3d, 0x03, 0x38
-    .byte 0x4a, 0x3b, 0x51, 0x3c, 0xbd, 0xb8, 0xae, 0xc7, 0xeb, 0xdb, 0xbf, 0xc6, 0x31, 0xf1, 0xdb, 0xc4
-    .byte 0x2f, 0x04, 0x9d, 0x3d, 0xfd, 0x8d, 0x36, 0xc6, 0x0b, 0x70, 0xab, 0x36, 0xdd, 0x21, 0x80, 0xc2
-    .byte 0x23, 0xda, 0xb5, 0x47, 0x1f, 0x69, 0x5c, 0xb7, 0x7d, 0xce, 0xce, 0xc4, 0x2d, 0xa8, 0x91, 0x47
-    .byte 0x9a, 0x0b, 0x3a, 0xbe, 0x92, 0xc6, 0x21, 0xbf, 0xa5, 0xd7, 0xb1, 0xc0, 0xbb, 0xd2, 0xb7, 0xb9
-    .byte 0x93, 0xa5, 0xab, 0x41, 0x00, 0x00, 0x80, 0x3f, 0x10, 0x9e, 0xb0, 0xc2, 0x7a, 0x4d, 0x1a, 0xb9
-    .byte 0x05, 0xe5, 0xa7, 0xb6, 0xff, 0xff, 0x7f, 0x00, 0x00, 0x00, 0x40, 0xc0, 0x06, 0x8d, 0x07, 0xc7
-    .byte 0x92, 0x5d, 0xcc, 0x35, 0x50, 0x45, 0xd1, 0xc8, 0xd0, 0xc4, 0x7c, 0x40, 0xff, 0xff, 0x7f, 0x00
-    .byte 0xec, 0x8a, 0xc9, 0xc9, 0x60, 0x65, 0x6b, 0xc0, 0x21, 0x2d, 0xca, 0xc2, 0x8f, 0xe1, 0xd8, 0xc2
-    .byte 0x4d, 0x96, 0xc6, 0xc7, 0x00, 0x49, 0x67, 0x42, 0x84, 0x70, 0xec, 0x44, 0x14, 0x00, 0xf7, 0x40
-    .byte 0xb1, 0xf4, 0x8c, 0x39, 0x87, 0x43, 0xed, 0xbe, 0xb4, 0x03, 0x49, 0x41, 0x37, 0x9e, 0xf9, 0x3c
-    .byte 0x67, 0x36, 0xd0, 0x42, 0xc7, 0xb6, 0x0c, 0xc6, 0xd6, 0x42, 0xa9, 0xbe, 0xf5, 0x7d, 0x29, 0xc2
-    .byte 0xbe, 0xf2, 0x56, 0x44, 0xce, 0x56, 0x7b, 0x39, 0x42, 0x38, 0xb5, 0x43, 0x38, 0xed, 0x49, 0xc1
-    .byte 0x8e, 0x89, 0x56, 0xb8, 0x61, 0x38, 0xe4, 0x35, 0x00, 0x00, 0x80, 0x3f, 0x37, 0x0e, 0x59, 0x3f
-    .byte 0xf3, 0x26, 0xb9, 0xc0, 0xc4, 0xb7, 0x73, 0xb8, 0x0d, 0x78, 0x3d, 0xc6, 0x32, 0x3a, 0x84, 0x43
-    .byte 0x71, 0xe6, 0x10, 0x3a, 0x18, 0x5d, 0xa8, 0xbb, 0x1b, 0xc5, 0xa3, 0xce, 0xed, 0xd6, 0x3a, 0x41
-    .byte 0xd5, 0xa5, 0x03, 0xd8, 0xe1, 0x90, 0x00, 0xc2, 0x01, 0x00, 0x80, 0x7f, 0x5a, 0xd4, 0x24, 0xbd
-    .byte 0x29, 0xa9, 0x3c, 0x43, 0xb9, 0xd4, 0x0c, 0xb7, 0xbc, 0xbe, 0x71, 0xc9, 0x42, 0x94, 0xf2, 0x39
-    .byte 0x05, 0xec, 0x74, 0xc5, 0xcd, 0x4f, 0xb6, 0x46, 0x99, 0x29, 0x29, 0xc6, 0x20, 0x62, 0x9b, 0xba
-    .byte 0x00, 0x00, 0x40, 0xc0, 0xcb, 0xd1, 0xe8, 0x3e, 0x01, 0x00, 0x80, 0x7f, 0x06, 0x8b, 0x9a, 0xbe
-    .byte 0xe8, 0x00, 0xd4, 0x48, 0x68, 0xa2, 0x7b, 0x3c, 0x00, 0x00, 0x40, 0xc0, 0xf4, 0x4d, 0x68, 0xc7
-    .byte 0xbb, 0x38, 0x58, 0x48, 0x27, 0xb2, 0x54, 0xc7, 0xa6, 0x8e, 0x20, 0xb6, 0x25, 0xef, 0x57, 0xc3
-    .byte 0xf5, 0x8c, 0x75, 0xba, 0x30, 0x47, 0x8d, 0x3d, 0xa8, 0x68, 0xd4, 0x46, 0x39, 0x57, 0xdd, 0xbb
-    .byte 0x4f, 0x3a, 0x99, 0x48, 0xbb, 0x17, 0x5d, 0xc6, 0x1c, 0x2e, 0x6e, 0x49, 0xe1, 0xec, 0x18, 0x48
-    .byte 0x00, 0x00, 0x40, 0x40, 0x5a, 0x28, 0xc2, 0x39, 0xac, 0xd5, 0x00, 0x3f, 0x59, 0xe9, 0xa8, 0x38
-    .byte 0xff, 0xff, 0x7f, 0x00, 0xb6, 0xe1, 0x86, 0x36, 0xff, 0xff, 0x7f, 0x80, 0x27, 0xbd, 0x6b, 0x45
-    .byte 0x85, 0x03, 0x54, 0xba, 0xd1, 0x15, 0xab, 0x3b, 0x13, 0x15, 0x00, 0x44, 0x3a, 0x72, 0x9a, 0x47
-    .byte 0x85, 0xff, 0xe4, 0x42, 0xfc, 0x49, 0xaf, 0x43, 0xd8, 0x2e, 0x3b, 0xc9, 0x47, 0x15, 0x14, 0xc2
-    .byte 0xb6, 0x05, 0x94, 0xbf, 0x98, 0x66, 0x9e, 0xc7, 0x8b, 0x6f, 0x81, 0x40, 0xcf, 0xeb, 0x74, 0xb7
-    .byte 0xd9, 0x23, 0x1f, 0xb8, 0x00, 0x00, 0x80, 0x3f, 0x74, 0x6b, 0x93, 0x48, 0x00, 0x00, 0x80, 0x00
-    .byte 0x9c, 0x91, 0x7f, 0xbf, 0x4e, 0xd8, 0xdd, 0xc4, 0x19, 0x25, 0xa4, 0x42, 0x74, 0xf2, 0xc6, 0xc8
-    .byte 0xf4, 0x0d, 0x20, 0xba, 0xf2, 0x4b, 0xce, 0x3b, 0x59, 0xf0, 0x8a, 0xc7, 0x48, 0x03, 0x92, 0xbe
-    .byte 0xf0, 0x36, 0x1e, 0x49, 0xb7, 0xdc, 0x6f, 0xc1, 0x97, 0x63, 0x5f, 0xb7, 0xb6, 0x35, 0xeb, 0x41
-    .byte 0x3b, 0x87, 0x85, 0xbf, 0xbb, 0x49, 0x74, 0xb6, 0x00, 0x00, 0x80, 0xbf, 0xe5, 0x29, 0x3b, 0x44
-    .byte 0xf3, 0x05, 0xad, 0x40, 0x14, 0xe2, 0xa6, 0x40, 0x43, 0xd0, 0x92, 0x36, 0x02, 0xef, 0xdd, 0x45
-    .byte 0xad, 0x63, 0x1c, 0xb6, 0x80, 0x77, 0x8c, 0x3a, 0xff, 0xff, 0x7f, 0xff, 0x6a, 0x6d, 0x1d, 0x37
-    .byte 0x69, 0xef, 0x26, 0xc1, 0xff, 0xff, 0x7f, 0x7f, 0xcc, 0x58, 0xd4, 0xb9, 0x0e, 0xb9, 0xb6, 0x45
-    .byte 0x78, 0xb0, 0x9e, 0xc7, 0x1f, 0x2c, 0xa5, 0x3c, 0x03, 0x4d, 0x7c, 0xb6, 0x27, 0xfa, 0xff, 0xbd
-    .byte 0xff, 0x61, 0x7d, 0xc8, 0xc9, 0x2a, 0xca, 0xb8, 0xf3, 0x25, 0x58, 0xbc, 0xdb, 0xfe, 0xbd, 0x46
-    .byte 0xfc, 0x61, 0x2e, 0x59, 0x11, 0x66, 0x89, 0xbf, 0xcc, 0x37, 0x0b, 0x37, 0xb9, 0xfa, 0x64, 0x38
-    .byte 0x8a, 0x84, 0xb0, 0x38, 0x9c, 0x05, 0x5d, 0xbb, 0x00, 0x00, 0x00, 0x00, 0xff, 0xff, 0x7f, 0x80
-    .byte 0x6e, 0xa7, 0xb6, 0xc5, 0x10, 0xad, 0x1a, 0x46, 0xc5, 0x95, 0x8c, 0xc9, 0x66, 0xcc, 0x70, 0x40
-    .byte 0xb8, 0xfd, 0xf7, 0x44, 0xb7, 0xee, 0x52, 0x36, 0xea, 0x7c, 0x6b, 0xbf, 0xe8, 0x3b, 0x5d, 0x3c
+    .byte 0x29, 0x52, 0x79, 0xbc, 0xc2, 0x78, 0x0f, 0xc9, 0x1e, 0x1e, 0x5b, 0xbc, 0x46, 0x1c, 0x79, 0xc7
+    .byte 0x00, 0x00, 0x80, 0xff, 0x2e, 0x5c, 0x35, 0xb7, 0x21, 0x10, 0x06, 0xc7, 0x54, 0x7c, 0xfb, 0x45
+    .byte 0x9a, 0xe4, 0x06, 0xc0, 0xc0, 0x53, 0x15, 0x3d, 0xf8, 0x70, 0xd0, 0xbf, 0x64, 0x0f, 0xbd, 0x3b
+    .byte 0xd7, 0x39, 0x30, 0xc7, 0x95, 0xe2, 0xff, 0x36, 0x25, 0x00, 0x72, 0xbf, 0x62, 0x0e, 0xac, 0x3c
+    .byte 0x6f, 0x44, 0x46, 0xb6, 0x5d, 0xa0, 0xb2, 0x35, 0x00, 0x00, 0x80, 0xff, 0x9e, 0xa2, 0x16, 0xc5
+    .byte 0x9a, 0xae, 0x45, 0xc8, 0x91, 0xe8, 0x71, 0xc9, 0xb0, 0xde, 0x7b, 0x53, 0xa9, 0x9f, 0xa9, 0xbd
+    .byte 0x6a, 0x5f, 0xaa, 0xe2, 0x00, 0x16, 0xba, 0x41, 0x78, 0x71, 0xce, 0x3b, 0xff, 0xff, 0x7f, 0xff
+    .byte 0x39, 0xf2, 0x1f, 0xc9, 0x8b, 0x44, 0xa7, 0x3c, 0x4f, 0x48, 0xe4, 0xc4, 0x81, 0xc2, 0x17, 0x46
+    .byte 0xea, 0xca, 0x2a, 0x36, 0x0d, 0x87, 0xd6, 0xab, 0xee, 0x22, 0xdf, 0x49, 0x80, 0x23, 0x50, 0xb9
+    .byte 0xdc, 0x18, 0x2d, 0xb7, 0x4b, 0x5b, 0x9d, 0xc8, 0x7d, 0xd7, 0x02, 0x44, 0xc5, 0xc6, 0xeb, 0xbd
+    .byte 0x01, 0x00, 0x00, 0x00, 0x66, 0x86, 0xbe, 0xbd, 0x59, 0x84, 0x67, 0x37, 0x7b, 0xd9, 0x05, 0xb8
+    .byte 0x54, 0x65, 0xcb, 0xc3, 0xb9, 0x3e, 0x3f, 0x37, 0x3c, 0xef, 0xd7, 0xbf, 0x4b, 0x82, 0xaa, 0xf4
+    .byte 0x8c, 0x97, 0x9f, 0xc0, 0x75, 0x80, 0xc7, 0xc2, 0x89, 0x20, 0x11, 0xf4, 0xbf, 0x20, 0xce, 0x40
+    .byte 0xff, 0xff, 0x7f, 0xff, 0x00, 0x00, 0x80, 0xbf, 0xd4, 0x79, 0x56, 0x36, 0x2b, 0xf1, 0x3f, 0xbb
+    .byte 0x2c, 0x83, 0x3c, 0xc1, 0xa3, 0x03, 0xb8, 0x41, 0xbc, 0xa7, 0x6c, 0xb8, 0xc3, 0x5e, 0x8b, 0xbe
+    .byte 0xc1, 0xea, 0xf1, 0xbd, 0x70, 0xa2, 0x17, 0x09, 0x5e, 0x9c, 0xa7, 0xc0, 0x82, 0x1a, 0x88, 0xc4
+    .byte 0x00, 0x00, 0x80, 0x00, 0xac, 0x07, 0x42, 0x45, 0xf0, 0x0b, 0x50, 0x3e, 0xde, 0xe7, 0xad, 0x39
+    .byte 0xc2, 0x8f, 0x77, 0x39, 0xc6, 0xd5, 0xdf, 0xba, 0x38, 0x21, 0x94, 0x45, 0xc7, 0xc2, 0xdf, 0x39
+    .byte 0xbe, 0xbb, 0xb4, 0x3b, 0x9a, 0x76, 0xb7, 0xc3, 0xff, 0xff, 0x7f, 0x80, 0xac, 0x77, 0xf0, 0x49
+    .byte 0xb3, 0xc1, 0x29, 0x49, 0x59, 0x07, 0x30, 0xbe, 0xe6, 0x8f, 0x9a, 0x38, 0x2a, 0x6f, 0x39, 0xb6
+    .byte 0x24, 0xb7, 0x65, 0xc1, 0x00, 0x00, 0xc0, 0xff, 0x19, 0x1c, 0xdc, 0x38, 0x00, 0x00, 0x80, 0xff
+    .byte 0x00, 0x00, 0x80, 0x7f, 0xe1, 0x27, 0x74, 0xb6, 0x00, 0x00, 0x80, 0x80, 0x8e, 0x66, 0xe8, 0x47
+    .byte 0xac, 0x27, 0x4c, 0xba, 0x92, 0x02, 0x84, 0x39, 0x1e, 0x6a, 0x23, 0x36, 0x06, 0xaf, 0xf7, 0xc4
+    .byte 0x81, 0x60, 0x61, 0xc7, 0x0c, 0xdf, 0x26, 0x41, 0x21, 0x6a, 0x83, 0xbf, 0xca, 0x9b, 0xca, 0x36
+    .byte 0xf8, 0xad, 0x10, 0x3a, 0xc5, 0xb6, 0x91, 0xc3, 0x60, 0x4e, 0xf0, 0xba, 0xf0, 0x82, 0x31, 0xc3
+    .byte 0x0e, 0x5c, 0x13, 0x44, 0x2d, 0xd4, 0x52, 0x49, 0xff, 0xff, 0x7f, 0x80, 0x17, 0x81, 0x26, 0x3f
+    .byte 0xff, 0xff, 0x7f, 0xff, 0x00, 0x00, 0x40, 0x40, 0xa3, 0x27, 0x71, 0x3c, 0x00, 0x00, 0x80, 0x00
+    .byte 0x7a, 0x6d, 0x28, 0x07, 0xf4, 0x51, 0xdc, 0xb8, 0xce, 0x4a, 0x00, 0xc3, 0x26, 0xe1, 0x52, 0xc2
+    .byte 0x01, 0x00, 0x00, 0x80, 0x80, 0x6e, 0x27, 0x44, 0xf6, 0x82, 0xaf, 0x96, 0x1e, 0x67, 0xbc, 0x43
+    .byte 0x32, 0xe9, 0xa6, 0x3a, 0x6b, 0x6e, 0x7e, 0xc1, 0xfb, 0x04, 0x23, 0xc3, 0xca, 0xbe, 0x4d, 0xba
+    .byte 0x98, 0x42, 0xb6, 0xc5, 0xf5, 0x50, 0x3e, 0x39, 0xca, 0xee, 0x72, 0x43, 0xdc, 0xf4, 0xe5, 0x39
+    .byte 0x25, 0x27, 0x47, 0x38, 0x00, 0x00, 0x40, 0xc0, 0xff, 0xff, 0x7f, 0x7f, 0xae, 0x10, 0x1e, 0x3f
+    .byte 0xc2, 0x5c, 0x37, 0x48, 0x00, 0x00, 0x80, 0x80, 0xaf, 0x64, 0x90, 0xc5, 0xba, 0xe2, 0xec, 0x38
+    .byte 0x89, 0x5f, 0xc9, 0xb5, 0xe9, 0x5d, 0xbf, 0xc2, 0xee, 0x87, 0x26, 0x8f, 0x85, 0x01, 0xdd, 0x39
+    .byte 0xb7, 0xfb, 0xcd, 0x38, 0xa8, 0x40, 0x3d, 0xbd, 0xe8, 0xf1, 0x2d, 0xb7, 0xa5, 0xbc, 0x68, 0xc2
+    .byte 0xff, 0xff, 0x7f, 0x7f, 0xd1, 0xcc, 0x85, 0xb7, 0x16, 0x4f, 0xc6, 0x3c, 0x79, 0x42, 0x77, 0x43
+    .byte 0xaa, 0x6c, 0xf9, 0x38, 0x0d, 0x8b, 0x51, 0x49, 0x01, 0x00, 0x80, 0xff, 0x1f, 0xe6, 0xf0, 0x46
+    .byte 0xe4, 0x24, 0x48, 0xbc, 0xea, 0xd2, 0x7b, 0x3b, 0x7e, 0x7a, 0x54, 0x3f, 0xff, 0xff, 0x7f, 0x80
+    .byte 0x00, 0x00, 0x80, 0x3f, 0x89, 0x52, 0x26, 0xc2, 0x2d, 0x96, 0x07, 0x45, 0xf6, 0x5c, 0x73, 0x45
+    .byte 0x00, 0x00, 0x80, 0x7f, 0xa9, 0x00, 0xc5, 0xf2, 0x01, 0x00, 0x80, 0x7f, 0x00, 0x00, 0x80, 0xff
+    .byte 0x3f, 0x4c, 0xa2, 0x37, 0xfe, 0x64, 0x45, 0xc3, 0xae, 0x4c, 0xf9, 0x3c, 0x04, 0x84, 0xe6, 0x40
+    .byte 0x0f, 0x29, 0xdb, 0x43, 0xdf, 0xf8, 0x8d, 0xba, 0xd9, 0xb9, 0x8b, 0x38, 0xf7, 0x84, 0xc0, 0xc2
+    .byte 0xb1, 0xa0, 0x27, 0x3f, 0x3e, 0x7d, 0x1d, 0x37, 0xc3, 0xdf, 0x4d, 0xc5, 0xba, 0x37, 0xf1, 0x3f
+    .byte 0x2d, 0x6a, 0x74, 0xc4, 0xe6, 0x9a, 0xd4, 0x36, 0xb3, 0xe6, 0x15, 0x42, 0x07, 0xf4, 0xee, 0xb9
+    .byte 0xff, 0xff, 0x7f, 0xff, 0x0c, 0x33, 0x26, 0xc2, 0x7f, 0x0e, 0x59, 0x38, 0x01, 0x00, 0x00, 0x80
+    .byte 0x9b, 0xe4, 0x65, 0xba, 0xc6, 0xd5, 0xe6, 0xc6, 0xa4, 0x22, 0xfb, 0x35, 0xc0, 0xff, 0xa0, 0xc7
+    .byte 0x00, 0x00, 0x00, 0x80, 0x18, 0x78, 0x6d, 0xc2, 0x2c, 0x0a, 0xd9, 0x31, 0x82, 0x3a, 0x95, 0x45
+    .byte 0x06, 0x74, 0xc9, 0xc2, 0x46, 0xb2, 0x2d, 0xc2, 0xe4, 0x99, 0xe5, 0x3b, 0xd1, 0xca, 0x79, 0x3b
+    .byte 0x60, 0x24, 0xa7, 0x49, 0x00, 0x00, 0x00, 0x00, 0x97, 0x25, 0xd0, 0x3d, 0xee, 0xec, 0x62, 0x46
+    .byte 0x44, 0x3d, 0x6a, 0x44, 0xe2, 0x7a, 0x0b, 0x47, 0x9b, 0xa6, 0xad, 0x42, 0xe5, 0xb7, 0xa9, 0x49
+    .byte 0xd7, 0xb6, 0x36, 0x42, 0x30, 0xd8, 0x9e, 0x3e, 0x34, 0x4f, 0xb9, 0x47, 0x00, 0x00, 0x40, 0x40
+    .byte 0xcc, 0x8f, 0xe1, 0x3a, 0x00, 0x00, 0x40, 0xc0, 0x48, 0x4e, 0x5a, 0x3b, 0x59, 0x34, 0x0d, 0xc9
+    .byte 0xf0, 0xe6, 0x0f, 0xbe, 0x5a, 0x78, 0xbd, 0x3a, 0x7d, 0x0a, 0xb7, 0xc3, 0xe4, 0x86, 0x2d, 0x46
+    .byte 0x7b, 0x63, 0x4b, 0xc7, 0x3f, 0x61, 0xee, 0xff, 0xdf, 0x90, 0xc2, 0xbb, 0xc3, 0xb0, 0xb9, 0xb9
+    .byte 0x88, 0xaa, 0x76, 0x3d, 0xd3, 0xf2, 0xe7, 0xb9, 0x5c, 0x4d, 0x61, 0x3a, 0x86, 0x12, 0xd3, 0xc8
+    .byte 0xf6, 0xd1, 0x04, 0x38, 0x1e, 0x8d, 0x6d, 0xc1, 0x1c, 0xc5, 0x2a, 0xc1, 0x95, 0x43, 0x9a, 0x3d
+    .byte 0x51, 0x3e, 0x01, 0xc4, 0xbb, 0xd6, 0xa9, 0xbd, 0x02, 0xf8, 0x89, 0x44, 0xbd, 0xde, 0x76, 0xb7
+    .byte 0xa7, 0x52, 0x8c, 0x42, 0x7c, 0x09, 0x80, 0x45, 0xa4, 0x3b, 0x9a, 0x3c, 0x04, 0xa3, 0x97, 0x3a
+    .byte 0x66, 0xdf, 0xee, 0x41, 0x31, 0x54, 0x4a, 0xc1, 0x1f, 0x8b, 0x21, 0xbe, 0x2d, 0x59, 0x13, 0xc8
+    .byte 0x44, 0xb5, 0xeb, 0xc1, 0xb8, 0x94, 0x4f, 0x47, 0xdc, 0x79, 0x18, 0xb6, 0x00, 0x00, 0x80, 0x7f
+    .byte 0xfd, 0xd3, 0xe9, 0xbc, 0x58, 0xcc, 0x67, 0xbc, 0xe9, 0x0b, 0x0e, 0x5b, 0x53, 0xef, 0xe2, 0xbe
+    .byte 0x69, 0xf2, 0x64, 0xc6, 0x8d, 0x68, 0x96, 0x46, 0xbd, 0x7a, 0xc3, 0xbf, 0x73, 0xef, 0xbc, 0xbd
+    .byte 0xab, 0xa4, 0xa3, 0xb5, 0x1a, 0x1e, 0x58, 0xc0, 0xda, 0x2c, 0x4e, 0x42, 0x41, 0xd6, 0x58, 0xc2
+    .byte 0xa1, 0x2f, 0x05, 0xc2, 0x04, 0x51, 0x56, 0xbc, 0xa5, 0x15, 0xac, 0x3f, 0x00, 0x00, 0x00, 0x80
 fp64:
-    .byte 0xfb, 0x56, 0x8b, 0xa8, 0x94, 0x4e, 0xfd, 0xff, 0x07, 0x41, 0x19, 0x8b, 0xda, 0x02, 0x3d, 0x8b
-    .byte 0x92, 0x67, 0xb8, 0x2a, 0x18, 0xe2, 0xb2, 0xc0, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80
-    .byte 0xf7, 0x64, 0x24, 0x4a, 0xcb, 0x1a, 0xab, 0xc5, 0xe0, 0x91, 0x71, 0x6c, 0x01, 0x7c, 0x6d, 0xbf
-    .byte 0xae, 0xc7, 0x86, 0x1c, 0x4f, 0xd6, 0xc0, 0x21, 0xe9, 0xf6, 0xc0, 0x2d, 0xc7, 0x0e, 0x39, 0xbc
-    .byte 0xe9, 0xd0, 0xe7, 0xf4, 0x7c, 0x67, 0xae, 0xc3, 0x91, 0x2f, 0x40, 0x16, 0x4c, 0xf7, 0xbd, 0xbf
-    .byte 0x98, 0x84, 0x61, 0xf0, 0xae, 0xe9, 0x1f, 0x19, 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80
-    .byte 0x3d, 0x39, 0x6b, 0x8e, 0x70, 0xec, 0x5c, 0xbc, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x08, 0xc0
-    .byte 0x71, 0x95, 0x86, 0x30, 0xc3, 0xe3, 0xcc, 0xbd, 0xae, 0x04, 0xcb, 0x18, 0xcd, 0x1c, 0x8e, 0xbe
-    .byte 0xa7, 0x5a, 0x33, 0xaa, 0xef, 0xbd, 0xb5, 0xbf, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xef, 0xff
-    .byte 0x0c, 0x74, 0xcc, 0x50, 0xd8, 0x00, 0x6d, 0x3e, 0xd7, 0xca, 0x1a, 0x4c, 0xb8, 0xa7, 0x54, 0x40
-    .byte 0xa4, 0xb2, 0xc9, 0xbf, 0x05, 0x65, 0x30, 0xbe, 0x4a, 0xda, 0x06, 0xa3, 0x66, 0x27, 0xa3, 0xbe
-    .byte 0x50, 0x72, 0xc7, 0x19, 0x79, 0xd7, 0xdf, 0xbe, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x10, 0x00
-    .byte 0x28, 0x5a, 0xae, 0x28, 0xfa, 0x48, 0xc9, 0x40, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xef, 0x7f
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0x7f, 0x51, 0xe2, 0xd1, 0xbf, 0x41, 0xd8, 0x45, 0xc0
-    .byte 0x2f, 0x47, 0xad, 0x87, 0x15, 0x4d, 0x9d, 0x42, 0x37, 0x53, 0x91, 0xa0, 0x44, 0x5b, 0xfe, 0xff
-    .byte 0x50, 0xd6, 0xfb, 0xfa, 0x09, 0xb7, 0x41, 0xbf, 0x85, 0xf9, 0xb1, 0x6d, 0xb7, 0x52, 0x6c, 0x3c
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0xff, 0xe9, 0x7d, 0xa7, 0x91, 0x50, 0xd4, 0x73, 0xc3
-    .byte 0xbd, 0x20, 0x07, 0xc9, 0xed, 0x98, 0xc3, 0xc0, 0xfb, 0xf1, 0xe1, 0x31, 0x1f, 0x64, 0x0e, 0x42
-    .byte 0x2e, 0x8e, 0xe3, 0x79, 0xdb, 0x99, 0x76, 0xc1, 0xfd, 0xae, 0x2b, 0xc7, 0xc2, 0x55, 0x4e, 0x3f
-    .byte 0x87, 0xac, 0x92, 0xf7, 0x46, 0x5d, 0x9f, 0xc1, 0xa2, 0x25, 0x89, 0x50, 0x7d, 0x28, 0x89, 0x41
-    .byte 0x15, 0x56, 0x35, 0xad, 0x02, 0xe1, 0xa9, 0xa5, 0x24, 0x5d, 0x83, 0x18, 0xa0, 0x04, 0xa0, 0x43
-    .byte 0xf8, 0x10, 0xf7, 0xb3, 0xe4, 0x94, 0x1d, 0x41, 0xaf, 0x78, 0x48, 0x1e, 0xfb, 0x80, 0x90, 0x3c
-    .byte 0x9a, 0xf1, 0x1f, 0x78, 0xd4, 0xf5, 0x9a, 0x41, 0x31, 0xff, 0x49, 0xb3, 0x09, 0x08, 0x6c, 0xc2
-    .byte 0xff, 0xe4, 0x57, 0x36, 0x10, 0x97, 0xd9, 0xc1, 0x43, 0x22, 0xb8, 0xf5, 0xd5, 0xb7, 0xee, 0xad
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0xbf, 0xed, 0xa7, 0xf3, 0xc0, 0xd0, 0xda, 0x13, 0xc3
-    .byte 0x0b, 0x1b, 0x2e, 0x6d, 0x8b, 0xfc, 0x1d, 0x40, 0x75, 0x05, 0xb1, 0xd3, 0xc4, 0x07, 0x4c, 0x41
-    .byte 0x5b, 0x55, 0x03, 0xdf, 0x77, 0xe4, 0xd3, 0x42, 0xb6, 0x48, 0xf8, 0x3a, 0x49, 0x2d, 0x09, 0xbd
-    .byte 0x48, 0x38, 0x52, 0x84, 0xa4, 0xd0, 0xda, 0x4c, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x10, 0x00
-    .byte 0x46, 0x47, 0x59, 0xb2, 0x09, 0x9a, 0x64, 0xc3, 0xed, 0x74, 0x08, 0x96, 0x9f, 0xa2, 0x59, 0x40
-    .byte 0x0b, 0x81, 0x9b, 0xc8, 0xe4, 0x96, 0xc2, 0x31, 0x80, 0x21, 0x00, 0x19, 0x78, 0x7d, 0x11, 0xc3
-    .byte 0x9d, 0xb5, 0x50, 0xf1, 0x09, 0xcc, 0xb8, 0xc0, 0xd3, 0x8e, 0x93, 0xd7, 0x61, 0x76, 0xfa, 0x42
-    .byte 0x58, 0x4c, 0xfd, 0x4f, 0xbf, 0x84, 0x8a, 0x42, 0xd0, 0x4b, 0x61, 0xcf, 0xa2, 0xd5, 0x6a, 0x3d
-    .byte 0xda, 0xba, 0x8a, 0x06, 0x64, 0x59, 0x6b, 0x98, 0x7e, 0x98, 0x9a, 0x8a, 0x96, 0x72, 0x12, 0x40
-    .byte 0x00, 0xb6, 0xfb, 0x6f, 0x23, 0x20, 0xb6, 0xbe, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x10, 0x00
-    .byte 0xef, 0xd5, 0xc5, 0x21, 0x08, 0x42, 0x21, 0x3e, 0xeb, 0x8c, 0x22, 0x6f, 0x51, 0xf5, 0x0f, 0xbf
-    .byte 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xef, 0xff, 0xf7, 0x7f, 0xe8, 0xdd, 0x2c, 0x83, 0xb2, 0xc3
-    .byte 0xea, 0xf3, 0xd1, 0xc0, 0x85, 0x5e, 0x4e, 0x3c, 0x9e, 0x39, 0x33, 0xf5, 0x8d, 0x26, 0xbe, 0xc0
-    .byte 0xb6, 0x4e, 0x97, 0x68, 0xbc, 0x62, 0xcc, 0x40, 0x9b, 0xa1, 0x42, 0xf1, 0xd0, 0xcc, 0x94, 0x43
-    .byte 0xd8, 0x78, 0x69, 0x30, 0x57, 0xff, 0x45, 0x23, 0x24, 0x73, 0x3c, 0x1a, 0x32, 0xe0, 0x4b, 0xc0
-    .byte 0xf8, 0xd9, 0x60, 0xfd, 0x6e, 0x0d, 0xfb, 0x3e, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0xbf
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xec, 0xad, 0xac, 0xef, 0x26, 0x1d, 0xc8, 0xbc
-    .byte 0xe5, 0x3e, 0x5b, 0xa1, 0xd5, 0x0a, 0x46, 0x3d, 0xec, 0x89, 0xa5, 0x25, 0x82, 0x05, 0x02, 0x41
-    .byte 0x50, 0xd6, 0x7e, 0xeb, 0xdc, 0xc0, 0xfb, 0xff, 0xec, 0x91, 0xb3, 0xa1, 0x13, 0xd5, 0x67, 0x3f
-    .byte 0xe7, 0x48, 0x31, 0x0e, 0x28, 0x55, 0xca, 0x3c, 0xb7, 0x61, 0x39, 0xd0, 0x57, 0xe9, 0x48, 0xc1
-    .byte 0x5b, 0x5f, 0xa1, 0x96, 0x0b, 0xa5, 0x76, 0xbe, 0xb6, 0x99, 0x92, 0x25, 0x0c, 0x5d, 0x98, 0x3e
-    .byte 0x99, 0xee, 0x2b, 0x0d, 0x0e, 0x1d, 0x1c, 0x42, 0xc1, 0xff, 0x7a, 0x16, 0xb7, 0x37, 0x33, 0xbd
-    .byte 0xf8, 0x84, 0x4c, 0x24, 0xd2, 0xd6, 0xc7, 0xbc, 0x12, 0xd3, 0x4c, 0x16, 0xf2, 0xd2, 0x59, 0xbb
-    .byte 0xe7, 0x7f, 0x31, 0x3e, 0x47, 0x12, 0xaf, 0xbe, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80
-    .byte 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xef, 0x7f, 0xcc, 0x2e, 0x87, 0x11, 0x5b, 0x6e, 0x2f, 0x3f
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0x7f, 0xea, 0xf6, 0x1f, 0x31, 0x15, 0xb0, 0x66, 0xc1
-    .byte 0xb0, 0x19, 0xf2, 0xe3, 0xf2, 0x02, 0x46, 0x43, 0xad, 0xeb, 0x1f, 0x2b, 0xe1, 0x6a, 0x44, 0xbd
-    .byte 0xd5, 0x30, 0x3c, 0xbe, 0xf7, 0x35, 0xbc, 0xbf, 0x08, 0xb5, 0x98, 0x31, 0x9f, 0x0d, 0xfb, 0x42
-    .byte 0xec, 0xa4, 0xdf, 0x63, 0xc7, 0xa9, 0xf3, 0x41, 0x04, 0x1d, 0xa7, 0x1a, 0x0f, 0x6d, 0x96, 0x3c
-    .byte 0x9f, 0xb5, 0xdf, 0x16, 0x48, 0x96, 0x80, 0x41, 0x01, 0xae, 0x68, 0x46, 0x2c, 0x79, 0xfd, 0xff
-    .byte 0x8d, 0x45, 0xe9, 0xc5, 0x0e, 0xa9, 0xe9, 0x3e, 0x53, 0xe6, 0x8e, 0x1f, 0xcf, 0x29, 0xff, 0xcd
-    .byte 0x97, 0x2e, 0xad, 0x50, 0xcd, 0x41, 0xd5, 0xc1, 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0x7f
-    .byte 0x28, 0x40, 0x9f, 0x95, 0x8d, 0xad, 0xae, 0x3c, 0x16, 0x4a, 0x66, 0x9c, 0x0b, 0x6a, 0xa9, 0xbe
-    .byte 0xc5, 0x30, 0x65, 0xcb, 0xf4, 0xf0, 0x52, 0xbe, 0xb4, 0x2f, 0xea, 0xba, 0xc0, 0x9d, 0x20, 0x3d
-    .byte 0x84, 0xac, 0x15, 0x3e, 0x36, 0x12, 0xab, 0xc1, 0x35, 0xcb, 0xc4, 0xb5, 0x1b, 0x58, 0xdd, 0xbc
-    .byte 0x8e, 0xc8, 0xcf, 0x93, 0x3a, 0x67, 0xc2, 0xbe, 0x45, 0x91, 0xed, 0x09, 0x43, 0x5f, 0x24, 0x43
-    .byte 0x80, 0xca, 0x61, 0xff, 0x53, 0xbc, 0x85, 0xbc, 0x05, 0x7f, 0xef, 0x19, 0xa8, 0xc3, 0x6a, 0xaf
-    .byte 0x73, 0x62, 0x31, 0x19, 0xb7, 0xe8, 0x77, 0xc1, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0xff
-    .byte 0xed, 0x41, 0x0b, 0x84, 0x4c, 0x69, 0x64, 0xc2, 0x08, 0x0e, 0xc3, 0x57, 0x6b, 0x56, 0xe5, 0x3e
-    .byte 0xce, 0xea, 0x81, 0x9e, 0x18, 0xa3, 0x2b, 0xc1, 0x1b, 0xb0, 0x2e, 0xa8, 0xc9, 0xb2, 0x39, 0x40
+    .byte 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0x7f, 0x22, 0x8e, 0x55, 0xa0, 0xf8, 0x35, 0xae, 0x3e
+    .byte 0x7b, 0x7f, 0x3e, 0xcd, 0x81, 0x3a, 0x73, 0x41, 0x2f, 0x96, 0xc0, 0x38, 0x60, 0x5c, 0x1d, 0x3f
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x10, 0x80, 0x03, 0x94, 0x09, 0x40, 0xbb, 0xa2, 0x83, 0x3d
+    .byte 0x83, 0x1a, 0xb9, 0x27, 0xd5, 0x86, 0x17, 0x3e, 0x65, 0x86, 0xe5, 0x74, 0xb7, 0xd5, 0x46, 0x40
+    .byte 0xa6, 0xe8, 0x74, 0x79, 0x6d, 0xc5, 0x9f, 0xbf, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xef, 0xff
+    .byte 0x03, 0x4a, 0x1e, 0xac, 0x48, 0x5c, 0xb5, 0xbc, 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
+    .byte 0x97, 0xbc, 0x2c, 0x37, 0x30, 0x1e, 0xf8, 0x7f, 0x2d, 0x24, 0x33, 0x84, 0xb0, 0xc3, 0xc5, 0xbe
+    .byte 0xbb, 0x14, 0x1e, 0x28, 0xa7, 0x58, 0xb5, 0x3e, 0x43, 0x11, 0xeb, 0x69, 0x20, 0x42, 0x96, 0x43
+    .byte 0xb9, 0x41, 0x9c, 0xf0, 0x43, 0x27, 0x3a, 0x73, 0xf0, 0x96, 0x11, 0xdb, 0x9a, 0xc9, 0x51, 0x43
+    .byte 0x1a, 0x47, 0x78, 0x49, 0xee, 0xf7, 0xbe, 0xbc, 0xef, 0xe3, 0xe2, 0x9e, 0x11, 0xdb, 0x6f, 0xc7
+    .byte 0x0c, 0x7b, 0x78, 0x8d, 0x5e, 0x7f, 0x45, 0xbf, 0x5d, 0x23, 0x3f, 0xc1, 0x92, 0x4e, 0xe4, 0xbc
+    .byte 0x97, 0xc1, 0xd2, 0x05, 0x5e, 0x6d, 0xc4, 0xc1, 0xee, 0xf7, 0x60, 0x41, 0xea, 0x09, 0xdd, 0xc2
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x10, 0x80, 0x19, 0xd4, 0x1c, 0x81, 0x06, 0x74, 0xed, 0x41
+    .byte 0xc2, 0x11, 0x24, 0x9b, 0x14, 0xfd, 0x74, 0xc3, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0x3f
+    .byte 0x6d, 0x3b, 0xd0, 0x28, 0x21, 0xa6, 0x84, 0xbd, 0xb0, 0xb7, 0x99, 0x03, 0xef, 0xcd, 0x81, 0x3f
+    .byte 0x9b, 0x9c, 0x4b, 0xc1, 0xbe, 0x15, 0x5b, 0xbe, 0x4f, 0x78, 0x3f, 0x6e, 0x0f, 0xbf, 0xd5, 0x3e
+    .byte 0xd8, 0x4a, 0xc8, 0xbf, 0x74, 0xa3, 0xed, 0xbe, 0xa4, 0x00, 0x77, 0x87, 0xa5, 0x45, 0xce, 0xc2
+    .byte 0x33, 0x55, 0x80, 0xd1, 0x2d, 0x75, 0x50, 0x42, 0x52, 0x1d, 0x0e, 0x3b, 0x99, 0xfe, 0xf8, 0x3f
+    .byte 0xec, 0xc7, 0xdf, 0xe7, 0x39, 0xe1, 0xfa, 0x3d, 0xec, 0x55, 0xe0, 0xa0, 0x53, 0x92, 0x5b, 0xc1
+    .byte 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0x7f, 0xe0, 0xe8, 0x4f, 0x11, 0xa3, 0xc7, 0xc5, 0xc2
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x3c, 0x85, 0xf1, 0xb9, 0x43, 0xee, 0xec, 0xbd
+    .byte 0x21, 0x5a, 0xb3, 0x10, 0x84, 0x99, 0x1a, 0x41, 0xbf, 0x17, 0x62, 0xe0, 0x7c, 0x95, 0xa8, 0x42
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0xfb, 0x23, 0x90, 0xa7, 0x3e, 0x7c, 0x34, 0x3e
+    .byte 0x94, 0xad, 0x37, 0xed, 0xe5, 0x9c, 0xc6, 0x3f, 0x54, 0xe0, 0x96, 0xe5, 0x30, 0x6b, 0x20, 0x42
+    .byte 0x17, 0x59, 0xa4, 0x23, 0x39, 0x1c, 0x4b, 0xbc, 0xfe, 0x64, 0x6c, 0x0d, 0x0a, 0xad, 0x14, 0xc1
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf8, 0x7f, 0x38, 0x41, 0xe3, 0x4c, 0x06, 0x8a, 0xf4, 0xbc
+    .byte 0xb8, 0x98, 0x55, 0x2d, 0x8a, 0xce, 0x2c, 0x41, 0x53, 0x70, 0x00, 0x7c, 0x8d, 0x4e, 0xc7, 0xbe
+    .byte 0x85, 0x23, 0x51, 0xaf, 0x90, 0xec, 0xa0, 0x81, 0x0f, 0x09, 0x01, 0x24, 0x58, 0x28, 0xd9, 0x3d
+    .byte 0x6e, 0x6a, 0xb5, 0xa2, 0xe8, 0x94, 0xce, 0xbf, 0x86, 0x00, 0xab, 0x9d, 0x70, 0xb1, 0xff, 0x7f
+    .byte 0x6e, 0xa4, 0x78, 0x16, 0xfd, 0x70, 0x16, 0xbe, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
+    .byte 0xf3, 0x42, 0xcd, 0xa3, 0x7c, 0x1e, 0x97, 0x43, 0x74, 0xe0, 0x9f, 0x6c, 0x3b, 0xae, 0x31, 0x10
+    .byte 0x71, 0x75, 0x1b, 0x7f, 0x61, 0x06, 0xe7, 0xc0, 0x4b, 0xd2, 0xca, 0x30, 0xee, 0x77, 0x2a, 0xbd
+    .byte 0x57, 0x7d, 0x01, 0x65, 0x30, 0x3c, 0xfa, 0xbe, 0x06, 0x0e, 0x73, 0x58, 0x2c, 0xe1, 0xaa, 0x41
+    .byte 0x19, 0x6a, 0x82, 0x37, 0x37, 0xf7, 0x6b, 0x41, 0x6c, 0xfb, 0x90, 0x99, 0x89, 0x63, 0x0c, 0x3e
+    .byte 0x4e, 0x94, 0x3d, 0xe0, 0x0c, 0x77, 0x56, 0xbf, 0xe4, 0x75, 0xc5, 0x28, 0xf1, 0x39, 0xf8, 0x3f
+    .byte 0x08, 0xf1, 0xdd, 0x3f, 0xd1, 0x89, 0xaf, 0xc2, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x0f, 0x00
+    .byte 0x96, 0xe5, 0x50, 0xaa, 0xd9, 0x26, 0x94, 0x43, 0x78, 0xca, 0x92, 0x07, 0x17, 0x1e, 0x22, 0x3f
+    .byte 0xa2, 0xac, 0x72, 0xae, 0x2b, 0x8c, 0xbf, 0x41, 0xe0, 0xa0, 0xd3, 0xa8, 0xe4, 0x5a, 0x76, 0x3f
+    .byte 0xa4, 0x3d, 0x51, 0x2f, 0xc2, 0x87, 0xd5, 0x58, 0xe3, 0x01, 0xdd, 0x74, 0x1b, 0xfb, 0x17, 0x3f
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf8, 0xff, 0x5d, 0x3c, 0x28, 0x3b, 0xe2, 0xde, 0x16, 0xbe
+    .byte 0x1c, 0xd3, 0xd5, 0xcf, 0x8f, 0x22, 0x8f, 0xc3, 0xdc, 0x7a, 0x5c, 0x51, 0x72, 0x4e, 0x0a, 0x3d
+    .byte 0x61, 0x5c, 0x66, 0x86, 0x76, 0x53, 0xf6, 0xc0, 0xd4, 0x2d, 0x54, 0xca, 0x09, 0xaa, 0x4c, 0xc3
+    .byte 0x4a, 0xb5, 0xd8, 0xa8, 0x19, 0x26, 0xda, 0x68, 0x51, 0x35, 0x09, 0x44, 0x56, 0x21, 0x5e, 0xbe
+    .byte 0x98, 0x5f, 0xa7, 0xff, 0x0e, 0x70, 0x1c, 0xc2, 0xf8, 0x01, 0x14, 0x6e, 0x1d, 0x3c, 0xfe, 0x3f
+    .byte 0x7a, 0xbc, 0xba, 0xc1, 0x28, 0x84, 0xb8, 0x5d, 0x8b, 0x62, 0x5c, 0x6b, 0x76, 0x53, 0x72, 0x3d
+    .byte 0xa2, 0x7e, 0xac, 0x5e, 0x89, 0xd8, 0x65, 0xbe, 0x0d, 0x73, 0x83, 0xba, 0xc2, 0x59, 0xd4, 0x33
+    .byte 0xde, 0x94, 0x69, 0x81, 0xa5, 0x5e, 0x5f, 0x3c, 0xf7, 0x0e, 0xa2, 0xcc, 0xb0, 0x21, 0xe1, 0xbc
+    .byte 0x7f, 0x7b, 0xf5, 0xdd, 0x87, 0xe7, 0x95, 0xc0, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80
+    .byte 0x3f, 0x62, 0x0a, 0x56, 0x16, 0xff, 0x70, 0x43, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x0f, 0x00
+    .byte 0xc1, 0x37, 0x2a, 0x8e, 0xf9, 0x4c, 0x8b, 0x43, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0xbf
+    .byte 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xef, 0x7f, 0x86, 0xe9, 0xef, 0x84, 0x60, 0x77, 0xeb, 0x3d
+    .byte 0xf6, 0x17, 0x72, 0x66, 0xb5, 0x81, 0xf9, 0xff, 0x23, 0xbd, 0x2a, 0x55, 0x6c, 0xbe, 0x01, 0x40
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0xb1, 0x9c, 0x3e, 0xf5, 0x0e, 0x94, 0xe5, 0xc0
+    .byte 0x61, 0x3e, 0xc3, 0xb0, 0xe3, 0x5c, 0x9b, 0xbf, 0x27, 0x85, 0x7e, 0x4c, 0x0e, 0x83, 0x93, 0x06
+    .byte 0x29, 0x3d, 0xc2, 0x55, 0x7f, 0xe5, 0x61, 0x43, 0xd0, 0x55, 0x7e, 0xc4, 0x93, 0xc2, 0xf0, 0x42
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xc1, 0xec, 0x6b, 0xb4, 0x81, 0x0a, 0x47, 0xbd
+    .byte 0xa7, 0x46, 0xac, 0x1b, 0x74, 0xeb, 0xcf, 0xbf, 0x15, 0x06, 0xac, 0x02, 0x45, 0xed, 0x82, 0xc0
+    .byte 0xe2, 0x97, 0x49, 0x6d, 0x26, 0x12, 0xb0, 0xc1, 0x49, 0x2d, 0xae, 0xda, 0x3c, 0x4e, 0xea, 0xea
+    .byte 0xdd, 0xdd, 0x1a, 0xa3, 0xa4, 0xad, 0x36, 0x43, 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0xff
+    .byte 0x8d, 0x46, 0xbb, 0xd0, 0xc2, 0xf0, 0xa1, 0xbf, 0x1b, 0xd9, 0x1d, 0x96, 0x2b, 0x69, 0x53, 0xbf
+    .byte 0xce, 0x57, 0x22, 0x88, 0xfd, 0xb6, 0x56, 0x40, 0x93, 0x64, 0xe3, 0xa7, 0x24, 0x60, 0x29, 0xbe
+    .byte 0x56, 0x18, 0xf4, 0x5f, 0x31, 0x05, 0x50, 0xc0, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0xbf
+    .byte 0xb3, 0xbe, 0xff, 0xa4, 0xf8, 0x4b, 0x7d, 0xc0, 0x4b, 0x74, 0xb6, 0x75, 0x11, 0xdc, 0x4c, 0xbe
+    .byte 0x9a, 0xd8, 0x3f, 0x47, 0x3f, 0xb7, 0xe4, 0x3f, 0x5f, 0x08, 0x7e, 0xa3, 0x9b, 0x8c, 0x09, 0x3d
 index8:
-    .byte 71
-    .byte 14
+    .byte 77
+    .byte 41
+    .byte 33
+    .byte 57
+    .byte 253
+    .byte 44
+    .byte 48
+    .byte 129
+    .byte 46
+    .byte 46
+    .byte 69
+    .byte 75
+    .byte 159
+    .byte 223
     .byte 1
+    .byte 17
     .byte 0
+    .byte 56
+    .byte 1
+    .byte 50
+    .byte 60
+    .byte 68
+    .byte 1
+    .byte 47
+    .byte 66
+    .byte 8
+    .byte 6
+    .byte 56
+    .byte 73
+    .byte 15
+    .byte 30
+    .byte 19
+    .byte 24
+    .byte 58
+    .byte 5
+    .byte 59
+    .byte 36
+    .byte 30
+    .byte 91
+    .byte 23
+    .byte 117
+    .byte 6
+    .byte 65
+    .byte 74
+    .byte 75
+    .byte 87
+    .byte 9
+    .byte 30
+    .byte 2
+    .byte 140
+    .byte 14
+    .byte 60
+    .byte 87
+    .byte 14
+    .byte 31
     .byte 51
+    .byte 54
+    .byte 73
+    .byte 42
+    .byte 13
+    .byte 69
+    .byte 59
+    .byte 6
+    .byte 62
+    .byte 225
+    .byte 9
+    .byte 38
+    .byte 26
+    .byte 18
+    .byte 1
+    .byte 254
+    .byte 5
+    .byte 36
+    .byte 29
+    .byte 252
+    .byte 203
+    .byte 78
+    .byte 252
+    .byte 65
+    .byte 236
+    .byte 64
+    .byte 47
+    .byte 21
+    .byte 19
+    .byte 214
+    .byte 3
+    .byte 155
+    .byte 206
+    .byte 43
+    .byte 188
+    .byte 62
+    .byte 255
+    .byte 39
+    .byte 71
+    .byte 11
+    .byte 3
+    .byte 61
+    .byte 100
+    .byte 6
+    .byte 201
+    .byte 31
+    .byte 18
+    .byte 255
+    .byte 68
+    .byte 80
+    .byte 50
+    .byte 4
+    .byte 27
+    .byte 5
+    .byte 16
+    .byte 34
+    .byte 132
+    .byte 55
+    .byte 33
+    .byte 70
+    .byte 46
+    .byte 253
+    .byte 78
+    .byte 32
+    .byte 34
+    .byte 16
+    .byte 58
+    .byte 64
+    .byte 251
+    .byte 47
+    .byte 61
+    .byte 211
+    .byte 47
+    .byte 9
+    .byte 27
+    .byte 19
+    .byte 57
+    .byte 20
+    .byte 191
+    .byte 41
+    .byte 53
+    .byte 11
+    .byte 75
+    .byte 41
+    .byte 78
+    .byte 43
+    .byte 29
+    .byte 80
+    .byte 254
+    .byte 22
+    .byte 23
+    .byte 237
+    .byte 165
+    .byte 215
+    .byte 66
+    .byte 53
+    .byte 99
+    .byte 50
+    .byte 90
+    .byte 4
+    .byte 71
+    .byte 15
+    .byte 2
+    .byte 23
+    .byte 46
+    .byte 29
+    .byte 83
+    .byte 17
+    .byte 45
+    .byte 63
+    .byte 40
+    .byte 252
+    .byte 67
+    .byte 254
+    .byte 24
+    .byte 63
+    .byte 77
+    .byte 97
+    .byte 63
+    .byte 7
+    .byte 29
+    .byte 75
+    .byte 2
+    .byte 73
+    .byte 49
+    .byte 33
+    .byte 65
+    .byte 2
+    .byte 15
+    .byte 254
+    .byte 21
+    .byte 21
+    .byte 253
+    .byte 15
+    .byte 157
+    .byte 38
+    .byte 238
+    .byte 2
+    .byte 254
+    .byte 11
+    .byte 198
+    .byte 6
+    .byte 70
+    .byte 6
+    .byte 30
+    .byte 16
+    .byte 19
+    .byte 64
+    .byte 40
+    .byte 117
+    .byte 73
+    .byte 10
+    .byte 39
+    .byte 58
+    .byte 2
+    .byte 182
+    .byte 51
+    .byte 19
+    .byte 22
+    .byte 16
+    .byte 255
+    .byte 55
+    .byte 118
+    .byte 83
+    .byte 66
+    .byte 27
+    .byte 39
+    .byte 54
+    .byte 19
+    .byte 25
+    .byte 64
+    .byte 39
+    .byte 46
+    .byte 205
+    .byte 48
+    .byte 55
+    .byte 55
+    .byte 73
+    .byte 30
+    .byte 254
+    .byte 47
+    .byte 79
+    .byte 54
+    .byte 75
+    .byte 203
+    .byte 69
+    .byte 31
+    .byte 45
+    .byte 35
+    .byte 177
+    .byte 8
+    .byte 169
+    .byte 142
+    .byte 9
+    .byte 59
+    .byte 25
+    .byte 20
+    .byte 25
+    .byte 252
+    .byte 34
+    .byte 30
+    .byte 180
+    .byte 31
+    .byte 6
+    .byte 48
+    .byte 51
+    .byte 76
+    .byte 72
+    .byte 11
+    .byte 252
+    .byte 75
+    .byte 78
+    .byte 64
+    .byte 254
+    .byte 252
+    .byte 16
+    .byte 40
+    .byte 21
+    .byte 172
+    .byte 43
+    .byte 54
+    .byte 73
+    .byte 29
+    .byte 29
+    .byte 56
+    .byte 191
+    .byte 125
+    .byte 4
+    .byte 6
+    .byte 50
+    .byte 37
+    .byte 60
+    .byte 48
+    .byte 45
+    .byte 0
+    .byte 75
+    .byte 15
+    .byte 58
+    .byte 55
+    .byte 2
+    .byte 73
+    .byte 159
+    .byte 252
+    .byte 33
+    .byte 22
+    .byte 2
+    .byte 70
+    .byte 7
+    .byte 63
+    .byte 253
+    .byte 38
+    .byte 65
+    .byte 23
+    .byte 120
+    .byte 129
+    .byte 29
+    .byte 145
+    .byte 53
+    .byte 11
+    .byte 56
+    .byte 144
+    .byte 61
+    .byte 254
+    .byte 243
+    .byte 67
+    .byte 73
+    .byte 60
+    .byte 50
+    .byte 238
+    .byte 2
+    .byte 31
+    .byte 15
+    .byte 53
+    .byte 43
+    .byte 83
+    .byte 70
+    .byte 31
+    .byte 12
+    .byte 78
+    .byte 252
+    .byte 41
+    .byte 11
+    .byte 219
+    .byte 27
+    .byte 63
+    .byte 254
+    .byte 51
+    .byte 51
+    .byte 143
+    .byte 62
+    .byte 60
+    .byte 38
+    .byte 23
+    .byte 66
+    .byte 7
+    .byte 67
+    .byte 189
+    .byte 34
+    .byte 33
+    .byte 72
+    .byte 69
+    .byte 69
+    .byte 74
+    .byte 44
+    .byte 255
+    .byte 66
+    .byte 117
+    .byte 254
+    .byte 80
+    .byte 57
     .byte 25
     .byte 51
-    .byte 59
-    .byte 60
-    .byte 74
-    .byte 48
-    .byte 79
+    .byte 57
+    .byte 68
+    .byte 69
+    .byte 16
+    .byte 244
+    .byte 11
+    .byte 68
+    .byte 151
+    .byte 10
+    .byte 31
+    .byte 5
+    .byte 46
+    .byte 47
+    .byte 253
+    .byte 13
+    .byte 252
+    .byte 39
+    .byte 34
+    .byte 62
+    .byte 7
+    .byte 8
+    .byte 225
+    .byte 34
+    .byte 36
+    .byte 19
+    .byte 35
+    .byte 40
+    .byte 54
+    .byte 134
+    .byte 10
+    .byte 56
     .byte 255
+    .byte 4
+    .byte 19
+    .byte 17
+    .byte 255
+    .byte 88
+    .byte 38
+    .byte 22
+    .byte 61
+    .byte 33
+    .byte 33
+    .byte 210
+    .byte 254
+    .byte 37
+    .byte 0
+    .byte 59
+    .byte 48
+    .byte 94
+    .byte 80
+    .byte 27
+    .byte 253
+    .byte 76
+    .byte 47
+    .byte 65
+    .byte 74
+    .byte 9
+    .byte 255
+    .byte 53
+    .byte 22
+    .byte 73
+    .byte 95
+    .byte 1
+    .byte 58
+    .byte 20
+    .byte 235
+    .byte 69
+    .byte 11
+    .byte 41
+    .byte 154
+    .byte 62
+    .byte 62
+    .byte 254
+    .byte 18
+    .byte 24
+    .byte 65
+    .byte 13
+    .byte 226
+    .byte 182
+    .byte 254
+    .byte 1
+    .byte 53
+    .byte 36
+    .byte 28
+    .byte 36
+    .byte 67
+    .byte 229
+    .byte 71
+    .byte 65
+    .byte 22
+    .byte 28
+    .byte 60
+    .byte 205
+    .byte 12
+    .byte 39
+    .byte 191
+    .byte 219
+    .byte 2
+    .byte 178
+    .byte 36
+    .byte 252
+    .byte 38
+    .byte 242
+    .byte 233
+    .byte 21
+    .byte 71
+    .byte 11
+    .byte 32
+    .byte 13
+    .byte 55
+    .byte 36
+    .byte 27
+    .byte 6
+    .byte 57
+    .byte 58
+    .byte 78
+    .byte 78
+    .byte 78
+    .byte 75
+    .byte 48
+    .byte 24
+    .byte 120
+    .byte 47
+    .byte 210
+    .byte 176
+    .byte 46
+    .byte 72
+    .byte 33
+    .byte 62
+    .byte 254
+    .byte 18
+    .byte 57
+    .byte 57
+    .byte 27
+    .byte 19
+    .byte 247
+    .byte 55
+    .byte 20
+    .byte 12
+    .byte 252
+    .byte 35
+    .byte 71
+    .byte 78
+    .byte 255
+    .byte 56
+    .byte 60
+    .byte 52
+    .byte 32
+    .byte 4
+    .byte 24
+    .byte 17
+    .byte 75
+    .byte 218
+    .byte 71
+    .byte 3
+    .byte 42
+    .byte 245
+    .byte 253
+    .byte 30
+    .byte 78
+    .byte 17
+    .byte 43
+    .byte 152
+    .byte 245
+    .byte 10
+    .byte 95
+    .byte 42
+    .byte 9
+    .byte 77
+    .byte 141
+    .byte 69
+    .byte 98
+    .byte 254
+    .byte 72
+    .byte 77
+    .byte 33
+    .byte 254
+    .byte 255
+    .byte 252
+    .byte 20
+    .byte 237
+    .byte 26
+    .byte 255
+    .byte 254
     .byte 41
     .byte 66
-    .byte 75
-    .byte 31
-    .byte 15
-    .byte 52
-    .byte 42
-    .byte 11
-    .byte 22
-    .byte 6
-    .byte 253
-    .byte 14
-    .byte 90
-    .byte 152
-    .byte 71
-    .byte 21
-    .byte 50
-    .byte 137
-    .byte 62
-    .byte 255
-    .byte 23
-    .byte 9
-    .byte 62
-    .byte 22
-    .byte 80
-    .byte 12
-    .byte 132
-    .byte 142
-    .byte 33
-    .byte 77
-    .byte 15
-    .byte 54
-    .byte 16
-    .byte 14
-    .byte 73
-    .byte 36
-    .byte 255
-    .byte 29
-    .byte 38
-    .byte 17
-    .byte 21
-    .byte 26
-    .byte 42
-    .byte 110
-    .byte 116
-    .byte 254
-    .byte 77
-    .byte 64
-    .byte 51
-    .byte 25
-    .byte 2
-    .byte 238
-    .byte 75
-    .byte 12
-    .byte 44
-    .byte 255
-    .byte 88
-    .byte 3
-    .byte 46
-    .byte 252
-    .byte 162
-    .byte 75
-    .byte 53
-    .byte 6
-    .byte 14
-    .byte 21
-    .byte 207
-    .byte 49
-    .byte 25
-    .byte 62
-    .byte 73
-    .byte 20
-    .byte 43
-    .byte 61
-    .byte 55
-    .byte 24
-    .byte 10
-    .byte 17
-    .byte 252
-    .byte 253
-    .byte 21
-    .byte 49
-    .byte 71
-    .byte 77
-    .byte 75
-    .byte 10
-    .byte 44
-    .byte 163
-    .byte 254
-    .byte 79
-    .byte 58
-    .byte 71
-    .byte 32
-    .byte 61
-    .byte 51
-    .byte 54
-    .byte 253
-    .byte 8
-    .byte 50
-    .byte 22
-    .byte 25
-    .byte 9
-    .byte 29
-    .byte 9
-    .byte 77
-    .byte 218
-    .byte 38
-    .byte 5
-    .byte 37
-    .byte 33
-    .byte 234
-    .byte 21
-    .byte 48
-    .byte 74
-    .byte 2
-    .byte 54
-    .byte 254
-    .byte 79
-    .byte 253
-    .byte 53
-    .byte 254
-    .byte 30
-    .byte 238
-    .byte 75
-    .byte 50
-    .byte 65
-    .byte 54
-    .byte 169
-    .byte 52
-    .byte 33
-    .byte 80
-    .byte 64
-    .byte 6
-    .byte 77
-    .byte 42
-    .byte 32
-    .byte 46
-    .byte 81
-    .byte 112
-    .byte 49
-    .byte 75
-    .byte 153
-    .byte 42
-    .byte 74
-    .byte 16
-    .byte 160
-    .byte 6
-    .byte 77
-    .byte 254
-    .byte 26
-    .byte 238
-    .byte 217
-    .byte 52
-    .byte 63
-    .byte 18
-    .byte 77
-    .byte 68
-    .byte 255
-    .byte 254
-    .byte 76
-    .byte 4
-    .byte 32
-    .byte 79
-    .byte 60
-    .byte 30
-    .byte 202
-    .byte 66
-    .byte 20
-    .byte 255
-    .byte 49
-    .byte 15
-    .byte 74
-    .byte 53
-    .byte 58
-    .byte 70
-    .byte 75
-    .byte 52
-    .byte 49
-    .byte 14
-    .byte 13
-    .byte 25
-    .byte 2
-    .byte 45
-    .byte 6
-    .byte 42
-    .byte 50
-    .byte 79
-    .byte 5
-    .byte 66
-    .byte 51
-    .byte 0
-    .byte 35
-    .byte 59
-    .byte 67
-    .byte 11
-    .byte 60
-    .byte 2
-    .byte 30
-    .byte 45
-    .byte 68
-    .byte 5
-    .byte 247
-    .byte 42
-    .byte 35
-    .byte 63
-    .byte 169
-    .byte 32
-    .byte 227
-    .byte 48
-    .byte 254
-    .byte 22
-    .byte 93
-    .byte 32
-    .byte 8
-    .byte 30
-    .byte 15
-    .byte 1
-    .byte 25
-    .byte 33
-    .byte 65
     .byte 69
-    .byte 10
-    .byte 29
-    .byte 4
-    .byte 54
-    .byte 80
-    .byte 93
-    .byte 20
-    .byte 29
-    .byte 39
-    .byte 67
-    .byte 24
-    .byte 67
-    .byte 78
-    .byte 37
-    .byte 45
-    .byte 11
-    .byte 63
-    .byte 181
-    .byte 49
-    .byte 26
-    .byte 17
-    .byte 55
-    .byte 252
-    .byte 79
-    .byte 76
-    .byte 39
-    .byte 43
-    .byte 126
-    .byte 20
-    .byte 49
-    .byte 146
-    .byte 253
-    .byte 91
-    .byte 72
-    .byte 45
-    .byte 29
-    .byte 65
-    .byte 13
-    .byte 49
-    .byte 74
-    .byte 72
-    .byte 254
-    .byte 40
-    .byte 51
-    .byte 72
-    .byte 51
     .byte 57
-    .byte 74
-    .byte 50
-    .byte 3
-    .byte 128
-    .byte 15
-    .byte 52
-    .byte 154
-    .byte 2
-    .byte 13
-    .byte 69
-    .byte 169
-    .byte 76
-    .byte 255
-    .byte 252
-    .byte 66
-    .byte 44
-    .byte 24
-    .byte 25
-    .byte 255
-    .byte 65
-    .byte 63
-    .byte 14
-    .byte 48
-    .byte 8
-    .byte 61
-    .byte 48
-    .byte 122
-    .byte 29
-    .byte 38
-    .byte 35
-    .byte 27
-    .byte 119
-    .byte 65
-    .byte 61
-    .byte 1
-    .byte 67
-    .byte 253
-    .byte 117
-    .byte 109
-    .byte 18
-    .byte 62
-    .byte 78
-    .byte 10
-    .byte 68
-    .byte 4
-    .byte 66
-    .byte 77
-    .byte 52
-    .byte 61
-    .byte 70
-    .byte 66
-    .byte 229
-    .byte 225
-    .byte 65
-    .byte 61
-    .byte 30
-    .byte 44
-    .byte 9
-    .byte 254
-    .byte 61
-    .byte 48
-    .byte 252
-    .byte 32
-    .byte 63
-    .byte 179
-    .byte 31
-    .byte 13
-    .byte 78
-    .byte 255
-    .byte 155
-    .byte 0
-    .byte 8
-    .byte 53
-    .byte 217
-    .byte 166
-    .byte 33
-    .byte 71
-    .byte 255
-    .byte 252
-    .byte 86
-    .byte 216
-    .byte 253
-    .byte 72
-    .byte 66
-    .byte 44
-    .byte 15
-    .byte 24
-    .byte 99
-    .byte 68
-    .byte 28
-    .byte 56
-    .byte 170
-    .byte 6
-    .byte 252
-    .byte 252
-    .byte 13
-    .byte 253
-    .byte 1
-    .byte 242
-    .byte 3
-    .byte 75
-    .byte 33
-    .byte 217
-    .byte 252
-    .byte 25
-    .byte 255
-    .byte 255
-    .byte 29
-    .byte 64
-    .byte 252
-    .byte 23
-    .byte 10
-    .byte 252
-    .byte 82
-    .byte 62
-    .byte 253
-    .byte 77
-    .byte 131
-    .byte 36
-    .byte 16
-    .byte 20
-    .byte 12
-    .byte 119
-    .byte 72
-    .byte 48
-    .byte 12
-    .byte 63
-    .byte 15
-    .byte 53
-    .byte 253
-    .byte 35
-    .byte 64
-    .byte 20
-    .byte 255
-    .byte 25
-    .byte 78
-    .byte 48
-    .byte 6
-    .byte 88
-    .byte 60
-    .byte 13
-    .byte 254
-    .byte 32
-    .byte 1
-    .byte 0
-    .byte 220
-    .byte 53
-    .byte 117
-    .byte 236
-    .byte 53
-    .byte 166
-    .byte 17
-    .byte 46
-    .byte 254
-    .byte 40
-    .byte 50
-    .byte 9
-    .byte 34
-    .byte 68
-    .byte 86
-    .byte 20
-    .byte 4
-    .byte 131
-    .byte 19
-    .byte 234
-    .byte 254
-    .byte 23
-    .byte 88
-    .byte 16
-    .byte 213
-    .byte 57
-    .byte 27
-    .byte 33
-    .byte 196
-    .byte 50
-    .byte 57
-    .byte 12
-    .byte 254
     .byte 54
-    .byte 32
-    .byte 9
-    .byte 47
-    .byte 150
-    .byte 253
-    .byte 5
-    .byte 61
-    .byte 58
-    .byte 8
-    .byte 50
-    .byte 59
-    .byte 15
-    .byte 112
-    .byte 48
-    .byte 252
-    .byte 32
-    .byte 54
-    .byte 47
-    .byte 53
-    .byte 43
-    .byte 106
-    .byte 40
-    .byte 152
-    .byte 27
-    .byte 58
+    .byte 73
     .byte 251
-    .byte 43
-    .byte 37
-    .byte 2
-    .byte 186
-    .byte 24
-    .byte 9
-    .byte 11
-    .byte 34
-    .byte 64
-    .byte 55
-    .byte 14
-    .byte 18
-    .byte 36
-    .byte 22
-    .byte 36
-    .byte 132
-    .byte 254
-    .byte 21
-    .byte 197
-    .byte 77
-    .byte 19
-    .byte 223
-    .byte 31
-    .byte 234
-    .byte 57
-    .byte 63
-    .byte 40
-    .byte 13
-    .byte 48
-    .byte 172
-    .byte 69
-    .byte 25
-    .byte 47
-    .byte 45
-    .byte 72
-    .byte 28
-    .byte 253
-    .byte 61
-    .byte 61
-    .byte 31
     .byte 38
-    .byte 16
-    .byte 23
-    .byte 57
-    .byte 67
-    .byte 48
-    .byte 54
-    .byte 181
-    .byte 62
-    .byte 69
-    .byte 28
-    .byte 51
-    .byte 241
-    .byte 78
-    .byte 30
-    .byte 134
-    .byte 43
+    .byte 35
+    .byte 35
+    .byte 55
+    .byte 19
+    .byte 49
     .byte 255
-    .byte 72
-    .byte 194
-    .byte 71
+    .byte 46
+    .byte 79
+    .byte 172
+    .byte 68
+    .byte 14
+    .byte 59
+    .byte 23
+    .byte 21
+    .byte 12
+    .byte 5
+    .byte 254
+    .byte 16
+    .byte 102
+    .byte 77
+    .byte 31
+    .byte 21
+    .byte 34
+    .byte 33
+    .byte 13
+    .byte 158
+    .byte 16
+    .byte 41
     .byte 76
+    .byte 24
+    .byte 69
+    .byte 0
+    .byte 64
+    .byte 202
+    .byte 77
+    .byte 8
+    .byte 4
+    .byte 22
+    .byte 7
+    .byte 35
+    .byte 3
+    .byte 10
+    .byte 55
+    .byte 37
+    .byte 24
+    .byte 62
+    .byte 13
+    .byte 69
+    .byte 34
+    .byte 183
+    .byte 7
+    .byte 35
+    .byte 252
+    .byte 41
+    .byte 21
+    .byte 254
+    .byte 66
+    .byte 73
+    .byte 10
+    .byte 1
+    .byte 32
+    .byte 55
+    .byte 8
+    .byte 53
+    .byte 34
+    .byte 253
+    .byte 65
+    .byte 6
+    .byte 69
+    .byte 77
+    .byte 5
+    .byte 28
+    .byte 36
+    .byte 252
+    .byte 11
+    .byte 69
+    .byte 107
+    .byte 94
+    .byte 64
+    .byte 80
+    .byte 243
+    .byte 88
+    .byte 61
+    .byte 37
     .byte 174
     .byte 253
-    .byte 66
-    .byte 193
-    .byte 71
-    .byte 26
-    .byte 55
+    .byte 50
+    .byte 50
+    .byte 166
+    .byte 191
+    .byte 20
+    .byte 8
+    .byte 38
+    .byte 78
+    .byte 37
+    .byte 29
+    .byte 72
+    .byte 253
+    .byte 79
+    .byte 140
+    .byte 48
+    .byte 75
+    .byte 44
+    .byte 2
+    .byte 138
+    .byte 65
+    .byte 6
+    .byte 90
+    .byte 42
+    .byte 3
+    .byte 28
+    .byte 252
+    .byte 65
     .byte 7
+    .byte 74
+    .byte 244
+    .byte 3
+    .byte 128
+    .byte 61
+    .byte 57
+    .byte 30
+    .byte 149
+    .byte 115
+    .byte 30
+    .byte 254
+    .byte 74
+    .byte 49
+    .byte 58
+    .byte 16
+    .byte 13
+    .byte 255
+    .byte 254
+    .byte 69
+    .byte 240
+    .byte 26
+    .byte 38
+    .byte 38
+    .byte 252
+    .byte 16
+    .byte 254
+    .byte 56
+    .byte 4
+    .byte 63
+    .byte 63
+    .byte 85
+    .byte 252
+    .byte 12
+    .byte 13
+    .byte 14
+    .byte 13
+    .byte 214
+    .byte 172
+    .byte 154
+    .byte 18
+    .byte 29
+    .byte 252
+    .byte 75
+    .byte 70
+    .byte 133
+    .byte 32
+    .byte 22
+    .byte 47
+    .byte 78
+    .byte 253
+    .byte 64
+    .byte 7
+    .byte 73
+    .byte 67
+    .byte 31
+    .byte 60
     .byte 76
+    .byte 36
+    .byte 255
+    .byte 5
+    .byte 158
+    .byte 3
+    .byte 73
+    .byte 29
+    .byte 18
+    .byte 243
+    .byte 16
+    .byte 30
+    .byte 42
+    .byte 38
+    .byte 19
+    .byte 38
+    .byte 44
+    .byte 164
+    .byte 109
+    .byte 51
+    .byte 4
+    .byte 69
+    .byte 49
+    .byte 64
+    .byte 17
+    .byte 54
+    .byte 54
+    .byte 2
+    .byte 31
+    .byte 14
+    .byte 66
+    .byte 252
+    .byte 74
+    .byte 76
+    .byte 65
+    .byte 208
+    .byte 7
+    .byte 15
+    .byte 48
+    .byte 252
+    .byte 56
+    .byte 50
+    .byte 15
+    .byte 2
+    .byte 47
+    .byte 11
+    .byte 24
+    .byte 172
+    .byte 0
+    .byte 0
+    .byte 23
     .byte 57
     .byte 60
-    .byte 10
-    .byte 9
-    .byte 46
-    .byte 74
-    .byte 2
-    .byte 253
-    .byte 35
-    .byte 28
-    .byte 231
-    .byte 185
-    .byte 63
-    .byte 178
-    .byte 70
-    .byte 44
-    .byte 7
-    .byte 35
-    .byte 70
-    .byte 65
-    .byte 52
-    .byte 97
-    .byte 47
-    .byte 35
-    .byte 4
-    .byte 67
-    .byte 255
-    .byte 11
-    .byte 81
-    .byte 19
-    .byte 6
-    .byte 8
-    .byte 74
     .byte 18
-    .byte 37
-    .byte 65
-    .byte 4
-    .byte 42
-    .byte 74
-    .byte 252
-    .byte 253
-    .byte 27
-    .byte 24
-    .byte 12
-    .byte 200
-    .byte 4
-    .byte 253
-    .byte 68
-    .byte 1
     .byte 254
-    .byte 64
-    .byte 127
-    .byte 22
-    .byte 57
-    .byte 52
-    .byte 213
-    .byte 81
-    .byte 187
-    .byte 63
-    .byte 29
-    .byte 49
-    .byte 79
-    .byte 57
-    .byte 76
-    .byte 255
-    .byte 14
     .byte 32
-    .byte 70
-    .byte 38
-    .byte 6
-    .byte 64
-    .byte 38
-    .byte 9
-    .byte 28
+    .byte 153
     .byte 17
-    .byte 148
-    .byte 47
-    .byte 54
-    .byte 255
-    .byte 63
-    .byte 67
-    .byte 137
-    .byte 45
-    .byte 188
-    .byte 45
-    .byte 61
-    .byte 75
-    .byte 30
-    .byte 254
-    .byte 255
-    .byte 17
-    .byte 65
-    .byte 72
-    .byte 83
-    .byte 64
-    .byte 43
-    .byte 4
-    .byte 168
     .byte 79
-    .byte 17
-    .byte 20
-    .byte 18
-    .byte 254
-    .byte 68
-    .byte 51
-    .byte 12
-    .byte 252
-    .byte 40
-    .byte 57
-    .byte 149
-    .byte 51
-    .byte 64
-    .byte 63
-    .byte 13
-    .byte 62
-    .byte 36
-    .byte 55
-    .byte 113
-    .byte 195
-    .byte 12
-    .byte 61
-    .byte 12
-    .byte 72
-    .byte 248
-    .byte 37
-    .byte 36
-    .byte 31
-    .byte 238
-    .byte 80
-    .byte 253
-    .byte 15
-    .byte 68
+    .byte 30
     .byte 5
-    .byte 15
-    .byte 149
-    .byte 78
-    .byte 33
-    .byte 29
-    .byte 205
-    .byte 254
-    .byte 2
-    .byte 99
-    .byte 197
-    .byte 36
-    .byte 63
-    .byte 24
-    .byte 2
-    .byte 52
-    .byte 129
-    .byte 110
-    .byte 51
-    .byte 59
-    .byte 15
-    .byte 41
-    .byte 76
-    .byte 2
-    .byte 41
-    .byte 28
-    .byte 145
-    .byte 7
-    .byte 252
-    .byte 46
-    .byte 147
-    .byte 43
-    .byte 73
-    .byte 55
-    .byte 64
-    .byte 23
-    .byte 252
-    .byte 233
-    .byte 1
-    .byte 22
-    .byte 43
-    .byte 126
-    .byte 73
-    .byte 19
-    .byte 72
-    .byte 252
-    .byte 2
-    .byte 53
-    .byte 138
-    .byte 43
-    .byte 66
-    .byte 33
-    .byte 246
-    .byte 232
-    .byte 202
-    .byte 255
-    .byte 31
-    .byte 201
-    .byte 255
-    .byte 11
-    .byte 21
-    .byte 253
-    .byte 250
-    .byte 253
-    .byte 253
-    .byte 61
-    .byte 59
-    .byte 58
-    .byte 255
-    .byte 254
-    .byte 239
-    .byte 143
-    .byte 253
-    .byte 14
-    .byte 161
-    .byte 66
-    .byte 78
-    .byte 41
-    .byte 183
-    .byte 72
-    .byte 254
-    .byte 58
-    .byte 56
-    .byte 78
-    .byte 72
-    .byte 65
-    .byte 255
-    .byte 35
-    .byte 8
-    .byte 50
-    .byte 252
-    .byte 15
-    .byte 253
-    .byte 71
-    .byte 43
-    .byte 1
-    .byte 178
-    .byte 254
-    .byte 71
-    .byte 55
-    .byte 0
-    .byte 31
-    .byte 10
-    .byte 102
-    .byte 46
-    .byte 53
-    .byte 67
-    .byte 0
-    .byte 253
-    .byte 28
-    .byte 180
-    .byte 72
-    .byte 23
-    .byte 56
-    .byte 254
-    .byte 63
-    .byte 10
-    .byte 72
-    .byte 73
-    .byte 33
-    .byte 17
-    .byte 24
-    .byte 253
-    .byte 7
-    .byte 226
-    .byte 46
-    .byte 58
-    .byte 10
-    .byte 68
+    .byte 154
     .byte 75
-    .byte 253
-    .byte 114
-    .byte 76
-    .byte 41
-    .byte 70
-    .byte 25
-    .byte 41
-    .byte 74
-    .byte 25
-    .byte 26
-    .byte 41
-    .byte 19
-    .byte 35
-    .byte 67
-    .byte 54
-    .byte 106
-    .byte 55
-    .byte 106
-    .byte 253
+    .byte 27
+    .byte 218
+    .byte 252
+    .byte 27
     .byte 45
-    .byte 21
-    .byte 21
-    .byte 73
-    .byte 58
-    .byte 14
-    .byte 2
     .byte 33
-    .byte 65
-    .byte 75
-    .byte 28
-    .byte 208
-    .byte 50
-    .byte 107
-    .byte 37
-    .byte 58
-    .byte 252
-    .byte 253
-    .byte 38
+    .byte 70
     .byte 125
-    .byte 199
-    .byte 38
-    .byte 64
-    .byte 26
-    .byte 35
-    .byte 35
-    .byte 117
-    .byte 10
-    .byte 42
-    .byte 253
+    .byte 2
     .byte 255
-    .byte 54
-    .byte 17
-    .byte 77
     .byte 5
-    .byte 104
-    .byte 95
-    .byte 252
-    .byte 71
-    .byte 73
-    .byte 75
-    .byte 15
-    .byte 46
-    .byte 30
-    .byte 58
-    .byte 109
-    .byte 87
+    .byte 10
     .byte 56
-    .byte 252
-    .byte 21
-    .byte 71
-    .byte 24
+    .byte 0
+    .byte 61
+    .byte 70
     .byte 255
-    .byte 254
-    .byte 169
-    .byte 21
-    .byte 68
-    .byte 17
-    .byte 77
-    .byte 35
-    .byte 55
+    .byte 62
     .byte 219
-    .byte 29
-    .byte 7
-    .byte 33
-    .byte 33
-    .byte 201
-    .byte 48
-    .byte 31
-    .byte 0
-    .byte 20
-    .byte 158
-    .byte 255
-    .byte 41
-    .byte 45
-    .byte 133
-    .byte 254
-    .byte 1
-    .byte 75
-    .byte 48
-    .byte 32
-    .byte 157
+    .byte 251
+    .byte 67
+    .byte 35
+    .byte 30
+    .byte 76
+    .byte 50
     .byte 27
-    .byte 255
+    .byte 67
+    .byte 37
+    .byte 16
     .byte 162
-    .byte 177
-    .byte 65
-    .byte 172
-    .byte 39
-    .byte 32
-    .byte 33
-    .byte 254
-    .byte 150
-    .byte 36
-    .byte 254
-    .byte 130
-    .byte 198
-    .byte 18
-    .byte 221
+    .byte 46
+    .byte 103
+    .byte 27
+    .byte 3
+    .byte 1
+    .byte 107
+    .byte 238
     .byte 56
-    .byte 79
-    .byte 20
-    .byte 64
-    .byte 20
-    .byte 80
-    .byte 53
-    .byte 254
+    .byte 31
+    .byte 7
+    .byte 82
     .byte 54
-    .byte 45
-    .byte 13
-    .byte 36
-    .byte 49
-    .byte 52
-    .byte 0
-    .byte 15
-    .byte 80
-    .byte 4
-    .byte 41
-    .byte 230
-    .byte 57
-    .byte 20
-    .byte 253
-    .byte 24
-    .byte 104
-    .byte 53
-    .byte 34
-    .byte 19
-    .byte 52
-    .byte 42
-    .byte 142
-    .byte 145
-    .byte 63
     .byte 68
+    .byte 189
+    .byte 68
+    .byte 54
+    .byte 2
+    .byte 73
+    .byte 197
+    .byte 243
+    .byte 65
+    .byte 6
+    .byte 241
+    .byte 5
+    .byte 125
+    .byte 26
+    .byte 54
+    .byte 1
+    .byte 34
+    .byte 43
+    .byte 12
+    .byte 3
+    .byte 217
+    .byte 234
+    .byte 56
+    .byte 255
+    .byte 2
+    .byte 252
+    .byte 17
+    .byte 15
+    .byte 9
+    .byte 12
+    .byte 14
+    .byte 73
+    .byte 36
+    .byte 253
+    .byte 140
+    .byte 64
+    .byte 2
+    .byte 27
+    .byte 0
+    .byte 10
+    .byte 34
+    .byte 63
+    .byte 70
+    .byte 254
+    .byte 196
+    .byte 171
+    .byte 52
+    .byte 73
+    .byte 71
+    .byte 8
     .byte 67
     .byte 71
-    .byte 124
-    .byte 1
+    .byte 28
+    .byte 216
+    .byte 10
+    .byte 255
+    .byte 254
+    .byte 184
+    .byte 149
+    .byte 52
+    .byte 3
+    .byte 254
     .byte 108
-    .byte 77
-    .byte 0
+    .byte 193
+    .byte 252
+    .byte 125
+    .byte 80
+    .byte 20
+    .byte 26
+    .byte 189
+    .byte 255
+    .byte 14
+    .byte 11
+    .byte 49
+    .byte 67
+    .byte 46
+    .byte 38
+    .byte 21
+    .byte 32
+    .byte 31
+    .byte 6
+    .byte 90
+    .byte 74
+    .byte 253
+    .byte 56
+    .byte 24
+    .byte 20
+    .byte 75
+    .byte 19
+    .byte 48
+    .byte 70
+    .byte 5
+    .byte 30
+    .byte 75
+    .byte 255
+    .byte 174
+    .byte 67
+    .byte 18
+    .byte 255
+    .byte 205
+    .byte 76
+    .byte 57
+    .byte 25
+    .byte 16
+    .byte 215
+    .byte 79
+    .byte 228
+    .byte 29
+    .byte 26
+    .byte 38
+    .byte 35
+    .byte 8
+    .byte 66
+    .byte 252
+    .byte 73
+    .byte 46
+    .byte 255
+    .byte 23
+    .byte 80
+    .byte 253
+    .byte 78
+    .byte 246
+    .byte 54
+    .byte 61
+    .byte 5
+    .byte 243
+    .byte 53
+    .byte 176
+    .byte 23
+    .byte 16
+    .byte 39
+    .byte 108
+    .byte 61
+    .byte 22
+    .byte 254
+    .byte 69
+    .byte 76
+    .byte 183
     .byte 16
     .byte 255
     .byte 252
-    .byte 47
-    .byte 54
-    .byte 252
-    .byte 62
-    .byte 206
-    .byte 50
-    .byte 7
-    .byte 190
-    .byte 221
-    .byte 77
-    .byte 251
-    .byte 199
-    .byte 3
-    .byte 11
-    .byte 26
-    .byte 35
-    .byte 6
-    .byte 72
-    .byte 77
+    .byte 146
+    .byte 66
+    .byte 30
+    .byte 64
+    .byte 73
     .byte 44
-    .byte 36
-    .byte 14
-    .byte 76
-    .byte 70
-    .byte 254
-    .byte 75
-    .byte 45
-    .byte 254
-    .byte 76
-    .byte 237
-    .byte 215
-    .byte 22
+    .byte 7
+    .byte 152
+    .byte 37
     .byte 67
-    .byte 233
-    .byte 24
-    .byte 183
-    .byte 71
-    .byte 6
-    .byte 61
+    .byte 33
+    .byte 78
+    .byte 58
+    .byte 13
+    .byte 33
+    .byte 252
+    .byte 53
+    .byte 126
+    .byte 23
+    .byte 54
+    .byte 28
+    .byte 78
+    .byte 62
+    .byte 112
+    .byte 38
+    .byte 7
     .byte 55
-    .byte 27
-    .byte 74
+    .byte 2
+    .byte 19
+    .byte 32
+    .byte 3
+    .byte 241
+    .byte 252
+    .byte 58
+    .byte 33
+    .byte 169
+    .byte 63
     .byte 253
+    .byte 1
+    .byte 13
+    .byte 179
+    .byte 45
+    .byte 137
+    .byte 44
+    .byte 98
+    .byte 35
+    .byte 63
+    .byte 255
+    .byte 31
 index16:
-    .hword 65
-    .hword 226
+    .hword 287
+    .hword 31
+    .hword 73
+    .hword 24
+    .hword 65535
     .hword 13
-    .hword 38
-    .hword 40
-    .hword 63
-    .hword 485
-    .hword 39
-    .hword 72
-    .hword 38
-    .hword 76
-    .hword 65533
-    .hword 46
-    .hword 24
-    .hword 48
-    .hword 18
-    .hword 72
-    .hword 65533
-    .hword 19
-    .hword 59
-    .hword 222
-    .hword 51
-    .hword 54
-    .hword 48
-    .hword 55
-    .hword 64
-    .hword 445
-    .hword 20
-    .hword 32772
-    .hword 296
-    .hword 25
-    .hword 65534
-    .hword 70
-    .hword 384
-    .hword 520
-    .hword 8200
-    .hword 494
-    .hword 501
-    .hword 434
-    .hword 566
-    .hword 7
-    .hword 70
-    .hword 158
-    .hword 2
-    .hword 67
-    .hword 68
-    .hword 416
-    .hword 32
-    .hword 21
-    .hword 459
-    .hword 73
-    .hword 10
-    .hword 186
-    .hword 2049
-    .hword 2
-    .hword 57
-    .hword 63
-    .hword 11
-    .hword 27
-    .hword 71
-    .hword 49
-    .hword 512
-    .hword 31
-    .hword 35
-    .hword 53
-    .hword 38
-    .hword 45
-    .hword 65532
-    .hword 65
-    .hword 2
-    .hword 1034
-    .hword 5
-    .hword 55
-    .hword 73
-    .hword 262
-    .hword 54
-    .hword 65535
-    .hword 72
-    .hword 80
-    .hword 478
-    .hword 65534
-    .hword 66
-    .hword 5
-    .hword 65533
-    .hword 29
-    .hword 65532
-    .hword 5
-    .hword 0
-    .hword 127
-    .hword 51
-    .hword 2
-    .hword 2
-    .hword 65533
-    .hword 65533
-    .hword 65
-    .hword 59
-    .hword 253
-    .hword 68
-    .hword 149
-    .hword 14
-    .hword 473
-    .hword 123
-    .hword 1034
-    .hword 52
-    .hword 65534
-    .hword 68
-    .hword 11
-    .hword 37
-    .hword 32768
-    .hword 239
-    .hword 65532
-    .hword 490
-    .hword 46
-    .hword 60
-    .hword 73
-    .hword 61
-    .hword 79
-    .hword 72
-    .hword 161
-    .hword 186
-    .hword 27
-    .hword 61
-    .hword 58
-    .hword 23
-    .hword 20
-    .hword 52
-    .hword 224
-    .hword 20
-    .hword 5
-    .hword 31
-    .hword 64
-    .hword 216
-    .hword 15
-    .hword 118
-    .hword 393
-    .hword 539
-    .hword 1
-    .hword 65532
-    .hword 67
-    .hword 46
-    .hword 64
-    .hword 24
-    .hword 32
-    .hword 423
-    .hword 137
-    .hword 36
-    .hword 397
-    .hword 15
-    .hword 65535
-    .hword 67
-    .hword 57
-    .hword 37
-    .hword 71
-    .hword 9
-    .hword 76
-    .hword 65532
-    .hword 27
-    .hword 70
     .hword 22
-    .hword 67
-    .hword 586
-    .hword 589
-    .hword 79
-    .hword 48
-    .hword 20
-    .hword 72
-    .hword 49
-    .hword 45
-    .hword 65532
-    .hword 29
-    .hword 63
-    .hword 65533
-    .hword 61
-    .hword 27
-    .hword 23
-    .hword 40
-    .hword 535
-    .hword 489
-    .hword 40
-    .hword 65534
-    .hword 44
-    .hword 70
+    .hword 56
+    .hword 32769
+    .hword 463
+    .hword 238
+    .hword 373
+    .hword 4097
     .hword 36
-    .hword 69
-    .hword 78
+    .hword 75
+    .hword 34
+    .hword 79
+    .hword 129
+    .hword 98
+    .hword 65534
+    .hword 331
+    .hword 64
+    .hword 453
+    .hword 12
+    .hword 60
+    .hword 533
+    .hword 29
+    .hword 35
+    .hword 58
+    .hword 44
+    .hword 246
+    .hword 305
+    .hword 71
+    .hword 32
+    .hword 64
+    .hword 60
+    .hword 12
+    .hword 20
+    .hword 29
+    .hword 128
+    .hword 42
+    .hword 409
+    .hword 49
+    .hword 550
+    .hword 36
+    .hword 328
+    .hword 40
+    .hword 329
+    .hword 348
+    .hword 65534
+    .hword 52
+    .hword 7
+    .hword 57
+    .hword 108
+    .hword 2
+    .hword 375
+    .hword 270
+    .hword 520
+    .hword 60
+    .hword 21
+    .hword 12
+    .hword 13
+    .hword 443
+    .hword 79
+    .hword 293
+    .hword 188
+    .hword 62
+    .hword 264
+    .hword 76
+    .hword 2
+    .hword 151
+    .hword 60
+    .hword 64
+    .hword 70
+    .hword 24
+    .hword 150
+    .hword 585
+    .hword 77
+    .hword 12
+    .hword 8
+    .hword 16394
+    .hword 65535
+    .hword 27
+    .hword 184
+    .hword 99
+    .hword 56
+    .hword 64
+    .hword 39
+    .hword 257
+    .hword 54
+    .hword 8201
+    .hword 33
+    .hword 4106
+    .hword 41
+    .hword 43
+    .hword 58
+    .hword 8199
+    .hword 49
+    .hword 65532
+    .hword 260
+    .hword 40
+    .hword 48
+    .hword 273
+    .hword 65533
+    .hword 550
+    .hword 70
+    .hword 4
+    .hword 45
+    .hword 71
+    .hword 70
+    .hword 14
+    .hword 2050
+    .hword 58
+    .hword 10
+    .hword 523
+    .hword 12
+    .hword 55
+    .hword 68
+    .hword 11
+    .hword 59
+    .hword 25
+    .hword 55
+    .hword 25
+    .hword 448
+    .hword 76
+    .hword 563
+    .hword 44
+    .hword 331
+    .hword 52
+    .hword 26
+    .hword 17
+    .hword 5
+    .hword 517
+    .hword 65532
+    .hword 65532
+    .hword 5
+    .hword 176
+    .hword 34
+    .hword 14
+    .hword 37
+    .hword 102
+    .hword 62
+    .hword 204
+    .hword 94
+    .hword 21
+    .hword 38
+    .hword 371
+    .hword 10
+    .hword 65533
+    .hword 55
+    .hword 72
+    .hword 421
     .hword 399
     .hword 65535
-    .hword 205
-    .hword 77
-    .hword 65533
-    .hword 45
-    .hword 65535
-    .hword 32
-    .hword 556
-    .hword 55
+    .hword 17
+    .hword 47
+    .hword 46
     .hword 49
-    .hword 71
-    .hword 6
-    .hword 395
-    .hword 136
-    .hword 367
-    .hword 372
-    .hword 33
-    .hword 65533
+    .hword 431
+    .hword 403
+    .hword 65532
+    .hword 18
+    .hword 355
+    .hword 65532
+    .hword 28
+    .hword 286
+    .hword 74
+    .hword 77
+    .hword 16
+    .hword 4106
+    .hword 413
+    .hword 65532
+    .hword 58
+    .hword 2051
+    .hword 260
+    .hword 34
+    .hword 11
+    .hword 35
+    .hword 34
+    .hword 65532
+    .hword 29
+    .hword 43
+    .hword 113
+    .hword 32
     .hword 65535
-    .hword 448
-    .hword 2050
-    .hword 23
-    .hword 52
+    .hword 51
+    .hword 2
+    .hword 65532
+    .hword 50
+    .hword 262
+    .hword 3
+    .hword 54
+    .hword 366
     .hword 65533
-    .hword 79
-    .hword 65
+    .hword 28
+    .hword 32
+    .hword 36
+    .hword 14
+    .hword 8203
+    .hword 8192
+    .hword 328
+    .hword 2050
+    .hword 7
     .hword 8
+    .hword 48
+    .hword 19
+    .hword 12
+    .hword 95
+    .hword 36
+    .hword 49
+    .hword 47
+    .hword 65532
+    .hword 74
+    .hword 225
+    .hword 66
+    .hword 131
+    .hword 1
+    .hword 44
+    .hword 64
+    .hword 65534
+    .hword 340
+    .hword 79
+    .hword 60
+    .hword 65533
+    .hword 44
+    .hword 65532
+    .hword 15
+    .hword 515
+    .hword 66
+    .hword 76
+    .hword 65533
+    .hword 10
+    .hword 57
+    .hword 323
+    .hword 63
+    .hword 63
+    .hword 45
+    .hword 16389
+    .hword 213
+    .hword 65532
+    .hword 460
+    .hword 46
+    .hword 47
+    .hword 235
+    .hword 568
+    .hword 44
+    .hword 48
+    .hword 287
+    .hword 65534
+    .hword 309
+    .hword 545
+    .hword 519
+    .hword 51
+    .hword 45
+    .hword 445
+    .hword 22
+    .hword 7
+    .hword 48
     .hword 65532
     .hword 65532
-    .hword 23
-    .hword 44
-    .hword 145
-    .hword 491
-    .hword 44
-    .hword 52
-    .hword 381
-    .hword 333
-    .hword 21
+    .hword 485
+    .hword 414
+    .hword 65535
+    .hword 68
+    .hword 12
     .hword 37
-    .hword 259
+    .hword 469
+    .hword 51
+    .hword 8
+    .hword 65533
     .hword 25
-    .hword 284
-    .hword 32778
-    .hword 44
+    .hword 65535
+    .hword 38
+    .hword 69
+    .hword 65
+    .hword 35
+    .hword 65534
+    .hword 114
+    .hword 214
+    .hword 65535
+    .hword 598
+    .hword 59
+    .hword 274
+    .hword 37
+    .hword 13
+    .hword 169
+    .hword 65535
+    .hword 29
+    .hword 54
+    .hword 557
+    .hword 78
+    .hword 65532
+    .hword 22
+    .hword 54
+    .hword 327
+    .hword 534
+    .hword 43
+    .hword 1
+    .hword 192
+    .hword 55
+    .hword 17
+    .hword 56
+    .hword 8
+    .hword 65535
+    .hword 1
+    .hword 19
+    .hword 15
+    .hword 55
+    .hword 2
+    .hword 65534
+    .hword 52
+    .hword 139
+    .hword 6
+    .hword 156
+    .hword 266
+    .hword 40
+    .hword 65534
+    .hword 65532
+    .hword 37
+    .hword 65534
+    .hword 320
+    .hword 70
+    .hword 32780
+    .hword 11
+    .hword 30
+    .hword 32770
+    .hword 118
+    .hword 40
+    .hword 56
+    .hword 31
+    .hword 296
+    .hword 65532
+    .hword 121
+    .hword 258
+    .hword 377
+    .hword 61
+    .hword 241
+    .hword 15
+    .hword 64
+    .hword 22
+    .hword 65534
+    .hword 575
+    .hword 81
+    .hword 587
+    .hword 282
+    .hword 31
+    .hword 53
+    .hword 512
+    .hword 28
+    .hword 545
+    .hword 7
+    .hword 48
+    .hword 359
+    .hword 65535
+    .hword 73
+    .hword 426
+    .hword 164
+    .hword 52
+    .hword 20
+    .hword 39
+    .hword 28
+    .hword 16
+    .hword 9
+    .hword 45
+    .hword 35
+    .hword 55
+    .hword 315
+    .hword 58
+    .hword 65532
+    .hword 21
+    .hword 43
+    .hword 61
+    .hword 59
+    .hword 69
+    .hword 45
+    .hword 3
+    .hword 15
+    .hword 62
+    .hword 32
+    .hword 15
+    .hword 23
+    .hword 16388
+    .hword 22
+    .hword 565
+    .hword 338
+    .hword 39
+    .hword 33
+    .hword 45
+    .hword 3
+    .hword 231
+    .hword 10
+    .hword 540
+    .hword 65533
+    .hword 438
+    .hword 25
+    .hword 65532
+    .hword 185
+    .hword 14
+    .hword 33
+    .hword 234
+    .hword 68
+    .hword 254
+    .hword 66
+    .hword 74
+    .hword 40
+    .hword 48
+    .hword 66
+    .hword 25
+    .hword 361
+    .hword 22
+    .hword 6
+    .hword 14
     .hword 42
-    .hword 197
-    .hword 198
+    .hword 52
+    .hword 574
+    .hword 385
+    .hword 65532
+    .hword 64
+    .hword 10
+    .hword 447
+    .hword 23
+    .hword 65532
+    .hword 63
+    .hword 32
+    .hword 50
+    .hword 73
+    .hword 64
+    .hword 38
+    .hword 22
+    .hword 27
+    .hword 533
+    .hword 254
+    .hword 5
+    .hword 57
+    .hword 290
+    .hword 71
+    .hword 33
+    .hword 23
+    .hword 16
+    .hword 29
+    .hword 28
+    .hword 317
+    .hword 9
+    .hword 65535
+    .hword 471
+    .hword 544
+    .hword 7
+    .hword 3
+    .hword 65535
+    .hword 564
+    .hword 201
+    .hword 54
+    .hword 9
+    .hword 517
+    .hword 15
+    .hword 50
+    .hword 57
+    .hword 65535
+    .hword 263
+    .hword 4
+    .hword 27
+    .hword 59
+    .hword 80
+    .hword 11
+    .hword 23
+    .hword 76
+    .hword 542
+    .hword 9
+    .hword 399
+    .hword 187
+    .hword 65
+    .hword 556
+    .hword 8
+    .hword 8198
+    .hword 137
+    .hword 586
     .hword 254
     .hword 76
-    .hword 65532
-    .hword 65532
-    .hword 4
-    .hword 65532
-    .hword 65534
-    .hword 64
-    .hword 261
-    .hword 39
-    .hword 57
-    .hword 25
-    .hword 186
-    .hword 43
-    .hword 330
-    .hword 176
-    .hword 70
-    .hword 25
-    .hword 60
     .hword 29
-    .hword 25
-    .hword 52
-    .hword 68
-    .hword 69
-    .hword 12
-    .hword 424
-    .hword 419
-    .hword 373
-    .hword 290
-    .hword 3
-    .hword 499
-    .hword 112
-    .hword 484
-    .hword 46
-    .hword 90
-    .hword 470
-    .hword 173
-    .hword 0
-    .hword 5
+    .hword 32770
+    .hword 76
     .hword 65534
-    .hword 18
-    .hword 58
-    .hword 67
-    .hword 22
-    .hword 65535
-    .hword 23
-    .hword 65534
-    .hword 480
-    .hword 448
-    .hword 7
-    .hword 464
-    .hword 53
-    .hword 32
-    .hword 51
-    .hword 565
-    .hword 342
-    .hword 182
-    .hword 65533
-    .hword 248
-    .hword 27
-    .hword 78
-    .hword 56
-    .hword 53
-    .hword 71
-    .hword 338
-    .hword 79
-    .hword 4101
-    .hword 23
-    .hword 19
-    .hword 50
-    .hword 8
-    .hword 70
-    .hword 27
-    .hword 72
-    .hword 104
-    .hword 50
-    .hword 213
-    .hword 62
-    .hword 80
-    .hword 338
-    .hword 34
-    .hword 3
-    .hword 149
-    .hword 30
-    .hword 45
-    .hword 24
-    .hword 28
-    .hword 72
-    .hword 507
-    .hword 28
-    .hword 290
-    .hword 239
-    .hword 32
-    .hword 100
-    .hword 170
-    .hword 0
-    .hword 65535
-    .hword 16389
-    .hword 62
-    .hword 343
-    .hword 393
-    .hword 1034
-    .hword 433
-    .hword 269
-    .hword 79
-    .hword 292
-    .hword 48
-    .hword 292
-    .hword 62
-    .hword 65532
-    .hword 52
+    .hword 540
+    .hword 49
+    .hword 61
     .hword 9
-    .hword 267
-    .hword 66
-    .hword 56
-    .hword 67
     .hword 61
-    .hword 451
-    .hword 8207
-    .hword 69
-    .hword 29
-    .hword 184
-    .hword 26
-    .hword 65534
-    .hword 42
-    .hword 75
-    .hword 72
-    .hword 65533
+    .hword 65532
     .hword 70
-    .hword 3
-    .hword 45
-    .hword 590
-    .hword 11
-    .hword 58
-    .hword 29
-    .hword 65535
-    .hword 45
-    .hword 55
-    .hword 236
-    .hword 65533
-    .hword 69
-    .hword 33
-    .hword 24
-    .hword 438
-    .hword 11
-    .hword 4
-    .hword 61
-    .hword 65535
-    .hword 34
-    .hword 173
-    .hword 99
-    .hword 30
-    .hword 64
-    .hword 5
-    .hword 42
-    .hword 52
-    .hword 351
-    .hword 10
-    .hword 528
-    .hword 49
-    .hword 59
-    .hword 19
-    .hword 25
-    .hword 8
-    .hword 54
-    .hword 64
-    .hword 8205
-    .hword 94
-    .hword 62
-    .hword 363
-    .hword 404
-    .hword 65532
-    .hword 75
-    .hword 75
-    .hword 8
-    .hword 79
-    .hword 11
-    .hword 355
-    .hword 46
-    .hword 20
-    .hword 123
-    .hword 60
-    .hword 237
-    .hword 10
-    .hword 19
-    .hword 10
-    .hword 412
-    .hword 48
-    .hword 65535
-    .hword 1033
-    .hword 41
-    .hword 78
-    .hword 32768
-    .hword 62
-    .hword 65532
-    .hword 428
-    .hword 70
-    .hword 215
-    .hword 72
-    .hword 19
-    .hword 65533
-    .hword 127
-    .hword 56
-    .hword 34
-    .hword 6
-    .hword 480
-    .hword 104
-    .hword 65534
-    .hword 123
-    .hword 200
-    .hword 253
-    .hword 65534
-    .hword 268
-    .hword 90
-    .hword 68
-    .hword 430
-    .hword 597
-    .hword 478
-    .hword 65535
-    .hword 405
-    .hword 32
-    .hword 229
-    .hword 43
-    .hword 75
-    .hword 135
-    .hword 16
-    .hword 2059
-    .hword 80
-    .hword 580
-    .hword 168
-    .hword 54
-    .hword 65532
-    .hword 17
-    .hword 40
-    .hword 7
-    .hword 6
-    .hword 55
-    .hword 59
-    .hword 26
-    .hword 30
-    .hword 71
-    .hword 33
-    .hword 66
-    .hword 52
-    .hword 65534
-    .hword 20
-    .hword 2
     .hword 31
-    .hword 48
-    .hword 201
-    .hword 80
-    .hword 330
-    .hword 27
-    .hword 6
-    .hword 54
-    .hword 65532
-    .hword 224
-    .hword 17
-    .hword 3
-    .hword 45
-    .hword 57
-    .hword 1028
-    .hword 59
-    .hword 61
+    .hword 0
+    .hword 78
     .hword 71
-    .hword 12
-    .hword 7
-    .hword 10
-    .hword 394
-    .hword 555
-    .hword 65535
-    .hword 466
-    .hword 42
-    .hword 49
+    .hword 68
     .hword 27
-    .hword 51
-    .hword 46
-    .hword 51
-    .hword 24
+    .hword 65532
+    .hword 495
+    .hword 58
+    .hword 360
+    .hword 41
+    .hword 66
+    .hword 65535
+    .hword 50
+    .hword 65534
+    .hword 65532
+    .hword 41
+    .hword 463
+    .hword 523
+    .hword 1034
+    .hword 557
+    .hword 73
+    .hword 73
 index32:
-    .word 487
-    .word 13
-    .word 15
-    .word 14
-    .word 16386
-    .word 4294967294
-    .word 271
-    .word 13
-    .word 15
-    .word 194
-    .word 47
-    .word 44
-    .word 217
-    .word 4294967293
-    .word 80
-    .word 3
-    .word 228
-    .word 54
-    .word 21
-    .word 49
-    .word 53
-    .word 53
-    .word 4294967292
-    .word 162
-    .word 484
-    .word 256
-    .word 61
-    .word 33
-    .word 213
-    .word 4294967294
-    .word 535
-    .word 66
-    .word 524296
-    .word 4294967293
-    .word 371
-    .word 50
-    .word 532
-    .word 55
-    .word 33
-    .word 497
-    .word 520
-    .word 16
-    .word 7
-    .word 8
-    .word 4294967294
-    .word 58
-    .word 323
-    .word 11
-    .word 54
-    .word 134217743
-    .word 24
-    .word 7
-    .word 32
-    .word 65
-    .word 19
-    .word 49
-    .word 4294967295
-    .word 7
-    .word 71
-    .word 75
-    .word 4294967295
-    .word 46
-    .word 33
-    .word 32
-    .word 53
-    .word 486
-    .word 48
-    .word 58
-    .word 71
-    .word 67
-    .word 173
-    .word 39
-    .word 54
-    .word 218
-    .word 4294967294
-    .word 1
-    .word 4294967292
-    .word 65
-    .word 524293
-    .word 16
-    .word 87
-    .word 263
-    .word 23
-    .word 77
-    .word 18
-    .word 37
-    .word 39
-    .word 4294967293
-    .word 260
-    .word 44
-    .word 1
-    .word 119
-    .word 30
-    .word 53
-    .word 131
-    .word 518
-    .word 340
-    .word 184
-    .word 27
-    .word 525
-    .word 17
-    .word 440
-    .word 33
-    .word 76
-    .word 261
-    .word 66
-    .word 13
-    .word 16
-    .word 13
-    .word 28
-    .word 249
-    .word 4294967295
-    .word 6
-    .word 557
-    .word 4294967294
-    .word 189
-    .word 536870915
-    .word 135
-    .word 44
-    .word 210
-    .word 392
+    .word 63
+    .word 22
+    .word 68
+    .word 527
     .word 43
-    .word 25
-    .word 21
-    .word 492
-    .word 4294967293
-    .word 2058
-    .word 49
-    .word 12
-    .word 20
-    .word 32
-    .word 179
-    .word 393
+    .word 536
+    .word 137
+    .word 268435469
     .word 28
-    .word 76
-    .word 27
-    .word 49
-    .word 29
-    .word 59
+    .word 483
+    .word 167
+    .word 64
+    .word 499
+    .word 35
+    .word 571
+    .word 558
     .word 4294967293
-    .word 501
-    .word 594
-    .word 13
-    .word 549
-    .word 5
-    .word 4294967294
-    .word 39
-    .word 1036
-    .word 58
-    .word 11
-    .word 596
-    .word 7
-    .word 491
-    .word 26
-    .word 32
-    .word 56
-    .word 4294967292
-    .word 282
-    .word 154
-    .word 50
-    .word 15
-    .word 9
-    .word 262156
-    .word 433
-    .word 49
-    .word 184
-    .word 359
-    .word 183
-    .word 73
-    .word 4106
-    .word 192
-    .word 4294967292
-    .word 484
-    .word 51
-    .word 4194313
-    .word 319
-    .word 74
-    .word 69
-    .word 4294967293
-    .word 45
-    .word 66
-    .word 33
-    .word 74
-    .word 50
-    .word 40
-    .word 20
-    .word 131085
-    .word 66
-    .word 73
-    .word 65
-    .word 40
-    .word 478
-    .word 79
-    .word 494
-    .word 36
-    .word 315
-    .word 3
-    .word 23
-    .word 268435462
-    .word 70
-    .word 582
-    .word 112
-    .word 32
-    .word 50
-    .word 339
-    .word 4294967292
-    .word 12
-    .word 63
-    .word 62
-    .word 39
-    .word 73
     .word 6
-    .word 5
-    .word 54
-    .word 88
     .word 4294967292
-    .word 60
-    .word 377
-    .word 59
-    .word 53
-    .word 433
-    .word 1027
+    .word 28
+    .word 28
+    .word 23
+    .word 583
+    .word 51
+    .word 298
+    .word 46
+    .word 111
+    .word 34
+    .word 592
+    .word 58
+    .word 46
+    .word 144
+    .word 432
+    .word 17
+    .word 27
+    .word 510
+    .word 3
+    .word 87
+    .word 2097163
+    .word 64
+    .word 23
+    .word 1
+    .word 38
+    .word 26
+    .word 4294967293
+    .word 9
+    .word 1035
+    .word 4294967294
+    .word 365
+    .word 1048576
+    .word 44
+    .word 22
+    .word 87
+    .word 405
     .word 63
+    .word 39
+    .word 37
+    .word 61
+    .word 286
+    .word 4294967293
+    .word 53
+    .word 524294
+    .word 22
+    .word 263
+    .word 4294967294
+    .word 112
+    .word 44
+    .word 300
+    .word 4294967295
+    .word 290
+    .word 52
+    .word 65
+    .word 39
+    .word 4294967294
+    .word 61
+    .word 7
+    .word 52
+    .word 174
+    .word 53
+    .word 23
+    .word 25
+    .word 48
+    .word 73
+    .word 4294967293
+    .word 66
+    .word 11
+    .word 13
+    .word 78
+    .word 408
+    .word 54
+    .word 4294967292
+    .word 166
+    .word 482
+    .word 65
+    .word 22
+    .word 74
+    .word 4294967294
+    .word 36
+    .word 1073741838
+    .word 24
+    .word 140
+    .word 1
+    .word 245
+    .word 78
+    .word 14
+    .word 12
+    .word 19
+    .word 4294967293
+    .word 63
+    .word 4100
+    .word 71
+    .word 509
+    .word 28
+    .word 4294967293
+    .word 64
+    .word 591
+    .word 570
+    .word 72
+    .word 131083
+    .word 30
+    .word 73
+    .word 187
+    .word 80
+    .word 240
+    .word 481
+    .word 2
+    .word 332
+    .word 36
+    .word 154
+    .word 53
+    .word 44
+    .word 4294967294
+    .word 34
+    .word 36
+    .word 4294967294
     .word 41
+    .word 4294967292
+    .word 520
+    .word 4294967292
+    .word 73
+    .word 395
+    .word 4294967295
+    .word 383
+    .word 16777223
+    .word 19
+    .word 276
+    .word 262
+    .word 65
+    .word 53
+    .word 279
+    .word 5
+    .word 340
+    .word 23
+    .word 55
+    .word 367
+    .word 74
+    .word 25
+    .word 5
+    .word 6
+    .word 510
+    .word 73
+    .word 31
+    .word 38
+    .word 35
+    .word 20
+    .word 66
+    .word 57
+    .word 23
+    .word 1
+    .word 11
+    .word 4294967292
+    .word 24
+    .word 539
+    .word 386
+    .word 522
+    .word 76
+    .word 4294967293
+    .word 68
+    .word 43
+    .word 4
+    .word 0
+    .word 80
+    .word 72
+    .word 75
+    .word 32
+    .word 16777216
+    .word 3
+    .word 521
+    .word 45
+    .word 134217732
+    .word 60
+    .word 16
+    .word 26
+    .word 12
+    .word 65
+    .word 32775
+    .word 11
     .word 34
     .word 3
-    .word 72
-    .word 0
-    .word 75
-    .word 39
     .word 4294967294
-    .word 263
-    .word 4294967295
-    .word 270
-    .word 4294967295
-    .word 58
-    .word 24
-    .word 80
-    .word 66
-    .word 79
-    .word 36
-    .word 55
-    .word 56
-    .word 4
-    .word 30
-    .word 540
-    .word 63
-    .word 52
-    .word 184
+    .word 25
+    .word 26
+    .word 23
+    .word 4294967292
+    .word 4294967292
+    .word 488
+    .word 35
+    .word 57
+    .word 1029
+    .word 26
+    .word 537
+    .word 68
     .word 65
-    .word 141
+    .word 4
+    .word 25
+    .word 471
+    .word 97
+    .word 4294967293
+    .word 89
     .word 1
-    .word 74
-    .word 12
-    .word 543
-    .word 486
+    .word 241
+    .word 4294967295
+    .word 479
+    .word 66
+    .word 25
+    .word 9
+    .word 40
+    .word 25
+    .word 4294967293
+    .word 67
+    .word 4294967295
+    .word 4294967295
+    .word 63
+    .word 280
+    .word 223
+    .word 310
+    .word 67
+    .word 59
+    .word 20
+    .word 4097
+    .word 57
+    .word 78
+    .word 6
+    .word 4294967295
+    .word 40
+    .word 64
+    .word 41
+    .word 11
+    .word 4294967292
+    .word 46
+    .word 1
+    .word 19
+    .word 4294967292
+    .word 44
+    .word 45
+    .word 9
 index64:
-    .dword 25
-    .dword 42
-    .dword 551
-    .dword 18446744073709551615
-    .dword 343
-    .dword 18446744073709551613
-    .dword 11
-    .dword 222
-    .dword 214
-    .dword 1048588
-    .dword 90
-    .dword 14
-    .dword 19
-    .dword 9
-    .dword 30
-    .dword 61
-    .dword 60
-    .dword 50
-    .dword 225
-    .dword 18
-    .dword 21
-    .dword 33
-    .dword 54
-    .dword 47
-    .dword 391
-    .dword 29
-    .dword 73
-    .dword 67
-    .dword 18446744073709551612
-    .dword 30
-    .dword 74
-    .dword 42
-    .dword 70
-    .dword 3
-    .dword 47
-    .dword 18446744073709551613
-    .dword 69
-    .dword 2251799813685262
-    .dword 58
-    .dword 511
-    .dword 47
-    .dword 62
-    .dword 265
-    .dword 44
-    .dword 330
-    .dword 59
-    .dword 284
-    .dword 49
-    .dword 12
-    .dword 303
-    .dword 350
-    .dword 56
-    .dword 18446744073709551613
-    .dword 552
-    .dword 18
-    .dword 6
-    .dword 6
-    .dword 469
-    .dword 98
-    .dword 212
-    .dword 520
-    .dword 249
-    .dword 197
-    .dword 30
-    .dword 2
-    .dword 312
-    .dword 207
-    .dword 256
-    .dword 232
-    .dword 73
-    .dword 226
-    .dword 11
-    .dword 188
-    .dword 253
-    .dword 432
-    .dword 584
-    .dword 18446744073709551613
-    .dword 51
-    .dword 78
-    .dword 43
-    .dword 26
-    .dword 467
-    .dword 57
-    .dword 16
-    .dword 498
-    .dword 262150
-    .dword 2251799813685256
-    .dword 20
-    .dword 68
-    .dword 60
-    .dword 36
-    .dword 64
-    .dword 14
-    .dword 18446744073709551615
-    .dword 65536
-    .dword 18446744073709551615
-    .dword 567
-    .dword 139
-    .dword 4
-    .dword 27
-    .dword 48
-    .dword 380
     .dword 13
-    .dword 126
-    .dword 2
-    .dword 550
-    .dword 18446744073709551613
-    .dword 18446744073709551615
-    .dword 7
-    .dword 45
+    .dword 34
     .dword 59
-    .dword 64
-    .dword 18446744073709551614
-    .dword 489
-    .dword 74
-    .dword 9
-    .dword 4294967300
-    .dword 4
-    .dword 376
-    .dword 73
-    .dword 133
-    .dword 22
-    .dword 566
-    .dword 18446744073709551612
+    .dword 169
+    .dword 59
+    .dword 513
+    .dword 65
+    .dword 564
+    .dword 20
+    .dword 69
+    .dword 45
+    .dword 431
+    .dword 460
+    .dword 292
+    .dword 36
+    .dword 21
+    .dword 61
+    .dword 320
+    .dword 3
+    .dword 396
+    .dword 2199023255559
+    .dword 569
+    .dword 144
+    .dword 48
+    .dword 57
+    .dword 144
+    .dword 15
     .dword 18
-    .dword 524291
+    .dword 28
+    .dword 31
+    .dword 18446744073709551614
+    .dword 562
+    .dword 135
+    .dword 33
+    .dword 76
+    .dword 58
+    .dword 1030
+    .dword 22
+    .dword 66
+    .dword 73
+    .dword 177
+    .dword 379
+    .dword 24
+    .dword 1152921504606846977
+    .dword 54
+    .dword 1
+    .dword 18446744073709551614
+    .dword 50
+    .dword 377
+    .dword 498
+    .dword 19
+    .dword 286
+    .dword 32
+    .dword 444
+    .dword 65
+    .dword 34
+    .dword 48
+    .dword 351
+    .dword 435
+    .dword 388
+    .dword 185
+    .dword 7
+    .dword 26
+    .dword 556
+    .dword 360
+    .dword 515
+    .dword 43
+    .dword 16
+    .dword 33
+    .dword 281
+    .dword 57
+    .dword 80
+    .dword 76
+    .dword 175
+    .dword 66
+    .dword 20
+    .dword 213
+    .dword 376
+    .dword 590
+    .dword 32
+    .dword 112
+    .dword 18446744073709551613
+    .dword 80
+    .dword 59
+    .dword 28
+    .dword 592
+    .dword 83
+    .dword 91
+    .dword 58
+    .dword 356
+    .dword 425
+    .dword 185
+    .dword 50
+    .dword 13
+    .dword 1
     .dword 25
-    .dword 419
+    .dword 9007199254741004
+    .dword 72
+    .dword 72
+    .dword 18446744073709551614
+    .dword 18446744073709551615
+    .dword 15
+    .dword 526
+    .dword 366
+    .dword 464
+    .dword 435
+    .dword 70
+    .dword 18446744073709551615
+    .dword 44
+    .dword 47
+    .dword 59
+    .dword 237
+    .dword 472
+    .dword 54
+    .dword 209
+    .dword 146
+    .dword 58
+    .dword 301
+    .dword 36
+    .dword 90
+    .dword 65
+    .dword 72
+    .dword 72
+    .dword 73
+    .dword 64
+    .dword 18
+    .dword 18446744073709551612
+    .dword 74
 exact16:
-    .hword 0
-    .hword 15360
-    .hword 32768
-    .hword 15360
-    .hword 16384
-    .hword 49152
-    .hword 0
-    .hword 15360
-    .hword 16896
-    .hword 48128
-    .hword 16896
-    .hword 48128
-    .hword 15360
-    .hword 32768
-    .hword 49664
-    .hword 48128
-    .hword 48128
-    .hword 49152
-    .hword 48128
-    .hword 32768
-    .hword 49664
-    .hword 16896
-    .hword 16896
-    .hword 32768
-    .hword 16896
-    .hword 15360
-    .hword 16384
-    .hword 48128
-    .hword 0
-    .hword 32768
-    .hword 0
-    .hword 16896
-    .hword 16896
-    .hword 15360
-    .hword 49152
-    .hword 16896
-    .hword 32768
-    .hword 49152
-    .hword 0
-    .hword 48128
-    .hword 16384
-    .hword 16384
-    .hword 15360
-    .hword 16384
-    .hword 16384
-    .hword 16384
-    .hword 16384
-    .hword 32768
-    .hword 16384
-    .hword 32768
-    .hword 15360
-    .hword 16384
-    .hword 0
-    .hword 0
-    .hword 15360
-    .hword 48128
-    .hword 16384
-    .hword 49152
-    .hword 49152
-    .hword 16896
-    .hword 16896
-    .hword 16384
-    .hword 49664
-    .hword 16384
-    .hword 49152
-    .hword 48128
-    .hword 49664
-    .hword 49152
-    .hword 0
-    .hword 0
-    .hword 32768
-    .hword 16896
-    .hword 15360
-    .hword 0
-    .hword 0
-    .hword 16384
-    .hword 48128
-    .hword 49664
-    .hword 32768
-    .hword 49664
-    .hword 16896
-    .hword 49152
-    .hword 49152
-    .hword 15360
-    .hword 0
-    .hword 49152
-    .hword 16384
-    .hword 15360
-    .hword 15360
-    .hword 32768
-    .hword 16896
-    .hword 16384
-    .hword 0
-    .hword 15360
-    .hword 49152
-    .hword 0
-    .hword 0
-    .hword 32768
-    .hword 49152
-    .hword 16384
-    .hword 16896
-    .hword 49664
-    .hword 49152
-    .hword 49664
-    .hword 49664
-    .hword 16896
-    .hword 48128
-    .hword 16384
-    .hword 16384
-    .hword 48128
-    .hword 0
-    .hword 49664
-    .hword 15360
-    .hword 16384
-    .hword 16384
-    .hword 49152
-    .hword 16384
-    .hword 16384
-    .hword 32768
-    .hword 0
-    .hword 48128
-    .hword 15360
-    .hword 15360
-    .hword 32768
-    .hword 49152
-    .hword 48128
-    .hword 16384
-    .hword 49664
-    .hword 0
-    .hword 32768
-    .hword 32768
-    .hword 15360
-    .hword 16896
-    .hword 16384
-    .hword 16384
-    .hword 15360
-    .hword 48128
-    .hword 48128
-    .hword 49664
-    .hword 0
-    .hword 32768
-    .hword 15360
-    .hword 16384
-    .hword 16896
-    .hword 49152
-    .hword 0
-    .hword 49664
-    .hword 0
-    .hword 49152
-    .hword 32768
-    .hword 48128
-    .hword 49664
-    .hword 16896
-    .hword 15360
-    .hword 0
-    .hword 15360
-    .hword 15360
-    .hword 15360
-    .hword 48128
-    .hword 32768
-    .hword 15360
-    .hword 16896
-    .hword 49664
-    .hword 0
-    .hword 0
-    .hword 0
-    .hword 15360
-    .hword 0
-    .hword 16896
-    .hword 15360
-    .hword 49152
-    .hword 49664
-    .hword 48128
-    .hword 15360
-    .hword 0
-    .hword 0
-    .hword 49664
-    .hword 15360
-    .hword 15360
-    .hword 16384
-    .hword 49664
-    .hword 49152
-    .hword 49664
-    .hword 16384
-    .hword 48128
-    .hword 16896
-    .hword 16896
-    .hword 0
-    .hword 49152
-    .hword 32768
-    .hword 49664
-    .hword 32768
-    .hword 15360
-    .hword 0
-    .hword 48128
-    .hword 16384
-    .hword 32768
-    .hword 16896
-    .hword 0
-    .hword 48128
-    .hword 49152
-    .hword 16896
-    .hword 16896
-    .hword 49152
-    .hword 0
-    .hword 16384
-    .hword 49152
-    .hword 16384
-    .hword 16384
-    .hword 0
-    .hword 48128
-    .hword 49152
-    .hword 49664
-    .hword 48128
-    .hword 48128
-    .hword 16896
-    .hword 49152
-    .hword 48128
-    .hword 48128
-    .hword 0
-    .hword 49152
-    .hword 16384
-    .hword 15360
-    .hword 49664
-    .hword 49664
-    .hword 49152
-    .hword 16384
-    .hword 0
-    .hword 49664
-    .hword 32768
-    .hword 32768
-    .hword 0
-    .hword 49664
-    .hword 32768
-    .hword 49664
-    .hword 16896
-    .hword 49664
-    .hword 32768
-    .hword 48128
-    .hword 49152
-    .hword 16896
-    .hword 49664
-    .hword 16384
-    .hword 15360
-    .hword 0
-    .hword 16896
-    .hword 48128
-    .hword 48128
-    .hword 49664
-    .hword 32768
-    .hword 32768
-    .hword 15360
-    .hword 16896
-    .hword 32768
-    .hword 32768
-    .hword 16384
-    .hword 32768
-    .hword 48128
-    .hword 0
-    .hword 16384
-    .hword 32768
-    .hword 32768
-    .hword 16384
-    .hword 0
-    .hword 16896
-    .hword 49664
-    .hword 49152
-    .hword 16896
-    .hword 49152
-    .hword 49664
-    .hword 32768
-    .hword 49152
-    .hword 15360
-    .hword 48128
-    .hword 49152
-    .hword 0
-    .hword 32768
-    .hword 0
-    .hword 32768
-    .hword 0
-    .hword 15360
-    .hword 16896
-    .hword 0
-    .hword 49664
-    .hword 48128
-    .hword 48128
-    .hword 49664
-    .hword 49664
-    .hword 15360
-    .hword 32768
-    .hword 16384
-    .hword 48128
-    .hword 49152
-    .hword 0
-    .hword 16384
-    .hword 48128
-    .hword 0
-    .hword 49152
-    .hword 15360
-    .hword 49664
-    .hword 49152
-    .hword 16384
-    .hword 49664
-    .hword 16384
-    .hword 0
-    .hword 49152
-    .hword 16896
-    .hword 15360
-    .hword 16384
-    .hword 16896
-    .hword 16896
     .hword 48128
     .hword 0
     .hword 16896
     .hword 48128
-    .hword 0
+    .hword 16896
+    .hword 15360
+    .hword 16896
+    .hword 16896
+    .hword 15360
+    .hword 15360
+    .hword 16896
+    .hword 16896
     .hword 49152
-    .hword 49664
-    .hword 16896
     .hword 48128
-    .hword 32768
-    .hword 48128
-    .hword 15360
-    .hword 49152
-    .hword 15360
-    .hword 48128
-    .hword 15360
-    .hword 16384
-    .hword 15360
-    .hword 16384
-    .hword 15360
-    .hword 16384
-    .hword 16384
-    .hword 32768
-    .hword 0
-    .hword 15360
-    .hword 16896
-    .hword 16896
-    .hword 16896
-    .hword 49664
-    .hword 0
-    .hword 32768
-    .hword 48128
-    .hword 49664
-    .hword 49152
-    .hword 32768
-    .hword 32768
-    .hword 49664
-    .hword 48128
-    .hword 32768
-    .hword 0
-    .hword 49664
-    .hword 32768
-    .hword 32768
-    .hword 48128
-    .hword 49664
-    .hword 49152
-    .hword 15360
-    .hword 48128
-    .hword 48128
-    .hword 48128
-    .hword 16384
-    .hword 16384
-    .hword 16384
-    .hword 16896
     .hword 49152
     .hword 16896
     .hword 0
     .hword 49664
-    .hword 16896
-    .hword 0
-    .hword 48128
-    .hword 16896
-    .hword 49664
+    .hword 32768
+    .hword 16384
+    .hword 49152
     .hword 49152
     .hword 49664
-    .hword 0
-    .hword 15360
-    .hword 32768
-    .hword 32768
-    .hword 15360
-    .hword 16384
-    .hword 15360
-    .hword 16896
-    .hword 49664
-    .hword 15360
-    .hword 32768
-    .hword 0
-    .hword 16384
-    .hword 32768
-    .hword 32768
-    .hword 0
-    .hword 48128
-    .hword 0
-    .hword 0
-    .hword 48128
-    .hword 32768
-    .hword 49664
-    .hword 0
-    .hword 32768
-    .hword 16896
-    .hword 16384
     .hword 16896
     .hword 15360
+    .hword 48128
+    .hword 49152
+    .hword 49664
+    .hword 0
     .hword 15360
     .hword 49664
-    .hword 15360
+    .hword 49152
+    .hword 32768
     .hword 0
-    .hword 0
-    .hword 16384
     .hword 49152
     .hword 16384
+    .hword 49152
+    .hword 49664
+    .hword 16384
+    .hword 32768
+    .hword 32768
+    .hword 15360
+    .hword 16896
+    .hword 49664
+    .hword 49152
+    .hword 32768
+    .hword 32768
+    .hword 49664
+    .hword 32768
+    .hword 16384
+    .hword 0
+    .hword 48128
+    .hword 16896
+    .hword 48128
+    .hword 0
+    .hword 0
+    .hword 49664
+    .hword 16896
+    .hword 16384
+    .hword 49664
+    .hword 15360
+    .hword 49152
+    .hword 32768
+    .hword 32768
+    .hword 32768
+    .hword 48128
+    .hword 48128
+    .hword 32768
+    .hword 48128
+    .hword 0
+    .hword 16384
+    .hword 15360
+    .hword 16384
+    .hword 0
+    .hword 48128
+    .hword 48128
+    .hword 32768
+    .hword 32768
+    .hword 48128
+    .hword 49152
+    .hword 49152
     .hword 16896
     .hword 48128
     .hword 32768
-    .hword 15360
     .hword 32768
-    .hword 49152
-    .hword 49664
-    .hword 49664
-    .hword 49152
-    .hword 15360
-    .hword 16384
-    .hword 48128
-    .hword 49152
-    .hword 49664
-    .hword 32768
-    .hword 15360
-    .hword 49664
-    .hword 48128
-    .hword 32768
-    .hword 49152
-    .hword 49152
-    .hword 49664
-    .hword 49664
-    .hword 16384
-    .hword 16384
-    .hword 15360
-    .hword 49152
-    .hword 48128
-    .hword 49664
     .hword 0
-    .hword 48128
     .hword 49664
-    .hword 15360
     .hword 16896
-    .hword 32768
-    .hword 48128
-    .hword 49152
     .hword 15360
     .hword 16896
     .hword 16384
+    .hword 16896
+    .hword 16896
     .hword 0
+    .hword 16384
     .hword 0
-    .hword 49664
-    .hword 16384
-    .hword 32768
-    .hword 49152
-    .hword 15360
-    .hword 49152
-    .hword 49152
-    .hword 15360
-    .hword 0
-    .hword 15360
-    .hword 49152
-    .hword 15360
-    .hword 49152
-    .hword 16384
-    .hword 16384
-    .hword 49664
-    .hword 15360
-    .hword 15360
-    .hword 0
-    .hword 49664
-    .hword 49152
-    .hword 32768
-    .hword 48128
-    .hword 49152
-    .hword 16384
-    .hword 15360
     .hword 0
     .hword 16896
     .hword 49664
-    .hword 48128
-    .hword 16384
-    .hword 16384
-    .hword 49664
-    .hword 49152
     .hword 15360
+    .hword 16384
+    .hword 16896
     .hword 48128
-    .hword 32768
+    .hword 16384
     .hword 49664
     .hword 32768
     .hword 0
+    .hword 0
+    .hword 15360
+    .hword 32768
+    .hword 48128
+    .hword 16384
+    .hword 49152
+    .hword 15360
+    .hword 0
+    .hword 16896
+    .hword 32768
+    .hword 48128
+    .hword 0
+    .hword 16896
+    .hword 15360
+    .hword 16384
+    .hword 16896
+    .hword 48128
+    .hword 16896
+    .hword 49664
+    .hword 0
+    .hword 49664
+    .hword 32768
+    .hword 48128
+    .hword 49152
+    .hword 49152
+    .hword 32768
+    .hword 32768
+    .hword 48128
+    .hword 48128
+    .hword 0
+    .hword 48128
+    .hword 32768
+    .hword 16384
+    .hword 32768
+    .hword 0
+    .hword 48128
+    .hword 48128
+    .hword 16384
+    .hword 49664
+    .hword 15360
+    .hword 0
+    .hword 15360
+    .hword 0
+    .hword 16384
+    .hword 49152
+    .hword 0
+    .hword 48128
+    .hword 49664
+    .hword 16384
+    .hword 16896
+    .hword 32768
+    .hword 0
+    .hword 48128
+    .hword 32768
+    .hword 16896
+    .hword 32768
+    .hword 16384
+    .hword 15360
+    .hword 48128
+    .hword 16896
+    .hword 32768
+    .hword 32768
+    .hword 32768
+    .hword 49664
+    .hword 15360
+    .hword 49664
+    .hword 48128
+    .hword 16896
+    .hword 16384
+    .hword 32768
+    .hword 15360
+    .hword 15360
+    .hword 49664
+    .hword 16896
+    .hword 49152
+    .hword 15360
+    .hword 49152
+    .hword 15360
+    .hword 0
+    .hword 48128
+    .hword 16896
+    .hword 15360
+    .hword 16896
+    .hword 32768
+    .hword 0
+    .hword 48128
+    .hword 16896
+    .hword 15360
+    .hword 32768
+    .hword 48128
+    .hword 49664
     .hword 49152
     .hword 16384
+    .hword 0
+    .hword 0
+    .hword 15360
+    .hword 49152
+    .hword 48128
+    .hword 0
+    .hword 15360
+    .hword 49664
+    .hword 15360
+    .hword 0
+    .hword 49152
+    .hword 16384
+    .hword 16384
+    .hword 16896
+    .hword 15360
+    .hword 49152
+    .hword 32768
+    .hword 49664
+    .hword 0
+    .hword 15360
+    .hword 32768
+    .hword 49664
+    .hword 16896
+    .hword 32768
+    .hword 32768
+    .hword 15360
+    .hword 16896
+    .hword 16384
+    .hword 49152
+    .hword 16896
+    .hword 48128
+    .hword 49152
+    .hword 16384
+    .hword 49664
+    .hword 16384
+    .hword 32768
+    .hword 48128
+    .hword 0
+    .hword 49152
+    .hword 48128
+    .hword 0
+    .hword 0
+    .hword 49152
+    .hword 16896
+    .hword 32768
+    .hword 16896
+    .hword 15360
+    .hword 49664
+    .hword 16384
+    .hword 0
+    .hword 0
+    .hword 49152
+    .hword 16384
+    .hword 49664
+    .hword 16896
+    .hword 15360
+    .hword 48128
+    .hword 16384
+    .hword 32768
+    .hword 15360
+    .hword 49152
+    .hword 48128
     .hword 15360
     .hword 16896
     .hword 16384
     .hword 16384
-    .hword 0
     .hword 48128
+    .hword 16896
     .hword 0
     .hword 0
     .hword 16384
+    .hword 49664
+    .hword 49664
+    .hword 15360
+    .hword 16896
+    .hword 16384
+    .hword 49152
+    .hword 49664
+    .hword 16384
+    .hword 32768
+    .hword 32768
+    .hword 48128
     .hword 0
     .hword 49152
     .hword 49664
-    .hword 49152
+    .hword 49664
     .hword 32768
     .hword 16384
     .hword 49664
+    .hword 32768
+    .hword 48128
+    .hword 0
+    .hword 49152
+    .hword 49664
+    .hword 15360
+    .hword 16384
+    .hword 48128
+    .hword 49664
+    .hword 0
+    .hword 16384
+    .hword 32768
+    .hword 49664
+    .hword 16384
+    .hword 16896
+    .hword 0
+    .hword 49152
+    .hword 15360
+    .hword 16896
+    .hword 0
+    .hword 48128
+    .hword 49664
+    .hword 16384
+    .hword 49152
+    .hword 0
+    .hword 16384
+    .hword 16384
+    .hword 0
+    .hword 16384
+    .hword 32768
+    .hword 15360
+    .hword 32768
+    .hword 49152
+    .hword 32768
+    .hword 48128
+    .hword 16896
+    .hword 0
+    .hword 16896
+    .hword 48128
+    .hword 15360
+    .hword 0
+    .hword 48128
+    .hword 48128
+    .hword 48128
+    .hword 16384
+    .hword 32768
+    .hword 15360
+    .hword 49152
+    .hword 0
+    .hword 16896
+    .hword 16896
+    .hword 49152
+    .hword 0
+    .hword 48128
+    .hword 15360
+    .hword 15360
+    .hword 49152
+    .hword 15360
+    .hword 16384
+    .hword 16896
+    .hword 16384
+    .hword 15360
+    .hword 48128
+    .hword 48128
+    .hword 16384
+    .hword 15360
+    .hword 0
+    .hword 49664
+    .hword 32768
+    .hword 32768
+    .hword 16896
+    .hword 49664
+    .hword 0
+    .hword 0
+    .hword 16896
+    .hword 49664
+    .hword 15360
+    .hword 16384
+    .hword 16896
+    .hword 32768
+    .hword 32768
+    .hword 49664
+    .hword 49152
+    .hword 15360
+    .hword 16384
+    .hword 49664
+    .hword 32768
+    .hword 16896
+    .hword 32768
+    .hword 16384
+    .hword 0
+    .hword 15360
+    .hword 16896
+    .hword 16896
+    .hword 16384
+    .hword 0
+    .hword 0
+    .hword 49152
+    .hword 49664
+    .hword 15360
+    .hword 49152
+    .hword 48128
+    .hword 48128
+    .hword 32768
+    .hword 16896
+    .hword 16896
+    .hword 32768
+    .hword 49152
+    .hword 16384
+    .hword 49664
+    .hword 49152
+    .hword 48128
+    .hword 48128
+    .hword 16896
+    .hword 49152
+    .hword 49152
+    .hword 0
+    .hword 32768
+    .hword 32768
+    .hword 0
+    .hword 48128
+    .hword 16896
+    .hword 32768
+    .hword 16896
+    .hword 32768
+    .hword 49664
+    .hword 49152
+    .hword 48128
+    .hword 0
+    .hword 32768
+    .hword 48128
+    .hword 32768
+    .hword 48128
+    .hword 48128
+    .hword 15360
+    .hword 16384
+    .hword 16896
+    .hword 49152
+    .hword 49152
+    .hword 49152
+    .hword 16384
+    .hword 49664
+    .hword 48128
+    .hword 16896
+    .hword 49152
+    .hword 15360
+    .hword 16896
+    .hword 32768
+    .hword 49664
+    .hword 49152
+    .hword 0
+    .hword 0
+    .hword 0
+    .hword 16896
+    .hword 0
+    .hword 15360
+    .hword 32768
+    .hword 32768
+    .hword 15360
+    .hword 16896
+    .hword 32768
+    .hword 16896
+    .hword 15360
+    .hword 49152
+    .hword 16384
+    .hword 16384
+    .hword 49664
+    .hword 32768
+    .hword 16896
+    .hword 49664
+    .hword 32768
+    .hword 48128
+    .hword 0
+    .hword 0
+    .hword 0
+    .hword 15360
+    .hword 16896
+    .hword 16384
+    .hword 48128
+    .hword 49152
+    .hword 49152
+    .hword 15360
+    .hword 16896
+    .hword 32768
+    .hword 0
+    .hword 15360
+    .hword 16896
+    .hword 48128
+    .hword 15360
+    .hword 48128
+    .hword 16384
+    .hword 15360
+    .hword 15360
+    .hword 49152
+    .hword 32768
+    .hword 0
+    .hword 0
+    .hword 0
+    .hword 16896
+    .hword 0
+    .hword 16896
+    .hword 16896
+    .hword 49664
+    .hword 49152
+    .hword 0
+    .hword 0
+    .hword 15360
+    .hword 16384
+    .hword 48128
+    .hword 32768
+    .hword 49664
+    .hword 49664
+    .hword 49664
+    .hword 32768
+    .hword 49664
+    .hword 16896
+    .hword 16384
+    .hword 49152
+    .hword 16384
+    .hword 16384
+    .hword 15360
+    .hword 49664
+    .hword 48128
 exact32:
+    .word 1073741824
+    .word 3221225472
+    .word 1065353216
+    .word 3221225472
+    .word 1065353216
+    .word 1077936128
+    .word 1073741824
+    .word 2147483648
+    .word 1077936128
+    .word 0
+    .word 3225419776
+    .word 0
+    .word 3212836864
+    .word 3225419776
+    .word 3225419776
+    .word 3212836864
+    .word 0
+    .word 0
+    .word 1065353216
+    .word 3212836864
+    .word 1073741824
+    .word 3221225472
+    .word 0
+    .word 1077936128
+    .word 3225419776
+    .word 1077936128
+    .word 3221225472
+    .word 3221225472
+    .word 3212836864
+    .word 3212836864
+    .word 3221225472
+    .word 0
+    .word 3225419776
+    .word 3221225472
+    .word 3225419776
+    .word 0
+    .word 0
+    .word 3221225472
+    .word 1073741824
+    .word 3212836864
+    .word 1077936128
+    .word 3212836864
+    .word 2147483648
+    .word 1077936128
+    .word 1073741824
+    .word 1073741824
+    .word 1073741824
+    .word 3212836864
+    .word 0
+    .word 1073741824
+    .word 3212836864
+    .word 3212836864
+    .word 2147483648
+    .word 3212836864
+    .word 1073741824
+    .word 3221225472
+    .word 1073741824
+    .word 1077936128
+    .word 1077936128
+    .word 3221225472
+    .word 1065353216
+    .word 0
+    .word 1065353216
+    .word 1065353216
+    .word 1065353216
+    .word 2147483648
+    .word 1077936128
+    .word 1065353216
     .word 2147483648
     .word 3221225472
+    .word 3221225472
+    .word 3212836864
+    .word 3212836864
+    .word 3225419776
+    .word 1073741824
+    .word 3221225472
+    .word 3212836864
+    .word 3221225472
+    .word 3212836864
+    .word 1077936128
+    .word 1065353216
+    .word 3221225472
+    .word 1073741824
+    .word 2147483648
+    .word 3225419776
+    .word 1073741824
+    .word 1077936128
+    .word 2147483648
+    .word 0
+    .word 0
+    .word 1077936128
+    .word 1077936128
+    .word 3225419776
+    .word 1077936128
+    .word 2147483648
+    .word 1073741824
+    .word 1077936128
+    .word 3221225472
+    .word 1077936128
+    .word 1065353216
+    .word 1073741824
+    .word 3225419776
+    .word 3221225472
+    .word 1077936128
+    .word 1077936128
+    .word 1065353216
+    .word 1077936128
+    .word 0
+    .word 1077936128
+    .word 1077936128
+    .word 0
+    .word 1065353216
+    .word 0
     .word 1077936128
     .word 0
     .word 0
+    .word 0
+    .word 2147483648
+    .word 1065353216
+    .word 1065353216
+    .word 3221225472
+    .word 1065353216
+    .word 2147483648
+    .word 1073741824
+    .word 2147483648
+    .word 2147483648
+    .word 1077936128
     .word 1065353216
     .word 3212836864
-    .word 3221225472
-    .word 2147483648
-    .word 3221225472
+    .word 3225419776
+    .word 1073741824
     .word 3212836864
+    .word 3212836864
+    .word 3212836864
+    .word 3212836864
+    .word 3221225472
+    .word 3225419776
+    .word 3225419776
     .word 1065353216
-    .word 2147483648
+    .word 1077936128
+    .word 3225419776
     .word 1073741824
     .word 1077936128
     .word 1077936128
     .word 0
-    .word 3221225472
-    .word 0
-    .word 2147483648
-    .word 1065353216
+    .word 1077936128
     .word 3212836864
-    .word 3221225472
-    .word 3225419776
-    .word 1065353216
-    .word 1077936128
-    .word 3225419776
-    .word 3225419776
-    .word 1065353216
     .word 2147483648
-    .word 0
     .word 1077936128
-    .word 1065353216
-    .word 2147483648
     .word 1073741824
-    .word 1065353216
-    .word 0
-    .word 0
-    .word 3225419776
-    .word 3225419776
-    .word 1065353216
-    .word 3212836864
+    .word 2147483648
     .word 3212836864
     .word 1065353216
     .word 2147483648
     .word 1073741824
-    .word 3221225472
-    .word 1073741824
-    .word 1073741824
-    .word 0
-    .word 0
-    .word 1065353216
-    .word 0
-    .word 3225419776
-    .word 3225419776
-    .word 1065353216
-    .word 3221225472
-    .word 1065353216
-    .word 3221225472
-    .word 3225419776
-    .word 2147483648
-    .word 1073741824
-    .word 1077936128
-    .word 0
-    .word 1073741824
-    .word 1077936128
-    .word 3225419776
-    .word 3225419776
-    .word 1077936128
-    .word 2147483648
-    .word 3225419776
-    .word 2147483648
-    .word 1073741824
     .word 3212836864
     .word 3212836864
-    .word 1077936128
     .word 0
-    .word 3221225472
-    .word 2147483648
-    .word 2147483648
-    .word 3221225472
-    .word 3221225472
-    .word 1077936128
-    .word 1077936128
-    .word 3212836864
-    .word 1077936128
-    .word 2147483648
+    .word 1073741824
+    .word 3225419776
     .word 2147483648
     .word 3225419776
+    .word 2147483648
+    .word 0
+    .word 3225419776
+    .word 3212836864
+    .word 2147483648
+    .word 1065353216
+    .word 3221225472
+    .word 1073741824
+    .word 1077936128
+    .word 1077936128
+    .word 3221225472
+    .word 0
+    .word 3225419776
+    .word 2147483648
+    .word 1077936128
+    .word 0
+    .word 0
+    .word 1065353216
+    .word 3225419776
+    .word 0
     .word 0
     .word 1077936128
-    .word 3221225472
-    .word 1065353216
-    .word 3221225472
-    .word 3221225472
     .word 3212836864
-    .word 1077936128
-    .word 1065353216
-    .word 1065353216
-    .word 2147483648
     .word 1073741824
-    .word 2147483648
-    .word 1077936128
-    .word 3221225472
-    .word 2147483648
-    .word 3212836864
+    .word 3225419776
+    .word 3225419776
     .word 0
     .word 3212836864
     .word 3225419776
     .word 1073741824
-    .word 3225419776
     .word 1077936128
-    .word 3225419776
-    .word 2147483648
     .word 1065353216
-    .word 3225419776
-    .word 2147483648
-    .word 3221225472
-    .word 1065353216
-    .word 0
-    .word 3212836864
-    .word 3221225472
-    .word 3221225472
-    .word 3225419776
-    .word 0
-    .word 3212836864
-    .word 3225419776
-    .word 1077936128
-    .word 1073741824
-    .word 1065353216
-    .word 3221225472
-    .word 3212836864
-    .word 0
-    .word 2147483648
-    .word 3212836864
-    .word 3225419776
-    .word 1077936128
-    .word 2147483648
-    .word 1065353216
-    .word 1073741824
-    .word 1077936128
-    .word 3221225472
-    .word 3225419776
-    .word 1077936128
-    .word 3221225472
-    .word 2147483648
-    .word 1073741824
-    .word 1073741824
-    .word 3225419776
-    .word 3221225472
-    .word 3225419776
-    .word 0
-    .word 3212836864
-    .word 0
-    .word 1077936128
-    .word 3221225472
-    .word 0
-    .word 0
-    .word 0
-    .word 3212836864
-    .word 0
-    .word 2147483648
-    .word 1073741824
-    .word 0
-    .word 2147483648
-    .word 2147483648
-    .word 1077936128
-    .word 3225419776
-    .word 1065353216
-    .word 1065353216
-    .word 2147483648
-    .word 0
-    .word 3221225472
-    .word 3225419776
     .word 2147483648
     .word 1073741824
     .word 3221225472
-    .word 3221225472
-    .word 0
-    .word 1065353216
-    .word 3212836864
-    .word 1065353216
-    .word 3212836864
-    .word 3225419776
-    .word 3212836864
-    .word 3212836864
-    .word 3225419776
-    .word 3225419776
-    .word 3212836864
-    .word 1077936128
-    .word 3212836864
-    .word 3212836864
-    .word 3225419776
     .word 2147483648
+    .word 3225419776
+    .word 3225419776
+    .word 3212836864
+    .word 0
+    .word 3225419776
     .word 3221225472
     .word 1073741824
+    .word 3212836864
     .word 0
     .word 1065353216
-    .word 1077936128
-    .word 0
+    .word 2147483648
+    .word 2147483648
+    .word 3212836864
     .word 3225419776
-    .word 1065353216
+    .word 1077936128
+    .word 3212836864
     .word 2147483648
     .word 1077936128
     .word 1077936128
-    .word 0
-    .word 1073741824
-    .word 2147483648
-    .word 2147483648
-    .word 3225419776
-    .word 0
-    .word 2147483648
-    .word 0
-    .word 3221225472
-    .word 3221225472
-    .word 1065353216
-    .word 1065353216
-    .word 3212836864
-    .word 3212836864
-    .word 3221225472
-    .word 1077936128
-    .word 3225419776
     .word 1073741824
     .word 0
-    .word 3221225472
-    .word 3221225472
-    .word 3221225472
-    .word 3225419776
-    .word 3221225472
     .word 3212836864
+    .word 1073741824
+    .word 3221225472
     .word 3225419776
     .word 3225419776
     .word 1077936128
-    .word 1073741824
-    .word 1065353216
+    .word 0
+    .word 1077936128
     .word 2147483648
+    .word 3212836864
+    .word 3225419776
+    .word 1073741824
+    .word 3212836864
+    .word 1065353216
+    .word 1073741824
+    .word 1073741824
+    .word 2147483648
+    .word 1077936128
+    .word 1065353216
+    .word 3225419776
+    .word 1073741824
     .word 3212836864
     .word 1065353216
     .word 3221225472
-    .word 0
-    .word 1065353216
-    .word 3225419776
-    .word 2147483648
-    .word 1073741824
-    .word 3225419776
-    .word 0
-    .word 0
-    .word 1073741824
-    .word 1065353216
-    .word 2147483648
     .word 1077936128
-    .word 3212836864
-    .word 3212836864
+    .word 3225419776
+    .word 1077936128
     .word 1065353216
     .word 3225419776
-    .word 1073741824
+    .word 3225419776
+    .word 0
+    .word 3221225472
+    .word 3221225472
+    .word 1077936128
+    .word 0
+    .word 3221225472
+    .word 1077936128
 exact64:
-    .dword 13835058055282163712
-    .dword 13837309855095848960
     .dword 4613937818241073152
-    .dword 9223372036854775808
-    .dword 4611686018427387904
-    .dword 4607182418800017408
-    .dword 4611686018427387904
-    .dword 0
-    .dword 13830554455654793216
-    .dword 13837309855095848960
-    .dword 0
-    .dword 4611686018427387904
-    .dword 13837309855095848960
-    .dword 0
-    .dword 4607182418800017408
-    .dword 4613937818241073152
-    .dword 0
-    .dword 9223372036854775808
-    .dword 4607182418800017408
-    .dword 13837309855095848960
-    .dword 4613937818241073152
-    .dword 0
-    .dword 13835058055282163712
-    .dword 13835058055282163712
-    .dword 4607182418800017408
-    .dword 13830554455654793216
-    .dword 4607182418800017408
-    .dword 13830554455654793216
-    .dword 13837309855095848960
-    .dword 9223372036854775808
-    .dword 13830554455654793216
-    .dword 4607182418800017408
-    .dword 13837309855095848960
-    .dword 4611686018427387904
-    .dword 9223372036854775808
-    .dword 4611686018427387904
-    .dword 4607182418800017408
-    .dword 13837309855095848960
-    .dword 13837309855095848960
-    .dword 13835058055282163712
-    .dword 9223372036854775808
-    .dword 4613937818241073152
-    .dword 9223372036854775808
-    .dword 4613937818241073152
-    .dword 9223372036854775808
-    .dword 13835058055282163712
-    .dword 0
-    .dword 9223372036854775808
-    .dword 4613937818241073152
-    .dword 4607182418800017408
-    .dword 13830554455654793216
-    .dword 0
-    .dword 4611686018427387904
-    .dword 4611686018427387904
-    .dword 4611686018427387904
-    .dword 13837309855095848960
-    .dword 0
-    .dword 13830554455654793216
-    .dword 13837309855095848960
-    .dword 4611686018427387904
-    .dword 13835058055282163712
-    .dword 4613937818241073152
-    .dword 4607182418800017408
-    .dword 13830554455654793216
-    .dword 0
-    .dword 9223372036854775808
-    .dword 0
-    .dword 9223372036854775808
     .dword 4613937818241073152
     .dword 4611686018427387904
-    .dword 4611686018427387904
     .dword 0
-    .dword 13830554455654793216
+    .dword 4611686018427387904
     .dword 4607182418800017408
-    .dword 4611686018427387904
-    .dword 13837309855095848960
-    .dword 13837309855095848960
-    .dword 13837309855095848960
-    .dword 0
-    .dword 4611686018427387904
-    .dword 4613937818241073152
-    .dword 13830554455654793216
-    .dword 13830554455654793216
-    .dword 0
-    .dword 0
-    .dword 4613937818241073152
-    .dword 13837309855095848960
-    .dword 4611686018427387904
-    .dword 0
-    .dword 0
-    .dword 4611686018427387904
-    .dword 13835058055282163712
-    .dword 13830554455654793216
-    .dword 13835058055282163712
-    .dword 0
-    .dword 9223372036854775808
-    .dword 4611686018427387904
-    .dword 9223372036854775808
-    .dword 4607182418800017408
-    .dword 13837309855095848960
-    .dword 13837309855095848960
-    .dword 4607182418800017408
-    .dword 4613937818241073152
-    .dword 4607182418800017408
-    .dword 0
-    .dword 0
-    .dword 13837309855095848960
-    .dword 13837309855095848960
-    .dword 13835058055282163712
-    .dword 4607182418800017408
-    .dword 4607182418800017408
-    .dword 4613937818241073152
-    .dword 0
-    .dword 13830554455654793216
-    .dword 0
-    .dword 4611686018427387904
-    .dword 13837309855095848960
-    .dword 13835058055282163712
-    .dword 13837309855095848960
-    .dword 4613937818241073152
-    .dword 4611686018427387904
     .dword 13835058055282163712
     .dword 4613937818241073152
     .dword 13835058055282163712
+    .dword 13837309855095848960
+    .dword 13837309855095848960
     .dword 9223372036854775808
     .dword 4607182418800017408
+    .dword 13835058055282163712
+    .dword 13835058055282163712
+    .dword 13830554455654793216
+    .dword 13830554455654793216
     .dword 4613937818241073152
     .dword 13837309855095848960
+    .dword 4611686018427387904
+    .dword 13837309855095848960
+    .dword 13830554455654793216
+    .dword 4613937818241073152
+    .dword 13837309855095848960
+    .dword 13835058055282163712
+    .dword 13837309855095848960
+    .dword 4611686018427387904
+    .dword 13837309855095848960
+    .dword 13835058055282163712
+    .dword 9223372036854775808
+    .dword 13837309855095848960
+    .dword 13837309855095848960
+    .dword 13830554455654793216
+    .dword 9223372036854775808
+    .dword 13837309855095848960
+    .dword 13835058055282163712
+    .dword 13835058055282163712
+    .dword 4611686018427387904
+    .dword 13830554455654793216
+    .dword 9223372036854775808
+    .dword 4613937818241073152
+    .dword 4607182418800017408
+    .dword 9223372036854775808
+    .dword 4611686018427387904
+    .dword 13835058055282163712
+    .dword 0
+    .dword 13830554455654793216
+    .dword 13830554455654793216
+    .dword 4611686018427387904
+    .dword 13837309855095848960
+    .dword 4611686018427387904
+    .dword 13830554455654793216
+    .dword 13835058055282163712
+    .dword 4607182418800017408
+    .dword 13837309855095848960
+    .dword 13835058055282163712
+    .dword 13830554455654793216
+    .dword 4607182418800017408
+    .dword 13835058055282163712
+    .dword 13835058055282163712
+    .dword 4607182418800017408
+    .dword 4607182418800017408
+    .dword 9223372036854775808
+    .dword 13835058055282163712
+    .dword 13835058055282163712
+    .dword 13837309855095848960
+    .dword 4611686018427387904
+    .dword 13837309855095848960
+    .dword 13835058055282163712
+    .dword 4607182418800017408
+    .dword 0
+    .dword 13837309855095848960
+    .dword 4607182418800017408
+    .dword 9223372036854775808
+    .dword 13830554455654793216
+    .dword 13830554455654793216
+    .dword 13835058055282163712
+    .dword 13830554455654793216
+    .dword 4607182418800017408
+    .dword 13837309855095848960
+    .dword 4611686018427387904
+    .dword 0
+    .dword 0
+    .dword 13837309855095848960
+    .dword 13837309855095848960
+    .dword 9223372036854775808
+    .dword 9223372036854775808
+    .dword 13830554455654793216
+    .dword 9223372036854775808
+    .dword 4613937818241073152
+    .dword 4613937818241073152
+    .dword 4613937818241073152
+    .dword 0
+    .dword 0
+    .dword 13835058055282163712
+    .dword 4611686018427387904
+    .dword 0
+    .dword 13830554455654793216
+    .dword 13830554455654793216
+    .dword 13837309855095848960
+    .dword 9223372036854775808
+    .dword 0
+    .dword 0
+    .dword 4611686018427387904
+    .dword 9223372036854775808
+    .dword 9223372036854775808
+    .dword 13837309855095848960
+    .dword 13830554455654793216
+    .dword 4613937818241073152
+    .dword 13835058055282163712
+    .dword 9223372036854775808
+    .dword 4611686018427387904
+    .dword 9223372036854775808
+    .dword 4607182418800017408
+    .dword 4611686018427387904
+    .dword 4611686018427387904
+    .dword 9223372036854775808
+    .dword 13837309855095848960
+    .dword 13830554455654793216
+    .dword 9223372036854775808
+    .dword 13837309855095848960
+    .dword 9223372036854775808
+    .dword 0
+    .dword 13835058055282163712
+    .dword 9223372036854775808
+    .dword 4607182418800017408
+    .dword 13835058055282163712
+    .dword 4613937818241073152
 out:
     .set index, 0
     .rept 512

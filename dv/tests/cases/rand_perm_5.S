@@ -32,689 +32,729 @@ _start:
     vsetvli t0, zero, e32, m8, tu, ma
     la a0, fp32 + 304
     vl8re32.v v8, (a0)
-    vwredsumu.vs v28, v8, v10
-    li t2, -3196225982
-    fmv.d.x f11, t2
-    vfslide1up.vf v24, v16, f11
-    vwredsumu.vs v16, v8, v14, v0.t
-    la a1, out + 1
-    vs8r.v v16, (a1)
-    vrgather.vi v16, v24, 30
-    la a1, out + 513
-    vs1r.v v16, (a1)
-    vcompress.vm v16, v8, v24
-    vfmv.f.s ft2, v16
-    la a0, index16 + 586
-    vl4re16.v v8, (a0)
-    vrgatherei16.vv v16, v24, v8
-    li t2, 127
-    vslideup.vx v0, v8, t2
-    vslide1down.vx v24, v16, s3
-    la a0, exact32 + 384
-    vl8re32.v v8, (a0)
-    la a0, exact64 + 288
-    vl1re64.v v1, (a0)
-    vfwredusum.vs v24, v8, v1, v0.t
-    vredmax.vs v18, v24, v22
-    la a1, out + 577
-    vs2r.v v18, (a1)
-    vsetivli t0, 16, e64, m1, ta, mu
-    la a0, fp64 + 136
-    vl4re64.v v28, (a0)
-    vmv.s.x v9, s11
-    vmv.s.x v23, s8
-    vredmaxu.vs v18, v25, v22
-    vslide1up.vx v13, v19, s2
-    viota.m v26, v13
-    csrwi vstart, 7
-    vrgather.vv v19, v0, v16
-    vfmax.vv v14, v26, v23
-    vfsgnj.vv v4, v17, v13
+    vwredsumu.vs v28, v8, v21
+    la a1, out + 0
+    vs1r.v v28, (a1)
+    vredmin.vs v23, v16, v15
+    li s3, 0
+    vslide1down.vx v24, v24, s3
+    la a0, index32 + 192
+    vl8re32.v v16, (a0)
+    vrgather.vv v24, v16, v16, v0.t
+    la a1, out + 67
+    vs4r.v v24, (a1)
+    la a0, index32 + 112
+    vl8re32.v v24, (a0)
+    vrgather.vv v16, v8, v24, v0.t
+    vredmin.vs v14, v16, v26
+    li t2, -3229614080
+    fmv.d.x f15, t2
+    vfslide1up.vf v16, v24, f15
+    vmor.mm v21, v28, v18
+    vfmv.f.s ft0, v16
+    vfwredosum.vs v11, v8, v24, v0.t
+    vslide1down.vx v8, v8, s8, v0.t
+    csrwi vstart, 24
+    vmnor.mm v28, v0, v31
+    vmsof.m v10, v28
+    li t1, 31
+    vsetvli t0, t1, e64, m2, tu, ma
+    la a0, masks + 24
+    vlm.v v0, (a0)
+    li t2, 3613487126184247748
+    fmv.d.x f13, t2
+    vfmv.s.f v4, f13
+    la a1, out + 320
+    vs2r.v v4, (a1)
+    vfmv.f.s ft0, v18
+    vredmax.vs v6, v2, v28, v0.t
+    csrwi vstart, 13
+    vrgather.vv v20, v0, v16
+    vfmax.vv v14, v6, v22
+    vfsgnj.vv v4, v16, v4
     vcpop.m a5, v15
-    vfredosum.vs v21, v23, v25
-    li t2, 4561685933682973198
-    fmv.d.x f8, t2
-    vfslide1down.vf v4, v0, f8
-    la a1, out + 721
-    vs4r.v v4, (a1)
-    vsetvli t0, zero, e64, m1, tu, mu
-    la a0, fp64 + 896
-    vl1re64.v v15, (a0)
-    vcompress.vm v23, v11, v20
+    vfredosum.vs v21, v22, v25
+    li t2, -4609434218613702656
+    fmv.d.x f14, t2
+    vfslide1down.vf v20, v0, f14
+    vmv.s.x v28, s10
+    la a1, out + 451
+    vs4r.v v28, (a1)
+    vcompress.vm v24, v10, v20
     vmxnor.mm v24, v30, v14
-    la a1, out + 961
+    la a1, out + 705
     vs2r.v v24, (a1)
-    vmor.mm v8, v12, v26
-    la a1, out + 1088
-    vs4r.v v8, (a1)
-    vslide1up.vx v8, v18, s11, v0.t
-    la a1, out + 1345
-    vs4r.v v8, (a1)
-    la a0, index16 + 298
-    vl1re16.v v5, (a0)
-    vrgatherei16.vv v3, v23, v5, v0.t
-    viota.m v3, v29, v0.t
-    vcpop.m a3, v8, v0.t
-    vfmv.s.f v15, f8
-    la a1, out + 1600
-    vs1r.v v15, (a1)
-    li t1, 19
-    vsetvli t0, t1, e32, m2, tu, mu
-    la a0, masks + 73
-    vlm.v v0, (a0)
-    li t2, 26
-    vslidedown.vx v24, v22, t2
-    vredsum.vs v3, v6, v4
-    li t2, 0
-    vrgather.vx v24, v28, t2
-    li s11, 3673272068846304199
-    vslide1up.vx v24, v30, s11, v0.t
-    csrwi vstart, 12
-    li t2, 31
-    vslideup.vx v12, v8, t2, v0.t
-    vfredosum.vs v12, v6, v28, v0.t
-    la a0, exact32 + 336
-    vl2re32.v v28, (a0)
-    la a0, exact32 + 368
-    vl1re32.v v14, (a0)
-    fsrmi 4
-    vfredusum.vs v27, v28, v14
-    la a1, out + 1665
-    vs1r.v v27, (a1)
-    vslideup.vi v24, v12, 12, v0.t
-    vfslide1up.vf v22, v20, f11, v0.t
-    vrsub.vi v18, v22, -11
-    vrgather.vi v24, v20, 14
-    li s11, -4375234615088396846
-    vslide1up.vx v22, v28, s11
-    vrgather.vi v24, v10, 31
-    li t1, 17
-    vsetvli t0, t1, e8, mf2, ta, ma
-    la a0, masks + 0
-    vlm.v v0, (a0)
-    vredminu.vs v25, v2, v26
-    vcpop.m a5, v18, v0.t
-    vmsof.m v7, v22, v0.t
-    la a1, out + 1729
-    vs1r.v v7, (a1)
-    vwaddu.vv v24, v19, v19, v0.t
+    li t1, 31
+    vsetvli t0, t1, e64, m4, ta, ma
+    vfslide1up.vf v28, v20, f13
+    vrgather.vi v24, v20, 3
+    la a1, out + 833
+    vs4r.v v24, (a1)
+    vrgatherei16.vv v16, v20, v9, v0.t
+    la a1, out + 1105
+    vs4r.v v16, (a1)
+    la a0, exact64 + 672
+    vl4re64.v v4, (a0)
+    la a0, exact64 + 344
+    vl1re64.v v12, (a0)
+    vfredusum.vs v5, v4, v12, v0.t
+    la a1, out + 1344
+    vs1r.v v5, (a1)
+    vcompress.vm v24, v16, v23
+    la a1, out + 1408
+    vs2r.v v24, (a1)
+    la a0, exact64 + 48
+    vl4re64.v v16, (a0)
+    la a0, exact64 + 480
+    vl1re64.v v28, (a0)
+    vfredusum.vs v17, v16, v28, v0.t
+    li t2, -4472865277834939152
+    fmv.d.x f13, t2
+    vfmv.s.f v27, f13
+    vslide1down.vx v24, v24, s3
+    la a1, out + 1537
+    vs4r.v v24, (a1)
+    li t2, 6924343874213314170
+    fmv.d.x f15, t2
+    vfslide1down.vf v28, v8, f15
     la a1, out + 1792
-    vs8r.v v24, (a1)
-    vmv.x.s a5, v31
-    vmv.s.x v22, s7
-    vmxnor.mm v12, v4, v5
-    vmor.mm v13, v14, v3
-    vredand.vs v25, v26, v28
-    vredor.vs v13, v19, v3
-    la a1, out + 2305
-    vs1r.v v13, (a1)
-    vredminu.vs v8, v17, v14
-    vssub.vx v10, v25, s2, v0.t
-    li t1, 0
-    vsetvli t0, t1, e8, mf2, tu, mu
-    la a0, masks + 105
-    vlm.v v0, (a0)
-    vmsof.m v26, v20
-    vmxor.mm v0, v19, v2
-    vmv.x.s a5, v27
-    la a1, out + 2368
-    vs1r.v v0, (a1)
-    vmsbf.m v27, v10, v0.t
-    la a1, out + 2433
-    vs1r.v v27, (a1)
-    vfirst.m a5, v2
-    vslide1up.vx v21, v6, s11
-    li s9, -2712405009030845417
-    vslide1up.vx v21, v26, s9
-    la a1, out + 2513
-    vs1r.v v21, (a1)
-    la a0, index16 + 448
-    vl1re16.v v16, (a0)
-    vrgatherei16.vv v21, v26, v16, v0.t
-    la a0, index16 + 174
-    vl1re16.v v3, (a0)
-    vrgatherei16.vv v27, v21, v3
-    vmax.vx v16, v12, s11
-    vfirst.m a4, v20
-    vmslt.vv v6, v25, v27
-    li t1, 33
-    vsetvli t0, t1, e16, m1, ta, ma
-    la a0, fp16 + 736
-    vl4re16.v v28, (a0)
-    vmv.x.s a5, v10
-    la a1, out + 2561
     vs2r.v v28, (a1)
-    vnclip.wi v9, v30, 3
-    la a1, out + 2705
-    vs1r.v v9, (a1)
-    vredxor.vs v23, v26, v31
-    vwredsum.vs v24, v16, v5
-    la a0, exact16 + 940
-    vl1re16.v v24, (a0)
-    la a0, exact32 + 168
-    vl1re32.v v1, (a0)
-    fsrmi 3
-    vfwredusum.vs v13, v24, v1
-    li t2, 8286615164980704771
-    fmv.d.x f11, t2
-    vfslide1up.vf v19, v15, f11, v0.t
-    vslideup.vi v19, v10, 28
-    la a1, out + 2753
-    vs1r.v v19, (a1)
-    vmsif.m v4, v13
-    la a0, index16 + 76
-    vl1re16.v v15, (a0)
-    vrgatherei16.vv v13, v21, v15
-    la a1, out + 2816
-    vs1r.v v13, (a1)
-    vredsum.vs v24, v20, v8, v0.t
-    vwredsum.vs v26, v2, v10
-    li t1, 0
-    vsetvli t0, t1, e8, mf4, tu, ma
-    vwredsum.vs v24, v7, v1, v0.t
-    vredmax.vs v23, v17, v26, v0.t
-    vnclip.wv v27, v13, v14, v0.t
-    vcpop.m a4, v12
-    la a1, out + 2897
-    vs1r.v v27, (a1)
-    vslide1up.vx v9, v12, s6, v0.t
-    la a1, out + 2944
-    vs1r.v v9, (a1)
-    vslide1up.vx v9, v23, s5, v0.t
-    la a0, index16 + 480
-    vl1re16.v v31, (a0)
-    vrgatherei16.vv v15, v27, v31
-    la a1, out + 3008
-    vs1r.v v15, (a1)
-    vredxor.vs v14, v27, v23
-    vsrl.vv v16, v14, v27
-    li t1, 11
-    vsetvli t0, t1, e64, m2, tu, mu
-    vrgather.vv v12, v0, v26
-    vrgather.vi v4, v14, 29, v0.t
-    vcompress.vm v4, v28, v2
-    vslideup.vi v26, v18, 18, v0.t
-    vfredosum.vs v7, v22, v16, v0.t
-    la a1, out + 3075
-    vs1r.v v7, (a1)
-    vcpop.m a5, v15
-    vslidedown.vi v2, v18, 18
-    vmsbf.m v18, v5
-    vsetivli t0, 4, e8, m2, ta, ma
-    la a0, masks + 132
+    vmv.x.s a4, v16
+    vcpop.m a5, v28
+    la a1, out + 1921
+    vs1r.v v28, (a1)
+    li t1, 63
+    vsetvli t0, t1, e8, m1, tu, ma
+    la a0, masks + 52
     vlm.v v0, (a0)
+    li t2, 4294967297
+    vslidedown.vx v21, v5, t2, v0.t
+    vcompress.vm v13, v29, v14
+    vmnand.mm v22, v28, v20
+    csrwi vstart, 5
+    li t2, 60
+    vrgather.vx v26, v13, t2
+    vsbc.vvm v22, v22, v3, v0
+    li t2, 4294967297
+    vslideup.vx v8, v29, t2
     li t2, 0
-    vrgather.vx v2, v4, t2
-    la a1, out + 3153
-    vs1r.v v2, (a1)
-    vmsltu.vv v6, v4, v8
-    vredand.vs v18, v2, v14, v0.t
-    vredmin.vs v25, v18, v11, v0.t
-    vslide1up.vx v2, v20, s3
-    li t2, 2
-    vslideup.vx v30, v12, t2, v0.t
-    vmandn.mm v2, v27, v11
-    la a1, out + 3201
-    vs1r.v v2, (a1)
-    vslide1down.vx v22, v18, s2, v0.t
-    vslidedown.vi v2, v8, 9, v0.t
-    la a1, out + 3264
-    vs1r.v v2, (a1)
-    csrwi vstart, 2
-    vslide1up.vx v8, v10, s9, v0.t
+    vrgather.vx v31, v26, t2
+    vfirst.m a4, v20
+    la a0, index8 + 230
+    vl1re8.v v2, (a0)
+    vrgather.vv v26, v0, v2
+    la a1, out + 1985
+    vs2r.v v26, (a1)
+    vredsum.vs v26, v25, v16
+    la a1, out + 2129
+    vs2r.v v26, (a1)
+    li s3, 55
+    vmv.s.x v2, s3
+    vslide1up.vx v1, v7, s10
+    vmv.x.s a3, v12
+    vsetivli t0, 12, e64, m4, tu, mu
+    la a0, masks + 42
+    vlm.v v0, (a0)
+    vfredosum.vs v17, v8, v31, v0.t
+    la a1, out + 2240
+    vs1r.v v17, (a1)
+    vmand.mm v14, v8, v7
+    la a1, out + 2304
+    vs1r.v v14, (a1)
+    vfirst.m a4, v3, v0.t
+    li t2, 4545927216431713818
+    fmv.d.x f12, t2
+    vmfge.vf v2, v4, f12, v0.t
+    li t2, -4515146778942735823
+    fmv.d.x f13, t2
+    vfslide1up.vf v12, v4, f13
+    vfslide1up.vf v28, v12, f15, v0.t
+    vfadd.vf v12, v0, f13
+    vredmaxu.vs v17, v20, v12
+    vrgatherei16.vv v28, v20, v26
+    la a1, out + 2368
+    vs2r.v v28, (a1)
+    fsrmi 0
+    vfredmin.vs v28, v28, v28, v0.t
+    vmsbf.m v27, v10, v0.t
+    la a1, out + 2497
+    vs1r.v v27, (a1)
     li t1, 127
-    vsetvli t0, t1, e16, m4, tu, ma
-    vredand.vs v7, v4, v1, v0.t
-    la a1, out + 3345
-    vs1r.v v7, (a1)
-    vfmax.vv v16, v12, v8
-    vrsub.vi v24, v8, 15, v0.t
-    li t2, -44146
+    vsetvli t0, t1, e32, m4, tu, ma
+    vfirst.m a3, v22
+    la a0, exact32 + 664
+    vl4re32.v v28, (a0)
+    la a0, exact32 + 392
+    vl1re32.v v12, (a0)
+    vfredusum.vs v29, v28, v12, v0.t
+    li t2, -1103682617
+    fmv.d.x f10, t2
+    vfslide1down.vf v28, v16, f10, v0.t
+    la a1, out + 2577
+    vs1r.v v28, (a1)
+    vredmax.vs v2, v28, v31, v0.t
+    li t2, -3234079877
+    fmv.d.x f10, t2
+    vfslide1down.vf v28, v28, f10
+    vfslide1down.vf v28, v28, f10, v0.t
+    la a0, index32 + 696
+    vl4re32.v v16, (a0)
+    vrgather.vv v12, v28, v16, v0.t
+    la a1, out + 2641
+    vs4r.v v12, (a1)
+    vrgather.vv v12, v4, v16
+    vfmv.s.f v30, f10
+    li t1, 33
+    vsetvli t0, t1, e8, mf2, tu, mu
+    la a0, masks + 104
+    vlm.v v0, (a0)
+    vredand.vs v12, v4, v28
+    vrgatherei16.vv v15, v2, v3
+    la a1, out + 2881
+    vs1r.v v15, (a1)
+    vmsif.m v5, v8, v0.t
+    vslide1up.vx v19, v15, s4, v0.t
+    vmv.x.s a5, v10
+    la a1, out + 2945
+    vs1r.v v19, (a1)
+    viota.m v5, v12
+    la a1, out + 3011
+    vs1r.v v5, (a1)
+    vredsum.vs v2, v14, v19
+    vsetvli t0, zero, e64, m4, ta, ma
+    la a0, fp64 + 168
+    vl4re64.v v20, (a0)
+    vrgatherei16.vv v8, v28, v20, v0.t
+    la a0, exact64 + 168
+    vl4re64.v v8, (a0)
+    la a0, exact64 + 448
+    vl1re64.v v18, (a0)
+    fsrmi 2
+    vfredusum.vs v8, v8, v18
+    la a1, out + 3075
+    vs8r.v v8, (a1)
+    li t2, 4347029280619374202
+    fmv.d.x f11, t2
+    csrwi vstart, 4
+    vfnmacc.vf v20, f11, v4
+    vslide1down.vx v0, v28, s11
+    vfmv.f.s ft3, v24
+    vcompress.vm v28, v20, v14
+    vfmv.f.s ft1, v0
+    vcompress.vm v12, v8, v17
+    la a1, out + 3584
+    vs1r.v v12, (a1)
+    li t1, 1
+    vsetvli t0, t1, e8, m8, ta, mu
+    la a0, masks + 61
+    vlm.v v0, (a0)
+    vmxor.mm v24, v22, v5
+    vwredsumu.vs v5, v16, v2, v0.t
+    vredminu.vs v7, v24, v11, v0.t
+    vmand.mm v13, v5, v30
+    vmv.s.x v23, s11
+    vsadd.vi v24, v16, 11
+    la a0, index8 + 87
+    vl8re8.v v8, (a0)
+    vrgather.vv v16, v24, v8, v0.t
+    csrwi vstart, 1
+    vslide1up.vx v16, v8, s4
+    vsetvli t0, zero, e8, mf8, tu, ma
+    la a0, masks + 162
+    vlm.v v0, (a0)
+    vslide1down.vx v13, v9, s7
+    la a1, out + 3651
+    vs1r.v v13, (a1)
+    vcpop.m a5, v15
+    vslidedown.vi v3, v19, 18
+    vmsbf.m v18, v5
+    vrgather.vv v29, v16, v27, v0.t
+    vslide1down.vx v30, v29, s4, v0.t
+    la a1, out + 3715
+    vs1r.v v30, (a1)
+    vredand.vs v4, v5, v20, v0.t
+    vsetvli t0, zero, e32, m2, ta, mu
+    la a0, masks + 61
+    vlm.v v0, (a0)
+    vslide1up.vx v2, v4, s7
+    vmsbf.m v12, v13
+    vmand.mm v27, v15, v6
+    vnsra.wi v4, v8, 10
+    la a0, exact32 + 172
+    vl2re32.v v4, (a0)
+    la a0, exact32 + 144
+    vl1re32.v v4, (a0)
+    vfredusum.vs v27, v4, v4
+    vrgather.vi v24, v4, 3
+    vfslide1up.vf v12, v22, f10, v0.t
+    vfslide1up.vf v4, v24, f10
+    la a1, out + 3779
+    vs4r.v v4, (a1)
+    la a0, exact32 + 648
+    vl2re32.v v12, (a0)
+    la a0, exact64 + 368
+    vl1re64.v v24, (a0)
+    vfwredusum.vs v3, v12, v24
+    la a1, out + 4032
+    vs1r.v v3, (a1)
+    vfmax.vv v16, v14, v12
+    vrsub.vi v22, v6, 15, v0.t
+    li t2, 4125140886449865057
     fmv.d.x f15, t2
     vfmacc.vf v12, f15, v28, v0.t
-    vmax.vv v16, v28, v20
-    vmsbf.m v9, v24, v0.t
-    la a1, out + 3393
-    vs1r.v v9, (a1)
-    vmandn.mm v25, v5, v26
-    la a0, exact16 + 704
-    vl4re16.v v4, (a0)
-    la a0, exact16 + 384
-    vl1re16.v v30, (a0)
-    vfredusum.vs v29, v4, v30, v0.t
-    vfmv.f.s ft2, v8
-    vfwredosum.vs v30, v16, v25
-    vmsif.m v15, v29
-    li t1, 515
-    vsetvli t0, t1, e8, m4, ta, mu
-    vmsif.m v24, v30
-    vredmaxu.vs v30, v8, v29, v0.t
-    vwredsumu.vs v30, v8, v22
-    la a1, out + 3473
-    vs2r.v v30, (a1)
-    vmv.x.s a5, v16
-    vredmaxu.vs v6, v12, v26, v0.t
-    vredmaxu.vs v30, v24, v24, v0.t
-    vcompress.vm v24, v20, v11
-    vslide1up.vx v16, v28, s10
-    vmv.x.s a5, v0
-    viota.m v4, v24, v0.t
-    li t2, -1
-    vslideup.vx v16, v0, t2
-    li t1, 1
-    vsetvli t0, t1, e64, m8, tu, mu
-    la a0, fp64 + 464
-    vl8re64.v v16, (a0)
-    la a0, index16 + 94
-    vl2re16.v v2, (a0)
-    vrgatherei16.vv v8, v24, v2, v0.t
-    viota.m v16, v0
-    la a1, out + 3585
-    vs2r.v v16, (a1)
-    la a0, exact64 + 248
-    vl8re64.v v8, (a0)
-    la a0, exact64 + 8
-    vl1re64.v v23, (a0)
-    vfredusum.vs v24, v8, v23
-    la a1, out + 0
-    vs8r.v v24, (a1)
-    la a0, exact64 + 352
-    vl8re64.v v24, (a0)
-    la a0, exact64 + 408
-    vl1re64.v v30, (a0)
-    vfredusum.vs v16, v24, v30
-    vcompress.vm v8, v0, v31
-    viota.m v8, v5
-    la a1, out + 512
-    vs1r.v v8, (a1)
-    vredor.vs v16, v8, v5
-    la a1, out + 576
-    vs8r.v v16, (a1)
-    vredminu.vs v9, v16, v16
-    vslide1down.vx v8, v24, s4
-    vcompress.vm v0, v8, v27
-    li s6, 6108598110332217057
-    vslide1down.vx v8, v24, s6, v0.t
-    vfredmin.vs v0, v8, v27
-    li t2, 2
-    vslideup.vx v8, v0, t2
-    vfredosum.vs v24, v8, v23
-    la a1, out + 1088
-    vs2r.v v24, (a1)
-    vmsof.m v24, v9, v0.t
-    vsetvli t0, zero, e64, m1, tu, mu
-    la a0, fp64 + 80
-    vl1re64.v v16, (a0)
-    vfslide1down.vf v16, v11, f8
-    la a1, out + 1216
-    vs1r.v v16, (a1)
-    viota.m v0, v15
-    la a1, out + 1281
-    vs2r.v v0, (a1)
-    vfmul.vv v16, v14, v8, v0.t
-    vmsof.m v3, v5
-    li t2, 8
-    vrgather.vx v1, v16, t2
-    la a0, exact64 + 824
-    vl1re64.v v10, (a0)
-    la a0, exact64 + 24
-    vl1re64.v v16, (a0)
-    vfredusum.vs v27, v10, v16, v0.t
-    vredor.vs v3, v25, v24
-    la a1, out + 1411
-    vs1r.v v3, (a1)
-    li t2, -4750253535839995631
-    fmv.d.x f9, t2
-    vfsgnjx.vf v12, v29, f9
-    la a0, exact64 + 104
-    vl1re64.v v20, (a0)
-    la a0, exact64 + 264
-    vl1re64.v v27, (a0)
-    vfredusum.vs v29, v20, v27, v0.t
-    li t1, 18
-    vsetvli t0, t1, e8, mf2, tu, ma
-    vslide1up.vx v21, v30, s3, v0.t
-    vid.v v21
-    vredor.vs v21, v9, v9, v0.t
-    la a0, index8 + 279
-    vl1re8.v v13, (a0)
-    csrwi vstart, 5
-    vrgather.vv v21, v18, v13, v0.t
-    vwredsum.vs v30, v21, v24, v0.t
-    li s11, -8931676944497532856
-    vslide1down.vx v25, v15, s11
-    la a1, out + 1475
-    vs1r.v v25, (a1)
-    vfirst.m a3, v30
-    vslide1up.vx v27, v4, s5
-    vmsbf.m v2, v30, v0.t
-    vmv.s.x v12, s10
-    la a1, out + 1553
-    vs2r.v v12, (a1)
-    vredminu.vs v4, v28, v3, v0.t
-    li t1, 67
-    vsetvli t0, t1, e32, m2, tu, ma
-    la a0, masks + 20
-    vlm.v v0, (a0)
-    la a0, fp32 + 492
-    vl8re32.v v8, (a0)
-    vmnor.mm v10, v27, v20
-    viota.m v26, v1, v0.t
-    vmsif.m v28, v30, v0.t
-    la a1, out + 1681
-    vs2r.v v28, (a1)
-    vmnand.mm v12, v24, v10
-    vcompress.vm v18, v4, v6
-    vmv.x.s a3, v20
-    vredand.vs v16, v8, v25
-    la a1, out + 1795
-    vs2r.v v16, (a1)
-    li t2, 2
-    vrgather.vx v10, v2, t2, v0.t
-    la a1, out + 1920
-    vs2r.v v10, (a1)
-    vnclip.wi v10, v28, 3
-    vredminu.vs v18, v12, v12
-    vfredmax.vs v12, v30, v3, v0.t
-    vfwredosum.vs v16, v14, v4, v0.t
-    la a1, out + 2065
-    vs2r.v v16, (a1)
-    li t2, 2
-    vrgather.vx v12, v8, t2, v0.t
-    la a1, out + 2177
-    vs4r.v v12, (a1)
-    li t1, 1
-    vsetvli t0, t1, e32, mf2, tu, ma
-    la a0, masks + 122
-    vlm.v v0, (a0)
-    vslide1down.vx v16, v25, s5
-    vrgather.vi v16, v27, 17
-    la a1, out + 2432
-    vs8r.v v16, (a1)
-    vid.v v12
-    li t2, 0
-    vslideup.vx v10, v16, t2
-    la a1, out + 2945
-    vs1r.v v10, (a1)
-    vrgather.vi v18, v16, 19, v0.t
-    vslide1up.vx v28, v10, s4, v0.t
-    csrwi vstart, 1
-    vfwcvt.rtz.xu.f.v v6, v10
-    li s11, -5679925426298727454
-    vslide1down.vx v17, v6, s11, v0.t
-    vfirst.m a4, v13
-    la a1, out + 3008
-    vs1r.v v17, (a1)
-    viota.m v13, v28, v0.t
-    la a1, out + 3075
-    vs1r.v v13, (a1)
-    li t1, 128
-    vsetvli t0, t1, e32, m8, ta, ma
-    la a0, masks + 142
-    vlm.v v0, (a0)
-    la a0, fp32 + 892
-    vl2re32.v v2, (a0)
-    vfredmin.vs v17, v24, v0
-    la a1, out + 3139
-    vs1r.v v17, (a1)
-    la a0, index16 + 368
-    vl4re16.v v24, (a0)
-    vrgatherei16.vv v16, v8, v24
-    vrgather.vv v0, v8, v16
-    vwredsumu.vs v26, v0, v0
-    vslide1up.vx v16, v24, s7
-    li t2, 0
-    vrgather.vx v16, v0, t2
-    la a1, out + 3217
-    vs2r.v v16, (a1)
-    vslide1down.vx v16, v8, s8
-    fsrmi 4
-    vfwredosum.vs v0, v16, v23
-    li t2, -4031775027
-    fmv.d.x f9, t2
-    vfmv.s.f v22, f9
-    li t2, -1128298082
-    fmv.d.x f15, t2
-    vfmv.s.f v9, f15
-    li t2, 128
-    vslideup.vx v16, v24, t2, v0.t
-    vrgather.vv v16, v24, v24
-    vmv.s.x v2, s10
-    la a1, out + 3328
-    vs2r.v v2, (a1)
-    vsetivli t0, 29, e8, mf4, ta, mu
-    vrgather.vi v25, v23, 27
-    vslide1up.vx v9, v24, s4
-    vmv.x.s a3, v26
-    vslide1down.vx v10, v13, s8
-    vsadd.vi v25, v30, 5
-    li t2, 16
-    vslidedown.vx v16, v2, t2
-    la a1, out + 3456
-    vs4r.v v16, (a1)
-    vredmin.vs v25, v10, v7
-    la a1, out + 3715
-    vs1r.v v25, (a1)
-    li t2, 11
-    vrgather.vx v5, v10, t2, v0.t
-    la a1, out + 3777
-    vs1r.v v5, (a1)
-    vredor.vs v15, v23, v10
-    vcpop.m a5, v15
-    vslide1down.vx v16, v5, s11, v0.t
-    li t1, 1
-    vsetvli t0, t1, e16, m2, ta, mu
-    la a0, fp16 + 26
-    vl8re16.v v16, (a0)
-    fsrmi 0
-    vfmsub.vf v18, f11, v6
-    la a1, out + 3840
-    vs2r.v v18, (a1)
-    vmv.v.v v22, v8
-    vfirst.m a3, v22, v0.t
-    vcompress.vm v16, v22, v2
-    vrgather.vi v2, v18, 5, v0.t
-    vmandn.mm v2, v16, v17
-    vwsubu.vx v16, v22, s5, v0.t
-    vfcvt.f.xu.v v16, v16, v0.t
-    la a1, out + 0
-    vs4r.v v16, (a1)
-    vfwsub.wf v24, v4, f11, v0.t
-    vsetvli t0, zero, e8, mf4, ta, ma
-    vredand.vs v24, v27, v18
-    vadc.vvm v31, v16, v24, v0
-    vslide1up.vx v31, v6, s4
-    viota.m v7, v16
-    vredor.vs v2, v25, v29
-    vredor.vs v28, v24, v16
-    vmv.s.x v10, s8
-    la a1, out + 273
-    vs1r.v v10, (a1)
-    li t2, 0
-    vrgather.vx v28, v4, t2
-    vslide1down.vx v28, v14, s5
-    la a1, out + 323
-    vs2r.v v28, (a1)
-    vslide1up.vx v30, v24, s7
-    vsetvli t0, zero, e64, m4, ta, ma
-    la a0, masks + 68
-    vlm.v v0, (a0)
-    li t2, -234321694932177
-    fmv.d.x f11, t2
-    vfslide1up.vf v28, v0, f11
-    csrwi vstart, 3
-    vid.v v24
-    vredsum.vs v28, v24, v30, v0.t
-    vrgather.vi v0, v28, 8
-    vrgather.vi v8, v28, 7
-    vredxor.vs v28, v24, v8
-    vsadd.vv v4, v16, v4, v0.t
-    vfmax.vv v16, v20, v28, v0.t
-    vredmax.vs v15, v12, v30, v0.t
-    vmnand.mm v25, v4, v5
-    vmsof.m v13, v16
-    li t1, 65
-    vsetvli t0, t1, e64, m8, tu, ma
-    la a0, masks + 48
-    vlm.v v0, (a0)
-    la a0, fp64 + 744
-    vl4re64.v v24, (a0)
-    csrwi vstart, 11
-    li t2, 2
-    vslidedown.vx v24, v24, t2
-    vfmv.f.s ft1, v24
-    vredmaxu.vs v23, v24, v15
-    li t2, 63
-    vslidedown.vx v24, v24, t2, v0.t
-    li t2, 4375776291478840266
-    fmv.d.x f15, t2
-    vfslide1down.vf v16, v8, f15, v0.t
-    vmsif.m v0, v17
-    vcpop.m a3, v14
-    vfredmin.vs v18, v24, v23
-    la a0, index64 + 8
-    vl8re64.v v24, (a0)
-    vrgather.vv v8, v0, v24
-    vrgather.vv v8, v16, v16, v0.t
-    li t2, -4406181478853811892
-    fmv.d.x f14, t2
-    vfslide1up.vf v0, v16, f14
-    vrgatherei16.vv v16, v24, v14, v0.t
-    vmor.mm v1, v25, v26
-    li t1, 9
-    vsetvli t0, t1, e16, mf4, tu, ma
-    vrgather.vi v4, v0, 29
-    la a1, out + 451
-    vs4r.v v4, (a1)
-    li t2, -17865
-    fmv.d.x f14, t2
-    vfmadd.vf v4, f14, v13
-    li t2, 13
-    vslideup.vx v4, v25, t2
-    la a0, exact16 + 518
-    vl1re16.v v7, (a0)
-    la a0, exact16 + 510
-    vl1re16.v v4, (a0)
-    fsrmi 1
-    vfredusum.vs v13, v7, v4
-    li t2, -44169
-    fmv.d.x f10, t2
-    vfslide1down.vf v16, v22, f10
-    la a1, out + 721
-    vs4r.v v16, (a1)
-    vfredmax.vs v24, v11, v4
-    la a1, out + 963
-    vs1r.v v24, (a1)
+    vslide1down.vx v28, v16, s2
+    vcompress.vm v8, v22, v11
     li t2, 1
-    vslidedown.vx v13, v31, t2
-    li t1, 63
-    vsetvli t0, t1, e8, m1, tu, mu
-    la a0, masks + 3
+    vslidedown.vx v16, v8, t2, v0.t
+    li t1, 65
+    vsetvli t0, t1, e16, m2, ta, mu
+    vmerge.vxm v24, v30, s11, v0
+    li t2, 37
+    csrw vstart, t2
+    li t2, 18
+    vrgather.vx v6, v26, t2
+    vredxor.vs v6, v8, v22
+    vfredosum.vs v20, v2, v5
+    vmsif.m v25, v6
+    vredmaxu.vs v6, v8, v24, v0.t
+    la a0, exact16 + 254
+    vl2re16.v v10, (a0)
+    la a0, exact32 + 48
+    vl1re32.v v22, (a0)
+    vfwredusum.vs v6, v10, v22
+    vmv.x.s a5, v18
+    la a0, exact16 + 444
+    vl2re16.v v12, (a0)
+    la a0, exact16 + 368
+    vl1re16.v v26, (a0)
+    vfredusum.vs v6, v12, v26, v0.t
+    la a0, exact16 + 90
+    vl2re16.v v20, (a0)
+    la a0, exact32 + 348
+    vl1re32.v v25, (a0)
+    vfwredusum.vs v24, v20, v25
+    vmxnor.mm v1, v1, v10
+    li t1, 33
+    vsetvli t0, t1, e64, m4, tu, ma
+    vrgather.vi v24, v4, 2, v0.t
+    li t2, 32
+    vslideup.vx v24, v0, t2
+    vmsif.m v29, v17
+    fsrmi 1
+    vfredmax.vs v27, v24, v29
+    la a1, out + 0
+    vs1r.v v27, (a1)
+    vrgatherei16.vv v8, v24, v4
+    la a0, exact64 + 608
+    vl4re64.v v24, (a0)
+    la a0, exact64 + 248
+    vl1re64.v v23, (a0)
+    vfredusum.vs v24, v24, v23
+    vslide1down.vx v24, v16, s9, v0.t
+    vmv.v.i v12, 0
+    vid.v v12
+    vredand.vs v12, v4, v3
+    csrwi vstart, 27
+    vslideup.vi v4, v24, 13
+    li t2, -1
+    vslideup.vx v24, v16, t2
+    li t2, 2
+    vrgather.vx v12, v8, t2
+    vslidedown.vi v12, v8, 13
+    vslide1down.vx v20, v20, s10, v0.t
+    vslide1down.vx v20, v24, s7, v0.t
+    la a1, out + 81
+    vs1r.v v20, (a1)
+    vslide1down.vx v28, v20, s9, v0.t
+    la a1, out + 131
+    vs1r.v v28, (a1)
+    vcpop.m a3, v1
+    li t1, 0
+    vsetvli t0, t1, e8, m8, tu, ma
+    la a0, masks + 33
     vlm.v v0, (a0)
-    vsrl.vx v11, v4, s6
-    vslide1down.vx v13, v11, s11
-    la a1, out + 1025
+    vid.v v0
+    vredor.vs v12, v0, v14
+    vrgather.vi v24, v0, 29
+    vredminu.vs v12, v0, v28
+    la a1, out + 192
+    vs2r.v v12, (a1)
+    vmsif.m v25, v0
+    vslide1down.vx v8, v24, s5, v0.t
+    vmaxu.vx v24, v24, s6, v0.t
+    la a1, out + 337
+    vs8r.v v24, (a1)
+    vrgather.vv v8, v24, v24
+    la a1, out + 835
+    vs8r.v v8, (a1)
+    vrsub.vi v16, v24, -9
+    vcompress.vm v24, v8, v4
+    li t1, 63
+    vsetvli t0, t1, e8, mf2, tu, mu
+    vslide1up.vx v2, v31, s10
+    li t2, 37
+    vslideup.vx v23, v12, t2
+    la a1, out + 1344
+    vs1r.v v23, (a1)
+    vrgather.vi v14, v2, 7
+    vcompress.vm v19, v24, v17
+    la a1, out + 1411
+    vs1r.v v19, (a1)
+    li t2, 1
+    vslideup.vx v23, v2, t2
+    csrwi vstart, 5
+    vaadd.vx v23, v2, s2
+    la a0, index8 + 615
+    vl1re8.v v13, (a0)
+    vrgather.vv v28, v24, v13
+    vrgather.vv v22, v14, v4
+    vslidedown.vi v13, v14, 27
+    la a1, out + 1489
     vs1r.v v13, (a1)
-    vslide1up.vx v15, v11, s11, v0.t
+    csrwi vxrm, 3
+    vsadd.vi v13, v21, 8
+    la a1, out + 1536
+    vs1r.v v13, (a1)
+    li t1, 5
+    vsetvli t0, t1, e64, m2, tu, mu
     li t2, 4294967297
-    vslidedown.vx v18, v15, t2
-    vmv.s.x v21, s8
-    li t2, 4294967297
-    vrgather.vx v14, v15, t2
-    vmnor.mm v25, v6, v5
-    vrgather.vi v18, v27, 22, v0.t
+    vslidedown.vx v16, v12, t2
+    vrgather.vv v22, v30, v28, v0.t
+    vrsub.vi v28, v6, 7
+    la a1, out + 1600
+    vs4r.v v28, (a1)
+    vmv.s.x v7, s5
+    la a0, exact64 + 640
+    vl2re64.v v20, (a0)
+    la a0, exact64 + 256
+    vl1re64.v v20, (a0)
+    vfredusum.vs v25, v20, v20
+    vmxor.mm v0, v29, v8
+    vslide1up.vx v22, v28, s7, v0.t
+    csrwi vstart, 5
+    vrgather.vi v12, v24, 24
+    la a1, out + 1857
+    vs1r.v v12, (a1)
+    la a0, index64 + 328
+    vl2re64.v v30, (a0)
+    vrgather.vv v2, v16, v30
+    la a0, index16 + 328
+    vl1re16.v v22, (a0)
+    vrgatherei16.vv v8, v18, v22, v0.t
+    li t2, 9
+    vslidedown.vx v2, v12, t2
+    la a1, out + 1920
+    vs2r.v v2, (a1)
+    li t1, 27
+    vsetvli t0, t1, e32, m2, tu, ma
+    la a0, index16 + 230
+    vl1re16.v v20, (a0)
+    vrgatherei16.vv v12, v8, v20
+    li t2, 32
+    vrgather.vx v18, v24, t2, v0.t
+    vfslide1down.vf v12, v10, f10
+    la a1, out + 2051
+    vs1r.v v12, (a1)
+    vfirst.m a3, v29
+    la a1, out + 2112
+    vs4r.v v12, (a1)
+    vmv.s.x v3, s6
+    la a1, out + 2368
+    vs1r.v v3, (a1)
+    vmsof.m v7, v31, v0.t
+    li t2, -1152450317
+    fmv.d.x f10, t2
+    vfmv.s.f v3, f10
+    fsrmi 0
+    vfredosum.vs v17, v2, v3, v0.t
+    la a1, out + 2432
+    vs1r.v v17, (a1)
+    vfmv.f.s ft2, v22
+    li t2, -2805354968
+    fmv.d.x f15, t2
+    vfmadd.vf v12, f15, v6
+    vslidedown.vi v30, v0, 24
+    vfmv.s.f v10, f15
+    la a0, index16 + 510
+    vl1re16.v v31, (a0)
+    vrgatherei16.vv v4, v12, v31
+    li t1, 127
+    vsetvli t0, t1, e8, m1, ta, mu
+    la a0, masks + 117
+    vlm.v v0, (a0)
+    vmorn.mm v5, v15, v4
+    vmorn.mm v24, v5, v31
+    la a1, out + 2497
+    vs4r.v v24, (a1)
+    viota.m v9, v6
+    vslide1down.vx v4, v11, s5, v0.t
+    vid.v v26, v0.t
+    vredmax.vs v9, v24, v12, v0.t
+    la a1, out + 2752
+    vs1r.v v9, (a1)
+    vmv.x.s a5, v6
+    la a1, out + 2817
+    vs1r.v v9, (a1)
+    csrwi vstart, 29
+    vmv.v.v v28, v31
+    vor.vi v9, v31, -2
+    vmv.v.v v19, v29
+    li s8, -3045081107518724594
+    vadd.vx v14, v8, s8
+    li t2, 63
+    vslideup.vx v12, v7, t2, v0.t
+    vwredsum.vs v30, v24, v12
+    la a1, out + 2881
+    vs2r.v v30, (a1)
+    li t2, 0
+    vslideup.vx v27, v11, t2, v0.t
+    vsetivli t0, 18, e16, m1, tu, ma
+    vrgather.vi v20, v5, 30
+    vrgather.vi v27, v25, 1, v0.t
+    vredminu.vs v11, v19, v7
+    vfwcvt.rtz.x.f.v v20, v6
+    li t2, -54216
+    fmv.d.x f12, t2
+    vfslide1down.vf v20, v9, f12
+    vmsif.m v28, v20
+    vfredmax.vs v8, v27, v15
+    vid.v v22, v0.t
+    la a1, out + 3008
+    vs2r.v v22, (a1)
+    la a0, index16 + 658
+    vl1re16.v v13, (a0)
+    csrwi vstart, 6
+    vrgather.vv v28, v22, v13
+    vsub.vv v1, v16, v0
+    la a1, out + 3137
+    vs1r.v v1, (a1)
+    viota.m v28, v1
     li t1, 15
     vsetvli t0, t1, e64, m1, tu, ma
-    li t2, 1
-    vslideup.vx v1, v18, t2, v0.t
-    vredor.vs v25, v20, v25
-    li t2, 4552694428405676980
-    fmv.d.x f11, t2
-    vfslide1up.vf v25, v13, f11
-    vfredmin.vs v14, v28, v13, v0.t
-    la a1, out + 1105
-    vs2r.v v14, (a1)
-    fsrmi 0
-    vfmsac.vv v15, v22, v14
-    la a1, out + 1217
-    vs1r.v v15, (a1)
-    vmv.x.s a4, v3
-    la a1, out + 1281
-    vs1r.v v15, (a1)
-    vmadc.vxm v3, v15, s5, v0
-    la a1, out + 1345
-    vs1r.v v15, (a1)
-    vslidedown.vi v14, v25, 17
+    la a0, masks + 35
+    vlm.v v0, (a0)
+    la a0, fp64 + 264
+    vl4re64.v v28, (a0)
+    la a0, index64 + 248
+    vl1re64.v v14, (a0)
+    vrgather.vv v22, v17, v14
+    la a1, out + 3203
+    vs2r.v v22, (a1)
+    vrgather.vi v24, v28, 30, v0.t
+    vredsum.vs v17, v24, v28
+    vfmv.f.s ft1, v13
+    la a1, out + 3328
+    vs1r.v v17, (a1)
+    vfslide1up.vf v24, v0, f14
+    la a0, index64 + 320
+    vl1re64.v v9, (a0)
+    vrgather.vv v7, v2, v9
+    vmsif.m v2, v26
+    la a1, out + 3395
+    vs1r.v v2, (a1)
+    la a0, exact64 + 792
+    vl1re64.v v2, (a0)
+    la a0, exact64 + 464
+    vl1re64.v v2, (a0)
+    fsrmi 4
+    vfredusum.vs v2, v2, v2, v0.t
+    vslide1up.vx v3, v13, s10
+    vsetivli t0, 19, e16, m4, ta, ma
+    la a0, fp16 + 422
+    vl4re16.v v12, (a0)
+    vslide1down.vx v12, v8, s5
+    vrgatherei16.vv v28, v12, v24
+    vfwcvt.f.xu.v v16, v24
+    vredmaxu.vs v5, v20, v11, v0.t
+    vrsub.vi v8, v24, -10, v0.t
+    vmsif.m v2, v28, v0.t
+    vfslide1up.vf v16, v12, f12
+    la a1, out + 3459
+    vs4r.v v16, (a1)
+    vslide1up.vx v8, v24, s8
+    li t2, 65
+    vrgather.vx v20, v16, t2
+    li t2, 4294967297
+    vslidedown.vx v24, v16, t2, v0.t
+    la a1, out + 3729
+    vs1r.v v24, (a1)
+    vwredsum.vs v13, v8, v14
+    la a1, out + 3793
+    vs1r.v v13, (a1)
+    li t1, 0
+    vsetvli t0, t1, e16, m8, ta, ma
+    la a0, fp16 + 248
+    vl1re16.v v12, (a0)
+    vrgather.vi v24, v0, 31
+    la a1, out + 17
+    vs8r.v v24, (a1)
+    vmsbf.m v30, v7, v0.t
+    vcompress.vm v24, v0, v22
+    la a1, out + 515
+    vs2r.v v24, (a1)
+    vcompress.vm v16, v8, v28
+    fsrmi 3
+    vfredmax.vs v22, v24, v20
+    vid.v v8, v0.t
+    viota.m v0, v31
+    la a1, out + 643
+    vs4r.v v0, (a1)
+    vmv.x.s a5, v24
+    vslide1down.vx v8, v0, s3
+    la a1, out + 899
+    vs2r.v v8, (a1)
+    vmsbf.m v12, v8
+    vcompress.vm v0, v8, v29
+    vslide1down.vx v16, v0, s8
+    vsetvli t0, zero, e16, mf2, ta, ma
+    vredsum.vs v0, v0, v20
+    vmsof.m v13, v14
+    vmsif.m v0, v17
+    vcpop.m a3, v14
+    vfwredosum.vs v18, v28, v12
+    la a0, index16 + 12
+    vl1re16.v v30, (a0)
+    vrgather.vv v2, v4, v30
+    vrgather.vv v2, v18, v15, v0.t
+    li t2, -47482
+    fmv.d.x f14, t2
+    vfslide1up.vf v6, v21, f14
+    vrgather.vi v24, v26, 10
+    vmor.mm v1, v25, v26
+    li t2, -1025
+    fmv.d.x f14, t2
+    vfslide1up.vf v24, v2, f14
+    li t1, 25
+    vsetvli t0, t1, e32, m2, tu, ma
+    la a0, exact32 + 564
+    vl2re32.v v24, (a0)
+    la a0, exact64 + 32
+    vl1re64.v v13, (a0)
+    vfwredusum.vs v24, v24, v13
+    li t2, 37
+    vslideup.vx v6, v24, t2
+    la a0, exact32 + 516
+    vl2re32.v v6, (a0)
+    la a0, exact32 + 508
+    vl1re32.v v6, (a0)
+    fsrmi 1
+    vfredusum.vs v13, v6, v6
+    li t2, -1212176822
+    fmv.d.x f10, t2
+    vfslide1down.vf v24, v22, f10
+    vredmaxu.vs v6, v8, v11
+    vslideup.vi v24, v12, 31
+    la a1, out + 1024
+    vs4r.v v24, (a1)
+    vmsof.m v20, v3, v0.t
+    vfncvt.rtz.xu.f.w v6, v24, v0.t
+    li t1, 257
+    vsetvli t0, t1, e8, m4, tu, mu
+    la a0, index16 + 42
+    vl8re16.v v8, (a0)
+    vrgatherei16.vv v20, v24, v8, v0.t
+    vrgather.vi v24, v20, 10
+    vmsleu.vv v8, v20, v24, v0.t
+    vrgatherei16.vv v24, v28, v8
+    vmslt.vv v13, v20, v28
+    vcompress.vm v16, v20, v30
+    vredmax.vs v25, v12, v9, v0.t
+    vcpop.m a5, v24, v0.t
+    la a1, out + 1280
+    vs1r.v v25, (a1)
+    vsetivli t0, 2, e8, mf2, ta, mu
+    la a0, masks + 192
+    vlm.v v0, (a0)
+    vcompress.vm v24, v11, v20
+    vmv.s.x v11, s10
+    la a1, out + 1361
+    vs1r.v v11, (a1)
+    li t2, 4294967297
+    vslidedown.vx v23, v12, t2
+    vmv.x.s a3, v27
+    vredand.vs v6, v3, v4, v0.t
+    vslide1up.vx v6, v23, s8, v0.t
+    vredand.vs v15, v17, v19
+    li t2, 0
+    vslideup.vx v2, v19, t2, v0.t
+    vrgather.vv v2, v17, v5
     la a1, out + 1408
-    vs1r.v v14, (a1)
-    vfredmin.vs v14, v25, v25, v0.t
+    vs1r.v v2, (a1)
+    vwredsumu.vs v15, v5, v23
     la a1, out + 1489
-    vs1r.v v14, (a1)
-    vfslide1up.vf v21, v2, f11
-    li t1, 128
-    vsetvli t0, t1, e16, m4, ta, mu
-    la a0, fp16 + 628
-    vl1re16.v v23, (a0)
-    vid.v v12
-    vmsbf.m v20, v14
-    vslide1down.vx v12, v16, s8
-    la a1, out + 1537
-    vs1r.v v12, (a1)
-    vwredsum.vs v26, v20, v5
-    vcompress.vm v28, v4, v7
-    vmsof.m v25, v30, v0.t
-    viota.m v8, v15
-    la a1, out + 1603
-    vs4r.v v8, (a1)
-    vid.v v16
-    la a0, exact16 + 288
-    vl4re16.v v28, (a0)
-    la a0, exact16 + 226
-    vl1re16.v v5, (a0)
-    vfredusum.vs v28, v28, v5, v0.t
-    vid.v v12, v0.t
-    li t1, 131
-    vsetvli t0, t1, e32, m4, ta, ma
-    vslide1down.vx v24, v16, s2, v0.t
-    vmslt.vv v4, v8, v0
-    vmin.vx v28, v24, s6, v0.t
-    vrgather.vi v0, v8, 27
-    vfmax.vv v28, v0, v4
-    vwredsumu.vs v24, v24, v0
-    vslide1up.vx v20, v4, s4
-    vmsif.m v9, v13
-    la a1, out + 1857
-    vs1r.v v9, (a1)
-    vrgatherei16.vv v20, v24, v12, v0.t
+    vs1r.v v15, (a1)
+    vcpop.m a3, v15
+    li t1, 49
+    vsetvli t0, t1, e32, m8, tu, mu
+    la a0, fp32 + 192
+    vl8re32.v v24, (a0)
+    li t2, -3203953671
+    fmv.d.x f13, t2
+    vfmv.s.f v30, f13
+    vmnand.mm v14, v25, v17
+    vmv8r.v v24, v16
+    la a1, out + 1539
+    vs8r.v v24, (a1)
+    li t2, -1203466206
+    fmv.d.x f15, t2
+    vfslide1down.vf v0, v0, f15
+    la a1, out + 2048
+    vs8r.v v0, (a1)
+    vcompress.vm v0, v24, v17
+    la a0, exact32 + 452
+    vl8re32.v v24, (a0)
+    la a0, exact32 + 420
+    vl1re32.v v24, (a0)
+    fsrmi 2
+    vfredusum.vs v0, v24, v24
+    vrgather.vi v8, v24, 15, v0.t
+    li t1, 105
+    vsetvli t0, t1, e32, m8, tu, ma
+    vredmaxu.vs v24, v24, v23, v0.t
+    li t2, 128
+    vslideup.vx v0, v24, t2
+    vmv.v.v v8, v16
+    la a0, exact32 + 172
+    vl8re32.v v16, (a0)
+    la a0, exact32 + 280
+    vl1re32.v v7, (a0)
+    vfredusum.vs v24, v16, v7
+    vrgather.vv v24, v8, v0
+    vmnor.mm v3, v9, v10
+    vslide1up.vx v8, v24, s3, v0.t
+    li t2, 124
+    vrgather.vx v24, v0, t2
+    vsrl.vv v16, v24, v0
+    vfmax.vv v8, v8, v16
     vsetivli t0, 23, e16, mf2, ta, ma
     la a0, masks + 119
     vlm.v v0, (a0)
     la a0, fp16 + 428
     vl4re16.v v12, (a0)
-    vfsgnjn.vf v17, v20, f10, v0.t
-    vrgather.vi v17, v9, 11
-    vwredsum.vs v20, v9, v29, v0.t
-    vfmv.s.f v24, f10
-    la a1, out + 1937
+    vfsgnjn.vf v17, v8, f12, v0.t
+    vrgather.vi v17, v16, 11
+    vwredsum.vs v8, v16, v29, v0.t
+    vfmv.s.f v24, f12
+    la a1, out + 2577
     vs2r.v v24, (a1)
     vmv.s.x v4, s8
     vfwredosum.vs v25, v15, v28, v0.t
     vmsof.m v9, v25, v0.t
-    la a1, out + 2048
+    la a1, out + 2688
     vs1r.v v9, (a1)
-    vfmv.s.f v25, f10
+    vfmv.s.f v25, f12
     viota.m v12, v27
-    la a1, out + 2112
+    la a1, out + 2752
     vs2r.v v12, (a1)
     li t2, 1
     vslidedown.vx v21, v13, t2
     li t1, 17
     vsetvli t0, t1, e8, mf4, tu, mu
     vredor.vs v19, v21, v5
-    la a1, out + 2240
+    la a1, out + 2880
     vs1r.v v19, (a1)
     vmorn.mm v1, v22, v4
-    la a1, out + 2321
+    la a1, out + 2961
     vs1r.v v1, (a1)
     vredand.vs v12, v22, v12
     vmv.s.x v17, s11
@@ -723,12 +763,12 @@ _start:
     vrgather.vx v12, v17, t2, v0.t
     vmv.x.s a5, v3
     vredmin.vs v16, v7, v1
-    la a1, out + 2385
+    la a1, out + 3025
     vs2r.v v16, (a1)
     li t2, 15
     vslideup.vx v23, v27, t2
     vslide1up.vx v28, v20, s7
-    la a1, out + 2496
+    la a1, out + 3136
     vs4r.v v28, (a1)
     li s11, 3231237784374865154
     vmsltu.vx v22, v8, s11
@@ -739,7 +779,7 @@ _start:
     li t2, 8174048153039111620
     fmv.d.x f11, t2
     vfslide1up.vf v28, v16, f11, v0.t
-    vfslide1down.vf v4, v28, f11
+    vfslide1down.vf v4, v28, f15
     li t2, -1
     vslidedown.vx v4, v20, t2
     li t2, -3199237745
@@ -749,15 +789,15 @@ _start:
     la a0, index32 + 44
     vl2re32.v v8, (a0)
     vrgather.vv v4, v28, v8, v0.t
-    vfslide1up.vf v6, v16, f11
-    la a1, out + 2769
+    vfslide1up.vf v6, v16, f15
+    la a1, out + 3409
     vs1r.v v6, (a1)
     li t2, 21
     vslideup.vx v18, v2, t2, v0.t
     vfcvt.rtz.xu.f.v v26, v16
     vfclass.v v22, v30
     vmxnor.mm v7, v28, v1
-    la a1, out + 2833
+    la a1, out + 3473
     vs1r.v v7, (a1)
     vslide1up.vx v28, v18, s7
     li t1, 515
@@ -765,7 +805,7 @@ _start:
     vfirst.m a4, v25
     vfslide1up.vf v8, v16, f14
     vcompress.vm v8, v24, v21
-    la a1, out + 2880
+    la a1, out + 3520
     vs1r.v v8, (a1)
     la a0, index16 + 92
     vl8re16.v v16, (a0)
@@ -774,11 +814,11 @@ _start:
     la a0, index16 + 140
     vl8re16.v v8, (a0)
     vrgather.vv v16, v0, v8
-    la a1, out + 2961
+    la a1, out + 3601
     vs2r.v v16, (a1)
     fsrmi 4
     vfredmax.vs v6, v16, v8
-    la a1, out + 3073
+    la a1, out + 3713
     vs2r.v v6, (a1)
     li t2, 141
     csrw vstart, t2
@@ -786,14 +826,14 @@ _start:
     vsetivli t0, 19, e32, m4, ta, mu
     la a0, masks + 100
     vlm.v v0, (a0)
-    vfslide1up.vf v4, v28, f9
+    vfslide1up.vf v4, v28, f10
     vrgatherei16.vv v4, v8, v28, v0.t
-    la a1, out + 3201
+    la a1, out + 3840
     vs4r.v v4, (a1)
     vcpop.m a5, v13
     vmorn.mm v17, v2, v18
     vfmv.f.s ft1, v12
-    la a1, out + 3473
+    la a1, out + 17
     vs1r.v v17, (a1)
     vfredmin.vs v23, v28, v4
     vfmv.f.s ft2, v24
@@ -801,389 +841,288 @@ _start:
     la a0, index32 + 276
     vl4re32.v v20, (a0)
     vrgather.vv v16, v24, v20
-    la a1, out + 3521
+    la a1, out + 65
     vs4r.v v16, (a1)
     csrwi vstart, 7
     li t2, -1025182080
     fmv.d.x f10, t2
     vfslide1up.vf v24, v0, f10
     vfslide1down.vf v12, v28, f10
-    vfslide1down.vf v16, v16, f11
-    li t1, 31
-    vsetvli t0, t1, e32, m4, ta, ma
-    la a0, masks + 51
-    vlm.v v0, (a0)
-    vfslide1down.vf v24, v24, f11, v0.t
-    la a1, out + 3776
-    vs2r.v v24, (a1)
-    vmorn.mm v28, v28, v17
-    fsrmi 3
-    vfsgnjn.vv v24, v20, v24, v0.t
-    vslide1up.vx v24, v12, s6
-    vfredmax.vs v30, v24, v28
-    vmsne.vv v12, v28, v20, v0.t
-    la a1, out + 3904
-    vs1r.v v30, (a1)
-    vmxor.mm v18, v25, v12
-    li t1, 0
-    vsetvli t0, t1, e8, m1, ta, mu
-    vredmaxu.vs v22, v18, v14
-    li t2, 69
-    vrgather.vx v30, v29, t2
-    vslide1up.vx v13, v24, s5
-    la a1, out + 3968
-    vs1r.v v13, (a1)
-    la a0, index16 + 426
-    vl2re16.v v26, (a0)
-    vrgatherei16.vv v30, v21, v26, v0.t
-    la a1, out + 4032
-    vs1r.v v30, (a1)
-    vwsub.vv v8, v2, v20
-    vslide1up.vx v5, v28, s10
-    li t2, 0
-    vrgather.vx v13, v21, t2
-    li t2, 1
-    vrgather.vx v19, v15, t2, v0.t
-    vmv.s.x v0, s11
-    vslide1up.vx v19, v22, s2, v0.t
-    vmsof.m v15, v13
-    la a1, out + 17
-    vs1r.v v15, (a1)
-    vmv.x.s a4, v4
-    vmv.x.s a5, v3
-    vredminu.vs v22, v21, v14
-    la a1, out + 64
-    vs2r.v v22, (a1)
-    vwredsum.vs v19, v30, v24
-    la a1, out + 192
-    vs1r.v v19, (a1)
-    vrgather.vv v6, v20, v2, v0.t
-    li t1, 31
-    vsetvli t0, t1, e16, m1, tu, ma
-    la a0, masks + 89
-    vlm.v v0, (a0)
-    vsext.vf2 v19, v0
-    vredmin.vs v19, v26, v22
-    la a0, exact16 + 134
-    vl1re16.v v23, (a0)
-    la a0, exact32 + 76
-    vl1re32.v v19, (a0)
-    vfwredusum.vs v20, v23, v19
-    vwredsumu.vs v15, v27, v5
-    la a0, exact16 + 326
-    vl1re16.v v28, (a0)
-    la a0, exact16 + 414
-    vl1re16.v v6, (a0)
-    fsrmi 0
-    vfredusum.vs v24, v28, v6, v0.t
-    la a0, exact16 + 436
-    vl1re16.v v0, (a0)
-    la a0, exact16 + 56
-    vl1re16.v v4, (a0)
-    vfredusum.vs v24, v0, v4
-    la a1, out + 256
-    vs1r.v v24, (a1)
-    vslide1up.vx v31, v14, s3, v0.t
     la a1, out + 320
-    vs1r.v v31, (a1)
-    vcompress.vm v8, v3, v15
-    fsrmi 2
-    vfredmax.vs v31, v2, v8
-    vrgatherei16.vv v15, v8, v5
-    la a1, out + 385
-    vs1r.v v15, (a1)
-    li t1, 8
-    vsetvli t0, t1, e64, m1, tu, mu
-    la a0, masks + 117
-    vlm.v v0, (a0)
-    la a0, fp64 + 328
-    vl8re64.v v16, (a0)
-    vredsum.vs v4, v15, v27
-    la a0, exact64 + 624
-    vl1re64.v v19, (a0)
-    la a0, exact64 + 136
-    vl1re64.v v25, (a0)
-    fsrmi 1
-    vfredusum.vs v18, v19, v25, v0.t
-    vredmaxu.vs v24, v18, v9, v0.t
-    la a1, out + 448
-    vs8r.v v24, (a1)
-    li t2, 7
-    vslidedown.vx v28, v21, t2
-    la a1, out + 977
-    vs2r.v v28, (a1)
-    li t2, -4825305885984244252
-    fmv.d.x f13, t2
-    vfmv.s.f v20, f13
-    la a1, out + 1091
-    vs1r.v v20, (a1)
-    la a0, exact64 + 616
-    vl1re64.v v18, (a0)
-    la a0, exact64 + 288
-    vl1re64.v v28, (a0)
-    fsrmi 0
-    vfredusum.vs v10, v18, v28, v0.t
-    la a1, out + 1152
-    vs2r.v v10, (a1)
-    vfmv.f.s ft2, v27
-    viota.m v25, v20
-    vmsbf.m v29, v13, v0.t
-    vslide1up.vx v25, v3, s7
-    la a1, out + 1283
-    vs1r.v v25, (a1)
-    vsetvli t0, zero, e64, m2, ta, ma
-    vslide1down.vx v10, v20, s10, v0.t
-    csrwi vstart, 3
-    vmv.s.x v3, s6
-    la a1, out + 1361
-    vs1r.v v3, (a1)
-    la a0, exact64 + 416
-    vl2re64.v v16, (a0)
-    la a0, exact64 + 384
-    vl1re64.v v17, (a0)
-    vfredusum.vs v24, v16, v17
-    la a1, out + 1409
-    vs4r.v v24, (a1)
-    vmv.x.s a3, v18
-    la a1, out + 1667
-    vs2r.v v24, (a1)
-    csrwi vstart, 10
-    vrgatherei16.vv v10, v28, v26, v0.t
-    vrgatherei16.vv v10, v14, v7
-    vfredosum.vs v18, v6, v20, v0.t
-    la a0, index16 + 934
-    vl1re16.v v11, (a0)
-    vrgatherei16.vv v24, v28, v11, v0.t
-    li t2, 0
-    vrgather.vx v10, v2, t2
-    li t2, 2
-    vslideup.vx v10, v28, t2
-    vsub.vx v30, v6, s6
-    la a0, index16 + 908
-    vl1re16.v v11, (a0)
-    csrwi vstart, 9
-    vrgatherei16.vv v24, v6, v11
-    la a1, out + 1793
-    vs2r.v v24, (a1)
-    vfslide1down.vf v14, v4, f13
-    li t1, 3
-    vsetvli t0, t1, e64, m8, ta, ma
-    la a0, masks + 43
-    vlm.v v0, (a0)
-    la a0, fp64 + 456
-    vl2re64.v v28, (a0)
-    vfslide1down.vf v24, v8, f15, v0.t
-    vmv.x.s a3, v24
-    la a1, out + 1937
-    vs1r.v v24, (a1)
-    vid.v v24, v0.t
-    la a1, out + 2001
-    vs4r.v v24, (a1)
-    viota.m v24, v3
-    la a0, index64 + 488
-    vl8re64.v v0, (a0)
-    vrgather.vv v16, v24, v0
-    la a1, out + 2240
-    vs4r.v v16, (a1)
-    la a0, index16 + 180
-    vl2re16.v v6, (a0)
-    vrgatherei16.vv v16, v8, v6
-    li t2, 19
-    vrgather.vx v16, v24, t2
-    li t2, 53
-    vslidedown.vx v16, v16, t2
-    csrwi vstart, 3
-    vslide1up.vx v24, v16, s11, v0.t
-    vrgatherei16.vv v0, v24, v14
-    li t2, 1
-    vslideup.vx v24, v16, t2, v0.t
-    li t1, 1
-    vsetvli t0, t1, e8, mf2, ta, mu
-    vsll.vv v28, v7, v24, v0.t
-    vmv.x.s a5, v0
-    vredminu.vs v20, v31, v2
-    vmv.x.s a4, v23
-    vredminu.vs v20, v16, v28
-    vwredsum.vs v6, v14, v19
-    vrgather.vv v19, v8, v31, v0.t
-    la a0, index16 + 6
-    vl1re16.v v17, (a0)
-    vrgatherei16.vv v28, v10, v17, v0.t
-    vssrl.vi v14, v18, 20, v0.t
-    li t1, 65
-    vsetvli t0, t1, e16, m2, tu, ma
-    la a0, fp16 + 186
-    vl8re16.v v24, (a0)
-    vfcvt.rtz.xu.f.v v8, v24, v0.t
-    vredxor.vs v16, v22, v7, v0.t
-    vslide1up.vx v16, v12, s2
-    la a1, out + 2513
-    vs1r.v v16, (a1)
-    vfredmax.vs v24, v30, v0
+    vs4r.v v12, (a1)
+    vfredmax.vs v2, v16, v25
+    vwredsumu.vs v2, v24, v29, v0.t
+    vrgather.vi v20, v8, 10
+    vmorn.mm v28, v28, v17
+    li t1, 131
+    vsetvli t0, t1, e64, m8, ta, mu
+    la a0, fp64 + 320
+    vl1re64.v v22, (a0)
+    vredmaxu.vs v13, v16, v13
+    la a1, out + 576
+    vs1r.v v13, (a1)
     li t2, 4294967297
-    vrgather.vx v28, v4, t2, v0.t
-    la a1, out + 2560
-    vs4r.v v28, (a1)
-    vmxnor.mm v8, v24, v5
-    vmv.s.x v22, s9
-    vredor.vs v1, v8, v18
-    vmorn.mm v18, v4, v1
-    vfredmin.vs v22, v6, v26, v0.t
-    li t1, 16
-    vsetvli t0, t1, e32, m1, ta, mu
-    la a0, fp32 + 524
-    vl4re32.v v8, (a0)
-    vrgatherei16.vv v22, v26, v28
-    la a0, index16 + 654
-    vl1re16.v v10, (a0)
+    vrgather.vx v24, v8, t2
+    la a1, out + 643
+    vs2r.v v24, (a1)
+    li t2, 4654569636603926459
+    fmv.d.x f13, t2
+    vmfeq.vf v20, v8, f13, v0.t
+    la a1, out + 768
+    vs1r.v v24, (a1)
+    vmxor.mm v18, v25, v12
+    vrsub.vi v24, v8, -8, v0.t
+    vmxor.mm v15, v21, v27
     csrwi vstart, 15
-    vrgatherei16.vv v26, v18, v10
-    vredor.vs v29, v8, v21, v0.t
-    vnsra.wi v5, v26, 1
-    la a0, index32 + 912
-    vl1re32.v v4, (a0)
-    vrgather.vv v29, v22, v4, v0.t
-    li t2, 1
-    vrgather.vx v29, v6, t2, v0.t
-    vfmv.s.f v14, f9
-    la a1, out + 2817
-    vs2r.v v14, (a1)
-    vfmv.f.s ft1, v23
-    la a1, out + 2944
-    vs2r.v v14, (a1)
-    vrgather.vv v25, v10, v7
-    fsrmi 4
-    vfwcvt.x.f.v v4, v3
-    vmaxu.vx v14, v8, s8, v0.t
-    vslide1up.vx v12, v8, s11, v0.t
+    vfmv.s.f v17, f13
+    li t2, 63
+    vrgather.vx v24, v16, t2, v0.t
+    vid.v v24, v0.t
+    li t2, -1
+    vrgather.vx v0, v24, t2
+    vslidedown.vi v24, v24, 10
+    viota.m v24, v3, v0.t
     li t1, 1
-    vsetvli t0, t1, e16, m2, tu, mu
-    vfnmsac.vv v12, v22, v20
-    vredmin.vs v23, v18, v19
+    vsetvli t0, t1, e64, m4, ta, mu
+    la a0, masks + 24
+    vlm.v v0, (a0)
+    la a0, fp64 + 248
+    vl8re64.v v24, (a0)
+    vmsbf.m v4, v21, v0.t
+    vfmv.f.s ft2, v24
+    vredmin.vs v7, v4, v16
+    la a0, exact64 + 464
+    vl4re64.v v20, (a0)
+    la a0, exact64 + 56
+    vl1re64.v v6, (a0)
+    vfredusum.vs v16, v20, v6
+    vmv.s.x v4, s9
+    li t2, 14
+    vslideup.vx v24, v8, t2
+    vredor.vs v14, v8, v13, v0.t
+    vmv.x.s a5, v20
+    vsetvli t0, zero, e64, m8, tu, ma
+    vslide1up.vx v16, v24, s8
+    vcpop.m a5, v10
+    la a1, out + 833
+    vs4r.v v16, (a1)
+    vredsum.vs v19, v24, v1, v0.t
+    la a1, out + 1088
+    vs1r.v v19, (a1)
+    csrwi vstart, 3
+    vslideup.vi v24, v16, 20, v0.t
+    la a0, exact64 + 168
+    vl8re64.v v0, (a0)
+    la a0, exact64 + 376
+    vl1re64.v v6, (a0)
+    fsrmi 2
+    vfredusum.vs v20, v0, v6
+    vredsum.vs v15, v24, v5
+    vfmul.vv v8, v0, v0
+    vmsif.m v3, v0
+    vfrsub.vf v8, v24, f13, v0.t
+    vfcvt.xu.f.v v8, v16
+    la a1, out + 1153
+    vs2r.v v8, (a1)
+    li t2, 2
+    vrgather.vx v0, v16, t2
+    li t1, 67
+    vsetvli t0, t1, e32, m2, tu, ma
+    la a0, fp32 + 892
+    vl2re32.v v4, (a0)
+    la a0, index32 + 616
+    vl2re32.v v24, (a0)
+    vrgather.vv v8, v22, v24
+    vredmax.vs v3, v10, v10, v0.t
+    vfslide1down.vf v8, v8, f11
+    vwredsum.vs v8, v20, v23
+    la a0, index16 + 408
+    vl1re16.v v13, (a0)
+    vrgatherei16.vv v4, v22, v13
+    vzext.vf4 v24, v9
+    li t2, 1
+    vslideup.vx v8, v24, t2, v0.t
+    vfslide1down.vf v4, v8, f10, v0.t
+    la a0, exact32 + 852
+    vl2re32.v v4, (a0)
+    la a0, exact64 + 328
+    vl1re64.v v21, (a0)
+    fsrmi 3
+    vfwredusum.vs v6, v4, v21, v0.t
+    viota.m v26, v4
+    li t1, 131
+    vsetvli t0, t1, e8, m1, tu, mu
+    la a0, masks + 57
+    vlm.v v0, (a0)
+    la a0, index8 + 58
+    vl1re8.v v28, (a0)
+    vrgather.vv v6, v12, v28, v0.t
+    la a1, out + 1280
+    vs2r.v v6, (a1)
+    vmsof.m v21, v4
+    la a1, out + 1425
+    vs1r.v v21, (a1)
+    vrgather.vi v17, v21, 4, v0.t
+    la a1, out + 1475
+    vs1r.v v17, (a1)
+    vfirst.m a3, v21, v0.t
+    li t2, 4294967297
+    vslidedown.vx v16, v14, t2
+    csrwi vxrm, 1
+    vaaddu.vv v21, v11, v9, v0.t
+    vcpop.m a3, v17
+    vasub.vv v16, v15, v7
+    li t1, 255
+    vsetvli t0, t1, e16, m8, ta, mu
+    la a0, fp16 + 432
+    vl8re16.v v8, (a0)
+    vmv.s.x v7, s10
+    vmfeq.vv v4, v8, v8, v0.t
+    la a1, out + 1536
+    vs1r.v v7, (a1)
+    li s11, 5821142508657309455
+    vslide1up.vx v0, v8, s11
+    li t2, 1
+    vslidedown.vx v0, v24, t2
+    vmv.x.s a3, v16
+    la a1, out + 1601
+    vs2r.v v0, (a1)
+    vfslide1down.vf v8, v0, f12
+    vwredsumu.vs v21, v0, v17
+    vzext.vf2 v8, v0
+    li t2, -13830
+    fmv.d.x f8, t2
+    vfslide1down.vf v24, v24, f8, v0.t
+    li t2, 5679122106913115249
+    fmv.d.x f8, t2
+    vfslide1up.vf v0, v24, f8
+    li t1, 19
+    vsetvli t0, t1, e64, m1, ta, ma
+    la a0, masks + 38
+    vlm.v v0, (a0)
+    la a0, fp64 + 280
+    vl2re64.v v14, (a0)
+    vfmv.f.s ft1, v15
+    li t2, 7
+    vslidedown.vx v1, v15, t2, v0.t
+    vslidedown.vi v28, v5, 20
+    csrwi vstart, 7
+    vmfle.vv v11, v28, v9
+    vslide1up.vx v25, v12, s5
+    li t2, 4647809830982185469
+    fmv.d.x f14, t2
+    vfslide1down.vf v25, v18, f14
+    vfirst.m a3, v2, v0.t
+    vmxnor.mm v12, v1, v5
+    vmv.x.s a3, v8
+    li t1, 15
+    vsetvli t0, t1, e32, mf2, tu, mu
+    la a0, fp32 + 500
+    vl8re32.v v16, (a0)
+    la a0, exact32 + 116
+    vl1re32.v v25, (a0)
+    la a0, exact64 + 504
+    vl1re64.v v12, (a0)
+    vfwredusum.vs v13, v25, v12, v0.t
+    li t2, 4294967297
+    vslideup.vx v25, v9, t2, v0.t
+    la a0, exact32 + 916
+    vl1re32.v v6, (a0)
+    la a0, exact32 + 468
+    vl1re32.v v18, (a0)
+    vfredusum.vs v4, v6, v18
+    viota.m v17, v10, v0.t
+    la a1, out + 1728
+    vs1r.v v17, (a1)
+    li t2, 8
+    vrgather.vx v12, v7, t2
+    li t2, 8
+    vrgather.vx v25, v9, t2
+    la a1, out + 1793
+    vs1r.v v25, (a1)
+    vwredsumu.vs v13, v4, v29
+    vmxor.mm v31, v20, v13
+    vslide1up.vx v31, v13, s2
+    la a1, out + 1873
+    vs1r.v v31, (a1)
+    vfredmax.vs v25, v30, v0
+    li t2, 4294967297
+    vrgather.vx v27, v4, t2, v0.t
+    la a1, out + 1921
+    vs1r.v v27, (a1)
+    vmxnor.mm v29, v5, v8
+    fsrmi 1
+    vfredmin.vs v29, v12, v9
+    vrgather.vv v27, v28, v19, v0.t
+    la a1, out + 1984
+    vs1r.v v27, (a1)
+    csrwi vstart, 6
+    vrgather.vi v31, v25, 12
+    la a1, out + 2048
+    vs1r.v v31, (a1)
+    vsetvli t0, zero, e32, m4, ta, mu
+    vrgather.vi v24, v28, 12
+    vmnand.mm v26, v15, v13
+    vfirst.m a4, v22, v0.t
+    vredmaxu.vs v19, v24, v28, v0.t
+    li t2, 0
+    vslidedown.vx v24, v24, t2
+    vredmin.vs v24, v24, v26
+    vrgather.vi v12, v4, 20
+    vfmv.f.s ft1, v16
+    vslide1down.vx v24, v4, s8
+    la a0, exact32 + 496
+    vl4re32.v v20, (a0)
+    la a0, exact64 + 40
+    vl1re64.v v12, (a0)
+    vfwredusum.vs v12, v20, v12, v0.t
+    li t2, 1
+    vslideup.vx v0, v24, t2
+    li t1, 1
+    vsetvli t0, t1, e8, m2, tu, mu
+    vslide1up.vx v14, v26, s11
+    vrgather.vi v6, v12, 30
+    vredminu.vs v20, v24, v6, v0.t
+    vslide1down.vx v20, v14, s7
+    vredmin.vs v23, v6, v25
     vredminu.vs v5, v0, v17
     csrwi vstart, 1
-    vfslide1down.vf v24, v30, f14
+    vslide1down.vx v24, v30, s5
     vrgather.vv v10, v16, v0
     vslide1down.vx v6, v22, s11, v0.t
-    la a1, out + 3072
+    la a1, out + 2112
     vs1r.v v6, (a1)
     vcompress.vm v6, v0, v14
-    vmfle.vv v13, v22, v16
-    vredor.vs v23, v4, v13
+    vmsltu.vx v22, v2, s10, v0.t
+    vmsbf.m v14, v24
+    la a1, out + 2179
+    vs1r.v v14, (a1)
+    vmv.x.s a3, v8
     vrgather.vi v20, v16, 8
     vredmax.vs v14, v26, v10
     vmv.x.s a3, v22
-    la a1, out + 3153
+    la a1, out + 2257
     vs2r.v v14, (a1)
     viota.m v18, v20
-    la a0, index16 + 94
-    vl2re16.v v24, (a0)
-    vrgatherei16.vv v8, v22, v24, v0.t
-    la a1, out + 3264
-    vs2r.v v8, (a1)
-    li t1, 0
-    vsetvli t0, t1, e32, mf2, ta, mu
-    la a0, masks + 69
+    vsetvli t0, zero, e32, m4, tu, ma
+    la a0, masks + 191
     vlm.v v0, (a0)
-    la a0, fp32 + 656
-    vl4re32.v v16, (a0)
-    vasub.vx v16, v31, s7
-    vfslide1up.vf v13, v25, f10
-    vmsbf.m v28, v10, v0.t
-    vfredmin.vs v21, v11, v28, v0.t
-    la a0, exact32 + 400
-    vl1re32.v v28, (a0)
-    la a0, exact32 + 12
-    vl1re32.v v21, (a0)
-    vfredusum.vs v28, v28, v21, v0.t
-    li t2, -1
-    vrgather.vx v14, v0, t2
-    li t2, 8
-    vslideup.vx v14, v24, t2
-    vfslide1down.vf v17, v6, f9, v0.t
-    la a0, index16 + 36
-    vl1re16.v v19, (a0)
-    vrgatherei16.vv v28, v14, v19
-    vmor.mm v28, v27, v13
-    vfnmadd.vf v20, f10, v7
-    vsetvli t0, zero, e32, mf2, tu, mu
-    la a0, masks + 121
-    vlm.v v0, (a0)
-    la a0, fp32 + 652
-    vl1re32.v v16, (a0)
-    vmandn.mm v5, v25, v15
-    la a1, out + 3393
-    vs1r.v v5, (a1)
-    vmv.s.x v19, s7
-    vredmax.vs v10, v4, v7
-    la a0, exact32 + 388
-    vl1re32.v v10, (a0)
-    la a0, exact32 + 492
-    vl1re32.v v29, (a0)
-    vfredusum.vs v8, v10, v29, v0.t
-    vrgather.vv v30, v25, v14
-    vfmv.f.s ft0, v7
-    li t2, 7
-    vrgather.vx v17, v8, t2
-    la a0, exact32 + 356
-    vl1re32.v v10, (a0)
-    la a0, exact64 + 0
-    vl1re64.v v30, (a0)
-    vfwredusum.vs v15, v10, v30, v0.t
-    vmor.mm v6, v19, v5
-    li t1, 0
-    vsetvli t0, t1, e64, m4, tu, ma
-    la a0, fp64 + 680
-    vl1re64.v v7, (a0)
-    vredxor.vs v1, v12, v20, v0.t
-    vslide1down.vx v16, v28, s9
-    vslide1down.vx v12, v16, s2
-    la a1, out + 3456
-    vs4r.v v12, (a1)
-    viota.m v12, v7
-    vfmv.s.f v5, f8
-    viota.m v8, v16, v0.t
-    fsrmi 4
-    vfredosum.vs v16, v16, v20
-    la a1, out + 3715
-    vs1r.v v16, (a1)
-    li t2, 31
-    vslidedown.vx v28, v28, t2, v0.t
-    vfslide1down.vf v8, v28, f13
-    fsrmi 3
-    vfmerge.vfm v4, v16, f15, v0
-    la a1, out + 3776
-    vs4r.v v4, (a1)
-    vmandn.mm v2, v20, v22
-    la a1, out + 4032
-    vs1r.v v2, (a1)
-    vslide1up.vx v8, v24, s5
-    vsetivli t0, 13, e32, mf2, ta, mu
-    la a0, masks + 181
-    vlm.v v0, (a0)
-    la a0, fp32 + 676
-    vl2re32.v v30, (a0)
-    csrwi vstart, 1
-    vrgather.vi v20, v22, 20
-    vredmin.vs v2, v27, v5
-    vwredsumu.vs v20, v30, v2
-    la a0, exact32 + 12
-    vl1re32.v v17, (a0)
-    la a0, exact64 + 296
-    vl1re64.v v30, (a0)
-    vfwredusum.vs v2, v17, v30
-    vrgather.vv v20, v25, v17
-    vredmin.vs v28, v8, v4
-    vmor.mm v29, v6, v31
-    la a1, out + 0
-    vs1r.v v29, (a1)
-    vid.v v29, v0.t
-    vmsbf.m v17, v20, v0.t
-    vmorn.mm v13, v16, v9
-    vsetvli t0, zero, e32, m4, ta, mu
-    la a0, fp32 + 660
-    vl4re32.v v12, (a0)
-    vmand.mm v11, v19, v18
+    la a0, fp32 + 556
+    vl2re32.v v24, (a0)
+    vslide1up.vx v16, v8, s2
+    la a0, index32 + 176
+    vl4re32.v v28, (a0)
+    vrgather.vv v16, v0, v28
+    la a1, out + 2371
+    vs8r.v v16, (a1)
+    viota.m v12, v18, v0.t
+    vfredmax.vs v16, v0, v17
+    vfredmin.vs v1, v12, v24
+    li t2, 4294967297
+    vslideup.vx v0, v24, t2
+    vcompress.vm v0, v12, v18
+    vwredsumu.vs v24, v4, v24
+    vmandn.mm v10, v8, v4
 
     # dump region and exit
     la a1, data_begin
@@ -1200,153 +1139,198 @@ _start:
     .balign 64
 data_begin:
 masks:
-    .byte 0x00, 0x37, 0x92, 0x32, 0x00, 0xff, 0x9f, 0x00, 0x80, 0xcd, 0xe2, 0xaa, 0x40, 0x2d, 0xff, 0xa0
-    .byte 0x4b, 0x54, 0x2e, 0x61, 0xcc, 0xfe, 0xdc, 0x8f, 0x8b, 0xff, 0xff, 0x6e, 0xff, 0xa9, 0x59, 0xff
-    .byte 0x42, 0xff, 0x00, 0x5c, 0xff, 0xbe, 0xb3, 0xee, 0x89, 0xff, 0x9b, 0x00, 0xff, 0x00, 0xc3, 0x78
-    .byte 0xff, 0x4f, 0xfe, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x49, 0xcd, 0xb1, 0x83, 0x18, 0xff, 0xc5
-    .byte 0x00, 0xff, 0xff, 0xfd, 0xff, 0xec, 0xb7, 0xff, 0x1e, 0xff, 0x55, 0x5c, 0x79, 0xff, 0xff, 0x3c
-    .byte 0xfb, 0x26, 0x00, 0xa3, 0xff, 0x8e, 0x00, 0x00, 0x9b, 0x1b, 0xff, 0x8d, 0x9f, 0x24, 0x00, 0x00
-    .byte 0x00, 0x1e, 0x00, 0x68, 0xff, 0x00, 0xff, 0xff, 0xff, 0x66, 0x1f, 0x13, 0xff, 0x1d, 0x22, 0x2c
-    .byte 0x26, 0x00, 0x82, 0xd8, 0x00, 0x4b, 0xf0, 0xb6, 0x00, 0xff, 0xab, 0x00, 0x00, 0x6a, 0x00, 0x00
-    .byte 0x00, 0x00, 0xff, 0x77, 0xff, 0x07, 0xff, 0x9d, 0xdc, 0xff, 0x19, 0x42, 0xff, 0x00, 0x00, 0x22
-    .byte 0xff, 0xff, 0x73, 0xf3, 0x49, 0xec, 0xad, 0xff, 0x55, 0x92, 0xe6, 0x00, 0x6c, 0xf1, 0x14, 0x08
-    .byte 0x00, 0x9f, 0x00, 0x10, 0x00, 0x02, 0xff, 0x5c, 0xff, 0x65, 0x00, 0x00, 0x59, 0x00, 0x12, 0x25
-    .byte 0x00, 0x00, 0x0c, 0x0d, 0xff, 0x57, 0xff, 0x99, 0x00, 0xa3, 0x00, 0xf2, 0xa5, 0x45, 0x00, 0x46
-    .byte 0xff, 0x19, 0xfa, 0xff, 0x00, 0x6b, 0xac, 0xfc, 0xac, 0x58, 0x54, 0x00, 0xff, 0xff, 0x9f, 0xff
-    .byte 0x96, 0x74, 0xde, 0x00, 0xe1, 0x97, 0x00, 0x7d, 0xf6, 0xcb, 0x00, 0x00, 0xff, 0x80, 0xea, 0xff
-    .byte 0xa4, 0x80, 0x3b, 0x00, 0x00, 0xff, 0x0c, 0xd0, 0xff, 0xb9, 0x2a, 0xf8, 0x69, 0x82, 0x00, 0xff
-    .byte 0x00, 0x67, 0xff, 0x00, 0x78, 0xff, 0xff, 0x60, 0x97, 0x00, 0xff, 0x19, 0x00, 0xff, 0x00, 0x96
+    .byte 0xf9, 0x53, 0xff, 0xfe, 0x00, 0xd6, 0x00, 0xff, 0xff, 0x63, 0xff, 0xaa, 0x1f, 0x6f, 0x7a, 0x8a
+    .byte 0x00, 0x00, 0x65, 0x41, 0x00, 0xba, 0xff, 0xf4, 0x3e, 0x00, 0xff, 0x44, 0x25, 0x00, 0x82, 0x6c
+    .byte 0x9b, 0x80, 0x88, 0x00, 0xff, 0x02, 0xff, 0x00, 0x00, 0xe7, 0x00, 0xb3, 0xce, 0x00, 0x35, 0xff
+    .byte 0x34, 0x3e, 0xff, 0x00, 0x32, 0xff, 0x5a, 0xff, 0x45, 0xff, 0x6b, 0x17, 0x04, 0x9d, 0xd5, 0x00
+    .byte 0x00, 0xe8, 0x00, 0xd3, 0x1a, 0xe5, 0xf8, 0xc2, 0xe3, 0x00, 0xff, 0xc9, 0xbb, 0xff, 0x48, 0xff
+    .byte 0x76, 0x83, 0xff, 0x6e, 0xb0, 0x10, 0xff, 0xbf, 0xc4, 0xe8, 0x65, 0x9a, 0x00, 0xb4, 0xc6, 0x78
+    .byte 0x64, 0x00, 0xcc, 0xff, 0x35, 0xff, 0x39, 0x90, 0x74, 0x52, 0x42, 0x8e, 0x00, 0x00, 0xff, 0x79
+    .byte 0x41, 0xff, 0x96, 0xff, 0x94, 0xba, 0xff, 0x47, 0xec, 0xd2, 0x3b, 0x00, 0x92, 0x5a, 0xff, 0x3c
+    .byte 0xc1, 0x50, 0x00, 0xff, 0x8c, 0xff, 0x09, 0x7a, 0xe7, 0x38, 0x00, 0x00, 0xff, 0x06, 0x38, 0xff
+    .byte 0x8f, 0x00, 0xf8, 0x00, 0x00, 0x47, 0x00, 0xf2, 0x85, 0xff, 0xd4, 0x00, 0x6d, 0x00, 0x24, 0xce
+    .byte 0x38, 0x00, 0x00, 0x58, 0x00, 0xc9, 0x03, 0xff, 0xbe, 0x00, 0x65, 0x00, 0xef, 0xbc, 0xff, 0xd0
+    .byte 0xff, 0x72, 0x52, 0x30, 0xff, 0x00, 0xd9, 0xff, 0x4f, 0x23, 0x00, 0xbe, 0x69, 0xc1, 0xff, 0x43
+    .byte 0x86, 0xff, 0xa8, 0xff, 0x36, 0x69, 0x00, 0x7a, 0xe0, 0x3d, 0xff, 0x00, 0xff, 0xff, 0x0b, 0x00
+    .byte 0x37, 0x92, 0x32, 0x00, 0xff, 0x9f, 0x00, 0x80, 0xcd, 0xe2, 0xaa, 0x40, 0x2d, 0xff, 0xa0, 0x4b
+    .byte 0x54, 0x2e, 0x61, 0xcc, 0xfe, 0xdc, 0x8f, 0x8b, 0xff, 0xff, 0x6e, 0xff, 0xa9, 0x59, 0xff, 0x42
+    .byte 0xff, 0x00, 0x5c, 0xff, 0xbe, 0xb3, 0xee, 0x89, 0xff, 0x9b, 0x00, 0xff, 0x00, 0xc3, 0x78, 0xff
 ints:
-    .byte 0x39, 0xad, 0xcd, 0x4a, 0x68, 0xb4, 0xc9, 0x48, 0x7f, 0xfc, 0xc1, 0x37, 0x09, 0x06, 0x00, 0x00
-    .byte 0x00, 0xc5, 0x27, 0x18, 0x59, 0x4b, 0x18, 0x77, 0x5a, 0xf8, 0x20, 0xc4, 0x3b, 0x50, 0x9d, 0x84
-    .byte 0xde, 0x00, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff
-    .byte 0xff, 0xff, 0x12, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff
-    .byte 0xa4, 0x1f, 0x5f, 0x59, 0x1f, 0xa9, 0x31, 0x0a, 0x00, 0x00, 0x00, 0xda, 0x09, 0x5d, 0xc3, 0xd9
-    .byte 0x11, 0x83, 0x6d, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x94, 0x70, 0x0e, 0x17, 0xfd
-    .byte 0xa2, 0xa6, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x7f, 0xe0, 0xaf, 0xd8, 0xbb, 0x66
-    .byte 0xd3, 0x22, 0xf8, 0x56, 0x8c, 0xde, 0x95, 0x76, 0x57, 0x38, 0x00, 0x00, 0x80, 0x00, 0x80, 0x8f
-    .byte 0x14, 0xbb, 0x99, 0xe1, 0xff, 0xff, 0x00, 0x00, 0x00, 0x00, 0x04, 0x47, 0x3d, 0xcc, 0x0d, 0x00
-    .byte 0xff, 0xee, 0x0d, 0x50, 0x4f, 0x6b, 0xcb, 0x94, 0x93, 0x87, 0xeb, 0xeb, 0x12, 0x79, 0xc2, 0xe1
-    .byte 0x31, 0xf9, 0xbc, 0xde, 0xa1, 0x98, 0x06, 0x1b, 0x5a, 0xa5, 0x01, 0xef, 0x1c, 0x98, 0xdf, 0x82
-    .byte 0xef, 0xcc, 0x81, 0x8d, 0x86, 0x26, 0x09, 0x24, 0x14, 0x6c, 0xfc, 0xa4, 0xb1, 0x16, 0x90, 0x80
-    .byte 0xe2, 0xb4, 0x1c, 0x00, 0x00, 0x00, 0x2c, 0x00, 0x00, 0x00, 0x00, 0x80, 0x15, 0x00, 0x00, 0x00
-    .byte 0x00, 0x00, 0x00, 0x00, 0xa7, 0x1f, 0x48, 0xa5, 0xd3, 0xaf, 0x6b, 0xd0, 0xd8, 0x63, 0x60, 0xe6
-    .byte 0x1e, 0xd7, 0x4f, 0xf6, 0x89, 0x09, 0x00, 0x00, 0x00, 0x44, 0x19, 0xff, 0x00, 0x00, 0x00, 0x00
-    .byte 0x00, 0x00, 0x00, 0x00, 0x20, 0x4b, 0xfa, 0x72, 0x29, 0x00, 0x00, 0x00, 0x3c, 0x21, 0x80, 0xe6
-    .byte 0x60, 0xa8, 0xbe, 0x04, 0x9c, 0xce, 0x00, 0x00, 0x00, 0x00, 0x5e, 0x27, 0x55, 0xaf, 0x89, 0xb0
-    .byte 0x49, 0xd0, 0x24, 0xe4, 0x01, 0x35, 0x2b, 0x56, 0x69, 0xec, 0x56, 0xca, 0xb4, 0x3c, 0x8d, 0xa9
-    .byte 0xda, 0x03, 0xa6, 0x49, 0x01, 0x12, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x92, 0x23
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x00, 0x00, 0x00, 0x80, 0x00, 0x00, 0x00, 0x80
-    .byte 0xfb, 0x7c, 0x86, 0x22, 0x9e, 0x5a, 0x83, 0xd4, 0xff, 0xfa, 0xb5, 0x82, 0xf3, 0x4d, 0x4d, 0xdf
-    .byte 0x66, 0x6b, 0x13, 0xce, 0x23, 0xa3, 0x98, 0x8d, 0x35, 0xed, 0xa8, 0xff, 0xff, 0xff, 0xff, 0xff
-    .byte 0x7f, 0xce, 0x24, 0x26, 0x29, 0x52, 0xbc, 0x40, 0x75, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff
-    .byte 0xff, 0x00, 0xd0, 0xa1, 0x34, 0xc0, 0xff, 0x0d, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xfa
-    .byte 0x6a, 0xaf, 0xc6, 0x7c, 0xdb, 0x15, 0xb7, 0xff, 0x7f, 0xf8, 0xfc, 0x7f, 0x73, 0x3f, 0xd0, 0x00
-    .byte 0x00, 0x00, 0x00, 0x2e, 0x0d, 0xb7, 0xc5, 0x20, 0x60, 0x3f, 0x37, 0x00, 0xd1, 0x38, 0x9d, 0x43
-    .byte 0xff, 0x2f, 0x73, 0x54, 0xdc, 0xd2, 0xbb, 0xeb, 0xc1, 0xd5, 0xc8, 0xf2, 0x8a, 0xfb, 0x73, 0x53
-    .byte 0xea, 0xf4, 0x12, 0x9a, 0x59, 0xf5, 0xf2, 0xb4, 0x1c, 0xb9, 0x0e, 0xd6, 0xe7, 0x54, 0xec, 0x36
-    .byte 0xc1, 0xff, 0xff, 0xff, 0x7f, 0xff, 0xff, 0x03, 0xff, 0xff, 0xff, 0x7f, 0x76, 0x5e, 0xf2, 0x80
-    .byte 0x8e, 0x29, 0xc7, 0xcd, 0xd0, 0xee, 0x60, 0xe4, 0xea, 0xf2, 0x80, 0x35, 0x77, 0x98, 0x43, 0xb4
-    .byte 0x34, 0x13, 0x74, 0x5f, 0x00, 0x00, 0xd6, 0x1b, 0x46, 0x75, 0x14, 0xf9, 0x0c, 0x12, 0x1f, 0xc3
-    .byte 0x61, 0xe8, 0x3f, 0x2c, 0xab, 0x31, 0x00, 0x00, 0x23, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
-    .byte 0x9e, 0x1a, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x50, 0x0a, 0xff, 0xff, 0xff, 0xff, 0x80
-    .byte 0x14, 0x82, 0x66, 0x63, 0x1f, 0x15, 0x5e, 0x7e, 0x85, 0xbc, 0xdc, 0x59, 0xa2, 0x88, 0xe4, 0xd6
-    .byte 0x88, 0x06, 0x51, 0xf7, 0xa0, 0xe3, 0x91, 0x16, 0x65, 0x00, 0x80, 0x40, 0x11, 0xc5, 0x28, 0x1f
-    .byte 0x8e, 0x51, 0x34, 0x86, 0x49, 0x77, 0xcf, 0x97, 0x29, 0x11, 0x54, 0xb8, 0x0c, 0x2f, 0x91, 0x0d
-    .byte 0x36, 0x44, 0x32, 0x10, 0x89, 0xf7, 0x2e, 0xe6, 0xcd, 0x32, 0x2e, 0xc1, 0x67, 0xc5, 0xe9, 0xca
-    .byte 0xee, 0xb8, 0xfc, 0x85, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x7f, 0x78, 0xe5
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0xd1, 0x4a, 0xcc, 0x97, 0x55, 0x86, 0x7e, 0x76
-    .byte 0x5f, 0x7d, 0x72, 0x19, 0xf4, 0x9a, 0x52, 0x43, 0x24, 0x0a, 0x71, 0xb5, 0x00, 0x00, 0xbf, 0xd0
-    .byte 0x73, 0x84, 0xaf, 0x93, 0x8c, 0x5e, 0x46, 0x8d, 0xdf, 0x13, 0x03, 0x86, 0x4c, 0x18, 0x7d, 0xe1
-    .byte 0xe2, 0x85, 0xbc, 0xcb, 0x5a, 0x9a, 0xff, 0x7f, 0x1b, 0x4f, 0x26, 0x86, 0xba, 0x9b, 0xcf, 0x71
-    .byte 0x00, 0x00, 0x00, 0x80, 0xdc, 0x85, 0x42, 0x98, 0x58, 0x95, 0x4c, 0xe7, 0x7f, 0x58, 0xee, 0x49
-    .byte 0x42, 0xb5, 0x25, 0x3c, 0xfd, 0x00, 0x00, 0x00, 0x00, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff
-    .byte 0xff, 0x00, 0xea, 0x94, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x59, 0xd9, 0xb4, 0x9d
-    .byte 0x7f, 0xd7, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x2e, 0xde, 0xff, 0x00
-    .byte 0x00, 0x89, 0x85, 0xdf, 0x11, 0xff, 0xff, 0x70, 0x86, 0x31, 0x8e, 0x85, 0x61, 0x79, 0x52, 0x10
-    .byte 0x67, 0x49, 0x16, 0xc9, 0xc7, 0x34, 0xff, 0x7f, 0x22, 0x00, 0x00, 0x00, 0xff, 0xff, 0xff, 0xff
-    .byte 0xff, 0xff, 0xff, 0xff, 0x00, 0x5a, 0x13, 0x55, 0xd8, 0x8c, 0xe4, 0xf6, 0xe4, 0xdd, 0x13, 0xaa
-    .byte 0x25, 0x35, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xff, 0x21, 0x2e, 0x9c, 0x63, 0x15, 0xb3
-    .byte 0x13, 0xa6, 0xcc, 0x91, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x7f, 0xaa, 0x95, 0x8b, 0x54
-    .byte 0x67, 0x8d, 0xec, 0xe2, 0x7f, 0x54, 0x5d, 0x7c, 0x35, 0x17, 0xcd, 0x07, 0x0c, 0xf1, 0x35, 0xb7
-    .byte 0x01, 0xdb, 0x89, 0xfc, 0x61, 0xf9, 0xff, 0x7f, 0xea, 0x3c, 0x00, 0xd1, 0xb7, 0xff, 0xff, 0xff
-    .byte 0xff, 0xff, 0xff, 0xff, 0x7f, 0x3a, 0x00, 0x30, 0x37, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff
-    .byte 0x7f, 0xd7, 0x53, 0x13, 0xb8, 0x34, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x09, 0x4a, 0x51
-    .byte 0xff, 0xf5, 0x46, 0x1e, 0xe8, 0xb8, 0x50, 0x20, 0xdb, 0x73, 0xbf, 0x55, 0x0d, 0x9a, 0x9d, 0x2e
-    .byte 0xbc, 0x2c, 0x3f, 0x7a, 0x64, 0x34, 0xe8, 0x10, 0x98, 0x1c, 0xeb, 0x00, 0x43, 0x2f, 0x00, 0x00
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xdf, 0x2b, 0x13
-    .byte 0x3c, 0xff, 0x53, 0x1c, 0x00, 0x00, 0x00, 0x00, 0x80, 0xf2, 0xfe, 0x62, 0x77, 0xda, 0x3c, 0x94
-    .byte 0x7a, 0xae, 0x84, 0xe7, 0x61, 0x7d, 0x1c, 0xf0, 0xa0, 0x68, 0xbe, 0x2f, 0x52, 0xf6, 0x00, 0x00
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x08, 0xf3, 0x2e, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
-    .byte 0xff, 0x7f, 0xe6, 0xc8, 0xb3, 0x62, 0x32, 0x17, 0xf0, 0xa7, 0x13, 0xa5, 0x59, 0x44, 0x87, 0x26
-    .byte 0xc9, 0xa7, 0x8c, 0x51, 0x17, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x10, 0x00, 0x00
-    .byte 0x00, 0x3b, 0x00, 0x25, 0x00, 0x00, 0x00, 0x00, 0x00, 0xfb, 0x23, 0x72, 0x75, 0x79, 0x1f, 0x51
+    .byte 0x32, 0xb4, 0x51, 0xe1, 0x7d, 0x07, 0xa1, 0x30, 0x3f, 0x32, 0x0a, 0xec, 0x77, 0x6f, 0x79, 0x54
+    .byte 0x00, 0x80, 0x7e, 0xfd, 0x10, 0xa6, 0x1f, 0xe6, 0x26, 0xe1, 0x43, 0x82, 0x00, 0x34, 0xb9, 0x3b
+    .byte 0x6a, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0xff, 0x27, 0x29, 0x5b, 0x36, 0xd7, 0x76, 0x60, 0x83
+    .byte 0x36, 0x00, 0xb2, 0x2d, 0x6f, 0xea, 0xba, 0x9b, 0xe5, 0xaa, 0x00, 0x00, 0x00, 0x00, 0xff, 0x7f
+    .byte 0x85, 0xe2, 0xad, 0x86, 0xe3, 0x6d, 0x60, 0xd4, 0x12, 0x00, 0x85, 0xe9, 0xcf, 0x9b, 0xe6, 0x9f
+    .byte 0x49, 0x68, 0x1b, 0x5a, 0x14, 0x62, 0x96, 0x9c, 0x56, 0x3e, 0x34, 0xca, 0x6f, 0x2b, 0x0e, 0xfc
+    .byte 0x16, 0x75, 0xc0, 0x9b, 0xd4, 0x6d, 0xa2, 0x1f, 0xff, 0xc8, 0x27, 0x87, 0x98, 0x55, 0x4e, 0x0b
+    .byte 0x5d, 0x3f, 0x45, 0x54, 0x3e, 0x2f, 0xe6, 0x35, 0x2b, 0x25, 0x19, 0x04, 0xac, 0x9b, 0x7a, 0xff
+    .byte 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xd9, 0xc9, 0x51, 0x55, 0x2b, 0x6b, 0x7a, 0x24, 0x18
+    .byte 0xcf, 0x97, 0x9b, 0xb6, 0x39, 0x1e, 0xa9, 0x6c, 0x48, 0xa1, 0x6a, 0xff, 0xff, 0xff, 0xff, 0xff
+    .byte 0x22, 0xff, 0xff, 0xff, 0x80, 0xde, 0x2e, 0x29, 0x10, 0xa1, 0x52, 0xee, 0xfb, 0x7d, 0x40, 0xef
+    .byte 0x20, 0x9e, 0xb6, 0xb7, 0x01, 0x00, 0xff, 0xff, 0xff, 0xff, 0x8d, 0xe5, 0x71, 0x13, 0xff, 0xff
+    .byte 0xff, 0xff, 0x88, 0x1d, 0xff, 0xff, 0x14, 0x97, 0x5d, 0xc7, 0x2a, 0xe8, 0x1e, 0x7f, 0x3e, 0x00
+    .byte 0xff, 0xff, 0xff, 0x7f, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x75, 0x5f, 0x22
+    .byte 0x1d, 0x2d, 0xab, 0xaf, 0xef, 0xb2, 0x59, 0xf5, 0x00, 0x80, 0xc6, 0xf7, 0xea, 0x8e, 0x61, 0x73
+    .byte 0x9a, 0xab, 0xfe, 0x6f, 0x81, 0x86, 0x4e, 0x76, 0xb0, 0xe4, 0x00, 0xff, 0xb0, 0x35, 0xc7, 0xd2
+    .byte 0x9d, 0x0f, 0xcc, 0x52, 0x00, 0x9d, 0xab, 0x5e, 0x45, 0xe2, 0xab, 0x1f, 0xb9, 0xbf, 0x16, 0xa2
+    .byte 0xf8, 0xb4, 0x5b, 0x23, 0x00, 0x00, 0x00, 0x00, 0x16, 0xbb, 0xd9, 0x9d, 0x1c, 0x00, 0x00, 0x00
+    .byte 0xff, 0x7f, 0xff, 0xff, 0xff, 0x7f, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xff, 0x7f
+    .byte 0x00, 0x00, 0xa1, 0xd0, 0x0f, 0x00, 0x00, 0x00, 0x00, 0x80, 0xe9, 0xf3, 0x12, 0x20, 0x2a, 0x34
+    .byte 0x9a, 0x88, 0x1c, 0x10, 0x18, 0x10, 0x7d, 0xea, 0xa3, 0xe4, 0x29, 0x00, 0x84, 0x65, 0x1b, 0x89
+    .byte 0x2f, 0x59, 0x66, 0x92, 0x00, 0x00, 0x00, 0x00, 0x17, 0xbf, 0x50, 0xca, 0xe0, 0xff, 0xff, 0xff
+    .byte 0xff, 0x5d, 0x4a, 0xff, 0xff, 0x9f, 0x1c, 0xc4, 0x00, 0x5a, 0x20, 0x47, 0xf0, 0x00, 0x00, 0x0f
+    .byte 0x00, 0x00, 0x00, 0xf3, 0x00, 0x00, 0x00, 0x80, 0x00, 0x00, 0x35, 0x00, 0x14, 0x00, 0x00, 0x00
+    .byte 0x7f, 0xff, 0xff, 0x00, 0x00, 0x00, 0x00, 0x96, 0x37, 0x8b, 0xd0, 0x40, 0xde, 0xd1, 0x19, 0x7f
+    .byte 0xec, 0x89, 0x17, 0xe4, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x7f, 0x00, 0x00, 0x00, 0x00
+    .byte 0x30, 0x0d, 0xb4, 0x3d, 0x03, 0xdb, 0x00, 0x00, 0x09, 0x45, 0x6a, 0x8a, 0xbc, 0xe5, 0x75, 0xb2
+    .byte 0x85, 0x57, 0x98, 0xd3, 0xc8, 0x66, 0x3d, 0x0f, 0xb7, 0xd4, 0xe8, 0x5d, 0xab, 0xce, 0xc9, 0x32
+    .byte 0x01, 0x80, 0x2a, 0x2a, 0xae, 0xde, 0xd3, 0xc3, 0x5e, 0x7d, 0x65, 0xe7, 0x7f, 0x3c, 0x00, 0x00
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x19, 0xbc, 0x0a, 0x57, 0xfa, 0x15, 0x00, 0xb3, 0xc6, 0x82, 0x14
+    .byte 0x9a, 0x47, 0xa5, 0x4d, 0xa3, 0x3f, 0x00, 0x00, 0x00, 0xda, 0x07, 0x70, 0xfd, 0x12, 0x36, 0xc4
+    .byte 0x8a, 0x19, 0x00, 0xc6, 0xc3, 0x7e, 0x8c, 0x9f, 0xa6, 0x8d, 0xe8, 0x2e, 0x0b, 0x00, 0x00, 0x00
+    .byte 0x28, 0x51, 0x4f, 0x8d, 0xe7, 0x68, 0xff, 0xde, 0xff, 0x00, 0xd1, 0x67, 0x06, 0x1b, 0x11, 0x0b
+    .byte 0x82, 0x69, 0xd1, 0x88, 0xdc, 0x2f, 0xb9, 0x76, 0xa4, 0x85, 0x82, 0x0b, 0xe7, 0x1b, 0x57, 0x42
+    .byte 0xd3, 0xce, 0xf2, 0x80, 0x00, 0x00, 0x00, 0x00, 0xff, 0xff, 0x9d, 0x41, 0x1a, 0xea, 0x13, 0x88
+    .byte 0xdc, 0x8b, 0xff, 0xf2, 0x31, 0x9b, 0x2b, 0x71, 0x2c, 0xf6, 0x44, 0xff, 0xff, 0xff, 0x7f, 0x02
+    .byte 0x41, 0xb0, 0x2f, 0x4c, 0xc8, 0x01, 0x16, 0x00, 0x00, 0x47, 0xff, 0xff, 0xd0, 0x2c, 0xe0, 0x00
+    .byte 0x80, 0x35, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x7f, 0x5f, 0x88, 0x2f, 0x00, 0x00, 0x00
+    .byte 0x00, 0x00, 0x00, 0x00, 0x5f, 0x58, 0xaf, 0x0b, 0x87, 0xa3, 0xb5, 0xb2, 0x00, 0x00, 0x00, 0x00
+    .byte 0x00, 0x00, 0x00, 0x00, 0xa8, 0x00, 0x80, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x93
+    .byte 0x1c, 0x77, 0x7d, 0x6f, 0x89, 0x53, 0x7c, 0x09, 0x00, 0x39, 0xff, 0x7f, 0xd3, 0x13, 0xbb, 0x60
+    .byte 0xef, 0x20, 0x13, 0x85, 0x7f, 0x34, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x82, 0xff, 0xff
+    .byte 0xad, 0x65, 0x7c, 0x94, 0x12, 0x04, 0xe4, 0x7e, 0x66, 0x92, 0x3d, 0x00, 0x00, 0x00, 0x7f, 0xfc
+    .byte 0xc1, 0x37, 0x09, 0x06, 0x00, 0x00, 0x00, 0xc5, 0x27, 0x18, 0x59, 0x4b, 0x18, 0x77, 0x5a, 0xf8
+    .byte 0x20, 0xc4, 0x3b, 0x50, 0x9d, 0x84, 0xde, 0x00, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff
+    .byte 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x12, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
+    .byte 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xa4, 0x1f, 0x5f, 0x59, 0x1f, 0xa9, 0x31, 0x0a, 0x00, 0x00
+    .byte 0x00, 0xda, 0x09, 0x5d, 0xc3, 0xd9, 0x11, 0x83, 0x6d, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff
+    .byte 0xff, 0x94, 0x70, 0x0e, 0x17, 0xfd, 0xa2, 0xa6, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80
+    .byte 0x7f, 0xe0, 0xaf, 0xd8, 0xbb, 0x66, 0xd3, 0x22, 0xf8, 0x56, 0x8c, 0xde, 0x95, 0x76, 0x57, 0x38
+    .byte 0x00, 0x00, 0x80, 0x00, 0x80, 0x8f, 0x14, 0xbb, 0x99, 0xe1, 0xff, 0xff, 0x00, 0x00, 0x00, 0x00
+    .byte 0x04, 0x47, 0x3d, 0xcc, 0x0d, 0x00, 0xff, 0xee, 0x0d, 0x50, 0x4f, 0x6b, 0xcb, 0x94, 0x93, 0x87
+    .byte 0xeb, 0xeb, 0x12, 0x79, 0xc2, 0xe1, 0x31, 0xf9, 0xbc, 0xde, 0xa1, 0x98, 0x06, 0x1b, 0x5a, 0xa5
+    .byte 0x01, 0xef, 0x1c, 0x98, 0xdf, 0x82, 0xef, 0xcc, 0x81, 0x8d, 0x86, 0x26, 0x09, 0x24, 0x14, 0x6c
+    .byte 0xfc, 0xa4, 0xb1, 0x16, 0x90, 0x80, 0xe2, 0xb4, 0x1c, 0x00, 0x00, 0x00, 0x2c, 0x00, 0x00, 0x00
+    .byte 0x00, 0x80, 0x15, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xa7, 0x1f, 0x48, 0xa5, 0xd3, 0xaf
+    .byte 0x6b, 0xd0, 0xd8, 0x63, 0x60, 0xe6, 0x1e, 0xd7, 0x4f, 0xf6, 0x89, 0x09, 0x00, 0x00, 0x00, 0x44
+    .byte 0x19, 0xff, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x20, 0x4b, 0xfa, 0x72, 0x29, 0x00
+    .byte 0x00, 0x00, 0x3c, 0x21, 0x80, 0xe6, 0x60, 0xa8, 0xbe, 0x04, 0x9c, 0xce, 0x00, 0x00, 0x00, 0x00
+    .byte 0x5e, 0x27, 0x55, 0xaf, 0x89, 0xb0, 0x49, 0xd0, 0x24, 0xe4, 0x01, 0x35, 0x2b, 0x56, 0x69, 0xec
+    .byte 0x56, 0xca, 0xb4, 0x3c, 0x8d, 0xa9, 0xda, 0x03, 0xa6, 0x49, 0x01, 0x12, 0x00, 0x00, 0x00, 0x00
+    .byte 0x00, 0x00, 0x00, 0x80, 0x92, 0x23, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x00, 0x00
+    .byte 0x00, 0x80, 0x00, 0x00, 0x00, 0x80, 0xfb, 0x7c, 0x86, 0x22, 0x9e, 0x5a, 0x83, 0xd4, 0xff, 0xfa
+    .byte 0xb5, 0x82, 0xf3, 0x4d, 0x4d, 0xdf, 0x66, 0x6b, 0x13, 0xce, 0x23, 0xa3, 0x98, 0x8d, 0x35, 0xed
 fp16:
-    .byte 0xfc, 0x35, 0xfc, 0x52, 0xa9, 0x28, 0xc4, 0x44, 0x21, 0x2f, 0x64, 0xaa, 0x38, 0x37, 0xfd, 0xb1
-    .byte 0xaf, 0x7e, 0xdd, 0x50, 0xdd, 0xed, 0x24, 0x2a, 0x38, 0xff, 0x2f, 0x4a, 0x73, 0xff, 0xf9, 0x42
-    .byte 0x00, 0xfe, 0xcd, 0x4f, 0xbb, 0xb1, 0xe2, 0xae, 0x94, 0x4e, 0x40, 0xa9, 0x87, 0x3e, 0x37, 0xc2
-    .byte 0x01, 0x00, 0x59, 0x2b, 0x56, 0xd1, 0xa1, 0x82, 0xa8, 0xba, 0x0c, 0x27, 0x00, 0x7c, 0xb9, 0xd1
-    .byte 0x00, 0x04, 0xf8, 0x31, 0xfd, 0xb6, 0xc7, 0x41, 0x00, 0x7e, 0x71, 0x25, 0x3d, 0xaa, 0xf5, 0xc3
-    .byte 0x00, 0x04, 0x62, 0x36, 0x0e, 0xa9, 0x37, 0x35, 0x00, 0xc2, 0x13, 0x4a, 0x88, 0x28, 0xb3, 0xb6
-    .byte 0xbe, 0x49, 0x77, 0x50, 0xba, 0xca, 0x09, 0xc7, 0x2f, 0x2b, 0x97, 0xb8, 0x01, 0x00, 0x0a, 0x59
-    .byte 0xf5, 0xb5, 0x00, 0x42, 0xcb, 0x6e, 0xda, 0x53, 0xd6, 0xa5, 0xef, 0x53, 0xf1, 0x33, 0x03, 0xa4
-    .byte 0xdd, 0x4e, 0xd1, 0xac, 0x5b, 0x40, 0xd7, 0xd0, 0xeb, 0xd6, 0x1e, 0xa4, 0xae, 0xa9, 0x3b, 0xbb
-    .byte 0x73, 0xf5, 0x88, 0xbb, 0x8e, 0xa8, 0xe8, 0x3a, 0x00, 0xc2, 0xb8, 0x38, 0x01, 0x00, 0xd5, 0xac
-    .byte 0x00, 0x7c, 0x88, 0xa8, 0x47, 0x3e, 0x90, 0xcb, 0xe8, 0x4e, 0x63, 0xd2, 0xdb, 0xab, 0xff, 0xfb
-    .byte 0x4d, 0x54, 0x00, 0xfc, 0xf2, 0x3f, 0x46, 0x2b, 0x3d, 0x8f, 0x9a, 0xa8, 0x82, 0xad, 0x30, 0x3c
-    .byte 0xf1, 0x29, 0xca, 0x51, 0x2e, 0x3b, 0x03, 0xff, 0x68, 0x48, 0x97, 0x41, 0xb7, 0xc2, 0xcb, 0xbd
-    .byte 0x06, 0x44, 0x5d, 0x3b, 0x00, 0x42, 0xb4, 0xc1, 0x9a, 0x28, 0x4b, 0xad, 0xae, 0xac, 0x5d, 0x65
-    .byte 0x02, 0x50, 0x20, 0xbf, 0x84, 0x3c, 0x28, 0xd6, 0x97, 0xb4, 0x57, 0x46, 0x82, 0x46, 0x0e, 0xa5
-    .byte 0x98, 0x41, 0xf2, 0x38, 0x9a, 0xcc, 0x29, 0xa7, 0x00, 0x3c, 0x32, 0xbd, 0xcd, 0xc4, 0xbb, 0x51
-    .byte 0xce, 0xc2, 0x2a, 0x2f, 0x88, 0xc8, 0x01, 0x00, 0x00, 0x84, 0x84, 0xce, 0x65, 0x54, 0xaa, 0x56
-    .byte 0x00, 0x46, 0xc2, 0xb9, 0x43, 0x41, 0x98, 0x55, 0x94, 0xac, 0x01, 0xfc, 0xc9, 0x28, 0x17, 0x4e
-    .byte 0xd3, 0x51, 0x11, 0xac, 0x50, 0x8d, 0xe1, 0xc1, 0x04, 0xba, 0xea, 0xb2, 0xa1, 0xb6, 0x3c, 0x3b
-    .byte 0x00, 0x42, 0xb7, 0x2c, 0x0e, 0xc0, 0x6e, 0xad, 0xac, 0xaa, 0xf6, 0x39, 0x9c, 0xbb, 0x3f, 0xe8
-    .byte 0xdb, 0xd4, 0xe8, 0x53, 0x00, 0x84, 0x68, 0x40, 0xfd, 0x50, 0xc2, 0xcb, 0xc1, 0x46, 0x01, 0xfc
-    .byte 0xe5, 0xc1, 0x18, 0x3a, 0xdc, 0x4d, 0x40, 0x69, 0xda, 0xbf, 0xff, 0x3b, 0x53, 0xaa, 0x1d, 0x63
-    .byte 0x91, 0xde, 0x74, 0xb4, 0x8e, 0x4f, 0x66, 0x4a, 0x00, 0x84, 0x01, 0x00, 0x85, 0x2f, 0xd1, 0xce
-    .byte 0xac, 0x34, 0x0e, 0xc2, 0xeb, 0xc4, 0xb0, 0xc9, 0x44, 0xbe, 0x54, 0xc6, 0x94, 0x76, 0x49, 0xd6
-    .byte 0x87, 0xb2, 0x33, 0x3c, 0x97, 0x29, 0x96, 0xa4, 0xe4, 0x56, 0xdd, 0x32, 0x0a, 0xc6, 0x86, 0x4a
-    .byte 0x73, 0x48, 0xb5, 0x48, 0xa5, 0x28, 0xc8, 0xcc, 0xe5, 0xbb, 0x6d, 0xca, 0x54, 0xba, 0xaa, 0x9f
-    .byte 0xfa, 0xb9, 0xb2, 0x2d, 0x7d, 0x2c, 0x9f, 0xbe, 0xf7, 0xcc, 0xab, 0x28, 0x1f, 0xbb, 0x80, 0xcb
-    .byte 0xff, 0x7b, 0xbb, 0x93, 0x99, 0x3c, 0x0d, 0x47, 0xc6, 0x2c, 0xd6, 0x39, 0x47, 0xb3, 0x6b, 0x53
-    .byte 0x80, 0x04, 0x38, 0x4a, 0x11, 0x54, 0x27, 0xb0, 0x4e, 0x4c, 0xf8, 0xc4, 0xce, 0xbe, 0x0a, 0xa4
-    .byte 0xb1, 0x4a, 0x8f, 0xc6, 0x06, 0x27, 0xcb, 0x27, 0xe0, 0xd1, 0x68, 0xc4, 0xd9, 0xc8, 0xff, 0x83
-    .byte 0xb0, 0xd7, 0xac, 0x56, 0x86, 0x35, 0x01, 0x7c, 0x00, 0x42, 0x18, 0xcb, 0xd7, 0xc7, 0xb4, 0xc2
-    .byte 0x00, 0xba, 0xff, 0x83, 0xfc, 0x35, 0x44, 0x45, 0x00, 0x7e, 0x56, 0x38, 0xa2, 0x46, 0xfd, 0xb8
-    .byte 0xd0, 0x57, 0x64, 0xb6, 0x5e, 0xaa, 0xad, 0x2f, 0x00, 0xbc, 0x4a, 0xab, 0x1e, 0x53, 0x59, 0xd7
-    .byte 0x6b, 0xd0, 0x87, 0x41, 0x9d, 0x0f, 0xd3, 0x43, 0xb6, 0x37, 0x6b, 0xba, 0x93, 0x36, 0xc3, 0xc5
-    .byte 0xf2, 0x3f, 0x61, 0x41, 0x00, 0x80, 0x3e, 0xad, 0x0d, 0x57, 0x16, 0x3a, 0xc2, 0xae, 0xda, 0x21
-    .byte 0x43, 0x3e, 0xbe, 0x50, 0x20, 0xc9, 0x81, 0x56, 0xa2, 0x39, 0xc0, 0xcb, 0xec, 0x49, 0x8f, 0xd4
-    .byte 0xe9, 0xa5, 0x32, 0x09, 0x01, 0x00, 0x20, 0xab, 0x0e, 0xa9, 0xd5, 0x46, 0xe1, 0xd6, 0x68, 0x36
-    .byte 0xf7, 0xc9, 0x4f, 0xd0, 0xfa, 0x11, 0xc8, 0xcd, 0xa0, 0xc9, 0xf5, 0x32, 0x37, 0x4b, 0x40, 0xc1
-    .byte 0x7c, 0xbc, 0x7f, 0xc7, 0xec, 0x2e, 0x5b, 0xc8, 0x2d, 0x4a, 0x00, 0xfe, 0x7e, 0xca, 0xbb, 0xcd
-    .byte 0x00, 0x80, 0x48, 0xd7, 0xff, 0x83, 0x76, 0xff, 0x7e, 0xcf, 0x6d, 0x31, 0x00, 0x7e, 0xd3, 0x45
-    .byte 0xc2, 0xcb, 0x59, 0xd3, 0x8a, 0x39, 0xdb, 0xbb, 0x85, 0xc5, 0x8c, 0xba, 0x83, 0x53, 0xb4, 0xa9
-    .byte 0xd0, 0x3b, 0x01, 0x80, 0x9a, 0xce, 0x8c, 0xac, 0x6c, 0xd3, 0xe0, 0x28, 0x52, 0x42, 0xd9, 0x72
-    .byte 0x19, 0x29, 0xc7, 0x42, 0xb3, 0xc5, 0x2b, 0xb8, 0x00, 0x04, 0xa9, 0xd6, 0x71, 0x32, 0xcd, 0x46
-    .byte 0x20, 0x38, 0x73, 0xa5, 0x4f, 0x3c, 0x4d, 0x2c, 0xe5, 0x3d, 0x00, 0x00, 0xff, 0x03, 0xc4, 0x32
-    .byte 0x7d, 0x51, 0x28, 0x8a, 0x61, 0xb3, 0xf4, 0xb8, 0x7b, 0x53, 0xcc, 0x38, 0x00, 0x7e, 0x36, 0xbb
-    .byte 0x73, 0x4e, 0xce, 0x3a, 0xdd, 0xac, 0xff, 0x03, 0x82, 0x50, 0x8c, 0x48, 0x45, 0x2b, 0x34, 0xab
-    .byte 0x00, 0x7e, 0x24, 0x33, 0x5f, 0xcc, 0xf2, 0xd7, 0x0a, 0x52, 0x84, 0x4f, 0x7c, 0x32, 0xff, 0xfb
-    .byte 0x0e, 0xb9, 0xf2, 0x32, 0x01, 0x00, 0x55, 0x24, 0x23, 0x2b, 0x00, 0xfe, 0x35, 0xcd, 0x00, 0xbc
-    .byte 0x3b, 0x4c, 0xc5, 0x33, 0x02, 0x3e, 0x72, 0x35, 0x09, 0x4f, 0x2c, 0x44, 0x2d, 0x37, 0x4d, 0xaf
-    .byte 0xe2, 0x2e, 0xed, 0x2b, 0x2a, 0x57, 0x5d, 0x2e, 0xfa, 0x24, 0x3b, 0x32, 0xd9, 0xab, 0xed, 0xa6
-    .byte 0xa4, 0xc8, 0x35, 0xce, 0xc1, 0xc5, 0x6d, 0xd2, 0xa8, 0xb2, 0x00, 0xbc, 0x5b, 0xd2, 0xf2, 0xff
-    .byte 0x28, 0xa5, 0x00, 0xfc, 0xc0, 0x56, 0xc1, 0x33, 0x3d, 0xb9, 0x62, 0xb9, 0x00, 0x7e, 0xb8, 0xcb
-    .byte 0x2b, 0xd0, 0x01, 0xfc, 0x1f, 0x38, 0x98, 0xc9, 0x0c, 0xb1, 0xd3, 0x34, 0x1d, 0x52, 0xad, 0xc1
-    .byte 0x13, 0x38, 0x04, 0xbd, 0xa7, 0x35, 0xd5, 0xd3, 0x00, 0xc2, 0xcf, 0x93, 0xbf, 0x57, 0xf5, 0x2c
-    .byte 0x80, 0xac, 0x32, 0xd5, 0x47, 0x2b, 0x79, 0x36, 0x57, 0xd3, 0x00, 0x84, 0x3b, 0x54, 0xa5, 0x3f
-    .byte 0xfc, 0x45, 0x96, 0xd3, 0x7d, 0x48, 0x79, 0xb4, 0x1a, 0x44, 0xd1, 0xa7, 0xb9, 0x4b, 0x02, 0xb5
-    .byte 0x3a, 0xc8, 0x69, 0xa8, 0xd8, 0x42, 0xdf, 0x3d, 0x91, 0xce, 0x8d, 0xc9, 0x61, 0x29, 0xff, 0x83
-    .byte 0xe3, 0x4a, 0xe0, 0xb2, 0x18, 0xa9, 0x06, 0x3e, 0xcd, 0x38, 0x39, 0x35, 0xc8, 0xc8, 0x00, 0x00
-    .byte 0xef, 0x3e, 0xce, 0x39, 0xb0, 0x26, 0x3d, 0x24, 0x82, 0xb5, 0xa5, 0x27, 0x09, 0x1e, 0xfd, 0xb2
-    .byte 0x85, 0xca, 0x2e, 0x28, 0x34, 0xcd, 0x6c, 0x31, 0x6e, 0x26, 0x00, 0x7e, 0x2b, 0xed, 0xa4, 0xcd
-    .byte 0x00, 0x04, 0x6a, 0xba, 0x00, 0x42, 0x52, 0xb8, 0x8d, 0xc9, 0x5a, 0xa7, 0xf9, 0xd0, 0xf6, 0x49
-    .byte 0xef, 0xb3, 0x99, 0xb5, 0x00, 0x04, 0x2b, 0xc7, 0xec, 0x44, 0xff, 0x03, 0xa8, 0x36, 0x4d, 0xb4
-    .byte 0xa1, 0xd5, 0x61, 0xd1, 0x5c, 0x3f, 0x01, 0xaf, 0xca, 0xc9, 0x04, 0x3d, 0xb8, 0xc3, 0x7e, 0xbd
-    .byte 0x00, 0x3c, 0x56, 0xc8, 0xde, 0xb3, 0xe2, 0xc9, 0x6d, 0x30, 0x01, 0x00, 0xd9, 0x46, 0x0c, 0x49
+    .byte 0xfe, 0xb2, 0x00, 0xc2, 0xa1, 0xba, 0xf1, 0x54, 0x54, 0x22, 0xc8, 0x35, 0xa7, 0xd2, 0x09, 0x2c
+    .byte 0x54, 0x46, 0x6b, 0x2e, 0x6d, 0xd7, 0xe0, 0xb0, 0xbc, 0x32, 0x00, 0x80, 0xe5, 0xa4, 0x7e, 0x29
+    .byte 0x1e, 0x33, 0x57, 0x33, 0x89, 0xb7, 0xbe, 0x3d, 0x71, 0x3b, 0xea, 0xfe, 0x51, 0xb4, 0x21, 0xc1
+    .byte 0xc1, 0xc0, 0x77, 0xd2, 0x8f, 0x40, 0xb2, 0xae, 0x2a, 0xbf, 0x3d, 0x57, 0x83, 0xcd, 0xec, 0xc1
+    .byte 0xe1, 0xa6, 0x3b, 0xbe, 0x01, 0x7c, 0xab, 0x54, 0xe0, 0x40, 0x5b, 0x49, 0x52, 0x4a, 0x8b, 0x53
+    .byte 0x77, 0x4f, 0xc3, 0xab, 0x08, 0xb1, 0x90, 0xd1, 0x24, 0xc6, 0xe2, 0xe5, 0x9e, 0x3a, 0xdb, 0xb9
+    .byte 0xa4, 0x52, 0x04, 0x4a, 0x93, 0xcd, 0x00, 0xbc, 0xff, 0xb4, 0x55, 0xb1, 0xc6, 0x0a, 0xd0, 0xc4
+    .byte 0xf4, 0x33, 0x18, 0x25, 0x08, 0x38, 0xfe, 0x44, 0x2e, 0x34, 0xff, 0xfb, 0x5e, 0x39, 0x6d, 0xcd
+    .byte 0xa8, 0xb0, 0x4c, 0x76, 0x00, 0x00, 0x01, 0x80, 0xfb, 0x53, 0xae, 0xc2, 0x2b, 0x2f, 0x69, 0xcd
+    .byte 0x92, 0xd7, 0xe0, 0xd7, 0x01, 0x80, 0xfe, 0x55, 0x05, 0x87, 0xba, 0xb4, 0xbe, 0x57, 0xc7, 0x32
+    .byte 0x00, 0x42, 0x5c, 0xc6, 0xb9, 0xbf, 0x25, 0xaa, 0x28, 0xbd, 0x5a, 0xad, 0x05, 0x4c, 0x00, 0xfe
+    .byte 0x0d, 0xba, 0x7a, 0x44, 0x5c, 0x3f, 0x00, 0x00, 0x41, 0xc2, 0x14, 0xb6, 0x00, 0x84, 0xe7, 0x6e
+    .byte 0x00, 0x80, 0x32, 0xab, 0x00, 0x3c, 0xb0, 0xdd, 0xd4, 0x44, 0x00, 0x7c, 0xb3, 0x42, 0xde, 0xaa
+    .byte 0x01, 0x7c, 0x56, 0xaa, 0x5c, 0xab, 0xf3, 0x43, 0xfb, 0xc1, 0x05, 0xc1, 0x93, 0xc2, 0x8f, 0x4d
+    .byte 0x09, 0x4a, 0xa1, 0x39, 0x1b, 0x43, 0xcb, 0xc8, 0x00, 0xfc, 0x1c, 0x57, 0x27, 0x2e, 0x2f, 0x8d
+    .byte 0xe3, 0xd4, 0xfe, 0xce, 0x61, 0xd6, 0x77, 0x47, 0x01, 0x7c, 0x1a, 0x4e, 0xa3, 0x45, 0xcf, 0x2c
+    .byte 0x22, 0x32, 0x80, 0x2d, 0xd0, 0xd4, 0x00, 0xfc, 0xd2, 0x2c, 0x89, 0xbb, 0x58, 0x53, 0x34, 0x29
+    .byte 0x50, 0xce, 0xa3, 0x43, 0x84, 0x2c, 0x1f, 0xb0, 0x18, 0x4f, 0x16, 0xb7, 0x76, 0xcb, 0x99, 0x48
+    .byte 0xff, 0x03, 0x9e, 0xc6, 0x6c, 0x2d, 0xfa, 0x48, 0x00, 0xd0, 0x01, 0x7c, 0x8d, 0xc7, 0x43, 0x27
+    .byte 0x99, 0xad, 0x16, 0xd5, 0x74, 0x2a, 0xad, 0x52, 0x99, 0x53, 0xf6, 0xa8, 0xf4, 0xd0, 0x4b, 0x56
+    .byte 0xbc, 0x27, 0x01, 0x7c, 0xcf, 0x7e, 0x40, 0xa9, 0x74, 0xd2, 0x00, 0x2e, 0xe3, 0x32, 0x0a, 0xb9
+    .byte 0xff, 0x7b, 0xdd, 0x42, 0x01, 0x00, 0xf9, 0xb5, 0x2e, 0x26, 0x5f, 0xce, 0x95, 0x37, 0xdb, 0xa5
+    .byte 0x11, 0x4d, 0xc0, 0xb2, 0x8f, 0x49, 0x68, 0x4d, 0x17, 0x25, 0x20, 0xb2, 0xde, 0x28, 0x00, 0x42
+    .byte 0x8f, 0xd7, 0x91, 0x29, 0x80, 0x56, 0xee, 0xb8, 0x01, 0x7c, 0xa5, 0xd5, 0x17, 0x4d, 0xbb, 0xb8
+    .byte 0x58, 0x01, 0x92, 0x43, 0xe0, 0x28, 0x8b, 0x2b, 0xaf, 0x32, 0xe1, 0xbc, 0x2e, 0xfa, 0x6e, 0x41
+    .byte 0x38, 0xb9, 0x2f, 0x4a, 0x73, 0xff, 0xf9, 0x42, 0x00, 0xfe, 0xcd, 0x4f, 0xbb, 0xb1, 0xe2, 0xae
+    .byte 0x94, 0x4e, 0x40, 0xa9, 0x87, 0x3e, 0x37, 0xc2, 0x01, 0x00, 0x59, 0x2b, 0x56, 0xd1, 0xa1, 0x82
+    .byte 0xa8, 0xba, 0x0c, 0x27, 0x00, 0x7c, 0xb9, 0xd1, 0x00, 0x04, 0xf8, 0x31, 0xfd, 0xb6, 0xc7, 0x41
+    .byte 0x00, 0x7e, 0x71, 0x25, 0x3d, 0xaa, 0xf5, 0xc3, 0x00, 0x04, 0x62, 0x36, 0x0e, 0xa9, 0x37, 0x35
+    .byte 0x00, 0xc2, 0x13, 0x4a, 0x88, 0x28, 0xb3, 0xb6, 0xbe, 0x49, 0x77, 0x50, 0xba, 0xca, 0x09, 0xc7
+    .byte 0x2f, 0x2b, 0x97, 0xb8, 0x01, 0x00, 0x0a, 0x59, 0xf5, 0xb5, 0x00, 0x42, 0xcb, 0x6e, 0xda, 0x53
+    .byte 0xd6, 0xa5, 0xef, 0x53, 0xf1, 0x33, 0x03, 0xa4, 0xdd, 0x4e, 0xd1, 0xac, 0x5b, 0x40, 0xd7, 0xd0
+    .byte 0xeb, 0xd6, 0x1e, 0xa4, 0xae, 0xa9, 0x3b, 0xbb, 0x73, 0xf5, 0x88, 0xbb, 0x8e, 0xa8, 0xe8, 0x3a
+    .byte 0x00, 0xc2, 0xb8, 0x38, 0x01, 0x00, 0xd5, 0xac, 0x00, 0x7c, 0x88, 0xa8, 0x47, 0x3e, 0x90, 0xcb
+    .byte 0xe8, 0x4e, 0x63, 0xd2, 0xdb, 0xab, 0xff, 0xfb, 0x4d, 0x54, 0x00, 0xfc, 0xf2, 0x3f, 0x46, 0x2b
+    .byte 0x3d, 0x8f, 0x9a, 0xa8, 0x82, 0xad, 0x30, 0x3c, 0xf1, 0x29, 0xca, 0x51, 0x2e, 0x3b, 0x03, 0xff
+    .byte 0x68, 0x48, 0x97, 0x41, 0xb7, 0xc2, 0xcb, 0xbd, 0x06, 0x44, 0x5d, 0x3b, 0x00, 0x42, 0xb4, 0xc1
+    .byte 0x9a, 0x28, 0x4b, 0xad, 0xae, 0xac, 0x5d, 0x65, 0x02, 0x50, 0x20, 0xbf, 0x84, 0x3c, 0x28, 0xd6
+    .byte 0x97, 0xb4, 0x57, 0x46, 0x82, 0x46, 0x0e, 0xa5, 0x98, 0x41, 0xf2, 0x38, 0x9a, 0xcc, 0x29, 0xa7
+    .byte 0x00, 0x3c, 0x32, 0xbd, 0xcd, 0xc4, 0xbb, 0x51, 0xce, 0xc2, 0x2a, 0x2f, 0x88, 0xc8, 0x01, 0x00
+    .byte 0x00, 0x84, 0x84, 0xce, 0x65, 0x54, 0xaa, 0x56, 0x00, 0x46, 0xc2, 0xb9, 0x43, 0x41, 0x98, 0x55
+    .byte 0x94, 0xac, 0x01, 0xfc, 0xc9, 0x28, 0x17, 0x4e, 0xd3, 0x51, 0x11, 0xac, 0x50, 0x8d, 0xe1, 0xc1
+    .byte 0x04, 0xba, 0xea, 0xb2, 0xa1, 0xb6, 0x3c, 0x3b, 0x00, 0x42, 0xb7, 0x2c, 0x0e, 0xc0, 0x6e, 0xad
+    .byte 0xac, 0xaa, 0xf6, 0x39, 0x9c, 0xbb, 0x3f, 0xe8, 0xdb, 0xd4, 0xe8, 0x53, 0x00, 0x84, 0x68, 0x40
+    .byte 0xfd, 0x50, 0xc2, 0xcb, 0xc1, 0x46, 0x01, 0xfc, 0xe5, 0xc1, 0x18, 0x3a, 0xdc, 0x4d, 0x40, 0x69
+    .byte 0xda, 0xbf, 0xff, 0x3b, 0x53, 0xaa, 0x1d, 0x63, 0x91, 0xde, 0x74, 0xb4, 0x8e, 0x4f, 0x66, 0x4a
+    .byte 0x00, 0x84, 0x01, 0x00, 0x85, 0x2f, 0xd1, 0xce, 0xac, 0x34, 0x0e, 0xc2, 0xeb, 0xc4, 0xb0, 0xc9
+    .byte 0x44, 0xbe, 0x54, 0xc6, 0x94, 0x76, 0x49, 0xd6, 0x87, 0xb2, 0x33, 0x3c, 0x97, 0x29, 0x96, 0xa4
+    .byte 0xe4, 0x56, 0xdd, 0x32, 0x0a, 0xc6, 0x86, 0x4a, 0x73, 0x48, 0xb5, 0x48, 0xa5, 0x28, 0xc8, 0xcc
+    .byte 0xe5, 0xbb, 0x6d, 0xca, 0x54, 0xba, 0xaa, 0x9f, 0xfa, 0xb9, 0xb2, 0x2d, 0x7d, 0x2c, 0x9f, 0xbe
+    .byte 0xf7, 0xcc, 0xab, 0x28, 0x1f, 0xbb, 0x80, 0xcb, 0xff, 0x7b, 0xbb, 0x93, 0x99, 0x3c, 0x0d, 0x47
+    .byte 0xc6, 0x2c, 0xd6, 0x39, 0x47, 0xb3, 0x6b, 0x53, 0x80, 0x04, 0x38, 0x4a, 0x11, 0x54, 0x27, 0xb0
+    .byte 0x4e, 0x4c, 0xf8, 0xc4, 0xce, 0xbe, 0x0a, 0xa4, 0xb1, 0x4a, 0x8f, 0xc6, 0x06, 0x27, 0xcb, 0x27
+    .byte 0xe0, 0xd1, 0x68, 0xc4, 0xd9, 0xc8, 0xff, 0x83, 0xb0, 0xd7, 0xac, 0x56, 0x86, 0x35, 0x01, 0x7c
+    .byte 0x00, 0x42, 0x18, 0xcb, 0xd7, 0xc7, 0xb4, 0xc2, 0x00, 0xba, 0xff, 0x83, 0xfc, 0x35, 0x44, 0x45
+    .byte 0x00, 0x7e, 0x56, 0x38, 0xa2, 0x46, 0xfd, 0xb8, 0xd0, 0x57, 0x64, 0xb6, 0x5e, 0xaa, 0xad, 0x2f
+    .byte 0x00, 0xbc, 0x4a, 0xab, 0x1e, 0x53, 0x59, 0xd7, 0x6b, 0xd0, 0x87, 0x41, 0x9d, 0x0f, 0xd3, 0x43
+    .byte 0xb6, 0x37, 0x6b, 0xba, 0x93, 0x36, 0xc3, 0xc5, 0xf2, 0x3f, 0x61, 0x41, 0x00, 0x80, 0x3e, 0xad
+    .byte 0x0d, 0x57, 0x16, 0x3a, 0xc2, 0xae, 0xda, 0x21, 0x43, 0x3e, 0xbe, 0x50, 0x20, 0xc9, 0x81, 0x56
+    .byte 0xa2, 0x39, 0xc0, 0xcb, 0xec, 0x49, 0x8f, 0xd4, 0xe9, 0xa5, 0x32, 0x09, 0x01, 0x00, 0x20, 0xab
+    .byte 0x0e, 0xa9, 0xd5, 0x46, 0xe1, 0xd6, 0x68, 0x36, 0xf7, 0xc9, 0x4f, 0xd0, 0xfa, 0x11, 0xc8, 0xcd
+    .byte 0xa0, 0xc9, 0xf5, 0x32, 0x37, 0x4b, 0x40, 0xc1, 0x7c, 0xbc, 0x7f, 0xc7, 0xec, 0x2e, 0x5b, 0xc8
+    .byte 0x2d, 0x4a, 0x00, 0xfe, 0x7e, 0xca, 0xbb, 0xcd, 0x00, 0x80, 0x48, 0xd7, 0xff, 0x83, 0x76, 0xff
+    .byte 0x7e, 0xcf, 0x6d, 0x31, 0x00, 0x7e, 0xd3, 0x45, 0xc2, 0xcb, 0x59, 0xd3, 0x8a, 0x39, 0xdb, 0xbb
 fp32:
+    .byte 0x4e, 0xb3, 0xb0, 0xc5, 0x53, 0x9a, 0xd1, 0xbf, 0xce, 0x6b, 0xb2, 0xb5, 0xc1, 0x49, 0x11, 0x43
+    .byte 0xb2, 0x12, 0x7b, 0xb8, 0xb6, 0xdb, 0xfb, 0xff, 0x2c, 0x5f, 0x76, 0x36, 0x01, 0x00, 0x00, 0x80
+    .byte 0xb0, 0xf3, 0x17, 0x3f, 0xa3, 0xd3, 0x99, 0xa9, 0x19, 0x7e, 0x55, 0xc2, 0x00, 0x00, 0x80, 0x00
+    .byte 0x00, 0x00, 0x80, 0x3f, 0xcb, 0x6b, 0x36, 0xc7, 0x8a, 0x7e, 0x85, 0xc0, 0x00, 0x00, 0x80, 0x00
+    .byte 0xe1, 0xe4, 0xb0, 0xc7, 0x80, 0xf8, 0x96, 0xba, 0x76, 0xa1, 0xe8, 0xc0, 0xf4, 0xde, 0xba, 0x3d
+    .byte 0x11, 0x34, 0x5c, 0x73, 0x1d, 0xf5, 0x09, 0x42, 0x3e, 0xa9, 0x09, 0x3b, 0x3e, 0xaf, 0x3c, 0x42
+    .byte 0x00, 0x00, 0x00, 0x00, 0xff, 0xff, 0x7f, 0x00, 0x16, 0x87, 0x58, 0x3d, 0x22, 0xcd, 0x97, 0x3c
+    .byte 0x67, 0x16, 0x50, 0xc7, 0x9a, 0x81, 0xad, 0xc7, 0x59, 0x73, 0x7f, 0x3d, 0x45, 0x0a, 0xbe, 0x46
+    .byte 0x1c, 0x08, 0x5e, 0x3a, 0xcb, 0x31, 0xef, 0xff, 0x74, 0x28, 0x09, 0x43, 0x02, 0x30, 0xcf, 0x46
+    .byte 0xe4, 0x76, 0xf8, 0x40, 0xab, 0x39, 0x84, 0x40, 0xda, 0xef, 0x9d, 0xb9, 0x70, 0x60, 0xe8, 0xb9
+    .byte 0x00, 0x00, 0xc0, 0xff, 0x01, 0x00, 0x80, 0xff, 0x00, 0x00, 0xc0, 0xff, 0x6e, 0x98, 0xe4, 0x3c
+    .byte 0x3c, 0xe9, 0x8b, 0xc9, 0xdb, 0xcd, 0x5d, 0xc5, 0xa2, 0x17, 0xd0, 0x2d, 0x01, 0x00, 0x80, 0xff
+    .byte 0x08, 0x4e, 0x4a, 0x12, 0x90, 0x15, 0xa9, 0x3d, 0x6a, 0x84, 0x1e, 0xc8, 0x01, 0x00, 0x80, 0x7f
+    .byte 0xbb, 0x60, 0x51, 0xbf, 0xff, 0xff, 0x7f, 0x7f, 0x27, 0x1e, 0x80, 0xbd, 0xb6, 0xeb, 0xb6, 0xb9
+    .byte 0x4b, 0xd8, 0x3c, 0x3f, 0x08, 0x69, 0x15, 0x47, 0x01, 0x3f, 0x22, 0x37, 0x88, 0x1a, 0xb3, 0xc7
+    .byte 0x01, 0x00, 0x00, 0x00, 0xa7, 0xd3, 0x53, 0xbf, 0x00, 0x00, 0x80, 0xbf, 0x34, 0x5b, 0x21, 0xc4
+    .byte 0xb4, 0x58, 0x75, 0x68, 0x00, 0x00, 0xc0, 0xff, 0xff, 0xff, 0x7f, 0x80, 0xad, 0x7e, 0xb2, 0xb8
+    .byte 0x76, 0x3c, 0xcb, 0xc2, 0xb4, 0xb6, 0xcb, 0x3a, 0x7f, 0x49, 0x9f, 0x36, 0x55, 0x7d, 0xc7, 0x3b
+    .byte 0x74, 0x3c, 0xfb, 0xb7, 0x1e, 0xae, 0xdd, 0xb5, 0x7e, 0x82, 0x94, 0xc8, 0x5d, 0x31, 0x3a, 0xc9
+    .byte 0x2c, 0x3e, 0xef, 0xc3, 0x75, 0x53, 0xab, 0xc8, 0x31, 0x1b, 0x6f, 0x55, 0xeb, 0x07, 0xf5, 0xc6
+    .byte 0xa8, 0xac, 0x5f, 0x48, 0x79, 0xb1, 0x01, 0x3f, 0x80, 0xf9, 0xff, 0x35, 0x95, 0x49, 0xb2, 0xb7
+    .byte 0x53, 0x2a, 0x9c, 0xc8, 0x6b, 0xa3, 0x27, 0xc1, 0xe0, 0x4d, 0x2c, 0xc0, 0x00, 0x00, 0xc0, 0x7f
+    .byte 0xf7, 0x1b, 0xf7, 0xc7, 0xbe, 0xeb, 0xea, 0x36, 0x74, 0x9e, 0xdd, 0xbb, 0xd5, 0x0a, 0x06, 0x36
+    .byte 0x4e, 0xdf, 0x5e, 0x42, 0x80, 0xb9, 0xac, 0x3d, 0xa9, 0xa3, 0x60, 0x3c, 0x91, 0x19, 0x69, 0xc6
+    .byte 0x54, 0x4b, 0xb7, 0x42, 0xa9, 0xce, 0x7d, 0x3e, 0x35, 0xcf, 0xe6, 0x3d, 0x8b, 0x73, 0xea, 0xc2
+    .byte 0x52, 0x94, 0x4b, 0x36, 0x07, 0x48, 0x11, 0x3a, 0x55, 0xdc, 0x61, 0x3d, 0xf9, 0x89, 0x91, 0x44
+    .byte 0xe3, 0x17, 0x93, 0xc8, 0x77, 0xf5, 0xe0, 0xb8, 0x64, 0xed, 0xe8, 0x37, 0x69, 0x20, 0xcf, 0x3e
+    .byte 0xfc, 0xec, 0x84, 0xc9, 0xfa, 0x03, 0x44, 0x39, 0x74, 0x10, 0x67, 0x36, 0x60, 0x08, 0x61, 0xc5
+    .byte 0x9b, 0x41, 0xc9, 0x3e, 0x19, 0xb7, 0x0f, 0x49, 0x54, 0x31, 0x8f, 0xbd, 0xe5, 0x4d, 0x03, 0x47
+    .byte 0x8b, 0x3e, 0xfa, 0xb5, 0x18, 0x36, 0x77, 0x49, 0x9d, 0x4f, 0xa0, 0xbe, 0x91, 0x49, 0x07, 0xc9
+    .byte 0x15, 0x3b, 0x0d, 0xa8, 0x59, 0x03, 0x5b, 0x45, 0x50, 0xf8, 0x3b, 0x43, 0xa3, 0xc5, 0xf5, 0xc0
+    .byte 0x14, 0x3e, 0x92, 0x39, 0x0e, 0xd0, 0xef, 0xbb, 0x55, 0xeb, 0xca, 0x43, 0x01, 0x00, 0x80, 0xff
+    .byte 0x3e, 0xcf, 0xe6, 0x39, 0xbb, 0xdb, 0xc0, 0x41, 0xf5, 0xbe, 0x19, 0x41, 0x7a, 0x3d, 0xa7, 0x3e
+    .byte 0x0b, 0x08, 0x99, 0xc7, 0x00, 0x00, 0x00, 0x00, 0x68, 0xfd, 0x5d, 0x42, 0x47, 0xc2, 0xb9, 0x3f
+    .byte 0xd4, 0x10, 0x56, 0x36, 0x8f, 0xb0, 0x07, 0x37, 0xcb, 0x4c, 0x30, 0xbe, 0xb8, 0xa8, 0x74, 0x36
+    .byte 0xbe, 0x21, 0x41, 0x1e, 0xd8, 0xa0, 0xdf, 0xbc, 0x9f, 0xa4, 0xd0, 0xc8, 0x15, 0xdd, 0x85, 0x38
+    .byte 0x68, 0x44, 0xa9, 0x49, 0x32, 0x8e, 0x29, 0x39, 0xf0, 0xde, 0xcd, 0x35, 0x00, 0x00, 0xc0, 0x7f
+    .byte 0xce, 0x6c, 0xa5, 0xee, 0x39, 0x93, 0xb4, 0xc9, 0x00, 0x00, 0x80, 0x00, 0xaf, 0x5d, 0x4d, 0xc1
+    .byte 0x00, 0x00, 0x40, 0x40, 0xe8, 0x57, 0x0a, 0xba, 0xa3, 0xa8, 0x31, 0xc8, 0xc8, 0x52, 0x6b, 0xa4
+    .byte 0x0c, 0x6d, 0x4e, 0x3d, 0xdc, 0x79, 0x24, 0x45, 0x01, 0xd1, 0xa6, 0x7d, 0x4f, 0x64, 0x02, 0x42
+    .byte 0x01, 0x00, 0x00, 0x00, 0x66, 0x75, 0x3d, 0xb9, 0x9e, 0xcb, 0xe7, 0x42, 0x73, 0xdb, 0x05, 0x39
+    .byte 0x7c, 0xbb, 0xcd, 0x36, 0x00, 0x00, 0x80, 0x00, 0x7e, 0xe4, 0xbe, 0xc0, 0x73, 0xd4, 0xfa, 0xbe
+    .byte 0x73, 0x50, 0x31, 0xe0, 0xac, 0x8f, 0xf6, 0xc3, 0xf8, 0x7c, 0xf6, 0xbd, 0xe1, 0xc3, 0xd1, 0x40
+    .byte 0xa5, 0x00, 0xb4, 0x40, 0x00, 0x00, 0x40, 0x40, 0x00, 0x00, 0x00, 0x80, 0x83, 0x53, 0x3c, 0xc8
+    .byte 0x57, 0xb8, 0x0d, 0x3c, 0x01, 0x00, 0x00, 0x00, 0x87, 0x36, 0xdb, 0x45, 0x2d, 0x89, 0xa1, 0x48
     .byte 0xaf, 0xa3, 0x1a, 0xba, 0x01, 0x00, 0x80, 0xff, 0x07, 0x4f, 0x05, 0x49, 0xa7, 0x09, 0x25, 0xc3
     .byte 0x4d, 0xe8, 0x07, 0x3b, 0x5e, 0x0d, 0xf6, 0x56, 0x89, 0x44, 0xdf, 0x4f, 0x00, 0x66, 0x0b, 0x3f
     .byte 0x1d, 0xf5, 0xa4, 0x44, 0x86, 0x71, 0x9f, 0xc9, 0x31, 0xb3, 0xf1, 0xc2, 0xab, 0x71, 0xa9, 0x36
@@ -1366,117 +1350,346 @@ fp32:
     .byte 0xd5, 0x27, 0x05, 0xcf, 0xb7, 0x06, 0xcb, 0x3c, 0xbb, 0x2d, 0xe9, 0x7f, 0x10, 0x09, 0x18, 0x3a
     .byte 0x11, 0xce, 0x95, 0x49, 0x01, 0x00, 0x80, 0xff, 0x00, 0x00, 0x80, 0xff, 0xcd, 0x22, 0x0c, 0xbd
     .byte 0xff, 0xd1, 0x67, 0x3e, 0xff, 0xff, 0x7f, 0xff, 0xb4, 0xe5, 0x87, 0xc4, 0x42, 0x7e, 0xc9, 0x38
-    .byte 0xb3, 0x5e, 0x0e, 0xbe, 0xfa, 0xb5, 0xa9, 0xbb, 0xd9, 0x9e, 0xb6, 0x3e, 0xc9, 0xd5, 0x6a, 0x37
-    .byte 0x66, 0xf3, 0xe2, 0x38, 0x5f, 0x6f, 0xd5, 0xee, 0xaa, 0x14, 0xbe, 0xc2, 0xa5, 0x56, 0x2d, 0x41
-    .byte 0x99, 0x9a, 0xf0, 0x3c, 0xdd, 0x07, 0xc7, 0x41, 0xf6, 0x78, 0x7e, 0xba, 0x03, 0xff, 0x71, 0xc0
-    .byte 0x69, 0x99, 0xce, 0x49, 0xce, 0xa3, 0x7d, 0x42, 0x76, 0xe6, 0xc8, 0x8a, 0x26, 0xfa, 0xaa, 0x3f
-    .byte 0x8f, 0xd9, 0x6a, 0xbb, 0x2f, 0xa0, 0x1f, 0xc4, 0x36, 0x66, 0xd6, 0xff, 0xf7, 0x22, 0x22, 0xb6
-    .byte 0x4b, 0xb4, 0x1c, 0xc4, 0x00, 0x00, 0x00, 0x00, 0x61, 0xae, 0x12, 0x43, 0xc4, 0xe9, 0x14, 0x3b
-    .byte 0x97, 0xfe, 0x85, 0xb6, 0x47, 0xaf, 0x34, 0xbf, 0x38, 0x1b, 0x16, 0x45, 0xee, 0x78, 0x89, 0x48
-    .byte 0x94, 0x02, 0x73, 0xc4, 0x66, 0xce, 0xa4, 0x3f, 0x29, 0xf3, 0x57, 0xbf, 0x8c, 0xdf, 0x9e, 0x6d
-    .byte 0x75, 0x95, 0x23, 0x45, 0x88, 0x32, 0x74, 0x41, 0xb9, 0x7a, 0x85, 0x44, 0xf9, 0xf8, 0x16, 0xc7
-    .byte 0xc2, 0x8f, 0xba, 0x44, 0x0f, 0x5c, 0xed, 0xc2, 0xbf, 0x53, 0xaa, 0x40, 0xa4, 0x18, 0xd1, 0x3e
-    .byte 0x84, 0x7e, 0xd3, 0x13, 0xa6, 0xa9, 0x46, 0xbc, 0xe2, 0xc5, 0x74, 0xbd, 0x0e, 0xea, 0x54, 0x49
-    .byte 0x5f, 0x29, 0x83, 0x3d, 0x9d, 0x1f, 0xa5, 0x3a, 0x2c, 0x2d, 0xbd, 0xbd, 0xa1, 0xc2, 0xd4, 0xd4
-    .byte 0xbf, 0x2f, 0x09, 0x46, 0x30, 0x91, 0xfe, 0x42, 0x1d, 0x17, 0x57, 0xc9, 0x9f, 0xbe, 0xaf, 0x42
-    .byte 0x49, 0xed, 0xa8, 0x3d, 0x97, 0x20, 0x46, 0xc7, 0xc7, 0x58, 0xeb, 0xc4, 0xa3, 0x0f, 0x8c, 0xbb
-    .byte 0x0a, 0xef, 0xd1, 0xc3, 0xfa, 0x9d, 0x0a, 0x47, 0xfb, 0x76, 0xe9, 0x3e, 0xb4, 0x27, 0x7a, 0xba
-    .byte 0x01, 0x00, 0x00, 0x00, 0x1e, 0x42, 0x1c, 0xc6, 0x61, 0x85, 0xbe, 0x36, 0xe1, 0x3f, 0x72, 0x43
-    .byte 0x8a, 0x85, 0x88, 0x42, 0x8e, 0x79, 0xc3, 0xff, 0x02, 0x9a, 0x13, 0x47, 0x8d, 0xc8, 0x79, 0x3e
-    .byte 0xac, 0x57, 0xcc, 0x7f, 0x7c, 0x67, 0x85, 0xb7, 0xc5, 0xc7, 0xc6, 0x46, 0x00, 0x00, 0x80, 0x80
-    .byte 0x02, 0x07, 0x02, 0xc2, 0x75, 0x9f, 0xef, 0x3a, 0xec, 0x5c, 0xf8, 0x7f, 0xe1, 0xb9, 0x76, 0x48
-    .byte 0xff, 0xff, 0x7f, 0x7f, 0x90, 0x3e, 0xed, 0xbf, 0xe2, 0x38, 0x30, 0x39, 0x7d, 0x9e, 0x14, 0xc7
-    .byte 0x04, 0x4f, 0xdd, 0xc6, 0x89, 0x11, 0x98, 0xc0, 0xb7, 0xa1, 0x81, 0x36, 0x07, 0x93, 0x93, 0x3e
-    .byte 0x26, 0x17, 0xf0, 0xc6, 0x69, 0x01, 0x83, 0x3e, 0x26, 0xe9, 0x13, 0xbb, 0x58, 0x58, 0x79, 0x41
-    .byte 0x00, 0x00, 0x80, 0xbf, 0xff, 0xff, 0x7f, 0xff, 0x6c, 0x41, 0x15, 0xbb, 0x01, 0x00, 0x00, 0x00
-    .byte 0x5f, 0x5b, 0x6a, 0xc1, 0xc2, 0xee, 0xcd, 0xba, 0x00, 0x00, 0x80, 0x7f, 0x0f, 0x97, 0x62, 0xc6
-    .byte 0x01, 0x1f, 0x77, 0xc3, 0x00, 0x00, 0x40, 0x40, 0x95, 0x87, 0xac, 0xbc, 0x12, 0x3c, 0xae, 0x35
-    .byte 0x00, 0x00, 0x40, 0x40, 0xec, 0x72, 0x96, 0xbe, 0x1c, 0x34, 0x35, 0x43, 0x04, 0xf0, 0xe9, 0xb5
-    .byte 0xe2, 0x86, 0xc2, 0xbf, 0x4c, 0x43, 0x99, 0x37, 0x0d, 0x1a, 0x99, 0xf1, 0x11, 0xee, 0xf1, 0xc7
-    .byte 0x79, 0x37, 0x97, 0xbe, 0x70, 0x50, 0xd9, 0x45, 0x86, 0x93, 0x33, 0x48, 0x03, 0x5b, 0x27, 0x48
-    .byte 0xc9, 0xea, 0x92, 0xb7, 0x6e, 0xe4, 0x0a, 0x3b, 0xcf, 0x89, 0xbd, 0x7b, 0x1e, 0x05, 0x33, 0xc6
-    .byte 0x63, 0xd7, 0xe4, 0x42, 0x2e, 0x83, 0x05, 0xba, 0x73, 0x00, 0xe3, 0x44, 0x01, 0x00, 0x80, 0xff
-    .byte 0x26, 0x9e, 0x9b, 0x40, 0x8a, 0xdf, 0xf6, 0x57, 0x62, 0xbb, 0x2d, 0xc0, 0xf1, 0x9a, 0xac, 0xc5
-    .byte 0x4b, 0x96, 0xc9, 0x40, 0xd0, 0x9a, 0x63, 0xb8, 0xff, 0xff, 0x7f, 0x00, 0x8f, 0xc2, 0xf1, 0x3a
-    .byte 0x1c, 0xf1, 0xea, 0x40, 0xb8, 0x4a, 0xa9, 0xba, 0x76, 0x4d, 0x99, 0xa8, 0xf2, 0x44, 0x16, 0x7c
-    .byte 0xff, 0xff, 0x7f, 0xff, 0x0a, 0x11, 0x21, 0x3f, 0x1d, 0xdb, 0x14, 0xc8, 0xff, 0xff, 0x7f, 0x7f
-    .byte 0xc4, 0xbb, 0x80, 0xb8, 0x58, 0x5f, 0xe7, 0x35, 0xac, 0x20, 0xd8, 0xc7, 0x84, 0xb7, 0x9c, 0x3d
-    .byte 0x7a, 0x65, 0x56, 0xbd, 0x87, 0x45, 0x66, 0x37, 0xcf, 0x1a, 0x7d, 0xa1, 0xf9, 0xfc, 0xd7, 0xff
-    .byte 0xb9, 0x5a, 0x10, 0xbd, 0x98, 0x65, 0x4d, 0xbc, 0x3d, 0xe1, 0xcd, 0x42, 0x37, 0x0e, 0xf9, 0x35
-    .byte 0x01, 0x00, 0x00, 0x80, 0x69, 0x44, 0x66, 0x47, 0xba, 0x90, 0xeb, 0xff, 0x89, 0x61, 0x73, 0xc4
-    .byte 0x0e, 0xa3, 0x3e, 0xb6, 0x0a, 0x3e, 0x21, 0x38, 0x12, 0xe3, 0x11, 0xc0, 0xd6, 0x9e, 0x91, 0x6f
-    .byte 0xe5, 0x42, 0xf2, 0xc0, 0x4c, 0xb0, 0x49, 0xbb, 0x5e, 0x9b, 0xf0, 0xc8, 0x4e, 0x21, 0x66, 0xb9
-    .byte 0x4e, 0x72, 0x81, 0x48, 0xb3, 0xe4, 0xe0, 0x3a, 0x00, 0x00, 0x80, 0x7f, 0x52, 0xa8, 0x91, 0x47
-    .byte 0xf5, 0x7b, 0x99, 0xbf, 0xc5, 0x99, 0xcf, 0x49, 0xb7, 0xe8, 0x65, 0x3e, 0x11, 0xe7, 0xbe, 0x3d
-    .byte 0x11, 0xfb, 0x81, 0xbb, 0x49, 0x61, 0xd5, 0xff, 0xa0, 0x86, 0xee, 0xbb, 0x6a, 0x90, 0x05, 0x3a
-    .byte 0xb5, 0x02, 0x56, 0xc7, 0x46, 0x80, 0xbc, 0x41, 0x4d, 0xd3, 0xe7, 0xc4, 0xf7, 0x49, 0x21, 0x40
-    .byte 0x6f, 0x56, 0x58, 0x3c, 0xff, 0xff, 0x7f, 0x80, 0x01, 0x00, 0x80, 0x7f, 0x85, 0xe9, 0xd7, 0x37
 fp64:
-    .byte 0xbf, 0x16, 0x5a, 0x67, 0x06, 0x2e, 0x99, 0xc1, 0xb4, 0xfa, 0x79, 0x2a, 0x70, 0x76, 0x50, 0x40
-    .byte 0xe9, 0x17, 0x23, 0xa8, 0x91, 0xac, 0x78, 0xc2, 0xa8, 0x16, 0x8e, 0xd9, 0x91, 0x0d, 0xdc, 0x3c
-    .byte 0x5b, 0xf2, 0x56, 0xbc, 0x9e, 0xf3, 0xbb, 0xbd, 0x76, 0x5b, 0xf0, 0x67, 0xb5, 0x58, 0x91, 0xbd
-    .byte 0x68, 0xa5, 0x4a, 0xe1, 0x29, 0x0d, 0xff, 0x3e, 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80
-    .byte 0x2c, 0x0e, 0xe1, 0xf0, 0xad, 0x70, 0x76, 0xc7, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x08, 0x40
-    .byte 0x39, 0x3d, 0xbe, 0x4e, 0x67, 0x1f, 0x8e, 0x3d, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0xbf
-    .byte 0x8c, 0x21, 0xcf, 0x98, 0x7d, 0xfc, 0x15, 0x42, 0x71, 0xc0, 0x7e, 0x04, 0xc2, 0xe5, 0x41, 0x41
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf8, 0x7f, 0xbe, 0x95, 0xba, 0x01, 0x35, 0xbe, 0x4f, 0x40
-    .byte 0xf7, 0x59, 0xe6, 0x51, 0xc7, 0x13, 0x40, 0x42, 0x07, 0x5c, 0x86, 0x01, 0xf0, 0x63, 0xc4, 0x3d
-    .byte 0x54, 0x5d, 0x13, 0x5e, 0x76, 0x35, 0xd0, 0xbc, 0xb6, 0x23, 0x36, 0x1c, 0x97, 0x50, 0xb4, 0x41
-    .byte 0x9b, 0x8c, 0xb5, 0xe1, 0x47, 0x6e, 0x0b, 0x43, 0x4e, 0x44, 0x5f, 0x99, 0x2f, 0x23, 0xcc, 0x2d
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0x7f, 0x31, 0x7b, 0x89, 0x9e, 0xdc, 0x1d, 0x5a, 0x58
-    .byte 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xef, 0xff, 0xcf, 0x8c, 0xc6, 0x15, 0x42, 0x3d, 0xde, 0x40
-    .byte 0xa9, 0x4d, 0x7d, 0xa1, 0x77, 0xf5, 0x29, 0x41, 0x79, 0x82, 0x1b, 0x9e, 0x34, 0x1c, 0x04, 0xc2
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf8, 0xff, 0x81, 0xca, 0xfd, 0x30, 0x87, 0xf9, 0x87, 0xbc
-    .byte 0x18, 0xf9, 0x9a, 0x6d, 0x91, 0x1e, 0xd6, 0x3c, 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80
-    .byte 0x64, 0x8e, 0x8a, 0x33, 0x9b, 0x56, 0xe0, 0x3c, 0x0e, 0x76, 0xa6, 0xaa, 0xac, 0x2b, 0x79, 0xbd
-    .byte 0xb1, 0x7a, 0x4f, 0x64, 0xbc, 0xc9, 0x87, 0xbf, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x0f, 0x80
-    .byte 0x71, 0x43, 0x0b, 0xfb, 0xa7, 0x8f, 0xd1, 0xbe, 0xb0, 0xcb, 0x73, 0xbc, 0xb2, 0xe0, 0x52, 0x3c
-    .byte 0xcf, 0x04, 0xe5, 0xa2, 0x0d, 0x6b, 0xb5, 0xbf, 0x8e, 0x5f, 0x03, 0xc5, 0x4d, 0x8d, 0x27, 0xbe
-    .byte 0x53, 0x88, 0x34, 0x3a, 0x0f, 0xdf, 0x68, 0x3f, 0xb6, 0x05, 0xdf, 0x4b, 0xd1, 0x57, 0x23, 0xc3
-    .byte 0xb4, 0x3d, 0x67, 0x73, 0xa7, 0xac, 0x1e, 0x41, 0xc9, 0x3d, 0x70, 0x0e, 0xd8, 0x6a, 0x8a, 0xc0
-    .byte 0x1f, 0xe6, 0xa4, 0xa4, 0x61, 0xa0, 0xdb, 0x3d, 0x29, 0xa3, 0xa9, 0x31, 0x98, 0xf8, 0x89, 0x3f
-    .byte 0x9c, 0xce, 0xdc, 0x44, 0x9e, 0xfe, 0x29, 0x43, 0x5d, 0xb3, 0x83, 0xb1, 0x99, 0x95, 0x20, 0xbf
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x08, 0x40, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x10, 0x80
-    .byte 0x53, 0xf2, 0xbc, 0x38, 0xa5, 0xb7, 0x42, 0xbd, 0xe6, 0x69, 0x73, 0x0d, 0x1a, 0x9f, 0x91, 0xc2
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x10, 0x00, 0x8e, 0xad, 0x96, 0x97, 0xe6, 0x96, 0xef, 0x42
-    .byte 0x84, 0x0e, 0xb8, 0xbe, 0xd3, 0x08, 0x07, 0x41, 0x33, 0x2d, 0x4f, 0x82, 0xbd, 0xc4, 0xea, 0x42
-    .byte 0x9b, 0x94, 0x31, 0xcb, 0x53, 0x6c, 0xb3, 0xc1, 0xb6, 0x65, 0x3c, 0x32, 0x59, 0x4c, 0xe5, 0x3f
-    .byte 0x19, 0xb5, 0x90, 0x7d, 0xb1, 0x81, 0x93, 0x3c, 0x17, 0xec, 0x59, 0x6f, 0x69, 0xea, 0xaa, 0xbd
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x08, 0x40, 0x8d, 0x70, 0x21, 0xc0, 0x6b, 0x52, 0xbe, 0xc3
-    .byte 0xa6, 0x43, 0x4b, 0x39, 0x2d, 0x30, 0x0d, 0xbd, 0xa1, 0xe9, 0xe0, 0x0d, 0x8d, 0x69, 0x7d, 0xc3
-    .byte 0x85, 0xf6, 0xd0, 0xaa, 0xe3, 0x98, 0x78, 0xbe, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xef, 0x7f
-    .byte 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x71, 0xda, 0x2b, 0x64, 0xda, 0x95, 0x18, 0xc1
-    .byte 0xd8, 0x8e, 0x92, 0x28, 0x88, 0x50, 0x10, 0x40, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
-    .byte 0x9c, 0x69, 0x52, 0x37, 0x60, 0x47, 0x61, 0xc3, 0xd7, 0xd9, 0xeb, 0xd0, 0x64, 0xe4, 0x0c, 0x41
-    .byte 0x7a, 0xf7, 0x52, 0x53, 0x1e, 0x04, 0x02, 0x40, 0x5e, 0xbc, 0xda, 0xa6, 0xc6, 0x4a, 0x83, 0xc2
-    .byte 0xbf, 0xba, 0xca, 0x31, 0x87, 0x53, 0x36, 0x3d, 0xf8, 0xaf, 0x4e, 0x57, 0xa9, 0x0f, 0xca, 0x3e
-    .byte 0x34, 0x59, 0x32, 0x67, 0x5d, 0x3a, 0x33, 0xc3, 0x52, 0x56, 0x32, 0xe6, 0xe6, 0x47, 0xd2, 0x3e
-    .byte 0xd1, 0xd1, 0x80, 0x5d, 0x11, 0x14, 0x64, 0x3c, 0x2d, 0x16, 0x04, 0x49, 0x87, 0x09, 0x55, 0x43
-    .byte 0x6d, 0x38, 0x57, 0x4f, 0x02, 0x7d, 0x83, 0x43, 0x28, 0x11, 0x32, 0xa2, 0xaa, 0xd6, 0xc2, 0xbe
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0xff, 0x0c, 0x5f, 0xf3, 0x78, 0xcc, 0x46, 0xc0, 0xbd
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x80, 0x41, 0x84, 0x3f, 0xec, 0x38, 0x4a, 0xd6, 0xbd
-    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf8, 0x7f, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0xff
-    .byte 0x0b, 0x51, 0x9c, 0xe7, 0x78, 0x00, 0x60, 0x3c, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf8, 0xff
-    .byte 0x7b, 0xd9, 0x47, 0xaf, 0x22, 0x7e, 0xbe, 0xc1, 0xa0, 0x50, 0xfb, 0xc4, 0x40, 0xf8, 0xe9, 0xc1
-    .byte 0x75, 0xa0, 0x58, 0xb8, 0x35, 0xec, 0x21, 0xbd, 0x4c, 0xcc, 0x0c, 0xaa, 0x4e, 0xfa, 0xc7, 0x40
-    .byte 0x82, 0xa6, 0xf8, 0xc9, 0x17, 0x0d, 0xaf, 0xbc, 0x50, 0x85, 0x0b, 0x85, 0x74, 0x3f, 0x74, 0xc1
-    .byte 0xcd, 0xa8, 0x87, 0x61, 0x27, 0x33, 0x5c, 0x3f, 0x88, 0x82, 0xb3, 0x8d, 0x89, 0xdb, 0xea, 0x3f
-    .byte 0xdc, 0xb2, 0x58, 0x5e, 0xf7, 0x3d, 0x54, 0x3e, 0x17, 0xc9, 0x39, 0x0d, 0xfa, 0xc0, 0x00, 0x3f
-    .byte 0xb6, 0xf7, 0xf9, 0x34, 0x6c, 0x39, 0x88, 0x3c, 0x3e, 0xc9, 0x2d, 0x89, 0x7c, 0xf0, 0x6e, 0xbe
-    .byte 0x50, 0x71, 0xfe, 0x81, 0xb8, 0x1b, 0x46, 0xc3, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0xff
-    .byte 0x8c, 0xca, 0xf4, 0x4a, 0xdd, 0xb1, 0xa2, 0x3c, 0xfc, 0x18, 0xe9, 0x29, 0x14, 0xc0, 0x71, 0x42
-    .byte 0x86, 0x47, 0xe9, 0x5f, 0xaa, 0xd8, 0xd5, 0x3e, 0x5b, 0xd9, 0x13, 0x25, 0x55, 0xa7, 0x6b, 0xc0
-    .byte 0x97, 0x51, 0xe7, 0x29, 0x1a, 0x34, 0xf6, 0x42, 0x30, 0x4c, 0xb8, 0xee, 0xba, 0xea, 0x23, 0xc3
-    .byte 0x09, 0x91, 0x53, 0x0a, 0xd3, 0x10, 0x4d, 0x3e, 0x70, 0xbe, 0xff, 0xc9, 0x83, 0xba, 0xeb, 0xc1
-    .byte 0x5f, 0xaf, 0xad, 0x2f, 0xd5, 0x31, 0x94, 0x3f, 0x26, 0x55, 0x81, 0x7e, 0x3d, 0x18, 0x0c, 0x41
-    .byte 0x00, 0xb2, 0x96, 0xa9, 0x8c, 0xc9, 0xec, 0xbd, 0xc9, 0xbb, 0x74, 0x3e, 0xd0, 0x16, 0xbe, 0x40
-    .byte 0x4d, 0x33, 0x73, 0x87, 0x97, 0x2c, 0xbe, 0xbc, 0xfa, 0xa3, 0xcc, 0x76, 0x91, 0x83, 0xd5, 0xbf
-    .byte 0x42, 0xb2, 0x16, 0xe4, 0x69, 0x59, 0x2b, 0xc1, 0xa9, 0xe1, 0x24, 0xfd, 0xe6, 0x00, 0xf9, 0xff
-    .byte 0x3d, 0x24, 0x8c, 0x7c, 0xdb, 0xf3, 0xb7, 0xc0, 0xff, 0xea, 0xb3, 0xf1, 0xc1, 0x04, 0xb8, 0xc3
-    .byte 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0xff, 0xe9, 0xd6, 0xc3, 0xf1, 0xcd, 0x5b, 0x69, 0xc1
-    .byte 0x5b, 0x6e, 0x98, 0xb9, 0x9f, 0xc1, 0x61, 0x9a, 0xf7, 0x45, 0xb4, 0xf9, 0x1f, 0x88, 0xab, 0x3f
-    .byte 0xe0, 0x0d, 0x63, 0xed, 0x49, 0xd9, 0x2f, 0x3f, 0xd8, 0x10, 0xfa, 0x99, 0x5a, 0x56, 0xb7, 0x3d
+    .byte 0x47, 0x67, 0xbd, 0x1c, 0xea, 0x5a, 0x57, 0xbe, 0x31, 0xe2, 0xa7, 0xb6, 0x62, 0xab, 0xc4, 0xbe
+    .byte 0x50, 0xcd, 0x6d, 0xbf, 0x5a, 0xd7, 0x20, 0xc1, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xef, 0xff
+    .byte 0xab, 0xc0, 0xbc, 0xb7, 0xeb, 0xad, 0xea, 0xc1, 0x4d, 0x70, 0xf8, 0xe9, 0x95, 0xc2, 0x67, 0x41
+    .byte 0x3e, 0x4a, 0xad, 0x5a, 0xb9, 0x67, 0x25, 0x3f, 0x8b, 0x36, 0x0f, 0xfa, 0x55, 0x48, 0xa2, 0xbf
+    .byte 0xac, 0x16, 0x84, 0x33, 0x2d, 0x47, 0xaa, 0x40, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x0f, 0x80
+    .byte 0xf6, 0xd7, 0x60, 0xa1, 0x96, 0x27, 0x50, 0xc1, 0x82, 0x9c, 0x47, 0xfb, 0xfe, 0x7e, 0x62, 0x3f
+    .byte 0x80, 0xf9, 0xde, 0x42, 0x56, 0xf3, 0x64, 0xc1, 0x33, 0xa4, 0xae, 0xab, 0x72, 0xcf, 0xd2, 0xbe
+    .byte 0xa8, 0xdf, 0xc9, 0x75, 0xfb, 0xe2, 0x4b, 0xbe, 0x49, 0x6d, 0xcc, 0xac, 0x64, 0x57, 0x9a, 0xc2
+    .byte 0xf0, 0xee, 0x45, 0x44, 0x7f, 0x80, 0x56, 0xbc, 0x1c, 0x97, 0x68, 0x39, 0x27, 0x64, 0xe0, 0xbf
+    .byte 0xfb, 0x51, 0x56, 0xc6, 0xf2, 0x45, 0xcf, 0x3e, 0x23, 0xc3, 0x5c, 0x25, 0x42, 0x3c, 0x96, 0x3f
+    .byte 0xb1, 0x4a, 0x5d, 0x78, 0xf8, 0x2a, 0x88, 0x3f, 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
+    .byte 0x64, 0xd9, 0xf8, 0xb1, 0x68, 0xc7, 0x47, 0xbe, 0xd0, 0x2d, 0xfa, 0x9b, 0xcf, 0x8f, 0xb3, 0xbe
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x08, 0xc0, 0x36, 0xd9, 0x1d, 0x78, 0xcd, 0xdd, 0x7e, 0x3e
+    .byte 0x47, 0xdf, 0xdd, 0x79, 0x90, 0xb2, 0xad, 0x41, 0xee, 0x40, 0xd4, 0x7f, 0x73, 0x34, 0xd0, 0xf1
+    .byte 0xb5, 0x78, 0x99, 0x5e, 0x31, 0x30, 0x32, 0xbc, 0x13, 0xf1, 0x42, 0x78, 0x03, 0x30, 0xf0, 0xbc
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf8, 0x7f, 0xd6, 0x84, 0xb5, 0x54, 0xf8, 0x51, 0xf7, 0x41
+    .byte 0x44, 0xec, 0xca, 0x9e, 0x81, 0xab, 0x3d, 0x42, 0x99, 0x7e, 0xa7, 0x54, 0x40, 0x3f, 0xfd, 0x3e
+    .byte 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0x7f, 0xc8, 0x7b, 0x40, 0x74, 0x23, 0x6b, 0x73, 0xd3
+    .byte 0xf4, 0x70, 0x22, 0x3f, 0xb5, 0x6e, 0xd8, 0xc2, 0x9d, 0xaa, 0x0b, 0x64, 0x41, 0x9d, 0x4a, 0xbe
+    .byte 0x9a, 0xbf, 0x52, 0x06, 0xb8, 0xf8, 0x3e, 0x3e, 0x71, 0xd0, 0x29, 0xb5, 0x64, 0x9e, 0x5f, 0x3f
+    .byte 0x3d, 0xb5, 0x60, 0x14, 0xad, 0x9d, 0x0a, 0x40, 0xea, 0x12, 0xea, 0xea, 0x72, 0xbc, 0x9a, 0x3e
+    .byte 0x20, 0x7e, 0x5f, 0x12, 0x32, 0xbc, 0x68, 0x40, 0x62, 0xb4, 0x07, 0x7f, 0xf1, 0x3a, 0xd1, 0xbc
+    .byte 0x9c, 0xee, 0xcc, 0xb1, 0x46, 0x9e, 0xa6, 0xc1, 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
+    .byte 0x15, 0xc4, 0xc8, 0xfc, 0x12, 0xc4, 0x58, 0xc3, 0x9f, 0x8f, 0xb1, 0xd6, 0x18, 0x15, 0x04, 0xc0
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x10, 0x00, 0x20, 0xdc, 0xd5, 0xb0, 0xe1, 0x3d, 0xba, 0x63
+    .byte 0x4a, 0xf5, 0x3b, 0x15, 0x71, 0xe3, 0x99, 0x40, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x10, 0x00
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf8, 0xff, 0xc0, 0x0d, 0xa5, 0x85, 0x48, 0x89, 0x3b, 0x50
+    .byte 0x6a, 0x47, 0x5a, 0x2a, 0xac, 0xd0, 0x17, 0x40, 0x1d, 0x9c, 0x31, 0x2d, 0xfc, 0x47, 0x9e, 0x43
+    .byte 0x7d, 0xd8, 0xf9, 0x67, 0xb1, 0x10, 0x91, 0x41, 0x67, 0x1d, 0xf3, 0x86, 0x1f, 0xa3, 0xfe, 0xff
+    .byte 0xb6, 0xec, 0xb6, 0x5f, 0x40, 0x73, 0x62, 0xc3, 0xa6, 0x1b, 0x91, 0xf3, 0xfc, 0xaf, 0x50, 0x3e
+    .byte 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x0f, 0x80, 0x18, 0xf8, 0xce, 0x0a, 0x6a, 0x28, 0xbe, 0xbc
+    .byte 0x67, 0x31, 0xde, 0x0b, 0xd1, 0x72, 0xa2, 0xbe, 0xb5, 0xf6, 0x75, 0x6f, 0xb3, 0x66, 0x46, 0xbf
+    .byte 0xcd, 0xb3, 0x62, 0xb9, 0xfa, 0xd0, 0x1e, 0x40, 0x97, 0x54, 0x30, 0xc4, 0x9a, 0x3b, 0x94, 0x6f
+    .byte 0x7e, 0x8a, 0x07, 0x0b, 0x35, 0xae, 0x7b, 0xc1, 0xf7, 0x38, 0xcd, 0xf6, 0x41, 0x91, 0x91, 0x43
+    .byte 0x07, 0x78, 0xd5, 0x32, 0xbf, 0x17, 0x15, 0xc0, 0xb0, 0xdc, 0xb6, 0x1d, 0x38, 0x50, 0xc5, 0x41
+    .byte 0xcb, 0xe5, 0x1a, 0xd9, 0x9a, 0xfc, 0xd8, 0xbd, 0xe2, 0x4c, 0x2b, 0xa9, 0x5e, 0x14, 0xce, 0xbe
+    .byte 0x09, 0xd8, 0xa8, 0x58, 0x26, 0xd5, 0x0a, 0xc2, 0x63, 0xc1, 0xee, 0x79, 0x6e, 0xb2, 0xb0, 0x3d
+    .byte 0x97, 0x14, 0x19, 0x48, 0xd0, 0x3f, 0xf5, 0xbe, 0x4c, 0xd3, 0x92, 0x8a, 0x40, 0xe4, 0xc9, 0xc4
+    .byte 0x45, 0x72, 0xc3, 0x74, 0x2d, 0x60, 0x60, 0x42, 0xd8, 0xa9, 0x1b, 0xc0, 0x24, 0x7d, 0xc2, 0x41
+    .byte 0xd4, 0xb0, 0xb0, 0xf2, 0xd8, 0x1f, 0x20, 0x3f, 0x69, 0xd9, 0x83, 0xdc, 0xc3, 0x4f, 0x6a, 0x40
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x08, 0x40, 0xf9, 0x55, 0x9c, 0x27, 0xc6, 0xee, 0xe4, 0x2e
+    .byte 0x97, 0xc3, 0xba, 0x5e, 0xb1, 0xc2, 0x8f, 0xc3, 0x20, 0xe9, 0x31, 0xae, 0xd8, 0xbd, 0x29, 0x3f
+    .byte 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0x7f, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf0, 0xff
+    .byte 0x1e, 0x8e, 0x90, 0xfe, 0x7b, 0x94, 0xa3, 0x43, 0x8c, 0x89, 0xb7, 0xdb, 0xb4, 0x0a, 0x0d, 0xc1
+    .byte 0x9e, 0x18, 0xbb, 0xbb, 0xbe, 0x6e, 0xfb, 0xbe, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xef, 0x7f
+    .byte 0x9d, 0x60, 0x01, 0xd8, 0x7e, 0xbe, 0xb4, 0x3e, 0xce, 0xb8, 0x63, 0x6e, 0xd2, 0x39, 0x10, 0xc3
+    .byte 0xec, 0x19, 0x6a, 0x87, 0x00, 0x3e, 0x3d, 0x3d, 0xaf, 0xc5, 0x0d, 0x85, 0x6f, 0x56, 0xb7, 0xbe
+    .byte 0x03, 0xc0, 0x73, 0x28, 0xdf, 0x17, 0x13, 0x40, 0xf2, 0x36, 0x27, 0x99, 0x0c, 0x01, 0xc9, 0x3d
+    .byte 0x4c, 0x48, 0x57, 0x4a, 0x1c, 0xa9, 0xeb, 0xc2, 0x10, 0x26, 0x2a, 0x0e, 0x0e, 0x2a, 0x7b, 0x9c
+    .byte 0x14, 0x0d, 0x27, 0x67, 0xd5, 0xe8, 0xe6, 0x40, 0x97, 0x95, 0xb3, 0xa3, 0x12, 0x05, 0x7b, 0x3c
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0xf8, 0x7f, 0x01, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00
+    .byte 0xb7, 0xd7, 0x59, 0xe7, 0xa3, 0x60, 0x86, 0xc1, 0x45, 0xc7, 0xae, 0xc9, 0xcc, 0x04, 0x8d, 0x3f
+    .byte 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0x0f, 0x00, 0x1b, 0x49, 0x71, 0x5d, 0x9d, 0x28, 0x6e, 0x42
+    .byte 0xb4, 0x60, 0x42, 0x5b, 0xe1, 0x9c, 0x33, 0xce, 0xa0, 0xc2, 0x8b, 0x23, 0xf1, 0xdb, 0xee, 0xc1
+    .byte 0xa7, 0xaf, 0xed, 0xef, 0x6c, 0xb7, 0x55, 0x41, 0xa3, 0xe2, 0x35, 0x59, 0xfe, 0xfb, 0x34, 0xc0
+    .byte 0x10, 0x97, 0x2c, 0x93, 0x7b, 0xfe, 0xdd, 0x2c, 0x49, 0xa1, 0x35, 0xc7, 0xc7, 0x08, 0xd0, 0xbc
+    .byte 0x1a, 0x95, 0xbd, 0x56, 0xc6, 0x20, 0x9a, 0xfc, 0xf3, 0x1e, 0x85, 0xe3, 0x4f, 0x56, 0x78, 0x3d
+    .byte 0x52, 0x86, 0x82, 0x46, 0x35, 0xa0, 0xd0, 0xbe, 0xbd, 0xb5, 0x7a, 0x36, 0xf7, 0x89, 0xbe, 0x41
+    .byte 0xf6, 0x71, 0x5c, 0xd7, 0xa8, 0x8e, 0xcf, 0x3d, 0xa8, 0xd7, 0x5f, 0xa5, 0xd4, 0x5f, 0x53, 0x3c
+    .byte 0xdd, 0x43, 0x5f, 0x28, 0x21, 0x22, 0x24, 0x40, 0xff, 0x3b, 0xb6, 0x29, 0x57, 0xec, 0xe1, 0xc0
+    .byte 0x3b, 0x1a, 0x49, 0x44, 0x0b, 0x8c, 0x6c, 0x42, 0xec, 0x69, 0xb9, 0x3d, 0x65, 0xcc, 0x4c, 0x40
+    .byte 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x08, 0xc0, 0xc7, 0x77, 0x20, 0x42, 0x4f, 0xf4, 0x63, 0x43
+    .byte 0x9a, 0xd2, 0x68, 0xa0, 0xaf, 0xcc, 0xda, 0x42, 0x26, 0x0e, 0x8b, 0xcc, 0x57, 0x76, 0x52, 0x37
+    .byte 0x5c, 0xf1, 0x9e, 0x15, 0x6e, 0x27, 0x1d, 0xc3, 0x20, 0xed, 0x68, 0x57, 0xb8, 0xc4, 0x73, 0xc1
 index8:
+    .byte 35
+    .byte 27
+    .byte 213
+    .byte 113
+    .byte 37
+    .byte 252
+    .byte 252
+    .byte 45
+    .byte 8
+    .byte 43
+    .byte 128
+    .byte 50
+    .byte 62
+    .byte 11
+    .byte 27
+    .byte 17
+    .byte 46
+    .byte 45
+    .byte 55
+    .byte 73
+    .byte 76
+    .byte 6
+    .byte 61
+    .byte 33
+    .byte 252
+    .byte 171
+    .byte 5
+    .byte 9
+    .byte 76
+    .byte 253
+    .byte 41
+    .byte 83
+    .byte 3
+    .byte 21
+    .byte 252
+    .byte 13
+    .byte 13
+    .byte 194
+    .byte 84
+    .byte 68
+    .byte 50
+    .byte 5
+    .byte 70
+    .byte 134
+    .byte 45
+    .byte 69
+    .byte 91
+    .byte 33
+    .byte 16
+    .byte 91
+    .byte 254
+    .byte 83
+    .byte 253
+    .byte 51
+    .byte 66
+    .byte 3
+    .byte 69
+    .byte 83
+    .byte 63
+    .byte 8
+    .byte 51
+    .byte 254
+    .byte 16
+    .byte 237
+    .byte 64
+    .byte 51
+    .byte 255
+    .byte 74
+    .byte 21
+    .byte 2
+    .byte 72
+    .byte 15
+    .byte 68
+    .byte 2
+    .byte 41
+    .byte 21
+    .byte 15
+    .byte 33
+    .byte 60
+    .byte 25
+    .byte 254
+    .byte 10
+    .byte 13
+    .byte 14
+    .byte 68
+    .byte 51
+    .byte 206
+    .byte 34
+    .byte 17
+    .byte 47
+    .byte 11
+    .byte 7
+    .byte 11
+    .byte 1
+    .byte 192
+    .byte 86
+    .byte 79
+    .byte 79
+    .byte 64
+    .byte 9
+    .byte 28
+    .byte 36
+    .byte 253
+    .byte 35
+    .byte 255
+    .byte 18
+    .byte 7
+    .byte 49
+    .byte 255
+    .byte 254
+    .byte 73
+    .byte 53
+    .byte 62
+    .byte 253
+    .byte 40
+    .byte 42
+    .byte 99
+    .byte 18
+    .byte 23
+    .byte 56
+    .byte 90
+    .byte 254
+    .byte 60
+    .byte 51
+    .byte 70
+    .byte 65
+    .byte 54
+    .byte 57
+    .byte 255
+    .byte 7
+    .byte 26
+    .byte 253
+    .byte 53
+    .byte 79
+    .byte 39
+    .byte 30
+    .byte 4
+    .byte 254
+    .byte 253
+    .byte 38
+    .byte 34
+    .byte 28
+    .byte 38
+    .byte 53
+    .byte 17
+    .byte 43
+    .byte 38
+    .byte 77
+    .byte 254
+    .byte 21
+    .byte 50
+    .byte 219
+    .byte 223
+    .byte 42
+    .byte 6
+    .byte 28
+    .byte 23
+    .byte 21
+    .byte 24
+    .byte 73
+    .byte 77
+    .byte 22
+    .byte 70
+    .byte 6
+    .byte 94
+    .byte 68
+    .byte 254
+    .byte 206
+    .byte 28
+    .byte 59
+    .byte 78
+    .byte 68
+    .byte 244
+    .byte 255
+    .byte 46
+    .byte 3
+    .byte 221
+    .byte 255
+    .byte 7
+    .byte 38
+    .byte 40
+    .byte 70
+    .byte 16
+    .byte 50
+    .byte 73
+    .byte 80
+    .byte 156
+    .byte 42
+    .byte 18
+    .byte 3
+    .byte 32
+    .byte 46
+    .byte 18
+    .byte 60
+    .byte 22
+    .byte 252
+    .byte 15
+    .byte 204
+    .byte 17
+    .byte 252
+    .byte 1
+    .byte 26
+    .byte 146
+    .byte 255
+    .byte 22
+    .byte 252
+    .byte 15
+    .byte 3
+    .byte 255
+    .byte 253
+    .byte 23
+    .byte 51
+    .byte 15
+    .byte 15
+    .byte 73
+    .byte 63
+    .byte 62
+    .byte 2
+    .byte 66
+    .byte 34
+    .byte 48
+    .byte 216
+    .byte 253
+    .byte 18
+    .byte 33
+    .byte 105
+    .byte 6
+    .byte 5
+    .byte 65
+    .byte 35
+    .byte 30
+    .byte 252
+    .byte 13
+    .byte 121
+    .byte 113
+    .byte 59
+    .byte 21
+    .byte 11
+    .byte 50
+    .byte 47
+    .byte 55
+    .byte 18
+    .byte 67
+    .byte 167
+    .byte 9
+    .byte 250
+    .byte 33
+    .byte 40
+    .byte 113
+    .byte 23
+    .byte 27
+    .byte 63
+    .byte 217
+    .byte 65
+    .byte 46
+    .byte 70
+    .byte 49
+    .byte 59
+    .byte 75
+    .byte 18
+    .byte 64
+    .byte 72
+    .byte 63
+    .byte 64
+    .byte 63
+    .byte 53
+    .byte 74
+    .byte 26
+    .byte 112
+    .byte 55
+    .byte 253
+    .byte 47
+    .byte 65
+    .byte 76
     .byte 16
     .byte 60
     .byte 44
@@ -2227,281 +2440,276 @@ index8:
     .byte 255
     .byte 77
     .byte 255
-    .byte 73
-    .byte 59
-    .byte 154
-    .byte 53
-    .byte 253
-    .byte 4
-    .byte 182
-    .byte 255
-    .byte 253
-    .byte 78
-    .byte 252
-    .byte 6
-    .byte 10
-    .byte 47
-    .byte 255
-    .byte 12
-    .byte 72
-    .byte 1
-    .byte 140
-    .byte 10
-    .byte 36
-    .byte 8
-    .byte 20
-    .byte 108
-    .byte 238
-    .byte 46
-    .byte 5
-    .byte 244
-    .byte 13
-    .byte 11
-    .byte 20
-    .byte 17
-    .byte 39
-    .byte 62
-    .byte 49
-    .byte 252
-    .byte 58
-    .byte 51
-    .byte 143
-    .byte 42
-    .byte 10
-    .byte 17
-    .byte 43
-    .byte 27
-    .byte 252
-    .byte 17
-    .byte 254
-    .byte 13
-    .byte 106
-    .byte 89
-    .byte 65
-    .byte 88
-    .byte 233
-    .byte 73
-    .byte 142
-    .byte 22
-    .byte 33
-    .byte 68
-    .byte 57
-    .byte 9
-    .byte 4
-    .byte 0
-    .byte 52
-    .byte 61
-    .byte 45
-    .byte 13
-    .byte 16
-    .byte 227
-    .byte 75
-    .byte 80
-    .byte 9
-    .byte 41
-    .byte 65
-    .byte 103
-    .byte 98
-    .byte 14
-    .byte 169
-    .byte 88
-    .byte 209
-    .byte 185
-    .byte 182
-    .byte 62
-    .byte 53
-    .byte 70
-    .byte 244
-    .byte 197
-    .byte 24
-    .byte 73
-    .byte 7
-    .byte 77
-    .byte 23
-    .byte 43
-    .byte 42
-    .byte 166
-    .byte 24
-    .byte 193
-    .byte 81
-    .byte 3
-    .byte 70
-    .byte 159
-    .byte 41
-    .byte 33
-    .byte 41
-    .byte 68
-    .byte 80
-    .byte 36
-    .byte 71
-    .byte 51
-    .byte 253
-    .byte 10
-    .byte 6
-    .byte 68
-    .byte 23
-    .byte 7
-    .byte 253
-    .byte 200
-    .byte 227
-    .byte 18
-    .byte 253
-    .byte 76
-    .byte 255
-    .byte 64
-    .byte 11
-    .byte 29
-    .byte 75
-    .byte 1
-    .byte 62
-    .byte 165
-    .byte 218
-    .byte 25
-    .byte 67
-    .byte 16
-    .byte 96
-    .byte 255
-    .byte 24
-    .byte 255
-    .byte 56
-    .byte 47
-    .byte 53
-    .byte 255
-    .byte 222
-    .byte 27
-    .byte 17
-    .byte 6
-    .byte 254
-    .byte 6
-    .byte 61
-    .byte 255
-    .byte 76
-    .byte 126
-    .byte 44
-    .byte 211
-    .byte 51
-    .byte 8
-    .byte 61
-    .byte 68
-    .byte 102
-    .byte 39
-    .byte 50
-    .byte 255
-    .byte 255
-    .byte 51
-    .byte 13
-    .byte 31
-    .byte 52
-    .byte 4
-    .byte 253
-    .byte 4
-    .byte 40
-    .byte 42
-    .byte 161
-    .byte 236
-    .byte 11
-    .byte 5
-    .byte 30
-    .byte 133
-    .byte 23
-    .byte 255
-    .byte 50
-    .byte 24
-    .byte 39
-    .byte 61
-    .byte 255
-    .byte 68
-    .byte 2
-    .byte 17
-    .byte 29
-    .byte 18
-    .byte 254
-    .byte 180
-    .byte 140
-    .byte 72
-    .byte 69
-    .byte 44
-    .byte 17
-    .byte 60
-    .byte 89
-    .byte 103
-    .byte 81
-    .byte 178
-    .byte 26
-    .byte 28
-    .byte 161
-    .byte 40
-    .byte 11
-    .byte 13
-    .byte 253
-    .byte 50
-    .byte 173
-    .byte 61
-    .byte 47
-    .byte 9
-    .byte 10
-    .byte 252
-    .byte 31
-    .byte 35
-    .byte 252
-    .byte 71
-    .byte 31
-    .byte 70
-    .byte 7
-    .byte 248
-    .byte 87
-    .byte 64
-    .byte 78
-    .byte 67
-    .byte 62
-    .byte 13
-    .byte 19
-    .byte 45
-    .byte 175
-    .byte 126
-    .byte 48
-    .byte 59
-    .byte 62
-    .byte 69
-    .byte 39
-    .byte 114
-    .byte 130
-    .byte 48
-    .byte 40
-    .byte 9
-    .byte 39
-    .byte 40
-    .byte 6
-    .byte 34
-    .byte 75
-    .byte 188
-    .byte 66
-    .byte 85
-    .byte 14
-    .byte 56
-    .byte 23
-    .byte 18
-    .byte 2
-    .byte 23
-    .byte 23
-    .byte 21
-    .byte 44
-    .byte 30
-    .byte 15
-    .byte 0
-    .byte 239
-    .byte 71
-    .byte 69
-    .byte 60
-    .byte 68
-    .byte 35
-    .byte 79
-    .byte 211
-    .byte 45
-    .byte 58
-    .byte 26
-    .byte 14
 index16:
+    .hword 73
+    .hword 59
+    .hword 154
+    .hword 53
+    .hword 65533
+    .hword 4
+    .hword 438
+    .hword 65535
+    .hword 65533
+    .hword 78
+    .hword 65532
+    .hword 6
+    .hword 10
+    .hword 47
+    .hword 65535
+    .hword 12
+    .hword 72
+    .hword 1
+    .hword 140
+    .hword 10
+    .hword 36
+    .hword 8
+    .hword 20
+    .hword 364
+    .hword 494
+    .hword 46
+    .hword 5
+    .hword 500
+    .hword 13
+    .hword 11
+    .hword 20
+    .hword 17
+    .hword 39
+    .hword 62
+    .hword 49
+    .hword 65532
+    .hword 58
+    .hword 51
+    .hword 143
+    .hword 42
+    .hword 266
+    .hword 17
+    .hword 8200
+    .hword 219
+    .hword 65532
+    .hword 17
+    .hword 65534
+    .hword 13
+    .hword 362
+    .hword 89
+    .hword 65
+    .hword 88
+    .hword 489
+    .hword 73
+    .hword 398
+    .hword 22
+    .hword 545
+    .hword 580
+    .hword 57
+    .hword 9
+    .hword 260
+    .hword 0
+    .hword 52
+    .hword 61
+    .hword 45
+    .hword 525
+    .hword 28
+    .hword 587
+    .hword 80
+    .hword 9
+    .hword 41
+    .hword 4097
+    .hword 98
+    .hword 14
+    .hword 169
+    .hword 600
+    .hword 465
+    .hword 441
+    .hword 438
+    .hword 62
+    .hword 53
+    .hword 70
+    .hword 500
+    .hword 453
+    .hword 24
+    .hword 73
+    .hword 7
+    .hword 77
+    .hword 23
+    .hword 43
+    .hword 42
+    .hword 166
+    .hword 280
+    .hword 193
+    .hword 593
+    .hword 3
+    .hword 70
+    .hword 415
+    .hword 41
+    .hword 33
+    .hword 41
+    .hword 68
+    .hword 80
+    .hword 36
+    .hword 71
+    .hword 51
+    .hword 65533
+    .hword 10
+    .hword 6
+    .hword 68
+    .hword 23
+    .hword 7
+    .hword 65533
+    .hword 456
+    .hword 227
+    .hword 1039
+    .hword 65534
+    .hword 11
+    .hword 576
+    .hword 11
+    .hword 285
+    .hword 75
+    .hword 1
+    .hword 574
+    .hword 421
+    .hword 474
+    .hword 25
+    .hword 67
+    .hword 16
+    .hword 352
+    .hword 65535
+    .hword 24
+    .hword 65535
+    .hword 32772
+    .hword 38
+    .hword 53
+    .hword 65535
+    .hword 222
+    .hword 27
+    .hword 1034
+    .hword 6
+    .hword 65534
+    .hword 6
+    .hword 61
+    .hword 65535
+    .hword 76
+    .hword 126
+    .hword 44
+    .hword 211
+    .hword 51
+    .hword 8
+    .hword 61
+    .hword 580
+    .hword 102
+    .hword 39
+    .hword 562
+    .hword 65535
+    .hword 65535
+    .hword 51
+    .hword 13
+    .hword 31
+    .hword 52
+    .hword 4
+    .hword 65533
+    .hword 4
+    .hword 296
+    .hword 42
+    .hword 417
+    .hword 236
+    .hword 11
+    .hword 261
+    .hword 30
+    .hword 133
+    .hword 23
+    .hword 65535
+    .hword 306
+    .hword 24
+    .hword 551
+    .hword 61
+    .hword 65535
+    .hword 580
+    .hword 2
+    .hword 273
+    .hword 29
+    .hword 530
+    .hword 65534
+    .hword 180
+    .hword 396
+    .hword 584
+    .hword 69
+    .hword 44
+    .hword 17
+    .hword 60
+    .hword 89
+    .hword 359
+    .hword 337
+    .hword 434
+    .hword 26
+    .hword 28
+    .hword 417
+    .hword 40
+    .hword 11
+    .hword 13
+    .hword 65533
+    .hword 16395
+    .hword 19
+    .hword 488
+    .hword 47
+    .hword 265
+    .hword 10
+    .hword 65532
+    .hword 31
+    .hword 291
+    .hword 65532
+    .hword 71
+    .hword 31
+    .hword 70
+    .hword 7
+    .hword 504
+    .hword 343
+    .hword 64
+    .hword 78
+    .hword 67
+    .hword 62
+    .hword 13
+    .hword 19
+    .hword 45
+    .hword 175
+    .hword 126
+    .hword 48
+    .hword 571
+    .hword 62
+    .hword 325
+    .hword 39
+    .hword 370
+    .hword 130
+    .hword 48
+    .hword 8203
+    .hword 347
+    .hword 65
+    .hword 6
+    .hword 4098
+    .hword 188
+    .hword 66
+    .hword 597
+    .hword 14
+    .hword 56
+    .hword 23
+    .hword 18
+    .hword 264
+    .hword 63
+    .hword 65533
+    .hword 41
+    .hword 44
+    .hword 30
+    .hword 15
+    .hword 0
+    .hword 495
+    .hword 71
+    .hword 69
+    .hword 60
+    .hword 68
+    .hword 35
+    .hword 79
+    .hword 467
+    .hword 45
+    .hword 58
+    .hword 26
+    .hword 14
     .hword 310
     .hword 43
     .hword 66
@@ -2745,663 +2953,710 @@ index16:
     .hword 26
     .hword 80
     .hword 352
-    .hword 7
-    .hword 319
-    .hword 64
-    .hword 24
-    .hword 49
-    .hword 8201
-    .hword 28
-    .hword 57
-    .hword 39
-    .hword 66
-    .hword 19
-    .hword 56
-    .hword 526
-    .hword 138
-    .hword 65534
-    .hword 563
-    .hword 1
-    .hword 4
-    .hword 488
-    .hword 397
-    .hword 29
-    .hword 7
-    .hword 58
-    .hword 56
-    .hword 65534
-    .hword 65534
-    .hword 327
-    .hword 65532
-    .hword 75
-    .hword 12
-    .hword 370
-    .hword 13
-    .hword 38
-    .hword 145
-    .hword 5
-    .hword 13
-    .hword 12
-    .hword 187
-    .hword 263
-    .hword 62
-    .hword 589
-    .hword 19
-    .hword 309
-    .hword 14
-    .hword 65534
-    .hword 65532
-    .hword 21
-    .hword 14
-    .hword 25
-    .hword 65535
-    .hword 188
-    .hword 42
-    .hword 70
-    .hword 46
-    .hword 17
-    .hword 323
-    .hword 29
-    .hword 6
-    .hword 19
-    .hword 12
-    .hword 572
-    .hword 36
-    .hword 30
-    .hword 172
-    .hword 65
-    .hword 20
-    .hword 341
-    .hword 35
-    .hword 47
-    .hword 385
-    .hword 47
-    .hword 8
-    .hword 29
-    .hword 308
-    .hword 36
-    .hword 51
-    .hword 55
-    .hword 41
-    .hword 44
-    .hword 65535
-    .hword 65532
-    .hword 12
-    .hword 65535
-    .hword 34
-    .hword 21
-    .hword 20
-    .hword 71
-    .hword 552
-    .hword 72
-    .hword 58
-    .hword 196
-    .hword 25
-    .hword 67
-    .hword 60
-    .hword 23
-    .hword 48
-    .hword 20
-    .hword 68
-    .hword 66
-    .hword 65534
-    .hword 65534
-    .hword 318
-    .hword 483
-    .hword 203
-    .hword 47
-    .hword 65535
-    .hword 16393
-    .hword 65533
-    .hword 58
-    .hword 80
-    .hword 292
-    .hword 584
-    .hword 54
-    .hword 78
-    .hword 18
-    .hword 71
-    .hword 160
-    .hword 19
-    .hword 437
-    .hword 8
-    .hword 27
-    .hword 53
-    .hword 563
-    .hword 40
-    .hword 1036
-    .hword 40
-    .hword 65535
-    .hword 78
-    .hword 75
-    .hword 8195
-    .hword 67
-    .hword 33
-    .hword 10
-    .hword 152
-    .hword 65533
-    .hword 57
-    .hword 68
-    .hword 46
-    .hword 62
-    .hword 381
-    .hword 199
-    .hword 511
-    .hword 65535
-    .hword 66
-    .hword 255
-    .hword 67
-    .hword 132
-    .hword 500
-    .hword 48
-    .hword 57
-    .hword 197
-    .hword 61
-    .hword 406
-    .hword 57
-    .hword 451
-    .hword 34
-    .hword 43
-    .hword 511
-    .hword 38
-    .hword 12
-    .hword 9
-    .hword 22
-    .hword 364
-    .hword 74
-    .hword 64
-    .hword 527
-    .hword 60
-    .hword 284
-    .hword 47
-    .hword 49
-    .hword 32
-    .hword 23
-    .hword 10
-    .hword 201
-    .hword 50
-    .hword 45
-    .hword 31
-    .hword 317
-    .hword 60
-    .hword 337
-    .hword 65533
-    .hword 318
-    .hword 369
-    .hword 4
-    .hword 74
-    .hword 4106
-    .hword 42
-    .hword 366
-    .hword 233
-    .hword 11
-    .hword 63
-    .hword 497
-    .hword 388
-    .hword 582
-    .hword 167
-    .hword 508
-    .hword 9
-    .hword 168
-    .hword 465
-    .hword 54
-    .hword 334
-    .hword 65533
-    .hword 65533
-    .hword 370
-    .hword 511
-    .hword 50
-    .hword 65533
-    .hword 37
-    .hword 65533
-    .hword 33
-    .hword 456
-    .hword 62
-    .hword 121
-    .hword 94
-    .hword 65533
-    .hword 65535
-    .hword 56
-    .hword 60
-    .hword 439
-    .hword 16385
-    .hword 109
-    .hword 491
-    .hword 14
-    .hword 18
-    .hword 11
-    .hword 16
-    .hword 66
-    .hword 13
-    .hword 41
-    .hword 2059
-    .hword 63
-    .hword 547
-    .hword 16
-    .hword 17
-    .hword 31
-    .hword 79
-    .hword 4106
-    .hword 40
-    .hword 60
-    .hword 321
-    .hword 62
-    .hword 40
-    .hword 65534
-    .hword 61
-    .hword 39
-    .hword 2050
-    .hword 389
-    .hword 14
-    .hword 381
-    .hword 32
-    .hword 16391
-    .hword 11
-    .hword 9
-    .hword 540
-    .hword 43
-    .hword 8200
-    .hword 7
-    .hword 4103
-    .hword 64
-    .hword 444
-    .hword 7
-    .hword 37
-    .hword 49
-    .hword 79
-    .hword 65
-    .hword 79
-    .hword 65535
-    .hword 2049
-    .hword 38
 index32:
-    .word 456
-    .word 49
-    .word 57
-    .word 85
-    .word 24
-    .word 549
-    .word 35
-    .word 4294967293
-    .word 260
-    .word 104
-    .word 19
-    .word 5
-    .word 69
-    .word 23
-    .word 55
-    .word 460
-    .word 20
-    .word 17
-    .word 52
-    .word 44
-    .word 37
-    .word 484
-    .word 220
-    .word 1
-    .word 13
-    .word 4294967293
-    .word 155
-    .word 20
-    .word 4294967294
-    .word 62
-    .word 99
-    .word 172
-    .word 4294967292
-    .word 452
-    .word 77
-    .word 65
-    .word 68
-    .word 8388621
-    .word 4
-    .word 151
-    .word 11
-    .word 75
-    .word 4294967292
-    .word 267
-    .word 67108866
-    .word 523
+    .word 7
+    .word 319
     .word 64
-    .word 464
-    .word 262158
-    .word 497
-    .word 4294967294
-    .word 358
-    .word 2097156
-    .word 27
-    .word 526
-    .word 342
-    .word 28
-    .word 54
-    .word 4294967292
-    .word 0
-    .word 208
-    .word 212
-    .word 7
-    .word 264
-    .word 536870927
-    .word 564
-    .word 76
-    .word 9
-    .word 587
-    .word 4294967293
-    .word 38
-    .word 67
-    .word 27
-    .word 4294967295
-    .word 44
-    .word 79
-    .word 30
-    .word 79
-    .word 4294967294
-    .word 30
-    .word 6
-    .word 21
-    .word 7
-    .word 391
-    .word 83
-    .word 9
-    .word 565
-    .word 2
-    .word 170
-    .word 32
-    .word 4294967293
     .word 24
-    .word 1
-    .word 45
-    .word 250
-    .word 20
-    .word 4294967295
-    .word 14
-    .word 8
-    .word 67
-    .word 75
-    .word 4294967292
-    .word 515
-    .word 541
-    .word 236
-    .word 17
+    .word 49
+    .word 262153
+    .word 28
+    .word 57
+    .word 39
+    .word 66
     .word 19
-    .word 60
-    .word 334
+    .word 56
+    .word 526
+    .word 138
+    .word 4294967294
+    .word 563
+    .word 1
+    .word 4
+    .word 488
+    .word 397
+    .word 29
+    .word 7
+    .word 58
+    .word 56
+    .word 4294967294
+    .word 4294967294
+    .word 327
+    .word 4294967292
+    .word 75
+    .word 12
+    .word 370
+    .word 13
+    .word 38
+    .word 145
+    .word 5
+    .word 13
+    .word 12
+    .word 187
+    .word 263
+    .word 62
+    .word 589
+    .word 19
+    .word 309
+    .word 14
+    .word 4294967294
+    .word 4294967292
+    .word 21
+    .word 14
+    .word 25
     .word 4294967295
-    .word 53
+    .word 188
+    .word 42
+    .word 70
+    .word 46
+    .word 17
+    .word 323
+    .word 29
+    .word 6
+    .word 19
+    .word 12
+    .word 572
+    .word 36
+    .word 30
+    .word 172
+    .word 65
+    .word 20
+    .word 341
+    .word 35
+    .word 47
+    .word 385
+    .word 47
+    .word 8
+    .word 29
+    .word 308
+    .word 36
+    .word 51
+    .word 55
+    .word 41
+    .word 44
+    .word 4294967295
+    .word 4294967292
+    .word 12
+    .word 4294967295
+    .word 34
+    .word 21
+    .word 20
+    .word 71
+    .word 552
+    .word 72
+    .word 58
+    .word 196
+    .word 25
+    .word 67
+    .word 60
+    .word 23
     .word 48
-    .word 33554441
+    .word 20
+    .word 68
+    .word 66
+    .word 4294967294
+    .word 4294967294
+    .word 318
+    .word 483
+    .word 203
+    .word 47
+    .word 4294967295
+    .word 2147483660
+    .word 2
+    .word 44
+    .word 61
+    .word 27
+    .word 34
+    .word 584
+    .word 54
+    .word 78
+    .word 18
+    .word 71
+    .word 160
+    .word 19
+    .word 437
+    .word 8
+    .word 27
+    .word 53
+    .word 563
+    .word 40
+    .word 8204
+    .word 40
+    .word 4294967295
+    .word 78
+    .word 75
+    .word 524291
+    .word 67
+    .word 33
+    .word 10
+    .word 152
+    .word 4294967293
+    .word 57
+    .word 68
+    .word 46
+    .word 62
+    .word 381
+    .word 199
+    .word 511
+    .word 4294967295
+    .word 66
+    .word 255
+    .word 67
+    .word 132
+    .word 500
+    .word 48
+    .word 57
+    .word 197
+    .word 61
+    .word 406
+    .word 57
+    .word 451
+    .word 34
+    .word 43
+    .word 511
+    .word 38
+    .word 12
+    .word 9
+    .word 22
+    .word 364
+    .word 74
+    .word 64
+    .word 2063
+    .word 60
+    .word 284
+    .word 47
+    .word 49
+    .word 32
+    .word 23
+    .word 10
+    .word 201
+    .word 50
+    .word 45
+    .word 31
+    .word 317
+    .word 60
+    .word 337
+    .word 4294967293
+    .word 318
+    .word 369
+    .word 4
+    .word 74
+    .word 131082
+    .word 42
+    .word 366
+    .word 233
+    .word 11
+    .word 63
+    .word 497
+    .word 388
+    .word 582
+    .word 167
+    .word 508
+    .word 9
+    .word 168
+    .word 465
+    .word 54
+    .word 334
+    .word 4294967293
+    .word 4294967293
+    .word 370
+    .word 511
+    .word 50
+    .word 4294967293
+    .word 37
+    .word 4294967293
+    .word 33
+    .word 456
+    .word 62
+    .word 121
+    .word 94
+    .word 4294967293
+    .word 4294967295
+    .word 56
+    .word 60
+    .word 439
+    .word 2097153
+    .word 109
+    .word 491
+    .word 14
+    .word 18
+    .word 11
+    .word 16
+    .word 66
+    .word 13
+    .word 41
+    .word 536870922
+    .word 65
+    .word 63
+    .word 547
+    .word 16
+    .word 17
+    .word 31
+    .word 79
+    .word 65546
+    .word 40
+    .word 60
+    .word 321
+    .word 62
     .word 40
     .word 4294967294
-    .word 4294967295
-    .word 269
-    .word 4
-    .word 600
-    .word 70
-    .word 575
-    .word 79
-    .word 30
-    .word 33554434
-    .word 553
-    .word 49
-    .word 516
-    .word 4294967293
-    .word 66
-    .word 340
-    .word 45
-    .word 55
     .word 61
-    .word 77
-    .word 49
-    .word 34
-    .word 17
-    .word 46
-    .word 55
-    .word 10
-    .word 69
-    .word 69
-    .word 387
-    .word 464
-    .word 52
-    .word 55
-    .word 67
-    .word 65
-    .word 172
-    .word 394
-    .word 262158
-    .word 4294967293
-    .word 24
-    .word 26
-    .word 22
-    .word 17
-    .word 4294967294
-    .word 16
-    .word 4294967293
-    .word 76
-    .word 18
-    .word 63
-    .word 65
-    .word 134
-    .word 4294967295
-    .word 20
-    .word 301
-    .word 59
-    .word 47
-    .word 4294967292
-    .word 45
-    .word 49
-    .word 51
-    .word 51
-    .word 4294967295
-    .word 380
-    .word 26
-    .word 12
-    .word 4294967292
-    .word 487
-    .word 175
-    .word 12
-    .word 26
-    .word 70
-    .word 4294967293
-    .word 4294967293
-    .word 192
-    .word 285
-    .word 318
-    .word 73
-    .word 454
-    .word 24
-    .word 57
-    .word 66
-    .word 12
-    .word 70
-    .word 2
-    .word 113
-    .word 307
-    .word 80
-    .word 19
-    .word 5
-    .word 32769
-    .word 4
-    .word 50
-    .word 65
-    .word 11
-    .word 326
     .word 39
-    .word 68
-    .word 426
-    .word 544
-    .word 537
-    .word 18
-    .word 304
-    .word 563
-    .word 10
-    .word 55
-    .word 46
-    .word 48
-    .word 41
-    .word 16387
-    .word 43
-    .word 399
+    .word 16386
+    .word 389
+    .word 14
+    .word 381
+    .word 32
+    .word 268435462
+    .word 75
     .word 4294967292
-    .word 16
-    .word 346
-    .word 4294967293
-    .word 261
-    .word 558
-    .word 17
-    .word 34
-    .word 4294967292
-    .word 133
-    .word 32780
-    .word 283
-    .word 56
-    .word 36
-    .word 172
-    .word 4294967292
-    .word 42
-    .word 44
-    .word 46
-    .word 5
-    .word 74
-    .word 471
-    .word 531
-    .word 347
-    .word 321
-    .word 43
-    .word 19
-    .word 19
-    .word 57
-    .word 21
-    .word 278
-    .word 19
+    .word 9
 index64:
-    .dword 18446744073709551615
-    .dword 16
-    .dword 27
-    .dword 0
-    .dword 73
-    .dword 18446744073709551613
-    .dword 74
-    .dword 4099
-    .dword 1
-    .dword 2
-    .dword 235
-    .dword 26
-    .dword 41
-    .dword 6
-    .dword 61
-    .dword 419
-    .dword 244
-    .dword 18446744073709551613
-    .dword 18446744073709551613
-    .dword 39
-    .dword 445
-    .dword 10
-    .dword 46
-    .dword 390
-    .dword 410
-    .dword 551
-    .dword 20
-    .dword 190
-    .dword 0
-    .dword 18446744073709551613
-    .dword 346
-    .dword 81
-    .dword 392
-    .dword 66
-    .dword 398
-    .dword 15
-    .dword 18446744073709551612
-    .dword 29
-    .dword 42
-    .dword 111
-    .dword 44
-    .dword 18446744073709551615
-    .dword 355
-    .dword 27
-    .dword 46
-    .dword 14
-    .dword 34
-    .dword 12
-    .dword 320
-    .dword 44
-    .dword 483
-    .dword 57
-    .dword 531
-    .dword 73
-    .dword 72
-    .dword 44
-    .dword 69
-    .dword 4398046511108
-    .dword 38
-    .dword 57
-    .dword 22
+    .dword 540
+    .dword 43
+    .dword 2147483656
+    .dword 7
+    .dword 72057594037927950
+    .dword 279
+    .dword 17
+    .dword 3
+    .dword 444
+    .dword 7
     .dword 37
-    .dword 44
-    .dword 6
-    .dword 84
-    .dword 75
-    .dword 22
-    .dword 15
-    .dword 15
-    .dword 56
-    .dword 226
-    .dword 66
-    .dword 18446744073709551612
-    .dword 16
-    .dword 15
-    .dword 52
-    .dword 29
-    .dword 436
-    .dword 61
-    .dword 18446744073709551612
-    .dword 52
-    .dword 2
-    .dword 42
-    .dword 18446744073709551614
-    .dword 29
-    .dword 28
-    .dword 10
-    .dword 34
-    .dword 63
-    .dword 40
-    .dword 6
-    .dword 25
-    .dword 554
-    .dword 69
-    .dword 1073741837
-    .dword 463
+    .dword 49
     .dword 79
-    .dword 553
-    .dword 71
-    .dword 75
-    .dword 295
-    .dword 42
-    .dword 429
-    .dword 77
-    .dword 245
-    .dword 47
-    .dword 371
-    .dword 78
-    .dword 40
+    .dword 65
+    .dword 79
+    .dword 18446744073709551615
+    .dword 8388609
+    .dword 38
+    .dword 456
+    .dword 49
+    .dword 57
+    .dword 85
+    .dword 24
+    .dword 549
+    .dword 35
+    .dword 18446744073709551613
+    .dword 260
+    .dword 104
     .dword 19
-    .dword 78
-    .dword 167
-    .dword 245
-    .dword 18446744073709551612
-    .dword 16
-    .dword 18446744073709551612
-    .dword 9
-    .dword 18446744073709551614
-    .dword 64
+    .dword 5
     .dword 69
-    .dword 11
-    .dword 401
-    .dword 141
-    .dword 152
+    .dword 23
+    .dword 55
+    .dword 460
+    .dword 20
+    .dword 17
+    .dword 52
+    .dword 44
     .dword 37
+    .dword 484
+    .dword 220
+    .dword 1
+    .dword 13
+    .dword 18446744073709551613
+    .dword 155
+    .dword 20
+    .dword 18446744073709551614
+    .dword 62
+    .dword 99
+    .dword 172
+    .dword 18446744073709551612
+    .dword 452
+    .dword 77
+    .dword 65
+    .dword 68
+    .dword 549755813901
+    .dword 4
+    .dword 151
+    .dword 11
+    .dword 75
+    .dword 18446744073709551612
+    .dword 267
+    .dword 35184372088834
+    .dword 523
+    .dword 64
+    .dword 464
+    .dword 536870926
+    .dword 497
+    .dword 18446744073709551614
+    .dword 358
+    .dword 34359738372
+    .dword 27
+    .dword 526
+    .dword 342
+    .dword 28
+    .dword 54
+    .dword 18446744073709551612
+    .dword 0
+    .dword 208
+    .dword 212
+    .dword 7
+    .dword 264
+    .dword 9223372036854775823
+    .dword 46
+    .dword 2
+    .dword 9
+    .dword 587
+    .dword 18446744073709551613
+    .dword 38
+    .dword 67
+    .dword 27
+    .dword 18446744073709551615
+    .dword 44
+    .dword 79
+    .dword 30
+    .dword 79
+    .dword 18446744073709551614
+    .dword 30
+    .dword 6
+    .dword 21
+    .dword 7
+    .dword 391
+    .dword 83
+    .dword 9
+    .dword 565
+    .dword 2
+    .dword 170
+    .dword 32
+    .dword 18446744073709551613
+    .dword 24
+    .dword 1
+    .dword 45
+    .dword 250
+    .dword 20
+    .dword 18446744073709551615
+    .dword 14
+    .dword 8
+    .dword 67
+    .dword 75
+    .dword 18446744073709551612
+    .dword 515
+    .dword 541
+    .dword 236
+    .dword 17
+    .dword 19
     .dword 60
-    .dword 275
-    .dword 203
+    .dword 334
+    .dword 18446744073709551615
 exact16:
     .hword 49152
+    .hword 49664
+    .hword 16896
+    .hword 16896
+    .hword 16384
+    .hword 16896
+    .hword 32768
+    .hword 16384
+    .hword 15360
+    .hword 32768
+    .hword 15360
+    .hword 49152
+    .hword 16384
+    .hword 49152
+    .hword 15360
+    .hword 49152
+    .hword 48128
+    .hword 16384
+    .hword 16896
+    .hword 0
+    .hword 32768
+    .hword 16384
+    .hword 16384
+    .hword 48128
+    .hword 0
+    .hword 15360
+    .hword 49152
+    .hword 16896
+    .hword 49664
+    .hword 16896
+    .hword 16384
+    .hword 0
+    .hword 49664
+    .hword 16384
+    .hword 49664
+    .hword 49152
+    .hword 0
+    .hword 48128
+    .hword 16896
+    .hword 16896
+    .hword 49664
+    .hword 49664
+    .hword 15360
+    .hword 48128
+    .hword 16896
+    .hword 49152
+    .hword 32768
+    .hword 49152
+    .hword 48128
+    .hword 15360
+    .hword 16384
+    .hword 0
+    .hword 16384
+    .hword 0
+    .hword 0
+    .hword 49152
+    .hword 15360
+    .hword 48128
+    .hword 49664
+    .hword 15360
+    .hword 15360
+    .hword 16384
+    .hword 48128
+    .hword 0
+    .hword 16896
+    .hword 49664
+    .hword 16384
+    .hword 48128
+    .hword 16384
+    .hword 49664
+    .hword 15360
+    .hword 16896
+    .hword 15360
+    .hword 32768
+    .hword 49152
+    .hword 32768
+    .hword 0
+    .hword 49664
+    .hword 0
+    .hword 16896
+    .hword 48128
+    .hword 48128
+    .hword 32768
+    .hword 15360
+    .hword 32768
+    .hword 32768
+    .hword 32768
+    .hword 32768
+    .hword 48128
+    .hword 49152
+    .hword 49152
+    .hword 16384
+    .hword 49664
+    .hword 49664
+    .hword 48128
+    .hword 16896
+    .hword 32768
+    .hword 48128
+    .hword 32768
+    .hword 48128
+    .hword 32768
+    .hword 32768
+    .hword 49152
+    .hword 49664
+    .hword 15360
+    .hword 32768
+    .hword 0
+    .hword 16896
+    .hword 0
+    .hword 32768
+    .hword 16384
+    .hword 16384
+    .hword 16384
+    .hword 32768
+    .hword 16384
+    .hword 48128
+    .hword 49152
+    .hword 49664
+    .hword 32768
+    .hword 0
+    .hword 16896
+    .hword 48128
+    .hword 16384
+    .hword 32768
+    .hword 49664
+    .hword 48128
+    .hword 49152
+    .hword 49664
+    .hword 16896
+    .hword 15360
+    .hword 15360
+    .hword 49664
+    .hword 49152
+    .hword 16384
+    .hword 0
+    .hword 32768
+    .hword 16896
+    .hword 0
+    .hword 49152
+    .hword 49664
+    .hword 48128
+    .hword 16896
+    .hword 32768
+    .hword 15360
+    .hword 49152
+    .hword 48128
+    .hword 16384
+    .hword 16896
+    .hword 49152
+    .hword 15360
+    .hword 49664
+    .hword 16384
+    .hword 49152
+    .hword 15360
+    .hword 16896
+    .hword 49664
+    .hword 49664
+    .hword 32768
+    .hword 32768
+    .hword 49152
+    .hword 49152
+    .hword 16384
+    .hword 16896
+    .hword 15360
+    .hword 0
+    .hword 48128
+    .hword 16384
+    .hword 32768
+    .hword 15360
+    .hword 48128
+    .hword 16384
+    .hword 15360
+    .hword 16896
+    .hword 0
+    .hword 49152
+    .hword 0
+    .hword 0
+    .hword 16896
+    .hword 0
+    .hword 32768
+    .hword 32768
+    .hword 15360
+    .hword 15360
+    .hword 15360
+    .hword 48128
+    .hword 0
+    .hword 16384
+    .hword 0
+    .hword 15360
+    .hword 32768
+    .hword 0
+    .hword 49152
+    .hword 49152
+    .hword 16896
+    .hword 0
+    .hword 32768
+    .hword 49152
+    .hword 0
+    .hword 49664
+    .hword 49664
+    .hword 48128
+    .hword 48128
+    .hword 49152
+    .hword 0
+    .hword 49152
+    .hword 0
+    .hword 16896
+    .hword 32768
+    .hword 49664
+    .hword 16896
+    .hword 0
+    .hword 48128
+    .hword 16896
+    .hword 15360
+    .hword 49152
+    .hword 0
+    .hword 16896
+    .hword 0
+    .hword 32768
+    .hword 16896
+    .hword 16896
+    .hword 48128
+    .hword 0
+    .hword 48128
+    .hword 0
+    .hword 16384
+    .hword 49152
+    .hword 32768
+    .hword 16384
+    .hword 49152
+    .hword 16896
+    .hword 15360
+    .hword 16384
+    .hword 16384
+    .hword 48128
+    .hword 32768
+    .hword 16384
+    .hword 16896
+    .hword 48128
+    .hword 16896
+    .hword 15360
+    .hword 16384
+    .hword 16384
+    .hword 49152
+    .hword 32768
+    .hword 0
+    .hword 32768
+    .hword 0
+    .hword 48128
+    .hword 49664
+    .hword 32768
+    .hword 16384
+    .hword 49664
+    .hword 49664
+    .hword 16896
+    .hword 49152
+    .hword 32768
+    .hword 15360
+    .hword 15360
+    .hword 32768
+    .hword 49664
+    .hword 15360
+    .hword 16896
+    .hword 16896
+    .hword 16896
+    .hword 49664
+    .hword 16384
+    .hword 16384
+    .hword 0
+    .hword 49152
+    .hword 15360
+    .hword 0
+    .hword 49664
+    .hword 32768
+    .hword 16896
+    .hword 48128
+    .hword 49664
+    .hword 32768
+    .hword 0
+    .hword 16896
+    .hword 49664
+    .hword 32768
+    .hword 49152
+    .hword 0
+    .hword 48128
+    .hword 15360
+    .hword 49152
+    .hword 49152
+    .hword 0
+    .hword 49152
+    .hword 15360
+    .hword 16896
+    .hword 49152
+    .hword 32768
+    .hword 15360
+    .hword 16384
+    .hword 15360
+    .hword 15360
+    .hword 15360
+    .hword 49152
+    .hword 16384
+    .hword 15360
+    .hword 16896
+    .hword 0
+    .hword 16384
+    .hword 49664
+    .hword 49664
+    .hword 32768
+    .hword 49664
+    .hword 48128
+    .hword 49664
+    .hword 15360
+    .hword 49152
+    .hword 49664
+    .hword 49664
+    .hword 49152
+    .hword 15360
     .hword 0
     .hword 48128
     .hword 16896
@@ -3597,707 +3852,391 @@ exact16:
     .hword 48128
     .hword 15360
     .hword 49152
-    .hword 16896
-    .hword 15360
-    .hword 15360
-    .hword 15360
-    .hword 48128
-    .hword 32768
-    .hword 49664
-    .hword 0
-    .hword 48128
-    .hword 32768
-    .hword 16384
-    .hword 32768
-    .hword 32768
-    .hword 48128
-    .hword 16896
-    .hword 48128
-    .hword 48128
-    .hword 49152
-    .hword 0
-    .hword 16896
-    .hword 49664
-    .hword 16896
-    .hword 15360
-    .hword 48128
-    .hword 48128
-    .hword 0
-    .hword 49664
-    .hword 0
-    .hword 0
-    .hword 49152
-    .hword 15360
-    .hword 0
-    .hword 0
-    .hword 32768
-    .hword 32768
-    .hword 0
-    .hword 49152
-    .hword 0
-    .hword 0
-    .hword 48128
-    .hword 49664
-    .hword 48128
-    .hword 48128
-    .hword 15360
-    .hword 48128
-    .hword 0
-    .hword 32768
-    .hword 0
-    .hword 15360
-    .hword 49152
-    .hword 32768
-    .hword 0
-    .hword 15360
-    .hword 49664
-    .hword 49664
-    .hword 49152
-    .hword 0
-    .hword 32768
-    .hword 49152
-    .hword 32768
-    .hword 32768
-    .hword 16896
-    .hword 15360
-    .hword 32768
-    .hword 49664
-    .hword 16384
-    .hword 32768
-    .hword 16384
-    .hword 0
-    .hword 16896
-    .hword 49152
-    .hword 16384
-    .hword 48128
-    .hword 49664
-    .hword 49152
-    .hword 32768
-    .hword 15360
-    .hword 49664
-    .hword 32768
-    .hword 15360
-    .hword 49152
-    .hword 16896
-    .hword 49152
-    .hword 48128
-    .hword 48128
-    .hword 15360
-    .hword 32768
-    .hword 49152
-    .hword 49152
-    .hword 49152
-    .hword 49664
-    .hword 49152
-    .hword 49664
-    .hword 48128
-    .hword 15360
-    .hword 16384
-    .hword 16384
-    .hword 0
-    .hword 16384
-    .hword 48128
-    .hword 16896
-    .hword 0
-    .hword 49664
-    .hword 0
-    .hword 0
-    .hword 49152
-    .hword 48128
-    .hword 0
-    .hword 15360
-    .hword 49152
-    .hword 49152
-    .hword 16384
-    .hword 16384
-    .hword 32768
-    .hword 16896
-    .hword 16896
-    .hword 32768
-    .hword 48128
-    .hword 16896
-    .hword 49152
-    .hword 15360
-    .hword 49152
-    .hword 15360
-    .hword 49664
-    .hword 16384
-    .hword 16384
-    .hword 16384
-    .hword 15360
-    .hword 49664
-    .hword 16384
-    .hword 16896
-    .hword 32768
-    .hword 32768
-    .hword 16896
-    .hword 15360
-    .hword 0
-    .hword 49664
-    .hword 16896
-    .hword 16896
-    .hword 16896
-    .hword 48128
-    .hword 16896
-    .hword 0
-    .hword 16896
-    .hword 32768
-    .hword 32768
-    .hword 0
-    .hword 48128
-    .hword 48128
-    .hword 48128
-    .hword 15360
-    .hword 48128
-    .hword 16384
-    .hword 15360
-    .hword 49664
-    .hword 15360
-    .hword 48128
-    .hword 16896
-    .hword 16896
-    .hword 49664
-    .hword 49664
-    .hword 16896
-    .hword 32768
-    .hword 49152
-    .hword 48128
-    .hword 16896
-    .hword 0
-    .hword 0
-    .hword 32768
-    .hword 0
-    .hword 16896
-    .hword 48128
-    .hword 16896
-    .hword 32768
-    .hword 16384
-    .hword 49664
-    .hword 49152
-    .hword 48128
-    .hword 0
-    .hword 0
-    .hword 0
-    .hword 49664
-    .hword 0
-    .hword 49664
-    .hword 49152
-    .hword 16384
-    .hword 48128
-    .hword 49664
-    .hword 49152
-    .hword 49152
-    .hword 32768
-    .hword 49152
-    .hword 48128
-    .hword 16384
-    .hword 16384
-    .hword 32768
-    .hword 49664
-    .hword 32768
-    .hword 16896
-    .hword 16896
-    .hword 16896
-    .hword 16896
-    .hword 49152
-    .hword 48128
-    .hword 49664
-    .hword 32768
-    .hword 15360
-    .hword 49664
-    .hword 16384
-    .hword 49664
-    .hword 16896
-    .hword 49152
-    .hword 0
-    .hword 16896
-    .hword 49152
-    .hword 0
-    .hword 15360
-    .hword 48128
-    .hword 32768
-    .hword 15360
-    .hword 48128
-    .hword 49664
-    .hword 32768
-    .hword 16896
-    .hword 49152
-    .hword 16896
-    .hword 0
-    .hword 49152
-    .hword 49152
-    .hword 49152
-    .hword 49152
-    .hword 49152
-    .hword 48128
-    .hword 0
-    .hword 49664
-    .hword 32768
-    .hword 49664
-    .hword 49664
-    .hword 16384
-    .hword 0
-    .hword 49664
-    .hword 32768
-    .hword 15360
-    .hword 32768
-    .hword 49664
-    .hword 49664
-    .hword 49664
-    .hword 16896
-    .hword 49152
-    .hword 48128
-    .hword 49664
-    .hword 15360
-    .hword 32768
-    .hword 0
-    .hword 16384
-    .hword 48128
-    .hword 48128
-    .hword 16896
-    .hword 32768
-    .hword 16384
-    .hword 0
-    .hword 48128
-    .hword 49664
-    .hword 15360
-    .hword 32768
-    .hword 49152
-    .hword 16896
-    .hword 15360
-    .hword 48128
-    .hword 48128
-    .hword 49664
-    .hword 48128
-    .hword 49664
-    .hword 0
-    .hword 16384
-    .hword 32768
-    .hword 15360
-    .hword 15360
-    .hword 15360
-    .hword 49152
-    .hword 49152
-    .hword 49664
-    .hword 0
-    .hword 49664
-    .hword 0
-    .hword 49664
-    .hword 16896
-    .hword 49152
-    .hword 16896
-    .hword 15360
-    .hword 49152
-    .hword 48128
-    .hword 32768
-    .hword 16384
-    .hword 16384
-    .hword 16896
-    .hword 16384
-    .hword 32768
-    .hword 15360
-    .hword 0
-    .hword 49664
-    .hword 15360
-    .hword 15360
-    .hword 16896
-    .hword 49664
-    .hword 16384
-    .hword 48128
-    .hword 48128
-    .hword 15360
-    .hword 15360
-    .hword 16384
-    .hword 15360
-    .hword 48128
-    .hword 49152
-    .hword 32768
-    .hword 15360
 exact32:
-    .word 1073741824
-    .word 0
-    .word 1073741824
-    .word 3225419776
-    .word 1077936128
-    .word 1077936128
-    .word 2147483648
-    .word 1073741824
-    .word 2147483648
-    .word 3221225472
-    .word 3225419776
-    .word 0
-    .word 3221225472
-    .word 0
-    .word 1065353216
-    .word 1065353216
-    .word 1073741824
-    .word 3212836864
-    .word 1077936128
-    .word 3212836864
-    .word 3221225472
-    .word 1077936128
-    .word 0
-    .word 3212836864
-    .word 0
-    .word 3212836864
-    .word 1077936128
-    .word 3212836864
-    .word 3212836864
     .word 1077936128
     .word 1065353216
     .word 1065353216
-    .word 1077936128
-    .word 0
-    .word 1077936128
-    .word 3225419776
-    .word 1073741824
-    .word 2147483648
-    .word 0
-    .word 1077936128
-    .word 3221225472
-    .word 2147483648
-    .word 1077936128
-    .word 3225419776
-    .word 0
-    .word 0
-    .word 2147483648
-    .word 2147483648
-    .word 1065353216
-    .word 3221225472
-    .word 3225419776
-    .word 3221225472
-    .word 0
-    .word 3221225472
-    .word 1077936128
-    .word 3212836864
-    .word 1073741824
-    .word 1077936128
-    .word 0
-    .word 3225419776
-    .word 1073741824
-    .word 0
-    .word 2147483648
-    .word 3221225472
-    .word 3221225472
-    .word 1077936128
-    .word 3225419776
-    .word 3212836864
-    .word 2147483648
-    .word 3221225472
-    .word 3221225472
-    .word 1073741824
-    .word 1065353216
-    .word 3225419776
-    .word 2147483648
-    .word 3212836864
-    .word 0
-    .word 2147483648
     .word 1065353216
     .word 3212836864
-    .word 1073741824
-    .word 3212836864
-    .word 1073741824
-    .word 3221225472
-    .word 1065353216
-    .word 3221225472
+    .word 2147483648
     .word 3225419776
-    .word 3221225472
+    .word 0
+    .word 3212836864
+    .word 2147483648
+    .word 1073741824
+    .word 2147483648
+    .word 2147483648
     .word 3212836864
     .word 1077936128
-    .word 3221225472
-    .word 1065353216
     .word 3212836864
-    .word 1073741824
-    .word 2147483648
-    .word 3225419776
-    .word 3212836864
-    .word 1073741824
-    .word 0
-    .word 1073741824
-    .word 3221225472
-    .word 1073741824
-    .word 3225419776
-    .word 1065353216
-    .word 1077936128
-    .word 1077936128
-    .word 1077936128
-    .word 3225419776
-    .word 3212836864
-    .word 3225419776
-    .word 1065353216
-    .word 1073741824
-    .word 0
-    .word 3225419776
-    .word 3225419776
-    .word 0
-    .word 0
-    .word 1073741824
-    .word 1077936128
-    .word 1077936128
-    .word 0
-    .word 1077936128
-    .word 3212836864
-    .word 1073741824
-    .word 3225419776
-    .word 1073741824
-    .word 1065353216
-    .word 2147483648
-    .word 1073741824
-    .word 3212836864
-    .word 0
-    .word 2147483648
-    .word 0
-    .word 1073741824
-    .word 1065353216
-    .word 0
-    .word 3221225472
-    .word 0
-    .word 2147483648
-    .word 1077936128
-    .word 1065353216
-    .word 1065353216
-    .word 3221225472
-    .word 3225419776
-    .word 3225419776
-    .word 0
-    .word 3212836864
-    .word 0
-    .word 1065353216
-    .word 2147483648
-    .word 3212836864
-    .word 3225419776
-    .word 3212836864
-    .word 2147483648
-    .word 2147483648
-    .word 0
-    .word 1073741824
-    .word 0
-    .word 3221225472
-    .word 1077936128
-    .word 1073741824
-    .word 1077936128
-    .word 1073741824
-    .word 1073741824
-    .word 3212836864
-    .word 1065353216
     .word 3212836864
     .word 3221225472
-    .word 2147483648
-    .word 3221225472
     .word 0
-    .word 3221225472
-    .word 3212836864
-    .word 2147483648
+    .word 1077936128
     .word 3225419776
-    .word 3225419776
-    .word 1065353216
-    .word 2147483648
-    .word 1073741824
-    .word 2147483648
-    .word 1065353216
-    .word 2147483648
-    .word 3221225472
     .word 1077936128
     .word 1065353216
     .word 3212836864
-    .word 1073741824
+    .word 3212836864
     .word 0
-    .word 1073741824
-    .word 1073741824
-    .word 1073741824
-    .word 1077936128
+    .word 3225419776
+    .word 0
     .word 0
     .word 3221225472
-    .word 1077936128
-    .word 3225419776
-    .word 1073741824
-    .word 1073741824
+    .word 1065353216
     .word 0
-    .word 1077936128
-    .word 1073741824
+    .word 0
+    .word 2147483648
+    .word 2147483648
+    .word 0
+    .word 3221225472
+    .word 0
+    .word 0
     .word 3212836864
+    .word 3225419776
+    .word 3212836864
+    .word 3212836864
+    .word 1065353216
+    .word 3212836864
+    .word 0
     .word 2147483648
     .word 0
     .word 1065353216
     .word 3221225472
-    .word 3221225472
+    .word 2147483648
+    .word 0
+    .word 1065353216
+    .word 3225419776
+    .word 3225419776
     .word 3221225472
     .word 0
     .word 2147483648
+    .word 3221225472
+    .word 2147483648
+    .word 2147483648
+    .word 1077936128
+    .word 1065353216
+    .word 2147483648
+    .word 3225419776
+    .word 1073741824
+    .word 2147483648
+    .word 1073741824
+    .word 0
+    .word 1077936128
+    .word 3221225472
+    .word 1073741824
     .word 3212836864
     .word 3225419776
     .word 3221225472
+    .word 2147483648
+    .word 1065353216
+    .word 3225419776
+    .word 2147483648
+    .word 1065353216
+    .word 3221225472
+    .word 1077936128
+    .word 3221225472
+    .word 3212836864
+    .word 3212836864
+    .word 1065353216
+    .word 2147483648
+    .word 3221225472
     .word 3221225472
     .word 3221225472
     .word 3225419776
+    .word 3221225472
+    .word 3225419776
+    .word 3212836864
+    .word 1065353216
+    .word 1073741824
+    .word 1073741824
+    .word 0
+    .word 1073741824
+    .word 3212836864
     .word 1077936128
     .word 0
+    .word 3225419776
+    .word 0
+    .word 0
+    .word 3221225472
+    .word 3212836864
+    .word 0
+    .word 1065353216
+    .word 3221225472
+    .word 3221225472
+    .word 1073741824
+    .word 1073741824
+    .word 2147483648
+    .word 1077936128
+    .word 1077936128
+    .word 2147483648
+    .word 3212836864
+    .word 1077936128
     .word 3221225472
     .word 1065353216
     .word 3221225472
-    .word 3212836864
-    .word 1077936128
-    .word 2147483648
-    .word 3221225472
-    .word 3221225472
-    .word 1077936128
-    .word 2147483648
-    .word 2147483648
-    .word 3221225472
-    .word 1077936128
-    .word 0
-    .word 1073741824
-    .word 3221225472
-    .word 1073741824
-    .word 3221225472
     .word 1065353216
-    .word 1077936128
-    .word 2147483648
-    .word 1073741824
-    .word 2147483648
-    .word 3212836864
-    .word 3221225472
-    .word 2147483648
-    .word 2147483648
-    .word 1077936128
     .word 3225419776
+    .word 1073741824
+    .word 1073741824
+    .word 1073741824
+    .word 1065353216
+    .word 3225419776
+    .word 1073741824
+    .word 1077936128
+    .word 2147483648
+    .word 2147483648
+    .word 1077936128
+    .word 1065353216
     .word 0
+    .word 3225419776
+    .word 1077936128
+    .word 1077936128
+    .word 1077936128
+    .word 3212836864
+    .word 1077936128
+    .word 0
+    .word 1077936128
+    .word 2147483648
+    .word 2147483648
+    .word 0
+    .word 3212836864
+    .word 3212836864
     .word 3212836864
     .word 1065353216
-    .word 3221225472
+    .word 3212836864
+    .word 1073741824
+    .word 1065353216
     .word 3225419776
+    .word 1065353216
+    .word 3212836864
+    .word 1077936128
+    .word 1077936128
+    .word 3225419776
+    .word 3225419776
+    .word 1077936128
+    .word 2147483648
+    .word 3221225472
+    .word 3212836864
+    .word 1077936128
+    .word 0
+    .word 0
+    .word 2147483648
+    .word 0
+    .word 1077936128
+    .word 3212836864
+    .word 1077936128
+    .word 2147483648
+    .word 1073741824
+    .word 3225419776
+    .word 3221225472
+    .word 3212836864
+    .word 0
+    .word 0
+    .word 0
+    .word 3225419776
+    .word 0
+    .word 3225419776
+    .word 3221225472
+    .word 1073741824
+    .word 3212836864
+    .word 3225419776
+    .word 3221225472
+    .word 3221225472
+    .word 2147483648
+    .word 3221225472
+    .word 3212836864
+    .word 1073741824
+    .word 1073741824
+    .word 2147483648
+    .word 3225419776
+    .word 2147483648
+    .word 1077936128
+    .word 1077936128
+    .word 1077936128
+    .word 1077936128
+    .word 3221225472
+    .word 3212836864
+    .word 3225419776
+    .word 2147483648
+    .word 1065353216
     .word 3225419776
     .word 1073741824
+    .word 3225419776
+    .word 1077936128
+    .word 3221225472
+    .word 0
+    .word 1077936128
+    .word 3221225472
+    .word 0
+    .word 1065353216
+    .word 3212836864
+    .word 2147483648
+    .word 1065353216
+    .word 3212836864
+    .word 3225419776
+    .word 2147483648
+    .word 1077936128
+    .word 3221225472
+    .word 1077936128
+    .word 0
+    .word 3221225472
+    .word 3221225472
+    .word 3221225472
+    .word 3221225472
+    .word 3221225472
+    .word 3212836864
+    .word 0
+    .word 3225419776
+    .word 2147483648
+    .word 3225419776
+    .word 3225419776
     .word 1073741824
     .word 0
+    .word 3225419776
+    .word 2147483648
+    .word 1065353216
+    .word 2147483648
+    .word 3225419776
+    .word 3225419776
+    .word 3225419776
+    .word 1077936128
+    .word 3221225472
+    .word 3212836864
+    .word 3225419776
+    .word 1065353216
+    .word 2147483648
+    .word 0
+    .word 1073741824
+    .word 3212836864
 exact64:
+    .dword 13830554455654793216
+    .dword 4613937818241073152
     .dword 9223372036854775808
     .dword 4611686018427387904
-    .dword 4613937818241073152
-    .dword 4607182418800017408
-    .dword 9223372036854775808
-    .dword 4607182418800017408
-    .dword 4613937818241073152
-    .dword 13830554455654793216
-    .dword 13837309855095848960
-    .dword 13835058055282163712
     .dword 0
     .dword 13830554455654793216
     .dword 13837309855095848960
-    .dword 13837309855095848960
-    .dword 13830554455654793216
-    .dword 9223372036854775808
-    .dword 13837309855095848960
-    .dword 4611686018427387904
-    .dword 0
-    .dword 13830554455654793216
-    .dword 9223372036854775808
-    .dword 4611686018427387904
     .dword 4607182418800017408
-    .dword 13837309855095848960
-    .dword 13837309855095848960
+    .dword 9223372036854775808
     .dword 13835058055282163712
-    .dword 13835058055282163712
-    .dword 9223372036854775808
-    .dword 4611686018427387904
-    .dword 4611686018427387904
-    .dword 9223372036854775808
-    .dword 9223372036854775808
-    .dword 13830554455654793216
+    .dword 4613937818241073152
     .dword 4607182418800017408
-    .dword 4613937818241073152
-    .dword 4613937818241073152
-    .dword 13837309855095848960
     .dword 13830554455654793216
-    .dword 0
+    .dword 13830554455654793216
+    .dword 13837309855095848960
     .dword 13830554455654793216
     .dword 13837309855095848960
     .dword 0
-    .dword 13830554455654793216
-    .dword 13830554455654793216
-    .dword 4607182418800017408
-    .dword 13835058055282163712
-    .dword 13830554455654793216
-    .dword 13837309855095848960
-    .dword 13837309855095848960
-    .dword 4613937818241073152
-    .dword 13837309855095848960
-    .dword 13835058055282163712
-    .dword 4613937818241073152
     .dword 4611686018427387904
-    .dword 13830554455654793216
-    .dword 13835058055282163712
-    .dword 4613937818241073152
-    .dword 4613937818241073152
-    .dword 4611686018427387904
-    .dword 4611686018427387904
-    .dword 13837309855095848960
-    .dword 4611686018427387904
-    .dword 4613937818241073152
-    .dword 4607182418800017408
-    .dword 4607182418800017408
-    .dword 4607182418800017408
-    .dword 4611686018427387904
-    .dword 13830554455654793216
-    .dword 13835058055282163712
-    .dword 4607182418800017408
-    .dword 13835058055282163712
-    .dword 4613937818241073152
-    .dword 4613937818241073152
-    .dword 13837309855095848960
-    .dword 4613937818241073152
-    .dword 4607182418800017408
-    .dword 13837309855095848960
-    .dword 0
-    .dword 4613937818241073152
-    .dword 0
-    .dword 13837309855095848960
-    .dword 0
-    .dword 0
-    .dword 13830554455654793216
-    .dword 4607182418800017408
-    .dword 13837309855095848960
-    .dword 13830554455654793216
-    .dword 4607182418800017408
     .dword 9223372036854775808
+    .dword 4607182418800017408
+    .dword 4607182418800017408
+    .dword 4607182418800017408
+    .dword 13835058055282163712
+    .dword 13835058055282163712
+    .dword 13837309855095848960
+    .dword 0
+    .dword 13837309855095848960
+    .dword 0
+    .dword 13837309855095848960
+    .dword 4613937818241073152
+    .dword 13835058055282163712
+    .dword 4613937818241073152
+    .dword 4607182418800017408
+    .dword 13835058055282163712
+    .dword 13830554455654793216
     .dword 9223372036854775808
+    .dword 4611686018427387904
+    .dword 4611686018427387904
+    .dword 4613937818241073152
+    .dword 4611686018427387904
+    .dword 9223372036854775808
+    .dword 4607182418800017408
+    .dword 0
+    .dword 13837309855095848960
+    .dword 4607182418800017408
+    .dword 4607182418800017408
+    .dword 4613937818241073152
+    .dword 13837309855095848960
+    .dword 4611686018427387904
+    .dword 13830554455654793216
+    .dword 13830554455654793216
+    .dword 4607182418800017408
+    .dword 4607182418800017408
+    .dword 4611686018427387904
+    .dword 4607182418800017408
+    .dword 13830554455654793216
+    .dword 13835058055282163712
+    .dword 9223372036854775808
+    .dword 4607182418800017408
+    .dword 4611686018427387904
+    .dword 0
+    .dword 4611686018427387904
+    .dword 13837309855095848960
+    .dword 4613937818241073152
+    .dword 4613937818241073152
+    .dword 9223372036854775808
+    .dword 4611686018427387904
+    .dword 9223372036854775808
+    .dword 13835058055282163712
+    .dword 13837309855095848960
+    .dword 0
     .dword 13835058055282163712
     .dword 0
     .dword 4607182418800017408
     .dword 4607182418800017408
-    .dword 13830554455654793216
-    .dword 13837309855095848960
-    .dword 13837309855095848960
-    .dword 13835058055282163712
-    .dword 4607182418800017408
-    .dword 9223372036854775808
-    .dword 13830554455654793216
-    .dword 0
-    .dword 4607182418800017408
-    .dword 9223372036854775808
-    .dword 4607182418800017408
-    .dword 0
-    .dword 0
-    .dword 4613937818241073152
-    .dword 13830554455654793216
-    .dword 9223372036854775808
     .dword 4611686018427387904
-    .dword 0
+    .dword 13830554455654793216
     .dword 4613937818241073152
-    .dword 13837309855095848960
+    .dword 13830554455654793216
     .dword 13835058055282163712
     .dword 4613937818241073152
-    .dword 4607182418800017408
-    .dword 9223372036854775808
-    .dword 9223372036854775808
-    .dword 13837309855095848960
-    .dword 4611686018427387904
-    .dword 4607182418800017408
-    .dword 9223372036854775808
-    .dword 4613937818241073152
-    .dword 4613937818241073152
+    .dword 0
+    .dword 13830554455654793216
+    .dword 0
     .dword 13830554455654793216
     .dword 4613937818241073152
+    .dword 13830554455654793216
+    .dword 13830554455654793216
+    .dword 4613937818241073152
+    .dword 4607182418800017408
+    .dword 4607182418800017408
+    .dword 4613937818241073152
+    .dword 0
+    .dword 4613937818241073152
+    .dword 13837309855095848960
+    .dword 4611686018427387904
+    .dword 9223372036854775808
+    .dword 0
+    .dword 4613937818241073152
+    .dword 13835058055282163712
+    .dword 9223372036854775808
+    .dword 4613937818241073152
+    .dword 13837309855095848960
+    .dword 0
+    .dword 0
+    .dword 9223372036854775808
+    .dword 9223372036854775808
+    .dword 4607182418800017408
+    .dword 13835058055282163712
+    .dword 13837309855095848960
+    .dword 13835058055282163712
+    .dword 0
+    .dword 13835058055282163712
+    .dword 4613937818241073152
+    .dword 13830554455654793216
+    .dword 4611686018427387904
+    .dword 4613937818241073152
+    .dword 0
+    .dword 13837309855095848960
+    .dword 4611686018427387904
+    .dword 0
+    .dword 9223372036854775808
+    .dword 13835058055282163712
+    .dword 13835058055282163712
+    .dword 4613937818241073152
+    .dword 13837309855095848960
     .dword 13830554455654793216
 out:
     .set index, 0
