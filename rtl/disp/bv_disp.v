@@ -50,6 +50,7 @@ module bv_disp (
   `include "bv_defs.vh"
   `include "bv_uop.vh"
   `include "bv_ops.vh"
+  `include "bv_disp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -92,8 +93,7 @@ module bv_disp (
   output wire disp_idle;
 
   localparam integer REQ_W = BV_INSN_W + 2 * BV_XLEN + BV_RM_W + BV_VXRM_W + BV_VSTART_W;
-  localparam integer QUEUE_DEPTH = 16;
-  localparam integer QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam integer QUEUE_PTR_W = $clog2(BV_DISP_QUEUE_DEPTH);
 
   // Request queue
   wire             queue_empty;
@@ -112,7 +112,7 @@ module bv_disp (
   assign disp_req_ready = disp_live_q && !queue_full && !trap_block;
 
   bv_disp_queue #(
-      .DEPTH(QUEUE_DEPTH),
+      .DEPTH(BV_DISP_QUEUE_DEPTH),
       .PTR_W(QUEUE_PTR_W),
       .WIDTH(REQ_W)
   ) u_queue (

@@ -30,9 +30,11 @@ module bv_disp_chk (
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   `include "bv_uop.vh"
+  `include "bv_ops.vh"
+  `include "bv_disp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam int QUEUE_COUNT_W = 5;
+  localparam int QUEUE_COUNT_W = $clog2(BV_DISP_QUEUE_DEPTH + 1);
 
   input logic clk;
   input logic rst_n;
@@ -129,7 +131,7 @@ module bv_disp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       disp_rsp_valid && disp_rsp_status == BV_RSP_ILLEGAL |-> disp_rsp_cause == BV_CAUSE_ILLEGAL_INSN);
   a_status_known :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_rsp_valid |-> disp_rsp_status != 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) disp_rsp_valid |-> disp_rsp_status inside {BV_RSP_ACCEPT, BV_RSP_ILLEGAL, BV_RSP_FAULT});
 
   // Trap window
   a_no_req_in_trap_window :
@@ -141,7 +143,7 @@ module bv_disp_chk (
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) queue_full |-> !req_fire);
   a_queue_count :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= BV_DISP_QUEUE_DEPTH);
 
   // Memory micro-ops move on both channels together and block later issue
   a_prb_with_iss :

@@ -161,6 +161,17 @@ module bv_disp_decode (
   localparam [BV_INSN_FUNCT3_W-1:0] F3_DOT_IEEE = 3'b001;
   localparam [BV_INSN_FUNCT3_W-1:0] F3_DOT_BF16 = 3'b010;
 
+  // Width field of loads and stores
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_MEM_8 = 3'b000;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_MEM_16 = 3'b101;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_MEM_32 = 3'b110;
+  localparam [BV_INSN_FUNCT3_W-1:0] F3_MEM_64 = 3'b111;
+
+  localparam [BV_UOP_NF_W-1:0] NF_ONE = {BV_UOP_NF_W{1'b0}};
+  localparam signed [BV_DESC_EMUL_W-1:0] EMUL_ONE = 0;
+  localparam [BV_DESC_EWB_W-1:0] EWB_BYTE = BV_DISP_BYTE_BITS_LOG2[BV_DESC_EWB_W-1:0];
+  localparam [BV_SEW_W-1:0] DOT_ADJ = BV_DISP_DOT_TERMS_LOG2[BV_SEW_W-1:0];
+
   // Instruction fields
   wire [BV_INSN_OPCODE_W-1:0] opcode = dec_insn[BV_INSN_OPCODE_LSB+:BV_INSN_OPCODE_W];
   wire [BV_INSN_FUNCT3_W-1:0] funct3 = dec_insn[BV_INSN_FUNCT3_LSB+:BV_INSN_FUNCT3_W];
@@ -175,6 +186,7 @@ module bv_disp_decode (
     dec_insn[BV_INSN_VS1_LSB+:BV_INSN_IMM5_W]
   };
 
+  wire mem_store = (opcode == OPC_STORE_FP);
   wire form_v = (funct3 == F3_IVV) || (funct3 == F3_MVV) || (funct3 == F3_FVV);
   wire form_x = (funct3 == F3_IVX) || (funct3 == F3_MVX) || (funct3 == F3_FVF);
   wire form_i = (funct3 == F3_IVI);
@@ -183,11 +195,36 @@ module bv_disp_decode (
     input [BV_DESC_U_W-1:0] ew;
     begin
       case (ew)
-        3'd1: fp_ok = (BV_HAS_FP16 != 0);
-        3'd2: fp_ok = 1'b1;
-        3'd3: fp_ok = (BV_HAS_FP64 != 0);
+        BV_DISP_U_16: fp_ok = (BV_HAS_FP16 != 0);
+        BV_DISP_U_32: fp_ok = 1'b1;
+        BV_DISP_U_64: fp_ok = (BV_HAS_FP64 != 0);
         default: fp_ok = 1'b0;
       endcase
+    end
+  endfunction
+
+  // log2 of a whole-register count, given as the count minus one (0, 1, 3 or 7)
+  function [BV_LMUL_W-1:0] whole_log2;
+    input [BV_UOP_NF_W-1:0] nregs_m1;
+    integer b;
+    begin
+      whole_log2 = {BV_LMUL_W{1'b0}};
+      for (b = 0; b < BV_UOP_NF_W; b = b + 1)
+      whole_log2 = whole_log2 + {{(BV_LMUL_W - 1) {1'b0}}, nregs_m1[b]};
+    end
+  endfunction
+
+  // EMUL = (EEW / SEW) x LMUL as log2, with ADJ more for a vfdot4 source
+  function signed [BV_DESC_EMUL_W-1:0] emul_log2;
+    input [BV_DESC_U_W-1:0] ew;
+    input [BV_SEW_W-1:0] sew;
+    input [BV_LMUL_W-1:0] lmul;
+    input [BV_SEW_W-1:0] adj;
+    begin
+      emul_log2 = $signed({{(BV_DESC_EMUL_W - BV_DESC_U_W) {1'b0}}, ew}) -
+          $signed({{(BV_DESC_EMUL_W - BV_SEW_W) {1'b0}}, sew}) +
+          $signed({{(BV_DESC_EMUL_W - BV_LMUL_W) {lmul[BV_LMUL_W-1]}}, lmul}) +
+          $signed({{(BV_DESC_EMUL_W - BV_SEW_W) {1'b0}}, adj});
     end
   endfunction
 
@@ -226,7 +263,7 @@ module bv_disp_decode (
   wire cfg_known = !dec_insn[BV_INSN_VSETVL_BIT] || dec_insn[BV_INSN_VSETIVLI_BIT]
       || (dec_insn[BV_INSN_VSETIVLI_BIT-1:BV_INSN_VM_BIT] == 0);
 
-  assign dec_cfg_ok  = (opcode == OPC_OP_V) && (funct3 == F3_CFG) && cfg_known;
+  assign dec_cfg_ok = (opcode == OPC_OP_V) && (funct3 == F3_CFG) && cfg_known;
 
   // Working variables
   reg known;
@@ -268,9 +305,9 @@ module bv_disp_decode (
     vd_ew = {1'b0, cfg_sew};
     vs1_ew = {1'b0, cfg_sew};
     vs2_ew = {1'b0, cfg_sew};
-    src_adj = 2'd0;
-    whole_log = 3'd0;
-    mem_ew = 2'd0;
+    src_adj = {BV_SEW_W{1'b0}};
+    whole_log = {BV_LMUL_W{1'b0}};
+    mem_ew = BV_SEW_8;
     mem_whole = 1'b0;
     mem_mask = 1'b0;
     mem_ff = 1'b0;
@@ -280,7 +317,7 @@ module bv_disp_decode (
     dec_mem = 1'b0;
     dec_xd = 1'b0;
     dec_unit = BV_UNIT_IALU;
-    dec_op = 6'd0;
+    dec_op = {BV_UOP_OP_W{1'b0}};
     dec_sew = cfg_sew;
     dec_vd_wide = 1'b0;
     dec_vs2_wide = 1'b0;
@@ -292,16 +329,16 @@ module bv_disp_decode (
     dec_scalar_en = form_x || form_i;
     dec_scalar = form_i ? simm5 : dec_rs1;
     dec_frm = dec_req_frm;
-    dec_mop = 2'd0;
-    dec_umop = 5'd0;
-    dec_nf = 3'd0;
-    dec_eew = 2'd0;
+    dec_mop = BV_MOP_UNIT;
+    dec_umop = BV_UMOP_NORMAL;
+    dec_nf = NF_ONE;
+    dec_eew = BV_SEW_8;
     dec_uvl = cfg_vl;
     dec_uvstart = dec_vstart;
     dec_vd_kind = BV_RANGE_GROUP;
     dec_vs1_kind = BV_RANGE_GROUP;
     dec_vs2_kind = BV_RANGE_GROUP;
-    dec_vd_fields = 4'd1;
+    dec_vd_fields = {{(BV_DESC_FIELDS_W - 1) {1'b0}}, 1'b1};
     dec_ovl_none1 = 1'b0;
     dec_ovl_none2 = 1'b0;
     dec_v0_check = !vm;
@@ -362,53 +399,55 @@ module bv_disp_decode (
       // Vector loads and stores
       OPC_LOAD_FP, OPC_STORE_FP: begin
         dec_mem = 1'b1;
-        dec_unit = opcode[5] ? BV_UNIT_ST : BV_UNIT_LD;
-        dec_op = 6'd0;
-        dec_vd_rd = opcode[5];
-        dec_vd_wr = !opcode[5];
+        dec_unit = mem_store ? BV_UNIT_ST : BV_UNIT_LD;
+        dec_op = {BV_UOP_OP_W{1'b0}};
+        dec_vd_rd = mem_store;
+        dec_vd_wr = !mem_store;
         dec_vs1_en = 1'b0;
         dec_vs2_en = 1'b0;
         dec_scalar_en = 1'b0;
         dec_scalar = dec_rs1;
-        dec_v0_check = !vm && !opcode[5];
+        dec_v0_check = !vm && !mem_store;
         dec_mop = field_mop;
         dec_nf = field_nf;
         case (funct3)
-          3'b000:  mem_ew = 2'd0;
-          3'b101:  mem_ew = 2'd1;
-          3'b110:  mem_ew = 2'd2;
-          default: mem_ew = 2'd3;
+          F3_MEM_8:  mem_ew = BV_SEW_8;
+          F3_MEM_16: mem_ew = BV_SEW_16;
+          F3_MEM_32: mem_ew = BV_SEW_32;
+          default:   mem_ew = BV_SEW_64;
         endcase
         dec_eew = mem_ew;
-        known = (funct3 == 3'b000 || funct3[2:1] == 2'b11 || funct3 == 3'b101) && !field_mew;
-        mem_index = field_mop[0];
+        known = (funct3 == F3_MEM_8 || funct3 == F3_MEM_16 || funct3 == F3_MEM_32
+            || funct3 == F3_MEM_64) && !field_mew;
+        mem_index = (field_mop == BV_MOP_INDEX_UNORD) || (field_mop == BV_MOP_INDEX_ORD);
         if (field_mop == BV_MOP_UNIT) begin
           dec_umop = field_vs2;
           mem_whole = (field_vs2 == BV_UMOP_WHOLE);
           mem_mask = (field_vs2 == BV_UMOP_MASK);
-          mem_ff = (field_vs2 == BV_UMOP_FF) && !opcode[5];
+          mem_ff = (field_vs2 == BV_UMOP_FF) && !mem_store;
           if (!(field_vs2 == BV_UMOP_NORMAL || mem_whole || mem_mask || mem_ff)) known = 1'b0;
         end
         if (mem_whole) begin
-          if (!vm || !(field_nf == 3'd0 || field_nf == 3'd1 || field_nf == 3'd3 || field_nf == 3'd7))
-            known = 1'b0;
-          if (opcode[5] && mem_ew != 2'd0) known = 1'b0;
+          // NFIELDS of 1, 2, 4 or 8, so nf + 1 is a power of two
+          if (!vm || ((field_nf & (field_nf + 1'b1)) != NF_ONE)) known = 1'b0;
+          if (mem_store && mem_ew != BV_SEW_8) known = 1'b0;
           need_vtype = 1'b0;
           dec_sew = cfg_vill ? BV_SEW_8 : cfg_sew;
           vd_ew = {1'b0, mem_ew};
-          whole_log = {2'd0, field_nf[0]} + {2'd0, field_nf[1]} + {2'd0, field_nf[2]};
+          whole_log = whole_log2(field_nf);
           dec_vd_kind = BV_RANGE_WHOLE;
           dec_uvl = whole_len(field_nf, mem_ew);
         end else if (mem_mask) begin
-          if (!vm || field_nf != 3'd0 || mem_ew != 2'd0) known = 1'b0;
-          vd_ew = 3'd0;
+          if (!vm || field_nf != NF_ONE || mem_ew != BV_SEW_8) known = 1'b0;
+          vd_ew = BV_DISP_U_8;
           dec_vd_kind = BV_RANGE_MASKLS;
-          dec_uvl = (cfg_vl >> 3) + {{(BV_VL_W - 1) {1'b0}}, |cfg_vl[2:0]};
+          dec_uvl = (cfg_vl >> BV_DISP_BYTE_BITS_LOG2)
+              + {{(BV_VL_W - 1) {1'b0}}, |cfg_vl[BV_DISP_BYTE_BITS_LOG2-1:0]};
         end else if (mem_index) begin
           vs2_ew = {1'b0, mem_ew};
           dec_vs2_en = 1'b1;
           dec_vd_fields = {1'b0, field_nf} + 4'd1;
-          dec_ovl_none2 = (field_nf != 3'd0) && !opcode[5];
+          dec_ovl_none2 = (field_nf != NF_ONE) && !mem_store;
         end else begin
           vd_ew = {1'b0, mem_ew};
           dec_vd_fields = {1'b0, field_nf} + 4'd1;
@@ -422,7 +461,9 @@ module bv_disp_decode (
         dec_ovl_none1 = 1'b1;
         dec_v0_check = 1'b0;
         if (funct6 == F6_TRV4 && funct3 == F3_DOT_IEEE) begin
-          known = vm && (cfg_sew == BV_SEW_32) && (cfg_vl[1:0] == 2'd0) && (dec_vstart[1:0] == 2'd0);
+          known = vm && (cfg_sew == BV_SEW_32)
+              && (cfg_vl[BV_DISP_DOT_TERMS_LOG2-1:0] == {BV_DISP_DOT_TERMS_LOG2{1'b0}})
+              && (dec_vstart[BV_DISP_DOT_TERMS_LOG2-1:0] == {BV_DISP_DOT_TERMS_LOG2{1'b0}});
           dec_op = BV_DOT_TRV4;
           dec_vs1_kind = BV_RANGE_REG;
         end else if (funct6 == F6_DOT4 && funct3 == F3_DOT_IEEE) begin
@@ -437,8 +478,8 @@ module bv_disp_decode (
           dot4 = 1'b1;
         end
         if (dot4) begin
-          vd_ew = 3'd2;
-          src_adj = 2'd2;
+          vd_ew = BV_DISP_U_32;
+          src_adj = DOT_ADJ;
           dec_ovl_none2 = 1'b1;
         end
       end
@@ -490,22 +531,19 @@ module bv_disp_decode (
     dec_vd_u = vd_ew;
     dec_vs1_u = vs1_ew + {1'b0, src_adj};
     dec_vs2_u = vs2_ew + {1'b0, src_adj};
-    dec_vd_emul = $signed({2'b00, vd_ew}) - $signed({3'b000, cfg_sew}) +
-        $signed({{2{cfg_lmul[2]}}, cfg_lmul});
-    dec_vs1_emul = $signed({2'b00, vs1_ew}) - $signed({3'b000, cfg_sew}) +
-        $signed({{2{cfg_lmul[2]}}, cfg_lmul}) + $signed({3'b000, src_adj});
-    dec_vs2_emul = $signed({2'b00, vs2_ew}) - $signed({3'b000, cfg_sew}) +
-        $signed({{2{cfg_lmul[2]}}, cfg_lmul}) + $signed({3'b000, src_adj});
+    dec_vd_emul = emul_log2(vd_ew, cfg_sew, cfg_lmul, {BV_SEW_W{1'b0}});
+    dec_vs1_emul = emul_log2(vs1_ew, cfg_sew, cfg_lmul, src_adj);
+    dec_vs2_emul = emul_log2(vs2_ew, cfg_sew, cfg_lmul, src_adj);
     if (dec_vd_kind == BV_RANGE_WHOLE) dec_vd_emul = $signed({2'b00, whole_log});
     if (dec_vs2_kind == BV_RANGE_WHOLE) dec_vs2_emul = $signed({2'b00, whole_log});
-    if (dec_vd_kind >= BV_RANGE_MASK) dec_vd_emul = 5'sd0;
-    if (dec_vs1_kind >= BV_RANGE_MASK) dec_vs1_emul = 5'sd0;
-    if (dec_vs2_kind >= BV_RANGE_MASK) dec_vs2_emul = 5'sd0;
-    if (vd_ew[2] || vs1_ew[2] || vs2_ew[2]) wide_fail = 1'b1;
+    if (dec_vd_kind >= BV_RANGE_MASK) dec_vd_emul = EMUL_ONE;
+    if (dec_vs1_kind >= BV_RANGE_MASK) dec_vs1_emul = EMUL_ONE;
+    if (dec_vs2_kind >= BV_RANGE_MASK) dec_vs2_emul = EMUL_ONE;
+    if (vd_ew > BV_DISP_U_64 || vs1_ew > BV_DISP_U_64 || vs2_ew > BV_DISP_U_64) wide_fail = 1'b1;
     if (wide_fail) dec_bad = 1'b1;
-    dec_vd_ewb  = (dec_vd_kind == BV_RANGE_MASK) ? 3'd0 : vd_ew + 3'd3;
-    dec_vs1_ewb = (dec_vs1_kind == BV_RANGE_MASK) ? 3'd0 : vs1_ew + 3'd3;
-    dec_vs2_ewb = (dec_vs2_kind == BV_RANGE_MASK) ? 3'd0 : vs2_ew + 3'd3;
+    dec_vd_ewb  = (dec_vd_kind == BV_RANGE_MASK) ? BV_DISP_EWB_MASK : vd_ew + EWB_BYTE;
+    dec_vs1_ewb = (dec_vs1_kind == BV_RANGE_MASK) ? BV_DISP_EWB_MASK : vs1_ew + EWB_BYTE;
+    dec_vs2_ewb = (dec_vs2_kind == BV_RANGE_MASK) ? BV_DISP_EWB_MASK : vs2_ew + EWB_BYTE;
   end
 
 endmodule

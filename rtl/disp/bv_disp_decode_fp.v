@@ -46,7 +46,7 @@ module bv_disp_decode_fp (
   wire form_v = (funct3 == F3_IVV) || (funct3 == F3_MVV) || (funct3 == F3_FVV);
   wire form_x = (funct3 == F3_IVX) || (funct3 == F3_MVX) || (funct3 == F3_FVF);
   wire form_i = (funct3 == F3_IVI);
-  wire [BV_DESC_U_W-1:0] sew_p1 = {1'b0, cfg_sew} + 3'd1;
+  wire [BV_DESC_U_W-1:0] sew_p1 = {1'b0, cfg_sew} + 1'b1;
 
   // Class decode
   reg known;
@@ -87,9 +87,9 @@ module bv_disp_decode_fp (
     input [BV_DESC_U_W-1:0] ew;
     begin
       case (ew)
-        3'd1: fp_ok = (BV_HAS_FP16 != 0);
-        3'd2: fp_ok = 1'b1;
-        3'd3: fp_ok = (BV_HAS_FP64 != 0);
+        BV_DISP_U_16: fp_ok = (BV_HAS_FP16 != 0);
+        BV_DISP_U_32: fp_ok = 1'b1;
+        BV_DISP_U_64: fp_ok = (BV_HAS_FP64 != 0);
         default: fp_ok = 1'b0;
       endcase
     end
@@ -101,8 +101,8 @@ module bv_disp_decode_fp (
     input [BV_DESC_U_W-1:0] ew;
     begin
       case (ew)
-        3'd1: int_ok = (BV_HAS_FP16 != 0);
-        3'd3: int_ok = (BV_HAS_FP64 != 0);
+        BV_DISP_U_16: int_ok = (BV_HAS_FP16 != 0);
+        BV_DISP_U_64: int_ok = (BV_HAS_FP64 != 0);
         default: int_ok = 1'b1;
       endcase
     end
@@ -120,7 +120,7 @@ module bv_disp_decode_fp (
     noop_first = 1'b0;
     scalar_move = 1'b0;
     dec_unit = BV_UNIT_IALU;
-    dec_op = 6'd0;
+    dec_op = {BV_UOP_OP_W{1'b0}};
     dec_sew = cfg_sew;
     dec_vd_wide = 1'b0;
     dec_vs2_wide = 1'b0;
@@ -139,7 +139,7 @@ module bv_disp_decode_fp (
     dec_vd_kind = BV_RANGE_GROUP;
     dec_vs1_kind = BV_RANGE_GROUP;
     dec_vs2_kind = BV_RANGE_GROUP;
-    whole_log = 3'd0;
+    whole_log = {BV_LMUL_W{1'b0}};
     dec_ovl_none1 = 1'b0;
     dec_ovl_none2 = 1'b0;
     dec_v0_check = !vm;
@@ -178,12 +178,12 @@ module bv_disp_decode_fp (
       end
       6'b001000, 6'b001001, 6'b001010: begin
         known  = 1'b1;
-        dec_op = BV_FMA_SGNJ + {4'd0, funct6[1:0]};
+        dec_op = BV_FMA_SGNJ + {{(BV_UOP_OP_W - 2) {1'b0}}, funct6[1:0]};
       end
       6'b001110, 6'b001111: begin
         known = form_x;
         dec_unit = BV_UNIT_PERM;
-        dec_op = BV_PERM_FSLIDE1UP + {5'd0, funct6[0]};
+        dec_op = BV_PERM_FSLIDE1UP + {{(BV_UOP_OP_W - 1) {1'b0}}, funct6[0]};
         dec_vs2_kind = funct6[0] ? BV_RANGE_GROUP : BV_RANGE_PREFIX;
         dec_ovl_none2 = !funct6[0];
       end
@@ -191,7 +191,7 @@ module bv_disp_decode_fp (
         dec_unit = BV_UNIT_PERM;
         dec_v0_check = 1'b0;
         if (form_v) begin
-          known = vm && (field_vs1 == 5'd0);
+          known = vm && (field_vs1 == {BV_VREG_IDX_W{1'b0}});
           dec_op = BV_PERM_FMV_F_S;
           dec_vd_wr = 1'b0;
           dec_xd = 1'b1;
@@ -200,7 +200,7 @@ module bv_disp_decode_fp (
           dec_uvl = BV_DISP_VL_ONE;
           dec_uvstart = {BV_VSTART_W{1'b0}};
         end else begin
-          known = vm && (field_vs2 == 5'd0);
+          known = vm && (field_vs2 == {BV_VREG_IDX_W{1'b0}});
           dec_op = BV_PERM_FMV_S_F;
           scalar_move = 1'b1;
           dec_vs2_en = 1'b0;
@@ -269,7 +269,7 @@ module bv_disp_decode_fp (
         end
       end
       6'b010111: begin
-        known = form_x && (!vm || field_vs2 == 5'd0);
+        known = form_x && (!vm || field_vs2 == {BV_VREG_IDX_W{1'b0}});
         dec_op = BV_FMA_MERGE;
         dec_vs2_en = !vm;
       end

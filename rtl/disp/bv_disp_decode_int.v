@@ -51,7 +51,7 @@ module bv_disp_decode_int (
   wire form_v = (funct3 == F3_IVV) || (funct3 == F3_MVV) || (funct3 == F3_FVV);
   wire form_x = (funct3 == F3_IVX) || (funct3 == F3_MVX) || (funct3 == F3_FVF);
   wire form_i = (funct3 == F3_IVI);
-  wire [BV_DESC_U_W-1:0] sew_p1 = {1'b0, cfg_sew} + 3'd1;
+  wire [BV_DESC_U_W-1:0] sew_p1 = {1'b0, cfg_sew} + 1'b1;
 
   // Class decode
   reg known;
@@ -88,6 +88,17 @@ module bv_disp_decode_int (
   reg dec_ovl_none2;
   reg dec_v0_check;
 
+  // log2 of a whole-register count, given as the count minus one (0, 1, 3 or 7)
+  function [BV_LMUL_W-1:0] whole_log2;
+    input [BV_UOP_NF_W-1:0] nregs_m1;
+    integer b;
+    begin
+      whole_log2 = {BV_LMUL_W{1'b0}};
+      for (b = 0; b < BV_UOP_NF_W; b = b + 1)
+      whole_log2 = whole_log2 + {{(BV_LMUL_W - 1) {1'b0}}, nregs_m1[b]};
+    end
+  endfunction
+
   function [BV_VL_W-1:0] whole_len;
     input [BV_UOP_NF_W-1:0] nregs_m1;
     input [BV_SEW_W-1:0] ew;
@@ -108,7 +119,7 @@ module bv_disp_decode_int (
     noop_first = 1'b0;
     scalar_move = 1'b0;
     dec_unit = BV_UNIT_IALU;
-    dec_op = 6'd0;
+    dec_op = {BV_UOP_OP_W{1'b0}};
     dec_sew = cfg_sew;
     dec_vd_wide = 1'b0;
     dec_vs2_wide = 1'b0;
@@ -127,7 +138,7 @@ module bv_disp_decode_int (
     dec_vd_kind = BV_RANGE_GROUP;
     dec_vs1_kind = BV_RANGE_GROUP;
     dec_vs2_kind = BV_RANGE_GROUP;
-    whole_log = 3'd0;
+    whole_log = {BV_LMUL_W{1'b0}};
     dec_ovl_none1 = 1'b0;
     dec_ovl_none2 = 1'b0;
     dec_v0_check = !vm;
@@ -149,11 +160,11 @@ module bv_disp_decode_int (
           end
           6'b000100, 6'b000101, 6'b000110, 6'b000111: begin
             known  = !form_i;
-            dec_op = BV_IALU_MINU + {4'd0, funct6[1:0]};
+            dec_op = BV_IALU_MINU + {{(BV_UOP_OP_W - 2) {1'b0}}, funct6[1:0]};
           end
           6'b001001, 6'b001010, 6'b001011: begin
             known  = 1'b1;
-            dec_op = BV_IALU_AND + {4'd0, funct6[1:0]} - 6'd1;
+            dec_op = BV_IALU_AND + {{(BV_UOP_OP_W - 2) {1'b0}}, funct6[1:0]} - 1'b1;
           end
           6'b001100: begin
             known = 1'b1;
@@ -169,7 +180,7 @@ module bv_disp_decode_int (
             dec_unit = BV_UNIT_PERM;
             if (form_v) begin
               dec_op = BV_PERM_RGATHEREI16;
-              vs1_ew = 3'd1;
+              vs1_ew = BV_DISP_U_16;
               dec_vs2_kind = BV_RANGE_ALL;
               dec_ovl_none1 = 1'b1;
             end else begin
@@ -209,7 +220,7 @@ module bv_disp_decode_int (
             dec_v0_check = 1'b0;
           end
           6'b010111: begin
-            known = !vm || (field_vs2 == 5'd0);
+            known = !vm || (field_vs2 == {BV_VREG_IDX_W{1'b0}});
             dec_op = BV_IALU_MERGE;
             dec_vs2_en = !vm;
           end
@@ -227,25 +238,25 @@ module bv_disp_decode_int (
           end
           6'b011010, 6'b011011: begin
             known = !form_i;
-            dec_op = BV_IALU_SLTU + {5'd0, funct6[0]};
+            dec_op = BV_IALU_SLTU + {{(BV_UOP_OP_W - 1) {1'b0}}, funct6[0]};
             dec_vd_kind = BV_RANGE_MASK;
             dec_vd_rd = 1'b1;
             dec_v0_check = 1'b0;
           end
           6'b011110, 6'b011111: begin
             known = !form_v;
-            dec_op = BV_IALU_SGTU + {5'd0, funct6[0]};
+            dec_op = BV_IALU_SGTU + {{(BV_UOP_OP_W - 1) {1'b0}}, funct6[0]};
             dec_vd_kind = BV_RANGE_MASK;
             dec_vd_rd = 1'b1;
             dec_v0_check = 1'b0;
           end
           6'b100000, 6'b100001: begin
             known  = 1'b1;
-            dec_op = BV_IALU_SADDU + {5'd0, funct6[0]};
+            dec_op = BV_IALU_SADDU + {{(BV_UOP_OP_W - 1) {1'b0}}, funct6[0]};
           end
           6'b100010, 6'b100011: begin
             known  = !form_i;
-            dec_op = BV_IALU_SSUBU + {5'd0, funct6[0]};
+            dec_op = BV_IALU_SSUBU + {{(BV_UOP_OP_W - 1) {1'b0}}, funct6[0]};
           end
           6'b100101: begin
             known = 1'b1;
@@ -262,10 +273,10 @@ module bv_disp_decode_int (
               dec_sew = cfg_vill ? BV_SEW_8 : cfg_sew;
               vd_ew = {1'b0, dec_sew};
               vs2_ew = {1'b0, dec_sew};
-              whole_log = {2'd0, field_vs1[0]} + {2'd0, field_vs1[1]} + {2'd0, field_vs1[2]};
+              whole_log = whole_log2(field_vs1[BV_UOP_NF_W-1:0]);
               dec_vd_kind = BV_RANGE_WHOLE;
               dec_vs2_kind = BV_RANGE_WHOLE;
-              dec_uvl = whole_len(field_vs1[2:0], dec_sew);
+              dec_uvl = whole_len(field_vs1[BV_UOP_NF_W-1:0], dec_sew);
               dec_scalar_en = 1'b0;
             end else begin
               known = 1'b1;
@@ -275,12 +286,12 @@ module bv_disp_decode_int (
           end
           6'b101000, 6'b101001, 6'b101010, 6'b101011: begin
             known = 1'b1;
-            dec_op = BV_IALU_SRL + {4'd0, funct6[1:0]};
+            dec_op = BV_IALU_SRL + {{(BV_UOP_OP_W - 2) {1'b0}}, funct6[1:0]};
             dec_scalar = form_i ? uimm5 : dec_rs1;
           end
           6'b101100, 6'b101101, 6'b101110, 6'b101111: begin
             known = 1'b1;
-            dec_op = BV_IALU_NSRL + {4'd0, funct6[1:0]};
+            dec_op = BV_IALU_NSRL + {{(BV_UOP_OP_W - 2) {1'b0}}, funct6[1:0]};
             dec_scalar = form_i ? uimm5 : dec_rs1;
             dec_vs2_wide = 1'b1;
             vs2_ew = sew_p1;
@@ -288,7 +299,7 @@ module bv_disp_decode_int (
           6'b110000, 6'b110001: begin
             known = form_v;
             dec_unit = BV_UNIT_PERM;
-            dec_op = BV_PERM_WREDSUMU + {5'd0, funct6[0]};
+            dec_op = BV_PERM_WREDSUMU + {{(BV_UOP_OP_W - 1) {1'b0}}, funct6[0]};
             need_vstart0 = 1'b1;
             vd_ew = sew_p1;
             vs1_ew = sew_p1;
@@ -306,7 +317,7 @@ module bv_disp_decode_int (
             6'b000100, 6'b000101, 6'b000110, 6'b000111: begin
             known = form_v;
             dec_unit = BV_UNIT_PERM;
-            dec_op = BV_PERM_REDSUM + {3'd0, funct6[2:0]};
+            dec_op = BV_PERM_REDSUM + {{(BV_UOP_OP_W - 3) {1'b0}}, funct6[2:0]};
             need_vstart0 = 1'b1;
             dec_vd_kind = BV_RANGE_ELEM0;
             dec_vs1_kind = BV_RANGE_ELEM0;
@@ -314,12 +325,12 @@ module bv_disp_decode_int (
           end
           6'b001000, 6'b001001, 6'b001010, 6'b001011: begin
             known  = 1'b1;
-            dec_op = BV_IALU_AADDU + {4'd0, funct6[1:0]};
+            dec_op = BV_IALU_AADDU + {{(BV_UOP_OP_W - 2) {1'b0}}, funct6[1:0]};
           end
           6'b001110, 6'b001111: begin
             known = form_x;
             dec_unit = BV_UNIT_PERM;
-            dec_op = BV_PERM_SLIDE1UP + {5'd0, funct6[0]};
+            dec_op = BV_PERM_SLIDE1UP + {{(BV_UOP_OP_W - 1) {1'b0}}, funct6[0]};
             dec_vs2_kind = funct6[0] ? BV_RANGE_GROUP : BV_RANGE_PREFIX;
             dec_ovl_none2 = !funct6[0];
           end
@@ -354,7 +365,7 @@ module bv_disp_decode_int (
                 default: known = 1'b0;
               endcase
             end else begin
-              known = vm && (field_vs2 == 5'd0);
+              known = vm && (field_vs2 == {BV_VREG_IDX_W{1'b0}});
               dec_op = BV_PERM_MV_S_X;
               scalar_move = 1'b1;
               dec_vs2_en = 1'b0;
@@ -366,15 +377,15 @@ module bv_disp_decode_int (
           6'b010010: begin
             known = form_v && (field_vs1[4:3] == 2'b00) && (field_vs1[2:1] != 2'b00);
             dec_vs1_en = 1'b0;
-            dec_op = BV_IALU_ZEXT2 + {5'd0, field_vs1[0]};
+            dec_op = BV_IALU_ZEXT2 + {{(BV_UOP_OP_W - 1) {1'b0}}, field_vs1[0]};
             case (field_vs1[2:1])
               2'b01: begin
-                dec_op = BV_IALU_ZEXT8 + {5'd0, field_vs1[0]};
+                dec_op = BV_IALU_ZEXT8 + {{(BV_UOP_OP_W - 1) {1'b0}}, field_vs1[0]};
                 vs2_ew = {1'b0, cfg_sew} - 3'd3;
                 wide_fail = (cfg_sew != BV_SEW_64);
               end
               2'b10: begin
-                dec_op = BV_IALU_ZEXT4 + {5'd0, field_vs1[0]};
+                dec_op = BV_IALU_ZEXT4 + {{(BV_UOP_OP_W - 1) {1'b0}}, field_vs1[0]};
                 vs2_ew = {1'b0, cfg_sew} - 3'd2;
                 wide_fail = (cfg_sew < BV_SEW_32);
               end
@@ -404,7 +415,7 @@ module bv_disp_decode_int (
                 need_vstart0 = 1'b1;
               end
               5'b10001: begin
-                known = form_v && (field_vs2 == 5'd0);
+                known = form_v && (field_vs2 == {BV_VREG_IDX_W{1'b0}});
                 dec_op = BV_PERM_ID;
                 dec_vs2_en = 1'b0;
                 dec_ovl_none2 = 1'b0;
@@ -425,7 +436,7 @@ module bv_disp_decode_int (
             6'b011100, 6'b011101, 6'b011110, 6'b011111: begin
             known = form_v && vm;
             dec_unit = BV_UNIT_PERM;
-            dec_op = BV_PERM_MANDN + {3'd0, funct6[2:0]};
+            dec_op = BV_PERM_MANDN + {{(BV_UOP_OP_W - 3) {1'b0}}, funct6[2:0]};
             dec_vd_kind = BV_RANGE_MASK;
             dec_vs1_kind = BV_RANGE_MASK;
             dec_vs2_kind = BV_RANGE_MASK;
@@ -434,7 +445,7 @@ module bv_disp_decode_int (
           6'b100000, 6'b100001, 6'b100010, 6'b100011: begin
             known = 1'b1;
             dec_unit = BV_UNIT_IMUL;
-            dec_op = BV_IMUL_DIVU + {4'd0, funct6[1:0]};
+            dec_op = BV_IMUL_DIVU + {{(BV_UOP_OP_W - 2) {1'b0}}, funct6[1:0]};
           end
           6'b100100: begin
             known = 1'b1;
@@ -470,7 +481,7 @@ module bv_disp_decode_int (
           6'b110000, 6'b110001, 6'b110010, 6'b110011,
             6'b110100, 6'b110101, 6'b110110, 6'b110111: begin
             known = 1'b1;
-            dec_op = BV_IALU_WADDU + {4'd0, funct6[1:0]};
+            dec_op = BV_IALU_WADDU + {{(BV_UOP_OP_W - 2) {1'b0}}, funct6[1:0]};
             dec_vd_wide = 1'b1;
             dec_vs2_wide = funct6[2];
             vd_ew = sew_p1;
@@ -489,7 +500,7 @@ module bv_disp_decode_int (
           6'b111100, 6'b111101, 6'b111110, 6'b111111: begin
             known = form_x || (funct6[1:0] != 2'b10);
             dec_unit = BV_UNIT_IMUL;
-            dec_op = BV_IMUL_WMACCU + {4'd0, funct6[1:0]};
+            dec_op = BV_IMUL_WMACCU + {{(BV_UOP_OP_W - 2) {1'b0}}, funct6[1:0]};
             if (funct6[1:0] == 2'b10) dec_op = BV_IMUL_WMACCUS;
             if (funct6[1:0] == 2'b11) dec_op = BV_IMUL_WMACCSU;
             dec_vd_wide = 1'b1;

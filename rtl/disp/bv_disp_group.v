@@ -72,22 +72,28 @@ module bv_disp_group (
   output wire [BV_NUM_SLICES-1:0] grp_rdset;
   output wire [BV_NUM_SLICES-1:0] grp_wrset;
 
-  // Offset tables shared by every element width, so no width uses all index bits
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Slice of element or mask bit INDEX, relative to the group. The functions serve every
+  // element width, so no width uses all index bits.
+  localparam [BV_DESC_U_W-1:0] U_SLICE = BV_DISP_SLICE_BYTES_LOG2[BV_DESC_U_W-1:0];
 
-  // First slice of element vstart, relative to the group
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [BV_DISP_OFF_W-1:0] slice_of;
+    input [BV_DESC_U_W-1:0] u;
+    input [BV_ELEM_IDX_W-1:0] index;
+    reg [BV_ELEM_IDX_W-1:0] shifted;
+    begin
+      if (u >= BV_DISP_U_MASK) shifted = index >> BV_DISP_SLICE_BITS_LOG2;
+      else shifted = index >> (U_SLICE - u);
+      slice_of = shifted[BV_DISP_OFF_W-1:0];
+    end
+  endfunction
+
+  // First slice of element vstart
   function [BV_DISP_OFF_W-1:0] first_off;
     input [BV_DESC_U_W-1:0] u;
     input [BV_VSTART_W-1:0] vstart;
     begin
-      case (u)
-        3'd0: first_off = vstart[8:5];
-        3'd1: first_off = vstart[7:4];
-        3'd2: first_off = vstart[6:3];
-        3'd3: first_off = vstart[5:2];
-        3'd4: first_off = vstart[4:1];
-        default: first_off = {3'd0, vstart[8]};
-      endcase
+      first_off = slice_of(u, vstart);
     end
   endfunction
 
@@ -96,33 +102,42 @@ module bv_disp_group (
     input [BV_DESC_U_W-1:0] u;
     input [BV_VL_W-1:0] vl_m1;
     begin
-      case (u)
-        3'd0: last_off = vl_m1[8:5];
-        3'd1: last_off = vl_m1[7:4];
-        3'd2: last_off = vl_m1[6:3];
-        3'd3: last_off = vl_m1[5:2];
-        3'd4: last_off = vl_m1[4:1];
-        default: last_off = {3'd0, vl_m1[8]};
-      endcase
+      last_off = slice_of(u, vl_m1[BV_ELEM_IDX_W-1:0]);
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // log2 of the registers in a group, 0 for a fractional group
+  function [BV_DISP_OFF_W-2:0] group_log2;
+    input signed [BV_DESC_EMUL_W-1:0] emul;
+    begin
+      if (emul > 0 && emul <= BV_DISP_EMUL_MAX) group_log2 = emul[BV_DISP_OFF_W-2:0];
+      else group_log2 = {(BV_DISP_OFF_W - 1) {1'b0}};
     end
   endfunction
 
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Last slice of the whole group. A fractional group holds VLEN x EMUL bits, at least
+  // one slice.
+  localparam [BV_DISP_OFF_W:0] REG_SLICES = BV_SLICES_PER_REG[BV_DISP_OFF_W:0];
+  localparam [BV_DISP_OFF_W:0] ONE_SLICE = 1;
 
   function [BV_DISP_OFF_W-1:0] group_end;
     input signed [BV_DESC_EMUL_W-1:0] emul;
+    reg [BV_DISP_OFF_W:0] slices;
     begin
-      case (emul)
-        5'sd0:   group_end = 4'd1;
-        5'sd1:   group_end = 4'd3;
-        5'sd2:   group_end = 4'd7;
-        5'sd3:   group_end = 4'd15;
-        default: group_end = 4'd0;
-      endcase
+      if (emul < BV_DISP_EMUL_MIN || emul > BV_DISP_EMUL_MAX) slices = ONE_SLICE;
+      else if (emul < 0) slices = REG_SLICES >> (-emul);
+      else slices = REG_SLICES << emul;
+      if (slices == {(BV_DISP_OFF_W + 1) {1'b0}}) slices = ONE_SLICE;
+      group_end = slices[BV_DISP_OFF_W-1:0] - 1'b1;
     end
   endfunction
 
   // First and last slice of one field group, relative to its first register
+  localparam [BV_DISP_OFF_W-1:0] OFF_ZERO = {BV_DISP_OFF_W{1'b0}};
+  localparam [BV_DISP_OFF_W-1:0] OFF_ONE = 1;
+  localparam [BV_DISP_OFF_W-1:0] OFF_REG_LAST = BV_SLICES_PER_REG[BV_DISP_OFF_W-1:0] - 1'b1;
+
   function [BV_DISP_OFFS_W-1:0] slice_offsets;
     input [BV_RANGE_W-1:0] kind;
     input [BV_DESC_U_W-1:0] u;
@@ -132,13 +147,15 @@ module bv_disp_group (
     begin
       case (kind)
         BV_RANGE_GROUP: slice_offsets = {first_off(u, vstart), last_off(u, vl_m1)};
-        BV_RANGE_PREFIX: slice_offsets = {4'd0, last_off(u, vl_m1)};
-        BV_RANGE_ALL: slice_offsets = {4'd0, group_end(emul)};
+        BV_RANGE_PREFIX: slice_offsets = {OFF_ZERO, last_off(u, vl_m1)};
+        BV_RANGE_ALL: slice_offsets = {OFF_ZERO, group_end(emul)};
         BV_RANGE_WHOLE: slice_offsets = {first_off(u, vstart), group_end(emul)};
-        BV_RANGE_MASK: slice_offsets = {first_off(3'd5, vstart), last_off(3'd5, vl_m1)};
-        BV_RANGE_MASKLS: slice_offsets = {first_off(3'd0, vstart), last_off(3'd5, vl_m1)};
-        BV_RANGE_REG: slice_offsets = {4'd0, 4'd1};
-        default: slice_offsets = 8'd0;
+        BV_RANGE_MASK:
+        slice_offsets = {first_off(BV_DISP_U_MASK, vstart), last_off(BV_DISP_U_MASK, vl_m1)};
+        BV_RANGE_MASKLS:
+        slice_offsets = {first_off(BV_DISP_U_8, vstart), last_off(BV_DISP_U_MASK, vl_m1)};
+        BV_RANGE_REG: slice_offsets = {OFF_ZERO, OFF_REG_LAST};
+        default: slice_offsets = {BV_DISP_OFFS_W{1'b0}};
       endcase
     end
   endfunction
@@ -156,24 +173,24 @@ module bv_disp_group (
     reg [BV_SLICE_IDX_W:0] index;
     begin
       for (a = 0; a < BV_NUM_SLICES; a = a + 1) begin
-        rel = a[BV_SLICE_IDX_W:0] - {1'b0, reg_num, 1'b0};
-        inner = rel[3:0] & ((4'd1 << field_log2) - 4'd1);
+        rel = a[BV_SLICE_IDX_W:0]
+            - ({{(BV_SLICE_IDX_W + 1 - BV_VREG_IDX_W) {1'b0}}, reg_num} << BV_DISP_REG_SLICES_LOG2);
+        inner = rel[BV_DISP_OFF_W-1:0] & ((OFF_ONE << field_log2) - OFF_ONE);
         index = rel >> field_log2;
-        field_set[a] = !rel[BV_SLICE_IDX_W] && (index < {3'd0, fields}) && (inner >= offsets[BV_DISP_OFFS_W-1:BV_DISP_OFF_W])
+        field_set[a] = !rel[BV_SLICE_IDX_W]
+            && (index < {{(BV_SLICE_IDX_W + 1 - BV_DESC_FIELDS_W) {1'b0}}, fields})
+            && (inner >= offsets[BV_DISP_OFFS_W-1:BV_DISP_OFF_W])
             && (inner <= offsets[BV_DISP_OFF_W-1:0]);
       end
     end
   endfunction
 
+  localparam [BV_DISP_REGS_W-1:0] REGS_ONE = 1;
+
   function [BV_DISP_REGS_W-1:0] group_regs;
     input signed [BV_DESC_EMUL_W-1:0] emul;
     begin
-      case (emul)
-        5'sd1:   group_regs = 4'd2;
-        5'sd2:   group_regs = 4'd4;
-        5'sd3:   group_regs = 4'd8;
-        default: group_regs = 4'd1;
-      endcase
+      group_regs = REGS_ONE << group_log2(emul);
     end
   endfunction
 
@@ -181,7 +198,8 @@ module bv_disp_group (
   wire [BV_DISP_REGS_W-1:0] vd_regs = group_regs(dec_vd_emul);
   wire [BV_DISP_REGS_W-1:0] vs1_regs = group_regs(dec_vs1_emul);
   wire [BV_DISP_REGS_W-1:0] vs2_regs = group_regs(dec_vs2_emul);
-  wire [BV_DISP_SPAN_W-1:0] vd_span = {4'd0, dec_vd_fields} * {4'd0, vd_regs};
+  wire [BV_DISP_SPAN_W-1:0] vd_span = {{(BV_DISP_SPAN_W - BV_DESC_FIELDS_W) {1'b0}}, dec_vd_fields}
+      * {{(BV_DISP_SPAN_W - BV_DISP_REGS_W) {1'b0}}, vd_regs};
 
   // EMUL range and alignment
   function group_fail;
@@ -192,9 +210,16 @@ module bv_disp_group (
     begin
       group_fail = 1'b0;
       if (kind <= BV_RANGE_WHOLE) begin
-        if (emul < -5'sd3 || emul > 5'sd3) group_fail = 1'b1;
-        if ((reg_num & (nregs - 4'd1)) != 4'd0) group_fail = 1'b1;
+        if (emul < BV_DISP_EMUL_MIN || emul > BV_DISP_EMUL_MAX) group_fail = 1'b1;
+        if ((reg_num & (nregs - REGS_ONE)) != {BV_DISP_REGS_W{1'b0}}) group_fail = 1'b1;
       end
+    end
+  endfunction
+
+  function [BV_DISP_SPAN_W-1:0] span_of;
+    input [BV_VREG_IDX_W-1:0] reg_num;
+    begin
+      span_of = {{(BV_DISP_SPAN_W - BV_VREG_IDX_W) {1'b0}}, reg_num};
     end
   endfunction
 
@@ -212,14 +237,14 @@ module bv_disp_group (
     reg [BV_DISP_SPAN_W-1:0] src_end;
     reg hit;
     begin
-      dst_end = {3'd0, dst} + dst_regs;
-      src_end = {3'd0, src} + {4'd0, src_regs};
-      hit = ({3'd0, dst} < src_end) && ({3'd0, src} < dst_end);
+      dst_end = span_of(dst) + dst_regs;
+      src_end = span_of(src) + {{(BV_DISP_SPAN_W - BV_DISP_REGS_W) {1'b0}}, src_regs};
+      hit = (span_of(dst) < src_end) && (span_of(src) < dst_end);
       if (!hit) overlap_fail = 1'b0;
       else if (none) overlap_fail = 1'b1;
       else if (dst_ewb == src_ewb) overlap_fail = 1'b0;
       else if (dst_ewb < src_ewb) overlap_fail = (dst != src);
-      else overlap_fail = (src_emul < 5'sd0) || (src_end != dst_end);
+      else overlap_fail = (src_emul < 0) || (src_end != dst_end);
     end
   endfunction
 
@@ -235,7 +260,9 @@ module bv_disp_group (
   )) || (dec_vs2_en && group_fail(
       grp_vs2[BV_DISP_REGS_W-1:0], dec_vs2_kind, dec_vs2_emul, vs2_regs
   ));
-  wire fail_span = vd_used && ((vd_span > 8'd8) || ({3'd0, grp_vd} + vd_span > BV_NUM_VREGS[BV_DISP_SPAN_W-1:0]));
+  wire fail_span = vd_used && ((vd_span > BV_DISP_GROUP_MAX[BV_DISP_SPAN_W-1:0]) || (span_of(
+      grp_vd
+  ) + vd_span > BV_NUM_VREGS[BV_DISP_SPAN_W-1:0]));
   wire fail_overlap = vd_dest && ((vs1_grp && overlap_fail(
       grp_vd, vd_span, dec_vd_ewb, grp_vs1, vs1_regs, dec_vs1_ewb, dec_vs1_emul, dec_ovl_none1
   )) || (vs2_grp && overlap_fail(
@@ -245,9 +272,10 @@ module bv_disp_group (
 
   // v0 read as data beside the mask, which RVV 1.0 reserves. Groups are aligned, so a
   // group holds v0 only when it starts there.
-  wire fail_v0_src = dec_masked && ((dec_vs1_en && grp_vs1 == {BV_VREG_IDX_W{1'b0}} && dec_vs1_ewb != 3'd0)
-      || (dec_vs2_en && grp_vs2 == {BV_VREG_IDX_W{1'b0}} && dec_vs2_ewb != 3'd0)
-      || (dec_vd_rd && grp_vd == {BV_VREG_IDX_W{1'b0}} && dec_vd_ewb != 3'd0));
+  wire fail_v0_src = dec_masked && (
+      (dec_vs1_en && grp_vs1 == {BV_VREG_IDX_W{1'b0}} && dec_vs1_ewb != BV_DISP_EWB_MASK)
+      || (dec_vs2_en && grp_vs2 == {BV_VREG_IDX_W{1'b0}} && dec_vs2_ewb != BV_DISP_EWB_MASK)
+      || (dec_vd_rd && grp_vd == {BV_VREG_IDX_W{1'b0}} && dec_vd_ewb != BV_DISP_EWB_MASK));
 
   // One register read at two element widths, which RVV 1.0 reserves, also when it lies
   // at different places in two source groups. A mask source counts as EEW 1, and vd
@@ -258,12 +286,9 @@ module bv_disp_group (
     input [BV_DISP_SPAN_W-1:0] count_a;
     input [BV_VREG_IDX_W-1:0] first_b;
     input [BV_DISP_SPAN_W-1:0] count_b;
-    reg [BV_DISP_SPAN_W-1:0] start_a;
-    reg [BV_DISP_SPAN_W-1:0] start_b;
     begin
-      start_a = {{(BV_DISP_SPAN_W - BV_VREG_IDX_W) {1'b0}}, first_a};
-      start_b = {{(BV_DISP_SPAN_W - BV_VREG_IDX_W) {1'b0}}, first_b};
-      regs_meet = (start_a < start_b + count_b) && (start_b < start_a + count_a);
+      regs_meet = (span_of(first_a) < span_of(first_b) + count_b) &&
+          (span_of(first_b) < span_of(first_a) + count_a);
     end
   endfunction
 
@@ -271,12 +296,15 @@ module bv_disp_group (
   wire [BV_DISP_SPAN_W-1:0] vs2_count = {{(BV_DISP_SPAN_W - BV_DISP_REGS_W) {1'b0}}, vs2_regs};
   wire vd_src = dec_vd_rd && (dec_vd_kind != BV_RANGE_MASK);
 
-  wire eew_vs1_vs2 = dec_vs1_en && dec_vs2_en && (dec_vs1_ewb != dec_vs2_ewb)
-      && regs_meet(grp_vs1, vs1_count, grp_vs2, vs2_count);
-  wire eew_vd_vs1 = vd_src && dec_vs1_en && (dec_vd_ewb != dec_vs1_ewb)
-      && regs_meet(grp_vd, vd_span, grp_vs1, vs1_count);
-  wire eew_vd_vs2 = vd_src && dec_vs2_en && (dec_vd_ewb != dec_vs2_ewb)
-      && regs_meet(grp_vd, vd_span, grp_vs2, vs2_count);
+  wire eew_vs1_vs2 = dec_vs1_en && dec_vs2_en && (dec_vs1_ewb != dec_vs2_ewb) && regs_meet(
+      grp_vs1, vs1_count, grp_vs2, vs2_count
+  );
+  wire eew_vd_vs1 = vd_src && dec_vs1_en && (dec_vd_ewb != dec_vs1_ewb) && regs_meet(
+      grp_vd, vd_span, grp_vs1, vs1_count
+  );
+  wire eew_vd_vs2 = vd_src && dec_vs2_en && (dec_vd_ewb != dec_vs2_ewb) && regs_meet(
+      grp_vd, vd_span, grp_vs2, vs2_count
+  );
   wire fail_src_eew = eew_vs1_vs2 || eew_vd_vs1 || eew_vd_vs2;
 
   assign grp_bad = fail_align || fail_span || fail_overlap || fail_v0 || fail_v0_src
@@ -286,14 +314,12 @@ module bv_disp_group (
   function [BV_DISP_OFF_W-2:0] field_log2;
     input signed [BV_DESC_EMUL_W-1:0] emul;
     begin
-      case (emul)
-        5'sd1:   field_log2 = 3'd2;
-        5'sd2:   field_log2 = 3'd3;
-        5'sd3:   field_log2 = 3'd4;
-        default: field_log2 = 3'd1;
-      endcase
+      field_log2 = group_log2(emul) + BV_DISP_REG_SLICES_LOG2[BV_DISP_OFF_W-2:0];
     end
   endfunction
+
+  localparam [BV_DESC_FIELDS_W-1:0] ONE_FIELD = 1;
+  localparam signed [BV_DESC_EMUL_W-1:0] EMUL_ONE = 0;
 
   wire [BV_NUM_SLICES-1:0] set_vd = field_set(
       grp_vd,
@@ -313,7 +339,7 @@ module bv_disp_group (
       field_log2(
           dec_vs1_emul
       ),
-      4'd1
+      ONE_FIELD
   );
   wire [BV_NUM_SLICES-1:0] set_vs2 = field_set(
       grp_vs2,
@@ -323,10 +349,17 @@ module bv_disp_group (
       field_log2(
           dec_vs2_emul
       ),
-      4'd1
+      ONE_FIELD
   );
   wire [BV_NUM_SLICES-1:0] set_v0 = field_set(
-      5'd0, slice_offsets(BV_RANGE_MASK, 3'd5, 5'sd0, grp_vstart, cfg_vl_m1), 3'd1, 4'd1
+      {BV_VREG_IDX_W{1'b0}},
+      slice_offsets(
+          BV_RANGE_MASK, BV_DISP_U_MASK, EMUL_ONE, grp_vstart, cfg_vl_m1
+      ),
+      field_log2(
+          EMUL_ONE
+      ),
+      ONE_FIELD
   );
 
   assign grp_rdset = ({BV_NUM_SLICES{dec_vs1_en}} & set_vs1) | ({BV_NUM_SLICES{dec_vs2_en}} & set_vs2)

@@ -67,10 +67,17 @@ module bv_disp_resp (
 
   localparam integer RSP_W = BV_RSP_STATUS_W + BV_CAUSE_W + 3 * BV_XLEN + BV_VSTART_W + 1 + BV_VL_W;
 
-  reg [RSP_W-1:0] rsp_entry_q[0:1];
+  // Two entries, so head and tail are single bits
+  localparam integer RSP_DEPTH = 2;
+  localparam integer RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
+  localparam [RSP_COUNT_W-1:0] RSP_NONE = 0;
+  localparam [RSP_COUNT_W-1:0] RSP_ONE = 1;
+  localparam [RSP_COUNT_W-1:0] RSP_FULL = RSP_DEPTH[RSP_COUNT_W-1:0];
+
+  reg [RSP_W-1:0] rsp_entry_q[0:RSP_DEPTH-1];
   reg rsp_head_q;
   reg rsp_tail_q;
-  reg [1:0] rsp_count_q;
+  reg [RSP_COUNT_W-1:0] rsp_count_q;
   reg rsp_trap_block_q;
 
   wire [RSP_W-1:0] rsp_push_data = {
@@ -85,8 +92,8 @@ module bv_disp_resp (
   };
   wire rsp_pop = disp_rsp_valid && disp_rsp_ready;
 
-  assign rsp_space = (rsp_count_q != 2'd2);
-  assign rsp_empty = (rsp_count_q == 2'd0);
+  assign rsp_space = (rsp_count_q != RSP_FULL);
+  assign rsp_empty = (rsp_count_q == RSP_NONE);
   assign disp_rsp_valid = !rsp_empty;
   assign {disp_rsp_status, disp_rsp_cause, disp_rsp_tval, disp_rsp_vstart, disp_rsp_result,
           disp_rsp_vl_valid, disp_rsp_vl, disp_rsp_vtype} = rsp_entry_q[rsp_head_q];
@@ -96,12 +103,12 @@ module bv_disp_resp (
     if (!rst_n) begin
       rsp_head_q  <= 1'b0;
       rsp_tail_q  <= 1'b0;
-      rsp_count_q <= 2'd0;
+      rsp_count_q <= RSP_NONE;
     end else begin
       if (rsp_push) rsp_tail_q <= !rsp_tail_q;
       if (rsp_pop) rsp_head_q <= !rsp_head_q;
-      if (rsp_push && !rsp_pop) rsp_count_q <= rsp_count_q + 2'd1;
-      else if (!rsp_push && rsp_pop) rsp_count_q <= rsp_count_q - 2'd1;
+      if (rsp_push && !rsp_pop) rsp_count_q <= rsp_count_q + RSP_ONE;
+      else if (!rsp_push && rsp_pop) rsp_count_q <= rsp_count_q - RSP_ONE;
     end
   end
 
@@ -116,7 +123,7 @@ module bv_disp_resp (
   end
 
   // Trap window
-  wire rsp_drained = !rsp_upstream_busy && (rsp_empty || (rsp_count_q == 2'd1 && rsp_pop));
+  wire rsp_drained = !rsp_upstream_busy && (rsp_empty || (rsp_count_q == RSP_ONE && rsp_pop));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rsp_trap_block_q <= 1'b0;

@@ -73,15 +73,26 @@ module bv_disp_vcfg (
   // Legality of the new vtype
   wire [BV_VTYPE_VSEW_W-1:0] new_vsew = new_raw[BV_VTYPE_VSEW_LSB+:BV_VTYPE_VSEW_W];
   wire [BV_LMUL_W-1:0] new_vlmul = new_raw[BV_VTYPE_VLMUL_LSB+:BV_LMUL_W];
-  wire new_frac_bad = (new_vlmul == 3'b111 && new_vsew > 3'd2)
-      || (new_vlmul == 3'b110 && new_vsew > 3'd1)
-      || (new_vlmul == 3'b101 && new_vsew > 3'd0);
-  wire new_vill = (new_raw[BV_XLEN-1:BV_VTYPE_FIELD_W] != 0) || new_vsew[2] || (new_vlmul == 3'b100) || new_frac_bad;
+  // A fractional LMUL needs SEW <= LMUL x ELEN; vlmul 100 is reserved
+  localparam integer SIGNED_W = BV_VTYPE_VSEW_W + 2;
+  localparam signed [SIGNED_W-1:0] SEW_ELEN = {{(SIGNED_W - BV_SEW_W) {1'b0}}, BV_SEW_64};
+  localparam [BV_LMUL_W-1:0] VLMUL_RESERVED = {1'b1, {(BV_LMUL_W - 1) {1'b0}}};
+  localparam [BV_VTYPE_VSEW_W-1:0] VSEW_MAX = {{(BV_VTYPE_VSEW_W - BV_SEW_W) {1'b0}}, BV_SEW_64};
+  wire signed [SIGNED_W-1:0] new_vsew_s = $signed(
+      {{(SIGNED_W - BV_VTYPE_VSEW_W) {1'b0}}, new_vsew}
+  );
+  wire signed [SIGNED_W-1:0] new_lmul_s = $signed(
+      {{(SIGNED_W - BV_LMUL_W) {new_vlmul[BV_LMUL_W-1]}}, new_vlmul}
+  );
+  wire new_frac_bad = (new_lmul_s < 0) && (new_vsew_s > SEW_ELEN + new_lmul_s);
+  wire new_vill = (new_raw[BV_XLEN-1:BV_VTYPE_FIELD_W] != 0) || (new_vsew > VSEW_MAX)
+      || (new_vlmul == VLMUL_RESERVED) || new_frac_bad;
 
   // VLMAX as a power of two, log2 = log2(VLEN/8) - vsew + lmul
   localparam integer VLMAX_LOG_W = 4;
-  wire [VLMAX_LOG_W-1:0] vlmax_log = BV_VLENB_LOG2[VLMAX_LOG_W-1:0] - {2'd0, new_vsew[1:0]}
-      + {new_vlmul[2], new_vlmul};
+  wire [VLMAX_LOG_W-1:0] vlmax_log = BV_VLENB_LOG2[VLMAX_LOG_W-1:0]
+      - {{(VLMAX_LOG_W - BV_SEW_W) {1'b0}}, new_vsew[BV_SEW_W-1:0]}
+      + {{(VLMAX_LOG_W - BV_LMUL_W) {new_vlmul[BV_LMUL_W-1]}}, new_vlmul};
   wire [BV_VL_W-1:0] new_vlmax = VL_ONE << vlmax_log;
 
   // AVL
