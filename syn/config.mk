@@ -51,9 +51,9 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP ?= 1
-# Hold is repaired to 20 ps above zero at both corners, because a repair to zero left
+# Hold is repaired to 5 ps above zero at both corners, because a repair to zero left
 # bv_disp 1.3 ps short at the fast corner after routing
-export HOLD_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 5
 
 # Reports for make synth and scripts/pnr_check.sh
 export POST_SYNTH_TCL = $(BV_ROOT)/syn/synth_timing.tcl
