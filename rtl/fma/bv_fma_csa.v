@@ -1,14 +1,15 @@
-// Carry-save adder tree: ROWS rows of W bits to a sum and a carry row, modulo 2^W
+// Carry-save adder tree: ROWS rows of W bits down to OUT_ROWS rows, modulo 2^W
 //
 // Each level adds the rows in groups of three with full adders and passes one or two
 // leftover rows on, then the module instantiates itself for the rows that remain.
+// Fewer than OUT_ROWS rows at the input are padded with zero rows.
 module bv_fma_csa #(
     parameter integer ROWS = 3,
-    parameter integer W = 8
+    parameter integer W = 8,
+    parameter integer OUT_ROWS = 2
 ) (
     input wire [ROWS*W-1:0] csa_rows,
-    output wire [W-1:0] csa_sum,
-    output wire [W-1:0] csa_carry
+    output wire [OUT_ROWS*W-1:0] csa_out
 );
 
   localparam integer GROUPS = ROWS / 3;
@@ -17,12 +18,10 @@ module bv_fma_csa #(
 
   genvar g;
   generate
-    if (ROWS == 1) begin : g_one
-      assign csa_sum   = csa_rows;
-      assign csa_carry = {W{1'b0}};
-    end else if (ROWS == 2) begin : g_two
-      assign csa_sum   = csa_rows[W-1:0];
-      assign csa_carry = csa_rows[2*W-1:W];
+    if (ROWS == OUT_ROWS) begin : g_done
+      assign csa_out = csa_rows;
+    end else if (ROWS < OUT_ROWS) begin : g_pad
+      assign csa_out = {{((OUT_ROWS - ROWS) * W) {1'b0}}, csa_rows};
     end else begin : g_level
       wire [NEXT*W-1:0] next_rows;
 
@@ -44,11 +43,11 @@ module bv_fma_csa #(
 
       bv_fma_csa #(
           .ROWS(NEXT),
-          .W   (W)
+          .W(W),
+          .OUT_ROWS(OUT_ROWS)
       ) u_next (
-          .csa_rows (next_rows),
-          .csa_sum  (csa_sum),
-          .csa_carry(csa_carry)
+          .csa_rows(next_rows),
+          .csa_out (csa_out)
       );
     end
   endgenerate

@@ -34,7 +34,7 @@ module bv_fma_lane (
   output wire [BV_FFLAGS_W-1:0] lane_flags_s5;
   output wire [FMA_LANE_SLOTS-1:0] lane_cmp_s5;
 
-  localparam integer CW0 = (BV_HAS_FP64 != 0) ? 64 : 32;
+  localparam integer CW0 = (BV_HAS_FP64 != 0) ? BV_FP64_W : BV_FP32_W;
 
   wire [FMA_FMT_W-1:0] lw_s0 = lane_ctl_s0[FMA_CTL_LW_LSB+:FMA_FMT_W];
   reg  [FMA_FMT_W-1:0] lw_s1;
@@ -60,14 +60,17 @@ module bv_fma_lane (
   end
 
   // Slot 1 operands sit in the upper word for FP32 and the second halfword for FP16
-  wire [31:0] a1 = (lw_s0 == FMA_FMT_H) ? {16'd0, lane_a_s0[31:16]} : lane_a_s0[63:32];
-  wire [31:0] b1 = (lw_s0 == FMA_FMT_H) ? {16'd0, lane_b_s0[31:16]} : lane_b_s0[63:32];
-  wire [31:0] c1 = (lw_s0 == FMA_FMT_H) ? {16'd0, lane_c_s0[31:16]} : lane_c_s0[63:32];
+  wire [BV_FP32_W-1:0] a1 = (lw_s0 == FMA_FMT_H) ?
+      {{BV_FP16_W{1'b0}}, lane_a_s0[BV_FP16_W+:BV_FP16_W]} : lane_a_s0[BV_FP32_W+:BV_FP32_W];
+  wire [BV_FP32_W-1:0] b1 = (lw_s0 == FMA_FMT_H) ?
+      {{BV_FP16_W{1'b0}}, lane_b_s0[BV_FP16_W+:BV_FP16_W]} : lane_b_s0[BV_FP32_W+:BV_FP32_W];
+  wire [BV_FP32_W-1:0] c1 = (lw_s0 == FMA_FMT_H) ?
+      {{BV_FP16_W{1'b0}}, lane_c_s0[BV_FP16_W+:BV_FP16_W]} : lane_c_s0[BV_FP32_W+:BV_FP32_W];
 
   wire [CW0-1:0] res0;
-  wire [31:0] res1;
-  wire [15:0] res2;
-  wire [15:0] res3;
+  wire [BV_FP32_W-1:0] res1;
+  wire [BV_FP16_W-1:0] res2;
+  wire [BV_FP16_W-1:0] res3;
   wire [BV_FFLAGS_W-1:0] flags0;
   wire [BV_FFLAGS_W-1:0] flags1;
   wire [BV_FFLAGS_W-1:0] flags2;
@@ -93,7 +96,7 @@ module bv_fma_lane (
   );
 
   bv_fma_slot #(
-      .CW(32),
+      .CW(BV_FP32_W),
       .HAS_H(BV_HAS_FP16),
       .HAS_S(1),
       .HAS_D(0)
@@ -115,16 +118,16 @@ module bv_fma_lane (
   generate
     if (BV_HAS_FP16 != 0) begin : g_half
       bv_fma_slot #(
-          .CW(16),
+          .CW(BV_FP16_W),
           .HAS_H(1),
           .HAS_S(0),
           .HAS_D(0)
       ) u_slot2 (
           .clk(clk),
           .rst_n(rst_n),
-          .slot_a_s0(lane_a_s0[47:32]),
-          .slot_b_s0(lane_b_s0[47:32]),
-          .slot_c_s0(lane_c_s0[47:32]),
+          .slot_a_s0(lane_a_s0[2*BV_FP16_W+:BV_FP16_W]),
+          .slot_b_s0(lane_b_s0[2*BV_FP16_W+:BV_FP16_W]),
+          .slot_c_s0(lane_c_s0[2*BV_FP16_W+:BV_FP16_W]),
           .slot_ctl_s0(lane_ctl_s0),
           .slot_act_s0(lane_act_s0[2]),
           .slot_sel_s0(lane_sel_s0[2]),
@@ -134,16 +137,16 @@ module bv_fma_lane (
       );
 
       bv_fma_slot #(
-          .CW(16),
+          .CW(BV_FP16_W),
           .HAS_H(1),
           .HAS_S(0),
           .HAS_D(0)
       ) u_slot3 (
           .clk(clk),
           .rst_n(rst_n),
-          .slot_a_s0(lane_a_s0[63:48]),
-          .slot_b_s0(lane_b_s0[63:48]),
-          .slot_c_s0(lane_c_s0[63:48]),
+          .slot_a_s0(lane_a_s0[3*BV_FP16_W+:BV_FP16_W]),
+          .slot_b_s0(lane_b_s0[3*BV_FP16_W+:BV_FP16_W]),
+          .slot_c_s0(lane_c_s0[3*BV_FP16_W+:BV_FP16_W]),
           .slot_ctl_s0(lane_ctl_s0),
           .slot_act_s0(lane_act_s0[3]),
           .slot_sel_s0(lane_sel_s0[3]),
@@ -152,8 +155,8 @@ module bv_fma_lane (
           .slot_cmp_s5(lane_cmp_s5[3])
       );
     end else begin : g_no_half
-      assign res2 = 16'd0;
-      assign res3 = 16'd0;
+      assign res2 = {BV_FP16_W{1'b0}};
+      assign res3 = {BV_FP16_W{1'b0}};
       assign flags2 = {BV_FFLAGS_W{1'b0}};
       assign flags3 = {BV_FFLAGS_W{1'b0}};
       assign lane_cmp_s5[3:2] = 2'd0;
@@ -166,8 +169,8 @@ module bv_fma_lane (
   always @(*) begin
     case (lw_s5)
       FMA_FMT_D: lane_res_s5 = res0_wide;
-      FMA_FMT_S: lane_res_s5 = {res1, res0_wide[31:0]};
-      default:   lane_res_s5 = {res3, res2, res1[15:0], res0_wide[15:0]};
+      FMA_FMT_S: lane_res_s5 = {res1, res0_wide[BV_FP32_W-1:0]};
+      default:   lane_res_s5 = {res3, res2, res1[BV_FP16_W-1:0], res0_wide[BV_FP16_W-1:0]};
     endcase
   end
 

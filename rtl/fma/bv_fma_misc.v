@@ -48,13 +48,13 @@ module bv_fma_misc #(
   output reg misc_nv;
   output reg misc_cmp;
 
-  wire [63:0] aw = {{(64 - CW) {1'b0}}, a};
-  wire [63:0] bw = {{(64 - CW) {1'b0}}, b};
+  wire [BV_FP64_W-1:0] aw = {{(BV_FP64_W - CW) {1'b0}}, a};
+  wire [BV_FP64_W-1:0] bw = {{(BV_FP64_W - CW) {1'b0}}, b};
 
   reg sa;
   reg sb;
-  reg [62:0] mag_a;
-  reg [62:0] mag_b;
+  reg [BV_FP64_W-2:0] mag_a;
+  reg [BV_FP64_W-2:0] mag_b;
   reg [63:0] canon_nan;
   reg [63:0] sign_bit;
   reg lt_ab;
@@ -84,32 +84,32 @@ module bv_fma_misc #(
     case (fmt)
       FMA_FMT_H: begin
         if (HAS_H != 0) begin
-          sa = aw[15];
-          sb = bw[15];
-          mag_a = {48'd0, aw[14:0]};
-          mag_b = {48'd0, bw[14:0]};
-          canon_nan = 64'h7e00;
-          sign_bit = 64'h8000;
+          sa = aw[BV_FP16_W-1];
+          sb = bw[BV_FP16_W-1];
+          mag_a = {{(BV_FP64_W - BV_FP16_W) {1'b0}}, aw[BV_FP16_W-2:0]};
+          mag_b = {{(BV_FP64_W - BV_FP16_W) {1'b0}}, bw[BV_FP16_W-2:0]};
+          canon_nan = FMA_QNAN_H;
+          sign_bit = FMA_SIGN_H;
         end
       end
       FMA_FMT_S: begin
         if (HAS_S != 0) begin
-          sa = aw[31];
-          sb = bw[31];
-          mag_a = {32'd0, aw[30:0]};
-          mag_b = {32'd0, bw[30:0]};
-          canon_nan = 64'h7fc0_0000;
-          sign_bit = 64'h8000_0000;
+          sa = aw[BV_FP32_W-1];
+          sb = bw[BV_FP32_W-1];
+          mag_a = {{(BV_FP64_W - BV_FP32_W) {1'b0}}, aw[BV_FP32_W-2:0]};
+          mag_b = {{(BV_FP64_W - BV_FP32_W) {1'b0}}, bw[BV_FP32_W-2:0]};
+          canon_nan = FMA_QNAN_S;
+          sign_bit = FMA_SIGN_S;
         end
       end
       FMA_FMT_D: begin
         if (HAS_D != 0) begin
-          sa = aw[63];
-          sb = bw[63];
-          mag_a = aw[62:0];
-          mag_b = bw[62:0];
-          canon_nan = 64'h7ff8_0000_0000_0000;
-          sign_bit = 64'h8000_0000_0000_0000;
+          sa = aw[BV_FP64_W-1];
+          sb = bw[BV_FP64_W-1];
+          mag_a = aw[BV_FP64_W-2:0];
+          mag_b = bw[BV_FP64_W-2:0];
+          canon_nan = FMA_QNAN_D;
+          sign_bit = FMA_SIGN_D;
         end
       end
       default: ;

@@ -1,9 +1,10 @@
 // Significand multiplier split over two stages
 //
 // Stage 1 recodes mul_b_s0 into radix-4 Booth digits, forms one partial product per
-// digit and reduces them in a carry-save tree to a sum and a carry row, which are
-// registered. Stage 2 adds the two rows. We keep the carry-propagate add out of
-// stage 1 because that stage also unpacks the operands.
+// digit and reduces them in a carry-save tree to four rows, which are registered.
+// Stage 2 takes the four rows to two and adds them. The last two tree levels and the
+// carry-propagate add sit in stage 2 because stage 1 also unpacks the operands
+// behind the control input.
 module bv_fma_mul #(
     parameter integer MW = 53
 ) (
@@ -17,6 +18,7 @@ module bv_fma_mul #(
   localparam integer DIGITS = MW / 2 + 1;
   localparam integer PPW = MW + 2;
   localparam integer ROWS = DIGITS + 1;
+  localparam integer SPLIT_ROWS = 4;
 
   // Sign extension of the partial products is replaced by an inverted sign bit on top
   // of each row and this constant, which subtracts the weight of every such bit.
@@ -65,28 +67,36 @@ module bv_fma_mul #(
     end
   endgenerate
 
-  // Carry-save reduction
-  wire [PW-1:0] tree_sum;
-  wire [PW-1:0] tree_carry;
+  // Carry-save reduction, first levels
+  wire [SPLIT_ROWS*PW-1:0] tree_rows;
 
   bv_fma_csa #(
       .ROWS(ROWS),
-      .W   (PW)
+      .W(PW),
+      .OUT_ROWS(SPLIT_ROWS)
   ) u_tree (
-      .csa_rows (pp_rows),
-      .csa_sum  (tree_sum),
-      .csa_carry(tree_carry)
+      .csa_rows(pp_rows),
+      .csa_out (tree_rows)
   );
 
-  reg [PW-1:0] sum_s1;
-  reg [PW-1:0] carry_s1;
+  reg [SPLIT_ROWS*PW-1:0] rows_s1;
 
   always @(posedge clk) begin
-    sum_s1   <= tree_sum;
-    carry_s1 <= tree_carry;
+    rows_s1 <= tree_rows;
   end
 
-  // Final sum, modulo 2^PW as the product fits
-  assign mul_prod_s1 = sum_s1 + carry_s1;
+  // Last levels and final sum, modulo 2^PW as the product fits
+  wire [2*PW-1:0] last_rows;
+
+  bv_fma_csa #(
+      .ROWS(SPLIT_ROWS),
+      .W(PW),
+      .OUT_ROWS(2)
+  ) u_last (
+      .csa_rows(rows_s1),
+      .csa_out (last_rows)
+  );
+
+  assign mul_prod_s1 = last_rows[PW-1:0] + last_rows[2*PW-1:PW];
 
 endmodule

@@ -49,6 +49,9 @@ module bv_fma_round #(
   output reg [BV_FFLAGS_W-1:0] flags;
 
   localparam integer NW = SW + 64;
+  localparam integer PH = BV_FP16_FRAC_W + 1;
+  localparam integer PS = BV_FP32_FRAC_W + 1;
+  localparam integer PD = BV_FP64_FRAC_W + 1;
 
   // Results are formed at 64 bits and only the slot width leaves
   /* verilator lint_off UNUSEDSIGNAL */
@@ -78,9 +81,9 @@ module bv_fma_round #(
     reg [63:0] w;
     begin
       case (f)
-        FMA_FMT_H: w = {48'd0, s, 15'h7c00};
-        FMA_FMT_S: w = {32'd0, s, 31'h7f80_0000};
-        default:   w = {s, 63'h7ff0_0000_0000_0000};
+        FMA_FMT_H: w = FMA_INF_H | (s ? FMA_SIGN_H : 64'd0);
+        FMA_FMT_S: w = FMA_INF_S | (s ? FMA_SIGN_S : 64'd0);
+        default:   w = FMA_INF_D | (s ? FMA_SIGN_D : 64'd0);
       endcase
       inf_word = w[CW-1:0];
     end
@@ -172,41 +175,41 @@ module bv_fma_round #(
       case (fmt)
         FMA_FMT_H: begin
           if (HAS_H != 0) begin
-            pw = 11;
-            mant = {53'd0, np[NW-1-:11]};
-            guard = np[NW-12];
-            sticky = |np[NW-13:0];
-            mant2 = {53'd0, np[NW-2-:11]};
-            guard2 = np[NW-13];
-            sticky2 = |np[NW-14:0];
-            exp_max = 31;
-            canon_nan = 64'h7e00;
+            pw = PH;
+            mant = {{(64 - PH) {1'b0}}, np[NW-1-:PH]};
+            guard = np[NW-1-PH];
+            sticky = |np[NW-2-PH:0];
+            mant2 = {{(64 - PH) {1'b0}}, np[NW-2-:PH]};
+            guard2 = np[NW-2-PH];
+            sticky2 = |np[NW-3-PH:0];
+            exp_max = (1 << BV_FP16_EXP_W) - 1;
+            canon_nan = FMA_QNAN_H;
           end
         end
         FMA_FMT_S: begin
           if (HAS_S != 0) begin
-            pw = 24;
-            mant = {40'd0, np[NW-1-:24]};
-            guard = np[NW-25];
-            sticky = |np[NW-26:0];
-            mant2 = {40'd0, np[NW-2-:24]};
-            guard2 = np[NW-26];
-            sticky2 = |np[NW-27:0];
-            exp_max = 255;
-            canon_nan = 64'h7fc0_0000;
+            pw = PS;
+            mant = {{(64 - PS) {1'b0}}, np[NW-1-:PS]};
+            guard = np[NW-1-PS];
+            sticky = |np[NW-2-PS:0];
+            mant2 = {{(64 - PS) {1'b0}}, np[NW-2-:PS]};
+            guard2 = np[NW-2-PS];
+            sticky2 = |np[NW-3-PS:0];
+            exp_max = (1 << BV_FP32_EXP_W) - 1;
+            canon_nan = FMA_QNAN_S;
           end
         end
         default: begin
           if (HAS_D != 0) begin
-            pw = 53;
-            mant = {11'd0, np[NW-1-:53]};
-            guard = np[NW-54];
-            sticky = |np[NW-55:0];
-            mant2 = {11'd0, np[NW-2-:53]};
-            guard2 = np[NW-55];
-            sticky2 = |np[NW-56:0];
-            exp_max = 2047;
-            canon_nan = 64'h7ff8_0000_0000_0000;
+            pw = PD;
+            mant = {{(64 - PD) {1'b0}}, np[NW-1-:PD]};
+            guard = np[NW-1-PD];
+            sticky = |np[NW-2-PD:0];
+            mant2 = {{(64 - PD) {1'b0}}, np[NW-2-:PD]};
+            guard2 = np[NW-2-PD];
+            sticky2 = |np[NW-3-PD:0];
+            exp_max = (1 << BV_FP64_EXP_W) - 1;
+            canon_nan = FMA_QNAN_D;
           end
         end
       endcase
@@ -235,19 +238,29 @@ module bv_fma_round #(
     fp_res  = 64'd0;
     case (fmt)
       FMA_FMT_H: begin
-        inf_val = {48'd0, sign, 15'h7c00};
-        max_val = {48'd0, sign, 15'h7bff};
-        fp_res  = {48'd0, sign, biased[4:0], frac[9:0]};
+        inf_val = FMA_INF_H | (sign ? FMA_SIGN_H : 64'd0);
+        max_val = inf_val - 64'd1;
+        fp_res = {
+          {(BV_FP64_W - BV_FP16_W) {1'b0}},
+          sign,
+          biased[BV_FP16_EXP_W-1:0],
+          frac[BV_FP16_FRAC_W-1:0]
+        };
       end
       FMA_FMT_S: begin
-        inf_val = {32'd0, sign, 31'h7f80_0000};
-        max_val = {32'd0, sign, 31'h7f7f_ffff};
-        fp_res  = {32'd0, sign, biased[7:0], frac[22:0]};
+        inf_val = FMA_INF_S | (sign ? FMA_SIGN_S : 64'd0);
+        max_val = inf_val - 64'd1;
+        fp_res = {
+          {(BV_FP64_W - BV_FP32_W) {1'b0}},
+          sign,
+          biased[BV_FP32_EXP_W-1:0],
+          frac[BV_FP32_FRAC_W-1:0]
+        };
       end
       default: begin
-        inf_val = {sign, 63'h7ff0_0000_0000_0000};
-        max_val = {sign, 63'h7fef_ffff_ffff_ffff};
-        fp_res  = {sign, biased[10:0], frac[51:0]};
+        inf_val = FMA_INF_D | (sign ? FMA_SIGN_D : 64'd0);
+        max_val = inf_val - 64'd1;
+        fp_res  = {sign, biased[BV_FP64_EXP_W-1:0], frac[BV_FP64_FRAC_W-1:0]};
       end
     endcase
 

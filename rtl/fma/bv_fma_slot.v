@@ -43,7 +43,8 @@ module bv_fma_slot #(
   output reg [BV_FFLAGS_W-1:0] slot_flags_s5;
   output reg slot_cmp_s5;
 
-  localparam integer MW = (HAS_D != 0) ? 53 : ((HAS_S != 0) ? 24 : 11);
+  localparam integer MW = (HAS_D != 0) ? BV_FP64_FRAC_W + 1 :
+      ((HAS_S != 0) ? BV_FP32_FRAC_W + 1 : BV_FP16_FRAC_W + 1);
   localparam integer AW = CW;
   localparam integer EXW = (CW == 64) ? 14 : 12;
   localparam integer FW = 3 * MW + 2;
@@ -53,6 +54,9 @@ module bv_fma_slot #(
   localparam integer PROD_BIAS_I = MW + 3;
   localparam signed [EXW-1:0] PROD_BIAS = PROD_BIAS_I[EXW-1:0];
   localparam signed [EXW-1:0] SHIFT_MAX = SW[EXW-1:0] + AW[EXW-1:0];
+  localparam integer EMIN_H = 1 - BV_FP16_BIAS;
+  localparam integer EMIN_S = 1 - BV_FP32_BIAS;
+  localparam integer EMIN_D = 1 - BV_FP64_BIAS;
 
   // Control fields
   wire [FMA_KIND_W-1:0] kind = slot_ctl_s0[FMA_CTL_KIND_LSB+:FMA_KIND_W];
@@ -198,7 +202,7 @@ module bv_fma_slot #(
   wire signed [EXW-1:0] prod_top = a_exp + b_exp + PROD_BIAS;
   wire signed [EXW-1:0] shift_raw = prod_top - add_exp;
 
-  reg signed [EXW-1:0] frame_top;
+  reg frame_add;
   reg [SHW-1:0] shift;
   reg kill_prod;
   reg prod_sticky;
@@ -211,15 +215,15 @@ module bv_fma_slot #(
     kill_add = add_zero;
     shift = {SHW{1'b0}};
     if (prod_zero) begin
-      frame_top = add_exp;
+      frame_add = 1'b1;
       kill_prod = 1'b1;
     end else if (add_zero) begin
-      frame_top = prod_top;
+      frame_add = 1'b0;
     end else if (shift_raw < 0) begin
-      frame_top   = add_exp;
+      frame_add   = 1'b1;
       prod_sticky = 1'b1;
     end else begin
-      frame_top = prod_top;
+      frame_add = 1'b0;
       if (shift_raw >= SHIFT_MAX) begin
         shift = SHIFT_MAX[SHW-1:0];
       end else begin
@@ -237,14 +241,18 @@ module bv_fma_slot #(
       endcase
     end else begin
       case (fmt_r)
-        FMA_FMT_H: limit = -14;
-        FMA_FMT_S: limit = -126;
-        default:   limit = -1022;
+        FMA_FMT_H: limit = EMIN_H[EXW-1:0];
+        FMA_FMT_S: limit = EMIN_S[EXW-1:0];
+        default:   limit = EMIN_D[EXW-1:0];
       endcase
     end
   end
 
-  wire signed [EXW:0] room = frame_top - limit;
+  // Both candidates for the frame top are taken down to the limit ahead of the
+  // choice between them, which waits on the alignment compare.
+  wire signed [EXW:0] room_add = add_exp - limit;
+  wire signed [EXW:0] room_prod = prod_top - limit;
+  wire signed [EXW:0] room = frame_add ? room_add : room_prod;
 
   // Special operands
   wire nan_ab = use_prod & (a_nan | b_nan);

@@ -36,8 +36,11 @@ module bv_fma_unpack #(
   output reg is_snan;
   output reg is_sub;
 
-  reg [10:0] exp_field;
-  reg [51:0] frac_field;
+  localparam integer XW = BV_FP64_EXP_W;
+  localparam integer FW = BV_FP64_FRAC_W;
+
+  reg [XW-1:0] exp_field;
+  reg [FW-1:0] frac_field;
   reg exp_ones;
   reg exp_zero;
   reg frac_zero;
@@ -45,61 +48,61 @@ module bv_fma_unpack #(
   reg signed [EXW-1:0] bias;
   // Narrow slots keep only the top of the FP64-sized significand
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [52:0] mant_full;
+  reg [FW:0] mant_full;
   /* verilator lint_on UNUSEDSIGNAL */
   reg fmt_ok;
-  wire [63:0] xw = {{(64 - CW) {1'b0}}, x};
+  wire [BV_FP64_W-1:0] xw = {{(BV_FP64_W - CW) {1'b0}}, x};
 
   always @(*) begin
-    exp_field = 11'd0;
-    frac_field = 52'd0;
+    exp_field = {XW{1'b0}};
+    frac_field = {FW{1'b0}};
     sign = 1'b0;
     bias = 0;
     exp_ones = 1'b0;
     quiet_bit = 1'b0;
     fmt_ok = 1'b0;
-    mant_full = 53'd0;
+    mant_full = {(FW + 1) {1'b0}};
 
     // Field extraction per format
     case (fmt)
       FMA_FMT_H: begin
         if (HAS_H != 0) begin
           fmt_ok = 1'b1;
-          sign = xw[15];
-          exp_field = {6'd0, xw[14:10]};
-          frac_field = {xw[9:0], 42'd0};
-          exp_ones = &xw[14:10];
-          quiet_bit = xw[9];
-          bias = 15;
+          sign = xw[BV_FP16_W-1];
+          exp_field = {{(XW - BV_FP16_EXP_W) {1'b0}}, xw[BV_FP16_FRAC_W+:BV_FP16_EXP_W]};
+          frac_field = {xw[0+:BV_FP16_FRAC_W], {(FW - BV_FP16_FRAC_W) {1'b0}}};
+          exp_ones = &xw[BV_FP16_FRAC_W+:BV_FP16_EXP_W];
+          quiet_bit = xw[BV_FP16_FRAC_W-1];
+          bias = BV_FP16_BIAS[EXW-1:0];
         end
       end
       FMA_FMT_S: begin
         if (HAS_S != 0) begin
           fmt_ok = 1'b1;
-          sign = xw[31];
-          exp_field = {3'd0, xw[30:23]};
-          frac_field = {xw[22:0], 29'd0};
-          exp_ones = &xw[30:23];
-          quiet_bit = xw[22];
-          bias = 127;
+          sign = xw[BV_FP32_W-1];
+          exp_field = {{(XW - BV_FP32_EXP_W) {1'b0}}, xw[BV_FP32_FRAC_W+:BV_FP32_EXP_W]};
+          frac_field = {xw[0+:BV_FP32_FRAC_W], {(FW - BV_FP32_FRAC_W) {1'b0}}};
+          exp_ones = &xw[BV_FP32_FRAC_W+:BV_FP32_EXP_W];
+          quiet_bit = xw[BV_FP32_FRAC_W-1];
+          bias = BV_FP32_BIAS[EXW-1:0];
         end
       end
       FMA_FMT_D: begin
         if (HAS_D != 0) begin
           fmt_ok = 1'b1;
-          sign = xw[63];
-          exp_field = xw[62:52];
-          frac_field = xw[51:0];
-          exp_ones = &xw[62:52];
-          quiet_bit = xw[51];
-          bias = 1023;
+          sign = xw[BV_FP64_W-1];
+          exp_field = xw[FW+:XW];
+          frac_field = xw[0+:FW];
+          exp_ones = &xw[FW+:XW];
+          quiet_bit = xw[FW-1];
+          bias = BV_FP64_BIAS[EXW-1:0];
         end
       end
       default: ;
     endcase
 
-    exp_zero = (exp_field == 11'd0);
-    frac_zero = (frac_field == 52'd0);
+    exp_zero = (exp_field == {XW{1'b0}});
+    frac_zero = (frac_field == {FW{1'b0}});
 
     // Classes
     is_zero = fmt_ok & exp_zero & frac_zero;
@@ -112,10 +115,10 @@ module bv_fma_unpack #(
     if (exp_zero) begin
       exponent = 1 - bias;
     end else begin
-      exponent = $signed({{(EXW - 11) {1'b0}}, exp_field}) - bias;
+      exponent = $signed({{(EXW - XW) {1'b0}}, exp_field}) - bias;
     end
     mant_full = {~exp_zero, frac_field};
-    mant = mant_full[52-:MW];
+    mant = mant_full[FW-:MW];
   end
 
 endmodule
