@@ -57,7 +57,7 @@ module bv_fdiv #(
   localparam integer STEP_W = 5;
   localparam integer COUNT_W = 3;
   localparam integer SLOTS = BV_LANES * FDIV_LANE_SLOTS;
-  localparam integer MW = (BV_HAS_FP64 != 0) ? 53 : 24;
+  localparam integer MW = (BV_HAS_FP64 != 0) ? BV_FP64_FRAC_W + 1 : BV_FP32_FRAC_W + 1;
 
   input wire clk;
   input wire rst_n;

@@ -47,6 +47,17 @@ module bv_fdiv_core #(
   localparam integer RW = MW + 4;
   localparam integer QW = MW + 1;
   localparam [6:0] SH_MAX = MW[6:0] + 7'd2;
+  localparam integer XW = BV_FP64_EXP_W;
+  localparam integer FW = BV_FP64_FRAC_W;
+  localparam integer PD = BV_FP64_FRAC_W + 1;
+  localparam integer PS = BV_FP32_FRAC_W + 1;
+  localparam integer PH = BV_FP16_FRAC_W + 1;
+  localparam integer EMAX_D = (1 << BV_FP64_EXP_W) - 1;
+  localparam integer EMAX_S = (1 << BV_FP32_EXP_W) - 1;
+  localparam integer EMAX_H = (1 << BV_FP16_EXP_W) - 1;
+  localparam [FW-1:0] QUIET_D = {1'b1, {(FW - 1) {1'b0}}};
+  // Quotient and its round bit at FP64 precision
+  localparam integer WIDE = PD + 1;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_UNPACK = 3'd1;
@@ -71,37 +82,47 @@ module bv_fdiv_core #(
   reg [5:0] fmt_p;
   reg [FDIV_EXP_W-1:0] fmt_bias;
   reg [FDIV_EXP_W-1:0] fmt_emax;
-  reg [51:0] fmt_frac;
+  reg [FW-1:0] fmt_frac;
   always @(*) begin
     if (is_d) begin
-      fmt_p = 6'd53;
-      fmt_bias = 14'd1023;
-      fmt_emax = 14'd2047;
+      fmt_p = PD[5:0];
+      fmt_bias = BV_FP64_BIAS[FDIV_EXP_W-1:0];
+      fmt_emax = EMAX_D[FDIV_EXP_W-1:0];
     end else if (is_h) begin
-      fmt_p = 6'd11;
-      fmt_bias = 14'd15;
-      fmt_emax = 14'd31;
+      fmt_p = PH[5:0];
+      fmt_bias = BV_FP16_BIAS[FDIV_EXP_W-1:0];
+      fmt_emax = EMAX_H[FDIV_EXP_W-1:0];
     end else begin
-      fmt_p = 6'd24;
-      fmt_bias = 14'd127;
-      fmt_emax = 14'd255;
+      fmt_p = PS[5:0];
+      fmt_bias = BV_FP32_BIAS[FDIV_EXP_W-1:0];
+      fmt_emax = EMAX_S[FDIV_EXP_W-1:0];
     end
-    fmt_frac = ~({52{1'b1}} << (fmt_p - 6'd1));
+    fmt_frac = ~({FW{1'b1}} << (fmt_p - 6'd1));
   end
 
   function automatic [BV_LANE_W-1:0] pack;
     input d;
     input h;
     input sign;
-    input [10:0] exp_field;
-    input [51:0] frac;
+    input [XW-1:0] exp_field;
+    input [FW-1:0] frac;
     begin
       if (d) begin
         pack = {sign, exp_field, frac};
       end else if (h) begin
-        pack = {48'd0, sign, exp_field[4:0], frac[9:0]};
+        pack = {
+          {(BV_LANE_W - BV_FP16_W) {1'b0}},
+          sign,
+          exp_field[BV_FP16_EXP_W-1:0],
+          frac[BV_FP16_FRAC_W-1:0]
+        };
       end else begin
-        pack = {32'd0, sign, exp_field[7:0], frac[22:0]};
+        pack = {
+          {(BV_LANE_W - BV_FP32_W) {1'b0}},
+          sign,
+          exp_field[BV_FP32_EXP_W-1:0],
+          frac[BV_FP32_FRAC_W-1:0]
+        };
       end
     end
   endfunction
@@ -238,9 +259,9 @@ module bv_fdiv_core #(
       end
     end
     case (sp_kind)
-      SP_INF:  sp_res = pack(is_d, is_h, sp_sign, 11'h7ff, 52'd0);
-      SP_ZERO: sp_res = pack(is_d, is_h, sp_sign, 11'd0, 52'd0);
-      default: sp_res = pack(is_d, is_h, 1'b0, 11'h7ff, 52'h8_0000_0000_0000 >> (6'd53 - fmt_p));
+      SP_INF:  sp_res = pack(is_d, is_h, sp_sign, {XW{1'b1}}, {FW{1'b0}});
+      SP_ZERO: sp_res = pack(is_d, is_h, sp_sign, {XW{1'b0}}, {FW{1'b0}});
+      default: sp_res = pack(is_d, is_h, 1'b0, {XW{1'b1}}, QUIET_D >> (PD[5:0] - fmt_p));
     endcase
 
     // Quotient in [1, 2) after a dividend shift, root exponent halved
@@ -281,26 +302,26 @@ module bv_fdiv_core #(
   // Denormalize and round
   reg [QW-1:0] quot_shifted;
   reg sticky_q;
-  reg [53:0] quot_wide;
-  reg [53:0] lost_mask;
+  reg [WIDE-1:0] quot_wide;
+  reg [WIDE-1:0] lost_mask;
   reg [QW-1:0] sig;
-  reg [53:0] sig_wide;
+  reg [WIDE-1:0] sig_wide;
   reg inc;
   reg inexact;
   reg tiny;
   reg overflow;
   reg [FDIV_EXP_W-1:0] exp_final;
-  reg [51:0] frac;
+  reg [FW-1:0] frac;
   reg max_finite;
 
   always @(*) begin
-    quot_wide = 54'd0;
+    quot_wide = {WIDE{1'b0}};
     quot_wide[QW-1:0] = quot;
-    lost_mask = ~(54'h3f_ffff_ffff_ffff << shift_q);
+    lost_mask = ~({WIDE{1'b1}} << shift_q);
 
     inc = round_up(quot_shifted[1], quot_shifted[0], sticky_q, sign_q, rm_q);
     sig = {1'b0, quot_shifted[QW-1:1]} + {{(QW - 1) {1'b0}}, inc};
-    sig_wide = 54'd0;
+    sig_wide = {WIDE{1'b0}};
     sig_wide[QW-1:0] = sig;
     inexact = quot_shifted[0] | sticky_q;
     if (shift_q != 7'd0) begin
@@ -313,7 +334,7 @@ module bv_fdiv_core #(
     // a quotient of two p-bit significands never lies within one rounding step
     // below 2^emin, and a square root is never tiny.
     tiny = (shift_q != 7'd0);
-    frac = sig_wide[51:0] & fmt_frac;
+    frac = sig_wide[FW-1:0] & fmt_frac;
     max_finite = (rm_q == BV_RM_RTZ) || (rm_q == BV_RM_RDN && !sign_q) ||
         (rm_q == BV_RM_RUP && sign_q);
   end
@@ -410,15 +431,14 @@ module bv_fdiv_core #(
       end
       ST_SHIFT: begin
         quot_shifted <= quot >> shift_q;
-        sticky_q <= (rem != {RW{1'b0}}) | ((quot_wide & lost_mask) != 54'd0);
+        sticky_q <= (rem != {RW{1'b0}}) | ((quot_wide & lost_mask) != {WIDE{1'b0}});
       end
       default: begin
         if (overflow) begin
-          core_res <= max_finite ?
-              pack(is_d, is_h, sign_q, fmt_emax[10:0] - 11'd1, 52'hf_ffff_ffff_ffff) :
-              pack(is_d, is_h, sign_q, 11'h7ff, 52'd0);
+          core_res <= max_finite ? pack(is_d, is_h, sign_q, fmt_emax[XW-1:0] - 1'b1, {FW{1'b1}}) :
+              pack(is_d, is_h, sign_q, {XW{1'b1}}, {FW{1'b0}});
         end else begin
-          core_res <= pack(is_d, is_h, sign_q, exp_final[10:0], frac);
+          core_res <= pack(is_d, is_h, sign_q, exp_final[XW-1:0], frac);
         end
         core_flags <= {2'b00, overflow, tiny & inexact, inexact | overflow};
       end

@@ -59,7 +59,9 @@ module bv_fdiv_lane #(
   end
 
   wire core_start = (|pend) & ~core_busy;
-  wire [5:0] elem_shift = (fmt_q == BV_SEW_16) ? {next_slot, 4'd0} : {next_slot[0], 5'd0};
+  localparam [5:0] HALF_STEP = BV_FP16_W[5:0];
+  localparam [5:0] WORD_STEP = BV_FP32_W[5:0];
+  wire [5:0] elem_shift = (fmt_q == BV_SEW_16) ? next_slot * HALF_STEP : next_slot[0] * WORD_STEP;
   wire [BV_LANE_W-1:0] elem_a = a_q >> elem_shift;
   wire [BV_LANE_W-1:0] elem_b = b_q >> elem_shift;
 
@@ -116,8 +118,8 @@ module bv_fdiv_lane #(
       end
       if (core_done) begin
         case (fmt_q)
-          BV_SEW_16: lane_res[{slot_q, 4'd0}+:16] <= core_res[15:0];
-          BV_SEW_32: lane_res[{slot_q[0], 5'd0}+:32] <= core_res[31:0];
+          BV_SEW_16: lane_res[slot_q*BV_FP16_W+:BV_FP16_W] <= core_res[BV_FP16_W-1:0];
+          BV_SEW_32: lane_res[slot_q[0]*BV_FP32_W+:BV_FP32_W] <= core_res[BV_FP32_W-1:0];
           default:   lane_res <= core_res;
         endcase
       end

@@ -35,14 +35,17 @@ module bv_fdiv_unpack #(
   wire is_d = (HAS_FP64 != 0) && (fmt == BV_SEW_64);
   wire is_h = (HAS_FP16 != 0) && (fmt == BV_SEW_16);
 
-  reg [10:0] exp_field;
+  localparam integer XW = BV_FP64_EXP_W;
+  localparam integer FW = BV_FP64_FRAC_W;
+
+  reg [XW-1:0] exp_field;
   reg [FDIV_EXP_W-1:0] bias;
   reg exp_ones;
   reg frac_zero;
   reg quiet_bit;
   // The significand is left-aligned in FP64 width, narrow formats leave zeros below
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [52:0] mant_full;
+  reg [FW:0] mant_full;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [MW-1:0] mant_raw;
   reg [6:0] lead_zeros;
@@ -50,34 +53,42 @@ module bv_fdiv_unpack #(
   always @(*) begin
     // Field split
     if (is_d) begin
-      sign = x[63];
-      exp_field = x[62:52];
-      exp_ones = &x[62:52];
-      frac_zero = (x[51:0] == 52'd0);
-      quiet_bit = x[51];
-      bias = 14'd1023;
-      mant_full = {x[62:52] != 11'd0, x[51:0]};
+      sign = x[BV_FP64_W-1];
+      exp_field = x[FW+:XW];
+      exp_ones = &x[FW+:XW];
+      frac_zero = (x[0+:FW] == {FW{1'b0}});
+      quiet_bit = x[FW-1];
+      bias = BV_FP64_BIAS[FDIV_EXP_W-1:0];
+      mant_full = {x[FW+:XW] != {XW{1'b0}}, x[0+:FW]};
     end else if (is_h) begin
-      sign = x[15];
-      exp_field = {6'd0, x[14:10]};
-      exp_ones = &x[14:10];
-      frac_zero = (x[9:0] == 10'd0);
-      quiet_bit = x[9];
-      bias = 14'd15;
-      mant_full = {x[14:10] != 5'd0, x[9:0], 42'd0};
+      sign = x[BV_FP16_W-1];
+      exp_field = {{(XW - BV_FP16_EXP_W) {1'b0}}, x[BV_FP16_FRAC_W+:BV_FP16_EXP_W]};
+      exp_ones = &x[BV_FP16_FRAC_W+:BV_FP16_EXP_W];
+      frac_zero = (x[0+:BV_FP16_FRAC_W] == {BV_FP16_FRAC_W{1'b0}});
+      quiet_bit = x[BV_FP16_FRAC_W-1];
+      bias = BV_FP16_BIAS[FDIV_EXP_W-1:0];
+      mant_full = {
+        x[BV_FP16_FRAC_W+:BV_FP16_EXP_W] != {BV_FP16_EXP_W{1'b0}},
+        x[0+:BV_FP16_FRAC_W],
+        {(FW - BV_FP16_FRAC_W) {1'b0}}
+      };
     end else begin
-      sign = x[31];
-      exp_field = {3'd0, x[30:23]};
-      exp_ones = &x[30:23];
-      frac_zero = (x[22:0] == 23'd0);
-      quiet_bit = x[22];
-      bias = 14'd127;
-      mant_full = {x[30:23] != 8'd0, x[22:0], 29'd0};
+      sign = x[BV_FP32_W-1];
+      exp_field = {{(XW - BV_FP32_EXP_W) {1'b0}}, x[BV_FP32_FRAC_W+:BV_FP32_EXP_W]};
+      exp_ones = &x[BV_FP32_FRAC_W+:BV_FP32_EXP_W];
+      frac_zero = (x[0+:BV_FP32_FRAC_W] == {BV_FP32_FRAC_W{1'b0}});
+      quiet_bit = x[BV_FP32_FRAC_W-1];
+      bias = BV_FP32_BIAS[FDIV_EXP_W-1:0];
+      mant_full = {
+        x[BV_FP32_FRAC_W+:BV_FP32_EXP_W] != {BV_FP32_EXP_W{1'b0}},
+        x[0+:BV_FP32_FRAC_W],
+        {(FW - BV_FP32_FRAC_W) {1'b0}}
+      };
     end
-    mant_raw = mant_full[52-:MW];
+    mant_raw = mant_full[FW-:MW];
 
     // Class
-    is_zero = (exp_field == 11'd0) && frac_zero;
+    is_zero = (exp_field == {XW{1'b0}}) && frac_zero;
     is_inf = exp_ones && frac_zero;
     is_nan = exp_ones && !frac_zero;
     is_snan = is_nan && !quiet_bit;
@@ -90,7 +101,8 @@ module bv_fdiv_unpack #(
       end
     end
     mant = mant_raw << lead_zeros;
-    exponent = ((exp_field == 11'd0) ? 14'd1 : {3'd0, exp_field}) - bias - {7'd0, lead_zeros};
+    exponent = ((exp_field == {XW{1'b0}}) ? {{(FDIV_EXP_W - 1) {1'b0}}, 1'b1} :
+        {{(FDIV_EXP_W - XW) {1'b0}}, exp_field}) - bias - {{(FDIV_EXP_W - 7) {1'b0}}, lead_zeros};
   end
 
 endmodule
