@@ -31,9 +31,10 @@ Every operation takes five stages after the operand register:
 stage     work
 ========  ==================================================================
 1         unpack, exponent and alignment amount, radix-4 Booth partial
-          products reduced to a sum and a carry row, min/max, sign
-          injection, class, compares
-2         product carry-propagate add, addend alignment with sticky
+          products reduced to four rows, min/max, sign injection, class,
+          compares
+2         last two levels of the product tree and its carry-propagate add,
+          addend alignment with sticky
 3         add or magnitude subtract
 4         leading-zero count and normalize, capped at the format minimum
 5         round, pack, overflow and integer saturation, special values
@@ -108,42 +109,39 @@ Timing
 ------
 
 Stage 1 recodes the multiplier significand in radix-4 Booth digits, 27 partial
-products for FP64, and reduces them in a tree of full adders (seven levels for FP64,
-one Verilog level per ``bv_fma_csa`` instance) to a sum and a carry row, which are
-registered. The carry-propagate add of the two rows is done in stage 2, beside the
+products for FP64, and reduces them with full adders (one Verilog level per
+``bv_fma_csa`` instance) from 28 rows to four, which are registered. Stage 2 takes
+the four rows to a sum and a carry row in two more levels and adds them, beside the
 addend alignment. Each negative partial product is inverted, its +1 goes into a
 constant row, and its sign extension is replaced by an inverted sign bit on the row
-and a constant, so every row stays as wide as its own bits. Before this, stage 1
-formed four 27x27 quarter products, each with its own carry-propagate add, and had
-301 ps of setup slack before placement in the whole unit.
+and a constant, so every row stays as wide as its own bits. The exponent room
+(frame top minus the format minimum) is formed for both candidates of the frame top,
+the product and the addend exponent, and the alignment compare only picks one.
 
-``make synth-bv_fma_slot`` synthesizes one FP64 slot (``bv_fma_slot``, 35,796 cells)
+``make synth-bv_fma_slot`` synthesizes one FP64 slot (``bv_fma_slot``, 36,116 cells)
 at 2.5 ns and times it at the slow corner before placement, with a quarter-period
-budget on every port. Its worst setup slack is 496.3 ps, from the control input
-``slot_ctl_s0`` into the stage 1 multiplier sums, with no negative slack. In the unit
-that input comes from a register of the lane rather than a port with a quarter-period
-budget, but it also drives all sixteen slots, so its buffer tree takes part of that
-margin. The path is within a few picoseconds of the 500 ps we keep for wires.
+budget on every port. Its worst setup slack is 607.9 ps, from the control input
+``slot_ctl_s0`` (the operand format) into the stage 1 tree rows, with no negative
+slack. About 480 ps of that path is a chain of buffers on the format bit, which
+selects the fields of both multiplicands. In the unit that input comes from a
+register of the lane rather than a port with a quarter-period budget, but it also
+drives all sixteen slots, so its buffer tree takes part of that margin.
 
-An earlier synthesis of the slot with registered operand and control inputs, run
-outside the make targets and before the sticky and frame changes below, gave these
-per-stage figures:
+We timed the same netlist per register group with OpenSTA, outside the make
+targets, to see the margin of each stage:
 
 =====  ======================================  ===========
-stage  path                                    slack (ps)
+stage  worst path into                         slack (ps)
 =====  ======================================  ===========
-1      ``ctl_s0`` into the multiplier rows     996
-2      multiplier rows into ``prod_s2``        1,781
-3      ``add_s2`` into ``mag_s3``              1,597
-4      ``mag_s3`` into ``norm_s4``             896
-5      ``fmt_r_s4`` into ``slot_res_s5``       1,279
+1      ``rows_s1`` (multiplier tree rows)      607.9
+1      ``room_s1`` (exponent room)             656.7
+2      ``prod_s2`` (product)                   1,648.5
+3      ``mag_s3`` (sum magnitude)              1,525.5
+4      ``norm_s4`` (normalized sum)            918.6
+5      ``slot_res_s5`` (result)                1,307.2
 =====  ======================================  ===========
 
-The slot has since changed in the names of its widths and fields, in the addend sticky
-(now a mask of the unshifted significand, formed beside the alignment shifter in stage
-2) and in two more frame bits below the product.
-
-The same run with the former quarter-product multiplier gives 397 ps in stage 1 and
-947 ps in stage 2, and the slot has about the same size either way (36,812 cells
-before, 37,031 after). In the unit, ``ctl_s0`` drives all sixteen slots, so its buffer
-tree takes part of the stage 1 margin.
+Before the last two tree levels moved to stage 2, the stage 1 tree ended in a sum and
+a carry row and the slot kept 496.3 ps on the same target (35,796 cells), and before
+the Booth recoding stage 1 formed four 27x27 quarter products with their own
+carry-propagate adds and kept 301 ps in the whole unit.
