@@ -113,11 +113,14 @@ In the unit testbench a stream of 64 dependent ``vmul.vv`` at SEW 32 and LMUL 8
 writes 1024 slices in 1024 cycles, one slice a cycle, measured from the first
 to the last write.
 
-Synthesized alone at the slow corner (the flow's synthesis, then static timing
-before placement with an ideal clock and without the port budgets), the unit
-maps to about 275,000 cells. Its worst register-to-register path is 1.62 ns
-against the 2.5 ns clock, from the divider load flag through the zero-divisor
-test of the 64-bit sign cycle. Place and route has not been run.
+``make synth-bv_imul`` synthesizes the unit alone (273,834 cells) and times it at
+the slow corner before placement, with a quarter-period budget on every port. Its
+worst setup slack is 640.3 ps, from ``seq_wr_ok`` through the write buffer to
+``imul_wr_valid``, so no path is below the 500 ps we keep for wires and the
+pipeline keeps its seven stages. The worst paths that start and end inside the
+unit keep 807.6 ps (the divider load flag into the result registers of the
+dividers), and the multiply lanes keep 990.0 ps or more. Place and route has not
+been run.
 
 That figure predates the current RTL and the shared port budgets. ``make
 synth-bv_imul`` was started on the current RTL but its synthesis step was terminated
