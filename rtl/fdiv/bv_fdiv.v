@@ -123,11 +123,15 @@ module bv_fdiv #(
 
   // An f-register value that is not NaN-boxed reads as the canonical NaN,
   // then the scalar is copied into every element position of a lane
+  wire [BV_FP16_W-1:0] dec_half = (&uop_scalar[BV_XLEN-1:BV_FP16_W]) ?
+      uop_scalar[BV_FP16_W-1:0] : BV_FP16_QNAN;
+  wire [BV_FP32_W-1:0] dec_word = (&uop_scalar[BV_XLEN-1:BV_FP32_W]) ?
+      uop_scalar[BV_FP32_W-1:0] : BV_FP32_QNAN;
   reg [BV_XLEN-1:0] dec_scalar;
   always @(*) begin
     case (uop_sew)
-      BV_SEW_16: dec_scalar = {4{(&uop_scalar[63:16]) ? uop_scalar[15:0] : 16'h7e00}};
-      BV_SEW_32: dec_scalar = {2{(&uop_scalar[63:32]) ? uop_scalar[31:0] : 32'h7fc0_0000}};
+      BV_SEW_16: dec_scalar = {(BV_XLEN / BV_FP16_W) {dec_half}};
+      BV_SEW_32: dec_scalar = {(BV_XLEN / BV_FP32_W) {dec_word}};
       default:   dec_scalar = uop_scalar;
     endcase
   end

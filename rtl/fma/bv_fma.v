@@ -161,9 +161,15 @@ module bv_fma #(
   reg [BV_XLEN-1:0] dec_scalar;
   always @(*) begin
     case (uop_sew)
-      BV_SEW_16: dec_scalar = (&uop_scalar[63:16]) ? {48'd0, uop_scalar[15:0]} : 64'h7e00;
-      BV_SEW_32: dec_scalar = (&uop_scalar[63:32]) ? {32'd0, uop_scalar[31:0]} : 64'h7fc0_0000;
-      default:   dec_scalar = uop_scalar;
+      BV_SEW_16: begin
+        dec_scalar = (&uop_scalar[BV_XLEN-1:BV_FP16_W]) ?
+          {{(BV_XLEN - BV_FP16_W) {1'b0}}, uop_scalar[BV_FP16_W-1:0]} : FMA_QNAN_H;
+      end
+      BV_SEW_32: begin
+        dec_scalar = (&uop_scalar[BV_XLEN-1:BV_FP32_W]) ?
+          {{(BV_XLEN - BV_FP32_W) {1'b0}}, uop_scalar[BV_FP32_W-1:0]} : FMA_QNAN_S;
+      end
+      default: dec_scalar = uop_scalar;
     endcase
   end
 

@@ -68,13 +68,9 @@ localparam integer FMA_SPEC_NAN_BIT = 8;
 localparam integer FMA_SPEC_W = 9;
 
 // Canonical quiet NaN, infinity and sign bit of each format, in a 64-bit word
-localparam [63:0] FMA_QNAN_H = {
-  {(65 - BV_FP16_W) {1'b0}}, {(BV_FP16_EXP_W + 1) {1'b1}}, {(BV_FP16_FRAC_W - 1) {1'b0}}
-};
-localparam [63:0] FMA_QNAN_S = {
-  {(65 - BV_FP32_W) {1'b0}}, {(BV_FP32_EXP_W + 1) {1'b1}}, {(BV_FP32_FRAC_W - 1) {1'b0}}
-};
-localparam [63:0] FMA_QNAN_D = {1'b0, {(BV_FP64_EXP_W + 1) {1'b1}}, {(BV_FP64_FRAC_W - 1) {1'b0}}};
+localparam [63:0] FMA_QNAN_H = {{(64 - BV_FP16_W) {1'b0}}, BV_FP16_QNAN};
+localparam [63:0] FMA_QNAN_S = {{(64 - BV_FP32_W) {1'b0}}, BV_FP32_QNAN};
+localparam [63:0] FMA_QNAN_D = BV_FP64_QNAN;
 localparam [63:0] FMA_INF_H = {
   {(65 - BV_FP16_W) {1'b0}}, {BV_FP16_EXP_W{1'b1}}, {BV_FP16_FRAC_W{1'b0}}
 };

@@ -114,8 +114,8 @@ localparam integer BV_FLAG_OF = 2;
 localparam integer BV_FLAG_DZ = 3;
 localparam integer BV_FLAG_NV = 4;
 
-// IEEE formats: width, exponent and fraction fields, exponent bias. The sign is the
-// top bit and the exponent field sits just above the fraction.
+// IEEE formats: width, exponent and fraction fields, exponent bias and canonical NaN.
+// The sign is the top bit and the exponent field sits just above the fraction.
 localparam integer BV_FP16_W = 16;
 localparam integer BV_FP16_EXP_W = 5;
 localparam integer BV_FP16_FRAC_W = 10;
@@ -128,6 +128,15 @@ localparam integer BV_FP64_W = 64;
 localparam integer BV_FP64_EXP_W = 11;
 localparam integer BV_FP64_FRAC_W = 52;
 localparam integer BV_FP64_BIAS = 1023;
+localparam [BV_FP16_W-1:0] BV_FP16_QNAN = {
+  1'b0, {(BV_FP16_EXP_W + 1) {1'b1}}, {(BV_FP16_FRAC_W - 1) {1'b0}}
+};
+localparam [BV_FP32_W-1:0] BV_FP32_QNAN = {
+  1'b0, {(BV_FP32_EXP_W + 1) {1'b1}}, {(BV_FP32_FRAC_W - 1) {1'b0}}
+};
+localparam [BV_FP64_W-1:0] BV_FP64_QNAN = {
+  1'b0, {(BV_FP64_EXP_W + 1) {1'b1}}, {(BV_FP64_FRAC_W - 1) {1'b0}}
+};
 
 // Element widths as log2 of bytes (vtype vsew encoding)
 localparam integer BV_SEW_W = 2;
