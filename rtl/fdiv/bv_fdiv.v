@@ -410,6 +410,7 @@ module bv_fdiv #(
       .wb_push_be(step_be),
       .wb_push_last(step_last),
       .wb_push_stat(flag_acc | step_flags),
+      .wb_push_nowr(1'b0),
       .seq_wr_ok(seq_wr_ok),
       .wr_valid(fdiv_wr_valid),
       .wr_slice(fdiv_wr_slice),

@@ -681,6 +681,7 @@ module bv_fma #(
       .wb_push_be(out_be),
       .wb_push_last(m_last),
       .wb_push_stat(flag_acc | step_flags),
+      .wb_push_nowr(1'b0),
       .seq_wr_ok(seq_wr_ok),
       .wr_valid(fma_wr_valid),
       .wr_slice(fma_wr_slice),

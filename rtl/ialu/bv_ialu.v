@@ -612,6 +612,7 @@ module bv_ialu #(
       .wb_push_be(out_be),
       .wb_push_last(m_last),
       .wb_push_stat(sat_acc | step_sat),
+      .wb_push_nowr(1'b0),
       .seq_wr_ok(seq_wr_ok),
       .wr_valid(ialu_wr_valid),
       .wr_slice(ialu_wr_slice),

@@ -589,6 +589,7 @@ module bv_imul #(
       .wb_push_be(m_be),
       .wb_push_last(m_last),
       .wb_push_stat(sat_acc | step_sat),
+      .wb_push_nowr(1'b0),
       .seq_wr_ok(seq_wr_ok),
       .wr_valid(imul_wr_valid),
       .wr_slice(imul_wr_slice),

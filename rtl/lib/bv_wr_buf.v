@@ -4,10 +4,13 @@
 // wait for room. The head slice is requested once the sequencer gives write
 // permission and is then held until granted. A granted write is broadcast the
 // next cycle, and the last write of a micro-op completes it the cycle after with
-// the status gathered over its steps (fflags or vxsat).
+// the status gathered over its steps (fflags or vxsat). With NOWR set, an entry
+// can also carry no write at all: it leaves in its turn without a register file
+// request or broadcast, and still completes its micro-op when it is the last.
 module bv_wr_buf #(
     parameter integer DEPTH  = 8,
-    parameter integer STAT_W = 5
+    parameter integer STAT_W = 5,
+    parameter integer NOWR   = 0
 ) (
     clk,
     rst_n,
@@ -20,6 +23,7 @@ module bv_wr_buf #(
     wb_push_be,
     wb_push_last,
     wb_push_stat,
+    wb_push_nowr,
     seq_wr_ok,
     wr_valid,
     wr_slice,
@@ -59,6 +63,7 @@ module bv_wr_buf #(
   input wire [BV_SLICE_BYTES-1:0] wb_push_be;
   input wire wb_push_last;
   input wire [STAT_W-1:0] wb_push_stat;
+  input wire wb_push_nowr;
 
   // Register file write
   input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
@@ -84,7 +89,8 @@ module bv_wr_buf #(
   localparam integer BE_LSB = TAG_LSB + BV_TAG_W;
   localparam integer DATA_LSB = BE_LSB + BV_SLICE_BYTES;
   localparam integer SLICE_LSB = DATA_LSB + BV_SLICE_W;
-  localparam integer ENTRY_W = SLICE_LSB + BV_SLICE_IDX_W;
+  localparam integer NOWR_BIT = SLICE_LSB + BV_SLICE_IDX_W;
+  localparam integer ENTRY_W = NOWR_BIT + ((NOWR != 0) ? 1 : 0);
 
   reg [ENTRY_W-1:0] wbuf[0:DEPTH-1];
   reg [PTR_W-1:0] wb_rd;
@@ -95,20 +101,46 @@ module bv_wr_buf #(
   wire [ENTRY_W-1:0] wb_head = wbuf[wb_rd];
   wire wb_last = wb_head[LAST_BIT];
   wire [STAT_W-1:0] wb_stat = wb_head[STAT_LSB+:STAT_W];
-  wire wb_pop = wr_valid & vrf_wr_grant;
+  wire wb_nowr;
+  wire [ENTRY_W-1:0] wb_entry_in;
+
+  generate
+    if (NOWR != 0) begin : g_nowr
+      assign wb_nowr = wb_head[NOWR_BIT];
+      assign wb_entry_in = {
+        wb_push_nowr,
+        wb_push_slice,
+        wb_push_data,
+        wb_push_be,
+        wb_push_tag,
+        wb_push_last,
+        wb_push_stat
+      };
+    end else begin : g_wr_only
+      assign wb_nowr = 1'b0;
+      assign wb_entry_in = {
+        wb_push_slice, wb_push_data, wb_push_be, wb_push_tag, wb_push_last, wb_push_stat
+      };
+      // Every entry of this buffer writes
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_nowr = wb_push_nowr;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  wire wb_pop = (wr_valid & vrf_wr_grant) | ((wb_count != {COUNT_W{1'b0}}) & wb_nowr);
 
   assign wb_room = (wres < LIMIT);
   assign wr_slice = wb_head[SLICE_LSB+:BV_SLICE_IDX_W];
   assign wr_data = wb_head[DATA_LSB+:BV_SLICE_W];
   assign wr_be = wb_head[BE_LSB+:BV_SLICE_BYTES];
   assign wr_tag = wb_head[TAG_LSB+:BV_TAG_W];
-  assign wr_valid = (wb_count != {COUNT_W{1'b0}}) & (wr_hold | seq_wr_ok[{wr_tag, wr_slice}]);
+  assign wr_valid = (wb_count != {COUNT_W{1'b0}}) & ~wb_nowr &
+      (wr_hold | seq_wr_ok[{wr_tag, wr_slice}]);
 
   always @(posedge clk) begin
     if (wb_push) begin
-      wbuf[wb_wr] <= {
-        wb_push_slice, wb_push_data, wb_push_be, wb_push_tag, wb_push_last, wb_push_stat
-      };
+      wbuf[wb_wr] <= wb_entry_in;
     end
   end
 
@@ -149,7 +181,7 @@ module bv_wr_buf #(
       cmp_tag <= {BV_TAG_W{1'b0}};
       cmp_stat <= {STAT_W{1'b0}};
     end else begin
-      wrb_valid <= wb_pop;
+      wrb_valid <= wb_pop & ~wb_nowr;
       wrb_tag <= wr_tag;
       wrb_slices <= {{(BV_NUM_SLICES - 1) {1'b0}}, 1'b1} << wr_slice;
       cmp_pend <= wb_pop & wb_last;

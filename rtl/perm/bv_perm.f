@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/lib/bv_vrf_req.v
+rtl/lib/bv_wr_buf.v
 rtl/perm/bv_perm_mask.v
 rtl/perm/bv_perm_elem.v
 rtl/perm/bv_perm_red.v

@@ -41,6 +41,11 @@ module bv_perm_chk #(
 
   pending_t accepted[$];
 
+  function automatic logic pending_tag(logic [3:0] tag);
+    foreach (accepted[i]) if (accepted[i].tag == tag) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Read requests
   for (genvar q = 0; q < 3; q++) begin : g_rd
     wire [5:0] slice = perm_rd_slice[q*6+:6];
@@ -93,21 +98,21 @@ module bv_perm_chk #(
                    !perm_wrb_valid && !perm_cmp_valid && !perm_xres_valid)
   else $error("perm: output active in reset");
 
-  // Completions in order, one per micro-op, after its broadcasts and its scalar result
+  // Completions in order, one per micro-op, after its scalar result; broadcasts only for
+  // micro-ops still in the unit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accepted.delete();
     end else begin
-      if (perm_rdb_valid && perm_wrb_valid && perm_rdb_tag != perm_wrb_tag) begin
-        $error("perm: read and write broadcasts of different tags in one cycle");
+      if (perm_rdb_valid && !pending_tag(perm_rdb_tag)) begin
+        $error("perm: read broadcast for tag %0d, which has no micro-op", perm_rdb_tag);
       end
-      if ((perm_rdb_valid || perm_wrb_valid) &&
-          (accepted.size() == 0 || accepted[0].tag != (perm_rdb_valid ? perm_rdb_tag :
-                                                                         perm_wrb_tag))) begin
-        $error("perm: broadcast for a tag that is not the oldest micro-op");
+      if (perm_wrb_valid && !pending_tag(perm_wrb_tag)) begin
+        $error("perm: write broadcast for tag %0d, which has no micro-op", perm_wrb_tag);
       end
-      if (perm_cmp_valid && (perm_rdb_valid || perm_wrb_valid)) begin
-        $error("perm: completion in the cycle of a broadcast");
+      if (perm_cmp_valid && ((perm_rdb_valid && perm_rdb_tag == perm_cmp_tag) ||
+                             (perm_wrb_valid && perm_wrb_tag == perm_cmp_tag))) begin
+        $error("perm: completion of tag %0d in the cycle of its own broadcast", perm_cmp_tag);
       end
       if (perm_xres_valid) begin
         if (accepted.size() == 0 || !accepted[0].xd || accepted[0].xres_seen) begin

@@ -5,8 +5,13 @@
 // leaves of an adder tree of one five-stage adder per level, whose root is the slice's
 // node in the fixed pairwise tree. Three cross-slice adders pair the slice nodes, each
 // holding the even node until its partner comes, and a last shared adder makes the
-// fourth pairing, adds the root to vs1[0] and runs the ordered sums.
-module bv_perm_fred (
+// fourth pairing, adds the root to vs1[0] and runs the ordered sums. Every node
+// carries the flags raised below it, so the slices of the next tree reduction can
+// follow the last one of the previous without a gap, and each result leaves with its
+// own flags.
+module bv_perm_fred #(
+    parameter integer META_W = 1
+) (
     clk,
     rst_n,
     fred_start,
@@ -17,11 +22,18 @@ module bv_perm_fred (
     fred_vl,
     fred_vm,
     fred_init,
+    fred_init_valid,
+    fred_meta,
+    fred_ready,
+    fred_busy,
+    fred_in_done,
+    fred_in_last,
     fred_src_valid,
     fred_src_data,
     fred_src_mask,
     fred_src_pop,
-    fred_done,
+    fred_res_valid,
+    fred_res_meta,
     fred_result,
     fred_flags
 );
@@ -42,6 +54,12 @@ module bv_perm_fred (
   input wire [BV_VL_W-1:0] fred_vl;
   input wire fred_vm;
   input wire [63:0] fred_init;
+  input wire fred_init_valid;
+  input wire [META_W-1:0] fred_meta;
+  output wire fred_ready;
+  output wire fred_busy;
+  output wire fred_in_done;
+  output wire fred_in_last;
 
   // vs2 slices with their mask bits
   input wire fred_src_valid;
@@ -50,8 +68,9 @@ module bv_perm_fred (
   output wire fred_src_pop;
 
   // Result
-  output wire fred_done;
-  output wire [63:0] fred_result;
+  output reg fred_res_valid;
+  output wire [META_W-1:0] fred_res_meta;
+  output reg [63:0] fred_result;
   output reg [BV_FFLAGS_W-1:0] fred_flags;
 
   localparam integer DW = (BV_HAS_FP64 != 0) ? 64 : 32;
@@ -59,6 +78,10 @@ module bv_perm_fred (
   localparam integer LEAVES = 1 << LEVELS;
   localparam integer NODES = 2 * LEAVES;
   localparam integer CROSS = 3;
+  localparam integer FL_W = BV_FFLAGS_W;
+  localparam integer NTAG_W = 2 + FL_W;
+  localparam integer INIT_DEPTH = 4;
+  localparam integer INIT_PTR_W = 2;
 
   localparam [1:0] KIND_OSUM = 2'd0;
   localparam [1:0] KIND_USUM = 2'd1;
@@ -78,14 +101,14 @@ module bv_perm_fred (
   reg [2:0] rm;
   reg [9:0] vl;
   reg vm;
-  reg [DW-1:0] init;
   reg [DW-1:0] acc;
+  reg [BV_FFLAGS_W-1:0] ord_flags;
 
   reg [1:0] dst_fmt;
   wire tree_kind = (kind != KIND_OSUM);
   wire usum = (kind == KIND_USUM);
   wire is_max = kind[0];
-  wire start = fred_start && (state == F_IDLE || state == F_DONE);
+  wire start = fred_start;
 
   // Value at the destination width
   /* verilator lint_off UNUSEDSIGNAL */
@@ -112,8 +135,8 @@ module bv_perm_fred (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [3:0] last_slice = last_elem_slice[3:0];
   reg [3:0] slice_cnt;
-  reg pop_done;
-  wire tree_pop = (state == F_RUN) && tree_kind && !pop_done && fred_src_valid;
+  reg intake_on;
+  wire tree_pop = intake_on && fred_src_valid;
   wire [9:0] slice_base = {6'd0, slice_cnt} << elem_shift;
   wire [5:0] elems = 6'd32 >> sew;
 
@@ -139,8 +162,10 @@ module bv_perm_fred (
   wire [DW-1:0] node_val[1:NODES-1];
   wire node_full[1:NODES-1];
   wire node_valid[1:NODES-1];
-  wire [1:0] node_tag[1:NODES-1];
+  wire [NTAG_W-1:0] node_tag[1:NODES-1];
   wire [BV_FFLAGS_W-1:0] node_flags[1:LEAVES-1];
+  // Flags raised at and below a node
+  wire [FL_W-1:0] node_below[1:NODES-1];
 
   genvar g;
   genvar d;
@@ -166,7 +191,8 @@ module bv_perm_fred (
           (sew == BV_SEW_32) ? {{(DW - 32) {1'b0}}, single} : double[DW-1:0];
       assign node_full[LEAVES+g] = lf_full[g];
       assign node_valid[LEAVES+g] = lf_valid & usum;
-      assign node_tag[LEAVES+g] = {lf_first, lf_last};
+      assign node_tag[LEAVES+g] = {lf_first, lf_last, {FL_W{1'b0}}};
+      assign node_below[LEAVES+g] = {FL_W{1'b0}};
     end
 
     // Adder k of depth d; only the low ones ever see an FP64 result
@@ -180,7 +206,7 @@ module bv_perm_fred (
         wire [AW-1:0] res;
         bv_perm_fadd #(
             .HAS_D(HAS_D),
-            .TAG_W(2)
+            .TAG_W(NTAG_W)
         ) u_add (
             .clk(clk),
             .rst_n(rst_n),
@@ -192,13 +218,14 @@ module bv_perm_fred (
             .add_src_fmt_s0((FROM_TOP == 1) ? sew : dst_fmt),
             .add_dst_fmt_s0(dst_fmt),
             .add_rm_s0(rm),
-            .add_tag_s0(node_tag[2*N]),
+            .add_tag_s0({node_tag[2*N][NTAG_W-1-:2], node_below[2*N] | node_below[2*N+1]}),
             .add_valid_s5(node_valid[N]),
             .add_res_s5(res),
             .add_full_s5(node_full[N]),
             .add_flags_s5(node_flags[N]),
             .add_tag_s5(node_tag[N])
         );
+        assign node_below[N] = node_tag[N][FL_W-1:0] | node_flags[N];
         if (AW < DW) begin : g_ext
           assign node_val[N] = {{(DW - AW) {1'b0}}, res};
         end else begin : g_same
@@ -215,13 +242,15 @@ module bv_perm_fred (
   wire str_first[0:CROSS];
   wire str_last[0:CROSS];
   wire [BV_FFLAGS_W-1:0] str_flags[1:CROSS];
+  wire [FL_W-1:0] str_below[0:CROSS];
   wire [CROSS:0] str_root;
 
   assign str_valid[0] = node_valid[1];
   assign str_val[0]   = node_val[1];
   assign str_full[0]  = node_full[1];
-  assign str_first[0] = node_tag[1][1];
-  assign str_last[0]  = node_tag[1][0];
+  assign str_first[0] = node_tag[1][NTAG_W-1];
+  assign str_last[0]  = node_tag[1][NTAG_W-2];
+  assign str_below[0] = node_below[1];
 
   // The only node of a stream is the root
   genvar c;
@@ -234,34 +263,35 @@ module bv_perm_fred (
       reg hold_valid;
       reg [DW-1:0] hold_val;
       reg hold_full;
+      reg [FL_W-1:0] hold_below;
       reg issued;
       wire take = str_valid[c-1] & ~str_root[c-1];
       wire pair = take & (hold_valid | str_last[c-1]);
-      wire [1:0] res_tag;
+      wire [NTAG_W-1:0] res_tag;
 
+      // A stream ends with a pair that holds its last node, which leaves the holding
+      // register empty and the next stream's first pair to come
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           hold_valid <= 1'b0;
           issued <= 1'b0;
-        end else if (start) begin
-          hold_valid <= 1'b0;
-          issued <= 1'b0;
         end else if (take) begin
           hold_valid <= ~pair;
-          if (pair) issued <= 1'b1;
+          if (pair) issued <= ~str_last[c-1];
         end
       end
 
       always @(posedge clk) begin
         if (take && !pair) begin
-          hold_val  <= str_val[c-1];
-          hold_full <= str_full[c-1];
+          hold_val   <= str_val[c-1];
+          hold_full  <= str_full[c-1];
+          hold_below <= str_below[c-1];
         end
       end
 
       bv_perm_fadd #(
           .HAS_D(BV_HAS_FP64),
-          .TAG_W(2)
+          .TAG_W(NTAG_W)
       ) u_add (
           .clk(clk),
           .rst_n(rst_n),
@@ -273,55 +303,85 @@ module bv_perm_fred (
           .add_src_fmt_s0(dst_fmt),
           .add_dst_fmt_s0(dst_fmt),
           .add_rm_s0(rm),
-          .add_tag_s0({~issued, str_last[c-1]}),
+          .add_tag_s0({
+            ~issued, str_last[c-1], (hold_valid ? hold_below : {FL_W{1'b0}}) | str_below[c-1]
+          }),
           .add_valid_s5(str_valid[c]),
           .add_res_s5(str_val[c]),
           .add_full_s5(str_full[c]),
           .add_flags_s5(str_flags[c]),
           .add_tag_s5(res_tag)
       );
-      assign str_first[c] = res_tag[1];
-      assign str_last[c]  = res_tag[0];
+      assign str_first[c] = res_tag[NTAG_W-1];
+      assign str_last[c]  = res_tag[NTAG_W-2];
+      assign str_below[c] = res_tag[FL_W-1:0] | str_flags[c];
     end
   endgenerate
+
+  // Start values and caller fields of the reductions in flight, oldest first. A tree
+  // sum takes its start value when its root is issued, vfredmin and vfredmax when
+  // their last slice is folded, the others at their result.
+  reg [DW-1:0] init_q[0:INIT_DEPTH-1];
+  reg [META_W-1:0] meta_q[0:INIT_DEPTH-1];
+  reg [INIT_PTR_W-1:0] init_rd;
+  reg [INIT_PTR_W-1:0] init_wr;
+  reg [INIT_PTR_W-1:0] meta_rd;
+  reg [INIT_PTR_W:0] inflight;
+  wire [DW-1:0] init_head = init_q[init_rd];
+  wire init_pop;
+
+  always @(posedge clk) begin
+    if (fred_init_valid) begin
+      init_q[init_wr] <= fit(fred_init, fred_sew + {1'b0, fred_widen});
+      meta_q[init_wr] <= fred_meta;
+    end
+  end
+
+  assign fred_res_meta = meta_q[meta_rd];
+  assign fred_ready = (inflight < INIT_DEPTH[INIT_PTR_W:0]);
+  assign fred_busy = (inflight != {(INIT_PTR_W + 1) {1'b0}});
 
   // Shared adder: the fourth pairing, vs1[0] + root, and the ordered sums
   reg last_hold_valid;
   reg [DW-1:0] last_hold_val;
   reg last_hold_full;
+  reg [FL_W-1:0] last_hold_below;
   reg root_valid;
   reg [DW-1:0] root_val;
   reg root_full;
+  reg [FL_W-1:0] root_below;
   reg ord_busy;
   reg ord_next_valid;
   reg [DW-1:0] ord_next;
 
   wire last_take = str_valid[CROSS] & ~str_root[CROSS];
   wire last_pair = last_take & (last_hold_valid | str_last[CROSS]);
-  wire final_issue = root_valid & root_full;
 
   wire fin_valid;
   wire [DW-1:0] fin_res;
   wire fin_full;
   wire [BV_FFLAGS_W-1:0] fin_flags;
-  wire [1:0] fin_tag;
-  wire ord_back = fin_valid && (fin_tag == TAG_ORD);
+  wire [NTAG_W-1:0] fin_tag;
+  wire [1:0] fin_kind = fin_tag[NTAG_W-1-:2];
+  wire ord_back = fin_valid && (fin_kind == TAG_ORD);
   wire [DW-1:0] acc_now = ord_back ? fin_res : acc;
   wire ord_issue = (state == F_RUN) && (kind == KIND_OSUM) && ord_next_valid && (!ord_busy || ord_back);
+  // The root waits while the adder is busy with a pairing
+  wire final_issue = root_valid && !ord_issue && !last_pair;
 
   reg fin_go;
   reg [DW-1:0] fin_a;
   reg fin_a_full;
   reg [DW-1:0] fin_b;
   reg fin_b_full;
-  reg [1:0] fin_issue_tag;
+  reg [NTAG_W-1:0] fin_issue_tag;
   always @(*) begin
     fin_go = 1'b0;
     fin_a = acc_now;
     fin_a_full = 1'b1;
     fin_b = ord_next;
     fin_b_full = 1'b1;
-    fin_issue_tag = TAG_ORD;
+    fin_issue_tag = {TAG_ORD, {FL_W{1'b0}}};
     if (ord_issue) begin
       fin_go = 1'b1;
     end else if (last_pair) begin
@@ -330,18 +390,20 @@ module bv_perm_fred (
       fin_a_full = last_hold_valid ? last_hold_full : str_full[CROSS];
       fin_b = str_val[CROSS];
       fin_b_full = last_hold_valid & str_full[CROSS];
-      fin_issue_tag = TAG_PAIR;
-    end else if (final_issue) begin
+      fin_issue_tag = {
+        TAG_PAIR, (last_hold_valid ? last_hold_below : {FL_W{1'b0}}) | str_below[CROSS]
+      };
+    end else if (final_issue && root_full) begin
       fin_go = 1'b1;
-      fin_a = init;
+      fin_a = init_head;
       fin_b = root_val;
-      fin_issue_tag = TAG_FINAL;
+      fin_issue_tag = {TAG_FINAL, root_below};
     end
   end
 
   bv_perm_fadd #(
       .HAS_D(BV_HAS_FP64),
-      .TAG_W(2)
+      .TAG_W(NTAG_W)
   ) u_fin (
       .clk(clk),
       .rst_n(rst_n),
@@ -361,20 +423,46 @@ module bv_perm_fred (
       .add_tag_s5(fin_tag)
   );
 
+  // An empty root gives vs1[0] unchanged. It goes down a delay line as long as the
+  // adder, so the results leave in the order of their roots.
+  localparam integer FIN_STAGES = 5;
+  reg [FIN_STAGES-1:0] empty_valid;
+  reg [DW-1:0] empty_val[0:FIN_STAGES-1];
+  reg [FL_W-1:0] empty_below[0:FIN_STAGES-1];
+  wire empty_issue = final_issue && !root_full;
+  integer e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) empty_valid <= {FIN_STAGES{1'b0}};
+    else empty_valid <= {empty_valid[FIN_STAGES-2:0], empty_issue};
+  end
+
+  always @(posedge clk) begin
+    empty_val[0]   <= init_head;
+    empty_below[0] <= root_below;
+    for (e = 1; e < FIN_STAGES; e = e + 1) begin
+      empty_val[e]   <= empty_val[e-1];
+      empty_below[e] <= empty_below[e-1];
+    end
+  end
+
   // Root of the tree, from whichever stream holds it alone
   reg root_hit;
   reg [DW-1:0] root_hit_val;
   reg root_hit_full;
+  reg [FL_W-1:0] root_hit_below;
   integer s;
   always @(*) begin
-    root_hit = fin_valid && (fin_tag == TAG_PAIR);
+    root_hit = fin_valid && (fin_kind == TAG_PAIR);
     root_hit_val = fin_res;
     root_hit_full = fin_full;
+    root_hit_below = fin_tag[FL_W-1:0] | fin_flags;
     for (s = 0; s <= CROSS; s = s + 1) begin
       if (str_root[s]) begin
         root_hit = 1'b1;
         root_hit_val = str_val[s];
         root_hit_full = str_full[s];
+        root_hit_below = str_below[s];
       end
     end
   end
@@ -453,20 +541,24 @@ module bv_perm_fred (
   // Compare-select tree, one level a cycle
   reg [DW-1:0] mm_val[1:LEAVES-1];
   reg mm_full[1:LEAVES-1];
-  reg mm_nv[1:LEAVES-1];
+  reg mm_below[1:LEAVES-1];
   reg [LEVELS:1] mm_valid;
+  reg [LEVELS:1] mm_first;
   reg [LEVELS:1] mm_last;
   wire [DW-1:0] mm_child_val[1:NODES-1];
   wire mm_child_full[1:NODES-1];
+  wire mm_child_below[1:NODES-1];
 
   generate
     for (g = 1; g < NODES; g = g + 1) begin : g_mm_child
       if (g < LEAVES) begin : g_inner
-        assign mm_child_val[g]  = mm_val[g];
-        assign mm_child_full[g] = mm_full[g];
+        assign mm_child_val[g]   = mm_val[g];
+        assign mm_child_full[g]  = mm_full[g];
+        assign mm_child_below[g] = mm_below[g];
       end else begin : g_leafs
-        assign mm_child_val[g]  = node_val[g];
-        assign mm_child_full[g] = node_full[g];
+        assign mm_child_val[g]   = node_val[g];
+        assign mm_child_full[g]  = node_full[g];
+        assign mm_child_below[g] = 1'b0;
       end
     end
   endgenerate
@@ -488,11 +580,12 @@ module bv_perm_fred (
 
   always @(posedge clk) begin
     for (n = 1; n < LEAVES; n = n + 1) begin
-      mm_val[n]  <= mm_sel[n][DW-1:0];
-      mm_nv[n]   <= mm_sel[n][DW];
-      mm_full[n] <= mm_child_full[2*n] | mm_child_full[2*n+1];
+      mm_val[n]   <= mm_sel[n][DW-1:0];
+      mm_below[n] <= mm_sel[n][DW] | mm_child_below[2*n] | mm_child_below[2*n+1];
+      mm_full[n]  <= mm_child_full[2*n] | mm_child_full[2*n+1];
     end
-    mm_last <= {mm_last[LEVELS-1:1], lf_last};
+    mm_first <= {mm_first[LEVELS-1:1], lf_first};
+    mm_last  <= {mm_last[LEVELS-1:1], lf_last};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -500,18 +593,14 @@ module bv_perm_fred (
     else mm_valid <= {mm_valid[LEVELS-1:1], lf_valid & tree_kind & ~usum};
   end
 
-  // NV of every compare-select level whose inputs were valid
-  reg mm_flag;
-  integer t;
-  always @(*) begin
-    mm_flag = 1'b0;
-    for (t = 1; t < LEAVES; t = t + 1) begin
-      if (mm_nv[t] && mm_valid[LEVELS-$clog2(t+1)+1]) mm_flag = 1'b1;
-    end
-  end
 
+  // Fold of each slice's root; the first slice of a reduction folds into vs1[0]
   wire mm_root = mm_valid[LEVELS];
-  wire [DW:0] fold = select(acc, 1'b1, mm_val[1], mm_full[1], sew, is_max);
+  wire [DW-1:0] mm_acc_in = mm_first[LEVELS] ? init_head : acc;
+  wire [DW:0] fold = select(mm_acc_in, 1'b1, mm_val[1], mm_full[1], sew, is_max);
+  wire mm_nv_now = mm_below[1] | fold[DW];
+  reg mm_nv_acc;
+  wire mm_nv_total = (mm_nv_acc & ~mm_first[LEVELS]) | mm_nv_now;
 
   // Ordered sums: the next active element, widened exactly to the destination width.
   // A signaling NaN stays signaling, so the addition raises NV as the widening would.
@@ -575,80 +664,125 @@ module bv_perm_fred (
   wire [63:0] elem_dst = widen ? widen_elem(elem_raw, sew) : elem_raw;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Flags of this cycle
-  reg [BV_FFLAGS_W-1:0] cycle_flags;
-  integer f;
+
+  // Results, in order: a tree sum from the adder or the delay line, vfredmin and
+  // vfredmax at their last fold, the ordered sums and vl = 0 when they finish
+  reg ord_done;
+  wire sum_res = fin_valid && (fin_kind == TAG_FINAL);
+  wire empty_res = empty_valid[FIN_STAGES-1];
+  wire mm_res = mm_root && mm_last[LEVELS];
+  assign init_pop = (final_issue && root_full) || empty_issue || mm_res || ord_done;
+
   always @(*) begin
-    cycle_flags = fin_flags;
-    for (f = 1; f < LEAVES; f = f + 1) cycle_flags = cycle_flags | node_flags[f];
-    for (f = 1; f <= CROSS; f = f + 1) cycle_flags = cycle_flags | str_flags[f];
-    cycle_flags[4] = cycle_flags[4] | mm_flag | (mm_root & fold[DW]);
+    fred_res_valid = sum_res | empty_res | mm_res | ord_done;
+    fred_result = {{(64 - DW) {1'b0}}, acc};
+    fred_flags = ord_flags;
+    if (sum_res) begin
+      fred_result = {{(64 - DW) {1'b0}}, fin_res};
+      fred_flags  = fin_tag[FL_W-1:0] | fin_flags;
+    end else if (empty_res) begin
+      fred_result = {{(64 - DW) {1'b0}}, empty_val[FIN_STAGES-1]};
+      fred_flags  = empty_below[FIN_STAGES-1];
+    end else if (mm_res) begin
+      fred_result = {{(64 - DW) {1'b0}}, fold[DW-1:0]};
+      fred_flags  = {mm_nv_total, {(BV_FFLAGS_W - 1) {1'b0}}};
+    end
   end
 
   assign fred_src_pop = tree_pop | ord_pop;
-  assign fred_done = (state == F_DONE);
-  assign fred_result = {{(64 - DW) {1'b0}}, acc};
+  wire in_last = tree_pop && (slice_cnt == last_slice);
+  assign fred_in_done = !intake_on && (state != F_RUN);
+  assign fred_in_last = in_last;
 
   // Control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= F_IDLE;
       lf_valid <= 1'b0;
-      pop_done <= 1'b0;
+      intake_on <= 1'b0;
       slice_cnt <= 4'd0;
       last_hold_valid <= 1'b0;
       root_valid <= 1'b0;
       ord_busy <= 1'b0;
       ord_next_valid <= 1'b0;
       have_slice <= 1'b0;
-      fred_flags <= {BV_FFLAGS_W{1'b0}};
+      ord_done <= 1'b0;
+      init_rd <= {INIT_PTR_W{1'b0}};
+      init_wr <= {INIT_PTR_W{1'b0}};
+      meta_rd <= {INIT_PTR_W{1'b0}};
+      inflight <= {(INIT_PTR_W + 1) {1'b0}};
     end else begin
       lf_valid <= tree_pop;
+      ord_done <= 1'b0;
+      inflight <= inflight + {{INIT_PTR_W{1'b0}}, start} - {{INIT_PTR_W{1'b0}}, fred_res_valid};
+      if (fred_init_valid) init_wr <= init_wr + 1'b1;
+      if (init_pop) init_rd <= init_rd + 1'b1;
+      if (fred_res_valid) meta_rd <= meta_rd + 1'b1;
+
+      // Tree intake
+      if (tree_pop) slice_cnt <= slice_cnt + 4'd1;
+      if (in_last) intake_on <= 1'b0;
+
+      // Fourth pairing and root
+      if (last_take) last_hold_valid <= ~last_pair;
+      if (root_hit) root_valid <= 1'b1;
+      else if (final_issue) root_valid <= 1'b0;
+
+      // Ordered sums
+      if (ord_pop) have_slice <= 1'b1;
+      if (ord_step && last_in_slice) have_slice <= 1'b0;
+      if (ord_issue) ord_busy <= 1'b1;
+      else if (ord_back) ord_busy <= 1'b0;
+      if (ord_step && elem_act) ord_next_valid <= 1'b1;
+      else if (ord_issue) ord_next_valid <= 1'b0;
+      if (state == F_RUN && kind == KIND_OSUM && index == vl && !ord_next_valid && !ord_busy) begin
+        state <= F_DONE;
+        ord_done <= 1'b1;
+      end
+
       if (start) begin
-        state <= (fred_vl == 10'd0) ? F_DONE : F_RUN;
-        pop_done <= 1'b0;
         slice_cnt <= 4'd0;
-        last_hold_valid <= 1'b0;
-        root_valid <= 1'b0;
+        intake_on <= (fred_kind != KIND_OSUM) && (fred_vl != 10'd0);
+        state <= (fred_vl == 10'd0) ? F_DONE : (fred_kind == KIND_OSUM) ? F_RUN : F_IDLE;
+        ord_done <= (fred_vl == 10'd0);
         ord_busy <= 1'b0;
         ord_next_valid <= 1'b0;
         have_slice <= 1'b0;
-        fred_flags <= {BV_FFLAGS_W{1'b0}};
-      end else begin
-        if (state == F_RUN) fred_flags <= fred_flags | cycle_flags;
-
-        // Tree intake
-        if (tree_pop) begin
-          slice_cnt <= slice_cnt + 4'd1;
-          if (slice_cnt == last_slice) pop_done <= 1'b1;
-        end
-
-        // Fourth pairing and root
-        if (last_take) last_hold_valid <= ~last_pair;
-        if (root_hit) root_valid <= 1'b1;
-        else if (root_valid) root_valid <= 1'b0;
-        if (root_valid && !root_full) state <= F_DONE;
-        if (fin_valid && fin_tag == TAG_FINAL) state <= F_DONE;
-
-        // Compare-select fold
-        if (mm_root && mm_last[LEVELS]) state <= F_DONE;
-
-        // Ordered sums
-        if (ord_pop) have_slice <= 1'b1;
-        if (ord_step && last_in_slice) have_slice <= 1'b0;
-        if (ord_issue) ord_busy <= 1'b1;
-        else if (ord_back) ord_busy <= 1'b0;
-        if (ord_step && elem_act) ord_next_valid <= 1'b1;
-        else if (ord_issue) ord_next_valid <= 1'b0;
-        if (state == F_RUN && kind == KIND_OSUM && index == vl && !ord_next_valid && !ord_busy) begin
-          state <= F_DONE;
-        end
       end
     end
   end
 
   // Data path registers
   always @(posedge clk) begin
+    if (state == F_RUN && kind == KIND_OSUM && fin_valid) ord_flags <= ord_flags | fin_flags;
+    if (last_take && !last_pair) begin
+      last_hold_val   <= str_val[CROSS];
+      last_hold_full  <= str_full[CROSS];
+      last_hold_below <= str_below[CROSS];
+    end
+    if (root_hit) begin
+      root_val   <= root_hit_val;
+      root_full  <= root_hit_full;
+      root_below <= root_hit_below;
+    end
+    if (ord_back) acc <= fin_res;
+    if (mm_root) begin
+      acc <= fold[DW-1:0];
+      mm_nv_acc <= mm_nv_total;
+    end
+
+    if (ord_pop) begin
+      slice_data <= fred_src_data;
+      slice_mask <= fred_src_mask;
+    end
+    if (ord_step) begin
+      index <= index + 10'd1;
+      elem  <= last_in_slice ? 5'd0 : elem + 5'd1;
+      if (elem_act) ord_next <= elem_dst[DW-1:0];
+    end
+
+    // A tree reduction that follows another one keeps the format and rounding mode,
+    // so only the intake fields change under the nodes still in flight
     if (start) begin
       kind <= fred_kind;
       widen <= fred_widen;
@@ -657,31 +791,12 @@ module bv_perm_fred (
       rm <= fred_rm;
       vl <= fred_vl;
       vm <= fred_vm;
-      init <= fit(fred_init, fred_sew + {1'b0, fred_widen});
-      acc <= fit(fred_init, fred_sew + {1'b0, fred_widen});
+      if (fred_kind == KIND_OSUM || fred_vl == 10'd0) begin
+        acc <= fit(fred_init, fred_sew + {1'b0, fred_widen});
+        ord_flags <= {BV_FFLAGS_W{1'b0}};
+      end
       index <= 10'd0;
-      elem <= 5'd0;
-    end else begin
-      if (last_take && !last_pair) begin
-        last_hold_val  <= str_val[CROSS];
-        last_hold_full <= str_full[CROSS];
-      end
-      if (root_hit) begin
-        root_val  <= root_hit_val;
-        root_full <= root_hit_full;
-      end
-      if (fin_valid && fin_tag != TAG_PAIR) acc <= fin_res;
-      if (mm_root) acc <= fold[DW-1:0];
-
-      if (ord_pop) begin
-        slice_data <= fred_src_data;
-        slice_mask <= fred_src_mask;
-      end
-      if (ord_step) begin
-        index <= index + 10'd1;
-        elem  <= last_in_slice ? 5'd0 : elem + 5'd1;
-        if (elem_act) ord_next <= elem_dst[DW-1:0];
-      end
+      elem  <= 5'd0;
     end
   end
 

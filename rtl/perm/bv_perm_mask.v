@@ -2,8 +2,9 @@
 //
 // One step handles 256 mask bits. The search of vmsbf, vmsif and vmsof carries a
 // found flag from step to step, and the prefix OR is built in eight doubling levels
-// rather than as a ripple over the slice. vcpop counts 16-bit groups in the step
-// cycle and adds the group counts to its total in the next one.
+// rather than as a ripple over the slice. The merged mask slice is registered, so it
+// comes out the cycle after its step. vcpop counts 16-bit groups in the step cycle and
+// adds the group counts to its total in the next one.
 module bv_perm_mask (
     clk,
     rst_n,
@@ -50,6 +51,7 @@ module bv_perm_mask (
   input wire [BV_SLICE_W-1:0] vs2;
   input wire [BV_SLICE_W-1:0] old;
   output reg [BV_SLICE_W-1:0] res;
+  reg [BV_SLICE_W-1:0] res_next;
   output reg count_busy;
   output reg [BV_ELEM_IDX_W:0] count_total;
   output reg first_found;
@@ -89,10 +91,10 @@ module bv_perm_mask (
   // Merge into the old destination
   always @(*) begin
     case (op)
-      BV_PERM_MSBF: res = (~(seen_below | src) & active) | (old & ~active);
-      BV_PERM_MSIF: res = (~seen_below & active) | (old & ~active);
-      BV_PERM_MSOF: res = (src & ~seen_below & active) | (old & ~active);
-      default: res = (logic_res & body) | (old & ~body);
+      BV_PERM_MSBF: res_next = (~(seen_below | src) & active) | (old & ~active);
+      BV_PERM_MSIF: res_next = (~seen_below & active) | (old & ~active);
+      BV_PERM_MSOF: res_next = (src & ~seen_below & active) | (old & ~active);
+      default: res_next = (logic_res & body) | (old & ~body);
     endcase
   end
 
@@ -154,6 +156,7 @@ module bv_perm_mask (
   always @(posedge clk) begin
     if (clear) count_total <= {(BV_ELEM_IDX_W + 1) {1'b0}};
     if (count_busy) count_total <= count_total + {1'b0, pop_sum};
+    if (step_en) res <= res_next;
     if (step_en && count_en) begin
       groups_q <= pop_groups;
       if (any && !first_found) first_pos <= {slice_sel, enc};

@@ -3,19 +3,27 @@
 // Elements are extended to 64 bits (signed for vredmin, vredmax and vwredsum), so one
 // 64-bit operator serves every width and the caller truncates the final value.
 // Inactive elements enter as the identity of the operation. Each of the five tree
-// levels has its own register, so a stage holds one 64-bit add or compare, and the
-// slice's value is folded into the accumulator after the last level.
-module bv_perm_red (
+// levels has its own register, and the operation, the start value and the caller's
+// fields travel beside the slice, so the slices of the next reduction follow the last
+// one of the previous without a gap. A slice's value is folded into the accumulator
+// after the last level, and the last slice of a reduction gives the result.
+module bv_perm_red #(
+    parameter integer META_W = 1
+) (
     clk,
     rst_n,
     op,
     sew,
     in_valid,
+    in_first,
+    in_last,
+    in_init,
+    in_meta,
     data,
     act,
-    acc_load,
-    acc_init,
-    acc,
+    out_valid,
+    out_acc,
+    out_meta,
     busy
 );
 
@@ -24,16 +32,22 @@ module bv_perm_red (
   `include "bv_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam integer OP_W = 6;
+
   input wire clk;
   input wire rst_n;
-  input wire [5:0] op;
+  input wire [OP_W-1:0] op;
   input wire [BV_SEW_W-1:0] sew;
   input wire in_valid;
+  input wire in_first;
+  input wire in_last;
+  input wire [BV_ELEN-1:0] in_init;
+  input wire [META_W-1:0] in_meta;
   input wire [BV_SLICE_W-1:0] data;
-  input wire [31:0] act;
-  input wire acc_load;
-  input wire [63:0] acc_init;
-  output reg [63:0] acc;
+  input wire [BV_SLICE_BYTES-1:0] act;
+  output wire out_valid;
+  output wire [BV_ELEN-1:0] out_acc;
+  output wire [META_W-1:0] out_meta;
   output wire busy;
 
   localparam integer LEAVES = 32;
@@ -90,27 +104,54 @@ module bv_perm_red (
   reg [63:0] level3[0:3];
   reg [63:0] level4[0:1];
   reg [63:0] level5;
-  reg [LEVELS:1] valid;
+  reg [63:0] acc;
   integer n;
+
+  // Fields beside each level
+  reg [LEVELS:1] valid;
+  reg [LEVELS:1] first;
+  reg [LEVELS:1] last;
+  reg [OP_W-1:0] op_s[1:LEVELS];
+  reg [BV_ELEN-1:0] init_s[1:LEVELS];
+  reg [META_W-1:0] meta_s[1:LEVELS];
+  integer st;
+
+  wire [63:0] acc_in = first[LEVELS] ? init_s[LEVELS] : acc;
+  wire [63:0] acc_next = combine(op_s[LEVELS], acc_in, level5);
 
   always @(posedge clk) begin
     for (n = 0; n < 16; n = n + 1) level1[n] <= combine(op, leaf[2*n], leaf[2*n+1]);
-    for (n = 0; n < 8; n = n + 1) level2[n] <= combine(op, level1[2*n], level1[2*n+1]);
-    for (n = 0; n < 4; n = n + 1) level3[n] <= combine(op, level2[2*n], level2[2*n+1]);
-    for (n = 0; n < 2; n = n + 1) level4[n] <= combine(op, level3[2*n], level3[2*n+1]);
-    level5 <= combine(op, level4[0], level4[1]);
-    if (acc_load) acc <= acc_init;
-    else if (valid[LEVELS]) acc <= combine(op, acc, level5);
+    for (n = 0; n < 8; n = n + 1) level2[n] <= combine(op_s[1], level1[2*n], level1[2*n+1]);
+    for (n = 0; n < 4; n = n + 1) level3[n] <= combine(op_s[2], level2[2*n], level2[2*n+1]);
+    for (n = 0; n < 2; n = n + 1) level4[n] <= combine(op_s[3], level3[2*n], level3[2*n+1]);
+    level5 <= combine(op_s[4], level4[0], level4[1]);
+    if (valid[LEVELS]) acc <= acc_next;
+
+    op_s[1]   <= op;
+    init_s[1] <= in_init;
+    meta_s[1] <= in_meta;
+    for (st = 2; st <= LEVELS; st = st + 1) begin
+      op_s[st]   <= op_s[st-1];
+      init_s[st] <= init_s[st-1];
+      meta_s[st] <= meta_s[st-1];
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid <= {LEVELS{1'b0}};
+      first <= {LEVELS{1'b0}};
+      last  <= {LEVELS{1'b0}};
     end else begin
       valid <= {valid[LEVELS-1:1], in_valid};
+      first <= {first[LEVELS-1:1], in_valid & in_first};
+      last  <= {last[LEVELS-1:1], in_valid & in_last};
     end
   end
 
+  assign out_valid = valid[LEVELS] & last[LEVELS];
+  assign out_acc = acc_next;
+  assign out_meta = meta_s[LEVELS];
   assign busy = |valid;
 
 endmodule
