@@ -285,6 +285,60 @@ module bv_perm #(
   wire [2:0] hj_shift = 3'd5 - {1'b0, h_sew};
   wire [1:0] hj_v0_set = (h_anyred & ~h_vm) ? {h_m1, 1'b1} : 2'd0;
 
+  // The requesters that run ahead take these jobs from registers, a cycle after the
+  // entry is decoded, so the decode never reaches the register file arbiters
+  reg dec_ptr_q;
+  reg dec_valid_q;
+  reg [NREQ-1:0] nxj_need;
+  reg [5:0] nxj_first[0:NREQ-1];
+  reg [5:0] nxj_last[0:NREQ-1];
+  reg nxj_mask_en;
+  reg [5:0] nxj_base;
+  reg [2:0] nxj_shift;
+  reg [1:0] nxj_v0_set;
+  reg [BV_TAG_W-1:0] nxj_tag;
+  reg nxj_gather;
+  reg nxj_ei16;
+  reg [1:0] nxj_sew;
+  reg [3:0] nxj_off_first;
+  reg [3:0] nxj_off_last;
+  reg [4:0] nxj_idx_min;
+  reg [4:0] nxj_idx_max;
+  reg [4:0] nxj_vs1;
+  wire nxj_ok = dec_valid_q && dec_valid && (dec_ptr_q == dec_ptr);
+  integer rj;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_ptr_q   <= 1'b0;
+      dec_valid_q <= 1'b0;
+    end else begin
+      dec_ptr_q   <= dec_ptr;
+      dec_valid_q <= dec_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    nxj_need <= hj_need;
+    for (rj = 0; rj < NREQ; rj = rj + 1) begin
+      nxj_first[rj] <= hj_first[rj];
+      nxj_last[rj]  <= hj_last[rj];
+    end
+    nxj_mask_en <= hj_mask_en;
+    nxj_base <= hj_base;
+    nxj_shift <= hj_shift;
+    nxj_v0_set <= hj_v0_set;
+    nxj_tag <= q_tag[dec_ptr];
+    nxj_gather <= h_gather;
+    nxj_ei16 <= h_ei16;
+    nxj_sew <= h_sew;
+    nxj_off_first <= h_off_first;
+    nxj_off_last <= h_off_last;
+    nxj_idx_min <= h_idx_min;
+    nxj_idx_max <= h_idx_max;
+    nxj_vs1 <= h_vs1;
+  end
+
   // Current micro-op
   reg [BV_TAG_W-1:0] cur_tag;
   reg [5:0] cur_op;
@@ -399,23 +453,23 @@ module bv_perm #(
   generate
     for (g = 0; g < NREQ; g = g + 1) begin : g_req
       wire on_nx = job_done_q[g];
-      wire is_gather = on_nx ? h_gather : cur_gather;
-      wire [3:0] pass_k = (on_nx ? h_off_first : cur_off_first) + rq_pass[g];
-      wire [3:0] pass_last = on_nx ? h_off_last : cur_k_last;
+      wire is_gather = on_nx ? nxj_gather : cur_gather;
+      wire [3:0] pass_k = (on_nx ? nxj_off_first : cur_off_first) + rq_pass[g];
+      wire [3:0] pass_last = on_nx ? nxj_off_last : cur_k_last;
       // Fields of a span: first slice read, last slice, byte offset, buffer half
       /* verilator lint_off UNUSEDSIGNAL */
       wire [13:0] span = on_nx ? index_span(
-          h_ei16, h_sew, pass_k, h_idx_min, h_idx_max
+          nxj_ei16, nxj_sew, pass_k, nxj_idx_min, nxj_idx_max
       ) : index_span(
           cur_ei16, cur_sew, pass_k, cur_idx_min, cur_idx_max
       );
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [5:0] span_base = {on_nx ? h_vs1 : cur_vs1, 1'b0};
+      wire [5:0] span_base = {on_nx ? nxj_vs1 : cur_vs1, 1'b0};
       wire use_span = (g == 2) && is_gather;
       wire [5:0] first = use_span ? span_base + {2'd0, span[13:10]}
-          : on_nx ? hj_first[g] : job_first_q[g];
+          : on_nx ? nxj_first[g] : job_first_q[g];
       wire [5:0] last = use_span ? span_base + {2'd0, span[9:6]}
-          : on_nx ? hj_last[g] : job_last_q[g];
+          : on_nx ? nxj_last[g] : job_last_q[g];
 
       assign rq_repeat[g] = (g != 0) && is_gather && (pass_k != pass_last);
       assign cur_fin[g] = job_done_q[g] | (job_done[g] & ~rq_repeat[g]);
@@ -426,15 +480,15 @@ module bv_perm #(
       ) u_req (
           .clk(clk),
           .rst_n(rst_n),
-          .job_valid(on_nx ? (dec_valid & ~nx_done[g]) : (state != S_IDLE)),
-          .job_need(on_nx ? hj_need[g] : job_need_q[g]),
+          .job_valid(on_nx ? (nxj_ok & ~nx_done[g]) : (state != S_IDLE)),
+          .job_need(on_nx ? nxj_need[g] : job_need_q[g]),
           .job_first(first),
           .job_last(last),
-          .job_tag(on_nx ? q_tag[dec_ptr] : cur_tag),
-          .job_mask_en((g == 1) & (on_nx ? hj_mask_en : job_mask_en_q)),
-          .job_base(on_nx ? hj_base : job_base_q),
-          .job_mask_shift(on_nx ? hj_shift : job_shift_q),
-          .job_v0_set((g == 1) ? (on_nx ? hj_v0_set : job_v0_set_q) : 2'd0),
+          .job_tag(on_nx ? nxj_tag : cur_tag),
+          .job_mask_en((g == 1) & (on_nx ? nxj_mask_en : job_mask_en_q)),
+          .job_base(on_nx ? nxj_base : job_base_q),
+          .job_mask_shift(on_nx ? nxj_shift : job_shift_q),
+          .job_v0_set((g == 1) ? (on_nx ? nxj_v0_set : job_v0_set_q) : 2'd0),
           .job_done(job_done[g]),
           .seq_rd_ok(seq_rd_ok),
           .req_valid(perm_rd_valid[g]),
