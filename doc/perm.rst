@@ -1,16 +1,39 @@
 bv_perm permutation, reduction and mask unit
 ============================================
 
-bv_perm runs one micro-op at a time behind a two-entry queue. Its three
-requesters (the shared ``bv_vrf_req``) first load the short operands into local
-buffers: the mask registers (at most two slices each), element 0 of ``vs1`` for
-a reduction and element 0 of ``vs2`` for a scalar move. A step engine then
-produces one result a cycle: one mask slice, one destination slice of ``viota``,
-``vid`` or a slide, or one reduced ``vs2`` slice. FP reductions run in their own
-engine instead (see below). Every result leaves through a single write register
-that waits for ``seq_wr_ok`` and the register file grant. When the last write is
-granted the unit broadcasts the whole RDSET and WRSET of the micro-op, and
-completes it in the next cycle.
+bv_perm has a two-entry micro-op queue, three requesters (the shared
+``bv_vrf_req``), a step engine and the shared write buffer ``bv_wr_buf``. The step
+engine works on the head entry. It first loads the short operands into local
+buffers: the mask registers (at most two slices each), element 0 of ``vs1`` for a
+reduction and element 0 of ``vs2`` for a scalar move. It then produces one result
+a cycle: one mask slice, one destination slice of ``viota``, ``vid`` or a slide, or
+one reduced ``vs2`` slice. FP reductions run in their own engine instead (see
+below). The requesters do not wait for the step engine. Each one walks the queue
+in order, and once it has read its operand of the head entry it starts on the
+other entry, so the next micro-op's first slices are already queued when the step
+engine reaches it.
+
+Results enter the write buffer, which requests each slice once ``seq_wr_ok``
+allows it and broadcasts the slice one cycle after the register file grant. Every
+slice the unit writes is written once and whole for its micro-op, so it can be
+broadcast at once. The last entry of a micro-op completes it two cycles after its
+grant, or, for an entry that writes nothing, two cycles after it reaches the head.
+Such entries carry the completion of micro-ops that end without a write (for
+example ``vcpop.m`` or a slide with nothing to write) and the scalar result, which
+goes out on ``perm_xres_data`` in the cycle of the completion. The read set is
+broadcast when the step engine releases the entry, because by then every slice of
+it has been read. The sequencer clears the rest of the write set at completion.
+
+A slide, gather, ``vcompress`` or integer reduction releases its entry in the
+cycle of its last step and the next micro-op starts in the next cycle. Its last
+write is marked as the micro-op's last, and the tree, shifter or write buffer
+drains behind the next micro-op. Two integer reductions in a row share the tree,
+because every slice carries its operation, its start value and its destination
+through the tree levels. Any other micro-op after an integer reduction waits until
+the tree is empty, so results always enter the write buffer in program order. FP
+tree reductions follow each other the same way (see below). The other micro-ops
+end in a tail cycle, in which the unit waits for its last mask result, count or
+``vcompress`` remainder and puts a completion entry into the write buffer.
 
 Operations
 ----------
@@ -47,16 +70,21 @@ five-level pairwise tree with a register after every level, so a stage holds one
 64-bit add or compare. The slice's value is folded into the accumulator after the
 fifth level, and the result is written once the tree is empty. Inactive elements
 enter as the identity of the operation. The final value is truncated to the
-destination width.
+destination width. The operation, the start value, the tag, ``vd`` and the
+destination width travel beside each slice, and the first slice of a reduction
+folds into its start value instead of the accumulator. The start value is only
+needed at the end of the tree, so the first step may take it from requester 0 in
+the same cycle.
 
 ``vcpop.m`` counts the active bits of a mask slice in 16-bit groups in the step
 cycle and adds the sixteen group counts to its total in the next one. The prefix
 OR of ``vmsbf``, ``vmsif`` and ``vmsof`` is a log-depth network of eight OR
-levels and stays in the step cycle. ``vfirst.m`` takes its lowest set bit from
+levels. The mask result merged from it is registered, so a mask slice enters the
+write buffer one cycle after its step. ``vfirst.m`` takes its lowest set bit from
 the same prefix OR (a bit with no set bit below it) instead of a 256-bit
 increment. ``bv_perm_mask`` holds this logic with the registers behind it (the
-found flag of the search, the group counts, the total and the first position),
-so it can be synthesized and timed alone.
+found flag of the search, the mask result, the group counts, the total and the
+first position), so it can be synthesized and timed alone.
 
 Slides
 ------
@@ -73,7 +101,10 @@ a group of 512 bytes and changes no result. Source slices outside the operand's
 read set, and for ``vslidedown`` the bytes at or past VLMAX (a fractional LMUL),
 read as zero. For example ``vslidedown`` at SEW 32 by 10 has B = 40: destination
 slice 0 takes bytes 8 to 31 of source slice 1 and bytes 0 to 7 of source
-slice 2. The v0 bits come from requester 0 before the first step.
+slice 2. The v0 bits come from requester 0 before the first step. When a slide
+follows another micro-op that hands over at its last step, its priming read is
+done in the hand-over cycle, provided the last step leaves requester 1's queue
+free or the slide's first window slice is zero. Otherwise it costs one cycle.
 
 Gathers
 -------
@@ -89,7 +120,11 @@ decodes every index into a source slice and an element, and while the ``vs2``
 slices stream past each destination element takes its bytes from the slice that
 holds it. An index at or past VLMAX matches no slice and leaves the element 0.
 The ``.vx`` and ``.vi`` forms read no index slices. The write takes the byte
-enables of the slides (elements from ``vstart`` to vl, v0).
+enables of the slides (elements from ``vstart`` to vl, v0). The index slice of a
+pass is taken in the cycle of the pass's first source slice and feeds the network
+directly in that cycle, so the passes follow each other without a gap. Only
+``vrgatherei16`` at SEW 8, whose pass needs two index slices, takes one extra
+cycle per pass for the first of them.
 
 vcompress
 ---------
@@ -102,7 +137,9 @@ earlier slices (at most one slice less one element). When the pending elements
 fill a destination slice it is written with every byte enabled and the rest
 moves down. After the last source slice the remaining elements, if any, are
 written with byte enables for them alone, so every element from the count of
-selected bits on keeps its value.
+selected bits on keeps its value. That last write is held in a register and
+enters the write buffer in the next cycle with room, while the next micro-op
+already runs. A step of the next micro-op that writes waits for it.
 
 FP reductions
 -------------
@@ -165,6 +202,19 @@ widened exactly to the destination width in a register ahead of the shared adder
 (a signaling NaN stays signaling, so the addition raises NV as the widening
 would), and the adder's result is fed back to its input in the cycle it comes
 out, so an element goes in every five cycles.
+
+Two tree reductions in a row (``vfredusum``, ``vfwredusum``, ``vfredmin`` or
+``vfredmax``) with the same operation, SEW, ``frm`` and vl overlap. The second
+starts in the cycle the first one's last slice enters the trees, takes its
+``vs1``\ [0] from requester 0 afterwards, and its slices wait for that value.
+Every node carries the flags raised at and below it, a stream that ends with its
+last node leaves the cross-slice adder empty for the next one, and the first slice
+of a compare-select reduction folds into its own start value. Both reductions have
+the same tree shape, so their roots, results and write buffer entries come in
+order. The start values and the destinations of at most four reductions wait in a
+small queue. An empty root goes through a five-stage delay line beside the shared
+adder, so it can not overtake the root ahead of it. Any other micro-op waits until
+the FP engine is empty.
 
 The flags of every addition and compare-select are ORed and reported with the
 completion. Empty nodes raise nothing, so an instruction with no active element
@@ -301,15 +351,18 @@ Ports
 The ports are those of the interface definition for bv_perm: launch
 (``seq_perm_valid``, ``perm_ready``), three requesters (0 ``vs1`` or v0, 1
 ``vs2``, 2 the old ``vd``), one writer, one read and one write broadcast, one
-completion with ``perm_cmp_fflags`` (always 0 for the operations above) and the
-scalar result (``perm_xres_valid``, ``perm_xres_data``), which is pulsed once
-per XD micro-op in order, before its completion.
+completion with ``perm_cmp_fflags`` (the flags of an FP reduction, 0 for every
+other operation) and the scalar result (``perm_xres_valid``, ``perm_xres_data``),
+which is pulsed once per XD micro-op, in the cycle of its completion.
 
 Limits
 ------
 
-Only one micro-op runs at a time, and results are broadcast at completion only,
-so a consumer of a bv_perm result can not chain on it.
+The step engine runs one micro-op at a time, and the queue has two entries, so
+a micro-op with fewer than about four steps (LMUL 1) pays the read latency and its
+hand-over. Mask operations, ``viota``, ``vid``, the scalar moves, the ordered
+FP sums and any micro-op after an integer or FP reduction of another kind end in a
+tail cycle and start the next one from the idle state.
 
 Timing
 ------
@@ -339,21 +392,25 @@ short multiplexers.
      - tree levels 2 to 5, accumulator
      - 1,162 ps or more
      - ``make synth-bv_perm_red``
-   * - ``bv_perm_mask`` (9,598)
+   * - ``bv_perm_mask`` (9,715)
      - population count, inputs to the 16 group counts
-     - 931 ps
+     - 950 ps
      - ``make synth-bv_perm_mask``
    * - ``bv_perm_mask``
      - population count, group counts to the total
-     - 1,547 ps
+     - 1,540 ps
      - ``make synth-bv_perm_mask``
    * - ``bv_perm_mask``
      - prefix OR to the ``vfirst`` position
-     - 884 ps
+     - 924 ps
      - ``make synth-bv_perm_mask``
    * - ``bv_perm_mask``
-     - prefix OR to the mask result (an output)
-     - 316 ps
+     - prefix OR to the mask result register
+     - 927 ps
+     - ``make synth-bv_perm_mask``
+   * - ``bv_perm_mask``
+     - search flag, mask result to the output
+     - 1,073 ps, 1,607 ps
      - ``make synth-bv_perm_mask``
    * - ``bv_perm_fred`` (98,136)
      - every path, the worst being stage 1 of a first-level adder (SEW register,
@@ -364,11 +421,13 @@ short multiplexers.
      - cross-slice and shared adders, compare-select tree, control
      - 1,195 ps or more
      - ``make synth-bv_perm_fred``
-The mask result is the one path below 500 ps. It is charged a quarter period at
-both ends here, while inside bv_perm it starts at the operand buffers behind a 2:1
-multiplexer and ends in the write register behind the write-data multiplexer. We
-kept it in the step cycle, because a register there would delay every mask write by
-a cycle, but its slack in place is not measured.
+Every path of ``bv_perm_mask`` keeps more than 900 ps. The prefix OR had 316 ps
+when the merged mask result left the module unregistered, because the path was
+charged a quarter period at both ends. The result is now registered inside the
+module, which costs each mask write one cycle and no rate, since the slices of a
+mask operation still leave one a cycle. The ``bv_perm_red`` and ``bv_perm_fred``
+figures above were measured before their trees carried the fields of each
+reduction beside its slices, and were not measured again.
 
 ``make synth-bv_perm`` synthesized the whole unit before the FP trees were built
 (219,398 cells, 25,661 square micrometres, of which the integer reduction tree was
@@ -431,8 +490,8 @@ results are checked against the model like every other test.
      - 720 / 360 / 180
 
 The bound checker ``bv_perm_chk`` checks permissions, stable requests,
-quiet outputs in reset, and one completion per micro-op in order after its
-scalar result. The plusargs ``+trace`` and ``+serial`` print every instruction
+quiet outputs in reset, one completion per micro-op in order, not before its
+scalar result, and broadcasts only for micro-ops that are still in the unit. The plusargs ``+trace`` and ``+serial`` print every instruction
 and write and check the register file after each instruction, and ``+only=NAME``
 runs one test.
 
@@ -473,9 +532,13 @@ depend on the order, so that the ISS agrees.
 Rates
 ^^^^^
 
-The ``perf_perm_*`` tests time a stream of independent instructions at VLMAX from the
-first request to the last completion. The reductions are also timed at LMUL 1, which
-gives the cost of each further slice. A figure below its target fails the test.
+The ``perf_perm_*`` tests time streams of independent instructions at VLMAX from the
+first request to the last completion. A rate is taken back to back: the cycles of a
+stream of 2 x *n* instructions less those of a stream of *n*, divided by *n*, so the
+fill and the drain of the pipelines (the dispatch, the first reads, the tree latency
+and the last completion) cancel. The average over the longer stream, fill and drain
+included, is printed beside it, and so is the same stream at LMUL 1. A rate below its
+target fails the test. ``vfredosum`` is timed over one stream of four instructions.
 
 =====================================  =================  ====================  ======================
 figure                                 target             measured              test

@@ -763,6 +763,20 @@ task automatic perm_stream(int sew, int lmul, logic [31:0] insn, int count, outp
   cycles = real'(u_core.last_cmpl_cycle - u_core.first_req_cycle + 1) / real'(count);
 endtask
 
+// Cycles of one instruction in a back-to-back stream: a stream of 2 x count instructions
+// less one of count, so the fill and the drain of the pipeline cancel. The average over
+// the longer stream, fill and drain included, is given beside it.
+task automatic perm_stream_steady(int sew, int lmul, logic [31:0] insn, int count,
+                                  output real cycles, output real average,
+                                  input logic [63:0] op1 = 0);
+  real short_cycles;
+  real long_cycles;
+  perm_stream(sew, lmul, insn, count, short_cycles, op1);
+  perm_stream(sew, lmul, insn, 2 * count, long_cycles, op1);
+  average = long_cycles;
+  cycles = (long_cycles * real'(2 * count) - short_cycles * real'(count)) / real'(count);
+endtask
+
 // Load v8-v31 with FP data of one width (normal values only) and v0 with random bits
 task automatic perm_rate_data(int sew);
   for (int b = 0; b < 2048; b += 8) begin
@@ -785,17 +799,19 @@ endtask
 task automatic perm_rate_reduction(string name, int sew, logic [5:0] f6, logic [2:0] funct3,
                                    ref int misses);
   real cycles_m8;
+  real average_m8;
   real cycles_m1;
+  real average_m1;
   real rate;
-  perm_stream(sew, 8, enc_perm(f6, funct3, 24, 8, 16), 8, cycles_m8);
-  perm_stream(sew, 1, enc_perm(f6, funct3, 24, 8, 16), 8, cycles_m1);
+  perm_stream_steady(sew, 8, enc_perm(f6, funct3, 24, 8, 16), 8, cycles_m8, average_m8);
+  perm_stream_steady(sew, 1, enc_perm(f6, funct3, 24, 8, 16), 8, cycles_m1, average_m1);
   rate = 16.0 / cycles_m8;
-  tb_note($sformatf("%s e%0d: %0.1f cycles at LMUL 8, %0.1f at LMUL 1", name, sew, cycles_m8,
-                    cycles_m1));
+  tb_note($sformatf("%s e%0d: %0.1f cycles at LMUL 8 back to back (%0.1f with fill), %0.1f at LMUL 1",
+                    name, sew, cycles_m8, average_m8, cycles_m1));
   print_figure($sformatf("%s_e%0d_m8_source_slices_per_cycle", name, sew), rate, 1.0);
   print_reported($sformatf("%s_e%0d_m8_cycles", name, sew), cycles_m8);
-  print_reported($sformatf("%s_e%0d_slices_per_cycle_beyond_m1", name, sew), 14.0 / (cycles_m8 -
-                           cycles_m1));
+  print_reported($sformatf("%s_e%0d_m8_cycles_with_fill", name, sew), average_m8);
+  print_reported($sformatf("%s_e%0d_m1_cycles", name, sew), cycles_m1);
   if (rate < 1.0) misses++;
 endtask
 
@@ -856,13 +872,17 @@ endtask
 task automatic perm_rate_move(string name, logic [31:0] insn, real slices, int count,
                               output real rate, input logic [63:0] op1 = 0);
   real cycles;
+  real average;
   real cycles_m1;
-  perm_stream(32, 8, insn, count, cycles, op1);
-  perm_stream(32, 1, insn, count, cycles_m1, op1);
+  real average_m1;
+  perm_stream_steady(32, 8, insn, count, cycles, average, op1);
+  perm_stream_steady(32, 1, insn, count, cycles_m1, average_m1, op1);
   rate = slices / cycles;
-  tb_note($sformatf("%s e32: %0.1f cycles at LMUL 8, %0.1f at LMUL 1", name, cycles, cycles_m1));
+  tb_note($sformatf("%s e32: %0.1f cycles at LMUL 8 back to back (%0.1f with fill), %0.1f at LMUL 1",
+                    name, cycles, average, cycles_m1));
   print_figure($sformatf("%s_e32_m8_slices_per_cycle", name), rate, 1.0);
   print_reported($sformatf("%s_e32_m8_cycles", name), cycles);
+  print_reported($sformatf("%s_e32_m8_cycles_with_fill", name), average);
   print_reported($sformatf("%s_e32_m1_cycles", name), cycles_m1);
 endtask
 
