@@ -358,9 +358,10 @@ which is pulsed once per XD micro-op, in the cycle of its completion.
 Limits
 ------
 
-The step engine runs one micro-op at a time, and the queue has two entries, so
-a micro-op with fewer than about four steps (LMUL 1) pays the read latency and its
-hand-over. Mask operations, ``viota``, ``vid``, the scalar moves, the ordered
+The step engine runs one micro-op at a time, and the queue has two entries, so a
+short micro-op pays part of the read latency: at LMUL 1 a reduction or slide of two
+slices takes about four cycles back to back (``make test-top``, ``perf_perm_ired``
+and ``perf_perm_slide``). Mask operations, ``viota``, ``vid``, the scalar moves, the ordered
 FP sums and any micro-op after an integer or FP reduction of another kind end in a
 tail cycle and start the next one from the idle state.
 
@@ -540,25 +541,32 @@ and the last completion) cancel. The average over the longer stream, fill and dr
 included, is printed beside it, and so is the same stream at LMUL 1. A rate below its
 target fails the test. ``vfredosum`` is timed over one stream of four instructions.
 
-=====================================  =================  ====================  ======================
-figure                                 target             measured              test
-=====================================  =================  ====================  ======================
-``vredsum`` at LMUL 8, SEW 8 to 64     1 source slice     0.50 (32 cycles),     ``perf_perm_ired``
-                                       a cycle            1.00 beyond LMUL 1
-``vfredusum`` at LMUL 8                1 source slice     0.01 (e16, 2,079      ``perf_perm_fred``
-                                       a cycle            cycles), 0.02 (e32),
-                                                          0.03 (e64)
-``vfredmax`` at LMUL 8                 1 source slice     0.01 (e16, 1,566      ``perf_perm_fred``
-                                       a cycle            cycles), 0.02 (e32),
-                                                          0.04 (e64)
-``vfredosum`` at LMUL 8                6 cycles an        6.12 (e16), 6.24      ``perf_perm_fredosum``
-                                       element            (e32), 6.49 (e64)
-``vslidedown.vx``, ``vslideup.vx``     1 slice a cycle    0.60, 0.64            ``perf_perm_slide``
-at e32, LMUL 8
-``vrgather.vv`` at e32, LMUL 8         1 source slice     0.81 (316 cycles)     ``perf_perm_gather``
-                                       a cycle
-``vcompress.vm`` at e32, LMUL 8        1 slice a cycle    0.45 (35.8 cycles)    ``perf_perm_compress``
-=====================================  =================  ====================  ======================
+=====================================  =================  ======================  ======================
+figure                                 target             measured                test
+=====================================  =================  ======================  ======================
+``vredsum`` at LMUL 8, SEW 8 to 64     1 source slice     1.00 (16.0 cycles;      ``perf_perm_ired``
+                                       a cycle            17.4 with fill, 4.0
+                                                          at LMUL 1)
+``vfredusum`` at LMUL 8, SEW 16 to 64  1 source slice     1.00 (16.0 cycles;      ``perf_perm_fred``
+                                       a cycle            20.1 with fill, 12.3
+                                                          at LMUL 1)
+``vfredmax`` at LMUL 8, SEW 16 to 64   1 source slice     1.00 (16.0 cycles;      ``perf_perm_fred``
+                                       a cycle            17.5 with fill, 4.0
+                                                          at LMUL 1)
+``vfredosum`` at LMUL 8                6 cycles an        5.05 (e16), 5.10        ``perf_perm_fredosum``
+                                       element            (e32), 5.20 (e64)
+``vslidedown.vx``, ``vslideup.vx``     1 slice a cycle    1.00, 1.00 (16.0        ``perf_perm_slide``
+at e32, LMUL 8                                            cycles; 17.2 and 17.1
+                                                          with fill)
+``vrgather.vv`` at e32, LMUL 8         1 source slice     1.00 (256.0 cycles;     ``perf_perm_gather``
+                                       a cycle            258.4 with fill)
+``vcompress.vm`` at e32, LMUL 8        1 slice a cycle    0.94 (17.0 cycles;      ``perf_perm_compress``
+                                                          18.2 with fill),
+                                                          missed
+=====================================  =================  ======================  ======================
 
 The six-cycle target of ``vfredosum`` is one element per latency of the FMA slot (the
-operand register and five stages).
+operand register and five stages). ``vcompress`` loses one cycle per instruction,
+because its first step waits a cycle for the selection mask that requester 0 has
+already fetched, while the integer reductions take their start value in the cycle
+of the first step.

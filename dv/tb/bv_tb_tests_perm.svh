@@ -897,6 +897,8 @@ task automatic test_perf_perm_move(string which);
   for (int b = 0; b < 512; b += 8) u_core.preload(FRED_DATA + 2048 + b, {$urandom, $urandom} &
                                                   64'h0000_007f_0000_007f);
   u_core.add(item_vec(enc_vlre(8, 8, 16, XA), FRED_DATA + 2048));
+  add_fence();
+  run_part();
   case (which)
     "slide": begin
       perm_rate_move("vslidedown", enc_perm(PERM_F6_SLIDEDOWN, PERM_IVX, 24, 8, XA), 16.0, 8, rate, 3);
