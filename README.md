@@ -29,6 +29,10 @@ for one clock near 400 MHz on ASAP7.
 
 - RVV 1.0 vtype/vl handling (vsetvl, vsetvli, vsetivli), decode and legality checks for
   the whole instruction set, in-order responses with precise, restartable memory traps.
+  The legality checks include RVV 1.0's rule against reading one register at two element
+  widths (the .wv forms, narrowing shifts and clips, widening multiply-adds and
+  reductions, vrgatherei16, vcompress and indexed stores). Where QEMU accepts such an
+  encoding, the unit follows RVV 1.0.
 - Sixteen in-flight micro-ops with slice-granular chaining (256-bit slices), out-of-order
   completion, and a scoreboard of pending reads and writes per tag.
 - bv_fma: FP16, FP32 and FP64 arithmetic, fused multiply-adds, widening forms, min/max,
@@ -45,7 +49,8 @@ for one clock near 400 MHz on ASAP7.
   (ordered at one element per five-cycle adder latency; unordered sums, vfredmin and
   vfredmax through a pipelined FP adder tree and compare-select tree that take one
   source slice a cycle), mask logic, vcpop, vfirst,
-  vmsbf/vmsif/vmsof, viota, vid and the scalar moves.
+  vmsbf/vmsif/vmsof, viota, vid and the scalar moves. Its micro-ops overlap, so slides,
+  gathers, vcompress and reductions of one kind follow each other without a gap.
 - bv_lsu: unit-stride, strided, indexed (ordered and unordered) and segment loads and
   stores at every EEW (masked and unmasked), fault-only-first loads including segment
   ones, unit-stride segment loads read in blocks and deinterleaved one destination slice
@@ -98,7 +103,9 @@ emulator (qemu-riscv64 with v, Zvfh, VLEN 512 and ELEN 64), the nearest ISS that
 
 Every figure is in clock cycles and names the target that measured it. The top-level
 figures come from the top-level testbench with the unit's real AXI, translation and
-dispatch traffic.
+dispatch traffic. A back-to-back rate is the cycle count of a stream of 2n instructions
+less that of a stream of n, so that the pipeline's fill and drain cancel; the whole-stream
+average is given beside it as the figure with fill.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -114,12 +121,12 @@ dispatch traffic.
 | vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 25.92 and 26.68 B a cycle (vlseg4e8), 16.93 and 24.38 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
 | vlseg4e32 at EMUL 2 (LSU testbench) | one destination slice a cycle in the drain | 0.72 to 0.73 destination slices a cycle, one memory latency included | `make test-lsu` (`segment_rate`) |
 | vfredusum, vfwredusum at LMUL 8 (bv_perm testbench) | one source slice a cycle | 16 source slices read in 16 cycles at every SEW, 77 cycles launch to completion | `make test-perm` (`fred_rate`) |
-| vredsum at LMUL 8, back-to-back | one source slice a cycle | 0.50 (32 cycles an instruction; 1.00 a slice beyond LMUL 1) (missed) | `make test-top` (`perf_perm_ired`) |
-| vfredusum and vfredmax at LMUL 8, back-to-back | one source slice a cycle | vfredusum 0.21 (76 cycles), vfredmax 0.47 (34 cycles) at every SEW (missed) | `make test-top` (`perf_perm_fred`) |
-| vfredosum at LMUL 8 | one element per adder latency | 5.07, 5.14 and 5.29 cycles an element at SEW 16, 32 and 64 (five-cycle adder) | `make test-top` (`perf_perm_fredosum`) |
-| vslidedown.vx and vslideup.vx at e32 LMUL 8 | one destination slice a cycle | 0.60 and 0.64 (missed) | `make test-top` (`perf_perm_slide`) |
-| vrgather.vv at e32 LMUL 8 | one source slice a cycle | 0.81 (missed) | `make test-top` (`perf_perm_gather`) |
-| vcompress.vm at e32 LMUL 8 | one source slice a cycle | 0.45 (missed) | `make test-top` (`perf_perm_compress`) |
+| vredsum at LMUL 8, back to back | one source slice a cycle | 1.00 at every SEW (16.0 cycles an instruction; 17.4 with fill) | `make test-top` (`perf_perm_ired`) |
+| vfredusum and vfredmax at LMUL 8, back to back | one source slice a cycle | 1.00 each at every SEW (16.0 cycles an instruction; 20.1 and 17.5 with fill) | `make test-top` (`perf_perm_fred`) |
+| vfredosum at LMUL 8 | one element per adder latency | 5.05, 5.10 and 5.20 cycles an element at SEW 16, 32 and 64 (five-cycle adder) | `make test-top` (`perf_perm_fredosum`) |
+| vslidedown.vx and vslideup.vx at e32 LMUL 8, back to back | one destination slice a cycle | 1.00 and 1.00 (16.0 cycles an instruction; 17.2 and 17.1 with fill) | `make test-top` (`perf_perm_slide`) |
+| vrgather.vv at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (256.0 cycles an instruction; 258.4 with fill) | `make test-top` (`perf_perm_gather`) |
+| vcompress.vm at e32 LMUL 8, back to back | one source slice a cycle | 0.94 (17.0 cycles an instruction; 18.2 with fill) (missed) | `make test-top` (`perf_perm_compress`) |
 | Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.955 | `make test-top` (`vertex_loop`) |
 | vfdot4 accuracy of the reference model on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
 | vfdot4 accuracy of bv_dot's RTL on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product, and bit for bit with the reference model | no violation; 0 of 105,000 groups (5,000 more with special operands) differ from the model | `make test-dot-accuracy` |
@@ -144,10 +151,11 @@ placement.
 | bv_ialu | 113,094 | 671.0 ps (lanes 1,114 ps or more) | `make synth-bv_ialu` |
 | bv_dot | 179,845 | 705.9 ps (trees 831 ps or more) | `make synth-bv_dot` |
 | bv_fdiv | 56,574 | 759.3 ps (lanes 1,453 ps or more) | `make synth-bv_fdiv` |
-| bv_fma, one FP64 slot | 35,796 | 496.3 ps (control input into the stage 1 multiplier sums) | `make synth-bv_fma_slot` |
-| bv_perm_red (integer reduction tree) | | 612 ps | `make synth-bv_perm_red` |
-| bv_perm_mask (population count, prefix OR) | | 316 ps (prefix OR to the mask result output) | `make synth-bv_perm_mask` |
-| bv_perm_fred (FP adder and compare-select trees) | 98,136 | 805 ps | `make synth-bv_perm_fred` |
+| bv_fma, one FP64 slot | 36,116 | 607.9 ps (operand format on the control input into the stage 1 multiplier tree rows) | `make synth-bv_fma_slot` |
+| bv_imul | 273,834 | 640.3 ps (write grant through the write buffer to the write request; divider 807.6 ps, lanes 990 ps or more) | `make synth-bv_imul` |
+| bv_perm_red (integer reduction tree), before the micro-op overlap | | 612 ps | `make synth-bv_perm_red` |
+| bv_perm_mask (population count, prefix OR) | 9,715 | 924 ps (prefix OR to the mask result register 927 ps, population count 950 ps) | `make synth-bv_perm_mask` |
+| bv_perm_fred (FP adder and compare-select trees), before the micro-op overlap | 98,136 | 805 ps | `make synth-bv_perm_fred` |
 | bv_lsu | 220,078 | 319.3 ps (load address generator into the reorder buffer counts; probe 381.3 ps, page queue 384.7 ps, store pipe 764.0 ps) | `make synth-bv_lsu` |
 
 No unit passes place and route yet (see known issues).
@@ -166,24 +174,16 @@ reads.
   unaligned copy the load reorder buffer is full in 63% of the cycles, because a
   512-byte load needs five reads of about 3.2 beats each. The LSU testbench's own copy
   reaches 27.6 to 28.3 B a cycle.
-- bv_perm runs one micro-op at a time, so the fixed cost of each micro-op (10 to 16
-  cycles) is not hidden and back-to-back instructions miss one slice a cycle:
-  vredsum 0.50, vfredusum 0.21, vfredmax 0.47, vslidedown and vslideup 0.60 and 0.64,
-  vrgather.vv 0.81 and vcompress.vm 0.45 source or destination slices a cycle at LMUL 8
-  (`top/perf_perm_ired`, `perf_perm_fred`, `perf_perm_slide`, `perf_perm_gather`,
-  `perf_perm_compress`). Beyond LMUL 1 vredsum and vfredmax take one slice a cycle,
-  vfredusum about one slice in two cycles, and vcompress about 1.6 cycles a slice.
-- bv_perm keeps its own micro-op queue, read tracking and write buffer, and its
-  testbench its own environment. The shared `bv_uop_queue` and `bv_wr_buf` do not yet
-  cover the gathers' repeated source reads, a write set broadcast at completion, or
-  micro-ops that only return a scalar.
+- vcompress.vm at e32 LMUL 8 runs at 0.94 source slices a cycle back to back (17.0
+  cycles an instruction, `top/perf_perm_compress`), because its first step waits a cycle
+  for the selection mask.
+- bv_perm uses the shared write buffer (`bv_wr_buf`) but keeps its own two-entry
+  micro-op queue and read tracking, and its testbench its own environment. The shared
+  `bv_uop_queue` broadcasts a slice's read at its last grant, while a gather reads its
+  whole source group again for each destination slice.
 - Unit-stride segment stores (vsseg) are still written as element forms, one
   single-beat write per field, and strided and indexed segment loads write their
   destination slices once per element.
-- The RVV 1.0 rule against reading one register at two element widths is applied to
-  vrgatherei16.vv only. The `.wv` forms, narrowing shifts and clips, and vcompress run
-  with overlapping sources. QEMU rejects the first two, so the random programs avoid
-  them.
 - Rows 5 and 9 of the mutant table survive and are waived as equivalent at the ports,
   with the reason in the table, and have no proof (row 5's port does differ in and just
   after reset). Rows 27 and 29 are proved equivalent at the ports by eqy in
@@ -193,12 +193,8 @@ reads.
   the probe (381.3 ps) and the page queue (384.7 ps) (`make synth-bv_lsu` on the
   current RTL, its first run since the segment block path and the registered store
   range, which lifted the former worst path of 54.3 ps). The register-file grant is combinational from
-  request to grant and keeps 527.3 ps with the default build's requesters. The prefix
-  OR of `bv_perm_mask` to its mask result output keeps 316 ps timed alone with
-  quarter-period port budgets, and its slack inside bv_perm is not measured. bv_imul
-  has no figure on the current RTL (its synthesis was stopped in technology mapping).
-  One bv_fma slot keeps 496.3 ps from its control input, which carries a quarter-period
-  port budget when the slot is timed alone (`make synth-bv_fma_slot`).
+  request to grant and keeps 527.3 ps with the default build's requesters. The integer and FP
+  reduction trees of bv_perm were not synthesized again after the micro-op overlap.
 - `make synth` has not completed on the current RTL, so the README has no whole-build
   cell count or data-path slack for it. Three runs on a machine shared with other jobs
   ended in Yosys: one killed by the out-of-memory killer after 53 minutes, one stopped
