@@ -72,6 +72,7 @@ endfunction
 
 // Leading one position, -1 for zero
 function automatic int bv_fp_msb(input bv_fp_wide_t value);
+  /*verilator no_inline_task*/
   int pos;
   if (value == '0) return -1;
   pos = 0;
@@ -86,6 +87,7 @@ function automatic void bv_fp_unpack(input int ebits, input int mbits, input log
                                      output logic sign, output int exp, output logic [63:0] mant,
                                      output logic is_zero, output logic is_inf, output logic is_nan,
                                      output logic is_snan);
+  /*verilator no_inline_task*/
   logic [63:0] efield;
   logic [63:0] ffield;
   int bias;
@@ -116,6 +118,7 @@ endfunction
 function automatic void bv_fp_round_bits(input bv_fp_wide_t mant, input int shift,
                                          input logic [2:0] rm, input logic sign,
                                          output bv_fp_wide_t rounded, output logic inexact);
+  /*verilator no_inline_task*/
   bv_fp_wide_t kept;
   bv_fp_wide_t rest;
   bv_fp_wide_t half;
@@ -155,6 +158,7 @@ endfunction
 function automatic logic [63:0] bv_fp_round_pack(
     input int ebits, input int mbits, input logic sign, input int exp, input bv_fp_wide_t mant,
     input logic [2:0] rm, input logic extra_nx, output logic [4:0] flags);
+  /*verilator no_inline_task*/
   int prec;
   int bias;
   int emin;
@@ -225,6 +229,7 @@ function automatic void bv_fp_sum_terms(
     input logic sign_x, input int exp_x, input bv_fp_wide_t mant_x, input logic sign_y,
     input int exp_y, input bv_fp_wide_t mant_y, output logic sign_z, output int exp_z,
     output bv_fp_wide_t mant_z);
+  /*verilator no_inline_task*/
   logic sign_t;
   int exp_t;
   bv_fp_wide_t mant_t;
@@ -279,6 +284,7 @@ endfunction
 function automatic logic [63:0] bv_fp_fma_core(
     input logic [1:0] fmt, input logic has_product, input logic [63:0] a, input logic [63:0] b,
     input logic [63:0] c, input logic [2:0] rm, output logic [4:0] flags);
+  /*verilator no_inline_task*/
   int ebits;
   int mbits;
   logic sa, sb, sc, sp;
@@ -368,6 +374,7 @@ endfunction
 function automatic logic [63:0] bv_fp_mul(input logic [1:0] fmt, input logic [63:0] a,
                                           input logic [63:0] b, input logic [2:0] rm,
                                           output logic [4:0] flags);
+  /*verilator no_inline_task*/
   int ebits;
   int mbits;
   logic sa, sb, sp;
@@ -394,6 +401,7 @@ endfunction
 function automatic logic [63:0] bv_fp_div(input logic [1:0] fmt, input logic [63:0] a,
                                           input logic [63:0] b, input logic [2:0] rm,
                                           output logic [4:0] flags);
+  /*verilator no_inline_task*/
   int ebits;
   int mbits;
   logic sa, sb, sq;
@@ -429,6 +437,7 @@ function automatic logic [63:0] bv_fp_div(input logic [1:0] fmt, input logic [63
 endfunction
 
 function automatic bv_fp_wide_t bv_fp_isqrt(input bv_fp_wide_t value, output logic exact);
+  /*verilator no_inline_task*/
   bv_fp_wide_t root;
   bv_fp_wide_t rest;
   bv_fp_wide_t trial;
@@ -454,6 +463,7 @@ endfunction
 
 function automatic logic [63:0] bv_fp_sqrt(input logic [1:0] fmt, input logic [63:0] a,
                                            input logic [2:0] rm, output logic [4:0] flags);
+  /*verilator no_inline_task*/
   int ebits;
   int mbits;
   logic sa;
@@ -503,6 +513,7 @@ function automatic logic [63:0] bv_fp_nanbox(input logic [1:0] fmt, input logic 
 endfunction
 
 function automatic logic bv_fp_is_nan(input logic [1:0] fmt, input logic [63:0] a);
+  /*verilator no_inline_task*/
   int mbits;
   int ebits;
   mbits = bv_fp_mbits(fmt);
@@ -523,6 +534,7 @@ endfunction
 // Sign injection
 function automatic logic [63:0] bv_fp_sgnj_any(input logic [1:0] fmt, input logic [63:0] a,
                                                input logic [63:0] b, input logic [1:0] kind);
+  /*verilator no_inline_task*/
   int   sign_pos;
   logic sign;
   sign_pos = bv_fp_ebits(fmt) + bv_fp_mbits(fmt);
@@ -551,6 +563,7 @@ endfunction
 
 // Classify
 function automatic logic [9:0] bv_fp_class(input logic [1:0] fmt, input logic [63:0] a);
+  /*verilator no_inline_task*/
   int ebits;
   int mbits;
   logic sign, zero, infinite, nan, snan;
@@ -574,6 +587,7 @@ endfunction
 // value -0 orders below +0 as min and max require.
 function automatic int bv_fp_order(input logic [1:0] fmt, input logic [63:0] a,
                                    input logic [63:0] b, input logic zero_signed);
+  /*verilator no_inline_task*/
   int sign_pos;
   logic [63:0] mag_a;
   logic [63:0] mag_b;
@@ -594,6 +608,7 @@ endfunction
 function automatic logic [63:0] bv_fp_minmax(input logic [1:0] fmt, input logic [63:0] a,
                                              input logic [63:0] b, input logic is_max,
                                              output logic [4:0] flags);
+  /*verilator no_inline_task*/
   logic [63:0] mask;
   logic na, nb;
 
@@ -632,6 +647,7 @@ endfunction
 
 function automatic logic bv_fp_lt(input logic [1:0] fmt, input logic [63:0] a, input logic [63:0] b,
                                   output logic [4:0] flags);
+  /*verilator no_inline_task*/
   flags = '0;
   if (bv_fp_is_nan(fmt, a) || bv_fp_is_nan(fmt, b)) begin
     flags[BV_FLAG_NV] = 1'b1;
@@ -642,6 +658,7 @@ endfunction
 
 function automatic logic bv_fp_le(input logic [1:0] fmt, input logic [63:0] a, input logic [63:0] b,
                                   output logic [4:0] flags);
+  /*verilator no_inline_task*/
   flags = '0;
   if (bv_fp_is_nan(fmt, a) || bv_fp_is_nan(fmt, b)) begin
     flags[BV_FLAG_NV] = 1'b1;
@@ -654,6 +671,7 @@ endfunction
 function automatic logic [63:0] bv_fp_cvt_f_f(input logic [1:0] src_fmt, input logic [1:0] dst_fmt,
                                               input logic [63:0] a, input logic [2:0] rm,
                                               output logic [4:0] flags);
+  /*verilator no_inline_task*/
   int ebits;
   int mbits;
   logic sign, zero, infinite, nan, snan;
@@ -682,6 +700,7 @@ endfunction
 function automatic logic [63:0] bv_fp_cvt_x_f(input logic [1:0] fmt, input logic [1:0] iw,
                                               input logic sgn, input logic [63:0] a,
                                               input logic [2:0] rm, output logic [4:0] flags);
+  /*verilator no_inline_task*/
   int width;
   logic sign, zero, infinite, nan, snan;
   int exp;
@@ -740,6 +759,7 @@ endfunction
 function automatic logic [63:0] bv_fp_cvt_f_x(input logic [1:0] fmt, input logic [1:0] iw,
                                               input logic sgn, input logic [63:0] a,
                                               input logic [2:0] rm, output logic [4:0] flags);
+  /*verilator no_inline_task*/
   int width;
   logic [63:0] value;
   logic [63:0] magnitude;
@@ -776,6 +796,7 @@ endfunction
 // rounded result is tiny. A zero Z never raises UF.
 function automatic logic [31:0] bv_fp_dot4_fp32(input logic [1:0] src_fmt, input logic [127:0] a,
                                                 input logic [127:0] b, output logic [4:0] flags);
+  /*verilator no_inline_task*/
   int ebits;
   int mbits;
   logic [63:0] xa, xb;
