@@ -253,6 +253,7 @@ module tb_perm;
   // Micro-op of one instruction: returns 0 when the instruction does no work
   function automatic logic build_uop(input perm_insn_t in, output logic [BV_UOP_W-1:0] uop,
                                      output logic [63:0] rs, output logic [63:0] ws);
+    /*verilator no_inline_task*/
     int   ew = 1 << in.sew;
     logic xd = 1'b0;
     logic vd_rd = 1'b0;
@@ -368,6 +369,7 @@ module tb_perm;
     logic [63:0] rs;
     logic [63:0] ws;
     logic [63:0] x;
+    logic [4:0] fflags;
     int gap;
     if (!build_uop(in, uop, rs, ws)) return;
     if ($test$plusargs("trace")) begin
@@ -377,10 +379,10 @@ module tb_perm;
     if ($test$plusargs("trace")) begin
       $display("  vs1 %h vs2 %h frm %0d", ref_regs[in.vs1][63:0], ref_regs[in.vs2][255:0], in.frm);
     end
-    model_fflags = '0;
-    x = model_exec(ref_regs, in);
+    fflags = '0;
+    x = model_exec(ref_regs, in, fflags);
     if (uop[BV_UOP_XD_BIT]) xres_expect.push_back(x);
-    flags_expect.push_back(model_fflags);
+    flags_expect.push_back(fflags);
     while (live[next_tag]) @(posedge clk);
     live[next_tag] = 1'b1;
     rdset[next_tag] = rs;
@@ -403,6 +405,7 @@ module tb_perm;
 
   // Random instruction of one class
   function automatic perm_insn_t random_insn(input logic [5:0] op);
+    /*verilator no_inline_task*/
     perm_insn_t in;
     int vlmax;
     int lmul_log;
@@ -933,6 +936,22 @@ module tb_perm;
     static logic [5:0] compress_ops[$] = '{BV_PERM_COMPRESS};
     string only_name;
     logic [5:0] all_ops[$];
+    logic [5:0] run_ops[$];
+    string run_names[11] = '{
+        "mask_logic",
+        "mask_set_first",
+        "cpop_first",
+        "iota_id",
+        "scalar_moves",
+        "int_reductions",
+        "slides",
+        "fp_reductions",
+        "gathers",
+        "compress",
+        "mixed"
+    };
+    int run_seeds[11] = '{11, 12, 13, 14, 15, 16, 19, 20, 21, 22, 17};
+    int run_counts[11] = '{300, 300, 300, 300, 300, 400, 600, 500, 400, 300, 600};
     all_ops = {
       mask_ops,
       set_ops,
@@ -965,17 +984,23 @@ module tb_perm;
     rst_n = 1'b1;
     @(posedge clk);
 
-    run_class("mask_logic", 11, mask_ops, 300);
-    run_class("mask_set_first", 12, set_ops, 300);
-    run_class("cpop_first", 13, count_ops, 300);
-    run_class("iota_id", 14, elem_ops, 300);
-    run_class("scalar_moves", 15, move_ops, 300);
-    run_class("int_reductions", 16, red_ops, 400);
-    run_class("slides", 19, slide_ops, 600);
-    run_class("fp_reductions", 20, fred_ops, 500);
-    run_class("gathers", 21, gather_ops, 400);
-    run_class("compress", 22, compress_ops, 300);
-    run_class("mixed", 17, all_ops, 600);
+    // One call site for every class, because each call of run_class is compiled apart
+    for (int k = 0; k < 11; k++) begin
+      case (k)
+        0: run_ops = mask_ops;
+        1: run_ops = set_ops;
+        2: run_ops = count_ops;
+        3: run_ops = elem_ops;
+        4: run_ops = move_ops;
+        5: run_ops = red_ops;
+        6: run_ops = slide_ops;
+        7: run_ops = fred_ops;
+        8: run_ops = gather_ops;
+        9: run_ops = compress_ops;
+        default: run_ops = all_ops;
+      endcase
+      run_class(run_names[k], run_seeds[k], run_ops, run_counts[k]);
+    end
     if (!$value$plusargs("only=%s", only_name) || only_name == "fp_corner") run_fp_corner();
     run_fred_rate();
     run_reset(18);

@@ -18,9 +18,6 @@ typedef struct {
   logic        vx;      // gather index from the scalar
 } perm_insn_t;
 
-// Flags of the last model_exec
-logic [4:0] model_fflags;
-
 function automatic logic [63:0] width_mask(input int bytes);
   return (bytes >= 8) ? '1 : ((64'd1 << (bytes * 8)) - 64'd1);
 endfunction
@@ -70,8 +67,11 @@ function automatic int vlmax_of(input perm_insn_t in);
   return bytes >> in.sew;
 endfunction
 
-// Executes one instruction on regs; returns the scalar result where there is one
-function automatic logic [63:0] model_exec(ref vreg_t regs[32], input perm_insn_t in);
+// Executes one instruction on regs; returns the scalar result where there is one, and
+// ORs the instruction's FP flags into fflags
+function automatic logic [63:0] model_exec(ref vreg_t regs[32], input perm_insn_t in,
+                                           ref logic [4:0] fflags);
+  /*verilator no_inline_task*/
   int ew = 1 << in.sew;
   logic [63:0] result = '0;
   logic active;
@@ -245,7 +245,7 @@ function automatic logic [63:0] model_exec(ref vreg_t regs[32], input perm_insn_
           logic act = in.vm || regs[0][i];
           if (act && wide) begin
             x = tb_perm_fp_pkg::bv_fp_cvt_f_f(fmt, dfmt, x, in.frm, fl);
-            model_fflags |= fl;
+            fflags |= fl;
           end
           node.push_back(x);
           full.push_back(act);
@@ -263,7 +263,7 @@ function automatic logic [63:0] model_exec(ref vreg_t regs[32], input perm_insn_
             end else begin
               next_node.push_back(tb_perm_fp_pkg::bv_fp_add(dfmt, node[j], node[j+1], in.frm, fl));
               next_full.push_back(1'b1);
-              model_fflags |= fl;
+              fflags |= fl;
             end
           end
           node = next_node;
@@ -271,7 +271,7 @@ function automatic logic [63:0] model_exec(ref vreg_t regs[32], input perm_insn_
         end
         if (full[0]) begin
           acc = tb_perm_fp_pkg::bv_fp_add(dfmt, acc, node[0], in.frm, fl);
-          model_fflags |= fl;
+          fflags |= fl;
         end
       end else begin
         for (int i = 0; i < in.vl; i++) begin
@@ -279,14 +279,14 @@ function automatic logic [63:0] model_exec(ref vreg_t regs[32], input perm_insn_
             logic [63:0] x = get_elem(regs, in.vs2, i, ew);
             if (wide) begin
               x = tb_perm_fp_pkg::bv_fp_cvt_f_f(fmt, dfmt, x, in.frm, fl);
-              model_fflags |= fl;
+              fflags |= fl;
             end
             case (in.op)
               BV_PERM_FREDMIN: acc = tb_perm_fp_pkg::bv_fp_min(dfmt, acc, x, fl);
               BV_PERM_FREDMAX: acc = tb_perm_fp_pkg::bv_fp_max(dfmt, acc, x, fl);
               default: acc = tb_perm_fp_pkg::bv_fp_add(dfmt, acc, x, in.frm, fl);
             endcase
-            model_fflags |= fl;
+            fflags |= fl;
           end
         end
       end
