@@ -360,6 +360,7 @@ package bv_tb_pkg;
 
   function automatic item_t item_vec(logic [31:0] insn, logic [63:0] op1 = 0, logic [63:0] op2 = 0,
                                      logic [8:0] vstart = 0, logic [2:0] frm = 0);
+    /*verilator no_inline_task*/
     item_t item;
     item = '{kind: ITEM_V, default: 0};
     item.kind = ITEM_V;
@@ -373,6 +374,7 @@ package bv_tb_pkg;
   endfunction
 
   function automatic item_t item_fence();
+    /*verilator no_inline_task*/
     item_t item;
     item = '{kind: ITEM_F, default: 0};
     item.kind = ITEM_F;
@@ -382,6 +384,7 @@ package bv_tb_pkg;
 
   // Fence that also empties the micro-TLB, as after a page-table change
   function automatic item_t item_fence_flush();
+    /*verilator no_inline_task*/
     item_t item;
     item = '{kind: ITEM_F, default: 0};
     item.data = 4;
@@ -390,6 +393,7 @@ package bv_tb_pkg;
 
   // A read of a CSR by the core, with the value it must see
   function automatic item_t item_csr_read(int unsigned csr, logic [63:0] value);
+    /*verilator no_inline_task*/
     item_t item;
     item = '{kind: ITEM_C, default: 0};
     item.kind = ITEM_C;
@@ -400,6 +404,7 @@ package bv_tb_pkg;
   endfunction
 
   function automatic item_t item_store(longint unsigned addr, int unsigned size, logic [63:0] data);
+    /*verilator no_inline_task*/
     item_t item;
     item = '{kind: ITEM_S, default: 0};
     item.kind = ITEM_S;

@@ -39,17 +39,40 @@ function automatic void add_fence();
   u_core.add(item_fence());
 endfunction
 
+// Program runs and final checks take place in one process of their own. The simulator
+// compiles a copy of a task for every place that calls it, and this keeps one copy.
+int unsigned core_job = 0;
+longint unsigned core_job_limit;
+bit core_job_iss;
+
+initial begin
+  forever begin
+    wait (core_job != 0);
+    if (core_job == 1) u_core.run_program(core_job_limit);
+    else u_core.final_check(core_job_iss);
+    core_job = 0;
+  end
+end
+
 // Run what is queued and start the next part from an empty program
 task automatic run_part(longint unsigned limit = 2000000);
-  u_core.run_program(limit);
+  core_job_limit = limit;
+  core_job = 1;
+  wait (core_job == 0);
   u_core.program_items.delete();
+endtask
+
+task automatic final_check(bit use_iss);
+  core_job_iss = use_iss;
+  core_job = 2;
+  wait (core_job == 0);
 endtask
 
 task automatic finish_with_dump(bit use_iss = 0);
   u_core.add_dump_epilogue();
   run_part();
   wait_quiet();
-  u_core.final_check(use_iss);
+  final_check(use_iss);
 endtask
 
 task automatic wait_quiet();
@@ -90,7 +113,7 @@ task automatic test_iss(string path, int unsigned faults);
   u_core.add_dump_epilogue();
   run_part();
   wait_quiet();
-  u_core.final_check(1);
+  final_check(1);
   if (faults != 0 && u_core.traps_fault == 0)
     tb_error("no fault was taken, the injection missed the program");
   tb_note($sformatf(
