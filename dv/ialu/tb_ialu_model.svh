@@ -25,6 +25,7 @@ function automatic void wr_bit(int r, int i, logic v);
 endfunction
 
 function automatic big_t sx(logic [63:0] v, int bits);
+  /*verilator no_inline_task*/
   big_t x;
   x = big_t'(v & ((bits == 64) ? '1 : ((64'd1 << bits) - 1)));
   if (v[bits-1]) x = x - (big_t'(1) <<< bits);
@@ -32,10 +33,12 @@ function automatic big_t sx(logic [63:0] v, int bits);
 endfunction
 
 function automatic big_t zx(logic [63:0] v, int bits);
+  /*verilator no_inline_task*/
   return big_t'(v & ((bits == 64) ? '1 : ((64'd1 << bits) - 1)));
 endfunction
 
 function automatic logic [63:0] trunc(big_t v, int bits);
+  /*verilator no_inline_task*/
   logic [63:0] t;
   t = v[63:0];
   if (bits < 64) t = t & ((64'd1 << bits) - 1);
@@ -44,6 +47,7 @@ endfunction
 
 // roundoff(v, d) = (v >> d) + r, with r from vxrm
 function automatic big_t roundoff(big_t v, int d, int rm);
+  /*verilator no_inline_task*/
   logic r;
   logic g;
   logic s;
@@ -75,6 +79,7 @@ typedef enum int {
 } kind_t;
 
 function automatic kind_t kind_of(int op);
+  /*verilator no_inline_task*/
   case (op)
     BV_IALU_ADC, BV_IALU_SBC: return K_CARRY;
     BV_IALU_MADC, BV_IALU_MSBC: return K_MADC;
@@ -92,6 +97,7 @@ function automatic kind_t kind_of(int op);
 endfunction
 
 function automatic int ext_log(int op);
+  /*verilator no_inline_task*/
   case (op)
     BV_IALU_ZEXT2, BV_IALU_SEXT2: return 1;
     BV_IALU_ZEXT4, BV_IALU_SEXT4: return 2;
@@ -102,6 +108,7 @@ endfunction
 // One element of a vector-result operation; sat reports saturation
 function automatic logic [63:0] elem_result(int op, int sew, logic [63:0] a, logic [63:0] b,
                                             logic v0, int rm, output logic sat);
+  /*verilator no_inline_task*/
   int   w;
   int   sh;
   big_t sa;
@@ -173,6 +180,7 @@ endfunction
 // Narrowing: a is 2*SEW wide, b is the SEW shift operand
 function automatic logic [63:0] narrow_result(int op, int sew, logic [63:0] a, logic [63:0] b,
                                               int rm, output logic sat);
+  /*verilator no_inline_task*/
   int   w;
   int   sh;
   big_t r;
@@ -210,6 +218,7 @@ function automatic logic [63:0] narrow_result(int op, int sew, logic [63:0] a, l
 endfunction
 
 function automatic logic cmp_result(int op, int sew, logic [63:0] a, logic [63:0] b);
+  /*verilator no_inline_task*/
   int w;
   w = 8 << sew;
   case (op)
@@ -225,6 +234,7 @@ function automatic logic cmp_result(int op, int sew, logic [63:0] a, logic [63:0
 endfunction
 
 function automatic string op_name(int op);
+  /*verilator no_inline_task*/
   string names[51] = '{
       "add",
       "sub",

@@ -20,6 +20,7 @@ function automatic void put_el(int r, int ew, int i, logic [63:0] v);
 endfunction
 
 function automatic wide_t sval(logic [63:0] v, int bits);
+  /*verilator no_inline_task*/
   wide_t x;
   x = wide_t'(v & ((bits == 64) ? '1 : ((64'd1 << bits) - 1)));
   if (v[bits-1]) x = x - (wide_t'(1) <<< bits);
@@ -27,10 +28,12 @@ function automatic wide_t sval(logic [63:0] v, int bits);
 endfunction
 
 function automatic wide_t uval(logic [63:0] v, int bits);
+  /*verilator no_inline_task*/
   return wide_t'(v & ((bits == 64) ? '1 : ((64'd1 << bits) - 1)));
 endfunction
 
 function automatic logic [63:0] low_bits(wide_t v, int bits);
+  /*verilator no_inline_task*/
   logic [63:0] t;
   t = v[63:0];
   if (bits < 64) t = t & ((64'd1 << bits) - 1);
@@ -38,15 +41,18 @@ function automatic logic [63:0] low_bits(wide_t v, int bits);
 endfunction
 
 function automatic bit is_wide(int op);
+  /*verilator no_inline_task*/
   return op >= BV_IMUL_WMULU && op <= BV_IMUL_WMACCUS;
 endfunction
 
 function automatic bit reads_vd(int op);
+  /*verilator no_inline_task*/
   return (op >= BV_IMUL_MACC && op <= BV_IMUL_NMSUB) ||
       (op >= BV_IMUL_WMACCU && op <= BV_IMUL_WMACCUS);
 endfunction
 
 function automatic string op_name(int op);
+  /*verilator no_inline_task*/
   case (op)
     BV_IMUL_MUL: return "vmul";
     BV_IMUL_MULH: return "vmulh";
@@ -74,6 +80,7 @@ endfunction
 // One element: a = vs2, b = vs1 or rs1, d = old vd, all as read at their widths
 function automatic logic [63:0] elem_result(int op, int sew, logic [63:0] a, logic [63:0] b,
                                             logic [63:0] d, int rm, output logic sat);
+  /*verilator no_inline_task*/
   int w;
   wide_t r;
   wide_t p;

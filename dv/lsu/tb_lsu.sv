@@ -872,6 +872,7 @@ module tb_lsu;
 
   function automatic item_t op(bit store, int eew, int vd, longint unsigned base, int vl,
                                int vstart = 0, bit vm = 1, bit [4:0] umop = BV_UMOP_NORMAL);
+    /*verilator no_inline_task*/
     item_t it;
     it.kind = ITEM_OP;
     it.store = store;
@@ -897,6 +898,7 @@ module tb_lsu;
 
   function automatic item_t sop(bit store, int eew, int vd, longint unsigned base, longint stride,
                                 int vl, int vstart = 0, bit vm = 1);
+    /*verilator no_inline_task*/
     item_t it = op(store, eew, vd, base, vl, vstart, vm);
     it.strided = 1;
     it.stride  = stride;
@@ -905,6 +907,7 @@ module tb_lsu;
 
   function automatic item_t iop(bit store, int eew, int vd, longint unsigned base, int vs2,
                                 int ieew, int vl, bit ordered = 0, int vstart = 0, bit vm = 1);
+    /*verilator no_inline_task*/
     item_t it = op(store, eew, vd, base, vl, vstart, vm);
     it.indexed = 1;
     it.ordered = ordered;
@@ -916,6 +919,7 @@ module tb_lsu;
   // A random indexed op on the index groups v24 (EEW 8), v26 (16), v28 (32) and
   // v30 (64) that set_indices fills; data groups stay below v24
   function automatic item_t random_indexed(longint unsigned lo, bit masks);
+    /*verilator no_inline_task*/
     int ieew = $urandom_range(3);
     int eew = $urandom_range(3);
     int maxvl = 128 >> ieew;
@@ -956,6 +960,7 @@ module tb_lsu;
 
   // A random segment op of any form, NF 2 to 8, data groups below v24
   function automatic item_t random_segment(longint unsigned lo, longint unsigned span, bit masks);
+    /*verilator no_inline_task*/
     int nf = $urandom_range(2, 8);
     int fregs = nf > 4 ? 1 : nf > 2 ? (1 << $urandom_range(1)) : (1 << $urandom_range(2));
     int eew = $urandom_range(3);
@@ -993,6 +998,7 @@ module tb_lsu;
 
   // a random strided op: positive, negative, zero and page-crossing strides
   function automatic item_t random_strided(longint unsigned lo, longint unsigned span, bit masks);
+    /*verilator no_inline_task*/
     item_t it = random_op(lo, span, masks);
     int eb = 1 << it.eew;
     longint stride;
@@ -1019,6 +1025,7 @@ module tb_lsu;
   endfunction
 
   function automatic item_t fence(bit flush);
+    /*verilator no_inline_task*/
     item_t it;
     it.kind  = ITEM_FENCE;
     it.flush = flush;
@@ -1027,6 +1034,7 @@ module tb_lsu;
 
   // a random legal unit-stride op with a group that fits the register file
   function automatic item_t random_op(longint unsigned lo, longint unsigned span, bit masks);
+    /*verilator no_inline_task*/
     int eew = $urandom_range(3);
     int emul = 1 << $urandom_range(3);
     int maxvl = emul * 64 >> eew;
