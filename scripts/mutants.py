@@ -8,7 +8,7 @@
 A row's test is a make target and the seed it runs, as target:seed; the run passes
 the seed as SEED=. A row whose test is eqy:CONFIG is proved equivalent at the unit's
 ports by eqy instead, and only a proof that passes counts. Mutants run side by side, up to MUTANT_JOBS (default: the cores
-this process may use).
+this process may use, as far as the free memory allows).
 
 A survivor passes only with a waiver reason in its row; one listed in
 dv/known_failures.txt is reported but does not fail the run.
@@ -223,6 +223,19 @@ def run_one(row):
     return row, "error", f"no verdict (exit {rc}): a crash is no kill"
 
 
+def job_count():
+    # One row per core, but no more than the free memory holds at JOB_MEM_MB a row, the
+    # peak of the largest unit testbench build
+    cores = len(os.sched_getaffinity(0))
+    job_mem = int(os.environ.get("JOB_MEM_MB", "2000"))
+    free_mb = 0
+    with open("/proc/meminfo") as f:
+        for line in f:
+            if line.startswith("MemAvailable:"):
+                free_mb = int(line.split()[1]) // 1024
+    return max(1, min(cores, free_mb // job_mem))
+
+
 def run(only=()):
     enabled = set()
     if os.path.exists(UNITS):
@@ -232,7 +245,7 @@ def run(only=()):
         print("mutants: no unit enabled in " + UNITS)
         print("mutants: 0 passed, 0 failed")
         return 0
-    jobs = int(os.environ.get("MUTANT_JOBS", "0")) or len(os.sched_getaffinity(0))
+    jobs = int(os.environ.get("MUTANT_JOBS", "0")) or job_count()
     signal.signal(signal.SIGTERM, stop_all)
     signal.signal(signal.SIGINT, stop_all)
     with ThreadPoolExecutor(jobs) as pool:

@@ -7,7 +7,16 @@ set -u
 log_dir=build/logs
 mkdir -p "$log_dir"
 known=dv/known_failures.txt
-jobs=${TEST_JOBS:-$(nproc)}
+# Suites side by side: one per core, but no more than the free memory holds at
+# JOB_MEM_MB each, the peak of the largest testbench build (the top level)
+job_mem=${JOB_MEM_MB:-3000}
+cores=$(nproc)
+free_mb=$(awk '/^MemAvailable:/ { print int($2 / 1024) }' /proc/meminfo)
+jobs=$((free_mb / job_mem))
+[ "$jobs" -le "$cores" ] || jobs=$cores
+[ "$jobs" -ge 1 ] || jobs=1
+jobs=${TEST_JOBS:-$jobs}
+echo "== $jobs suites at once ($cores cores, $free_mb MB free, $job_mem MB a build)"
 
 # Processor seconds of the finished children of this shell. The times builtin must run
 # in this shell, because a subshell starts with no children of its own.
