@@ -218,6 +218,7 @@ package bv_tb_pkg;
   endfunction
 
   function automatic logic [31:0] enc_vsetvli(int rd, int rs1, logic [10:0] vtypei);
+    /*verilator no_inline_task*/
     return {1'b0, vtypei, 5'(rs1), 3'b111, 5'(rd), OPC_OP_V};
   endfunction
 
@@ -240,6 +241,7 @@ package bv_tb_pkg;
 
   // Unit-stride, fault-only-first and whole-register accesses
   function automatic logic [31:0] enc_vle(int eew_bits, int vd, int rs1, bit vm = 1);
+    /*verilator no_inline_task*/
     return {3'b000, 1'b0, 2'b00, vm, 5'b00000, 5'(rs1), width_field(eew_bits), 5'(vd), OPC_LOAD_FP};
   endfunction
 
@@ -248,6 +250,7 @@ package bv_tb_pkg;
   endfunction
 
   function automatic logic [31:0] enc_vse(int eew_bits, int vs3, int rs1, bit vm = 1);
+    /*verilator no_inline_task*/
     return {
       3'b000, 1'b0, 2'b00, vm, 5'b00000, 5'(rs1), width_field(eew_bits), 5'(vs3), OPC_STORE_FP
     };
@@ -261,6 +264,7 @@ package bv_tb_pkg;
   // ordered. FIELD is lumop/sumop, rs2 or vs2, and WIDTH the encoded EEW.
   function automatic logic [31:0] enc_vmem(bit store, int nf, int mop, bit vm, int field,
                                            int width_bits, int vd, int rs1);
+    /*verilator no_inline_task*/
     return {
       3'(nf - 1),
       1'b0,
@@ -275,6 +279,7 @@ package bv_tb_pkg;
   endfunction
 
   function automatic logic [31:0] enc_vlre(int nregs, int eew_bits, int vd, int rs1);
+    /*verilator no_inline_task*/
     return {
       3'(nregs - 1),
       1'b0,
@@ -301,6 +306,7 @@ package bv_tb_pkg;
 
   function automatic logic [31:0] enc_opfvv(logic [5:0] funct6, int vd, int vs2, int vs1,
                                             bit vm = 1);
+    /*verilator no_inline_task*/
     return {funct6, vm, 5'(vs2), 5'(vs1), 3'b001, 5'(vd), OPC_OP_V};
   endfunction
 

@@ -33,6 +33,7 @@ endfunction
 
 // FP32 operands
 function automatic logic [31:0] fp32_bits(bit sign, int biased, logic [22:0] fraction);
+  /*verilator no_inline_task*/
   return {sign, 8'(biased), fraction};
 endfunction
 

@@ -53,6 +53,7 @@ function automatic bit mem_form_legal(mem_form_t form);
 endfunction
 
 function automatic mem_form_t random_mem_form(int mop, bit store, bit ff, bit segment, int max_vl);
+  /*verilator no_inline_task*/
   mem_form_t form;
   int widths[4] = '{8, 16, 32, 64};
   do begin

@@ -30,6 +30,7 @@ localparam logic [5:0] PERM_F6_WREDSUM = 6'h31;
 
 function automatic logic [31:0] enc_perm(logic [5:0] funct6, logic [2:0] funct3, int vd, int vs2,
                                          int vs1, bit vm = 1);
+  /*verilator no_inline_task*/
   return {funct6, vm, 5'(vs2), 5'(vs1), funct3, 5'(vd), OPC_OP_V};
 endfunction
 
@@ -422,6 +423,7 @@ endfunction
 
 function automatic logic [63:0] perm_fp_make(int sew, bit sign, int exponent,
                                              logic [63:0] mantissa);
+  /*verilator no_inline_task*/
   int man_bits = sew - 1 - perm_exp_bits(sew);
   return (64'(sign) << (sew - 1)) | (64'(exponent) << man_bits) |
       (mantissa & ((64'd1 << man_bits) - 1));
@@ -440,6 +442,7 @@ function automatic logic [63:0] perm_fp_snan(int sew, bit sign);
 endfunction
 
 function automatic logic [63:0] fred_value(int kind, int sew, logic [63:0] previous, bit active);
+  /*verilator no_inline_task*/
   int exp_bits = perm_exp_bits(sew);
   int man_bits = sew - 1 - exp_bits;
   int bias = (1 << (exp_bits - 1)) - 1;
