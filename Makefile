@@ -9,8 +9,15 @@ NPROC := $(shell nproc)
 JOBS ?= 2
 
 VERILATOR ?= verilator
+
 SLANG ?= slang
 YOSYS ?= yosys
+
+# Verilator compiles its C++ through ccache where it is installed. The mutant copies share
+# this cache, so a mutant recompiles only the C++ that its changed line touches.
+export OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD_DIR)/ccache
+export CCACHE_MAXSIZE ?= 4G
 
 BUILDS := default no_fp64 no_fp16 no_dot
 TOP := bv_top

@@ -246,6 +246,8 @@ def run(only=()):
         print("mutants: 0 passed, 0 failed")
         return 0
     jobs = int(os.environ.get("MUTANT_JOBS", "0")) or job_count()
+    # Every copy compiles through the cache of this tree, which make test has filled
+    os.environ.setdefault("CCACHE_DIR", os.path.abspath("build/ccache"))
     signal.signal(signal.SIGTERM, stop_all)
     signal.signal(signal.SIGINT, stop_all)
     with ThreadPoolExecutor(jobs) as pool:
