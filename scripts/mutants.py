@@ -10,6 +10,9 @@ the seed as SEED=. A row whose test is eqy:CONFIG is proved equivalent at the un
 ports by eqy instead, and only a proof that passes counts. Mutants run side by side, up to MUTANT_JOBS (default: the cores
 this process may use, as far as the free memory allows).
 
+A row is killed when its test fails; the run ends at the first test that reports
+"FAIL <suite>/<test> (N errors)", because that line decides the row.
+
 A survivor passes only with a waiver reason in its row; one listed in
 dv/known_failures.txt is reported but does not fail the run.
 
@@ -124,6 +127,9 @@ def draw(unit, count, test):
 
 RUNNING = set()
 
+# The line a testbench prints for a test that failed its checks
+FIRST_FAIL = re.compile(r"^FAIL \S+ \(\d+ errors\)$")
+
 
 def stop_all(signum, frame):
     # Each row runs in its own process group, which a signal to ours does not reach
@@ -135,27 +141,54 @@ def stop_all(signum, frame):
     os._exit(128 + signum)
 
 
-def call(command, log, limit, cwd=None):
-    """Run command into log. Returns (exit code or None on the wall-clock limit, CPU s, wall s)."""
+def call(command, log, limit, cwd=None, stop_at=None):
+    """Run command into log. Returns (exit code or None on the wall-clock limit, CPU s, wall s,
+    the first log line that matches stop_at, at which the run was ended early)."""
     start = time.time()
     with open(log, "a") as f:
         child = subprocess.Popen(command, stdout=f, stderr=subprocess.STDOUT, cwd=cwd,
                                  start_new_session=True)
     RUNNING.add(child.pid)
     expired = []
+    matched = []
+    finished = threading.Event()
 
     def stop():
         expired.append(True)
         os.killpg(child.pid, signal.SIGKILL)
 
+    # A failing test decides the row, so the rest of the suite is not waited for. SIGTERM
+    # lets make reap the simulator, so that its processor time is counted.
+    def signal_group(number):
+        try:
+            os.killpg(child.pid, number)
+        except ProcessLookupError:
+            pass
+
+    def watch():
+        while not finished.wait(2):
+            with open(log, errors="replace") as f:
+                line = next((l for l in f if stop_at.match(l)), None)
+            if line and not finished.is_set():
+                matched.append(line.strip())
+                signal_group(signal.SIGTERM)
+                matched.append(threading.Timer(30, signal_group, (signal.SIGKILL,)))
+                matched[-1].start()
+                return
+
     timer = threading.Timer(limit, stop)
     timer.start()
+    if stop_at:
+        threading.Thread(target=watch, daemon=True).start()
     _, status, usage = os.wait4(child.pid, 0)
+    finished.set()
     timer.cancel()
+    if matched:
+        matched[1].cancel()
     RUNNING.discard(child.pid)
     child.returncode = os.waitstatus_to_exitcode(status)
     rc = None if expired else child.returncode
-    return rc, usage.ru_utime + usage.ru_stime, time.time() - start
+    return rc, usage.ru_utime + usage.ru_stime, time.time() - start, matched[0] if matched else None
 
 
 def prove(row, work, config):
@@ -166,8 +199,8 @@ def prove(row, work, config):
     with open(os.path.join(work, "proof.eqy"), "w") as f:
         f.write(text)
     log = os.path.join(work, "mutant.log")
-    rc, cpu, wall = call(["eqy", "-j", "1", "-f", "proof.eqy", "-d", "eqy"], log, WALL_LIMIT,
-                         cwd=work)
+    rc, cpu, wall, _ = call(["eqy", "-j", "1", "-f", "proof.eqy", "-d", "eqy"], log, WALL_LIMIT,
+                            cwd=work)
     row["cpu"], row["wall"] = cpu, wall
     if rc is None:
         return row, "error", f"wall-clock limit of {WALL_LIMIT} s: an undecided proof is no pass"
@@ -204,8 +237,11 @@ def run_one(row):
     command = ["make", "--no-print-directory", "-C", work, target]
     if seed:
         command.append("SEED=" + seed)
-    rc, cpu, wall = call(command, log, WALL_LIMIT)
+    rc, cpu, wall, first_fail = call(command, log, WALL_LIMIT, stop_at=FIRST_FAIL)
     row["cpu"], row["wall"] = cpu, wall
+    if first_fail:
+        shutil.rmtree(work, ignore_errors=True)
+        return row, "killed", "stopped at the first failing test: " + first_fail
     if rc is None:
         return row, "error", f"wall-clock limit of {WALL_LIMIT} s: a time-out is no kill"
     text = open(log).read()
