@@ -8,8 +8,9 @@ log_dir=build/logs
 mkdir -p "$log_dir"
 known=dv/known_failures.txt
 # Suites side by side: one per core, but no more than the free memory holds at
-# JOB_MEM_MB each, the peak of the largest testbench build (the top level)
-job_mem=${JOB_MEM_MB:-3000}
+# JOB_MEM_MB each, about the peak of the largest testbench build (1.9 GB for the top
+# level at -O0 with two compile jobs)
+job_mem=${JOB_MEM_MB:-2000}
 cores=$(nproc)
 free_mb=$(awk '/^MemAvailable:/ { print int($2 / 1024) }' /proc/meminfo)
 jobs=$((free_mb / job_mem))
