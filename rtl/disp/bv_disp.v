@@ -50,6 +50,7 @@ module bv_disp (
   `include "bv_defs.vh"
   `include "bv_uop.vh"
   `include "bv_ops.vh"
+  `include "bv_disp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -92,8 +93,7 @@ module bv_disp (
   output wire disp_idle;
 
   localparam integer REQ_W = BV_INSN_W + 2 * BV_XLEN + BV_RM_W + BV_VXRM_W + BV_VSTART_W;
-  localparam integer QUEUE_DEPTH = 16;
-  localparam integer QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam integer QUEUE_PTR_W = $clog2(BV_DISP_QUEUE_DEPTH);
 
   // Request queue
   wire             queue_empty;
@@ -112,7 +112,7 @@ module bv_disp (
   assign disp_req_ready = disp_live_q && !queue_full && !trap_block;
 
   bv_disp_queue #(
-      .DEPTH(QUEUE_DEPTH),
+      .DEPTH(BV_DISP_QUEUE_DEPTH),
       .PTR_W(QUEUE_PTR_W),
       .WIDTH(REQ_W)
   ) u_queue (
@@ -215,7 +215,6 @@ module bv_disp (
   wire                               dec_ovl_none2;
   wire                               dec_v0_check;
   wire                               dec_cfg_ok;
-  wire                               dec_src_eew;
 
   bv_disp_decode u_decode (
       .dec_insn       (insn_s1),
@@ -267,8 +266,7 @@ module bv_disp (
       .dec_vd_fields  (dec_vd_fields),
       .dec_ovl_none1  (dec_ovl_none1),
       .dec_ovl_none2  (dec_ovl_none2),
-      .dec_v0_check   (dec_v0_check),
-      .dec_src_eew    (dec_src_eew)
+      .dec_v0_check   (dec_v0_check)
   );
 
   // Register groups and slice sets
@@ -303,7 +301,6 @@ module bv_disp (
       .dec_ovl_none1(dec_ovl_none1),
       .dec_ovl_none2(dec_ovl_none2),
       .dec_v0_check (dec_v0_check),
-      .dec_src_eew  (dec_src_eew),
       .grp_bad      (grp_bad),
       .grp_rdset    (grp_rdset),
       .grp_wrset    (grp_wrset)
