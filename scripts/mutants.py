@@ -234,7 +234,8 @@ def run_one(row):
         return prove(row, work, row["test"][len("eqy:"):])
     log = os.path.join(work, "mutant.log")
     target, _, seed = row["test"].partition(":")
-    command = ["make", "--no-print-directory", "-C", work, target]
+    # Line-buffered output, so that a failing test shows in the log as it is printed
+    command = ["stdbuf", "-oL", "make", "--no-print-directory", "-C", work, target]
     if seed:
         command.append("SEED=" + seed)
     rc, cpu, wall, first_fail = call(command, log, WALL_LIMIT, stop_at=FIRST_FAIL)
