@@ -49,9 +49,10 @@ tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
 .PHONY: test-top tb-build
 tb-build: $(TB_BUILD)/Vtb_top
 
+# The default build also counts line and branch coverage (make coverage reads it)
 $(TB_BUILD)/Vtb_top: $(TB_DEPS) $(TB_DUT_F) $(TB_MODELS_F)
 	@mkdir -p $(TB_BUILD)
-	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o ../Vtb_top -f $(TB_DUT_F) -f $(TB_MODELS_F) $(TB_CHK) $(TB_SRC)
+	verilator $(TB_VFLAGS) --coverage-line --Mdir $(TB_BUILD)/obj -o ../Vtb_top -f $(TB_DUT_F) -f $(TB_MODELS_F) $(TB_CHK) $(TB_SRC)
 
 # Tests run side by side, up to TOP_JOBS at once, on the one model. The wall-clock limit
 # only guards against a hung simulator: a test stopped by it fails.
@@ -63,12 +64,14 @@ test-top:
 	@$(MAKE) --no-print-directory tb-build >$(TB_BUILD)/logs/build.log 2>&1 || \
 	  { tail -n 30 $(TB_BUILD)/logs/build.log; echo "FAIL top/build"; echo "top: 0 passed, 1 failed"; exit 1; }
 	@rm -f $(TB_BUILD)/logs/*.rc
+	@mkdir -p $(TB_BUILD)/cov
 	@printf '%s\n' $(TOP_TESTS) | xargs -P $(TOP_JOBS) -I '{}' bash -c '\
 	  entry={}; test=$${entry%%:*}; seed=$${entry##*:}; \
 	  log=$(TB_BUILD)/logs/$$test.$$seed.log; \
 	  timeout $(TOP_WALL_LIMIT) $(TB_BUILD)/Vtb_top +test=$$test +seed=$$seed \
 	    +stim=$(TB_CASES)/$${test#fault_}.stim \
-	    +verilator+seed+$$seed +verilator+rand+reset+2 >$$log 2>&1; \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +verilator+coverage+file+$(TB_BUILD)/cov/$$test.$$seed.dat >$$log 2>&1; \
 	  echo $$? >$$log.rc'
 	@pass=0; fail=0; \
 	for entry in $(TOP_TESTS); do \
