@@ -12,6 +12,7 @@ TB_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-lint -Wn
   --x-initial unique --x-assign unique --unroll-count 4 -Idv/ref -Idv/tb -Irtl/include --top-module tb_top \
   -MAKEFLAGS OPT_FAST=-O0
 TB_CASES := dv/tests/cases/gen
+TB_COVER := dv/tb/bv_tb_cover.sv
 
 # Each entry is test:seed; ISS programs find their stimulus by name
 TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 whole_reg:1 \
@@ -49,10 +50,11 @@ tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
 .PHONY: test-top tb-build
 tb-build: $(TB_BUILD)/Vtb_top
 
-# The default build also counts line and branch coverage (make coverage reads it)
-$(TB_BUILD)/Vtb_top: $(TB_DEPS) $(TB_DUT_F) $(TB_MODELS_F)
+# The default build also counts line and branch coverage and the test plan's cover
+# points (make coverage reads them)
+$(TB_BUILD)/Vtb_top: $(TB_DEPS) $(TB_COVER) $(TB_DUT_F) $(TB_MODELS_F)
 	@mkdir -p $(TB_BUILD)
-	verilator $(TB_VFLAGS) --coverage-line --Mdir $(TB_BUILD)/obj -o ../Vtb_top -f $(TB_DUT_F) -f $(TB_MODELS_F) $(TB_CHK) $(TB_SRC)
+	verilator $(TB_VFLAGS) --coverage-line --coverage-user --Mdir $(TB_BUILD)/obj -o ../Vtb_top -f $(TB_DUT_F) -f $(TB_MODELS_F) $(TB_CHK) $(TB_COVER) $(TB_SRC)
 
 # Tests run side by side, up to TOP_JOBS at once, on the one model. The wall-clock limit
 # only guards against a hung simulator: a test stopped by it fails.

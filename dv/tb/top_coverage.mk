@@ -4,6 +4,9 @@
 # with verilator_coverage and reports them with lcov. Testbench files and the bound
 # checkers are left out, because they are verification code. A line that is excluded
 # carries lcov's LCOV_EXCL_LINE marker in the RTL with its reason next to it.
+# The test plan's cover points (cover properties of the testbench, type user in the
+# counts) are summed by name over the merged counts, and each one that no test reached
+# fails as coverage/<name>.
 
 COV_GOAL ?= 90
 COV_DIR := $(TB_BUILD)/cov
@@ -23,7 +26,18 @@ coverage:
 	@$(LCOV) --remove $(COV_DIR)/rtl_all.info '*_chk.sv' -o $(COV_DIR)/rtl.info
 	@$(LCOV) --list $(COV_DIR)/rtl.info > $(COV_DIR)/files.txt
 	@lcov --rc branch_coverage=1 --summary $(COV_DIR)/rtl.info 2>&1 | tee $(COV_DIR)/summary.txt | grep -E 'lines|branches'
+	@verilator_coverage --write $(TB_BUILD)/cov_merged.dat $(COV_DIR)/*.dat
+	@awk '/\001t\002user/ { n = $$0; sub(/.*\001o\002/, "", n); sub(/\001.*/, "", n); \
+	  hits[n] += $$NF } END { for (n in hits) print n, hits[n] }' \
+	  $(TB_BUILD)/cov_merged.dat | sort > $(COV_DIR)/cover_points.txt
 	@pass=0; fail=0; \
+	total=$$(wc -l < $(COV_DIR)/cover_points.txt); \
+	if [ $$total -eq 0 ]; then fail=$$((fail + 1)); echo "FAIL coverage/cover_points (no cover point in the counts)"; fi; \
+	while read -r name hits; do \
+	  if [ $$hits -gt 0 ]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "FAIL coverage/$$name (no test reached it)"; fi; \
+	done < $(COV_DIR)/cover_points.txt; \
+	echo "figure: cover_points_reached = $$pass of $$total"; \
 	for kind in lines branches; do \
 	  rate=$$(sed -n -E "s/^ *$$kind\.*: ([0-9.]+)%.*/\1/p" $(COV_DIR)/summary.txt); \
 	  if [ -z "$$rate" ]; then \

@@ -1,0 +1,251 @@
+Test plan
+=========
+
+The top-level tests run ``bv_top`` in the testbench of ``dv/tb`` against the reference
+model. Most of them are ISS programs (``dv/tests/cases``) whose stimulus and expected
+results come from QEMU, and the rest are directed or random tasks of the testbench that
+add faults, bus errors, resets, slow memory and backpressure. Each test is named here as
+``make test-top`` names it (``top/<test>``), and ``TOP_TESTS`` in ``dv/tb/tests.mk``
+lists every test with its seeds. The unit suites (``make test-<unit>``) check each unit
+alone and are not repeated here.
+
+We measure what the tests reach in two ways. The default top-level model counts the
+RTL's lines and branches, and the testbench carries the cover points of this plan as
+named ``cover property`` statements in ``dv/tb/bv_tb_cover.sv``, which is bound into
+``bv_top`` so that no design file changes. After ``make test-top``, ``make coverage``
+merges the counts of all tests. It fails when lines or branches are below 90% of the
+RTL (bound checkers and testbench files are left out) and prints
+``FAIL coverage/<cover point>`` for every cover point that no test reached. A cover
+point that is not reached stays in the file and is listed as a known failure with its
+reason.
+
+Each table names a feature or case, the tests that exercise it and the cover point that
+shows it happened in the run. A cover point fires on a single cycle, so it shows that
+the case occurred, while the test's comparison with the model shows that the result was
+right.
+
+Instruction classes
+-------------------
+
+Every unit's instructions are run by the random ISS programs and by the directed tests
+of its class. The cover points here show that each unit was driven to its limit and
+that operands were read as soon as their producer wrote them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Feature
+     - Tests
+     - Cover point
+   * - Integer arithmetic, logic, shifts, compares and fixed point (``bv_ialu``)
+     - ``rand_int_1`` to ``rand_int_3``, ``rand_arith_1`` to ``rand_arith_3``,
+       ``mask_ops``
+     - ``cover_ialu_queue_full``
+   * - Integer multiply and divide (``bv_imul``)
+     - ``rand_int_1`` to ``rand_int_3``, ``rand_arith_1`` to ``rand_arith_3``
+     - ``cover_imul_queue_full``
+   * - FP add, multiply, multiply-add and conversions (``bv_fma``)
+     - ``rand_fp_1`` to ``rand_fp_3``, ``fmacc_chain``, ``fp_mix``,
+       ``load_fmacc_store``, ``perf_vfmacc``
+     - ``cover_fma_queue_full``, ``cover_fflags_invalid``
+   * - FP divide and square root (``bv_fdiv``)
+     - ``div_special``, ``rand_fp_1`` to ``rand_fp_3``
+     - ``cover_fdiv_queue_full``
+   * - vfdot4 and vftrv4 (``bv_dot``)
+     - ``dot4_cancel``, ``dot4_frm``, ``dot_random``, ``vertex_loop``
+     - ``cover_dot_queue_full``
+   * - Slides, gathers, compress, reductions and mask instructions (``bv_perm``)
+     - ``perm_slide``, ``perm_gather``, ``perm_ired``, ``perm_fred``, ``perm_mask``,
+       ``perm_random``, ``rand_perm_1`` to ``rand_perm_6``, ``gatherei16_overlap``
+     - ``cover_perm_refused``
+   * - Unit-stride, whole-register, strided, indexed and segment accesses (``bv_lsu``)
+     - ``copy``, ``copy_stream``, ``whole_reg``, ``mem_strided``, ``mem_indexed``,
+       ``mem_segment``, ``seg_unit``, ``seg_stream``, ``rand_mem_1`` to ``rand_mem_6``
+     - ``cover_lsu_load_refused``, ``cover_lsu_store_refused``,
+       ``cover_ordered_index_load``
+   * - vsetvl family and illegal encodings (``bv_disp``)
+     - ``vsetvl_edges``, ``illegal_vill``, ``trim_illegal``, ``dr10``
+     - ``cover_illegal``
+   * - Tags, launch queues and register-file ports (``bv_seq``, ``bv_vrf``)
+     - ``perf_copy``, ``copy_stream``, ``random_mix``, ``rand_mix_1`` to
+       ``rand_mix_5``
+     - ``cover_tags_all_live``, ``cover_seq_alu_queue_full``,
+       ``cover_seq_mem_queue_full``, ``cover_vrf_read_refused``,
+       ``cover_vrf_write_refused``, ``cover_chain_read``
+   * - Masked instructions with an undisturbed mask policy
+     - ``random_mix``, ``mask_ops``, ``seg_unit``, ``dr2``
+     - ``cover_mask_undisturbed``
+
+``cover_chain_read`` fires when a unit is granted a read of a slice that was written in
+the cycle before. ``cover_mask_undisturbed`` fires on a write of a masked instruction
+that leaves some bytes of the slice alone.
+
+Traps and restarts
+------------------
+
+A fault response carries the first faulting element in ``vstart``, and the handler in
+the testbench's core model sends the instruction again from there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Feature
+     - Tests
+     - Cover point
+   * - Page and access fault at a later element
+     - ``fault_random``, ``fault_forms``, ``fault_copy``, ``fault_load_fmacc_store``,
+       ``fault_mem_strided``, ``fault_mem_indexed``, ``fault_mem_segment``
+     - ``cover_trap_vstart``, ``cover_xlt_page_fault``, ``cover_xlt_access_fault``
+   * - Restart from the faulting element
+     - the fault tests above, ``dot4_vstart``, ``vl0_vstart``
+     - ``cover_restart_vstart``
+   * - Fault at element 0
+     - ``fault_random``, ``fault_forms``, ``ff_trim``
+     - ``cover_fault_first_element``
+   * - Illegal instruction and the closed request window after a trap
+     - ``illegal_vill``, ``trim_illegal``, ``dr8``
+     - ``cover_illegal``
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Case
+     - Tests
+     - Cover point
+   * - Fault-only-first faulting at element 0 versus a later element
+     - ``ff_trim``, ``mem_ff``, ``seg_unit_fault``, ``dr7``
+     - ``cover_fault_first_element``, ``cover_ff_trim``
+   * - A segment load faulting mid-segment across a page
+     - ``seg_fault_page``, ``seg_unit_fault``
+     - ``cover_segment_fault_page``
+   * - vl = 0 and vstart >= vl
+     - ``vl0_vstart``, ``vl0_forms``, ``perm_edges``, ``perm_vl0_all``
+     - ``cover_vl_zero``, ``cover_vstart_ge_vl``
+   * - An ordered FP reduction with signed zeros and NaNs
+     - ``fred_zero_nan``, ``fred_edges``, ``perm_fred_hand``
+     - ``cover_fred_nan``
+   * - vfdot4 restarted from a nonzero vstart
+     - ``dot4_vstart``
+     - ``cover_restart_vstart``
+
+``cover_segment_fault_page`` fires when a segment access faults at an address past the
+start of its segment. The first field then lies on the page before, because a fault on
+the segment's own page would have been taken at its first field. ``cover_fred_nan``
+fires when the FP reduction takes a source slice with a NaN in an active element.
+
+Design review cases
+-------------------
+
+The design review lists each failing case of the plan with the test that checks its
+fix. The cover points show that the condition behind each case came up in the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Case
+     - Tests
+     - Cover point
+   * - DR-1
+     - ``dr1``
+     - ``cover_chain_read``
+   * - DR-2
+     - ``dr2``
+     - ``cover_mask_undisturbed``
+   * - DR-3, DR-4
+     - ``perf_copy``, ``perf_copy_unaligned``, ``copy_stream``
+     - ``cover_tags_all_live``, ``cover_lsu_store_refused``
+   * - DR-5
+     - ``dot4_frm``
+     - ``cover_dot_queue_full``
+   * - DR-6
+     - ``dr6``, ``dr6_forms``
+     - ``cover_pageq_full``
+   * - DR-7
+     - ``dr7``, ``ff_trim``
+     - ``cover_ff_trim``
+   * - DR-8
+     - ``dr8``
+     - ``cover_trap_vstart``, ``cover_illegal``
+   * - DR-9, R-6
+     - ``fp_mix``, ``fence_stores``
+     - ``cover_fence_waits_stores``
+   * - DR-10
+     - ``dr10``
+     - ``cover_illegal``
+   * - R-1
+     - ``fence_stores``
+     - ``cover_fence_flush_tlb``
+   * - R-2
+     - ``kept_beat_fence``, ``seg_stream``
+     - ``cover_load_waits_store``
+   * - R-3
+     - ``r3_strided_store``
+     - ``cover_load_waits_store``, ``cover_pageq_full``
+   * - R-4
+     - ``reset_unit``, ``reset_both``, ``reset_bus``
+     - ``cover_reset_core_busy``, ``cover_reset_bus_busy``
+   * - R-5
+     - ``r5_vloxei_order``, ``r5_vloxei_pairs``
+     - ``cover_ordered_index_load``, ``cover_read_out_of_order``
+
+Ordering rules of the interface
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Rule
+     - Tests
+     - Cover point
+   * - A load waits for an older store to the same bytes
+     - ``r3_strided_store``, ``random_mix``, ``rand_mem_1`` to ``rand_mem_6``,
+       ``seg_stream``
+     - ``cover_load_waits_store``
+   * - A store behind an older load, two stores to one address, ``vsoxei`` with
+       repeated indices
+     - ``r3_strided_store``, ``mem_indexed``, ``rand_mem_1`` to ``rand_mem_6``
+     - none (line coverage only)
+   * - Read data out of order between IDs, in order on ARID 0
+     - ``r5_vloxei_order``, ``r5_vloxei_pairs``, ``perf_copy``
+     - ``cover_read_out_of_order``, ``cover_lrb_full``
+   * - A fence waits for the work before it, and a micro-TLB flush
+     - ``fence_stores``, ``kept_beat_fence``
+     - ``cover_fence_waits_stores``, ``cover_fence_flush_tlb``
+   * - A bus error on a read and a write
+     - ``slverr``
+     - ``cover_bus_error_read``, ``cover_bus_error_write``,
+       ``cover_bus_error_overflow``
+   * - A request presented in the cycle of a trap decision
+     - ``dr8``
+     - ``cover_trap_vstart``
+
+``cover_read_out_of_order`` fires when read data fills a load reorder buffer entry
+while the oldest entry still waits for its data.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Case
+     - Tests
+     - Cover point
+   * - Core reset with work in flight
+     - ``reset_unit``, ``reset_both``
+     - ``cover_reset_core_busy``
+   * - Bus reset with the core reset high and work in flight
+     - ``reset_bus``, ``reset_both``
+     - ``cover_reset_bus_busy``
+
+The resets are sampled on the clock, which keeps running through them, and the two
+reset cover points are the only ones not disabled during reset.
