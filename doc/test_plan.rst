@@ -15,9 +15,9 @@ named ``cover property`` statements in ``dv/tb/bv_tb_cover.sv``, which is bound 
 ``bv_top`` so that no design file changes. After ``make test-top``, ``make coverage``
 merges the counts of all tests. It fails when lines or branches are below 90% of the
 RTL (bound checkers and testbench files are left out) and prints
-``FAIL coverage/<cover point>`` for every cover point that no test reached. A cover
-point that is not reached stays in the file and is listed as a known failure with its
-reason.
+``FAIL coverage/<cover point>`` for every cover point that no test reached (the cover
+properties of the bound checkers are counted as well). A cover point that is not
+reached stays in the file and is listed as a known failure with its reason.
 
 Each table names a feature or case, the tests that exercise it and the cover point that
 shows it happened in the run. A cover point fires on a single cycle, so it shows that
@@ -43,14 +43,15 @@ that operands were read as soon as their producer wrote them.
        ``mask_ops``
      - ``cover_ialu_queue_full``
    * - Integer multiply and divide (``bv_imul``)
-     - ``rand_int_1`` to ``rand_int_3``, ``rand_arith_1`` to ``rand_arith_3``
+     - ``rand_int_1`` to ``rand_int_3``, ``rand_arith_1`` to ``rand_arith_3``,
+       ``div_special``
      - ``cover_imul_queue_full``
    * - FP add, multiply, multiply-add and conversions (``bv_fma``)
      - ``rand_fp_1`` to ``rand_fp_3``, ``fmacc_chain``, ``fp_mix``,
        ``load_fmacc_store``, ``perf_vfmacc``
      - ``cover_fma_queue_full``, ``cover_fflags_invalid``
    * - FP divide and square root (``bv_fdiv``)
-     - ``div_special``, ``rand_fp_1`` to ``rand_fp_3``
+     - ``div_special``, ``rand_arith_2``, ``rand_arith_3``
      - ``cover_fdiv_queue_full``
    * - vfdot4 and vftrv4 (``bv_dot``)
      - ``dot4_cancel``, ``dot4_frm``, ``dot_random``, ``vertex_loop``
@@ -65,7 +66,7 @@ that operands were read as soon as their producer wrote them.
      - ``cover_lsu_load_refused``, ``cover_lsu_store_refused``,
        ``cover_ordered_index_load``
    * - vsetvl family and illegal encodings (``bv_disp``)
-     - ``vsetvl_edges``, ``illegal_vill``, ``trim_illegal``, ``dr10``
+     - ``vsetvl_edges``, ``illegal_vill``, ``gatherei16_overlap``, ``perm_edges``
      - ``cover_illegal``
    * - Tags, launch queues and register-file ports (``bv_seq``, ``bv_vrf``)
      - ``perf_copy``, ``copy_stream``, ``random_mix``, ``rand_mix_1`` to
@@ -74,11 +75,13 @@ that operands were read as soon as their producer wrote them.
        ``cover_seq_mem_queue_full``, ``cover_vrf_read_refused``,
        ``cover_vrf_write_refused``, ``cover_chain_read``
    * - Masked instructions with an undisturbed mask policy
-     - ``random_mix``, ``mask_ops``, ``seg_unit``, ``dr2``
+     - ``random_mix``, ``mask_ops``, ``seg_unit``, ``fp_mix``, ``dr2``
      - ``cover_mask_undisturbed``
 
-``cover_chain_read`` fires when a unit is granted a read of a slice that was written in
-the cycle before. ``cover_mask_undisturbed`` fires on a write of a masked instruction
+``cover_chain_read`` fires when a unit is granted a read of a slice within three cycles
+of the slice's write grant. That is the tightest chain the design allows, because the
+write is broadcast in the cycle after its grant and the scoreboard registers the read
+permission it gives. ``cover_mask_undisturbed`` fires on a write of a masked instruction
 that leaves some bytes of the slice alone.
 
 Traps and restarts
@@ -99,13 +102,13 @@ the testbench's core model sends the instruction again from there.
        ``fault_mem_strided``, ``fault_mem_indexed``, ``fault_mem_segment``
      - ``cover_trap_vstart``, ``cover_xlt_page_fault``, ``cover_xlt_access_fault``
    * - Restart from the faulting element
-     - the fault tests above, ``dot4_vstart``, ``vl0_vstart``
+     - the fault tests above, ``dot4_vstart``, ``seg_unit_fault``
      - ``cover_restart_vstart``
    * - Fault at element 0
-     - ``fault_random``, ``fault_forms``, ``ff_trim``
+     - ``fault_forms``, ``fault_mem_segment``, ``ff_trim``, ``dr6``
      - ``cover_fault_first_element``
    * - Illegal instruction and the closed request window after a trap
-     - ``illegal_vill``, ``trim_illegal``, ``dr8``
+     - ``illegal_vill``, ``dr8``
      - ``cover_illegal``
 
 Corner cases of the requirements
@@ -137,7 +140,8 @@ Corner cases of the requirements
 ``cover_segment_fault_page`` fires when a segment access faults at an address past the
 start of its segment. The first field then lies on the page before, because a fault on
 the segment's own page would have been taken at its first field. ``cover_fred_nan``
-fires when the FP reduction takes a source slice with a NaN in an active element.
+fires when the FP reduction takes a source slice with a NaN in an element that the
+mask enables (elements past vl are not told apart).
 
 Design review cases
 -------------------
@@ -166,10 +170,10 @@ fix. The cover points show that the condition behind each case came up in the ru
      - ``cover_dot_queue_full``
    * - DR-6
      - ``dr6``, ``dr6_forms``
-     - ``cover_pageq_full``
+     - ``cover_xlt_page_fault``, ``cover_restart_vstart``
    * - DR-7
-     - ``dr7``, ``ff_trim``
-     - ``cover_ff_trim``
+     - ``dr7``
+     - ``cover_trap_vstart``
    * - DR-8
      - ``dr8``
      - ``cover_trap_vstart``, ``cover_illegal``
@@ -178,7 +182,7 @@ fix. The cover points show that the condition behind each case came up in the ru
      - ``cover_fence_waits_stores``
    * - DR-10
      - ``dr10``
-     - ``cover_illegal``
+     - none (line coverage only)
    * - R-1
      - ``fence_stores``
      - ``cover_fence_flush_tlb``
@@ -187,7 +191,7 @@ fix. The cover points show that the condition behind each case came up in the ru
      - ``cover_load_waits_store``
    * - R-3
      - ``r3_strided_store``
-     - ``cover_load_waits_store``, ``cover_pageq_full``
+     - ``cover_load_waits_store``
    * - R-4
      - ``reset_unit``, ``reset_both``, ``reset_bus``
      - ``cover_reset_core_busy``, ``cover_reset_bus_busy``
@@ -206,8 +210,8 @@ Ordering rules of the interface
      - Tests
      - Cover point
    * - A load waits for an older store to the same bytes
-     - ``r3_strided_store``, ``random_mix``, ``rand_mem_1`` to ``rand_mem_6``,
-       ``seg_stream``
+     - ``r3_strided_store``, ``rand_mem_1`` to ``rand_mem_6``, ``rand_mix_1`` to
+       ``rand_mix_5``, ``seg_stream``
      - ``cover_load_waits_store``
    * - A store behind an older load, two stores to one address, ``vsoxei`` with
        repeated indices
@@ -221,8 +225,10 @@ Ordering rules of the interface
      - ``cover_fence_waits_stores``, ``cover_fence_flush_tlb``
    * - A bus error on a read and a write
      - ``slverr``
-     - ``cover_bus_error_read``, ``cover_bus_error_write``,
-       ``cover_bus_error_overflow``
+     - ``cover_bus_error_read``, ``cover_bus_error_write``
+   * - A second bus error before the core takes the first
+     - none yet
+     - ``cover_bus_error_overflow``
    * - A request presented in the cycle of a trap decision
      - ``dr8``
      - ``cover_trap_vstart``
@@ -244,7 +250,7 @@ Resets
      - ``reset_unit``, ``reset_both``
      - ``cover_reset_core_busy``
    * - Bus reset with the core reset high and work in flight
-     - ``reset_bus``, ``reset_both``
+     - none yet (``reset_bus`` resets the bus while the unit is idle)
      - ``cover_reset_bus_busy``
 
 The resets are sampled on the clock, which keeps running through them, and the two

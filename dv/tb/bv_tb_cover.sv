@@ -121,8 +121,12 @@ module bv_tb_cover #(
   wire [63:0] segment_start = probe_base + (probe_mop == BV_MOP_STRIDE ?
       64'(lsu_ans_vstart) * probe_stride : (64'(lsu_ans_vstart) * 64'(probe_nf + 4'd1)) << probe_eew);
 
-  // Slices written last cycle, masked writes that leave bytes alone
-  logic [63:0] wrote_q;
+  // Cycles since each slice's last write grant (7 is long ago). The write is broadcast
+  // a cycle after its grant and read permission is registered in the scoreboard, so the
+  // earliest chained read is granted three cycles after the write.
+  localparam int CHAIN_CYCLES = 3;
+
+  logic [2:0] wrote_age_q[64];
   logic [63:0] wrote_now;
   logic chain_read;
   logic masked_partial;
@@ -140,12 +144,19 @@ module bv_tb_cover #(
       end
     end
     for (int r = 0; r < NUM_RD; r++)
-    if (unit_rd_valid[r] && vrf_rd_grant[r] && wrote_q[unit_rd_slice[r*6+:6]]) chain_read = 1'b1;
+    if (unit_rd_valid[r] && vrf_rd_grant[r] &&
+        wrote_age_q[unit_rd_slice[r*6+:6]] <= 3'(CHAIN_CYCLES))
+      chain_read = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_core_n) begin
-    if (!rst_core_n) wrote_q <= '0;
-    else wrote_q <= wrote_now;
+    if (!rst_core_n) begin
+      for (int i = 0; i < 64; i++) wrote_age_q[i] <= 3'd7;
+    end else begin
+      for (int i = 0; i < 64; i++)
+      if (wrote_now[i]) wrote_age_q[i] <= 3'd1;
+      else if (wrote_age_q[i] != 3'd7) wrote_age_q[i] <= wrote_age_q[i] + 3'd1;
+    end
   end
 
   // NaN among the active source elements of an FP reduction slice
