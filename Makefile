@@ -26,15 +26,16 @@ TOP := bv_top
 # "<suite>: N passed, M failed" and a "FAIL <suite>/<test>" line per failing test.
 TEST_SUITES := $(strip $(file < dv/suites.txt))
 
-.PHONY: help ci lint elab test mutants mutants-draw model synth pnr clean filelists
+.PHONY: help ci lint elab test coverage mutants mutants-draw model synth pnr clean filelists
 
 help:
-	@echo "targets: ci lint elab test mutants model formal synth pnr clean filelists"
+	@echo "targets: ci lint elab test coverage formal mutants model synth pnr clean filelists"
 
 # Each step runs its own parts side by side on the cores this process may use
 ci:
 	$(MAKE) --no-print-directory -j$(NPROC) -O lint elab
 	$(MAKE) --no-print-directory test
+	bash scripts/run_tests.sh coverage formal formal-sim
 	$(MAKE) --no-print-directory mutants
 
 lint: $(addprefix lint-,$(BUILDS))
