@@ -470,6 +470,21 @@ until they have drawn every instruction and form of the unit. Their ``vfredusum`
 ``vfwredusum`` operands are small integers and signed zeros, whose sum and flags do not
 depend on the order, so that the ISS agrees.
 
+Dependent chains check that micro-ops which follow each other closely see each other's
+results. ``perm_chain`` is an ISS program that runs, at every SEW and LMUL 1 to 8,
+slides, gathers, ``vcompress``, integer and widening reductions and the mask family,
+each reading the previous result, with ``vsetvli`` changes in between, in-place down
+slides, writes to a group that the previous instruction reads, ALU producers and
+consumers, and scalar results used at once by the next instruction. Its FP part does
+the same with the FP slides and reductions, with ``vfredusum`` on integers from -2 to 1
+and their sums. ``mem_chain`` feeds every unit-stride, strided, indexed, segment and
+fault-only-first load straight into a permutation, stores over the bytes that the loads
+around it read, and gives the probe index groups and v0 made by the unit just before.
+The random
+programs ``rand_chain_<seed>`` draw permutation, memory and arithmetic instructions that
+mostly read the result of the instruction just before, with a new ``vsetvli`` every 3 to
+10 instructions.
+
 Rates
 ^^^^^
 

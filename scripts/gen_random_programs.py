@@ -6,9 +6,9 @@ import os
 import random
 import struct
 
-KINDS = ("int", "fp", "mem", "mix", "perm", "arith", "nofp64", "nofp16")
+KINDS = ("int", "fp", "mem", "mix", "perm", "arith", "nofp64", "nofp16", "chain")
 SEEDS = {"nofp64": (1,), "nofp16": (1,), "mem": (1, 2, 3, 4, 5, 6), "mix": (1, 2, 3, 4, 5),
-         "perm": (1, 2, 3, 4, 5, 6)}
+         "perm": (1, 2, 3, 4, 5, 6), "chain": (1, 2, 3, 4)}
 # From this seed on the mem and mix programs draw every memory form, not only
 # unit-stride and whole-register accesses
 FORMS_SEED = 4
@@ -189,13 +189,14 @@ class Program:
         self.recent = []
         self.freg_sew = {}
         self.masked = False
-        self.buf_bytes = {"mem": BUF_BYTES, "mix": BUF_BYTES // 2}.get(kind, 0)
+        self.buf_bytes = {"mem": BUF_BYTES, "mix": BUF_BYTES // 2,
+                          "chain": BUF_BYTES // 2}.get(kind, 0)
         # Mnemonic that the next step must emit, while the arith programs cover their list
         self.force = None
         self.last = None
         self.drawn = set()
         self.fp_widths = FP_WIDTHS.get(kind, (16, 32, 64))
-        self.all_forms = kind in ("mem", "mix") and seed >= FORMS_SEED
+        self.all_forms = kind in ("mem", "mix") and seed >= FORMS_SEED or kind == "chain"
         self.index_tables = self.make_index_tables() if self.all_forms else {}
         if kind in FP_WIDTHS:
             self.kind = "arith"
@@ -258,6 +259,9 @@ class Program:
             return None
         linked = [base for base in self.recent if base in candidates]
         if linked and self.rng.random() < chain:
+            # The chain programs mostly read the result of the instruction just before
+            if self.kind == "chain" and linked[0] == self.recent[0] and self.rng.random() < 0.6:
+                return linked[0]
             return self.rng.choice(linked)
         return self.rng.choice(candidates)
 
@@ -265,7 +269,7 @@ class Program:
         self.recent = ([base] + [b for b in self.recent if b != base])[:4]
 
     def chain(self):
-        return 0.6 if self.kind == "mix" else 0.25
+        return {"mix": 0.6, "chain": 0.9}.get(self.kind, 0.25)
 
     def mask_suffix(self, allowed=True):
         self.masked = allowed and self.rng.random() < 0.35
@@ -1309,6 +1313,38 @@ class Program:
             self.emit(f"vfmv.s.f v{vd}, {self.freg()}", True)
         self.written(vd)
 
+    # Dense dependent mix: a load goes straight into a permutation, and a scalar result
+    # from the permutation unit goes straight into the scalar operands of what follows.
+    def chain_step(self):
+        roll = self.rng.random()
+        if roll < 0.5:
+            self.perm_step()
+        elif roll < 0.72:
+            self.mem_step()
+            if self.last and self.last.startswith("vl") and self.rng.random() < 0.7:
+                self.masked = False
+                self.perm_step()
+        elif roll < 0.86:
+            self.int_step()
+        else:
+            self.fp_step()
+        self.use_scalar_result()
+
+    def use_scalar_result(self):
+        words = self.lines[-1].split()
+        if self.last not in ("vcpop.m", "vfirst.m", "vmv.x.s", "vfmv.f.s") or not words or \
+                words[0] != self.last:
+            return
+        result = words[1].rstrip(",")
+        if self.last == "vfmv.f.s":
+            register = self.rng.choice(FPOOL)
+            self.emit(f"fmv.x.d t2, {result}")
+            self.emit(f"fmv.d.x {register}, t2")
+            self.freg_sew[register] = self.sew
+        else:
+            register = self.rng.choice(XPOOL)
+            self.emit(f"add {register}, {register}, {result}")
+
     def perm_step(self):
         roll = self.rng.random()
         if roll < 0.22:
@@ -1339,12 +1375,14 @@ class Program:
 
         while self.vector_count < target or (pending and self.vector_count < 4 * target) or \
                 (perm_missing() and self.vector_count < 4 * target):
-            if since_config > self.rng.randint(6, 20):
+            if since_config > (self.rng.randint(3, 10) if self.kind == "chain"
+                               else self.rng.randint(6, 20)):
                 self.vsetvli(fp=fp_kind)
                 since_config = 0
                 if self.kind != "mem" and self.rng.random() < 0.4:
                     self.load_mask()
-                if self.kind in ("fp", "mix", "perm") and self.sew >= 16 and self.rng.random() < 0.5:
+                if self.kind in ("fp", "mix", "perm", "chain") and self.sew >= 16 and \
+                        self.rng.random() < 0.5:
                     self.reload(f"fp{self.sew}", self.sew, 1024)
                 if self.kind == "arith" and self.rng.random() < 0.5:
                     table = f"fp{self.sew}" if self.sew >= 16 and self.rng.random() < 0.5 else \
@@ -1363,13 +1401,16 @@ class Program:
                 self.arith_step(catalog, pending)
             elif self.kind == "perm":
                 self.perm_step()
+            elif self.kind == "chain":
+                self.chain_step()
             elif roll < 0.35:
                 self.int_step()
             elif roll < 0.7:
                 self.fp_step()
             else:
                 self.mem_step()
-            if self.kind != "mem" and self.rng.random() < (0.2 if self.kind == "perm" else 0.06):
+            if self.kind != "mem" and self.rng.random() < (0.2 if self.kind in ("perm", "chain")
+                                                           else 0.06):
                 self.keep()
             if self.kind in ("int", "fp") and self.rng.random() < 0.03:
                 self.reload("ints" if self.kind == "int" else f"fp{max(self.sew, 16)}",
@@ -1418,7 +1459,7 @@ class Program:
                     values = b"".join(int_special(rng, sew).to_bytes(sew // 8, "little")
                                       for _ in range(1024 * 8 // sew))
                     bytes_block(f"int{sew}", values)
-            if self.kind == "perm":
+            if self.kind in ("perm", "chain"):
                 lines += self.perm_tables()
             lines.append("out:")
             lines.append("    .set index, 0")
