@@ -59,6 +59,16 @@
     vmand.mm v1, v1, v0
     vmor.mm v2, v1, v2
 
+    # one group written by several instructions in a row
+    vslideup.vx v16, v8, s4
+    vslidedown.vx v16, v24, s5, v0.t
+    vrgather.vv v16, v8, v24
+    vcompress.vm v16, v8, v1
+    vredsum.vs v4, v16, v5
+    vredmax.vs v4, v8, v5
+    vid.v v16, v0.t
+    vslide1up.vx v24, v16, s6
+
     # reductions, each taking the last one's result as vs1
     vredsum.vs v4, v16, v5
     vredmaxu.vs v5, v24, v4, v0.t
@@ -130,6 +140,17 @@
     vmv.s.x v4, s10
     vredxor.vs v6, v16, v4
     vmsgtu.vx v0, v8, s8
+
+    # scalar results back to back
+    vcpop.m a0, v1
+    vfirst.m a1, v2, v0.t
+    vmv.x.s a2, v24
+    vredsum.vs v4, v8, v4
+    vmv.x.s a3, v4
+    vcpop.m a4, v3, v0.t
+    vfirst.m a5, v1
+    vmv.x.s a6, v16
+    add s10, s10, a6
     keep_groups
     .endm
 
@@ -181,6 +202,11 @@
     vfmerge.vfm v16, v24, ft3, v0
     vcompress.vm v8, v16, v0
     vfredosum.vs v4, v8, v5
+    vfmv.f.s ft4, v4
+    vfredmax.vs v6, v8, v4
+    vfmv.f.s ft5, v6
+    vmv.x.s a0, v5
+    vfmv.f.s ft6, v16
     keep_groups
     .endm
 
