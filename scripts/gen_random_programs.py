@@ -8,7 +8,7 @@ import struct
 
 KINDS = ("int", "fp", "mem", "mix", "perm", "arith", "nofp64", "nofp16", "chain")
 SEEDS = {"nofp64": (1,), "nofp16": (1,), "mem": (1, 2, 3, 4, 5, 6), "mix": (1, 2, 3, 4, 5),
-         "perm": (1, 2, 3, 4, 5, 6), "chain": (1, 2, 3, 4)}
+         "perm": (1, 2, 3, 4, 5, 6), "chain": (1, 2, 3, 4, 5, 6)}
 # From this seed on the mem and mix programs draw every memory form, not only
 # unit-stride and whole-register accesses
 FORMS_SEED = 4
