@@ -480,6 +480,8 @@ the same with the FP slides and reductions, with ``vfredusum`` on integers from 
 and their sums. ``mem_chain`` feeds every unit-stride, strided, indexed, segment and
 fault-only-first load straight into a permutation, stores over the bytes that the loads
 around it read, and gives the probe index groups and v0 made by the unit just before.
+``ff_trim_reduce`` trims a fault-only-first load at a random element at every SEW and
+LMUL 1 to 8 and reduces the trimmed group at once, checked against the model.
 The random
 programs ``rand_chain_<seed>`` draw permutation, memory and arithmetic instructions that
 mostly read the result of the instruction just before, with a new ``vsetvli`` every 3 to

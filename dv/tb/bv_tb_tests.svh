@@ -614,6 +614,7 @@ endtask
 `include "bv_tb_tests_perm.svh"
 `include "bv_tb_tests_mem.svh"
 `include "bv_tb_tests_legal.svh"
+`include "bv_tb_tests_chain.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -677,6 +678,7 @@ task automatic run_test(string name);
     "r5_vloxei_pairs": test_r5_pairs(12);
     "kept_beat_fence": test_kept_beat_fence();
     "seg_stream": test_seg_stream(60);
+    "ff_trim_reduce": test_ff_trim_reduce();
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages

@@ -44,8 +44,8 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   r5_vloxei_pairs:1 r5_vloxei_pairs:2 kept_beat_fence:1 kept_beat_fence:2 \
   seg_stream:1 seg_stream:2 \
   perm_chain:1 fault_perm_chain:1 mem_chain:1 mem_chain:2 fault_mem_chain:1 \
-  fault_mem_chain:2 rand_chain_1:1 rand_chain_2:1 rand_chain_3:1 rand_chain_4:1 rand_chain_5:1 \
-  rand_chain_6:1
+  fault_mem_chain:2 ff_trim_reduce:1 ff_trim_reduce:2 rand_chain_1:1 rand_chain_2:1 \
+  rand_chain_3:1 rand_chain_4:1 rand_chain_5:1 rand_chain_6:1
 
 tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
 
