@@ -82,6 +82,20 @@
     vredand.vs v4, v8, v5
     vredor.vs v5, v24, v4, v0.t
 
+    # one kind after another, each reading the last result
+    vredsum.vs v4, v16, v5
+    vredsum.vs v5, v24, v4
+    vredsum.vs v4, v8, v5, v0.t
+    vredsum.vs v4, v16, v4
+    vredmaxu.vs v5, v24, v4
+    vredmaxu.vs v5, v8, v5, v0.t
+    .if \sew < 64
+    vwredsumu.vs v6, v8, v5
+    vwredsumu.vs v6, v16, v6
+    vwredsum.vs v7, v24, v6, v0.t
+    vwredsum.vs v6, v8, v7
+    .endif
+
     # scalar result used at once for the next offset and scalar operand
     vmv.x.s a0, v5
     andi a1, a0, 31
@@ -185,6 +199,12 @@
     vfmv.f.s ft2, v4
     vfmv.s.f v6, ft2
     vfredmin.vs v5, v8, v6, v0.t
+    vfredmax.vs v6, v24, v5
+    vfredmax.vs v4, v16, v6, v0.t
+    vfredmin.vs v6, v8, v4
+    vfredmin.vs v6, v24, v6
+    vfredosum.vs v4, v8, v6
+    vfredosum.vs v4, v24, v4, v0.t
     .if \sew < 64
     vsetivli zero, 1, e\wsew, m1, tu, mu
     vfmv.s.f v7, fs2
