@@ -83,6 +83,25 @@
     vmv.x.s a5, v7
     add s10, s10, a5
 
+    # loads of every form back to back, then stores, then a load over what they wrote
+    li t2, 5 * \ebytes
+    li t5, -\ebytes
+    vlse\sew\().v v8, (a0), t2
+    vluxei\sew\().v v16, (a3), v24
+    vle\sew\().v v8, (a3)
+    vlse\sew\().v v16, (a3), t5
+    vloxei\sew\().v v8, (a0), v24, v0.t
+    vlse\sew\().v v16, (a0), zero
+    vredsum.vs v4, v16, v4
+    vredsum.vs v5, v8, v4
+    vsse\sew\().v v8, (a0), t2
+    vsoxei\sew\().v v16, (a3), v24
+    vse\sew\().v v8, (a3)
+    vsse\sew\().v v16, (a3), t5, v0.t
+    vle\sew\().v v8, (a3)
+    vslide1up.vx v16, v8, a5
+    vredmax.vs v5, v16, v5
+
     # fault-only-first load into a reduction and a read of vl
     addi a2, a0, 1536
     vle\sew\()ff.v v24, (a2)
