@@ -96,6 +96,20 @@
     vwredsum.vs v6, v8, v7
     .endif
 
+    # results of the unit as the next one's group, index and mask
+    vredsum.vs v24, v16, v4
+    vslide1down.vx v8, v24, s7
+    vmv.s.x v16, a0
+    vslideup.vi v24, v16, 2
+    vid.v v16
+    vrgather.vv v8, v24, v16
+    viota.m v16, v1
+    vrgather.vv v24, v8, v16, v0.t
+    vmsif.m v0, v2
+    vslidedown.vx v8, v24, s5, v0.t
+    vcompress.vm v16, v8, v0
+    vcompress.vm v24, v16, v2
+
     # scalar result used at once for the next offset and scalar operand
     vmv.x.s a0, v5
     andi a1, a0, 31
