@@ -65,14 +65,18 @@ The interface is specified in `doc/interface.rst`, the design in
 
 ## Building and testing
 
-The test command is `make ci`, which runs `lint` and `elab`, then `test`, then `mutants`.
-`.ci/run` installs the packages the flow uses and runs it. Each step runs its parts side
-by side, up to the number of cores the process may use (`nproc`): the builds of lint and
-elab, the test suites, the top-level tests (all on one Verilator model) and the mutants.
-A model that several suites use is built once before the suites start. Every mutant
-runs only the make target and seed named in its row of `dv/mutants.tsv`. Unit and
-top-level models are compiled at `-O0`, because their runs take seconds and the C++
-compile of the model takes minutes. The LSU testbench's whole-run cycle watchdog is
+The test command is `make ci`, which runs `lint` and `elab`, then `test`, then
+`coverage`, `formal` and `formal-sim`, then `mutants`. `.ci/run` installs the packages
+the flow uses and runs it. Each step runs its parts side by side, up to the number of
+cores the process may use (`nproc`) and the free memory at 2 GB a build (`JOB_MEM_MB`;
+`TEST_JOBS` and `MUTANT_JOBS` override it): the builds of lint and elab, the test suites,
+the top-level tests (all on one Verilator model) and the mutants. A model that several
+suites use is built once before the suites start. Every mutant runs only the make
+target and seed named in its row of `dv/mutants.tsv` and ends at its first failing
+test. Unit and top-level models are compiled at `-O0`, because their runs take seconds
+and the C++ compile of the model takes minutes. Verilator compiles through ccache, and
+the mutant copies share the cache in `build/ccache`, so a mutant recompiles only what
+its line changes. The LSU testbench's whole-run cycle watchdog is
 400,000 cycles. Cycle watchdogs decide hangs; the wall-clock limits
 (1,200 s a top-level test, 1,800 s a mutant) only stop a stuck simulator and count as a
 failure.
@@ -82,14 +86,15 @@ failure.
 | `make lint` | Verilator `-Wall` and slang on each build (default, no FP64, no FP16, no dot) |
 | `make elab` | Yosys reads each build and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Unit testbenches and the top-level testbench, the latter also built for each trimmed build (`test-top-no_fp64`, `test-top-no_fp16`, `test-top-no_dot`); prints the measured figures and `test: N passed, M failed` |
+| `make coverage` | After `make test-top`: RTL line and branch coverage of the top-level tests (Verilator's points, reported by lcov, testbench and checkers left out) and the test plan's cover points (`doc/test_plan.rst`, `dv/tb/bv_tb_cover.sv`) |
 | `make mutants` | Runs each one-line fault of `dv/mutants.tsv` against the test and seed of its row, or proves it equivalent at the unit's ports |
 | `make model` | Murphi models of the dispatch handshake and the LSU pipes (outside CI) |
-| `make formal` | SymbiYosys proofs of the scoreboard and the load reorder buffer at two lanes and VLEN 128 (outside CI) |
+| `make formal`, `make formal-sim` | SymbiYosys proofs of the scoreboard and the load reorder buffer at two lanes and VLEN 128, and the scoreboard properties run as SVA in Verilator |
 | `make synth`, `make pnr` | ASAP7 synthesis and place-and-route with the OpenROAD flow (outside CI) |
 | `make synth-<unit>` | One unit (or a bv_perm submodule such as `bv_perm_red`) synthesized and timed at the slow corner before placement (outside CI) |
 | `make stim` | Rebuilds the test programs' stimulus from the reference ISS |
 
-Required tools: Verilator 5.052, slang, Yosys with read_slang, Python 3 with softfloatpy
+Required tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, ccache, lcov, Python 3 with softfloatpy
 and ml-dtypes (for the table generators), gcc-riscv64-unknown-elf and qemu-user (for the
 stimulus), rumur (for `make model`) and the OpenROAD flow scripts with ASAP7 (for
 `make pnr`).
@@ -135,6 +140,8 @@ average is given beside it as the figure with fill.
 | bv_fma, LMUL 8 vfmacc.vv stream in its own testbench | one slice a cycle | 0.960 (1.0 in steady state) | `make test-fma` |
 | bv_dot, back-to-back vftrv4 at LMUL 8 | one vertex a cycle | 1.000 | `make test-dot` |
 | bv_imul, dependent vmul.vv at e32 m8 | one slice a cycle | 1.000 | `make test-imul` |
+| RTL line and branch coverage of the top-level tests | at least 90% each | lines 99.5% (5,544 of 5,570), branches 96.8% (5,526 of 5,711) | `make coverage` |
+| Test plan cover points reached by the top-level tests | every point | 38 of 40 (missed) | `make coverage` |
 | Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
 | LSU pipeline model, with the write table and a fence | no error, no deadlock | 375,662 states, no error | `make model` |
 | Whole default build, synthesized | near 400 MHz on ASAP7 | not completed on the current RTL (see known issues); 622,180 cells on an older RTL | `make synth` |
@@ -184,6 +191,16 @@ reads.
 - Unit-stride segment stores (vsseg) are still written as element forms, one
   single-beat write per field, and strided and indexed segment loads write their
   destination slices once per element.
+- Two cover points of the test plan are not reached: no test raises a second bus error
+  before the core has taken the first, so the bus-error overflow flag is never set
+  (`coverage/cover_bus_error_overflow`), and no test resets the bus alone with work in
+  flight (`coverage/cover_reset_bus_busy`).
+- `top/r3_strided_store` is meant to meet the older store with the page queue full, but
+  the queue never reaches its 16 entries in that test. Other tests fill it
+  (`cover_pageq_full`), so the R-3 case with a full queue is not shown by one test.
+- `fault_mem_chain` passes on seeds 1 and 2 because the pages it faults never cut a
+  fault-only-first load short. A seed that did would end in a state QEMU's user mode
+  cannot produce, so another seed can fail without a design fault.
 - Rows 5 and 9 of the mutant table survive and are waived as equivalent at the ports,
   with the reason in the table, and have no proof (row 5's port does differ in and just
   after reset). Rows 27 and 29 are proved equivalent at the ports by eqy in
