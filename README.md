@@ -237,7 +237,6 @@ reads.
 - The top-level testbench matches each register-file write to its micro-op by tag and
   completion count, which relies on the in-order completion report of the sequencer.
   If that order changed, the check would report errors rather than hide them.
-- Coverage is not measured yet, and the formal proofs run outside CI (`make formal`).
 - The unordered FP reductions follow the tree of `doc/custom_instructions.rst`; QEMU
   adds in element order, so ISS programs avoid order-sensitive vfredusum data, and
   `top/perm_fred_e16`, `perm_fred_e32`, `perm_fred_e64` and `perm_fred_hand` check
