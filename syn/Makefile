@@ -15,11 +15,47 @@ stage = $(or $(PNR_STAGE_$(1)),$(PNR_STAGE))
 
 .PHONY: synth pnr $(addprefix pnr-,$(PNR_UNITS))
 
-# Whole default build, timed at the slow corner before placement
-synth:
-	$(FLOW) DESIGN_NAME=bv_top clean_synth
-	$(FLOW) DESIGN_NAME=bv_top synth
-	cat $(WORK)/reports/asap7/bv_top/base/1_bv_synth_timing.rpt
+# Whole default build, bottom up
+# Yosys does not finish bv_top in one piece on this machine (over 2 hours in opt),
+# so every unit is synthesized as its own block with the parameters bv_top gives it,
+# bv_top is synthesized with the units as black boxes, and OpenSTA links the netlists
+# and times the whole design at the slow corner. The units run one after another,
+# or two at a time with make -j2. A unit is synthesized again only when a file it
+# reads changes.
+SYNTH_UNITS ?= bv_disp bv_seq bv_vrf bv_fma bv_ialu bv_imul bv_fdiv bv_perm bv_dot bv_lsu
+unit_netlist = $(WORK)/results/asap7/$(1)/base/1_2_yosys.v
+TOP_BLOCKS = $(FLOW) DESIGN_NAME=bv_top FLOW_VARIANT=blocks SYNTH_HIERARCHICAL=0 \
+  SYNTH_BLACKBOXES="$(SYNTH_UNITS)"
+TOP_NETLIST = $(WORK)/results/asap7/bv_top/blocks/1_2_yosys.v
+TOP_REPORT = $(WORK)/reports/asap7/bv_top/blocks/bv_top_timing.rpt
+SYNTH_SETUP = config.mk bv.sdc $(wildcard $(ROOT)/rtl/include/*.vh $(ROOT)/rtl/lib/*.v)
+
+UNIT_NETLISTS = $(foreach unit,$(SYNTH_UNITS),$(call unit_netlist,$(unit)))
+TOP_LINKED = $(WORK)/results/asap7/bv_top/blocks/bv_top_linked.v
+
+# OpenSTA keeps the last of two modules with the same name without a word, so a
+# name defined twice stops the run.
+synth: $(TOP_NETLIST) $(UNIT_NETLISTS)
+	awk -f drop_params.awk $(TOP_NETLIST) > $(TOP_LINKED)
+	@twice=$$(awk '/^module /{ name = $$2; sub(/\(.*/, "", name); print name }' \
+	  $(TOP_LINKED) $(UNIT_NETLISTS) | sort | uniq -d); \
+	if [ -n "$$twice" ]; then echo "defined in two netlists: $$twice"; exit 1; fi
+	mkdir -p $(dir $(TOP_REPORT))
+	LIB_FILES="$(shell $(FLOW) DESIGN_NAME=bv_top print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  NETLISTS="$(TOP_LINKED) $(UNIT_NETLISTS)" UNITS="$(SYNTH_UNITS)" \
+	  SDC_FILE=$(ROOT)/syn/bv.sdc REPORT=$(TOP_REPORT) \
+	  sta -no_splash -exit $(ROOT)/syn/top_timing.tcl
+	cat $(TOP_REPORT)
+
+.SECONDEXPANSION:
+$(call unit_netlist,%): $$(wildcard $(ROOT)/rtl/$$(patsubst bv_%,%,$$*)/*) $(SYNTH_SETUP)
+	$(FLOW) DESIGN_NAME=$* clean_synth
+	$(FLOW) DESIGN_NAME=$* $@
+
+# The top level reads every unit for its ports
+$(TOP_NETLIST): $(ROOT)/rtl/bv_top_default.f $(wildcard $(ROOT)/rtl/*/*.v) $(SYNTH_SETUP)
+	$(TOP_BLOCKS) clean_synth
+	$(TOP_BLOCKS) $@
 
 # One unit, timed at the slow corner before placement (make synth-bv_perm), on the
 # synthesized netlist as the whole build is. A floorplan with the synthesis buffers

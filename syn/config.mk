@@ -19,10 +19,14 @@ BV_UNIT_DIR = $(BV_ROOT)/rtl/$(firstword $(subst _, ,$(patsubst bv_%,%,$(DESIGN_
 export VERILOG_FILES = $(sort $(wildcard $(BV_UNIT_DIR)/*.v $(BV_ROOT)/rtl/lib/*.v))
 export VERILOG_INCLUDE_DIRS = $(BV_ROOT)/rtl/include $(BV_UNIT_DIR)
 endif
-# The register file is built with the requesters of the default build (NUM_RD and
-# NUM_WR of bv_top), because its grant path grows with their number
+# The register file and the sequencer are built with the ports of the default build
+# (NUM_RD, NUM_WR, NUM_RDB, NUM_WRB and NUM_CMP of bv_top), because their arbitration
+# and scoreboard grow with them and make synth links these netlists into bv_top
 ifeq ($(DESIGN_NAME),bv_vrf)
 export VERILOG_TOP_PARAMS ?= NRD 19 NWR 7
+endif
+ifeq ($(DESIGN_NAME),bv_seq)
+export VERILOG_TOP_PARAMS ?= NRDB 8 NWRB 7 NCMP 8
 endif
 export SDC_FILE = $(BV_ROOT)/syn/bv.sdc
 
