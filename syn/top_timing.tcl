@@ -13,8 +13,25 @@ read_sdc $::env(SDC_FILE)
 # reset nets have no buffer tree before placement.
 set ::sta_recovery_removal_checks_enabled 0
 
+# Reset tree
+# Before placement each synchronized reset drives the reset and enable logic of every
+# unit through one cell, which puts tens of nanoseconds of slew on it. A unit run
+# sees its reset as an ideal port instead. Paths from the synchronizers are therefore
+# reported on their own line and then cut; they are timed after placement, when the
+# reset tree exists.
+set reset_syncs [get_cells u_rst_sync_*]
+if { [llength $reset_syncs] == 0 } {
+  error "no reset synchronizer registers in bv_top"
+}
+set reset_path [lindex [find_timing_paths -path_delay max -from $reset_syncs -sort_by_slack] 0]
+set reset_slack [sta::time_sta_ui [$reset_path slack]]
+set reset_end [get_full_name [$reset_path pin]]
+set_false_path -from $reset_syncs
+
 set rpt [open $::env(REPORT) w]
 puts $rpt "bv_top, units synthesized as blocks and linked in OpenSTA, no wire load"
+puts $rpt [format "WC worst setup slack from the reset synchronizers (no reset tree): %.1f ps to %s" \
+  $reset_slack $reset_end]
 puts $rpt [format "WC worst setup slack, data paths: %.1f ps" [sta::worst_slack -max]]
 puts $rpt [format "WC total negative slack: %.1f ps" [sta::total_negative_slack -max]]
 
