@@ -22,14 +22,16 @@ Targets
    * - ``make -C syn pnr-bv_seq``
      - One unit and its check.
    * - ``make synth``
-     - Synthesis of ``bv_top`` from ``rtl/bv_top_default.f`` at 2.5 ns, timed at the
-       slow corner before placement. It prints the worst setup slack and the total
-       negative slack of the data paths, the cell count and worst setup slack of each
-       unit, and the 20 worst paths with their start and end points.
+     - Synthesis of the default build (``bv_top`` from ``rtl/bv_top_default.f``) at
+       2.5 ns, unit by unit, timed whole at the slow corner before placement (see
+       Whole-build synthesis). It prints the worst setup slack and the total negative
+       slack of the data paths, the cell count and worst setup slack of each unit, and
+       the 20 worst paths with their start and end points.
    * - ``make synth-bv_disp``
-     - Synthesis of one unit (here ``bv_disp``) from its own folder, timed and reported
-       as ``make synth`` does, on the synthesized netlist. ``bv_vrf`` is built with the
-       19 read and 7 write requesters of the default build.
+     - Synthesis of one unit (here ``bv_disp``) from its own folder, timed on the
+       synthesized netlist with the 625 ps port budgets. ``bv_vrf`` and ``bv_seq`` are
+       built with the ports of the default build (19 read and 7 write requesters, 8
+       read and 7 write broadcasts, 8 completion ports).
 
 The results go to ``build/orfs`` (``WORK`` overrides it), under ``results``,
 ``reports`` and ``logs`` of ``asap7/<unit>/base``. A unit normally runs to the
@@ -109,6 +111,48 @@ of ``make pnr``) leaves out the recovery and removal checks of the asynchronous 
 because the reset nets have no buffer tree before placement and those checks would fail
 by tens of nanoseconds. They are timed from placement on, like everything else.
 
+Whole-build synthesis
+---------------------
+
+Yosys does not finish ``bv_top`` in one piece on this machine. The last attempt was
+stopped after 2 h 15 min in ``opt`` at about 6.5 GB. ``make synth`` therefore builds
+the default build bottom up, in three steps:
+
+#. Every unit of ``SYNTH_UNITS`` (all ten) is synthesized as its own block by the
+   Yosys step of the flow, the same step that ``make synth-<unit>`` runs, with the
+   parameters that ``bv_top`` gives it. The netlist goes to
+   ``results/asap7/<unit>/base/1_2_yosys.v``.
+#. ``bv_top`` is synthesized flat with the ten units as black boxes
+   (``SYNTH_BLACKBOXES``, flow variant ``blocks``). What remains is the reset
+   synchronizers and the glue between the units.
+#. OpenSTA (``syn/top_timing.tcl``) reads the slow-corner libraries and all eleven
+   netlists, links ``bv_top`` and reads ``syn/bv.sdc``. The 625 ps port budgets now
+   apply only at the ports of ``bv_top``, and every path between two units is timed
+   through the real cells on both sides. Paths from the reset synchronizers are
+   reported on a line of their own and then cut, because the reset net has no buffer
+   tree yet. The report is ``reports/asap7/bv_top/blocks/bv_top_timing.rpt``.
+
+Before linking, ``syn/drop_params.awk`` removes the parameter lists that Yosys writes on
+the black-box instances, because OpenSTA does not read them. OpenSTA also keeps the
+later of two modules with the same name without a warning, so the run stops if any
+module name is defined in two netlists. The front end names every submodule
+after its instance path, so this should not happen. A unit whose instance links with
+no cells also stops the run.
+
+Like the unit runs, the whole-build figure has no wire load, an ideal clock and no
+recovery or removal checks. It differs from a one-piece synthesis in two ways. Nothing
+is optimized across a unit boundary, so a constant that ``bv_top`` ties to a unit input
+is not propagated into the unit. The cells that drive a unit's outputs were sized for
+the unit's own constraints and not for the load they see in ``bv_top``, and OpenSTA
+times them with that load, so a path that crosses a boundary is, if anything,
+pessimistic.
+
+Make rebuilds a unit only when a file in its folder, in ``rtl/lib`` or in
+``rtl/include`` changes, or ``syn/config.mk`` or ``syn/bv.sdc`` does, so a second run
+after an RTL change in one unit synthesizes that unit, the top level and the timing
+again. ``make synth-<unit>`` writes the same netlist. ``make -j2 synth`` runs two
+units at a time.
+
 Results
 -------
 
@@ -170,12 +214,6 @@ before it finished to free memory.
      - 311,891
      - 38,198
      - 301.2
-   * - ``bv_top``
-     - 33aea17
-     - ``make synth``
-     - 622,180
-     - 81,270
-     - -52,031.7
 
 The register file, the FMA unit and the LSU are each well past the 30,000 cells that the
 flow routes in about an hour, so none of them has been routed. The register file is
@@ -184,18 +222,87 @@ most of its area. The FMA's closest path before placement is the first multiplie
 (``ctl_s0`` into ``u_mul/pp_hh_s1``, about 45 cells deep), which has only 301 ps left
 for wires.
 
-In the whole build the units have these cell counts: ``bv_fma`` 309,855, ``bv_vrf``
-135,937, ``bv_lsu`` 94,130 (with four ``fakeregfile_128x64`` macros), ``bv_seq`` 55,503
-and ``bv_disp`` 25,900. That run timed the register data pins as returned by
-``all_registers -data_pins``, which include the asynchronous reset pins, so its -52 ns
-was the recovery check of the synchronized core reset, whose second stage drives 7,518
-reset pins through one inverter before placement. The report now leaves the recovery
-and removal checks out (see Constraints).
+Whole default build
+~~~~~~~~~~~~~~~~~~~
 
-``make synth`` has not completed on the current RTL. On this machine, shared with other
-jobs, one run was killed by the out-of-memory killer after 53 minutes in Yosys, and a
-second was stopped after 50 minutes while still in technology mapping, so the table
-above keeps the last completed whole-build figure.
+``make synth`` on the RTL of commit 10d3e3f (run at 887f1d2, which changes only the
+scripts) gives these figures at the slow corner before placement. It ran for 1 h 17 min
+on this machine, shared with other jobs, and its largest process (OpenSTA) peaked at
+6.5 GB. Running the timing step again on the same netlists takes about 3 minutes.
+
+.. list-table:: Whole default build at the slow corner before placement (``make synth``)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Worst setup slack, data paths
+     - -220.7 ps (``u_perm/step[0]`` through ``u_perm/u_compress`` into
+       ``u_perm/perm_wr_data[143]``)
+   * - Total negative slack, data paths
+     - -41,777.1 ps
+   * - Worst setup slack from the reset synchronizers, reported apart
+     - -71,530.6 ps (into ``u_lsu/u_probe/first_q[1][0]``)
+   * - Cells
+     - 1,751,571
+
+All 20 worst paths start at ``u_perm/step[0]`` and end in ``u_perm/perm_wr_data``
+(-220.7 to -204.9 ps), so the compress network of the permutation unit is the one path
+that fails before placement. The report gives start and end points only for those 20,
+so the worst path into each other unit is known only by its slack. Several units have
+far less left in the whole build than in their own runs (``bv_fdiv`` 132.9 ps against
+759.3 ps alone). Either their inputs arrive later than the 625 ps budget or their
+output cells are too small for the load they see in ``bv_top``. We have not yet
+told the two apart.
+
+.. list-table:: Units in the whole build (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst setup slack into its registers (ps)
+   * - ``bv_disp``
+     - 27,486
+     - 898.0
+   * - ``bv_seq``
+     - 66,957
+     - 1,542.3
+   * - ``bv_vrf``
+     - 226,446
+     - 627.7
+   * - ``bv_fma``
+     - 313,654
+     - 133.1
+   * - ``bv_ialu``
+     - 113,094
+     - 184.5
+   * - ``bv_imul``
+     - 273,834
+     - 181.4
+   * - ``bv_fdiv``
+     - 56,574
+     - 132.9
+   * - ``bv_perm``
+     - 273,592
+     - -220.7
+   * - ``bv_dot``
+     - 179,845
+     - 363.0
+   * - ``bv_lsu``
+     - 220,078
+     - 319.3
+   * - glue of ``bv_top`` (reset synchronizers)
+     - 11
+     - cut (see below)
+
+The reset synchronizers' paths are reported apart. Before placement the second stage
+of the core reset synchronizer drives 12,714 loads through one inverter, and the
+paths that use the synchronized reset as data (for example the probe registers of
+``bv_lsu``) arrive 70 ns late. In a unit run the reset is an ideal input port, so
+those paths are timed there with the port budget, and at the top level they are
+timed after placement, once the reset tree is built.
+
+An earlier one-piece run (commit 33aea17) reported -52 ns. That figure was the
+recovery check of the same reset net, which the reports now leave out.
 
 The two restructured paths were measured on their own instead, at 2.5 ns and the slow
 corner before placement, with the same flow step and report script:
