@@ -87,7 +87,11 @@ puts $rpt "(outputs) - - [worst [all_outputs]]"
 puts $rpt "total - $total -"
 close $rpt
 
-# Twenty worst paths, then the worst in full
+# Worst path into each unit, twenty worst paths, then the worst in full
+foreach instance [lsort [dict keys $data_pins]] {
+  report_checks -path_delay max -to [dict get $data_pins $instance] -format summary \
+    >> $::env(REPORT)
+}
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format summary >> $::env(REPORT)
 report_checks -path_delay max -fields {fanout} >> $::env(REPORT)
