@@ -225,10 +225,11 @@ for wires.
 Whole default build
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth`` on the RTL of commit 10d3e3f (run at 887f1d2, which changes only the
-scripts) gives these figures at the slow corner before placement. It ran for 1 h 17 min
-on this machine, shared with other jobs, and its largest process (OpenSTA) peaked at
-6.5 GB. Running the timing step again on the same netlists takes about 3 minutes.
+``make synth`` on the RTL of commit 10d3e3f gives these figures at the slow corner
+before placement. The full run, which synthesized every unit, took 1 h 17 min on this
+machine, shared with other jobs, and its largest process (OpenSTA) peaked at 6.5 GB.
+The figures come from a second run at 887f1d2, which reused the netlists and only timed
+them again (3 min 15 s).
 
 .. list-table:: Whole default build at the slow corner before placement (``make synth``)
    :header-rows: 1
@@ -246,8 +247,8 @@ on this machine, shared with other jobs, and its largest process (OpenSTA) peake
      - 1,751,571
 
 All 20 worst paths start at ``u_perm/step[0]`` and end in ``u_perm/perm_wr_data``
-(-220.7 to -204.9 ps), so the compress network of the permutation unit is the one path
-that fails before placement. The report gives start and end points only for those 20,
+(-220.7 to -204.9 ps). ``bv_perm`` is the only unit with a failing path before
+placement, and its compress network is the one that fails. The report gives start and end points only for those 20,
 so the worst path into each other unit is known only by its slack. Several units have
 far less left in the whole build than in their own runs (``bv_fdiv`` 132.9 ps against
 759.3 ps alone). Either their inputs arrive later than the 625 ps budget or their
