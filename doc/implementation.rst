@@ -248,12 +248,13 @@ them again (3 min 15 s).
 
 All 20 worst paths start at ``u_perm/step[0]`` and end in ``u_perm/perm_wr_data``
 (-220.7 to -204.9 ps). ``bv_perm`` is the only unit with a failing path before
-placement, and its compress network is the one that fails. The report gives start and end points only for those 20,
-so the worst path into each other unit is known only by its slack. Several units have
-far less left in the whole build than in their own runs (``bv_fdiv`` 132.9 ps against
-759.3 ps alone). Either their inputs arrive later than the 625 ps budget or their
-output cells are too small for the load they see in ``bv_top``. We have not yet
-told the two apart.
+placement, and its compress network is the one that fails. The report also gives
+the worst path into each unit. Those into ``bv_fdiv`` (132.9 ps), ``bv_fma``
+(133.1 ps), ``bv_imul`` (181.4 ps), ``bv_ialu`` (184.5 ps) and ``bv_dot`` (363.0 ps) all
+start at ``u_perm/cur_sew[0]`` and end in the unit's issue queue (``entry_valid`` or
+``q_head``), which is the register-file grant path across units. Alone, these units
+keep more than 650 ps. The per-unit start and end points come from a third timing
+run at 93ee18a on the same netlists, with the same figures.
 
 .. list-table:: Units in the whole build (``make synth``)
    :header-rows: 1
