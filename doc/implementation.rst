@@ -252,8 +252,8 @@ placement, and its compress network is the one that fails. The report also gives
 the worst path into each unit. Those into ``bv_fdiv`` (132.9 ps), ``bv_fma``
 (133.1 ps), ``bv_imul`` (181.4 ps), ``bv_ialu`` (184.5 ps) and ``bv_dot`` (363.0 ps) all
 start at ``u_perm/cur_sew[0]`` and end in the unit's issue queue (``entry_valid`` or
-``q_head``), which is the register-file grant path across units. Alone, these units
-keep more than 650 ps. The per-unit start and end points come from a third timing
+``q_head``), which is the register-file grant path across units. Alone, ``bv_fdiv``
+keeps 759.3 ps and ``bv_ialu`` 671.0 ps. The per-unit start and end points come from a third timing
 run at 93ee18a on the same netlists, with the same figures.
 
 .. list-table:: Units in the whole build (``make synth``)
