@@ -144,7 +144,7 @@ average is given beside it as the figure with fill.
 | Test plan cover points reached by the top-level tests | every point | 38 of 40 (missed) | `make coverage` |
 | Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
 | LSU pipeline model, with the write table and a fence | no error, no deadlock | 375,662 states, no error | `make model` |
-| Whole default build, synthesized | near 400 MHz on ASAP7 | not completed on the current RTL (see known issues); 622,180 cells on an older RTL | `make synth` |
+| Whole default build, synthesized unit by unit and timed whole before placement, slow corner, on the RTL of commit 10d3e3f | near 400 MHz on ASAP7 | 1,751,571 cells; worst data-path setup slack -220.7 ps, total negative slack -41,777.1 ps (missed) | `make synth` |
 
 Units synthesized alone and timed at the slow corner before placement, at 2.5 ns. Each
 port carries a quarter-period budget. About 500 ps must be left for wires after
@@ -212,12 +212,14 @@ reads.
   range, which lifted the former worst path of 54.3 ps). The register-file grant is combinational from
   request to grant and keeps 527.3 ps with the default build's requesters. The integer and FP
   reduction trees of bv_perm were not synthesized again after the micro-op overlap.
-- `make synth` has not completed on the current RTL, so the README has no whole-build
-  cell count or data-path slack for it. Three runs on a machine shared with other jobs
-  ended in Yosys: one killed by the out-of-memory killer after 53 minutes, one stopped
-  after about 50 minutes in technology mapping, and one stopped after 2 hours 15
-  minutes, still in the optimization before mapping, to free memory for other work.
-  The report leaves out the reset recovery checks before placement.
+- `make synth` (whole default build, on the RTL of commit 10d3e3f, before the bv_perm
+  micro-op overlap and the FMA tree change) fails timing before placement. All 20 worst
+  paths lie in bv_perm, from its step counter through `u_compress` to the write data,
+  at -220.7 ps. The register-file grant path from bv_perm's SEW register into the other
+  units' issue queues leaves 132.9 ps (bv_fdiv), 133.1 (bv_fma), 181.4 (bv_imul), 184.5
+  (bv_ialu) and 363.0 (bv_dot). The paths from the reset synchronizers are reported on
+  their own line and left out of the figure (-71.5 ns with no reset tree), because they
+  are timed after placement. A whole run takes about 1 h 17 min and 6.5 GB.
 - `make pnr` passes no unit yet. In the last run (units bv_disp and bv_seq, on the RTL
   before the dispatch changes of this release) bv_disp (25,697 cells, 3,490 um2) was
   routed with no router violation and no unrouted net, with WC setup slack 73.2 ps,
