@@ -131,6 +131,9 @@ vcompress
 
 ``vcompress`` preloads its selection mask (``vs1``, one or two slices) on
 requester 0 and streams the ``vs2`` slices below vl on requester 1, one a step.
+The first step may run in the cycle that the last mask slice leaves the queue,
+because that slice goes straight to ``bv_perm_compress`` as well as into its
+buffer, so a ``vcompress`` behind another loses no cycle.
 ``bv_perm_compress`` packs the selected elements of the slice to the bottom by
 their prefix count and appends them behind the elements still pending from
 earlier slices (at most one slice less one element). When the pending elements
@@ -560,13 +563,10 @@ at e32, LMUL 8                                            cycles; 17.2 and 17.1
                                                           with fill)
 ``vrgather.vv`` at e32, LMUL 8         1 source slice     1.00 (256.0 cycles;     ``perf_perm_gather``
                                        a cycle            258.4 with fill)
-``vcompress.vm`` at e32, LMUL 8        1 slice a cycle    0.94 (17.0 cycles;      ``perf_perm_compress``
-                                                          18.2 with fill),
-                                                          missed
+``vcompress.vm`` at e32, LMUL 8        1 slice a cycle    1.00 (16.0 cycles;      ``perf_perm_compress``
+                                                          17.2 with fill, 4.0
+                                                          at LMUL 1)
 =====================================  =================  ======================  ======================
 
 The six-cycle target of ``vfredosum`` is one element per latency of the FMA slot (the
-operand register and five stages). ``vcompress`` loses one cycle per instruction,
-because its first step waits a cycle for the selection mask that requester 0 has
-already fetched, while the integer reductions take their start value in the cycle
-of the first step.
+operand register and five stages).

@@ -543,8 +543,11 @@ module bv_perm #(
   end
   wire preloaded = (pre_cnt[0] == pre_n[0]) && (pre_cnt[1] == pre_n[1]) && (pre_cnt[2] == pre_n[2]);
   // The start value of an integer reduction is only needed at the end of the tree, so
-  // the first step may take it in its own cycle
-  wire pre_done = ((pre_cnt[0] == pre_n[0]) || (cur_red && pre_take[0])) &&
+  // the first step may take it in its own cycle. The first vcompress step takes the last
+  // selection mask slice from the queue in the same way, bypassing the buffer.
+  wire pre_slot_hi0 = pre_slot[0] ^ pre_cnt[0][0];
+  wire cmp_pre_last = cur_compress && pre_take[0] && (pre_cnt[0] + 2'd1 == pre_n[0]);
+  wire pre_done = ((pre_cnt[0] == pre_n[0]) || (cur_red && pre_take[0]) || cmp_pre_last) &&
       (pre_cnt[1] == pre_n[1]) && (pre_cnt[2] == pre_n[2]);
 
   always @(posedge clk) begin
@@ -913,11 +916,14 @@ module bv_perm #(
   assign cmp_emit = (cmp_total >= cmp_elems);
   wire [5:0] cmp_left = cmp_total[5:0] - cmp_elems[5:0];
 
+  wire [BV_SLICE_W-1:0] cmp_sel_lo = (pre_take[0] && !pre_slot_hi0) ? opq_data[0] : buf_lo[0];
+  wire [BV_SLICE_W-1:0] cmp_sel_hi = (pre_take[0] && pre_slot_hi0) ? opq_data[0] : buf_hi[0];
+
   bv_perm_compress u_compress (
       .sew(cur_sew),
       .step(step),
       .vl(cur_vl),
-      .sel_bits({buf_hi[0], buf_lo[0]}),
+      .sel_bits({cmp_sel_hi, cmp_sel_lo}),
       .src(opq_data[1]),
       .pending(cmp_pending),
       .fill(cmp_fill),
