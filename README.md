@@ -131,7 +131,7 @@ average is given beside it as the figure with fill.
 | vfredosum at LMUL 8 | one element per adder latency | 5.05, 5.10 and 5.20 cycles an element at SEW 16, 32 and 64 (five-cycle adder) | `make test-top` (`perf_perm_fredosum`) |
 | vslidedown.vx and vslideup.vx at e32 LMUL 8, back to back | one destination slice a cycle | 1.00 and 1.00 (16.0 cycles an instruction; 17.2 and 17.1 with fill) | `make test-top` (`perf_perm_slide`) |
 | vrgather.vv at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (256.0 cycles an instruction; 258.4 with fill) | `make test-top` (`perf_perm_gather`) |
-| vcompress.vm at e32 LMUL 8, back to back | one source slice a cycle | 0.94 (17.0 cycles an instruction; 18.2 with fill) (missed) | `make test-top` (`perf_perm_compress`) |
+| vcompress.vm at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (16.0 cycles an instruction; 17.2 with fill) | `make test-top` (`perf_perm_compress`) |
 | Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.955 | `make test-top` (`vertex_loop`) |
 | vfdot4 accuracy of the reference model on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
 | vfdot4 accuracy of bv_dot's RTL on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product, and bit for bit with the reference model | no violation; 0 of 105,000 groups (5,000 more with special operands) differ from the model | `make test-dot-accuracy` |
@@ -181,9 +181,6 @@ reads.
   unaligned copy the load reorder buffer is full in 63% of the cycles, because a
   512-byte load needs five reads of about 3.2 beats each. The LSU testbench's own copy
   reaches 27.6 to 28.3 B a cycle.
-- vcompress.vm at e32 LMUL 8 runs at 0.94 source slices a cycle back to back (17.0
-  cycles an instruction, `top/perf_perm_compress`), because its first step waits a cycle
-  for the selection mask.
 - bv_perm uses the shared write buffer (`bv_wr_buf`) but keeps its own two-entry
   micro-op queue and read tracking, and its testbench its own environment. The shared
   `bv_uop_queue` broadcasts a slice's read at its last grant, while a gather reads its
@@ -217,7 +214,9 @@ reads.
   paths lie in bv_perm, from its step counter through `u_compress` to the write data,
   at -220.7 ps. The register-file grant path from bv_perm's SEW register into the other
   units' issue queues leaves 132.9 ps (bv_fdiv), 133.1 (bv_fma), 181.4 (bv_imul), 184.5
-  (bv_ialu) and 363.0 (bv_dot). The paths from the reset synchronizers are reported on
+  (bv_ialu) and 363.0 (bv_dot). bv_perm has not been synthesized since its micro-ops
+  were made to overlap; the first vcompress step now also takes its last selection mask
+  slice straight from the register-file read, which lengthens the failing compress path. The paths from the reset synchronizers are reported on
   their own line and left out of the figure (-71.5 ns with no reset tree), because they
   are timed after placement. A whole run takes about 1 h 17 min and 6.5 GB.
 - `make pnr` passes no unit yet. In the last run (units bv_disp and bv_seq, on the RTL
