@@ -427,49 +427,49 @@ _start:
     viota.m v2, v20
     la a0, buf + 2347
     vle8.v v24, (a0), v0.t
-    vcompress.vm v8, v20, v21
-    vfwcvt.x.f.v v4, v8, v0.t
-    vredmaxu.vs v14, v8, v4
-    vrgather.vi v10, v14, 26
-    la a0, buf+1250
-    vsseg3e16.v v10, (a0)
-    la a1, out + 3523
-    vs2r.v v10, (a1)
-    vfsgnjx.vv v8, v10, v10
-    li t1, 255
-    vsetvli t0, t1, e8, m4, ta, mu
-    la a0, buf+22
-    li t1, 16
-    vssseg2e8.v v4, (a0), t1
-    la a1, out + 17
-    vs8r.v v8, (a1)
-    li t2, 59
-    vslidedown.vx v8, v8, t2
-    vslideup.vi v16, v8, 21, v0.t
-    li t2, 261
-    vslidedown.vx v8, v16, t2
-    csrwi vxrm, 3
-    vsaddu.vv v16, v4, v8, v0.t
-    li t1, 15
-    vsetvli t0, t1, e8, mf4, ta, mu
-    la a0, masks + 155
+    vcompress.vm v22, v20, v8
+    la a0, buf + 2149
+    vl4re8.v v8, (a0)
+    vfredosum.vs v0, v28, v29
+    vmv.v.v v2, v0
+    la a1, out + 3521
+    vs1r.v v2, (a1)
+    vcompress.vm v4, v8, v26
+    li t2, -21606
+    fmv.d.x f8, t2
+    vfwsub.wf v4, v8, f8
+    la a0, index16 + 706
+    vl2re16.v v24, (a0)
+    vrgather.vv v22, v4, v24, v0.t
+    li t1, 1
+    vsetvli t0, t1, e64, m4, tu, ma
+    la a0, masks + 102
     vlm.v v0, (a0)
-    la a0, index16 + 142
-    vl1re16.v v24, (a0)
-    vrgatherei16.vv v23, v16, v24
-    la a0, index16 + 28
-    vl1re16.v v13, (a0)
-    vrgatherei16.vv v28, v16, v13
-    li t2, 16
-    vslideup.vx v17, v28, t2
-    vmv.s.x v5, s11
-    vor.vi v8, v5, -10
-    la a1, out + 512
-    vs8r.v v8, (a1)
+    vmin.vv v4, v0, v0
+    la a1, out + 3601
+    vs1r.v v4, (a1)
+    li t2, 21
+    vslideup.vx v8, v4, t2, v0.t
+    li t2, 37
+    vslidedown.vx v8, v8, t2
+    vfrsub.vf v16, v8, f15, v0.t
+    vmerge.vvm v8, v4, v16, v0
+    la a0, ixw64 + 208
+    vl4re64.v v28, (a0)
+    la a0, buf+2616
+    vsoxei64.v v16, (a0), v28
+    la a1, out + 3648
+    vs1r.v v8, (a1)
+    vredsum.vs v8, v16, v10, v0.t
+    li t2, 37
+    vrgather.vx v16, v8, t2, v0.t
+    vmnand.mm v15, v30, v25
+    la a1, out + 3712
+    vs1r.v v15, (a1)
     li t1, 67
     vsetvli t0, t1, e8, mf2, ta, ma
-    vslideup.vi v17, v8, 29
-    vfwcvt.f.x.v v9, v8
+    vslideup.vi v17, v15, 29
+    vfwcvt.f.x.v v9, v15
     vfncvt.xu.f.w v27, v9, v0.t
     li t2, 4294967297
     vslideup.vx v22, v27, t2
@@ -478,11 +478,11 @@ _start:
     li t2, 27
     csrw vstart, t2
     vsse64.v v8, (a0), t1, v0.t
-    la a1, out + 1025
+    la a1, out + 3777
     vs2r.v v22, (a1)
     vcpop.m a5, v22, v0.t
     add s7, s7, a5
-    la a1, out + 1152
+    la a1, out + 3904
     vs2r.v v22, (a1)
     vwredsum.vs v22, v27, v22
     li t1, 1
@@ -490,7 +490,7 @@ _start:
     la a0, fp64 + 88
     vl4re64.v v24, (a0)
     vadc.vvm v16, v24, v24, v0
-    la a1, out + 1283
+    la a1, out + 3
     vs2r.v v16, (a1)
     la a0, index64 + 792
     vl2re64.v v28, (a0)
@@ -499,14 +499,14 @@ _start:
     li t2, -4870395292394499865
     fmv.d.x f9, t2
     vfslide1up.vf v26, v22, f9, v0.t
-    la a1, out + 1425
+    la a1, out + 145
     vs1r.v v26, (a1)
     li t2, 10
     vrgather.vx v18, v16, t2
     la a0, buf+364
     vlseg3e16.v v26, (a0)
     vredminu.vs v16, v26, v26
-    la a1, out + 1472
+    la a1, out + 192
     vs2r.v v16, (a1)
     csrwi vstart, 1
     vmxnor.mm v11, v24, v6
@@ -520,7 +520,7 @@ _start:
     li t1, -170
     vlsseg2e8.v v4, (a0), t1
     vredxor.vs v19, v24, v4
-    la a1, out + 1600
+    la a1, out + 320
     vs1r.v v19, (a1)
     vmsleu.vi v2, v8, -13, v0.t
     vmsbf.m v14, v19
@@ -528,7 +528,7 @@ _start:
     li t2, -52896
     fmv.d.x f15, t2
     vfnmacc.vf v8, f15, v8
-    la a1, out + 1681
+    la a1, out + 401
     vs4r.v v8, (a1)
     vsetvli t0, zero, e16, m8, ta, mu
     la a0, masks + 183
@@ -544,7 +544,7 @@ _start:
     fmv.d.x f14, t2
     vfirst.m a5, v14
     add s9, s9, a5
-    la a1, out + 1920
+    la a1, out + 640
     vs4r.v v8, (a1)
     la a0, buf+1225
     vle8ff.v v24, (a0)
@@ -561,12 +561,12 @@ _start:
     fmv.x.d t2, ft1
     fmv.d.x f13, t2
     vsext.vf2 v16, v24
-    la a1, out + 2177
+    la a1, out + 897
     vs8r.v v16, (a1)
     li t2, 213
     vslidedown.vx v8, v16, t2
     vfnmadd.vv v16, v8, v8
-    la a1, out + 2688
+    la a1, out + 1408
     vs8r.v v16, (a1)
     vsetvli t0, zero, e32, m2, tu, mu
     vasubu.vx v8, v16, s4
@@ -575,7 +575,7 @@ _start:
     fmv.d.x f14, t2
     vfmacc.vf v8, f14, v8
     vcompress.vm v26, v22, v10
-    la a1, out + 3217
+    la a1, out + 1937
     vs2r.v v26, (a1)
     la a0, buf+2160
     li t1, 2
@@ -584,7 +584,7 @@ _start:
     vlse16.v v8, (a0), t1, v0.t
     li t2, 4294967297
     vslideup.vx v16, v24, t2
-    la a1, out + 3331
+    la a1, out + 2051
     vs4r.v v16, (a1)
     vfwcvt.x.f.v v16, v26
     li t1, 1
@@ -601,13 +601,13 @@ _start:
     vl1re16.v v17, (a0)
     la a0, buf+1368
     vluxseg4ei16.v v2, (a0), v17, v0.t
-    la a1, out + 3601
+    la a1, out + 2321
     vs2r.v v2, (a1)
     vzext.vf4 v18, v4, v0.t
     la a0, buf+153
     li t1, -2365
     vsse8.v v30, (a0), t1
-    la a1, out + 3729
+    la a1, out + 2449
     vs2r.v v18, (a1)
     li t1, 0
     vsetvli t0, t1, e32, m4, tu, mu
