@@ -69,7 +69,14 @@ reports element *k* (the first active element of the faulting page), its cause a
 its virtual address. A fault-only-first load with *k* > 0 is answered with
 ``lsu_ans_trim`` and ``vl`` = *k* instead. An unmasked, aligned instruction whose
 single page hits in the micro-TLB is answered four cycles after the request (six for a
-unit-stride segment load, see below).
+unit-stride segment load, see below). A block form that faults takes two more cycles,
+in which the probe forms the byte offset of element *k* and then its address, to
+keep the multiply and the 64-bit add in separate cycles.
+
+The first and last byte of the request are added up in registers that load every
+cycle, and the plan cycle takes them from there. We keep these two adders apart from
+the probe's later arithmetic on purpose: when synthesis shares them, the request
+valid (which arrives late at the port) ends up in front of a 64-bit add.
 
 Block segment loads
 ~~~~~~~~~~~~~~~~~~~
@@ -184,6 +191,12 @@ which are known because their page slots were filled first, and the byte range o
 every write in the store pipe's write table (see Store pipe). The write table is
 compared without regard to age, because a younger store never sends a write that
 overlaps a load still waiting for its data.
+
+The generator keeps the address of its next request in a register rather than as an
+offset from the start of the load. The first request of a load takes the start
+address directly. The page select, the byte range of the request and the kept-beat
+compare therefore need no adder before the ordering compares, which lie on the path
+into the reorder buffer allocation.
 
 The reorder buffer holds 32 entries of four 256-bit beats in a 1R1W RAM
 (``bv_ram_1r1w``, four ``fakeregfile_128x64`` macros in synthesis). Beats are

@@ -134,7 +134,8 @@ module bv_lsu_ld #(
 
   // Address generator
   reg [2:0] ag_ptr_q;
-  reg [LSU_BYTES_W-1:0] ag_off_q;
+  reg ag_first_q;
+  reg [12:0] ag_va_q;
   reg ag_kept_q;
   reg ag_estart_q;
 
@@ -183,21 +184,23 @@ module bv_lsu_ld #(
   wire ag_elem = op_elem_q[ag_e];
   wire ag_active = op_valid_q[ag_e] && !op_gen_q[ag_e] && !ag_elem;
   wire ag_eactive = op_valid_q[ag_e] && !op_gen_q[ag_e] && ag_elem;
-  wire [12:0] ag_va = {1'b0, op_start_q[ag_e]} + {3'd0, ag_off_q};
-  wire ag_page = ag_va[12];
+  // The address of a request is held as a register past the first one of an op, so
+  // that its page select and range reach the ordering compares without an adder.
+  wire [12:0] ag_va = ag_first_q ? {1'b0, op_start_q[ag_e]} : ag_va_q;
+  wire ag_page = !ag_first_q && ag_va_q[12];
   wire [1:0] ag_slot = op_slot_q[{ag_e, ag_page}];
   wire [43:0] ag_ppn = op_ppn_q[{ag_e, ag_page}];
-  wire [12:0] ag_op_stop = {1'b0, op_start_q[ag_e]} + {3'd0, op_bytes_q[ag_e]};
-  wire [13:0] ag_blk_stop = {1'b0, ag_va[12:7] + 6'd1, 7'd0};
-  wire [12:0] ag_req_stop = ag_blk_stop < {1'b0, ag_op_stop} ? ag_blk_stop[12:0] : ag_op_stop;
-  wire [12:0] ag_req_last = ag_req_stop - 13'd1;
+  wire [12:0] ag_op_last = {op_two_q[ag_e], op_end_q[ag_e]};
+  wire [12:0] ag_blk_last = {ag_va[12:7], 7'h7f};
+  // An op without bytes at offset 0 wraps its last byte to 0x1fff and ends at once
+  wire ag_op_wrap = ag_op_last[12:11] == 2'b11;
+  wire ag_req_final = ag_op_last <= ag_blk_last || ag_op_wrap;
+  wire [12:0] ag_req_last = ag_req_final ? ag_op_last : ag_blk_last;
   wire [7:0] ag_beats_m1 = ag_req_last[12:5] - ag_va[12:5];
-  wire ag_req_final = ag_req_stop == ag_op_stop;
-  // offset arithmetic keeps only the low bits
+  wire ag_kept_final = ag_va[12:5] >= ag_op_last[12:5] || ag_op_wrap;
+  // offset of a stop within the op
   // verilator lint_off UNUSEDSIGNAL
-  wire [13:0] ag_kept_stop = {1'b0, ag_va[12:5] + 8'd1, 5'd0};
-  wire ag_kept_final = ag_kept_stop >= {1'b0, ag_op_stop};
-  wire [12:0] ag_kept_next = ag_kept_final ? ag_op_stop : ag_kept_stop[12:0];
+  wire [12:0] ag_off = ag_first_q ? 13'd0 : ag_va_q - {1'b0, op_start_q[ag_e]};
   // verilator lint_on UNUSEDSIGNAL
   // A store range distributed by the store pipe is registered before the kept-beat
   // check, to keep the store's own ordering compare out of this path. A take waits in
@@ -206,7 +209,7 @@ module bv_lsu_ld #(
   reg [LSU_PA_W-1:0] dist_lo_q;
   reg [LSU_PA_W-1:0] dist_hi_q;
   wire dist_hit;
-  wire                         ag_take = ag_off_q == {LSU_BYTES_W{1'b0}} && cand_valid_q &&
+  wire                         ag_take = ag_first_q && cand_valid_q &&
       cand_usable_q && cand_ppn_q == ag_ppn && cand_beat_q == ag_va[11:5] && !dist_hit;
 
   // descriptors to the drain
@@ -249,7 +252,7 @@ module bv_lsu_ld #(
       !ag_take && lrb_alloc_ready && ld_ar_ready && !ag_hazard;
   wire ag_step = ag_null || ag_read;
   wire ag_finish = ag_stop || (ag_step && ag_req_final) || (ag_kept && ag_kept_final);
-  wire [LSU_BYTES_W-1:0] ag_eff = ag_stop ? ag_off_q : op_bytes_q[ag_e];
+  wire [LSU_BYTES_W-1:0] ag_eff = ag_stop ? ag_off[LSU_BYTES_W-1:0] : op_bytes_q[ag_e];
 
   // element form actions: descriptor first, then one entry a cycle
   wire ag_edesc = ag_eactive && !ag_estart_q && desc_room;
@@ -374,7 +377,7 @@ module bv_lsu_ld #(
       .count     (ord_count)
   );
   assign ld_ar_addr = ag_elem ? {ag_epa[LSU_PA_W-1:5], 5'd0} : {ag_ppn, ag_va[11:5], 5'd0};
-  assign ld_ar_len = ag_elem ? 8'd0 : ag_beats_m1;
+  assign ld_ar_len  = ag_elem ? 8'd0 : ag_beats_m1;
 
   // Op queue state
   integer e;
@@ -387,7 +390,8 @@ module bv_lsu_ld #(
       op_tail_q     <= 3'd0;
       op_recv_q     <= 3'd0;
       ag_ptr_q      <= 3'd0;
-      ag_off_q      <= {LSU_BYTES_W{1'b0}};
+      ag_first_q    <= 1'b1;
+      ag_va_q       <= 13'd0;
       ag_kept_q     <= 1'b0;
       ag_estart_q   <= 1'b0;
       op_elem_q     <= 8'd0;
@@ -439,9 +443,10 @@ module bv_lsu_ld #(
       end
 
       // address generator
+      // the next request starts at the next beat or block, unless the op ends here
       if (ag_step || ag_kept) begin
-        ag_off_q <= ag_kept ? ag_kept_next[LSU_BYTES_W-1:0] - op_start_q[ag_e][LSU_BYTES_W-1:0] :
-            ag_req_stop[LSU_BYTES_W-1:0] - op_start_q[ag_e][LSU_BYTES_W-1:0];
+        ag_first_q <= 1'b0;
+        ag_va_q    <= ag_kept ? {ag_va[12:5] + 8'd1, 5'd0} : {ag_va[12:7] + 6'd1, 7'd0};
       end
       if (ag_kept) begin
         ag_kept_q <= 1'b1;
@@ -463,7 +468,7 @@ module bv_lsu_ld #(
       if (ag_finish) begin
         op_gen_q[ag_e] <= 1'b1;
         ag_ptr_q       <= ag_ptr_q + 3'd1;
-        ag_off_q       <= {LSU_BYTES_W{1'b0}};
+        ag_first_q     <= 1'b1;
         ag_kept_q      <= 1'b0;
       end
 

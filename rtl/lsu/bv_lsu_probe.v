@@ -56,23 +56,25 @@ module bv_lsu_probe #(
   `include "bv_uop.vh"
   `include "bv_lsu_defs.vh"
 
-  localparam [3:0] PS_IDLE = 4'd0;
-  localparam [3:0] PS_PLAN = 4'd1;
-  localparam [3:0] PS_SCAN = 4'd2;
-  localparam [3:0] PS_CHECK = 4'd3;
-  localparam [3:0] PS_PAGE = 4'd4;
-  localparam [3:0] PS_LOOK = 4'd5;
-  localparam [3:0] PS_XREQ = 4'd6;
-  localparam [3:0] PS_XWAIT = 4'd7;
-  localparam [3:0] PS_PUSH = 4'd8;
-  localparam [3:0] PS_EMUL = 4'd9;
-  localparam [3:0] PS_EWALK = 4'd10;
-  localparam [3:0] PS_ELOOK = 4'd11;
-  localparam [3:0] PS_EIDX = 4'd12;
-  localparam [3:0] PS_SEG = 4'd13;
-  localparam [3:0] PS_SDIV = 4'd14;
+  localparam [4:0] PS_IDLE = 5'd0;
+  localparam [4:0] PS_PLAN = 5'd1;
+  localparam [4:0] PS_SCAN = 5'd2;
+  localparam [4:0] PS_CHECK = 5'd3;
+  localparam [4:0] PS_PAGE = 5'd4;
+  localparam [4:0] PS_LOOK = 5'd5;
+  localparam [4:0] PS_XREQ = 5'd6;
+  localparam [4:0] PS_XWAIT = 5'd7;
+  localparam [4:0] PS_PUSH = 5'd8;
+  localparam [4:0] PS_EMUL = 5'd9;
+  localparam [4:0] PS_EWALK = 5'd10;
+  localparam [4:0] PS_ELOOK = 5'd11;
+  localparam [4:0] PS_EIDX = 5'd12;
+  localparam [4:0] PS_SEG = 5'd13;
+  localparam [4:0] PS_SDIV = 5'd14;
+  localparam [4:0] PS_FOFF = 5'd15;
+  localparam [4:0] PS_FADDR = 5'd16;
 
-  reg [3:0] ps_q;
+  reg [4:0] ps_q;
 
   // op
   reg [3:0] p_tag_q;
@@ -85,6 +87,9 @@ module bv_lsu_probe #(
   reg [9:0] p_vl_q;
   reg [63:0] p_start_q;
   reg [51:0] p_last_q;
+  reg p_fresh_q;
+  reg [63:0] cap_start_q;
+  reg [51:0] cap_last_q;
   reg [9:0] p_e1_q;
   reg p_page_q;
   reg p_elem_q;
@@ -119,6 +124,7 @@ module bv_lsu_probe #(
   reg e_mask_valid_q;
   reg e_mask_pend_q;
   reg [63:0] fault_tval_q;
+  reg [19:0] fault_off_q;
 
   // active elements per page
   reg [1:0] act_q;
@@ -147,14 +153,39 @@ module bv_lsu_probe #(
   wire prb_fire = disp_prb_valid && lsu_prb_ready;
   // A unit-stride segment load is a block form over its segments
   wire uop_sblk = uop_seg && uop_mop == BV_MOP_UNIT && uop_unit == BV_UNIT_LD;
+
+  // First and last byte of the request. Both go into registers loaded every cycle,
+  // so that synthesis cannot share their adders with the probe's later arithmetic and
+  // put the request valid in front of them. The plan takes them the cycle after.
+  wire [9:0] uop_vstart = {1'b0, disp_prb_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]};
+  wire [13:0] uop_len_m1 = {1'b0, elem_bytes(
+      disp_prb_uop[BV_UOP_VL_LSB+:BV_VL_W], uop_eew
+  )} - 14'd1;
+  wire [63:0] uop_start = disp_prb_uop[BV_UOP_SCALAR_LSB+:64] + {51'd0, elem_bytes(
+      uop_vstart, uop_eew
+  )};
   // verilator lint_off UNUSEDSIGNAL
-  wire [63:0] uop_last = disp_prb_uop[BV_UOP_SCALAR_LSB+:64] +
-      ({54'd0, disp_prb_uop[BV_UOP_VL_LSB+:BV_VL_W]} << uop_eew) - 64'd1;
+  wire [63:0] uop_last = disp_prb_uop[BV_UOP_SCALAR_LSB+:64] + {{50{uop_len_m1[13]}}, uop_len_m1};
   // verilator lint_on UNUSEDSIGNAL
 
+  function automatic [12:0] elem_bytes;
+    input [9:0] count;
+    input [1:0] eew;
+    begin
+      case (eew)
+        2'd0: elem_bytes = {3'd0, count};
+        2'd1: elem_bytes = {2'd0, count, 1'b0};
+        2'd2: elem_bytes = {1'd0, count, 2'd0};
+        default: elem_bytes = {count, 3'd0};
+      endcase
+    end
+  endfunction
+
   // plan
-  wire p_two = p_start_q[63:12] != p_last_q;
-  wire [12:0] p_room0 = 13'h1000 - {1'b0, p_start_q[11:0]};
+  wire [63:0] p_start = p_fresh_q ? cap_start_q : p_start_q;
+  wire [51:0] p_last = p_fresh_q ? cap_last_q : p_last_q;
+  wire p_two = p_start[63:12] != p_last;
+  wire [12:0] p_room0 = 13'h1000 - {1'b0, p_start[11:0]};
   // Only meaningful when the op spans two pages, and then it fits ten bits
   // verilator lint_off WIDTHTRUNC
   wire [9:0] p_page0_elems = p_room0 >> p_eew_q;
@@ -190,12 +221,13 @@ module bv_lsu_probe #(
   // verilator lint_on UNUSEDSIGNAL
   wire [8:0] s_quot = s_quot_full[21:13];
   wire [12:0] s_quot_bytes = ({4'd0, p_squot_q} * {9'd0, p_fields_q}) << p_eew_q;
-  // verilator lint_off UNUSEDSIGNAL
+  // Fault address of a block form, over two cycles: the offset of element or segment
+  // k, then the address. A segment load's fault on the second page reports the page
+  // boundary when segment k starts on the first.
   wire [19:0] s_fault_off = ({10'd0, fault_k_q} * {16'd0, p_fields_q}) << p_eew_q;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [63:0] s_fault_addr = p_base_q + {44'd0, s_fault_off};
+  wire [63:0] s_fault_addr = p_base_q + {44'd0, fault_off_q};
   wire [63:0] s_page1 = {p_last_q, 12'd0};
-  wire [63:0] s_tval = p_page_q && s_fault_addr < s_page1 ? s_page1 : s_fault_addr;
+  wire [63:0] s_tval = p_sblk_q && p_page_q && s_fault_addr < s_page1 ? s_page1 : s_fault_addr;
 
   // mask scan of one 32-element chunk
   wire [4:0] scan_last = p_vl_q[9:5] - ((p_vl_q[4:0] == 5'd0) ? 5'd1 : 5'd0);
@@ -292,7 +324,7 @@ module bv_lsu_probe #(
   assign prb_rd_mask_idx = e_walk ? {e_idx_q[8:5], 5'd0} : {scan_req_q[3:0], 5'd0};
 
   // current page
-  wire [51:0] page_vpn = p_elem_q ? e_faddr[63:12] : p_page_q ? p_last_q : p_start_q[63:12];
+  wire [51:0] page_vpn = p_elem_q ? e_faddr[63:12] : p_page_q ? p_last : p_start[63:12];
   wire        page_final = p_page_q || !p_two;
   wire        page_active = act_q[p_page_q];
   wire [ 9:0] page_first = first_q[p_page_q];
@@ -370,11 +402,14 @@ module bv_lsu_probe #(
       e_mask_pend_q    <= 1'b0;
       e_mask_chunk_q   <= 5'd0;
       fault_tval_q     <= 64'd0;
+      fault_off_q      <= 20'd0;
+      p_fresh_q        <= 1'b0;
       e_islice_valid_q <= 1'b0;
       e_islice_pend_q  <= 1'b0;
       e_islice_num_q   <= 4'd0;
     end else begin
       lsu_ans_valid <= 1'b0;
+      p_fresh_q     <= prb_fire;
       case (ps_q)
         PS_IDLE: begin
           if (prb_fire) begin
@@ -448,7 +483,7 @@ module bv_lsu_probe #(
             push_last_q   <= 1'b1;
             fault_cause_q <= cause_misaligned;
             fault_k_q     <= act_q[0] ? first_q[0] : first_q[1];
-            ps_q          <= PS_PUSH;
+            ps_q          <= PS_FOFF;
           end else begin
             ps_q <= PS_PAGE;
           end
@@ -521,6 +556,7 @@ module bv_lsu_probe #(
               push_state_q  <= LSU_SLOT_STOP;
               fault_cause_q <= xlt_rsp_fault == BV_XLT_PAGE_FAULT ? cause_page : cause_access;
               fault_k_q     <= page_first;
+              ps_q          <= PS_FOFF;
             end
           end
         end
@@ -613,6 +649,16 @@ module bv_lsu_probe #(
           end
         end
 
+        PS_FOFF: begin
+          fault_off_q <= p_sblk_q ? s_fault_off : {7'd0, elem_bytes(fault_k_q, p_eew_q)};
+          ps_q        <= PS_FADDR;
+        end
+
+        PS_FADDR: begin
+          fault_tval_q <= s_tval;
+          ps_q         <= PS_PUSH;
+        end
+
         PS_PUSH: begin
           if (push_fire) begin
             if (push_stop || push_last_q) begin
@@ -621,8 +667,7 @@ module bv_lsu_probe #(
               lsu_ans_trim <= push_stop && p_ff_q && fault_k_q != 10'd0;
               lsu_ans_cause <= push_stop ? fault_cause_q : 5'd0;
               lsu_ans_vstart <= push_stop ? fault_k_q[8:0] : 9'd0;
-              lsu_ans_tval   <= !push_stop ? 64'd0 : p_elem_q ? fault_tval_q :
-                  p_sblk_q ? s_tval : p_base_q + ({54'd0, fault_k_q} << p_eew_q);
+              lsu_ans_tval <= push_stop ? fault_tval_q : 64'd0;
               ps_q <= PS_IDLE;
             end else begin
               p_page_q <= 1'b1;
@@ -657,12 +702,15 @@ module bv_lsu_probe #(
       p_base_q <= disp_prb_uop[BV_UOP_SCALAR_LSB+:64];
       p_vstart_q <= {1'b0, disp_prb_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]};
       p_vl_q <= disp_prb_uop[BV_UOP_VL_LSB+:BV_VL_W];
-      p_start_q  <= disp_prb_uop[BV_UOP_SCALAR_LSB+:64] +
-          ({55'd0, disp_prb_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]} << uop_eew);
-      p_last_q <= uop_last[63:12];
-    end else if (ps_q == PS_SEG) begin
+    end
+    cap_start_q <= uop_start;
+    cap_last_q  <= uop_last[63:12];
+    if (ps_q == PS_SEG) begin
       p_start_q <= p_base_q + {48'd0, s_lo};
       p_last_q  <= s_last[63:12];
+    end else if (p_fresh_q) begin
+      p_start_q <= cap_start_q;
+      p_last_q  <= cap_last_q;
     end
   end
 
