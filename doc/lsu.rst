@@ -14,12 +14,11 @@ version executes unit-stride accesses at every EEW, masked and unmasked,
 fault-only-first loads, whole-register loads and stores, ``vlm.v``/``vsm.v``,
 strided and indexed (ordered and unordered) loads and stores, and segment loads and
 stores of every form with NFIELDS 2 to 8, including fault-only-first segment loads.
-We call unit-stride, whole-register and mask accesses, and unit-stride segment loads,
-block forms: each covers at most 512 contiguous bytes (EMUL x NFIELDS is at most 8 for
-a segment load), so it spans at most two pages. Strided and indexed accesses and the
-other segment accesses are element forms, which are walked one element (one field of
-a segment) at a time. A unit-stride segment store is walked as a strided one with a
-stride of NFIELDS x EEW/8.
+We call unit-stride, whole-register and mask accesses, and unit-stride segment loads
+and stores, block forms: each covers at most 512 contiguous bytes (EMUL x NFIELDS is
+at most 8 for a segment access), so it spans at most two pages. Strided and indexed
+accesses and the other segment accesses are element forms, which are walked one
+element (one field of a segment) at a time.
 
 .. code-block:: text
 
@@ -78,10 +77,10 @@ cycle, and the plan cycle takes them from there. We keep these two adders apart 
 the probe's later arithmetic on purpose: when synthesis shares them, the request
 valid (which arrives late at the port) ends up in front of a 64-bit add.
 
-Block segment loads
-~~~~~~~~~~~~~~~~~~~
+Block segment accesses
+~~~~~~~~~~~~~~~~~~~~~~
 
-A unit-stride segment load is probed as a block form over its segments, each of
+A unit-stride segment load or store is probed as a block form over its segments, each of
 NFIELDS x EEW/8 bytes. Two extra plan cycles form the first and last byte
 (base + ``vstart`` x segment bytes, by shift and add, since NFIELDS is at most 8) and
 the number of segments that touch only the first page (the page room divided by the
@@ -91,7 +90,9 @@ translated before either page queue entry is pushed, as for the element walk. Th
 first active segment of a faulting page is *k*, and ``tval`` is the address of its
 first field on that page: the segment start on the first page, the page boundary on
 the second. A STOP entry carries *k*, and the load pipe writes no field of segment *k*
-or later, although it reads the bytes of the first page up to the boundary.
+or later, although it reads the bytes of the first page up to the boundary. The store
+pipe cuts its writes on the first page at the first byte of segment *k* (see Store
+pipe).
 
 Element walk
 ~~~~~~~~~~~~
@@ -329,10 +330,39 @@ would wait as well.
 An element store (strided or indexed) reads its source slices as a unit-stride
 store does, without rotation. The index group has been read by the probe already. Its address generator issues one single-beat write per active element, in
 element order, and the W stage moves the element's bytes from its slice to its
-offset in the beat, with strobes on those bytes only. A segment store reads slice *j*
-of every field before slice *j* + 1, and the W stage holds the slices *j* of all
-fields in a segment buffer of eight slices while it writes the segments of that slice
-in element and field order. Source slices that hold no active element are dropped.
+offset in the beat, with strobes on those bytes only. A strided or indexed segment
+store reads slice *j* of every field before slice *j* + 1, and the W stage holds the
+slices *j* of all fields in a segment buffer of eight slices while it writes the
+segments of that slice in element and field order. Source slices that hold no active
+element are dropped.
+
+Block segment stores
+~~~~~~~~~~~~~~~~~~~~
+
+A unit-stride segment store (``vsseg<nf>e<eew>.v``) is written like a unit-stride
+store of bytes ``vstart`` x *S* to vl x *S* of the segment array, with
+*S* = NFIELDS x EEW/8, in 256-byte bursts of whole beats, one beat a cycle. The data
+reader reads slice *j* of every field in field order. These NFIELDS slices hold the
+same segments, so interleaved they make NFIELDS slices of the byte stream, the group
+*j* of the load side seen the other way round. The interleaver (``bv_lsu_st_seg``)
+scatters each field slice into a group buffer as it arrives: byte *q* of the group
+belongs to stream element *q* / (EEW/8), which is field (*q* / (EEW/8)) mod NFIELDS of
+segment (*q* / (EEW/8)) / NFIELDS, a fixed pattern per EEW and NFIELDS. A full group
+goes to the assembler one stream slice a cycle, with a byte enable per byte from the
+v0 bit of its segment. Two group buffers let the next group fill while one drains.
+The assembler then rotates the stream slices into beats as for any unit-stride
+store, and its byte range check covers ``vstart`` and vl. Stream slices of the first
+and last group that lie outside the store's bytes are not handed over.
+
+For example, ``vsseg3e16.v v4`` with LMUL 1 reads slice 0 of v4, v5 and v6. Byte 0-1
+of v4 goes to stream bytes 0-1, byte 0-1 of v5 to bytes 2-3, byte 0-1 of v6 to bytes
+4-5, byte 2-3 of v4 to bytes 6-7, and so on, and the 96 bytes leave as three stream
+slices.
+
+A segment that straddles a faulting second page must not be written at all, so a
+block segment store on two pages sends no burst until its second page slot is
+filled. When that slot is a STOP, its entry carries *k*, and the W stage clears the
+strobes of every byte from the first byte of segment *k* on.
 
 Bus errors
 ----------
@@ -535,6 +565,14 @@ past a fault marker reaches AXI) run in every test.
        before it (trap and restart, and a fault-only-first trim)
    * - segment_rate
      - 16 ``vlseg4e32`` at EMUL 2 (reported figure)
+   * - segment_store_block_56, segment_store_block_57
+     - unit-stride segment stores for NFIELDS 2 to 8 at every EEW and every field size
+       with EMUL x NFIELDS <= 8, masked and unmasked, ``vstart`` > 0, random faults
+       with restarts, segment loads of the same bytes, and a segment straddling a
+       faulting page with its first fields before it (trap, nothing of the segment
+       written, restart)
+   * - segment_store_rate
+     - 16 ``vsseg4e32`` at EMUL 2 (reported figure)
    * - strided_rate, gather_rate, ordered_gather_rate
      - 16 ``vlse32`` at LMUL 8 with a 64-byte stride, and 16 ``vluxei32`` and
        ``vloxei32`` gathers of 32 elements, under the memory conditions of the copy test
@@ -543,7 +581,7 @@ past a fault marker reaches AXI) run in every test.
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
 
-``make test-lsu`` runs the 38 tests with four seeds (0, 6, 8 and 10), 152 runs in
+``make test-lsu`` runs the 41 tests with four seeds (0, 6, 8 and 10), 164 runs in
 all, and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.
@@ -580,6 +618,11 @@ to 0.73 destination slices a cycle over the four seeds, one memory latency inclu
 The element walk that these loads used before read one field a cycle, which for
 this load is at most one destination slice in eight cycles.
 
+``segment_store_rate`` measures 16 ``vsseg4e32`` stores at EMUL 2 from the first
+source read to the last write beat: 0.96 to 0.98 source slices a cycle over the four
+seeds, against at most one field (an eighth of a slice) a cycle on the element walk
+they used before.
+
 Known issues
 ------------
 
@@ -588,8 +631,6 @@ Known issues
   responses 40 to 60 cycles late as well, the copy runs at 27.59 B a cycle read and
   27.28 write aligned, and 26.30 and 26.86 unaligned (``make test-top``,
   ``perf_copy`` and ``perf_copy_unaligned``).
-* Unit-stride segment stores (``vsseg``) are still walked as element forms, one
-  single-beat write per field, so they reach at most one field a cycle.
 * A strided or indexed segment load writes its destination slices once per element,
   so a younger instruction that reads them waits for the load's completion.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not

@@ -746,6 +746,100 @@ task automatic t_segment_rate();
   end_test();
 endtask
 
+// Unit-stride segment stores, written in blocks of their interleaved bytes: every NF
+// and EEW with every field size that fits, masked and unmasked, vstart > 0, random
+// faults with restarts, loads of the same bytes, and a segment straddling a faulting
+// page with its first fields before it
+task automatic t_segment_store_block(int seed);
+  begin_test($sformatf("segment_store_block_%0d", seed), seed);
+  mem.lat_max = 40;
+  for (int p = 0; p < 4; p++) begin
+    if ($urandom_range(99) < 50) begin
+      fault_pct[(REGION_A>>12)+p]  = 30;
+      fault_kind[(REGION_A>>12)+p] = $urandom_range(1) ? BV_XLT_PAGE_FAULT : BV_XLT_ACCESS_FAULT;
+    end
+  end
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int nf = 2; nf <= 8; nf++) begin
+      for (int eew = 0; eew < 4; eew++) begin
+        for (int fregs = 1; fregs * nf <= 8; fregs *= 2) begin
+          int eb = 1 << eew;
+          int vl = 1 + $urandom_range((fregs * 64 >> eew) - 1);
+          int vd = $urandom_range(1, (24 - nf * fregs) / fregs) * fregs;
+          longint unsigned base = (REGION_A + $urandom_range(4 * 4096 - 1)) & ~longint'(eb - 1);
+          item_t it;
+          if (base + vl * nf * eb > REGION_A + 5 * 4096) base = REGION_A;
+          it = op(1, eew, vd, base, vl, $urandom_range(99) < 25 ? $urandom_range(vl - 1) : 0,
+                  $urandom_range(1));
+          it.nf = nf;
+          it.fregs = fregs;
+          it.restart = 1;
+          prog.push_back(it);
+          if ($urandom_range(99) < 30) begin
+            item_t ld = random_segment(REGION_A, 4 * 4096, 1);
+            ld.restart = 1;
+            prog.push_back(ld);
+          end
+        end
+      end
+    end
+  end
+
+  // Segment 5 straddles a faulting page with its first f fields before it. The trap
+  // is not restarted, so memory must end with segments 0 to 4 written and none of
+  // segment 5.
+  for (int nf = 2; nf <= 8; nf++) begin
+    int eew = nf % 4;
+    int eb = 1 << eew;
+    int f = 1 + $urandom_range(nf - 2);
+    longint unsigned page = (REGION_B >> 12) + 2 * nf + 1;
+    item_t it = op(1, eew, 8, (page << 12) - 5 * nf * eb - f * eb, 8, 0, nf % 3 != 0);
+    fault_pct[page]  = 100;
+    fault_kind[page] = nf % 2 ? BV_XLT_PAGE_FAULT : BV_XLT_ACCESS_FAULT;
+    it.nf = nf;
+    it.fregs = 1;
+    prog.push_back(it);
+  end
+  run_prog(400000);
+  end_test();
+endtask
+
+// Rate of vsseg4e32 at EMUL 2 (512 bytes, 16 source slices each) under the memory
+// conditions of the copy test, from the first source read to the last write beat;
+// a reported figure
+task automatic t_segment_store_rate();
+  longint unsigned first_rd = 0, last_w = 0;
+  int slices = 0;
+  begin_test("segment_store_rate", 63);
+  mem.lat_min = 40;
+  mem.lat_max = 60;
+  mem.r_stall_pct = 10;
+  mem.ready_pct = 100;
+  mem.switch_pct = 0;
+  mem.due_order = 1;
+  grant_pct = 100;
+  xlt_ready_pct = 100;
+  launch_pct = 100;
+  for (int i = 0; i < 16; i++) begin
+    item_t it = op(1, 2, 8 * (i % 2) + 8, REGION_A + 512 * i, 32);
+    it.nf = 4;
+    it.fregs = 2;
+    prog.push_back(it);
+    slices += 16;
+  end
+  fork
+    run_prog(100000);
+    while (prog_idx < prog.size() || ops_completed != ops_issued) begin
+      @(posedge clk);
+      if (lsu_rd_valid[0] && vrf_rd_grant[0] && first_rd == 0) first_rd = $time;
+      if (axi_wvalid && axi_wready) last_w = $time;
+    end
+  join
+  $display("figure: lsu vsseg4e32 EMUL 2 (40 to 60 cycles latency, 10%% R stalls) %0.2f slices/cycle",
+           real'(slices) / (real'(last_w - first_rd) / 10.0 + 1.0));
+  end_test();
+endtask
+
 task automatic run_tests();
   string only = "";
   void'($value$plusargs("test=%s", only));
@@ -782,6 +876,9 @@ task automatic run_tests();
   if (only == "" || only == "t_segment_block") t_segment_block(54);
   if (only == "" || only == "t_segment_block") t_segment_block(55);
   if (only == "" || only == "t_segment_rate") t_segment_rate();
+  if (only == "" || only == "t_segment_store_block") t_segment_store_block(56);
+  if (only == "" || only == "t_segment_store_block") t_segment_store_block(57);
+  if (only == "" || only == "t_segment_store_rate") t_segment_store_rate();
   if (only == "" || only == "t_element_rate") t_element_rate(0);
   if (only == "" || only == "t_element_rate") t_element_rate(1);
   if (only == "" || only == "t_element_rate") t_element_rate(1, 1);

@@ -78,4 +78,5 @@ localparam integer LSU_BU_END_BIT = 8;
 localparam integer LSU_BU_OFF_LSB = 9;
 localparam integer LSU_BU_IDX_LSB = 14;
 localparam integer LSU_BU_FIELD_LSB = 23;
-localparam integer LSU_BU_W = 26;
+localparam integer LSU_BU_BEAT_LSB = 26;
+localparam integer LSU_BU_W = 34;

@@ -154,8 +154,8 @@ module bv_lsu_probe #(
   wire [1:0] uop_mop = disp_prb_uop[BV_UOP_MOP_LSB+:2];
   wire [4:0] uop_umop = disp_prb_uop[BV_UOP_UMOP_LSB+:5];
   wire prb_fire = disp_prb_valid && lsu_prb_ready;
-  // A unit-stride segment load is a block form over its segments
-  wire uop_sblk = uop_seg && uop_mop == BV_MOP_UNIT && uop_unit == BV_UNIT_LD;
+  // A unit-stride segment access is a block form over its segments
+  wire uop_sblk = uop_seg && uop_mop == BV_MOP_UNIT;
 
   // First and last byte of the request. The byte offsets are added to the page offset
   // only, and the page number is registered as it is, one up and one down, so no 64-bit

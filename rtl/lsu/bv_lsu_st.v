@@ -155,6 +155,12 @@ module bv_lsu_st #(
   reg [255:0] w_buf_q[0:7];
   reg [2:0] op_nf_q[0:7];
   reg [1:0] op_flog_q[0:7];
+  reg [7:0] op_sblk_q;
+  reg [3:0] op_j0_q[0:7];
+  reg [3:0] op_jlast_q[0:7];
+  reg [7:0] op_cut_valid_q;
+  reg [12:0] op_cut_q[0:7];
+  reg [2:0] sd_ptr_q;
 
   // launch fields
   // Indexed data has the element width SEW, the encoded width is the index's
@@ -163,8 +169,13 @@ module bv_lsu_st #(
   wire [BV_VL_W-1:0] launch_vl = st_launch_uop[BV_UOP_VL_LSB+:BV_VL_W];
   wire [BV_VSTART_W-1:0] launch_vstart = st_launch_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W];
   wire [11:0] launch_base = st_launch_uop[BV_UOP_SCALAR_LSB+:12];
-  wire [12:0] launch_lo = {4'd0, launch_vstart} << launch_eew;
-  wire [12:0] launch_hi = {3'd0, launch_vl} << launch_eew;
+  // field bytes, and stream bytes over NFIELDS x EEW bytes per segment
+  // verilator lint_off UNUSEDSIGNAL
+  wire [12:0] launch_flo = {4'd0, launch_vstart} << launch_eew;
+  wire [12:0] launch_flast = ({3'd0, launch_vl} << launch_eew) - 13'd1;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [12:0] launch_lo = ({4'd0, launch_vstart} * {9'd0, launch_fields}) << launch_eew;
+  wire [12:0] launch_hi = ({3'd0, launch_vl} * {9'd0, launch_fields}) << launch_eew;
   wire [12:0] launch_bytes = launch_hi - launch_lo;
   wire [11:0] launch_start = launch_base[11:0] + launch_lo[11:0];
   wire [12:0] launch_last = {1'b0, launch_start} + launch_bytes - 13'd1;
@@ -175,13 +186,16 @@ module bv_lsu_st #(
   wire [2:0] launch_nf = st_launch_uop[BV_UOP_NF_LSB+:3];
   wire launch_seg = launch_nf != 3'd0 && !(st_launch_uop[BV_UOP_MOP_LSB+:2] == BV_MOP_UNIT &&
       st_launch_uop[BV_UOP_UMOP_LSB+:5] == BV_UMOP_WHOLE);
+  // A unit-stride segment store is written in blocks of its interleaved byte stream
+  wire launch_sblk = launch_seg && st_launch_uop[BV_UOP_MOP_LSB+:2] == BV_MOP_UNIT;
+  wire [3:0] launch_fields = launch_sblk ? {1'b0, launch_nf} + 4'd1 : 4'd1;
   wire [3:0] launch_emul = {st_launch_uop[BV_UOP_LMUL_LSB+2], st_launch_uop[BV_UOP_LMUL_LSB+:3]} +
       (st_launch_uop[BV_UOP_MOP_LSB] ? 4'd0 : {2'd0, st_launch_uop[BV_UOP_EEW_LSB+:2]} -
       {2'd0, st_launch_uop[BV_UOP_SEW_LSB+:2]});
   // verilator lint_on UNUSEDSIGNAL
   wire [1:0] launch_flog = launch_emul[3] ? 2'd0 : launch_emul[1:0];
 
-  assign st_launch_elem = st_launch_uop[BV_UOP_MOP_LSB+:2] != BV_MOP_UNIT || launch_seg;
+  assign st_launch_elem = st_launch_uop[BV_UOP_MOP_LSB+:2] != BV_MOP_UNIT;
 
   function automatic overlap;
     input [LSU_PA_W-1:0] lo_a;
@@ -196,19 +210,16 @@ module bv_lsu_st #(
   // Data reader
   wire [2:0] rd_e = rd_ptr_q;
   wire rd_run = op_valid_q[rd_e] && !op_data_done_q[rd_e];
-  // offset arithmetic and shifters keep only the low bits
-  // verilator lint_off UNUSEDSIGNAL
-  wire [10:0] rd_last_byte = {1'b0, op_lo_q[rd_e]} + {1'b0, op_bytes_q[rd_e]} - 11'd1;
-  // verilator lint_on UNUSEDSIGNAL
   // A segment store reads slice j of every field before slice j + 1
-  wire [3:0] rd_j = rd_active_q ? rd_j_q : op_lo_q[rd_e][8:5];
+  wire [3:0] rd_j = rd_active_q ? rd_j_q : op_j0_q[rd_e];
   wire [2:0] rd_f = rd_active_q ? rd_f_q : 3'd0;
   wire rd_field_last = rd_f == op_nf_q[rd_e];
-  wire rd_final = rd_j == rd_last_byte[8:5] && rd_field_last;
+  wire rd_final = rd_j == op_jlast_q[rd_e] && rd_field_last;
   wire [  5:0] rd_slice = {op_vd_q[rd_e], 1'b0} +
       ({3'd0, rd_f} << ({1'b0, op_flog_q[rd_e]} + 3'd1)) + {2'd0, rd_j};
   wire data_valid;
   wire data_last;
+  wire data_pop;
   wire [287:0] data_head;
   wire [2:0] data_count;
   wire rd_credit = ({1'b0, data_count} + {1'b0, rd_inflight_q}) < 4'd4;
@@ -235,6 +246,12 @@ module bv_lsu_st #(
   wire [4:0] asm_first_beat = asm_rot_lo[9:5];
   wire [4:0] asm_last_beat = asm_rot_last[9:5];
   wire asm_run = op_valid_q[asm_e];
+  // A block segment store takes its stream slices from the interleaver
+  wire asm_sblk = op_sblk_q[asm_e];
+  wire seg_valid;
+  wire [255:0] seg_data;
+  wire [31:0] seg_en;
+  wire asm_in_valid = asm_sblk ? seg_valid : data_valid;
   wire [4:0] asm_s = asm_active_q ? asm_s_q : {1'b0, op_lo_q[asm_e][8:5]};
   // Element ops pass their source slices through unchanged, up to the last one read
   wire asm_elem = op_elem_q[asm_e];
@@ -245,7 +262,7 @@ module bv_lsu_st #(
   wire beat_room;
   reg [31:0] asm_cur_strb;
   reg [31:0] asm_mask_bytes;
-  wire [255:0] asm_cur_data = asm_tail ? 256'd0 : data_head[255:0];
+  wire [255:0] asm_cur_data = asm_tail ? 256'd0 : asm_sblk ? seg_data : data_head[255:0];
   wire [31:0] asm_mask = data_head[287:256];
   wire [511:0] asm_pair = {asm_cur_data, asm_prev_q};
   wire [63:0] asm_pair_strb = {asm_tail ? 32'd0 : asm_cur_strb, asm_prev_strb};
@@ -256,7 +273,7 @@ module bv_lsu_st #(
   // verilator lint_on UNUSEDSIGNAL
   wire            asm_done_now = asm_elem ? data_last :
       asm_tail || (asm_s == asm_jlast && asm_last_beat == asm_jlast);
-  wire asm_fire = asm_run && (asm_tail || data_valid) && (!asm_emit || beat_room);
+  wire asm_fire = asm_run && (asm_tail || asm_in_valid) && (!asm_emit || beat_room);
 
   integer b;
   always @(*) begin
@@ -267,6 +284,7 @@ module bv_lsu_st #(
         2'd2: asm_mask_bytes[b] = asm_mask[b/4];
         default: asm_mask_bytes[b] = asm_mask[b/8];
       endcase
+      if (asm_sblk) asm_mask_bytes[b] = seg_en[b];
       asm_cur_strb[b] = (asm_slice_base + b[10:0]) >= {1'b0, op_lo_q[asm_e]} &&
           (asm_slice_base + b[10:0]) <= asm_last_byte &&
           (op_vm_q[asm_e] || asm_mask_bytes[b]);
@@ -295,9 +313,13 @@ module bv_lsu_st #(
   wire [4:0] burst_count;
   wire burst_room = burst_count < 5'd4;
   wire resp_room = !wr_valid_q[wr_tail_q];
+  // A block segment store on two pages waits for its second page, which may cut the
+  // first page's bytes at a faulting segment
+  wire aw_wait = op_sblk_q[aw_e] && op_two_q[aw_e] && aw_slot0 != LSU_SLOT_STOP &&
+      op_slot_q[{aw_e, 1'b1}] == LSU_SLOT_PEND;
   wire              aw_write = aw_run && aw_slot == LSU_SLOT_OK && burst_room && resp_room &&
-      !aw_hazard && st_aw_ready;
-  wire aw_drop = aw_run && aw_skip && burst_room;
+      !aw_hazard && !aw_wait && st_aw_ready;
+  wire aw_drop = aw_run && aw_skip && burst_room && !aw_wait;
   wire aw_step = aw_write || aw_drop;
 
   // element form: page queue head
@@ -337,7 +359,7 @@ module bv_lsu_st #(
   end
 
   assign st_aw_valid = (aw_run && aw_slot == LSU_SLOT_OK && burst_room && resp_room &&
-      !aw_hazard) || aw_ereq;
+      !aw_hazard && !aw_wait) || aw_ereq;
   assign st_aw_addr = aw_elem ? {aw_epa[LSU_PA_W-1:5], 5'd0} : {aw_ppn, aw_va[11:5], 5'd0};
   assign st_aw_len = aw_elem ? 8'd0 : aw_beats_m1;
 
@@ -379,10 +401,30 @@ module bv_lsu_st #(
   wire w_eclose = burst_valid && w_elem && w_end && w_cur_j > w_jlast;
   wire w_burst_done = (w_beat_done && w_last) || (w_esend && st_w_ready) || w_eclose;
 
+  // Bytes from a faulting segment on, cut from a block segment store's first page
+  wire [7:0] w_beat = burst_head[LSU_BU_BEAT_LSB+:8] + {5'd0, w_count_q};
+  wire [12:0] w_cut = op_cut_q[w_entry];
+  reg [31:0] w_keep;
+  integer c;
+  always @(*) begin
+    for (c = 0; c < 32; c = c + 1) begin
+      w_keep[c] = !op_cut_valid_q[w_entry] || w_beat < w_cut[12:5] ||
+          (w_beat == w_cut[12:5] && c[4:0] < w_cut[4:0]);
+    end
+  end
+
   assign beat_room  = beat_count < 3'd2;
   assign st_w_valid = (burst_valid && !w_elem && !w_skip && beat_valid) || w_esend;
   assign st_w_data  = w_elem ? w_ebytes : beat_head[255:0];
-  assign st_w_strb  = w_elem ? w_estrb : beat_head[287:256];
+  assign st_w_strb  = w_elem ? w_estrb : beat_head[287:256] & w_keep;
+
+  // Byte offset of the faulting segment k from the stop entry
+  wire [LSU_ELEM_W-1:0] cut_k = st_elem_data[LSU_PQ_ELEM_LSB+:LSU_ELEM_W];
+  // verilator lint_off UNUSEDSIGNAL
+  wire [15:0] cut_full = ({7'd0, cut_k} * ({13'd0, op_nf_q[st_slot_entry]} + 16'd1)) <<
+      op_eew_q[st_slot_entry];
+  // verilator lint_on UNUSEDSIGNAL
+  wire [12:0] cut_bytes = cut_full[12:0];
 
   // Write responses
   wire resp_valid = wr_valid_q[wr_head_q];
@@ -468,6 +510,9 @@ module bv_lsu_st #(
       w_cnt_q         <= 4'd0;
       rd_f_q          <= 3'd0;
       op_elem_q       <= 8'd0;
+      op_sblk_q       <= 8'd0;
+      op_cut_valid_q  <= 8'd0;
+      sd_ptr_q        <= 3'd0;
       op_range_q      <= 8'd0;
       st_retire       <= 8'd0;
       wr_valid_q      <= 16'd0;
@@ -492,6 +537,8 @@ module bv_lsu_st #(
         op_pushed_q[op_tail_q]       <= 3'd0;
         op_closed_q[op_tail_q]       <= 3'd0;
         op_elem_q[op_tail_q]         <= st_launch_elem;
+        op_sblk_q[op_tail_q]         <= launch_sblk;
+        op_cut_valid_q[op_tail_q]    <= 1'b0;
         op_range_q[op_tail_q]        <= 1'b0;
         op_slot_q[{op_tail_q, 1'b0}] <= LSU_SLOT_PEND;
         op_slot_q[{op_tail_q, 1'b1}] <= LSU_SLOT_PEND;
@@ -504,6 +551,9 @@ module bv_lsu_st #(
       end
       if (st_slot_valid) begin
         op_slot_q[{st_slot_entry, st_slot_page}] <= st_slot_state;
+      end
+      if (st_slot_valid && st_slot_page && st_slot_state == LSU_SLOT_STOP) begin
+        op_cut_valid_q[st_slot_entry] <= op_sblk_q[st_slot_entry];
       end
 
       // data reads, read broadcast, completion
@@ -526,6 +576,11 @@ module bv_lsu_st #(
       end
       cmp_valid_q <= cmp_stage_q;
       cmp_tag_q   <= cmp_stage_tag_q;
+
+      // owner of the source slice at the head
+      if (data_pop && data_last) begin
+        sd_ptr_q <= sd_ptr_q + 3'd1;
+      end
 
       // assembler
       if (asm_fire) begin
@@ -612,6 +667,13 @@ module bv_lsu_st #(
       op_rot_q[op_tail_q]   <= st_launch_elem ? 5'd0 : launch_base[4:0];
       op_nf_q[op_tail_q]    <= launch_seg ? launch_nf : 3'd0;
       op_flog_q[op_tail_q]  <= launch_flog;
+      op_j0_q[op_tail_q]    <= launch_flo[8:5];
+      op_jlast_q[op_tail_q] <= launch_flast[8:5];
+    end
+    // The stop entry of the second page carries the faulting segment k
+    if (st_slot_valid && st_slot_page && st_slot_state == LSU_SLOT_STOP) begin
+      op_cut_q[st_slot_entry] <= {1'b0, op_start_q[st_slot_entry]} + cut_bytes -
+          {3'd0, op_lo_q[st_slot_entry]};
     end
     if (aw_ewrite) begin
       op_min_q[aw_e] <= (!op_range_q[aw_e] || aw_epa < op_min_q[aw_e]) ? aw_epa : op_min_q[aw_e];
@@ -669,7 +731,7 @@ module bv_lsu_st #(
       .rst_n     (rst_n),
       .push      (st_rd_data_valid),
       .push_data ({data_last_in, st_rd_mask, st_rd_data}),
-      .pop       (asm_fire && !asm_tail),
+      .pop       (data_pop),
       .head_valid(data_valid),
       .head_data ({data_last, data_head}),
       .count     (data_count)
@@ -693,6 +755,7 @@ module bv_lsu_st #(
 
   // Bursts in address order, dropped ones included
   wire [LSU_BU_W-1:0] burst_push_data = {
+    aw_va[12:5],
     st_elem_data[LSU_PQ_FIELD_LSB+:3],
     st_elem_data[LSU_PQ_ELEM_LSB+:LSU_ELEM_W],
     aw_epa[4:0],
@@ -718,7 +781,39 @@ module bv_lsu_st #(
   );
   assign burst_count[4:3] = 2'd0;
 
-  assign st_idle = op_valid_q == 8'd0 && !data_valid && !beat_valid && !burst_valid &&
+  // Interleaver of block segment stores, between the source slices and the assembler
+  wire [4:0] sd_first = {1'b0, op_lo_q[sd_ptr_q][8:5]};
+  // verilator lint_off UNUSEDSIGNAL
+  wire [10:0] sd_last_byte = {1'b0, op_lo_q[sd_ptr_q]} + {1'b0, op_bytes_q[sd_ptr_q]} - 11'd1;
+  wire [7:0] sd_base0 = {4'd0, op_j0_q[sd_ptr_q]} * ({5'd0, op_nf_q[sd_ptr_q]} + 8'd1);
+  // verilator lint_on UNUSEDSIGNAL
+  wire seg_take;
+  wire seg_idle;
+
+  assign data_pop = (asm_fire && !asm_tail && !asm_sblk) || seg_take;
+
+  bv_lsu_st_seg u_seg (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .seg_run   (op_valid_q[sd_ptr_q] && op_sblk_q[sd_ptr_q]),
+      .seg_eew   (op_eew_q[sd_ptr_q]),
+      .seg_nf    (op_nf_q[sd_ptr_q]),
+      .seg_vm    (op_vm_q[sd_ptr_q]),
+      .seg_first (sd_first),
+      .seg_last  ({1'b0, sd_last_byte[8:5]}),
+      .seg_base0 (sd_base0[5:0]),
+      .data_valid(data_valid),
+      .data_head (data_head),
+      .data_last (data_last),
+      .data_take (seg_take),
+      .out_valid (seg_valid),
+      .out_data  (seg_data),
+      .out_en    (seg_en),
+      .out_pop   (asm_fire && !asm_tail && asm_sblk),
+      .seg_idle  (seg_idle)
+  );
+
+  assign st_idle = op_valid_q == 8'd0 && !data_valid && !beat_valid && !burst_valid && seg_idle &&
       wr_valid_q == 16'd0 && rd_inflight_q == 3'd0 && !rdb_valid_q && !cmp_stage_q && !cmp_valid_q;
 
 endmodule
