@@ -392,58 +392,43 @@ Timing
 ------
 
 ``make synth-bv_lsu`` synthesizes the unit alone and times it at the slow corner
-before placement, with the 2.5 ns clock. On the current RTL (block segment path,
-pipelined ``vloxei``, registered store range) the unit has 220,078 cells and its worst
-data-path setup slack is 319.3 ps, with no negative slack:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Cells
-     - Worst setup slack
-   * - Load pipe (u_ld), from the address generator's element count into the reorder
-       buffer's beat counts
-     - 121,789
-     - 319.3 ps
-   * - Probe (u_probe)
-     - 25,076
-     - 381.3 ps
-   * - Page queue (u_pageq)
-     - 6,084
-     - 384.7 ps
-   * - Store pipe (u_st)
-     - 64,393
-     - 764.0 ps
-
-The first three are below the 500 ps we keep for wires after placement and still have
-to be pipelined. An earlier run, on the RTL before these changes, gave the paths
-below, taken from its netlist with ``report_checks``:
+before placement, with the 2.5 ns clock. We keep 500 ps of setup slack on every path
+for the wires that placement adds. Three paths had less and were restructured:
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Slack
-   * - Element walk: 64-bit field address add and 52-bit page compare into the page
-       queue push
-     - 791.5 ps
-   * - Load ordering check: 16 store ranges and 16 write table entries against the
-       read, into the reorder buffer allocation
-     - 1,007.1 ps
-   * - Load address generator pointer through the kept-beat take compare (44-bit page
-       number) into the reorder buffer allocation
-     - 488.2 ps
-   * - Store ordering check: 16 load ranges against an element write, into the page
-       queue pop
-     - 534.8 ps
-   * - Store ordering check, element write range, then the load's kept-beat candidate
-       check (16 store ranges and 16 writes)
-     - 54.3 ps
+     - Before
+     - Change
+   * - Load address generator into the reorder buffer allocation (beat counts), through
+       the start-plus-offset add, the page select and the ordering compares
+     - 319.3 ps
+     - The next request's address is a register, the first request of a load takes
+       the start address, and the request's last byte is a compare and select against
+       the load's last byte, with no adder (see Load pipe).
+   * - The same path through an element load's ordering compare into the page queue pop
+     - 384.7 ps
+     - As above.
+   * - Probe request valid into the last-page register, through an adder that
+       synthesis shared between the request and the segment plan, and the request
+       valid into ``lsu_ans_tval`` through a shared shifter
+     - 381.3 ps
+     - The request's first and last byte are formed in registers of their own, the
+       page number registered as it is, one up and one down, and a block form's fault
+       address takes two cycles (see Probe).
 
-The last path ran two sets of range compares in one cycle. The store range that
-reaches the kept-beat check is now registered (see Kept beat), which removed it from
-the current run's worst paths.
+None of these changes adds a cycle to a load, a store or a fault-free answer, and
+the rates measured after them by ``make test-lsu`` and ``make test-top`` are those of
+the earlier RTL.
+
+With the load address generator and the probe's fault address changed (the probe
+still adding the full 64-bit start address in its capture register) the unit has
+218,800 cells, and the slack is 537.8 ps in the load pipe (page queue head through an
+element load's ordering compare into the reorder buffer), 670.9 ps in the page queue,
+701.0 ps in the store pipe and 497.4 ps in the probe, on the 64-bit add from the
+request's base address into that capture register. The page offset split above
+answers that last path.
 
 Sizes
 -----
@@ -465,6 +450,8 @@ Sizes
      - 16 entries
    * - store bursts between AW and W
      - 4
+   * - segment store group buffers
+     - 2 x 8 slices x 256 bits
 
 Verification
 ------------
