@@ -169,6 +169,12 @@ module bv_lsu_st #(
   wire [BV_VL_W-1:0] launch_vl = st_launch_uop[BV_UOP_VL_LSB+:BV_VL_W];
   wire [BV_VSTART_W-1:0] launch_vstart = st_launch_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W];
   wire [11:0] launch_base = st_launch_uop[BV_UOP_SCALAR_LSB+:12];
+  wire [2:0] launch_nf = st_launch_uop[BV_UOP_NF_LSB+:3];
+  wire launch_seg = launch_nf != 3'd0 && !(st_launch_uop[BV_UOP_MOP_LSB+:2] == BV_MOP_UNIT &&
+      st_launch_uop[BV_UOP_UMOP_LSB+:5] == BV_UMOP_WHOLE);
+  // A unit-stride segment store is written in blocks of its interleaved byte stream
+  wire launch_sblk = launch_seg && st_launch_uop[BV_UOP_MOP_LSB+:2] == BV_MOP_UNIT;
+  wire [3:0] launch_fields = launch_sblk ? {1'b0, launch_nf} + 4'd1 : 4'd1;
   // field bytes, and stream bytes over NFIELDS x EEW bytes per segment
   // verilator lint_off UNUSEDSIGNAL
   wire [12:0] launch_flo = {4'd0, launch_vstart} << launch_eew;
@@ -183,12 +189,6 @@ module bv_lsu_st #(
 
   // Register count of one segment field: EMUL = LMUL x EEW / SEW (LMUL for indexed)
   // verilator lint_off UNUSEDSIGNAL
-  wire [2:0] launch_nf = st_launch_uop[BV_UOP_NF_LSB+:3];
-  wire launch_seg = launch_nf != 3'd0 && !(st_launch_uop[BV_UOP_MOP_LSB+:2] == BV_MOP_UNIT &&
-      st_launch_uop[BV_UOP_UMOP_LSB+:5] == BV_UMOP_WHOLE);
-  // A unit-stride segment store is written in blocks of its interleaved byte stream
-  wire launch_sblk = launch_seg && st_launch_uop[BV_UOP_MOP_LSB+:2] == BV_MOP_UNIT;
-  wire [3:0] launch_fields = launch_sblk ? {1'b0, launch_nf} + 4'd1 : 4'd1;
   wire [3:0] launch_emul = {st_launch_uop[BV_UOP_LMUL_LSB+2], st_launch_uop[BV_UOP_LMUL_LSB+:3]} +
       (st_launch_uop[BV_UOP_MOP_LSB] ? 4'd0 : {2'd0, st_launch_uop[BV_UOP_EEW_LSB+:2]} -
       {2'd0, st_launch_uop[BV_UOP_SEW_LSB+:2]});
