@@ -55,34 +55,42 @@ module bv_lsu_st_seg (
   // Byte q of the group is element q >> EEW of the stream, which is field
   // (q >> EEW) % NFIELDS, segment (q >> EEW) / NFIELDS. The pattern is fixed per EEW
   // and NFIELDS.
-  reg     [   2:0] g_field [0:255];
-  reg     [2047:0] g_bytes;
-  reg     [ 255:0] g_en;
-  integer          q;
-  integer          w;
-  integer          n;
-  integer          src;
-  // verilator lint_off UNUSEDSIGNAL
-  integer          field;
-  // verilator lint_on UNUSEDSIGNAL
-  always @(*) begin
-    g_bytes = 2048'd0;
-    g_en    = 256'd0;
-    for (q = 0; q < 256; q = q + 1) begin
-      g_field[q] = 3'd7;
-      for (w = 0; w < 4; w = w + 1) begin
-        for (n = 2; n <= 8; n = n + 1) begin
-          src   = ((((q >> w) / n) << w) + (q & ((1 << w) - 1)));
-          field = (q >> w) % n;
-          if (seg_eew == w[1:0] && {1'b0, seg_nf} == n[3:0] - 4'd1 && q < 32 * n) begin
-            g_field[q]      = field[2:0];
-            g_bytes[q*8+:8] = data_head[src*8+:8];
-            g_en[q]         = seg_vm || data_head[256+(src>>w)];
+  wire [ 767:0] g_field;
+  wire [2047:0] g_bytes;
+  wire [ 255:0] g_en;
+  genvar q;
+  generate
+    for (q = 0; q < 256; q = q + 1) begin : g_byte
+      reg     [2:0] field_sel;
+      reg     [7:0] byte_sel;
+      reg           en_sel;
+      integer       w;
+      integer       n;
+      integer       src;
+      // verilator lint_off UNUSEDSIGNAL
+      integer       field;
+      // verilator lint_on UNUSEDSIGNAL
+      always @(*) begin
+        field_sel = 3'd7;
+        byte_sel  = 8'd0;
+        en_sel    = 1'b0;
+        for (w = 0; w < 4; w = w + 1) begin
+          for (n = 2; n <= 8; n = n + 1) begin
+            src   = ((((q >> w) / n) << w) + (q & ((1 << w) - 1)));
+            field = (q >> w) % n;
+            if (seg_eew == w[1:0] && {1'b0, seg_nf} == n[3:0] - 4'd1 && q < 32 * n) begin
+              field_sel = field[2:0];
+              byte_sel  = data_head[src*8+:8];
+              en_sel    = seg_vm || data_head[256+(src>>w)];
+            end
           end
         end
       end
+      assign g_field[q*3+:3] = field_sel;
+      assign g_bytes[q*8+:8] = byte_sel;
+      assign g_en[q]         = en_sel;
     end
-  end
+  endgenerate
 
   // Stream slots of this group that belong to the op
   // verilator lint_off UNUSEDSIGNAL
@@ -146,7 +154,7 @@ module bv_lsu_st_seg (
   always @(posedge clk) begin
     if (fill) begin
       for (b = 0; b < 256; b = b + 1) begin
-        if (g_field[b] == f_field_q) begin
+        if (g_field[b*3+:3] == f_field_q) begin
           b_data_q[f_sel_q][b*8+:8] <= g_bytes[b*8+:8];
         end
       end
