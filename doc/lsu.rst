@@ -465,7 +465,9 @@ out-of-order and interleaved read IDs (reads of one ID in issue order), SLVERR a
 DECERR pages and backpressure on every channel. Writes become visible in memory with their response, so reads race
 with them. A reference model applies every instruction in program order when it is
 answered. It checks the answer (fault element, cause, tval, trim), every register
-write and every translation request, and at the end the register file and memory.
+write and every translation request, and at the end the register file, the memory the
+model wrote, and every byte the unit wrote, so a stray write outside the model's
+effects (a masked-off element, a faulting segment) fails the test.
 Indexed accesses use four index groups (v24 to v31, one per index EEW) that the
 test fills before it starts and that no load of the test writes. Within one probe the
 translation model answers a page it was asked for again with the same fault status,
@@ -576,6 +578,9 @@ rule is removed, and five tests fail when the store-after-load check is removed.
 tests fail when the drain's field register offset or the segment buffer's field
 select in the W stage is changed (each fault planted by hand, run, and reverted,
 before unit-stride segment loads took the block path).
+``segment_store_block_56`` and ``_57`` fail when the cut at a faulting segment is
+removed, and when the interleaver ignores the mask (each planted in a copy of the
+RTL and run with seed 0).
 ``kept_beat_stream`` fails when the kept beat is never usable (row 19 of the mutant
 table), which costs only bandwidth.
 With seeds 0 and 6, ``kept_beat_late_write`` fails when the write table is left out of

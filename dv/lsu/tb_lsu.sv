@@ -1073,6 +1073,13 @@ module tb_lsu;
         break;
       end
     end
+    // every byte the unit wrote, also where the reference wrote nothing
+    foreach (mem.mem[a]) begin
+      if (mem.mem[a] != ref_rd(a)) begin
+        fail($sformatf("memory %h written with %h, expected %h", a, mem.mem[a], ref_rd(a)));
+        break;
+      end
+    end
     foreach (ops[i])
       if (!ops[i].completed) begin
         fail($sformatf("op %0d never completed", i));
