@@ -427,8 +427,10 @@ still adding the full 64-bit start address in its capture register) the unit has
 218,800 cells, and the slack is 537.8 ps in the load pipe (page queue head through an
 element load's ordering compare into the reorder buffer), 670.9 ps in the page queue,
 701.0 ps in the store pipe and 497.4 ps in the probe, on the 64-bit add from the
-request's base address into that capture register. The page offset split above
-answers that last path.
+request's base address into that capture register. The page offset split above is
+meant to remove that path. It and the segment store interleaver (see Store pipe) came
+after that run, and the unit has not been synthesized since, so its slack on the
+current RTL is not measured.
 
 Sizes
 -----
