@@ -427,10 +427,12 @@ still adding the full 64-bit start address in its capture register) the unit has
 218,800 cells, and the slack is 537.8 ps in the load pipe (page queue head through an
 element load's ordering compare into the reorder buffer), 670.9 ps in the page queue,
 701.0 ps in the store pipe and 497.4 ps in the probe, on the 64-bit add from the
-request's base address into that capture register. The page offset split above is
-meant to remove that path. It and the segment store interleaver (see Store pipe) came
-after that run, and the unit has not been synthesized since, so its slack on the
-current RTL is not measured.
+request's base address into that capture register. On the current RTL, with the page
+offset split above and the segment store interleaver (see Store pipe), the unit has
+260,270 cells: 519.8 ps in the load pipe, 600.6 ps in the page queue and 587.6 ps in
+the store pipe, but only 198.2 ps in the probe, on the 52-bit decrement of the
+request's page number from the port into its capture register. The split made the
+probe worse, and that path still has to be restructured.
 
 Sizes
 -----
