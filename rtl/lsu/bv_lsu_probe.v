@@ -88,11 +88,8 @@ module bv_lsu_probe #(
   reg [63:0] p_start_q;
   reg [51:0] p_last_q;
   reg p_fresh_q;
-  reg [51:0] cap_page_q;
-  reg [51:0] cap_page_up_q;
-  reg [51:0] cap_page_down_q;
-  reg [12:0] cap_start_low_q;
-  reg [1:0] cap_last_carry_q;
+  reg [63:0] cap_start_q;
+  reg [51:0] cap_last_q;
   reg [9:0] p_e1_q;
   reg p_page_q;
   reg p_elem_q;
@@ -157,25 +154,19 @@ module bv_lsu_probe #(
   // A unit-stride segment access is a block form over its segments
   wire uop_sblk = uop_seg && uop_mop == BV_MOP_UNIT;
 
-  // First and last byte of the request. The byte offsets are added to the page offset
-  // only, and the page number is registered as it is, one up and one down, so no 64-bit
-  // add follows the late request fields. These registers load every cycle, so that
-  // synthesis cannot share their adders with the probe's later arithmetic. The plan
-  // takes them the cycle after.
+  // First and last byte of the request. Both go into registers loaded every cycle,
+  // so that synthesis cannot share their adders with the probe's later arithmetic and
+  // put the request valid in front of them. The plan takes them the cycle after.
   wire [9:0] uop_vstart = {1'b0, disp_prb_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]};
   wire [13:0] uop_len_m1 = {1'b0, elem_bytes(
       disp_prb_uop[BV_UOP_VL_LSB+:BV_VL_W], uop_eew
   )} - 14'd1;
-  wire [51:0] uop_page = disp_prb_uop[BV_UOP_SCALAR_LSB+12+:52];
-  wire [11:0] uop_offset = disp_prb_uop[BV_UOP_SCALAR_LSB+:12];
-  wire [12:0] uop_start_low = {1'b0, uop_offset} + elem_bytes(uop_vstart, uop_eew);
-  // The page of the last byte steps by -1 (vl = 0), 0 or +1
+  wire [63:0] uop_start = disp_prb_uop[BV_UOP_SCALAR_LSB+:64] + {51'd0, elem_bytes(
+      uop_vstart, uop_eew
+  )};
   // verilator lint_off UNUSEDSIGNAL
-  wire [13:0] uop_last_low = {2'b00, uop_offset} + uop_len_m1;
+  wire [63:0] uop_last = disp_prb_uop[BV_UOP_SCALAR_LSB+:64] + {{50{uop_len_m1[13]}}, uop_len_m1};
   // verilator lint_on UNUSEDSIGNAL
-  wire [63:0] cap_start = {cap_start_low_q[12] ? cap_page_up_q : cap_page_q, cap_start_low_q[11:0]};
-  wire [51:0] cap_last = cap_last_carry_q == 2'b01 ? cap_page_up_q :
-      cap_last_carry_q == 2'b11 ? cap_page_down_q : cap_page_q;
 
   function automatic [12:0] elem_bytes;
     input [9:0] count;
@@ -191,8 +182,8 @@ module bv_lsu_probe #(
   endfunction
 
   // plan
-  wire [63:0] p_start = p_fresh_q ? cap_start : p_start_q;
-  wire [51:0] p_last = p_fresh_q ? cap_last : p_last_q;
+  wire [63:0] p_start = p_fresh_q ? cap_start_q : p_start_q;
+  wire [51:0] p_last = p_fresh_q ? cap_last_q : p_last_q;
   wire p_two = p_start[63:12] != p_last;
   wire [12:0] p_room0 = 13'h1000 - {1'b0, p_start[11:0]};
   // Only meaningful when the op spans two pages, and then it fits ten bits
@@ -712,17 +703,14 @@ module bv_lsu_probe #(
       p_vstart_q <= {1'b0, disp_prb_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]};
       p_vl_q <= disp_prb_uop[BV_UOP_VL_LSB+:BV_VL_W];
     end
-    cap_page_q       <= uop_page;
-    cap_page_up_q    <= uop_page + 52'd1;
-    cap_page_down_q  <= uop_page - 52'd1;
-    cap_start_low_q  <= uop_start_low;
-    cap_last_carry_q <= uop_last_low[13:12];
+    cap_start_q <= uop_start;
+    cap_last_q  <= uop_last[63:12];
     if (ps_q == PS_SEG) begin
       p_start_q <= p_base_q + {48'd0, s_lo};
       p_last_q  <= s_last[63:12];
     end else if (p_fresh_q) begin
-      p_start_q <= cap_start;
-      p_last_q  <= cap_last;
+      p_start_q <= cap_start_q;
+      p_last_q  <= cap_last_q;
     end
   end
 
