@@ -414,25 +414,24 @@ for the wires that placement adds. Three paths had less and were restructured:
        synthesis shared between the request and the segment plan, and the request
        valid into ``lsu_ans_tval`` through a shared shifter
      - 381.3 ps
-     - The request's first and last byte are formed in registers of their own, the
-       page number registered as it is, one up and one down, and a block form's fault
-       address takes two cycles (see Probe).
+     - The request's first and last byte are formed in registers of their own, and a
+       block form's fault address takes two cycles (see Probe).
 
 None of these changes adds a cycle to a load, a store or a fault-free answer, and
 the rates measured after them by ``make test-lsu`` and ``make test-top`` are those of
 the earlier RTL.
 
-With the load address generator and the probe's fault address changed (the probe
-still adding the full 64-bit start address in its capture register) the unit has
+With the load address generator and the probe's fault address changed, the unit has
 218,800 cells, and the slack is 537.8 ps in the load pipe (page queue head through an
 element load's ordering compare into the reorder buffer), 670.9 ps in the page queue,
 701.0 ps in the store pipe and 497.4 ps in the probe, on the 64-bit add from the
-request's base address into that capture register. On the current RTL, with the page
-offset split above and the segment store interleaver (see Store pipe), the unit has
-260,270 cells: 519.8 ps in the load pipe, 600.6 ps in the page queue and 587.6 ps in
-the store pipe, but only 198.2 ps in the probe, on the 52-bit decrement of the
-request's page number from the port into its capture register. The split made the
-probe worse, and that path still has to be restructured.
+request's base address into its capture register. We also tried adding the offsets to
+the page offset only, with the page number registered as it is, one up and one down.
+With the segment store interleaver (see Store pipe) that version had 260,270 cells,
+519.8 ps in the load pipe, 600.6 ps in the page queue and 587.6 ps in the store pipe,
+but only 198.2 ps in the probe, on the 52-bit decrement of the page number from the
+port. We went back to the 64-bit add, so the current RTL has not been synthesized
+since.
 
 Sizes
 -----
