@@ -14,12 +14,11 @@ version executes unit-stride accesses at every EEW, masked and unmasked,
 fault-only-first loads, whole-register loads and stores, ``vlm.v``/``vsm.v``,
 strided and indexed (ordered and unordered) loads and stores, and segment loads and
 stores of every form with NFIELDS 2 to 8, including fault-only-first segment loads.
-We call unit-stride, whole-register and mask accesses, and unit-stride segment loads,
-block forms: each covers at most 512 contiguous bytes (EMUL x NFIELDS is at most 8 for
-a segment load), so it spans at most two pages. Strided and indexed accesses and the
-other segment accesses are element forms, which are walked one element (one field of
-a segment) at a time. A unit-stride segment store is walked as a strided one with a
-stride of NFIELDS x EEW/8.
+We call unit-stride, whole-register and mask accesses, and unit-stride segment loads
+and stores, block forms: each covers at most 512 contiguous bytes (EMUL x NFIELDS is
+at most 8 for a segment access), so it spans at most two pages. Strided and indexed
+accesses and the other segment accesses are element forms, which are walked one
+element (one field of a segment) at a time.
 
 .. code-block:: text
 
@@ -69,12 +68,19 @@ reports element *k* (the first active element of the faulting page), its cause a
 its virtual address. A fault-only-first load with *k* > 0 is answered with
 ``lsu_ans_trim`` and ``vl`` = *k* instead. An unmasked, aligned instruction whose
 single page hits in the micro-TLB is answered four cycles after the request (six for a
-unit-stride segment load, see below).
+unit-stride segment load, see below). A block form that faults takes two more cycles,
+in which the probe forms the byte offset of element *k* and then its address, to
+keep the multiply and the 64-bit add in separate cycles.
 
-Block segment loads
-~~~~~~~~~~~~~~~~~~~
+The first and last byte of the request are added up in registers that load every
+cycle, and the plan cycle takes them from there. We keep these two adders apart from
+the probe's later arithmetic on purpose: when synthesis shares them, the request
+valid (which arrives late at the port) ends up in front of a 64-bit add.
 
-A unit-stride segment load is probed as a block form over its segments, each of
+Block segment accesses
+~~~~~~~~~~~~~~~~~~~~~~
+
+A unit-stride segment load or store is probed as a block form over its segments, each of
 NFIELDS x EEW/8 bytes. Two extra plan cycles form the first and last byte
 (base + ``vstart`` x segment bytes, by shift and add, since NFIELDS is at most 8) and
 the number of segments that touch only the first page (the page room divided by the
@@ -84,7 +90,9 @@ translated before either page queue entry is pushed, as for the element walk. Th
 first active segment of a faulting page is *k*, and ``tval`` is the address of its
 first field on that page: the segment start on the first page, the page boundary on
 the second. A STOP entry carries *k*, and the load pipe writes no field of segment *k*
-or later, although it reads the bytes of the first page up to the boundary.
+or later, although it reads the bytes of the first page up to the boundary. The store
+pipe cuts its writes on the first page at the first byte of segment *k* (see Store
+pipe).
 
 Element walk
 ~~~~~~~~~~~~
@@ -184,6 +192,12 @@ which are known because their page slots were filled first, and the byte range o
 every write in the store pipe's write table (see Store pipe). The write table is
 compared without regard to age, because a younger store never sends a write that
 overlaps a load still waiting for its data.
+
+The generator keeps the address of its next request in a register rather than as an
+offset from the start of the load. The first request of a load takes the start
+address directly. The page select, the byte range of the request and the kept-beat
+compare therefore need no adder before the ordering compares, which lie on the path
+into the reorder buffer allocation.
 
 The reorder buffer holds 32 entries of four 256-bit beats in a 1R1W RAM
 (``bv_ram_1r1w``, four ``fakeregfile_128x64`` macros in synthesis). Beats are
@@ -316,10 +330,39 @@ would wait as well.
 An element store (strided or indexed) reads its source slices as a unit-stride
 store does, without rotation. The index group has been read by the probe already. Its address generator issues one single-beat write per active element, in
 element order, and the W stage moves the element's bytes from its slice to its
-offset in the beat, with strobes on those bytes only. A segment store reads slice *j*
-of every field before slice *j* + 1, and the W stage holds the slices *j* of all
-fields in a segment buffer of eight slices while it writes the segments of that slice
-in element and field order. Source slices that hold no active element are dropped.
+offset in the beat, with strobes on those bytes only. A strided or indexed segment
+store reads slice *j* of every field before slice *j* + 1, and the W stage holds the
+slices *j* of all fields in a segment buffer of eight slices while it writes the
+segments of that slice in element and field order. Source slices that hold no active
+element are dropped.
+
+Block segment stores
+~~~~~~~~~~~~~~~~~~~~
+
+A unit-stride segment store (``vsseg<nf>e<eew>.v``) is written like a unit-stride
+store of bytes ``vstart`` x *S* to vl x *S* of the segment array, with
+*S* = NFIELDS x EEW/8, in 256-byte bursts of whole beats, one beat a cycle. The data
+reader reads slice *j* of every field in field order. These NFIELDS slices hold the
+same segments, so interleaved they make NFIELDS slices of the byte stream, the group
+*j* of the load side seen the other way round. The interleaver (``bv_lsu_st_seg``)
+scatters each field slice into a group buffer as it arrives: byte *q* of the group
+belongs to stream element *q* / (EEW/8), which is field (*q* / (EEW/8)) mod NFIELDS of
+segment (*q* / (EEW/8)) / NFIELDS, a fixed pattern per EEW and NFIELDS. A full group
+goes to the assembler one stream slice a cycle, with a byte enable per byte from the
+v0 bit of its segment. Two group buffers let the next group fill while one drains.
+The assembler then rotates the stream slices into beats as for any unit-stride
+store, and its byte range check covers ``vstart`` and vl. Stream slices of the first
+and last group that lie outside the store's bytes are not handed over.
+
+For example, ``vsseg3e16.v v4`` with LMUL 1 reads slice 0 of v4, v5 and v6. Byte 0-1
+of v4 goes to stream bytes 0-1, byte 0-1 of v5 to bytes 2-3, byte 0-1 of v6 to bytes
+4-5, byte 2-3 of v4 to bytes 6-7, and so on, and the 96 bytes leave as three stream
+slices.
+
+A segment that straddles a faulting second page must not be written at all, so a
+block segment store on two pages sends no burst until its second page slot is
+filled. When that slot is a STOP, its entry carries *k*, and the W stage clears the
+strobes of every byte from the first byte of segment *k* on.
 
 Bus errors
 ----------
@@ -349,58 +392,46 @@ Timing
 ------
 
 ``make synth-bv_lsu`` synthesizes the unit alone and times it at the slow corner
-before placement, with the 2.5 ns clock. On the current RTL (block segment path,
-pipelined ``vloxei``, registered store range) the unit has 220,078 cells and its worst
-data-path setup slack is 319.3 ps, with no negative slack:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Cells
-     - Worst setup slack
-   * - Load pipe (u_ld), from the address generator's element count into the reorder
-       buffer's beat counts
-     - 121,789
-     - 319.3 ps
-   * - Probe (u_probe)
-     - 25,076
-     - 381.3 ps
-   * - Page queue (u_pageq)
-     - 6,084
-     - 384.7 ps
-   * - Store pipe (u_st)
-     - 64,393
-     - 764.0 ps
-
-The first three are below the 500 ps we keep for wires after placement and still have
-to be pipelined. An earlier run, on the RTL before these changes, gave the paths
-below, taken from its netlist with ``report_checks``:
+before placement, with the 2.5 ns clock. We keep 500 ps of setup slack on every path
+for the wires that placement adds. Three paths had less and were restructured:
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Slack
-   * - Element walk: 64-bit field address add and 52-bit page compare into the page
-       queue push
-     - 791.5 ps
-   * - Load ordering check: 16 store ranges and 16 write table entries against the
-       read, into the reorder buffer allocation
-     - 1,007.1 ps
-   * - Load address generator pointer through the kept-beat take compare (44-bit page
-       number) into the reorder buffer allocation
-     - 488.2 ps
-   * - Store ordering check: 16 load ranges against an element write, into the page
-       queue pop
-     - 534.8 ps
-   * - Store ordering check, element write range, then the load's kept-beat candidate
-       check (16 store ranges and 16 writes)
-     - 54.3 ps
+     - Before
+     - Change
+   * - Load address generator into the reorder buffer allocation (beat counts), through
+       the start-plus-offset add, the page select and the ordering compares
+     - 319.3 ps
+     - The next request's address is a register, the first request of a load takes
+       the start address, and the request's last byte is a compare and select against
+       the load's last byte, with no adder (see Load pipe).
+   * - The same path through an element load's ordering compare into the page queue pop
+     - 384.7 ps
+     - As above.
+   * - Probe request valid into the last-page register, through an adder that
+       synthesis shared between the request and the segment plan, and the request
+       valid into ``lsu_ans_tval`` through a shared shifter
+     - 381.3 ps
+     - The request's first and last byte are formed in registers of their own, and a
+       block form's fault address takes two cycles (see Probe).
 
-The last path ran two sets of range compares in one cycle. The store range that
-reaches the kept-beat check is now registered (see Kept beat), which removed it from
-the current run's worst paths.
+None of these changes adds a cycle to a load, a store or a fault-free answer, and
+the rates measured after them by ``make test-lsu`` and ``make test-top`` are those of
+the earlier RTL.
+
+With the load address generator and the probe's fault address changed, the unit has
+218,800 cells, and the slack is 537.8 ps in the load pipe (page queue head through an
+element load's ordering compare into the reorder buffer), 670.9 ps in the page queue,
+701.0 ps in the store pipe and 497.4 ps in the probe, on the 64-bit add from the
+request's base address into its capture register. We also tried adding the offsets to
+the page offset only, with the page number registered as it is, one up and one down.
+With the segment store interleaver (see Store pipe) that version had 260,270 cells,
+519.8 ps in the load pipe, 600.6 ps in the page queue and 587.6 ps in the store pipe,
+but only 198.2 ps in the probe, on the 52-bit decrement of the page number from the
+port. We went back to the 64-bit add, so the current RTL has not been synthesized
+since.
 
 Sizes
 -----
@@ -422,6 +453,8 @@ Sizes
      - 16 entries
    * - store bursts between AW and W
      - 4
+   * - segment store group buffers
+     - 2 x 8 slices x 256 bits
 
 Verification
 ------------
@@ -435,7 +468,9 @@ out-of-order and interleaved read IDs (reads of one ID in issue order), SLVERR a
 DECERR pages and backpressure on every channel. Writes become visible in memory with their response, so reads race
 with them. A reference model applies every instruction in program order when it is
 answered. It checks the answer (fault element, cause, tval, trim), every register
-write and every translation request, and at the end the register file and memory.
+write and every translation request, and at the end the register file, the memory the
+model wrote, and every byte the unit wrote, so a stray write outside the model's
+effects (a masked-off element, a faulting segment) fails the test.
 Indexed accesses use four index groups (v24 to v31, one per index EEW) that the
 test fills before it starts and that no load of the test writes. Within one probe the
 translation model answers a page it was asked for again with the same fault status,
@@ -522,6 +557,14 @@ past a fault marker reaches AXI) run in every test.
        before it (trap and restart, and a fault-only-first trim)
    * - segment_rate
      - 16 ``vlseg4e32`` at EMUL 2 (reported figure)
+   * - segment_store_block_56, segment_store_block_57
+     - unit-stride segment stores for NFIELDS 2 to 8 at every EEW and every field size
+       with EMUL x NFIELDS <= 8, masked and unmasked, ``vstart`` > 0, random faults
+       with restarts, segment loads of the same bytes, and a segment straddling a
+       faulting page with its first fields before it (trap, nothing of the segment
+       written, restart)
+   * - segment_store_rate
+     - 16 ``vsseg4e32`` at EMUL 2 (reported figure)
    * - strided_rate, gather_rate, ordered_gather_rate
      - 16 ``vlse32`` at LMUL 8 with a 64-byte stride, and 16 ``vluxei32`` and
        ``vloxei32`` gathers of 32 elements, under the memory conditions of the copy test
@@ -530,7 +573,7 @@ past a fault marker reaches AXI) run in every test.
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
 
-``make test-lsu`` runs the 38 tests with four seeds (0, 6, 8 and 10), 152 runs in
+``make test-lsu`` runs the 41 tests with four seeds (0, 6, 8 and 10), 164 runs in
 all, and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.
@@ -538,6 +581,9 @@ rule is removed, and five tests fail when the store-after-load check is removed.
 tests fail when the drain's field register offset or the segment buffer's field
 select in the W stage is changed (each fault planted by hand, run, and reverted,
 before unit-stride segment loads took the block path).
+``segment_store_block_56`` and ``_57`` fail when the cut at a faulting segment is
+removed, and when the interleaver ignores the mask (each planted in a copy of the
+RTL and run with seed 0).
 ``kept_beat_stream`` fails when the kept beat is never usable (row 19 of the mutant
 table), which costs only bandwidth.
 With seeds 0 and 6, ``kept_beat_late_write`` fails when the write table is left out of
@@ -567,6 +613,11 @@ to 0.73 destination slices a cycle over the four seeds, one memory latency inclu
 The element walk that these loads used before read one field a cycle, which for
 this load is at most one destination slice in eight cycles.
 
+``segment_store_rate`` measures 16 ``vsseg4e32`` stores at EMUL 2 from the first
+source read to the last write beat: 0.96 to 0.98 source slices a cycle over the four
+seeds, against at most one field (an eighth of a slice) a cycle on the element walk
+they used before.
+
 Known issues
 ------------
 
@@ -575,8 +626,6 @@ Known issues
   responses 40 to 60 cycles late as well, the copy runs at 27.59 B a cycle read and
   27.28 write aligned, and 26.30 and 26.86 unaligned (``make test-top``,
   ``perf_copy`` and ``perf_copy_unaligned``).
-* Unit-stride segment stores (``vsseg``) are still walked as element forms, one
-  single-beat write per field, so they reach at most one field a cycle.
 * A strided or indexed segment load writes its destination slices once per element,
   so a younger instruction that reads them waits for the load's completion.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not
