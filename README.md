@@ -165,7 +165,12 @@ placement.
 | bv_perm_fred (FP adder and compare-select trees), before the micro-op overlap | 98,136 | 805 ps | `make synth-bv_perm_fred` |
 | bv_lsu | 220,078 | 319.3 ps (load address generator into the reorder buffer counts; probe 381.3 ps, page queue 384.7 ps, store pipe 764.0 ps) | `make synth-bv_lsu` |
 
-No unit passes place and route yet (see known issues).
+Place and route (`make pnr PNR_UNITS=bv_disp`, two threads) passes bv_disp on the RTL
+of commit 1bceed5 (before the two-EEW source rule): 29,407 cells in 3,801.9 um2, no
+router violation and no unrouted net, setup slack 445.1 ps and hold slack 39.1 ps at the
+slow corner, setup 1,150.0 ps and hold 2.6 ps at the fast corner. Hold is repaired to a
+5 ps margin. Its detailed route took 1 h 20 min and 8.6 GB. The other units have not
+been placed and routed (see known issues).
 
 ## Known issues
 
@@ -219,14 +224,11 @@ reads.
   slice straight from the register-file read, which lengthens the failing compress path. The paths from the reset synchronizers are reported on
   their own line and left out of the figure (-71.5 ns with no reset tree), because they
   are timed after placement. A whole run takes about 1 h 17 min and 6.5 GB.
-- `make pnr` passes no unit yet. In the last run (units bv_disp and bv_seq, on the RTL
-  before the dispatch changes of this release) bv_disp (25,697 cells, 3,490 um2) was
-  routed with no router violation and no unrouted net, with WC setup slack 73.2 ps,
-  WC hold 21.0 ps and BC setup 1,149.8 ps, but BC hold -1.3 ps (total -4.8 ps), so its
-  check fails; its detailed route took 2 hours 45 minutes on two threads. bv_seq had
-  not finished when this list was written. Most units are far past the 30,000 cells the flow
-  routes in an hour (bv_vrf 226k, bv_lsu 220k, bv_perm over 219k, bv_dot 180k, bv_ialu
-  113k), so a reduced-size configuration or register-file macros are needed.
+- `make pnr` has passed bv_disp only. bv_seq's detailed route (on an older RTL) was
+  stopped by the out-of-memory killer beside other work. Most units are far past the
+  30,000 cells the flow routes in an hour (bv_fma 314k, bv_imul 274k, bv_perm 274k,
+  bv_lsu 260k, bv_vrf 226k, bv_dot 180k, bv_ialu 113k), so a reduced-size configuration
+  or register-file macros are needed.
 - `make ci` does not meet its half-hour aim on two cores. A fresh-clone `.ci/run` limited
   to four cores (`taskset`, `nproc` 4) of the shared machine, beside a two-thread layout
   run, took 38 minutes of wall time; its test step alone used about 57 minutes of
