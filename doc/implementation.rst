@@ -179,6 +179,35 @@ it. Slacks are in picoseconds, and a total negative slack of zero is left out.
      - 1,072.3
      - 2.2
 
+.. list-table:: Units after detailed routing (``make pnr``)
+   :header-rows: 1
+
+   * - Unit
+     - RTL commit
+     - Cells
+     - Area (um2)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Router violations
+     - Result
+   * - ``bv_disp``
+     - 1bceed5
+     - 29,407
+     - 3,801.9
+     - 445.1
+     - 39.1
+     - 1,150.0
+     - 2.6
+     - 0
+     - pass
+
+``bv_disp`` passes with hold repaired to a 5 ps margin (``HOLD_SLACK_MARGIN``). With no
+margin it ended 1.3 ps short of hold at the fast corner after routing, and a 20 ps
+margin ran out of hold buffers in clock tree synthesis. Its detailed route took 1 hour
+20 minutes on two threads and peaked at 8.6 GB.
+
 ``bv_seq`` met setup and hold at both corners after global routing. Its closest setup
 path runs from ``u_mem_queue/queue_rd_q`` to the ``seq_mem_uop`` outputs. Its detailed
 route was killed (signal 9) at a peak of 13.7 GB after 55 minutes, so there is no router
