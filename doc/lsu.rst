@@ -623,9 +623,10 @@ Known issues
 
 * The copy rate at the unit is 27.6 to 28.3 B a cycle depending on the seed, so it
   misses the target of 28 on three of four seeds. At the top level, with write
-  responses 40 to 60 cycles late as well, the copy runs at 27.59 B a cycle read and
-  27.28 write aligned, and 26.30 and 26.86 unaligned (``make test-top``,
-  ``perf_copy`` and ``perf_copy_unaligned``).
+  responses 40 to 60 cycles late as well, the copy runs at 26.62 B a cycle read and
+  25.97 write aligned, and 26.64 and 26.31 unaligned (``make test-top``,
+  ``perf_copy`` and ``perf_copy_unaligned``). Over seeds 1 to 4 the aligned copy reads
+  26.3 to 28.0 B a cycle.
 * A strided or indexed segment load writes its destination slices once per element,
   so a younger instruction that reads them waits for the load's completion.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not

@@ -115,8 +115,8 @@ average is given beside it as the figure with fill.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dependent vfmacc.vv chain at LMUL 8, SEW 32 | at least 7.2 FMAs a cycle | 7.82 | `make test-top` (`perf_vfmacc`) |
-| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 27.59 read, 27.28 write (missed) | `make test-top` (`perf_copy`) |
-| The same copy, unaligned source | at least 28 B a cycle each way | 26.30 read, 26.86 write (missed) | `make test-top` (`perf_copy_unaligned`) |
+| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 26.62 read, 25.97 write on seed 1 (26.3 to 28.0 read over seeds 1 to 4) (missed) | `make test-top` (`perf_copy`) |
+| The same copy, unaligned source | at least 28 B a cycle each way | 26.64 read, 26.31 write (missed) | `make test-top` (`perf_copy_unaligned`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory (LSU testbench) | reported, no target | 0.49 elements a cycle | `make test-lsu` (`strided_rate`) |
 | vluxei32 gather of 32 elements, same memory (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`gather_rate`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | 0.49 elements a cycle | `make test-top` (`perf_vlse32`) |
@@ -178,9 +178,11 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 reason. The failing tests are also listed in `dv/known_failures.txt`, which `make test`
 reads.
 
-- Copy bandwidth below target: 27.59 B a cycle read and 27.28 write aligned, 26.30 and
-  26.86 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`), after two
-  attempts. In the aligned copy all 16 tags are in use in 62% of the cycles and the
+- Copy bandwidth below target: 26.62 B a cycle read and 25.97 write aligned, 26.64 and
+  26.31 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`), after two
+  attempts. The figure depends on the memory model's random latencies and stalls: the
+  aligned copy reads 26.3 to 28.0 B a cycle over seeds 1 to 4, and a testbench change
+  that added one process moved seed 1 from 27.59 to 26.62 with the same RTL. In the aligned copy all 16 tags are in use in 62% of the cycles and the
   load address generator has no load to work on in 67%, so loads are not launched far
   enough ahead to cover the read latency (13 reads in flight on average). In the
   unaligned copy the load reorder buffer is full in 63% of the cycles, because a
