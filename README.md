@@ -53,8 +53,8 @@ for one clock near 400 MHz on ASAP7.
   gathers, vcompress and reductions of one kind follow each other without a gap.
 - bv_lsu: unit-stride, strided, indexed (ordered and unordered) and segment loads and
   stores at every EEW (masked and unmasked), fault-only-first loads including segment
-  ones, unit-stride segment loads read in blocks and deinterleaved one destination slice
-  a cycle, ordered indexed loads pipelined on ARID 0, whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight
+  ones, unit-stride segment loads and stores moved in blocks (loads deinterleaved one
+  destination slice a cycle, stores interleaved one write beat a cycle), ordered indexed loads pipelined on ARID 0, whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight
   reordered into element order, 16 outstanding writes, load/store ordering by physical
   byte ranges, a fence handshake with micro-TLB flush, and bus-error reporting.
 - Build options that remove FP64, FP16/BF16 and the dot-product extension.
@@ -124,6 +124,7 @@ average is given beside it as the figure with fill.
 | vloxei32 ordered gather at LMUL 8, same memory as the copy | reported, no target | 0.23 elements a cycle (4.36 cycles an element) | `make test-top` (`perf_vloxei32`) |
 | vloxei32 ordered gather of 32 elements (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`ordered_gather_rate`) |
 | vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 25.92 and 26.68 B a cycle (vlseg4e8), 16.93 and 24.38 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
+| vsseg4e32 at EMUL 2 (LSU testbench) | reported, no target | 0.96 to 0.98 source slices a cycle | `make test-lsu` (`segment_store_rate`) |
 | vlseg4e32 at EMUL 2 (LSU testbench) | one destination slice a cycle in the drain | 0.72 to 0.73 destination slices a cycle, one memory latency included | `make test-lsu` (`segment_rate`) |
 | vfredusum, vfwredusum at LMUL 8 (bv_perm testbench) | one source slice a cycle | 16 source slices read in 16 cycles at every SEW, 77 cycles launch to completion | `make test-perm` (`fred_rate`) |
 | vredsum at LMUL 8, back to back | one source slice a cycle | 1.00 at every SEW (16.0 cycles an instruction; 17.4 with fill) | `make test-top` (`perf_perm_ired`) |
@@ -163,7 +164,7 @@ placement.
 | bv_perm_red (integer reduction tree), before the micro-op overlap | | 612 ps | `make synth-bv_perm_red` |
 | bv_perm_mask (population count, prefix OR) | 9,715 | 924 ps (prefix OR to the mask result register 927 ps, population count 950 ps) | `make synth-bv_perm_mask` |
 | bv_perm_fred (FP adder and compare-select trees), before the micro-op overlap | 98,136 | 805 ps | `make synth-bv_perm_fred` |
-| bv_lsu | 220,078 | 319.3 ps (load address generator into the reorder buffer counts; probe 381.3 ps, page queue 384.7 ps, store pipe 764.0 ps) | `make synth-bv_lsu` |
+| bv_lsu, with the address generator and probe fault address changed, before the segment store interleaver | 218,800 | 497.4 ps (probe, 64-bit add from the request's base address into its capture register; load pipe 537.8 ps, page queue 670.9 ps, store pipe 701.0 ps) | `make synth-bv_lsu` |
 
 Place and route (`make pnr PNR_UNITS=bv_disp`, two threads) passes bv_disp on the RTL
 of commit 1bceed5 (before the two-EEW source rule): 29,407 cells in 3,801.9 um2, no
@@ -192,9 +193,7 @@ reads.
   micro-op queue and read tracking, and its testbench its own environment. The shared
   `bv_uop_queue` broadcasts a slice's read at its last grant, while a gather reads its
   whole source group again for each destination slice.
-- Unit-stride segment stores (vsseg) are still written as element forms, one
-  single-beat write per field, and strided and indexed segment loads write their
-  destination slices once per element.
+- Strided and indexed segment loads write their destination slices once per element.
 - Two cover points of the test plan are not reached: no test raises a second bus error
   before the core has taken the first, so the bus-error overflow flag is never set
   (`coverage/cover_bus_error_overflow`), and no test resets the bus alone with work in
@@ -209,12 +208,13 @@ reads.
   with the reason in the table, and have no proof (row 5's port does differ in and just
   after reset). Rows 27 and 29 are proved equivalent at the ports by eqy in
   `make mutants`, from the reset state.
-- Paths below the 500 ps kept for wires, before placement, not yet pipelined: in
-  bv_lsu the load address generator into the reorder buffer's beat counts (319.3 ps),
-  the probe (381.3 ps) and the page queue (384.7 ps) (`make synth-bv_lsu` on the
-  current RTL, its first run since the segment block path and the registered store
-  range, which lifted the former worst path of 54.3 ps). The register-file grant is combinational from
-  request to grant and keeps 527.3 ps with the default build's requesters. The integer and FP
+- Paths below the 500 ps kept for wires, before placement: bv_lsu's probe keeps 497.4 ps
+  on the 64-bit add from the request's base address (`make synth-bv_lsu`, measured
+  before the segment store interleaver, which added about 40,000 cells to the store
+  pipe; the current RTL of bv_lsu has not been synthesized alone). A split of that add
+  into page offset and page number left 198.2 ps on the page decrement and was undone.
+  The register-file grant is combinational from request to grant and keeps 527.3 ps
+  with the default build's requesters when bv_vrf is timed alone. The integer and FP
   reduction trees of bv_perm were not synthesized again after the micro-op overlap.
 - `make synth` (whole default build, on the RTL of commit 10d3e3f, before the bv_perm
   micro-op overlap and the FMA tree change) fails timing before placement. All 20 worst
