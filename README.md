@@ -121,9 +121,9 @@ average is given beside it as the figure with fill.
 | vluxei32 gather of 32 elements, same memory (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`gather_rate`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | 0.49 elements a cycle | `make test-top` (`perf_vlse32`) |
 | vluxei32 gather at LMUL 8 over 64 KB, same memory as the copy | reported, no target | 0.23 elements a cycle | `make test-top` (`perf_vluxei32`) |
-| vloxei32 ordered gather at LMUL 8, same memory as the copy | reported, no target | 0.23 elements a cycle (4.36 cycles an element) | `make test-top` (`perf_vloxei32`) |
+| vloxei32 ordered gather at LMUL 8, same memory as the copy | reported, no target | 0.23 elements a cycle (4.37 cycles an element) | `make test-top` (`perf_vloxei32`) |
 | vloxei32 ordered gather of 32 elements (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`ordered_gather_rate`) |
-| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 25.92 and 26.68 B a cycle (vlseg4e8), 16.93 and 24.38 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
+| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 22.14 and 25.52 B a cycle (vlseg4e8), 17.07 and 25.60 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
 | vsseg4e32 at EMUL 2 (LSU testbench) | reported, no target | 0.96 to 0.98 source slices a cycle | `make test-lsu` (`segment_store_rate`) |
 | vlseg4e32 at EMUL 2 (LSU testbench) | one destination slice a cycle in the drain | 0.72 to 0.73 destination slices a cycle, one memory latency included | `make test-lsu` (`segment_rate`) |
 | vfredusum, vfwredusum at LMUL 8 (bv_perm testbench) | one source slice a cycle | 16 source slices read in 16 cycles at every SEW, 77 cycles launch to completion | `make test-perm` (`fred_rate`) |
@@ -133,7 +133,7 @@ average is given beside it as the figure with fill.
 | vslidedown.vx and vslideup.vx at e32 LMUL 8, back to back | one destination slice a cycle | 1.00 and 1.00 (16.0 cycles an instruction; 17.2 and 17.1 with fill) | `make test-top` (`perf_perm_slide`) |
 | vrgather.vv at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (256.0 cycles an instruction; 258.4 with fill) | `make test-top` (`perf_perm_gather`) |
 | vcompress.vm at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (16.0 cycles an instruction; 17.2 with fill) | `make test-top` (`perf_perm_compress`) |
-| Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.955 | `make test-top` (`vertex_loop`) |
+| Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.969 | `make test-top` (`vertex_loop`) |
 | vfdot4 accuracy of the reference model on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
 | vfdot4 accuracy of bv_dot's RTL on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product, and bit for bit with the reference model | no violation; 0 of 105,000 groups (5,000 more with special operands) differ from the model | `make test-dot-accuracy` |
 | vfdot4 cancellation case (2, -2, 1, 0) | exactly 1 | exactly 1 in FP32, FP16 and BF16 | `make test-top` (`dot4_cancel`) |
@@ -141,7 +141,7 @@ average is given beside it as the figure with fill.
 | bv_fma, LMUL 8 vfmacc.vv stream in its own testbench | one slice a cycle | 0.960 (1.0 in steady state) | `make test-fma` |
 | bv_dot, back-to-back vftrv4 at LMUL 8 | one vertex a cycle | 1.000 | `make test-dot` |
 | bv_imul, dependent vmul.vv at e32 m8 | one slice a cycle | 1.000 | `make test-imul` |
-| RTL line and branch coverage of the top-level tests | at least 90% each | lines 99.5% (5,544 of 5,570), branches 96.8% (5,526 of 5,711) | `make coverage` |
+| RTL line and branch coverage of the top-level tests | at least 90% each | lines 99.5% (5,802 of 5,831), branches 96.9% (5,708 of 5,892) | `make coverage` |
 | Test plan cover points reached by the top-level tests | every point | 38 of 40 (missed) | `make coverage` |
 | Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
 | LSU pipeline model, with the write table and a fence | no error, no deadlock | 375,662 states, no error | `make model` |
