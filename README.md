@@ -231,12 +231,14 @@ reads.
   30,000 cells the flow routes in an hour (bv_fma 314k, bv_imul 274k, bv_perm 274k,
   bv_lsu 260k, bv_vrf 226k, bv_dot 180k, bv_ialu 113k), so a reduced-size configuration
   or register-file macros are needed.
-- `make ci` does not meet its half-hour aim on two cores. A fresh-clone `.ci/run` limited
-  to four cores (`taskset`, `nproc` 4) of the shared machine, beside a two-thread layout
-  run, took 38 minutes of wall time; its test step alone used about 57 minutes of
-  processor time, so on two cores the test step alone needs at least 28 minutes and the
-  whole run well over 30. A two-core run stopped
-  after 47 minutes, still building the top-level model.
+- `make ci` does not meet its half-hour aim on two cores. A fresh-clone `.ci/run` on six
+  cores of the shared machine (`taskset`, `nproc` 6), beside a whole-build synthesis,
+  passed in 27.8 minutes and used 121 minutes of processor time (test 80, coverage and
+  formal 16, mutants about 25), so two cores need at least an hour. The top-level model
+  is compiled at `-O0` and simulates about 1,000 cycles a second; its 151 runs use
+  about 38 processor minutes, and the dependent-chain programs (mem_chain,
+  fault_mem_chain, perm_chain, fault_perm_chain) about 14 of them. A faster-compiled
+  top-level model has not been tried since its C++ was cut to a fifth.
 - The LSU order model takes 116 s on a quiet machine and 272 s at a load average of
   30, near the 300 s limit of `make model`.
 - The top-level testbench matches each register-file write to its micro-op by tag and
