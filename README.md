@@ -233,8 +233,8 @@ reads.
   or register-file macros are needed.
 - `make ci` does not meet its half-hour aim on two cores. A fresh-clone `.ci/run` on six
   cores of the shared machine (`taskset`, `nproc` 6), beside a whole-build synthesis,
-  passed in 27.8 minutes and used 121 minutes of processor time (test 80, coverage and
-  formal 16, mutants about 25), so two cores need at least an hour. The top-level model
+  passed in 27.8 minutes and used 121 minutes of processor time (test 70, coverage and
+  formal 16, mutants 29, lint and elab about 6), so two cores need at least an hour. The top-level model
   is compiled at `-O0` and simulates about 1,000 cycles a second; its 151 runs use
   about 38 processor minutes, and the dependent-chain programs (mem_chain,
   fault_mem_chain, perm_chain, fault_perm_chain) about 14 of them. A faster-compiled
