@@ -325,6 +325,55 @@ run at 93ee18a on the same netlists, with the same figures.
      - 11
      - cut (see below)
 
+A later run on the RTL of commit a6f5615, after the overlapped ``bv_perm``, the
+``bv_lsu`` address generator, probe and segment store changes and the FMA tree change,
+took 54 minutes at two units at a time (``make -j2 synth``) and peaked at 6.8 GB. It
+gives these figures.
+
+.. list-table:: Units in the whole build, RTL of a6f5615 (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst setup slack into its registers (ps)
+   * - ``bv_disp``
+     - 27,524
+     - 913.5
+   * - ``bv_seq``
+     - 66,957
+     - 1,533.5
+   * - ``bv_vrf``
+     - 226,446
+     - 364.9
+   * - ``bv_fma``
+     - 314,805
+     - -124.0
+   * - ``bv_ialu``
+     - 113,870
+     - -100.0
+   * - ``bv_imul``
+     - 274,771
+     - -81.3
+   * - ``bv_fdiv``
+     - 56,563
+     - -67.4
+   * - ``bv_perm``
+     - 293,236
+     - -876.2
+   * - ``bv_dot``
+     - 179,780
+     - 125.1
+   * - ``bv_lsu``
+     - 262,519
+     - -1,491.4
+
+The worst data path (-1,491.4 ps, total -4,119,987.8 ps over 1,816,482 cells) runs from
+the translation port's ``xlt_rsp_fault`` into the probe's page registers
+(``u_lsu/u_probe/e_ppn_q``), through one NOR gate that drives an unbuffered enable and
+takes 2.7 ns of it. ``bv_perm``'s worst path now ends in its write buffer
+(``u_perm/u_wb/wbuf``). The paths into ``bv_fma``, ``bv_ialu``, ``bv_imul`` and
+``bv_fdiv`` still start at ``u_perm/cur_sew[0]`` and end in their issue queues.
+
 The reset synchronizers' paths are reported apart. Before placement the second stage
 of the core reset synchronizer drives 12,714 loads through one inverter, and the
 paths that use the synchronized reset as data (for example the probe registers of

@@ -145,7 +145,7 @@ average is given beside it as the figure with fill.
 | Test plan cover points reached by the top-level tests | every point | 38 of 40 (missed) | `make coverage` |
 | Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
 | LSU pipeline model, with the write table and a fence | no error, no deadlock | 375,662 states, no error | `make model` |
-| Whole default build, synthesized unit by unit and timed whole before placement, slow corner, on the RTL of commit 10d3e3f | near 400 MHz on ASAP7 | 1,751,571 cells; worst data-path setup slack -220.7 ps, total negative slack -41,777.1 ps (missed) | `make synth` |
+| Whole default build, synthesized unit by unit and timed whole before placement, slow corner, on the RTL of commit a6f5615 | near 400 MHz on ASAP7 | 1,816,482 cells; worst data-path setup slack -1,491.4 ps, total negative slack -4,119,987.8 ps (missed) | `make synth` |
 
 Units synthesized alone and timed at the slow corner before placement, at 2.5 ns. Each
 port carries a quarter-period budget. About 500 ps must be left for wires after
@@ -215,17 +215,21 @@ reads.
   into page offset and page number left 198.2 ps on the page decrement and was undone.
   The register-file grant is combinational from request to grant and keeps 527.3 ps
   with the default build's requesters when bv_vrf is timed alone. The integer and FP
-  reduction trees of bv_perm were not synthesized again after the micro-op overlap.
-- `make synth` (whole default build, on the RTL of commit 10d3e3f, before the bv_perm
-  micro-op overlap and the FMA tree change) fails timing before placement. All 20 worst
-  paths lie in bv_perm, from its step counter through `u_compress` to the write data,
-  at -220.7 ps. The register-file grant path from bv_perm's SEW register into the other
-  units' issue queues leaves 132.9 ps (bv_fdiv), 133.1 (bv_fma), 181.4 (bv_imul), 184.5
-  (bv_ialu) and 363.0 (bv_dot). bv_perm has not been synthesized since its micro-ops
-  were made to overlap; the first vcompress step now also takes its last selection mask
-  slice straight from the register-file read, which lengthens the failing compress path. The paths from the reset synchronizers are reported on
-  their own line and left out of the figure (-71.5 ns with no reset tree), because they
-  are timed after placement. A whole run takes about 1 h 17 min and 6.5 GB.
+  reduction trees of bv_perm were not synthesized alone after the micro-op overlap.
+- `make synth` (whole default build) fails timing before placement, on the RTL of
+  commit a6f5615 (the RTL of this release): worst data-path slack -1,491.4 ps, total
+  -4,119,987.8 ps. Worst setup slack into each unit: bv_lsu -1,491.4 ps (from the
+  translation port's fault input into the probe's page registers, through one NOR gate
+  that drives an unbuffered enable with 2.7 ns of delay), bv_perm -876.2 (its write
+  buffer), bv_fma -124.0, bv_ialu -100.0, bv_imul -81.3 and bv_fdiv -67.4 (the
+  register-file grant path from bv_perm's SEW register into their issue queues), bv_dot
+  125.1, bv_vrf 364.9, bv_disp 913.5, bv_seq 1,533.5. On the RTL of commit 10d3e3f,
+  before this release's bv_perm and bv_lsu changes, the same run gave -220.7 ps (TNS
+  -41,777.1 ps), with bv_lsu at 319.3 ps and bv_perm at -220.7 ps, so both units' changes
+  made their worst paths longer. The figure is taken before placement, with no buffer
+  tree on high-fanout nets. The paths from the reset synchronizers are reported on
+  their own line and left out of the figure, because they are timed after placement.
+  A whole run took 54 minutes at two units at a time and 6.8 GB.
 - `make pnr` has passed bv_disp only. bv_seq's detailed route (on an older RTL) was
   stopped by the out-of-memory killer beside other work. Most units are far past the
   30,000 cells the flow routes in an hour (bv_fma 314k, bv_imul 274k, bv_perm 274k,
