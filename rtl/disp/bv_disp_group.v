@@ -223,6 +223,18 @@ module bv_disp_group (
     end
   endfunction
 
+  // Two register groups share a register
+  function regs_meet;
+    input [BV_VREG_IDX_W-1:0] first_a;
+    input [BV_DISP_SPAN_W-1:0] count_a;
+    input [BV_VREG_IDX_W-1:0] first_b;
+    input [BV_DISP_SPAN_W-1:0] count_b;
+    begin
+      regs_meet = (span_of(first_a) < span_of(first_b) + count_b) &&
+          (span_of(first_b) < span_of(first_a) + count_a);
+    end
+  endfunction
+
   // Overlap of vd with one source under the RVV 1.0 rules
   function overlap_fail;
     input [BV_VREG_IDX_W-1:0] dst;
@@ -233,18 +245,14 @@ module bv_disp_group (
     input [BV_DESC_EWB_W-1:0] src_ewb;
     input signed [BV_DESC_EMUL_W-1:0] src_emul;
     input none;
-    reg [BV_DISP_SPAN_W-1:0] dst_end;
-    reg [BV_DISP_SPAN_W-1:0] src_end;
-    reg hit;
+    reg [BV_DISP_SPAN_W-1:0] src_count;
     begin
-      dst_end = span_of(dst) + dst_regs;
-      src_end = span_of(src) + {{(BV_DISP_SPAN_W - BV_DISP_REGS_W) {1'b0}}, src_regs};
-      hit = (span_of(dst) < src_end) && (span_of(src) < dst_end);
-      if (!hit) overlap_fail = 1'b0;
+      src_count = {{(BV_DISP_SPAN_W - BV_DISP_REGS_W) {1'b0}}, src_regs};
+      if (!regs_meet(dst, dst_regs, src, src_count)) overlap_fail = 1'b0;
       else if (none) overlap_fail = 1'b1;
       else if (dst_ewb == src_ewb) overlap_fail = 1'b0;
       else if (dst_ewb < src_ewb) overlap_fail = (dst != src);
-      else overlap_fail = (src_emul < 0) || (src_end != dst_end);
+      else overlap_fail = (src_emul < 0) || (span_of(src) + src_count != span_of(dst) + dst_regs);
     end
   endfunction
 
@@ -281,17 +289,6 @@ module bv_disp_group (
   // at different places in two source groups. A mask source counts as EEW 1, and vd
   // counts where it is read as data (multiply-adds and store data), not where a mask
   // destination is merged.
-  function regs_meet;
-    input [BV_VREG_IDX_W-1:0] first_a;
-    input [BV_DISP_SPAN_W-1:0] count_a;
-    input [BV_VREG_IDX_W-1:0] first_b;
-    input [BV_DISP_SPAN_W-1:0] count_b;
-    begin
-      regs_meet = (span_of(first_a) < span_of(first_b) + count_b) &&
-          (span_of(first_b) < span_of(first_a) + count_a);
-    end
-  endfunction
-
   wire [BV_DISP_SPAN_W-1:0] vs1_count = {{(BV_DISP_SPAN_W - BV_DISP_REGS_W) {1'b0}}, vs1_regs};
   wire [BV_DISP_SPAN_W-1:0] vs2_count = {{(BV_DISP_SPAN_W - BV_DISP_REGS_W) {1'b0}}, vs2_regs};
   wire vd_src = dec_vd_rd && (dec_vd_kind != BV_RANGE_MASK);
