@@ -150,7 +150,8 @@ def call(command, log, limit, cwd=None, stop_at=None):
                                  start_new_session=True)
     RUNNING.add(child.pid)
     expired = []
-    matched = []
+    matched = None
+    late_kill = None
     finished = threading.Event()
 
     def stop():
@@ -166,14 +167,15 @@ def call(command, log, limit, cwd=None, stop_at=None):
             pass
 
     def watch():
+        nonlocal matched, late_kill
         while not finished.wait(2):
             with open(log, errors="replace") as f:
                 line = next((l for l in f if stop_at.match(l)), None)
             if line and not finished.is_set():
-                matched.append(line.strip())
+                matched = line.strip()
                 signal_group(signal.SIGTERM)
-                matched.append(threading.Timer(30, signal_group, (signal.SIGKILL,)))
-                matched[-1].start()
+                late_kill = threading.Timer(30, signal_group, (signal.SIGKILL,))
+                late_kill.start()
                 return
 
     timer = threading.Timer(limit, stop)
@@ -183,12 +185,12 @@ def call(command, log, limit, cwd=None, stop_at=None):
     _, status, usage = os.wait4(child.pid, 0)
     finished.set()
     timer.cancel()
-    if matched:
-        matched[1].cancel()
+    if late_kill:
+        late_kill.cancel()
     RUNNING.discard(child.pid)
     child.returncode = os.waitstatus_to_exitcode(status)
     rc = None if expired else child.returncode
-    return rc, usage.ru_utime + usage.ru_stime, time.time() - start, matched[0] if matched else None
+    return rc, usage.ru_utime + usage.ru_stime, time.time() - start, matched
 
 
 def prove(row, work, config):
