@@ -9,7 +9,6 @@ NPROC := $(shell nproc)
 JOBS ?= 2
 
 VERILATOR ?= verilator
-
 SLANG ?= slang
 YOSYS ?= yosys
 

@@ -70,6 +70,7 @@ test-top:
 	  { tail -n 30 $(TB_BUILD)/logs/build.log; echo "FAIL top/build"; echo "top: 0 passed, 1 failed"; exit 1; }
 	@rm -f $(TB_BUILD)/logs/*.rc
 	@mkdir -p $(TB_BUILD)/cov
+	@rm -f $(TB_BUILD)/cov/*.dat
 	@printf '%s\n' $(TOP_TESTS) | xargs -P $(TOP_JOBS) -I '{}' bash -c '\
 	  entry={}; test=$${entry%%:*}; seed=$${entry##*:}; \
 	  log=$(TB_BUILD)/logs/$$test.$$seed.log; \
