@@ -261,8 +261,11 @@ module bv_uop_queue #(
   assign iss_data  = q_data[iss_ptr];
 
   // Queue control
+  // Once every requester is done with the head, no grant of this cycle can belong to
+  // it, so it has no new broadcast either. We leave rdb_new out of the check to keep the
+  // register-file grant away from entry_valid and q_head.
   wire head_free = entry_valid[q_head] & entry_issued[q_head] & (&q_req_done[q_head]) &
-      (rdb_pend[q_head] == {BV_NUM_SLICES{1'b0}}) & (rdb_new[q_head] == {BV_NUM_SLICES{1'b0}});
+      (rdb_pend[q_head] == {BV_NUM_SLICES{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin : queue_ctl
     integer e;

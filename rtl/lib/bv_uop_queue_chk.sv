@@ -13,7 +13,10 @@ module bv_uop_queue_chk #(
     input logic iss_valid,
     input logic [NREQ-1:0] opq_pop,
     input logic [NREQ*COUNT_W-1:0] opq_count,
-    input logic rdb_valid
+    input logic rdb_valid,
+    input logic head_valid,
+    input logic head_req_done,
+    input logic head_rdb_new
 );
 
   // Launch only into a free entry, issue only from a launched and unissued one
@@ -39,6 +42,12 @@ module bv_uop_queue_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rdb_valid |-> entry_valid != 2'b00)
   else $error("uop_queue: read broadcast with an empty queue");
 
+  // The head is freed without looking at this cycle's broadcasts, which is safe only
+  // while a head that every requester is done with has none
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid && head_req_done |->
+                   !head_rdb_new)
+  else $error("uop_queue: read broadcast for a head that every requester is done with");
+
 endmodule
 
 bind bv_uop_queue bv_uop_queue_chk #(
@@ -55,5 +64,8 @@ bind bv_uop_queue bv_uop_queue_chk #(
     .iss_valid(iss_valid),
     .opq_pop(opq_pop),
     .opq_count(opq_count),
-    .rdb_valid(rdb_valid)
+    .rdb_valid(rdb_valid),
+    .head_valid(entry_valid[q_head]),
+    .head_req_done(&q_req_done[q_head]),
+    .head_rdb_new(rdb_new[q_head] != '0)
 );

@@ -158,6 +158,9 @@ module bv_vrf_req #(
   end
 
   // Slice queue
+  // The grant comes late in the cycle, so it only selects between counts formed ahead.
+  wire [COUNT_W-1:0] in_flight_less = in_flight - {{(COUNT_W - 1) {1'b0}}, vrf_valid};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_flight <= {COUNT_W{1'b0}};
@@ -165,7 +168,7 @@ module bv_vrf_req #(
       rd_ptr <= {PTR_W{1'b0}};
       wr_ptr <= {PTR_W{1'b0}};
     end else begin
-      in_flight <= in_flight + {{(COUNT_W - 1) {1'b0}}, grant} - {{(COUNT_W - 1) {1'b0}}, vrf_valid};
+      in_flight <= grant ? in_flight_less + 1'b1 : in_flight_less;
       count <= count + {{(COUNT_W - 1) {1'b0}}, vrf_valid} - {{(COUNT_W - 1) {1'b0}}, opq_pop};
       if (vrf_valid) begin
         wr_ptr <= (wr_ptr == LAST_PTR) ? {PTR_W{1'b0}} : wr_ptr + 1'b1;

@@ -1,9 +1,9 @@
 // Vector register file: 64 slices of 256 bits in eight banks, slice a in bank a mod 8.
 // Reads and writes are arbitrated per bank in the request cycle, oldest tag first
-// (age is the tag minus seq_head_tag), ties to the lower requester index. Everything a
-// grant needs is registered at the end of the grant cycle, and the banks are read and
-// written in the next, so the arbitration never drives the bank word multiplexers.
-// The read word is routed to the requester in that cycle and presented in the one after.
+// (age is the tag minus seq_head_tag), ties to the lower requester index. Grants are a
+// shallow AND-OR of the requests, and the request fields are registered every cycle
+// whether granted or not, so a grant drives nothing wide. The banks are read and written
+// in the next cycle from those registers, and the read word is presented in the one after.
 // A shadow copy of v0 supplies the mask bits so that masked reads never occupy the bank
 // ports of slices 0 and 1.
 
@@ -95,74 +95,111 @@ module bv_vrf #(
     end
   end
 
+  // Pairwise order
+  // rd_first[i][j] is set when requester j goes ahead of requester i on a shared bank.
+  // It depends on the tags only, so it settles while the late request and slice inputs
+  // are still on their way, and a grant is then one bank compare and one OR tree.
+  reg [NRD-1:0] rd_first[0:NRD-1];
+  reg [NWR-1:0] wr_first[0:NWR-1];
+
+  always @* begin : p_order
+    integer i;
+    integer j;
+    for (i = 0; i < NRD; i = i + 1) begin
+      for (j = 0; j < NRD; j = j + 1) begin
+        rd_first[i][j] = (j != i) && (j < i ? rd_age[j] <= rd_age[i] : rd_age[j] < rd_age[i]);
+      end
+    end
+    for (i = 0; i < NWR; i = i + 1) begin
+      for (j = 0; j < NWR; j = j + 1) begin
+        wr_first[i][j] = (j != i) && (j < i ? wr_age[j] <= wr_age[i] : wr_age[j] < wr_age[i]);
+      end
+    end
+  end
+
   // Read arbitration
-  // A requester wins when every other requester of its bank is younger, or equally
-  // old with a higher index. The pairwise age compares do not depend on the bank.
+  // A requester wins when no requester of its bank goes ahead of it.
+  reg [NRD-1:0] rd_block[0:NRD-1];
+
   always @* begin : p_rd_arb
     integer i;
     integer j;
     for (i = 0; i < NRD; i = i + 1) begin
-      vrf_rd_grant[i] = unit_rd_valid[i] && vrf_run_q;
       for (j = 0; j < NRD; j = j + 1) begin
-        if (j != i && unit_rd_valid[j] && rd_bank[j] == rd_bank[i]) begin
-          if (j < i ? rd_age[j] <= rd_age[i] : rd_age[j] < rd_age[i]) begin
-            vrf_rd_grant[i] = 1'b0;
-          end
-        end
+        rd_block[i][j] = unit_rd_valid[j] && rd_first[i][j] && rd_bank[j] == rd_bank[i];
       end
+      vrf_rd_grant[i] = unit_rd_valid[i] && vrf_run_q && ~|rd_block[i];
     end
   end
 
   // Write arbitration
+  reg [NWR-1:0] wr_block[0:NWR-1];
+
   always @* begin : p_wr_arb
     integer i;
     integer j;
     for (i = 0; i < NWR; i = i + 1) begin
-      vrf_wr_grant[i] = unit_wr_valid[i] && vrf_run_q;
       for (j = 0; j < NWR; j = j + 1) begin
-        if (j != i && unit_wr_valid[j] && wr_bank[j] == wr_bank[i]) begin
-          if (j < i ? wr_age[j] <= wr_age[i] : wr_age[j] < wr_age[i]) begin
-            vrf_wr_grant[i] = 1'b0;
-          end
-        end
+        wr_block[i][j] = unit_wr_valid[j] && wr_first[i][j] && wr_bank[j] == wr_bank[i];
       end
+      vrf_wr_grant[i] = unit_wr_valid[i] && vrf_run_q && ~|wr_block[i];
     end
   end
 
+  // Request fields, registered every cycle
+  // Only the grant bits are needed to tell a granted request, so the wide fields load
+  // without an enable and the grants fan out to a few flops per requester.
+  reg [               NRD-1:0] rd_pend_s1;
+  reg [               NRD-1:0] rd_mask_en_s1;
+  reg [NRD*BV_SLICE_IDX_W-1:0] rd_slice_s1;
+  reg [ NRD*BV_ELEM_IDX_W-1:0] rd_mask_idx_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_pend_s1    <= {NRD{1'b0}};
+      rd_mask_en_s1 <= {NRD{1'b0}};
+    end else begin
+      rd_pend_s1    <= vrf_rd_grant;
+      rd_mask_en_s1 <= vrf_rd_grant & unit_rd_mask_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_slice_s1    <= unit_rd_slice;
+    rd_mask_idx_s1 <= unit_rd_mask_idx;
+  end
+
   // Bank read addresses of the granted reads
-  reg [       BANKS-1:0] bank_rd_en;
-  reg [BANKS*WORD_W-1:0] bank_rd_addr;
+  // Grants are exclusive per bank, so the address is an OR over the granted requesters.
+  reg [       BANKS-1:0] bank_rd_hit      [         0:NRD-1];
+  reg [         NRD-1:0] bank_rd_addr_bits[0:BANKS*WORD_W-1];
   reg [BANKS*WORD_W-1:0] bank_rd_addr_s1;
 
   always @* begin : p_bank_rd_sel
     integer i;
     integer b;
-    bank_rd_en   = {BANKS{1'b0}};
-    bank_rd_addr = {BANKS * WORD_W{1'b0}};
-    for (b = 0; b < BANKS; b = b + 1) begin
-      for (i = 0; i < NRD; i = i + 1) begin
-        if (vrf_rd_grant[i] && rd_bank[i] == b[BANK_W-1:0]) begin
-          bank_rd_en[b] = 1'b1;
-          bank_rd_addr[b*WORD_W+:WORD_W] = bank_rd_addr[b*WORD_W+:WORD_W] |
-              unit_rd_slice[i*BV_SLICE_IDX_W+BANK_W+:WORD_W];
-        end
+    integer k;
+    for (i = 0; i < NRD; i = i + 1) begin
+      for (b = 0; b < BANKS; b = b + 1) begin
+        bank_rd_hit[i][b] = rd_pend_s1[i] && rd_slice_s1[i*BV_SLICE_IDX_W+:BANK_W] == b[BANK_W-1:0];
       end
     end
-  end
-
-  always @(posedge clk) begin : p_bank_rd_addr
-    integer b;
     for (b = 0; b < BANKS; b = b + 1) begin
-      if (bank_rd_en[b]) begin
-        bank_rd_addr_s1[b*WORD_W+:WORD_W] <= bank_rd_addr[b*WORD_W+:WORD_W];
+      for (k = 0; k < WORD_W; k = k + 1) begin
+        for (i = 0; i < NRD; i = i + 1) begin
+          bank_rd_addr_bits[b*WORD_W+k][i] =
+              bank_rd_hit[i][b] && rd_slice_s1[i*BV_SLICE_IDX_W+BANK_W+k];
+        end
+        bank_rd_addr_s1[b*WORD_W+k] = |bank_rd_addr_bits[b*WORD_W+k];
       end
     end
   end
 
   // Granted writes, stored a cycle later
-  // Reads also use the bank a cycle after their grant, so a read granted together with
-  // a write of its slice still returns the old value. A write granted just before a
-  // reset is lost with the rest of the register contents.
+  // The write fields load every cycle like the read fields. Reads also use the bank a
+  // cycle after their grant, so a read granted together with a write of its slice still
+  // returns the old value. A write granted just before a reset is lost with the rest of
+  // the register contents.
   reg [               NWR-1:0] wr_go_s1;
   reg [NWR*BV_SLICE_IDX_W-1:0] wr_slice_s1;
   reg [    NWR*BV_SLICE_W-1:0] wr_data_s1;
@@ -177,16 +214,10 @@ module bv_vrf #(
     end
   end
 
-  always @(posedge clk) begin : p_wr_port
-    integer i;
-    for (i = 0; i < NWR; i = i + 1) begin
-      if (vrf_wr_grant[i]) begin
-        wr_slice_s1[i*BV_SLICE_IDX_W+:BV_SLICE_IDX_W] <=
-            unit_wr_slice[i*BV_SLICE_IDX_W+:BV_SLICE_IDX_W];
-        wr_data_s1[i*BV_SLICE_W+:BV_SLICE_W] <= unit_wr_data[i*BV_SLICE_W+:BV_SLICE_W];
-        wr_be_s1[i*BV_SLICE_BYTES+:BV_SLICE_BYTES] <= unit_wr_be[i*BV_SLICE_BYTES+:BV_SLICE_BYTES];
-      end
-    end
+  always @(posedge clk) begin
+    wr_slice_s1 <= unit_wr_slice;
+    wr_data_s1  <= unit_wr_data;
+    wr_be_s1    <= unit_wr_be;
   end
 
   always @* begin : p_wr_bank
@@ -264,33 +295,6 @@ module bv_vrf #(
     end
   end
 
-  // Grant stage
-  reg [              NRD-1:0] rd_pend_s1;
-  reg [              NRD-1:0] rd_mask_en_s1;
-  reg [       NRD*BANK_W-1:0] rd_bank_s1;
-  reg [NRD*BV_ELEM_IDX_W-1:0] rd_mask_idx_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_pend_s1    <= {NRD{1'b0}};
-      rd_mask_en_s1 <= {NRD{1'b0}};
-    end else begin
-      rd_pend_s1    <= vrf_rd_grant;
-      rd_mask_en_s1 <= vrf_rd_grant & unit_rd_mask_en;
-    end
-  end
-
-  always @(posedge clk) begin : p_grant_data
-    integer i;
-    for (i = 0; i < NRD; i = i + 1) begin
-      if (vrf_rd_grant[i]) begin
-        rd_bank_s1[i*BANK_W+:BANK_W] <= rd_bank[i];
-        rd_mask_idx_s1[i*BV_ELEM_IDX_W+:BV_ELEM_IDX_W] <=
-            unit_rd_mask_idx[i*BV_ELEM_IDX_W+:BV_ELEM_IDX_W];
-      end
-    end
-  end
-
   // Crossbar stage: mask words from the shadow, then the shift
   reg [MASK_WORD_IDX_W-1:0] mask_word;
   reg [MASK_WORD_IDX_W-1:0] mask_word_next;
@@ -328,7 +332,7 @@ module bv_vrf #(
     for (i = 0; i < NRD; i = i + 1) begin
       if (rd_pend_s1[i]) begin
         vrf_rd_data[i*BV_SLICE_W+:BV_SLICE_W] <=
-            bank_rd_data_s1[rd_bank_s1[i*BANK_W+:BANK_W]*BV_SLICE_W+:BV_SLICE_W];
+            bank_rd_data_s1[rd_slice_s1[i*BV_SLICE_IDX_W+:BANK_W]*BV_SLICE_W+:BV_SLICE_W];
         vrf_rd_mask[i*MASK_W+:MASK_W] <= mask_bits[i*MASK_W+:MASK_W];
       end
     end
