@@ -503,21 +503,31 @@ module bv_lsu #(
   );
 
   // Bus error report
+  // A store error is registered first, as the load pipe does with its own. The held
+  // address alternates between two registers, so the core's ready only moves the
+  // select and never reaches a wide enable.
+  reg         st_err_valid_q;
+  reg  [ 1:0] st_err_resp_q;
+  reg  [55:0] st_err_addr_q;
   reg         err_valid_q;
   reg         err_write_q;
   reg  [ 1:0] err_resp_q;
-  reg  [55:0] err_addr_q;
+  reg  [55:0] err_addr_q                               [0:1];
+  reg         err_sel_q;
   reg         err_overflow_q;
-  wire        err_new = ld_err_valid || st_err_valid;
+  wire        err_new = ld_err_valid || st_err_valid_q;
   wire        err_take = err_valid_q && buserr_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      st_err_valid_q <= 1'b0;
       err_valid_q    <= 1'b0;
       err_write_q    <= 1'b0;
       err_resp_q     <= 2'd0;
+      err_sel_q      <= 1'b0;
       err_overflow_q <= 1'b0;
     end else begin
+      st_err_valid_q <= st_err_valid;
       if (err_take) begin
         err_valid_q    <= 1'b0;
         err_overflow_q <= 1'b0;
@@ -525,8 +535,9 @@ module bv_lsu #(
       if (err_new && (!err_valid_q || err_take)) begin
         err_valid_q    <= 1'b1;
         err_write_q    <= !ld_err_valid;
-        err_resp_q     <= ld_err_valid ? ld_err_resp : st_err_resp;
-        err_overflow_q <= ld_err_valid && st_err_valid;
+        err_resp_q     <= ld_err_valid ? ld_err_resp : st_err_resp_q;
+        err_sel_q      <= !err_sel_q;
+        err_overflow_q <= ld_err_valid && st_err_valid_q;
       end else if (err_valid_q && !err_take && err_new) begin
         err_overflow_q <= 1'b1;
       end
@@ -534,15 +545,17 @@ module bv_lsu #(
   end
 
   always @(posedge clk) begin
-    if (err_new && (!err_valid_q || err_take)) begin
-      err_addr_q <= ld_err_valid ? ld_err_addr : st_err_addr;
+    st_err_resp_q <= st_err_resp;
+    st_err_addr_q <= st_err_addr;
+    if (err_new) begin
+      err_addr_q[!err_sel_q] <= ld_err_valid ? ld_err_addr : st_err_addr_q;
     end
   end
 
   assign buserr_valid    = err_valid_q;
   assign buserr_write    = err_write_q;
   assign buserr_resp     = err_resp_q;
-  assign buserr_addr     = err_addr_q;
+  assign buserr_addr     = err_addr_q[err_sel_q];
   assign buserr_overflow = err_overflow_q;
 
   // Idle and fence

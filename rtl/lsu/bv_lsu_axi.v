@@ -1,9 +1,10 @@
 // AXI transaction trackers, reset by the bus-side reset only
 //
-// Every AXI output is registered here. While the unit is in reset, or after it
-// until every old transaction is finished, the trackers are stale: they keep a
-// presented address until it is taken, complete every owed write burst with all
-// strobes low, take and discard old responses, and hold off new requests, so a
+// Every AXI request leaves through a two-entry queue per channel, so the pipes see a
+// ready that comes from the queue count alone and never from the bus's ready. While
+// the unit is in reset, or after it until every old transaction is finished, the
+// trackers are stale: they send what is queued, complete every owed write burst with
+// all strobes low, take and discard old responses, and hold off new requests, so a
 // response is never matched to a request issued after the unit reset.
 module bv_lsu_axi (
     input  wire         clk,
@@ -32,11 +33,11 @@ module bv_lsu_axi (
     output wire [  1:0] b_out_resp,
     output wire         axi_idle,
     // AXI4 manager
-    output reg          axi_arvalid,
+    output wire         axi_arvalid,
     input  wire         axi_arready,
-    output reg  [  4:0] axi_arid,
-    output reg  [ 55:0] axi_araddr,
-    output reg  [  7:0] axi_arlen,
+    output wire [  4:0] axi_arid,
+    output wire [ 55:0] axi_araddr,
+    output wire [  7:0] axi_arlen,
     output wire [  2:0] axi_arsize,
     output wire [  1:0] axi_arburst,
     output wire [  3:0] axi_arcache,
@@ -47,20 +48,20 @@ module bv_lsu_axi (
     input  wire [255:0] axi_rdata,
     input  wire [  1:0] axi_rresp,
     input  wire         axi_rlast,
-    output reg          axi_awvalid,
+    output wire         axi_awvalid,
     input  wire         axi_awready,
     output wire [  0:0] axi_awid,
-    output reg  [ 55:0] axi_awaddr,
-    output reg  [  7:0] axi_awlen,
+    output wire [ 55:0] axi_awaddr,
+    output wire [  7:0] axi_awlen,
     output wire [  2:0] axi_awsize,
     output wire [  1:0] axi_awburst,
     output wire [  3:0] axi_awcache,
     output wire [  2:0] axi_awprot,
-    output reg          axi_wvalid,
+    output wire         axi_wvalid,
     input  wire         axi_wready,
-    output reg  [255:0] axi_wdata,
-    output reg  [ 31:0] axi_wstrb,
-    output reg          axi_wlast,
+    output wire [255:0] axi_wdata,
+    output wire [ 31:0] axi_wstrb,
+    output wire         axi_wlast,
     input  wire         axi_bvalid,
     output wire         axi_bready,
     // One write ID, so the response ID carries nothing
@@ -82,10 +83,15 @@ module bv_lsu_axi (
   reg  [2:0] owed_count_q;
   reg  [7:0] owed_beat_q;
 
+  // request queues
+  wire [1:0] ar_count;
+  wire [1:0] aw_count;
+  wire [1:0] w_count;
+
   wire       stale = stale_q || !lsu_alive;
-  wire       ar_free = !axi_arvalid || axi_arready;
-  wire       aw_free = !axi_awvalid || axi_awready;
-  wire       w_free = !axi_wvalid || axi_wready;
+  wire       ar_free = ar_count != 2'd2;
+  wire       aw_free = aw_count != 2'd2;
+  wire       w_free = w_count != 2'd2;
   wire       ar_take = ar_req_valid && ar_req_ready;
   wire       aw_take = aw_req_valid && aw_req_ready;
   wire       w_take = w_req_valid && w_req_ready;
@@ -133,10 +139,6 @@ module bv_lsu_axi (
       owed_wr_q    <= 2'd0;
       owed_count_q <= 3'd0;
       owed_beat_q  <= 8'd0;
-      axi_arvalid  <= 1'b0;
-      axi_awvalid  <= 1'b0;
-      axi_wvalid   <= 1'b0;
-      axi_wlast    <= 1'b0;
       for (i = 0; i < 4; i = i + 1) begin
         owed_len_q[i] <= 8'd0;
       end
@@ -147,53 +149,65 @@ module bv_lsu_axi (
       stale_q <= !lsu_alive || (stale_q && !(reads_q == 6'd0 && writes_q == 5'd0 &&
           owed_count_q == 3'd0 && !axi_arvalid && !axi_awvalid && !axi_wvalid));
 
-      // read address
-      if (ar_take) begin
-        axi_arvalid <= 1'b1;
-      end else if (axi_arready) begin
-        axi_arvalid <= 1'b0;
-      end
       reads_q <= reads_q + {5'd0, ar_take} - {5'd0, r_done};
 
-      // write address
       if (aw_take) begin
-        axi_awvalid <= 1'b1;
         owed_len_q[owed_wr_q] <= aw_req_len;
         owed_wr_q <= owed_wr_q + 2'd1;
-      end else if (axi_awready) begin
-        axi_awvalid <= 1'b0;
       end
       writes_q <= writes_q + {4'd0, aw_take} - {4'd0, b_done};
 
       // write data, from the store pipe or owed
       if (w_load) begin
-        axi_wvalid  <= 1'b1;
-        axi_wlast   <= owed_head_last;
         owed_beat_q <= owed_head_last ? 8'd0 : owed_beat_q + 8'd1;
         if (owed_head_last) begin
           owed_rd_q <= owed_rd_q + 2'd1;
         end
-      end else if (axi_wready) begin
-        axi_wvalid <= 1'b0;
       end
       owed_count_q <= owed_count_q + {2'd0, aw_take} - {2'd0, w_load && owed_head_last};
     end
   end
 
-  always @(posedge clk) begin
-    if (ar_take) begin
-      axi_arid   <= ar_req_id;
-      axi_araddr <= ar_req_addr;
-      axi_arlen  <= ar_req_len;
-    end
-    if (aw_take) begin
-      axi_awaddr <= aw_req_addr;
-      axi_awlen  <= aw_req_len;
-    end
-    if (w_load) begin
-      axi_wdata <= w_take ? w_req_data : 256'd0;
-      axi_wstrb <= w_take ? w_req_strb : 32'd0;
-    end
-  end
+  bv_lsu_fifo #(
+      .DEPTH(2),
+      .WIDTH(5 + 56 + 8)
+  ) u_ar (
+      .clk       (clk),
+      .rst_n     (axi_rst_n),
+      .push      (ar_take),
+      .push_data ({ar_req_id, ar_req_addr, ar_req_len}),
+      .pop       (axi_arvalid && axi_arready),
+      .head_valid(axi_arvalid),
+      .head_data ({axi_arid, axi_araddr, axi_arlen}),
+      .count     (ar_count)
+  );
+
+  bv_lsu_fifo #(
+      .DEPTH(2),
+      .WIDTH(56 + 8)
+  ) u_aw (
+      .clk       (clk),
+      .rst_n     (axi_rst_n),
+      .push      (aw_take),
+      .push_data ({aw_req_addr, aw_req_len}),
+      .pop       (axi_awvalid && axi_awready),
+      .head_valid(axi_awvalid),
+      .head_data ({axi_awaddr, axi_awlen}),
+      .count     (aw_count)
+  );
+
+  bv_lsu_fifo #(
+      .DEPTH(2),
+      .WIDTH(256 + 32 + 1)
+  ) u_w (
+      .clk       (clk),
+      .rst_n     (axi_rst_n),
+      .push      (w_load),
+      .push_data ({w_take ? w_req_data : 256'd0, w_take ? w_req_strb : 32'd0, owed_head_last}),
+      .pop       (axi_wvalid && axi_wready),
+      .head_valid(axi_wvalid),
+      .head_data ({axi_wdata, axi_wstrb, axi_wlast}),
+      .count     (w_count)
+  );
 
 endmodule

@@ -659,6 +659,7 @@ module bv_lsu_ld #(
   wire                  lrb_beat_pop;
   wire                  lrb_empty;
   wire                  lrb_done_err;
+  wire [           1:0] lrb_done_resp;
 
   bv_lsu_lrb #(
       .LANES  (BV_LANES),
@@ -681,7 +682,7 @@ module bv_lsu_ld #(
       .lrb_done_valid    (lrb_done_valid),
       .lrb_done_id       (lrb_done_id),
       .lrb_done_err      (lrb_done_err),
-      .lrb_done_resp     (ld_err_resp),
+      .lrb_done_resp     (lrb_done_resp),
       .lrb_done_addr     (ld_err_addr),
       .lrb_beat_valid    (lrb_beat_valid),
       .lrb_beat_data     (lrb_beat_data),
@@ -690,7 +691,24 @@ module bv_lsu_ld #(
       .lrb_empty         (lrb_empty)
   );
 
-  assign ld_err_valid = lrb_done_valid && lrb_done_err;
+  // Bus errors a cycle after the response, the address with them
+  reg       err_valid_q;
+  reg [1:0] err_resp_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= lrb_done_valid && lrb_done_err;
+    end
+  end
+
+  always @(posedge clk) begin
+    err_resp_q <= lrb_done_resp;
+  end
+
+  assign ld_err_valid = err_valid_q;
+  assign ld_err_resp  = err_resp_q;
 
   // Drain
   wire drain_idle;

@@ -32,6 +32,7 @@ module bv_lsu_lrb #(
     output wire [  ID_W-1:0] lrb_done_id,
     output wire              lrb_done_err,
     output wire [       1:0] lrb_done_resp,
+    // the address of the entry completed in the cycle before
     output wire [ADDR_W-1:0] lrb_done_addr,
     // in-order beats
     output wire              lrb_beat_valid,
@@ -55,6 +56,7 @@ module bv_lsu_lrb #(
   reg  [   ID_W-1:0] lrb_head_q;
   reg  [   ID_W-1:0] lrb_tail_q;
   reg  [ BEAT_W-1:0] lrb_drain_beat_q;
+  reg  [   ID_W-1:0] lrb_done_id_q;
 
   // read stage and output queue
   reg                lrb_rd_valid_q;
@@ -81,7 +83,9 @@ module bv_lsu_lrb #(
   assign lrb_done_id = lrb_fill_id;
   assign lrb_done_err = lrb_err_q[lrb_fill_id] || lrb_fill_err;
   assign lrb_done_resp = lrb_fill_err ? lrb_fill_resp : lrb_resp_q[lrb_fill_id];
-  assign lrb_done_addr = lrb_addr_q[lrb_fill_id];
+  // The fill ID comes from the port late in the cycle, so the wide address select
+  // waits for it in a register. The entry cannot be released before then.
+  assign lrb_done_addr = lrb_addr_q[lrb_done_id_q];
 
   // drain of complete head entries
   assign lrb_head_ready = lrb_valid_q[lrb_head_q] &&
@@ -149,6 +153,7 @@ module bv_lsu_lrb #(
 
   // Error addresses
   always @(posedge clk) begin
+    lrb_done_id_q <= lrb_fill_id;
     if (lrb_alloc_valid) begin
       lrb_addr_q[lrb_tail_q] <= lrb_alloc_addr;
     end

@@ -88,8 +88,8 @@ module bv_lsu_probe #(
   reg [63:0] p_start_q;
   reg [51:0] p_last_q;
   reg p_fresh_q;
-  reg [63:0] cap_start_q;
-  reg [51:0] cap_last_q;
+  reg [12:0] cap_start_q;
+  reg [1:0] cap_last_step_q;
   reg [9:0] p_e1_q;
   reg p_page_q;
   reg p_elem_q;
@@ -111,6 +111,7 @@ module bv_lsu_probe #(
   // element walk
   reg [9:0] e_idx_q;
   reg [63:0] e_addr_q;
+  reg [63:0] e_faddr_q;
   reg [3:0] e_mul_q;
   reg [1:0] e_page_valid_q;
   reg [51:0] e_vpn_q[0:1];
@@ -125,6 +126,7 @@ module bv_lsu_probe #(
   reg e_mask_pend_q;
   reg [63:0] fault_tval_q;
   reg [19:0] fault_off_q;
+  reg e_fill_q;
 
   // active elements per page
   reg [1:0] act_q;
@@ -154,18 +156,20 @@ module bv_lsu_probe #(
   // A unit-stride segment access is a block form over its segments
   wire uop_sblk = uop_seg && uop_mop == BV_MOP_UNIT;
 
-  // First and last byte of the request. Both go into registers loaded every cycle,
-  // so that synthesis cannot share their adders with the probe's later arithmetic and
-  // put the request valid in front of them. The plan takes them the cycle after.
+  // First and last byte of the request. Only the page offsets are added at the port,
+  // into registers loaded every cycle, because a 64-bit add behind the late uop
+  // bits does not fit. The first byte's carry and the last byte's page step (-1, 0
+  // or +1, since the request spans at most 4 KB) select the page numbers in the
+  // plan cycle from the registered base.
   wire [9:0] uop_vstart = {1'b0, disp_prb_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]};
   wire [13:0] uop_len_m1 = {1'b0, elem_bytes(
       disp_prb_uop[BV_UOP_VL_LSB+:BV_VL_W], uop_eew
   )} - 14'd1;
-  wire [63:0] uop_start = disp_prb_uop[BV_UOP_SCALAR_LSB+:64] + {51'd0, elem_bytes(
+  wire [12:0] uop_start = {1'b0, disp_prb_uop[BV_UOP_SCALAR_LSB+:12]} + elem_bytes(
       uop_vstart, uop_eew
-  )};
+  );
   // verilator lint_off UNUSEDSIGNAL
-  wire [63:0] uop_last = disp_prb_uop[BV_UOP_SCALAR_LSB+:64] + {{50{uop_len_m1[13]}}, uop_len_m1};
+  wire [13:0] uop_last = {2'd0, disp_prb_uop[BV_UOP_SCALAR_LSB+:12]} + uop_len_m1;
   // verilator lint_on UNUSEDSIGNAL
 
   function automatic [12:0] elem_bytes;
@@ -182,8 +186,14 @@ module bv_lsu_probe #(
   endfunction
 
   // plan
-  wire [63:0] p_start = p_fresh_q ? cap_start_q : p_start_q;
-  wire [51:0] p_last = p_fresh_q ? cap_last_q : p_last_q;
+  wire [51:0] p_base_page = p_base_q[63:12];
+  wire [51:0] p_page_up = p_base_page + 52'd1;
+  wire [51:0] p_page_down = p_base_page - 52'd1;
+  wire [51:0] cap_start_page = cap_start_q[12] ? p_page_up : p_base_page;
+  wire [51:0] cap_last_page = cap_last_step_q == 2'b01 ? p_page_up :
+      cap_last_step_q == 2'b11 ? p_page_down : p_base_page;
+  wire [63:0] p_start = p_fresh_q ? {cap_start_page, cap_start_q[11:0]} : p_start_q;
+  wire [51:0] p_last = p_fresh_q ? cap_last_page : p_last_q;
   wire p_two = p_start[63:12] != p_last;
   wire [12:0] p_room0 = 13'h1000 - {1'b0, p_start[11:0]};
   // Only meaningful when the op spans two pages, and then it fits ten bits
@@ -268,8 +278,11 @@ module bv_lsu_probe #(
   wire e_done = e_idx_q >= p_vl_q;
   wire e_mask_here = p_vm_q || (e_mask_valid_q && e_mask_chunk_q == e_idx_q[9:5]);
   wire e_active = p_vm_q || e_mask_q[e_idx_q[4:0]];
-  // Field f of a segment; a segment's fields are all checked before any is pushed
-  wire [63:0] e_faddr = e_addr_q + ({61'd0, e_field_q} << p_eew_q);
+  // Field f of a segment. Its address is kept in a register beside the segment's,
+  // because an add in front of the page compares and the page queue push does not
+  // fit. A segment's fields are all checked before any is pushed.
+  wire [63:0] e_faddr = e_faddr_q;
+  wire [63:0] e_fnext = e_faddr_q + (64'd1 << p_eew_q);
   wire e_misaligned = (e_faddr[2:0] & ((3'd1 << p_eew_q) - 3'd1)) != 3'd0;
   wire e_hit0 = e_page_valid_q[0] && e_vpn_q[0] == e_faddr[63:12];
   wire e_hit1 = e_page_valid_q[1] && e_vpn_q[1] == e_faddr[63:12];
@@ -288,6 +301,7 @@ module bv_lsu_probe #(
   wire        e_mask_issue = e_walk && !e_done && !e_mask_here && !e_mask_pend_q &&
       seq_rd_ok[{p_tag_q, 5'd0, e_idx_q[8]}];
   wire [63:0] e_mul_add = e_addr_q + (p_stride_q << e_mul_q);
+  wire [63:0] e_stride_next = e_addr_q + p_stride_q;
 
   // index of the current and of the next element
   // verilator lint_off UNUSEDSIGNAL
@@ -394,10 +408,12 @@ module bv_lsu_probe #(
       lsu_ans_trim     <= 1'b0;
       e_idx_q          <= 10'd0;
       e_addr_q         <= 64'd0;
+      e_faddr_q        <= 64'd0;
       e_mul_q          <= 4'd0;
       e_page_valid_q   <= 2'd0;
       e_field_q        <= 3'd0;
       e_filling_q      <= 1'b0;
+      e_fill_q         <= 1'b0;
       e_mask_valid_q   <= 1'b0;
       e_mask_pend_q    <= 1'b0;
       e_mask_chunk_q   <= 5'd0;
@@ -432,6 +448,7 @@ module bv_lsu_probe #(
           p_strad_q <= p_sblk_q && s_quot_bytes != p_room0;
           e_idx_q <= p_vstart_q;
           e_addr_q <= p_base_q;
+          e_faddr_q <= p_base_q;
           e_mul_q <= 4'd0;
           e_page_valid_q <= 2'd0;
           e_field_q <= 3'd0;
@@ -526,28 +543,29 @@ module bv_lsu_probe #(
         end
 
         PS_XREQ: begin
+          e_fill_q <= e_fill_sel;
           if (xlt_req_ready) begin
             ps_q <= PS_XWAIT;
           end
         end
 
+        // The page registers load in every wait cycle (see below), so the slot
+        // being filled is invalid until the answer is good
         PS_XWAIT: begin
+          if (p_elem_q) begin
+            e_page_valid_q[e_fill_q] <= xlt_rsp_valid && xlt_rsp_fault == BV_XLT_OK;
+          end
           if (xlt_rsp_valid && p_elem_q) begin
             if (xlt_rsp_fault == BV_XLT_OK) begin
-              e_page_valid_q[e_fill_sel] <= 1'b1;
-              e_vpn_q[e_fill_sel]        <= e_faddr[63:12];
-              e_ppn_q[e_fill_sel]        <= xlt_rsp_ppn;
-              ps_q                       <= PS_EWALK;
+              ps_q <= PS_EWALK;
             end else begin
               push_state_q  <= LSU_SLOT_STOP;
               push_last_q   <= 1'b1;
               fault_cause_q <= xlt_rsp_fault == BV_XLT_PAGE_FAULT ? cause_page : cause_access;
               fault_k_q     <= e_idx_q;
-              fault_tval_q  <= e_faddr;
               ps_q          <= PS_PUSH;
             end
           end else if (xlt_rsp_valid) begin
-            push_ppn_q  <= xlt_rsp_ppn;
             push_last_q <= page_final;
             ps_q        <= PS_PUSH;
             if (xlt_rsp_fault == BV_XLT_OK) begin
@@ -564,7 +582,8 @@ module bv_lsu_probe #(
         // start address, base + vstart x stride by shift and add
         PS_EMUL: begin
           if (p_vstart_q[e_mul_q]) begin
-            e_addr_q <= e_mul_add;
+            e_addr_q  <= e_mul_add;
+            e_faddr_q <= e_mul_add;
           end
           e_mul_q <= e_mul_q + 4'd1;
           if (e_mul_q == 4'd8) begin
@@ -596,14 +615,17 @@ module bv_lsu_probe #(
           end else if (e_checked) begin
             // check pass of a segment, then its push pass from field 0
             e_field_q   <= e_field_last ? 3'd0 : e_field_q + 3'd1;
+            e_faddr_q   <= e_field_last ? e_addr_q : e_fnext;
             e_filling_q <= e_field_last;
           end else if (e_push && !e_field_last) begin
             e_field_q <= e_field_q + 3'd1;
+            e_faddr_q <= e_fnext;
           end else if (e_next && p_index_q) begin
             e_field_q <= 3'd0;
             e_filling_q <= 1'b0;
             e_idx_q <= e_idx_q + 10'd1;
             e_addr_q <= p_base_q + n_value;
+            e_faddr_q <= p_base_q + n_value;
             if (!n_here) begin
               ps_q <= PS_EIDX;
             end
@@ -611,7 +633,8 @@ module bv_lsu_probe #(
             e_field_q   <= 3'd0;
             e_filling_q <= 1'b0;
             e_idx_q     <= e_idx_q + 10'd1;
-            e_addr_q    <= e_addr_q + p_stride_q;
+            e_addr_q    <= e_stride_next;
+            e_faddr_q   <= e_stride_next;
           end else if (e_look) begin
             ps_q <= PS_ELOOK;
           end
@@ -631,8 +654,9 @@ module bv_lsu_probe #(
           if (e_done) begin
             ps_q <= PS_EWALK;
           end else if (i_here) begin
-            e_addr_q <= p_base_q + i_value;
-            ps_q     <= PS_EWALK;
+            e_addr_q  <= p_base_q + i_value;
+            e_faddr_q <= p_base_q + i_value;
+            ps_q      <= PS_EWALK;
           end
         end
 
@@ -678,12 +702,26 @@ module bv_lsu_probe #(
 
         default: ps_q <= PS_IDLE;
       endcase
+
+      // Translation answer. The wide registers load in every wait cycle under an
+      // enable from the state alone, because the answer arrives late at the port
+      // and would otherwise drive their enables through one gate.
+      if (ps_q == PS_XWAIT) begin
+        if (p_elem_q) begin
+          e_vpn_q[e_fill_q] <= e_faddr[63:12];
+          e_ppn_q[e_fill_q] <= xlt_rsp_ppn;
+          fault_tval_q      <= e_faddr;
+        end else begin
+          push_ppn_q <= xlt_rsp_ppn;
+        end
+      end
     end
   end
 
-  // Op fields
+  // Op fields, loaded in every ready cycle so that the request valid stays off
+  // their enables
   always @(posedge clk) begin
-    if (prb_fire) begin
+    if (lsu_prb_ready) begin
       p_tag_q <= disp_prb_tag;
       p_store_q <= uop_unit == BV_UNIT_ST;
       p_eew_q <= uop_mop[0] ? uop_sew : uop_eew;
@@ -703,14 +741,14 @@ module bv_lsu_probe #(
       p_vstart_q <= {1'b0, disp_prb_uop[BV_UOP_VSTART_LSB+:BV_VSTART_W]};
       p_vl_q <= disp_prb_uop[BV_UOP_VL_LSB+:BV_VL_W];
     end
-    cap_start_q <= uop_start;
-    cap_last_q  <= uop_last[63:12];
+    cap_start_q     <= uop_start;
+    cap_last_step_q <= uop_last[13:12];
     if (ps_q == PS_SEG) begin
       p_start_q <= p_base_q + {48'd0, s_lo};
       p_last_q  <= s_last[63:12];
     end else if (p_fresh_q) begin
-      p_start_q <= cap_start_q;
-      p_last_q  <= cap_last_q;
+      p_start_q <= p_start;
+      p_last_q  <= p_last;
     end
   end
 

@@ -4,6 +4,10 @@ module bv_lsu_probe_chk (
     input logic        rst_n,
     input logic        prb_fire,
     input logic        p_elem_q,
+    input logic [ 1:0] p_eew_q,
+    input logic [63:0] e_addr_q,
+    input logic [63:0] e_faddr_q,
+    input logic [ 2:0] e_field_q,
     input logic        pageq_push,
     input logic [70:0] pageq_push_data
 );
@@ -53,6 +57,11 @@ module bv_lsu_probe_chk (
   elem_end_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       pageq_push && p_elem_q && push_state != LSU_SLOT_OK |-> push_last);
+
+  // The field address register follows the segment address and field
+  field_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e_faddr_q == e_addr_q + (64'(e_field_q) << p_eew_q));
 
   // Block forms: at most two pages, a stop ends the op
   block_two_pages :

@@ -3,7 +3,9 @@
 // A lookup is registered in the first cycle, compared against every entry in the
 // second, and its result is valid in the third. Entries carry no privilege or
 // address-space context, so the core flushes them with a fence whenever the
-// translation context changes. Fills replace entries round robin.
+// translation context changes. Fills replace entries round robin, one cycle after
+// the translation answer, from a register stage that keeps the port off the entry
+// enables.
 module bv_lsu_utlb (
     input  wire        clk,
     input  wire        rst_n,
@@ -28,7 +30,11 @@ module bv_lsu_utlb (
   reg     [       43:0] tlb_ppn_q      [0:ENTRIES-1];
   reg     [        3:0] tlb_victim_q;
 
-  // lookup register
+  // fill and lookup registers
+  reg                   fill_valid_q;
+  reg     [       51:0] fill_vpn_q;
+  reg                   fill_store_q;
+  reg     [       43:0] fill_ppn_q;
   reg                   lookup_valid_q;
   reg     [       51:0] lookup_vpn_q;
   reg                   lookup_store_q;
@@ -51,6 +57,7 @@ module bv_lsu_utlb (
     if (!rst_n) begin
       tlb_valid_q    <= {ENTRIES{1'b0}};
       tlb_victim_q   <= 4'd0;
+      fill_valid_q   <= 1'b0;
       lookup_valid_q <= 1'b0;
       result_valid   <= 1'b0;
       result_hit     <= 1'b0;
@@ -58,9 +65,10 @@ module bv_lsu_utlb (
       lookup_valid_q <= lookup_valid && !flush;
       result_valid   <= lookup_valid_q && !flush;
       result_hit     <= |tlb_match;
+      fill_valid_q   <= fill_valid && !flush;
       if (flush) begin
         tlb_valid_q <= {ENTRIES{1'b0}};
-      end else if (fill_valid) begin
+      end else if (fill_valid_q) begin
         tlb_valid_q[tlb_victim_q] <= 1'b1;
         tlb_victim_q              <= tlb_victim_q + 4'd1;
       end
@@ -72,11 +80,14 @@ module bv_lsu_utlb (
       lookup_vpn_q   <= lookup_vpn;
       lookup_store_q <= lookup_store;
     end
-    result_ppn <= tlb_match_ppn;
-    if (fill_valid) begin
-      tlb_vpn_q[tlb_victim_q]   <= fill_vpn;
-      tlb_store_q[tlb_victim_q] <= fill_store;
-      tlb_ppn_q[tlb_victim_q]   <= fill_ppn;
+    result_ppn   <= tlb_match_ppn;
+    fill_vpn_q   <= fill_vpn;
+    fill_store_q <= fill_store;
+    fill_ppn_q   <= fill_ppn;
+    if (fill_valid_q) begin
+      tlb_vpn_q[tlb_victim_q]   <= fill_vpn_q;
+      tlb_store_q[tlb_victim_q] <= fill_store_q;
+      tlb_ppn_q[tlb_victim_q]   <= fill_ppn_q;
     end
   end
 
