@@ -8,5 +8,9 @@ rtl/perm/bv_perm_slide.v
 rtl/perm/bv_perm_fadd.v
 rtl/perm/bv_perm_fred.v
 rtl/perm/bv_perm_gather.v
+rtl/perm/bv_perm_gather_pass.v
 rtl/perm/bv_perm_compress.v
+rtl/perm/bv_perm_span.v
+rtl/perm/bv_perm_dec.v
+rtl/perm/bv_perm_req.v
 rtl/perm/bv_perm.v

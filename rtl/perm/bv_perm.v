@@ -2,11 +2,11 @@
 //
 // The step engine runs one micro-op at a time and produces one destination slice, one
 // mask slice or one reduced source slice a cycle, while the three requesters walk
-// the queue on their own and fetch the next micro-op's operands ahead of it. Results
-// leave through the shared write buffer, which broadcasts each slice as it is written
-// and completes a micro-op after its last entry. Slides, gathers, vcompress and integer
-// reductions hand their micro-op over in the cycle of the last step, so the next one
-// follows without a gap.
+// the queue on their own and fetch the next micro-op's operands ahead of it. A step's
+// write goes through a push stage into the shared write buffer, which broadcasts each
+// slice as it is written and completes a micro-op after its last entry. Slides,
+// gathers, vcompress and integer reductions hand their micro-op over in the cycle of
+// the last step, so the next one follows without a gap.
 module bv_perm #(
     parameter integer UOP_W = 330
 ) (
@@ -50,6 +50,7 @@ module bv_perm #(
   `include "bv_defs.vh"
   `include "bv_uop.vh"
   `include "bv_ops.vh"
+  `include "bv_perm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NREQ = 3;
@@ -118,8 +119,14 @@ module bv_perm #(
   localparam integer RMETA_TAG_LSB = RMETA_VD_LSB + 5;
   localparam integer RMETA_W = RMETA_TAG_LSB + BV_TAG_W;
 
-  // Micro-op queue. The step engine works on the head entry; the other one is decoded
-  // for the requesters that run ahead and for the next hand-over.
+  // Push stage kinds
+  localparam [1:0] PS_DATA = 2'd0;
+  localparam [1:0] PS_MASK = 2'd1;
+  localparam [1:0] PS_GATHER = 2'd2;
+  localparam [1:0] PS_COMPRESS = 2'd3;
+
+  // Micro-op queue. The step engine works on the head entry, and the other one is
+  // decoded for the requesters that run ahead and for the next hand-over.
   reg q_valid[0:1];
   reg [UOP_W-1:0] q_uop[0:1];
   reg [BV_TAG_W-1:0] q_tag[0:1];
@@ -162,425 +169,186 @@ module bv_perm #(
   // Decode of the next micro-op: the head while the engine is idle, else the other entry
   wire dec_ptr = (state == S_IDLE) ? q_head : ~q_head;
   wire dec_valid = q_valid[dec_ptr];
-  wire [UOP_W-1:0] head = q_uop[dec_ptr];
-  wire [5:0] h_op = head[BV_UOP_OP_LSB+:BV_UOP_OP_W];
-  wire [1:0] h_sew = head[BV_UOP_SEW_LSB+:BV_SEW_W];
-  wire [2:0] h_lmul = head[BV_UOP_LMUL_LSB+:BV_LMUL_W];
-  wire [4:0] h_vd = head[BV_UOP_VD_LSB+:5];
-  wire [4:0] h_vs1 = head[BV_UOP_VS1_LSB+:5];
-  wire [4:0] h_vs2 = head[BV_UOP_VS2_LSB+:5];
-  wire h_vm = head[BV_UOP_VM_BIT];
-  wire [9:0] h_vl = head[BV_UOP_VL_LSB+:BV_VL_W];
-  wire [8:0] h_vstart = head[BV_UOP_VSTART_LSB+:BV_VSTART_W];
-  wire [63:0] h_scalar = head[BV_UOP_SCALAR_LSB+:64];
-  wire [63:0] h_rdset = head[BV_UOP_RDSET_LSB+:64];
+  wire [PERM_D_W-1:0] dec;
 
-  wire [9:0] h_vl_m1 = h_vl - 10'd1;
-  wire h_m0 = h_vstart[8];
-  wire h_m1 = h_vl_m1[8];
-  wire [1:0] h_mask_n = {1'b0, h_m1} - {1'b0, h_m0} + 2'd1;
-  // A legal group has at most 16 slices, so only four bits of the offsets are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [12:0] h_first_bytes = {4'd0, h_vstart} << h_sew;
-  wire [12:0] h_last_bytes = {3'd0, h_vl_m1} << h_sew;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [3:0] h_off_first = h_first_bytes[8:5];
-  wire [3:0] h_off_last = h_last_bytes[8:5];
-
-  wire h_mlog = (h_op >= BV_PERM_MANDN) && (h_op <= BV_PERM_MXNOR);
-  wire h_msxf = (h_op == BV_PERM_MSBF) || (h_op == BV_PERM_MSIF) || (h_op == BV_PERM_MSOF);
-  wire h_cnt = (h_op == BV_PERM_CPOP) || (h_op == BV_PERM_FIRST);
-  wire h_iota = (h_op == BV_PERM_IOTA);
-  wire h_id = (h_op == BV_PERM_ID);
-  wire h_mvxs = (h_op == BV_PERM_MV_X_S) || (h_op == BV_PERM_FMV_F_S);
-  wire h_mvsx = (h_op == BV_PERM_MV_S_X) || (h_op == BV_PERM_FMV_S_F);
-  wire h_red = (h_op >= BV_PERM_REDSUM) && (h_op <= BV_PERM_WREDSUM);
-  wire h_fred = (h_op >= BV_PERM_FREDUSUM) && (h_op <= BV_PERM_FWREDOSUM);
-  wire h_anyred = h_red | h_fred;
-  wire h_slide = (h_op <= BV_PERM_FSLIDE1DOWN);
-  wire h_gather = (h_op == BV_PERM_RGATHER) || (h_op == BV_PERM_RGATHEREI16);
-  wire h_compress = (h_op == BV_PERM_COMPRESS);
-  wire h_scalar_en = head[BV_UOP_SCALAR_EN_BIT];
-  wire h_mask_kind = h_mlog | h_msxf | h_cnt | h_iota;
-  wire h_mask_steps = h_mlog | h_msxf | h_cnt;
-  wire h_built = h_mask_kind | h_id | h_mvxs | h_mvsx | h_anyred | h_slide | h_gather | h_compress;
-
-  // Slide geometry. The offset is clamped to VLMAX, which keeps its byte count within
-  // one group and gives the same result: nothing written up, zeros down.
-  wire h_slide1 = (h_op >= BV_PERM_SLIDE1UP) && (h_op <= BV_PERM_FSLIDE1DOWN);
-  wire h_up = (h_op == BV_PERM_SLIDEUP) || (h_op == BV_PERM_SLIDE1UP) ||
-      (h_op == BV_PERM_FSLIDE1UP);
-  reg [9:0] h_vlmax_bytes;
-  always @(*) begin
-    case (h_lmul)
-      3'd5: h_vlmax_bytes = 10'd8;
-      3'd6: h_vlmax_bytes = 10'd16;
-      3'd7: h_vlmax_bytes = 10'd32;
-      default: h_vlmax_bytes = 10'd64 << h_lmul[1:0];
-    endcase
-  end
-  wire [9:0] h_vlmax = h_vlmax_bytes >> h_sew;
-  wire [9:0] h_off = h_slide1 ? 10'd1 : (h_scalar >= {54'd0, h_vlmax}) ? h_vlmax : h_scalar[9:0];
-  wire [9:0] h_off_bytes = h_off << h_sew;
-  wire [9:0] h_sl_first = (h_up && !h_slide1 && h_off > {1'b0, h_vstart}) ? h_off
-      : {1'b0, h_vstart};
-  wire h_sl_none = (h_sl_first >= h_vl);
-  wire h_v0_pre = (h_msxf | h_cnt | h_iota | h_id | h_gather | (h_slide & ~h_sl_none)) & ~h_vm;
-  // Only the slice bits of an element that exists are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [12:0] h_sl_first_bytes = {3'd0, h_sl_first} << h_sew;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [3:0] h_sl_k_first = h_sl_first_bytes[8:5];
-  wire signed [6:0] h_sl_dq = h_up ? -$signed(
-      {2'b00, h_off_bytes[9:5]}
-  ) - 7'sd1 : $signed(
-      {2'b00, h_off_bytes[9:5]}
+  bv_perm_dec #(
+      .UOP_W(UOP_W)
+  ) u_dec (
+      .uop(q_uop[dec_ptr]),
+      .dec(dec)
   );
-  wire signed [6:0] h_sl_lo = $signed({3'd0, h_sl_k_first}) + h_sl_dq;
-  wire signed [6:0] h_sl_hi_last = $signed({3'd0, h_off_last}) + h_sl_dq + 7'sd1;
-  // Only the slice bits of the last VLMAX byte are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [9:0] h_vlmax_bytes_m1 = h_vlmax_bytes - 10'd1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [3:0] h_sl_src_last = (h_op == BV_PERM_SLIDEDOWN) ? h_vlmax_bytes_m1[8:5] : h_off_last;
-  wire signed [6:0] h_sl_src_first = (h_sl_lo < 7'sd0) ? 7'sd0 : h_sl_lo;
-  wire signed [6:0] h_sl_src_end = (h_sl_hi_last > $signed(
-      {3'd0, h_sl_src_last}
-  )) ? $signed(
-      {3'd0, h_sl_src_last}
-  ) : h_sl_hi_last;
-  wire h_sl_read = h_slide && !h_sl_none && (h_sl_src_first <= h_sl_src_end);
-  wire [5:0] h_sl_shift = h_up ? 6'd32 - {1'b0, h_off_bytes[4:0]} : {1'b0, h_off_bytes[4:0]};
-  // Source bytes at or past VLMAX read as zero, which matters for fractional LMUL only
-  wire [31:0] h_sl_keep = ((h_op == BV_PERM_SLIDEDOWN) && h_vlmax_bytes < 10'd32) ?
-      ((32'd1 << h_vlmax_bytes[4:0]) - 32'd1) : {32{1'b1}};
 
-  wire h_lo_raw = (h_sl_lo >= 7'sd0) && (h_sl_lo <= $signed({3'd0, h_sl_src_last}));
-  wire h_ei16 = (h_op == BV_PERM_RGATHEREI16);
-  wire [2:0] h_frm = head[BV_UOP_FRM_LSB+:BV_RM_W];
-  wire [4:0] h_idx_min = h_ei16 ? h_vstart[8:4] : {1'b0, h_off_first};
-  wire [4:0] h_idx_max = h_vl_m1[8:4];
-
-  // Requester jobs of the decoded micro-op
-  wire [NREQ-1:0] hj_need = {
-    h_mlog | h_msxf | (h_gather & ~h_scalar_en),
-    h_mask_kind | h_mvxs | h_anyred | h_sl_read | h_gather | h_compress,
-    h_anyred | h_mlog | h_compress | h_v0_pre
-  };
-  wire [5:0] hj_first[0:NREQ-1];
-  wire [5:0] hj_last[0:NREQ-1];
-  assign hj_first[0] = h_anyred ? {h_vs1, 1'b0} : (h_mlog | h_compress) ? {h_vs1, h_m0}
-      : {5'd0, h_m0};
-  assign hj_last[0] = h_anyred ? {h_vs1, 1'b0} : (h_mlog | h_compress) ? {h_vs1, h_m1}
-      : {5'd0, h_m1};
-  assign hj_first[1] = h_slide ? {h_vs2, 1'b0} + h_sl_src_first[5:0] : {h_vs2, h_mask_kind & h_m0};
-  assign hj_last[1] = h_mask_kind ? {h_vs2, h_m1}
-      : (h_anyred | h_compress) ? {h_vs2, 1'b0} + {2'd0, h_off_last}
-      : h_slide ? {h_vs2, 1'b0} + h_sl_src_end[5:0]
-      : h_gather ? {h_vs2, 1'b0} + {2'd0, h_vlmax_bytes_m1[8:5]} : {h_vs2, 1'b0};
-  assign hj_first[2] = {h_vd, h_m0};
-  assign hj_last[2] = {h_vd, h_m1};
-  wire hj_mask_en = h_anyred & ~h_vm;
-  wire [5:0] hj_base = {h_vs2, 1'b0};
-  wire [2:0] hj_shift = 3'd5 - {1'b0, h_sew};
-  wire [1:0] hj_v0_set = (h_anyred & ~h_vm) ? {h_m1, 1'b1} : 2'd0;
-
-  // The requesters that run ahead take these jobs from registers, a cycle after the
-  // entry is decoded, so the decode never reaches the register file arbiters
-  reg dec_ptr_q;
-  reg dec_valid_q;
-  reg [NREQ-1:0] nxj_need;
-  reg [5:0] nxj_first[0:NREQ-1];
-  reg [5:0] nxj_last[0:NREQ-1];
-  reg nxj_mask_en;
-  reg [5:0] nxj_base;
-  reg [2:0] nxj_shift;
-  reg [1:0] nxj_v0_set;
-  reg [BV_TAG_W-1:0] nxj_tag;
-  reg nxj_gather;
-  reg nxj_ei16;
-  reg [1:0] nxj_sew;
-  reg [3:0] nxj_off_first;
-  reg [3:0] nxj_off_last;
-  reg [4:0] nxj_idx_min;
-  reg [4:0] nxj_idx_max;
-  reg [4:0] nxj_vs1;
-  wire nxj_ok = dec_valid_q && dec_valid && (dec_ptr_q == dec_ptr);
-  integer rj;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_ptr_q   <= 1'b0;
-      dec_valid_q <= 1'b0;
-    end else begin
-      dec_ptr_q   <= dec_ptr;
-      dec_valid_q <= dec_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    nxj_need <= hj_need;
-    for (rj = 0; rj < NREQ; rj = rj + 1) begin
-      nxj_first[rj] <= hj_first[rj];
-      nxj_last[rj]  <= hj_last[rj];
-    end
-    nxj_mask_en <= hj_mask_en;
-    nxj_base <= hj_base;
-    nxj_shift <= hj_shift;
-    nxj_v0_set <= hj_v0_set;
-    nxj_tag <= q_tag[dec_ptr];
-    nxj_gather <= h_gather;
-    nxj_ei16 <= h_ei16;
-    nxj_sew <= h_sew;
-    nxj_off_first <= h_off_first;
-    nxj_off_last <= h_off_last;
-    nxj_idx_min <= h_idx_min;
-    nxj_idx_max <= h_idx_max;
-    nxj_vs1 <= h_vs1;
-  end
+  wire [5:0] h_op = dec[PERM_D_OP_LSB+:6];
+  wire [1:0] h_sew = dec[PERM_D_SEW_LSB+:2];
+  wire [9:0] h_vl = dec[PERM_D_VL_LSB+:10];
+  wire [2:0] h_frm = dec[PERM_D_FRM_LSB+:3];
+  wire h_vm = dec[PERM_D_VM_BIT];
+  wire h_red = dec[PERM_D_RED_BIT];
+  wire h_slide = dec[PERM_D_SLIDE_BIT];
+  wire h_sl_none = dec[PERM_D_SL_NONE_BIT];
+  wire h_lo_raw = dec[PERM_D_SL_LO_RAW_BIT];
+  wire [31:0] h_sl_keep = dec[PERM_D_SL_KEEP_LSB+:32];
 
   // Current micro-op
+  reg [PERM_D_W-1:0] cur;
   reg [BV_TAG_W-1:0] cur_tag;
-  reg [5:0] cur_op;
-  reg [1:0] cur_sew;
-  reg [4:0] cur_vd;
-  reg cur_vm;
-  reg [9:0] cur_vl;
-  reg [8:0] cur_vstart;
-  reg [63:0] cur_scalar;
-  reg [63:0] cur_rdset;
-  reg cur_mlog;
-  reg cur_msxf;
-  reg cur_cnt;
-  reg cur_iota;
-  reg cur_id;
-  reg cur_mvxs;
-  reg cur_mvsx;
-  reg cur_red;
-  reg cur_slide;
-  reg cur_fred;
-  reg cur_gather;
-  reg cur_compress;
-  reg cur_gather_vx;
-  reg cur_ei16;
-  reg [4:0] cur_vs1;
-  reg [3:0] cur_k_last;
-  reg [3:0] cur_src_last;
-  reg [4:0] cur_idx_min;
-  reg [4:0] cur_idx_max;
-  reg [9:0] cur_vlmax;
-  reg [1:0] cur_fred_kind;
-  reg cur_fred_widen;
-  reg [2:0] cur_frm;
-  reg cur_fp_scalar;
-  reg [8:0] cur_sl_first;
-  reg signed [6:0] cur_sl_idx;
-  reg [3:0] cur_sl_src_last;
-  reg [5:0] cur_sl_shift;
-  reg [31:0] cur_sl_keep;
-  reg cur_sl_ins;
-  reg [8:0] cur_sl_ins_idx;
-  reg [3:0] cur_step_last;
-  reg [1:0] pre_n[0:NREQ-1];
-  reg pre_slot[0:NREQ-1];
-  reg [1:0] pre_cnt[0:NREQ-1];
+  wire [5:0] cur_op = cur[PERM_D_OP_LSB+:6];
+  wire [1:0] cur_sew = cur[PERM_D_SEW_LSB+:2];
+  wire [4:0] cur_vd = cur[PERM_D_VD_LSB+:5];
+  wire cur_vm = cur[PERM_D_VM_BIT];
+  wire [9:0] cur_vl = cur[PERM_D_VL_LSB+:10];
+  wire [8:0] cur_vstart = cur[PERM_D_VSTART_LSB+:9];
+  wire [63:0] cur_scalar = cur[PERM_D_SCALAR_LSB+:64];
+  wire [63:0] cur_rdset = cur[PERM_D_RDSET_LSB+:64];
+  wire [2:0] cur_frm = cur[PERM_D_FRM_LSB+:3];
+  wire cur_mlog = cur[PERM_D_MLOG_BIT];
+  wire cur_msxf = cur[PERM_D_MSXF_BIT];
+  wire cur_cnt = cur[PERM_D_CNT_BIT];
+  wire cur_iota = cur[PERM_D_IOTA_BIT];
+  wire cur_id = cur[PERM_D_ID_BIT];
+  wire cur_mvxs = cur[PERM_D_MVXS_BIT];
+  wire cur_mvsx = cur[PERM_D_MVSX_BIT];
+  wire cur_red = cur[PERM_D_RED_BIT];
+  wire cur_fred = cur[PERM_D_FRED_BIT];
+  wire cur_slide = cur[PERM_D_SLIDE_BIT];
+  wire cur_gather = cur[PERM_D_GATHER_BIT];
+  wire cur_compress = cur[PERM_D_COMPRESS_BIT];
+  wire cur_gather_vx = cur[PERM_D_GATHER_VX_BIT];
+  wire cur_ei16 = cur[PERM_D_EI16_BIT];
+  wire cur_fp_scalar = cur[PERM_D_FP_SCALAR_BIT];
+  wire cur_fred_widen = cur[PERM_D_FRED_WIDEN_BIT];
+  wire [1:0] cur_fred_kind = cur[PERM_D_FRED_KIND_LSB+:2];
+  wire [3:0] cur_step_last = cur[PERM_D_STEP_LAST_LSB+:4];
+  wire [3:0] cur_src_last = cur[PERM_D_SRC_LAST_LSB+:4];
+  wire [4:0] cur_idx_min = cur[PERM_D_IDX_MIN_LSB+:5];
+  wire [4:0] cur_idx_max = cur[PERM_D_IDX_MAX_LSB+:5];
+  wire [9:0] cur_vlmax = cur[PERM_D_VLMAX_LSB+:10];
+  wire cur_sl_ins = cur[PERM_D_SL_INS_BIT];
+  wire [8:0] cur_sl_ins_idx = cur[PERM_D_SL_INS_IDX_LSB+:9];
+  wire [8:0] cur_sl_first = cur[PERM_D_SL_FIRST_LSB+:9];
+  wire [3:0] cur_sl_src_last = cur[PERM_D_SL_SRC_LAST_LSB+:4];
+  wire [5:0] cur_sl_shift = cur[PERM_D_SL_SHIFT_LSB+:6];
+  wire [31:0] cur_sl_keep = cur[PERM_D_SL_KEEP_LSB+:32];
 
-  reg [3:0] cur_off_first;
-
-  // Requester jobs of the current micro-op
-  reg job_need_q[0:NREQ-1];
-  reg [5:0] job_first_q[0:NREQ-1];
-  reg [5:0] job_last_q[0:NREQ-1];
-  reg job_mask_en_q;
-  reg [5:0] job_base_q;
-  reg [2:0] job_shift_q;
-  reg [1:0] job_v0_set_q;
-  wire [NREQ-1:0] job_done;
-  reg [NREQ-1:0] opq_pop;
-  wire fred_src_pop;
-  wire gather_fin;
-  wire gather_src_pop;
-  wire gather_idx_pop;
-
-  // Index bytes of destination slice k: SEW-wide indices sit in slice k of vs1, 16-bit
-  // ones in 64 >> SEW bytes from byte k x (64 >> SEW)
-  function automatic [13:0] index_span;
-    input ei16;
-    input [1:0] width;
-    input [3:0] k;
-    input [4:0] min_slice;
-    input [4:0] max_slice;
-    reg [9:0] first_byte;
-    // Only the slice bits of the last byte are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [9:0] last_byte;
-    /* verilator lint_on UNUSEDSIGNAL */
-    reg [4:0] lo;
-    reg [4:0] lo_clamped;
-    // A group has at most 16 slices
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [4:0] hi_clamped;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      first_byte = {6'd0, k} << (3'd6 - {1'b0, width});
-      last_byte = first_byte + (10'd64 >> width) - 10'd1;
-      lo = ei16 ? first_byte[9:5] : {1'b0, k};
-      lo_clamped = (ei16 && lo < min_slice) ? min_slice : lo;
-      hi_clamped = (ei16 && last_byte[9:5] > max_slice) ? max_slice : last_byte[9:5];
-      // lo_clamped, last slice, first byte offset, position of the first read
-      index_span = {
-        lo_clamped[3:0], ei16 ? hi_clamped[3:0] : k, ei16 ? first_byte[4:0] : 5'd0, lo_clamped != lo
-      };
-    end
-  endfunction
-
-  // A requester that has finished the current micro-op (job_done_q) works on the
-  // decoded one, whose finished jobs collect in nx_done until it is taken. Gathers
-  // repeat the jobs of requesters 1 and 2 once per destination slice (rq_pass).
-  reg [NREQ-1:0] job_done_q;
-  reg [NREQ-1:0] nx_done;
-  reg [3:0] rq_pass[0:NREQ-1];
-  wire [NREQ-1:0] rq_repeat;
-  wire [NREQ-1:0] cur_fin;
-  wire [NREQ-1:0] nx_fin;
+  // Requesters
   wire take;
+  wire [NREQ-1:0] cur_fin;
+  wire [NREQ-1:0] job_done_q;
+  reg [NREQ-1:0] opq_pop;
+  wire [NREQ*BV_SLICE_W-1:0] opq_data_all;
+  wire [NREQ*BV_MASK_BITS_W-1:0] opq_mask_all;
+  wire [NREQ*3-1:0] opq_count_all;
+
+  bv_perm_req u_req (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(take),
+      .dec_valid(dec_valid),
+      .dec_tag(q_tag[dec_ptr]),
+      .dec_need(dec[PERM_D_J_NEED_LSB+:NREQ]),
+      .dec_first(dec[PERM_D_J_FIRST_LSB+:NREQ*6]),
+      .dec_last(dec[PERM_D_J_LAST_LSB+:NREQ*6]),
+      .dec_mask_en(dec[PERM_D_J_MASK_EN_BIT]),
+      .dec_base(dec[PERM_D_J_BASE_LSB+:6]),
+      .dec_shift(dec[PERM_D_J_SHIFT_LSB+:3]),
+      .dec_v0_set(dec[PERM_D_J_V0_SET_LSB+:2]),
+      .dec_gather(dec[PERM_D_GATHER_BIT]),
+      .dec_ei16(dec[PERM_D_EI16_BIT]),
+      .dec_sew(h_sew),
+      .dec_off_first(dec[PERM_D_OFF_FIRST_LSB+:4]),
+      .dec_off_last(dec[PERM_D_OFF_LAST_LSB+:4]),
+      .dec_idx_min(dec[PERM_D_IDX_MIN_LSB+:5]),
+      .dec_idx_max(dec[PERM_D_IDX_MAX_LSB+:5]),
+      .dec_vs1(dec[PERM_D_VS1_LSB+:5]),
+      .cur_fin(cur_fin),
+      .fin_q(job_done_q),
+      .seq_rd_ok(seq_rd_ok),
+      .perm_rd_valid(perm_rd_valid),
+      .perm_rd_mask_en(perm_rd_mask_en),
+      .perm_rd_slice(perm_rd_slice),
+      .perm_rd_tag(perm_rd_tag),
+      .perm_rd_mask_idx(perm_rd_mask_idx),
+      .vrf_rd_grant(vrf_rd_grant),
+      .vrf_rd_valid(vrf_rd_valid),
+      .vrf_rd_data(vrf_rd_data),
+      .vrf_rd_mask(vrf_rd_mask),
+      .opq_pop(opq_pop),
+      .opq_data(opq_data_all),
+      .opq_mask(opq_mask_all),
+      .opq_count(opq_count_all)
+  );
 
   wire [BV_SLICE_W-1:0] opq_data[0:NREQ-1];
   wire [31:0] opq_mask[0:NREQ-1];
   wire [2:0] opq_count[0:NREQ-1];
-
   genvar g;
   generate
-    for (g = 0; g < NREQ; g = g + 1) begin : g_req
-      wire on_nx = job_done_q[g];
-      wire is_gather = on_nx ? nxj_gather : cur_gather;
-      wire [3:0] pass_k = (on_nx ? nxj_off_first : cur_off_first) + rq_pass[g];
-      wire [3:0] pass_last = on_nx ? nxj_off_last : cur_k_last;
-      // Fields of a span: first slice read, last slice, byte offset, buffer half
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [13:0] span = on_nx ? index_span(
-          nxj_ei16, nxj_sew, pass_k, nxj_idx_min, nxj_idx_max
-      ) : index_span(
-          cur_ei16, cur_sew, pass_k, cur_idx_min, cur_idx_max
-      );
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [5:0] span_base = {on_nx ? nxj_vs1 : cur_vs1, 1'b0};
-      wire use_span = (g == 2) && is_gather;
-      wire [5:0] first = use_span ? span_base + {2'd0, span[13:10]}
-          : on_nx ? nxj_first[g] : job_first_q[g];
-      wire [5:0] last = use_span ? span_base + {2'd0, span[9:6]}
-          : on_nx ? nxj_last[g] : job_last_q[g];
-
-      assign rq_repeat[g] = (g != 0) && is_gather && (pass_k != pass_last);
-      assign cur_fin[g] = job_done_q[g] | (job_done[g] & ~rq_repeat[g]);
-      assign nx_fin[g] = nx_done[g] | (job_done[g] & on_nx & ~rq_repeat[g]);
-
-      bv_vrf_req #(
-          .DEPTH(6)
-      ) u_req (
-          .clk(clk),
-          .rst_n(rst_n),
-          .job_valid(on_nx ? (nxj_ok & ~nx_done[g]) : (state != S_IDLE)),
-          .job_need(on_nx ? nxj_need[g] : job_need_q[g]),
-          .job_first(first),
-          .job_last(last),
-          .job_tag(on_nx ? nxj_tag : cur_tag),
-          .job_mask_en((g == 1) & (on_nx ? nxj_mask_en : job_mask_en_q)),
-          .job_base(on_nx ? nxj_base : job_base_q),
-          .job_mask_shift(on_nx ? nxj_shift : job_shift_q),
-          .job_v0_set((g == 1) ? (on_nx ? nxj_v0_set : job_v0_set_q) : 2'd0),
-          .job_done(job_done[g]),
-          .seq_rd_ok(seq_rd_ok),
-          .req_valid(perm_rd_valid[g]),
-          .req_slice(perm_rd_slice[g*BV_SLICE_IDX_W+:BV_SLICE_IDX_W]),
-          .req_tag(perm_rd_tag[g*BV_TAG_W+:BV_TAG_W]),
-          .req_mask_en(perm_rd_mask_en[g]),
-          .req_mask_idx(perm_rd_mask_idx[g*BV_ELEM_IDX_W+:BV_ELEM_IDX_W]),
-          .vrf_grant(vrf_rd_grant[g]),
-          .vrf_valid(vrf_rd_valid[g]),
-          .vrf_data(vrf_rd_data[g*BV_SLICE_W+:BV_SLICE_W]),
-          .vrf_mask(vrf_rd_mask[g*BV_MASK_BITS_W+:BV_MASK_BITS_W]),
-          .opq_pop(opq_pop[g]),
-          .opq_data(opq_data[g]),
-          .opq_mask(opq_mask[g]),
-          .opq_count(opq_count[g])
-      );
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          rq_pass[g] <= 4'd0;
-        end else if (job_done[g]) begin
-          rq_pass[g] <= rq_repeat[g] ? rq_pass[g] + 4'd1 : 4'd0;
-        end
-      end
+    for (g = 0; g < NREQ; g = g + 1) begin : g_opq
+      assign opq_data[g]  = opq_data_all[g*BV_SLICE_W+:BV_SLICE_W];
+      assign opq_mask[g]  = opq_mask_all[g*BV_MASK_BITS_W+:BV_MASK_BITS_W];
+      assign opq_count[g] = opq_count_all[g*3+:3];
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_done_q <= {NREQ{1'b1}};
-      nx_done <= {NREQ{1'b0}};
-    end else if (take) begin
-      job_done_q <= nx_fin;
-      nx_done <= {NREQ{1'b0}};
-    end else begin
-      job_done_q <= cur_fin;
-      nx_done <= nx_fin;
-    end
-  end
-
-
-  // Operand buffers
+  // Operand buffers. A requester with a preload fills its two slices first.
   reg [BV_SLICE_W-1:0] buf_lo[0:NREQ-1];
   reg [BV_SLICE_W-1:0] buf_hi[0:NREQ-1];
+  reg [1:0] pre_cnt[0:NREQ-1];
+  reg [1:0] pre_n[0:NREQ-1];
+  reg pre_hi[0:NREQ-1];
   reg [NREQ-1:0] pre_take;
+  reg [NREQ-1:0] pre_full;
   integer r;
 
   always @(*) begin
     for (r = 0; r < NREQ; r = r + 1) begin
-      pre_take[r] = (state == S_RUN) && (pre_cnt[r] != pre_n[r]) && (opq_count[r] != 3'd0);
+      pre_full[r] = (pre_cnt[r] == pre_n[r]);
+      pre_take[r] = (state == S_RUN) && !pre_full[r] && (opq_count[r] != 3'd0);
     end
   end
-  wire preloaded = (pre_cnt[0] == pre_n[0]) && (pre_cnt[1] == pre_n[1]) && (pre_cnt[2] == pre_n[2]);
-  // The start value of an integer reduction is only needed at the end of the tree, so
-  // the first step may take it in its own cycle. The first vcompress step takes the last
-  // selection mask slice from the queue in the same way, bypassing the buffer.
-  wire pre_slot_hi0 = pre_slot[0] ^ pre_cnt[0][0];
-  wire cmp_pre_last = cur_compress && pre_take[0] && (pre_cnt[0] + 2'd1 == pre_n[0]);
-  wire pre_done = ((pre_cnt[0] == pre_n[0]) || (cur_red && pre_take[0]) || cmp_pre_last) &&
-      (pre_cnt[1] == pre_n[1]) && (pre_cnt[2] == pre_n[2]);
+
+  // The start value of a reduction is only needed at the end of a tree, and the last
+  // selection slice of vcompress also goes straight to the network, so these may be
+  // taken from the queue in the cycle that uses them
+  wire preloaded = &pre_full;
+  wire pre_last0 = pre_take[0] && (pre_cnt[0] + 2'd1 == pre_n[0]);
+  wire preloaded_early = pre_full[1] && pre_full[2] && (pre_full[0] || pre_last0);
 
   always @(posedge clk) begin
     for (r = 0; r < NREQ; r = r + 1) begin
       if (pre_take[r]) begin
-        if (pre_slot[r] ^ pre_cnt[r][0]) buf_hi[r] <= opq_data[r];
+        if (pre_hi[r]) buf_hi[r] <= opq_data[r];
         else buf_lo[r] <= opq_data[r];
       end
     end
   end
 
-  // Write buffer room and the compress remainder that waits for it
+  // Write buffer room, the push stage and the vcompress remainder
   wire wb_room;
+  reg ps_valid;
   reg flush_pend;
-  reg mask_push_q;
+  reg flush_rsv;
+  wire flush_soon;
+  wire flush_block = flush_soon | (flush_pend & ~flush_rsv);
 
   // Step engine
   reg [3:0] step;
   reg steps_done;
   wire step_sel = step[0];
-  wire step_writes = cur_mlog | cur_msxf | cur_iota | cur_id | cur_mvsx | cur_slide | cur_gather |
-      cur_compress;
+  wire step_writes = cur_mlog | cur_msxf | cur_iota | cur_id | cur_mvsx | cur_slide | cur_gather;
   wire step_is_last = (step == cur_step_last);
   wire cmp_emit;
-  wire step_push = step_writes & (~cur_compress | cmp_emit);
-  wire step_needs_room = step_push | ((cur_red | cur_compress) & step_is_last);
-  wire step_room = ~step_needs_room | (wb_room & ~flush_pend);
+  // Every vcompress step asks for room, because whether it fills a slice is known only
+  // at the end of its popcount, too late for the step's own go
+  wire step_needs_room = step_writes | cur_compress | (cur_red & step_is_last);
+  wire step_room = ~step_needs_room | wb_room;
 
   // Slide window: the source slice below the next destination slice's upper source
   reg sl_primed;
   reg [BV_SLICE_W-1:0] sl_lo;
-  wire signed [6:0] sl_hi_idx = cur_sl_idx + 7'sd1;
-  wire sl_lo_need = (cur_sl_idx >= 7'sd0) && (cur_sl_idx <= $signed({3'd0, cur_sl_src_last}));
+  reg signed [6:0] sl_idx;
+  wire signed [6:0] sl_hi_idx = sl_idx + 7'sd1;
+  wire sl_lo_need = (sl_idx >= 7'sd0) && (sl_idx <= $signed({3'd0, cur_sl_src_last}));
   wire sl_hi_need = (sl_hi_idx >= 7'sd0) && (sl_hi_idx <= $signed({3'd0, cur_sl_src_last}));
 
   function automatic [BV_SLICE_W-1:0] byte_mask;
@@ -595,9 +363,11 @@ module bv_perm #(
   wire [BV_SLICE_W-1:0] sl_hi = sl_hi_need ? sl_src : {BV_SLICE_W{1'b0}};
   wire sl_prime_go = (state == S_RUN) && preloaded && cur_slide && !sl_primed && !steps_done &&
       (!sl_lo_need || (opq_count[1] != 3'd0));
-  wire step_go = (state == S_RUN) && pre_done && !steps_done && step_room &&
-      !cur_fred && (!cur_red || (opq_count[1] != 3'd0)) && (!cur_gather || gather_fin) &&
-      (!cur_compress || (opq_count[1] != 3'd0)) &&
+
+  wire gather_fin;
+  wire step_go = (state == S_RUN) && !steps_done && step_room && !flush_block && !cur_fred &&
+      ((cur_red || cur_compress) ? preloaded_early && (opq_count[1] != 3'd0) : preloaded) &&
+      (!cur_gather || gather_fin) &&
       (!cur_slide || (sl_primed && (!sl_hi_need || (opq_count[1] != 3'd0))));
   wire step_end = step_go && step_is_last;
 
@@ -606,16 +376,18 @@ module bv_perm #(
   // results enter the write buffer in order.
   wire cur_stream = cur_red | cur_slide | cur_gather | cur_compress;
   wire switch_now = step_end && cur_stream && dec_valid && (!cur_red || h_red) && (&cur_fin);
+  wire fred_src_pop;
+  wire gather_src_pop;
+  wire gather_idx_pop;
   reg [NREQ-1:0] opq_pop_cur;
 
   always @(*) begin
     for (r = 0; r < NREQ; r = r + 1) opq_pop_cur[r] = pre_take[r];
-    if (step_go && cur_red) opq_pop_cur[1] = 1'b1;
+    if (step_go && (cur_red || cur_compress)) opq_pop_cur[1] = 1'b1;
     if (sl_prime_go && sl_lo_need) opq_pop_cur[1] = 1'b1;
     if (step_go && cur_slide && sl_hi_need) opq_pop_cur[1] = 1'b1;
     if (fred_src_pop) opq_pop_cur[1] = 1'b1;
     if (gather_src_pop) opq_pop_cur[1] = 1'b1;
-    if (step_go && cur_compress) opq_pop_cur[1] = 1'b1;
     if (gather_idx_pop) opq_pop_cur[2] = 1'b1;
   end
 
@@ -745,7 +517,7 @@ module bv_perm #(
   wire [RMETA_W-1:0] fred_res_meta;
   wire [63:0] fred_result;
   wire [4:0] fred_flags;
-  wire fred_room = wb_room && !flush_pend && fred_ready;
+  wire fred_room = wb_room && !flush_block && fred_ready;
   wire fred_start_own = (state == S_RUN) && cur_fred && preloaded && !fred_started && fred_room;
 
   // A tree reduction of the same operation, format, rounding mode and vl follows the
@@ -776,7 +548,7 @@ module bv_perm #(
       .fred_busy(fred_busy),
       .fred_in_done(fred_in_done),
       .fred_in_last(fred_in_last),
-      .fred_src_valid((opq_count[1] != 3'd0) && ((pre_cnt[0] == pre_n[0]) || pre_take[0])),
+      .fred_src_valid((opq_count[1] != 3'd0) && (pre_full[0] || pre_take[0])),
       .fred_src_data(opq_data[1]),
       .fred_src_mask(opq_mask[1]),
       .fred_src_pop(fred_src_pop),
@@ -785,7 +557,6 @@ module bv_perm #(
       .fred_result(fred_result),
       .fred_flags(fred_flags)
   );
-
 
   // Element 0 size and scalar forms
   function automatic [31:0] elem0_be;
@@ -847,116 +618,87 @@ module bv_perm #(
       .be(slide_be)
   );
 
-  // Gather. The index slices of a pass are taken beside its first source slice, so a
-  // pass takes exactly one cycle per source slice.
-  wire [13:0] gather_span = index_span(cur_ei16, cur_sew, step, cur_idx_min, cur_idx_max);
-  wire [1:0] gather_idx_n = cur_gather_vx ? 2'd0
-      : {1'b0, gather_span[9:6] != gather_span[13:10]} + 2'd1;
-  reg [1:0] gather_idx_cnt;
-  reg [3:0] gather_s;
-  reg [BV_SLICE_W-1:0] gather_acc;
-  reg [2*BV_SLICE_W-1:0] gather_idx;
+  // Gather passes
   wire gather_run = (state == S_RUN) && cur_gather && preloaded && !steps_done;
-  assign gather_idx_pop = gather_run && (gather_s == 4'd0) && (gather_idx_cnt != gather_idx_n) &&
-      (opq_count[2] != 3'd0);
-  wire gather_idx_ok = (gather_idx_cnt == gather_idx_n) ||
-      (gather_idx_pop && (gather_idx_cnt + 2'd1 == gather_idx_n));
-  wire gather_idx_pos = gather_span[0] ^ gather_idx_cnt[0];
-  wire [2*BV_SLICE_W-1:0] gather_idx_now = !gather_idx_pop ? gather_idx
-      : gather_idx_pos ? {opq_data[2], gather_idx[BV_SLICE_W-1:0]}
-      : {gather_idx[2*BV_SLICE_W-1:BV_SLICE_W], opq_data[2]};
-  wire gather_src_ok = gather_run && (opq_count[1] != 3'd0) && ((gather_s != 4'd0) || gather_idx_ok);
-  assign gather_fin = gather_src_ok && (gather_s == cur_src_last);
-  assign gather_src_pop = gather_src_ok && ((gather_s != cur_src_last) || step_go);
   wire [BV_SLICE_W-1:0] gather_out;
 
-  bv_perm_gather u_gather (
+  bv_perm_gather_pass u_gather (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(take),
+      .run(gather_run),
+      .step_go(step_go),
+      .k(step),
       .sew(cur_sew),
       .ei16(cur_ei16),
       .use_scalar(cur_gather_vx),
       .scalar(cur_scalar),
-      .index_buf(gather_idx_now),
-      .index_off(gather_span[5:1]),
       .vlmax(cur_vlmax),
-      .src_slice(gather_s),
-      .src(opq_data[1]),
-      .acc_in(gather_acc),
-      .acc_out(gather_out)
+      .idx_min(cur_idx_min),
+      .idx_max(cur_idx_max),
+      .src_last(cur_src_last),
+      .idx_ready(opq_count[2] != 3'd0),
+      .idx_data(opq_data[2]),
+      .idx_pop(gather_idx_pop),
+      .src_ready(opq_count[1] != 3'd0),
+      .src_data(opq_data[1]),
+      .src_pop(gather_src_pop),
+      .fin(gather_fin),
+      .result(gather_out)
   );
 
-  always @(posedge clk) begin
-    if (gather_idx_pop) begin
-      gather_idx_cnt <= gather_idx_cnt + 2'd1;
-      gather_idx <= gather_idx_now;
-    end
-    if (gather_src_pop) begin
-      if (gather_s == cur_src_last) begin
-        gather_idx_cnt <= 2'd0;
-        gather_s <= 4'd0;
-        gather_acc <= {BV_SLICE_W{1'b0}};
-      end else begin
-        gather_s   <= gather_s + 4'd1;
-        gather_acc <= gather_out;
-      end
-    end
-    if (take) begin
-      gather_idx_cnt <= 2'd0;
-      gather_s <= 4'd0;
-      gather_acc <= {BV_SLICE_W{1'b0}};
-    end
-  end
-
-  // vcompress
+  // vcompress. The counts and the write decisions are made in the step cycle, and the
+  // elements are packed and appended in the next one.
   reg [2*BV_SLICE_W-1:0] cmp_pending;
+  reg cmp_pending_live;
   reg [5:0] cmp_fill;
+  reg [6:0] cmp_need;
   reg [3:0] cmp_out;
   wire [2*BV_SLICE_W-1:0] cmp_appended;
+  wire [5:0] cmp_count;
   wire [6:0] cmp_total;
   wire [6:0] cmp_elems = 7'd32 >> cur_sew;
-  assign cmp_emit = (cmp_total >= cmp_elems);
+  assign cmp_emit = ({1'b0, cmp_count} >= cmp_need);
   wire [5:0] cmp_left = cmp_total[5:0] - cmp_elems[5:0];
+  wire [5:0] cmp_rest = cmp_emit ? cmp_left : cmp_total[5:0];
 
-  wire [BV_SLICE_W-1:0] cmp_sel_lo = (pre_take[0] && !pre_slot_hi0) ? opq_data[0] : buf_lo[0];
-  wire [BV_SLICE_W-1:0] cmp_sel_hi = (pre_take[0] && pre_slot_hi0) ? opq_data[0] : buf_hi[0];
+  // Selection bits of the step. Those of the next step are shifted out a cycle ahead,
+  // because the window shift in front of the popcount would not fit in one cycle.
+  // Step 0 takes the low bits, straight from the queue when the last slice arrives.
+  wire [BV_SLICE_W-1:0] cmp_sel_lo = (pre_take[0] && !pre_hi[0]) ? opq_data[0] : buf_lo[0];
+  wire [BV_SLICE_W-1:0] cmp_sel_hi = (pre_take[0] && pre_hi[0]) ? opq_data[0] : buf_hi[0];
+  wire [2:0] cmp_elem_shift = 3'd5 - {1'b0, cur_sew};
+  wire [8:0] cmp_next_base = {5'd0, step + 4'd1} << cmp_elem_shift;
+  // Only the bits of the next step's elements are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*BV_SLICE_W-1:0] cmp_next_bits = {cmp_sel_hi, cmp_sel_lo} >> cmp_next_base;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [BV_SLICE_BYTES-1:0] cmp_window_q;
+  wire [BV_SLICE_BYTES-1:0] cmp_window = (step == 4'd0) ? cmp_sel_lo[BV_SLICE_BYTES-1:0]
+      : cmp_window_q;
 
   bv_perm_compress u_compress (
+      .clk(clk),
       .sew(cur_sew),
       .step(step),
       .vl(cur_vl),
-      .sel_bits({cmp_sel_hi, cmp_sel_lo}),
+      .window(cmp_window),
       .src(opq_data[1]),
-      .pending(cmp_pending),
       .fill(cmp_fill),
-      .appended(cmp_appended),
-      .total(cmp_total)
+      .count(cmp_count),
+      .total(cmp_total),
+      .pending(cmp_pending_live ? cmp_pending : {2 * BV_SLICE_W{1'b0}}),
+      .appended(cmp_appended)
   );
 
-  always @(posedge clk) begin
-    if (step_go && cur_compress) begin
-      if (cmp_emit) begin
-        cmp_pending <= {{BV_SLICE_W{1'b0}}, cmp_appended[2*BV_SLICE_W-1:BV_SLICE_W]};
-        cmp_fill <= cmp_left;
-        cmp_out <= cmp_out + 4'd1;
-      end else begin
-        cmp_pending <= cmp_appended;
-        cmp_fill <= cmp_total[5:0];
-      end
-    end
-    if (take) begin
-      cmp_pending <= {2 * BV_SLICE_W{1'b0}};
-      cmp_fill <= 6'd0;
-      cmp_out <= 4'd0;
-    end
-  end
-
-  // The elements left after the last step are written next with byte enables for them
-  // alone, so every element from the count of selected bits on keeps its value
-  wire [5:0] cmp_rest = cmp_emit ? cmp_left : cmp_total[5:0];
-  wire [BV_SLICE_W-1:0] cmp_rest_data = cmp_emit ? cmp_appended[2*BV_SLICE_W-1:BV_SLICE_W]
-      : cmp_appended[BV_SLICE_W-1:0];
-  wire [3:0] cmp_rest_slice = cmp_out + {3'd0, cmp_emit};
-  wire cmp_last = step_end && cur_compress;
+  // After the last source slice the remaining elements are written with byte enables
+  // for them alone, so every element from the count of selected bits on keeps its value.
+  // When the last step also fills a slice, the remainder waits in the flush register.
+  wire cmp_step = step_go && cur_compress;
+  wire cmp_last = cmp_step && step_is_last;
+  wire cmp_two = cmp_last && cmp_emit && (cmp_rest != 6'd0);
   wire cmp_done_empty = cmp_last && switch_now && !cmp_emit && (cmp_rest == 6'd0);
+  wire cmp_push = cmp_step && (cmp_emit || (step_is_last && (cmp_rest != 6'd0)) || cmp_done_empty);
   reg [BV_SLICE_BYTES-1:0] cmp_rest_be;
   integer fb;
   always @(*) begin
@@ -965,32 +707,112 @@ module bv_perm #(
     end
   end
 
+  always @(posedge clk) begin
+    if (step_go) cmp_window_q <= cmp_next_bits[BV_SLICE_BYTES-1:0];
+    if (cmp_step) begin
+      if (cmp_emit) begin
+        cmp_fill <= cmp_left;
+        cmp_need <= cmp_elems - {1'b0, cmp_left};
+        cmp_out  <= cmp_out + 4'd1;
+      end else begin
+        cmp_fill <= cmp_total[5:0];
+        cmp_need <= cmp_elems - cmp_total;
+      end
+    end
+    if (take) begin
+      cmp_fill <= 6'd0;
+      cmp_need <= 7'd32 >> h_sew;
+      cmp_out  <= 4'd0;
+    end
+  end
+
+  reg cmp2_valid;
+  reg cmp2_emit;
+  reg cmp2_last;
+  reg cmp2_two;
+  assign flush_soon = cmp2_valid & cmp2_two;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp2_valid <= 1'b0;
+      cmp_pending_live <= 1'b0;
+    end else begin
+      cmp2_valid <= cmp_step;
+      if (cmp2_valid) cmp_pending_live <= ~cmp2_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    cmp2_emit <= cmp_emit;
+    cmp2_last <= step_is_last;
+    cmp2_two  <= cmp_two;
+    if (cmp2_valid) begin
+      cmp_pending <= cmp2_emit ? {{BV_SLICE_W{1'b0}}, cmp_appended[2*BV_SLICE_W-1:BV_SLICE_W]}
+          : cmp_appended;
+    end
+  end
+
   reg [5:0] flush_slice_q;
   reg [BV_TAG_W-1:0] flush_tag_q;
   reg [BV_SLICE_W-1:0] flush_data_q;
   reg [BV_SLICE_BYTES-1:0] flush_be_q;
   reg flush_last_q;
-  wire flush_go = flush_pend && wb_room;
+  wire flush_rsv_go = flush_block && wb_room;
+  wire flush_go = flush_pend && flush_rsv;
 
   always @(posedge clk) begin
-    if (cmp_last && (cmp_rest != 6'd0)) begin
-      flush_slice_q <= {cur_vd, 1'b0} + {2'd0, cmp_rest_slice};
+    if (cmp_two) begin
+      flush_slice_q <= {cur_vd, 1'b0} + {2'd0, cmp_out} + 6'd1;
       flush_tag_q <= cur_tag;
-      flush_data_q <= cmp_rest_data;
       flush_be_q <= cmp_rest_be;
       flush_last_q <= switch_now;
     end
+    if (flush_soon) flush_data_q <= cmp_appended[2*BV_SLICE_W-1:BV_SLICE_W];
   end
 
-  // Mask results come out of bv_perm_mask a cycle after their step
-  reg [5:0] mask_slice_q;
+  // Push stage: a step's write enters the write buffer in the next cycle
+  reg [1:0] ps_kind;
+  reg [5:0] ps_slice;
+  reg [BV_TAG_W-1:0] ps_tag;
+  reg [BV_SLICE_W-1:0] ps_data;
+  reg [BV_SLICE_BYTES-1:0] ps_be;
+  reg ps_last;
+  reg ps_nowr;
+  wire ps_go = step_go && (step_writes || cmp_push);
+  reg [BV_SLICE_BYTES-1:0] step_be;
+
+  always @(*) begin
+    if (cur_mlog | cur_msxf) step_be = {BV_SLICE_BYTES{1'b1}};
+    else if (cur_mvsx) step_be = elem0_be(cur_sew);
+    else if (cur_slide | cur_gather) step_be = slide_be;
+    else if (cur_compress) step_be = cmp_emit ? {BV_SLICE_BYTES{1'b1}} : cmp_rest_be;
+    else step_be = elem_be;
+  end
+
   always @(posedge clk) begin
-    if (step_go) mask_slice_q <= {cur_vd, 1'b0} + {2'd0, step};
+    ps_kind <= (cur_mlog | cur_msxf) ? PS_MASK : cur_gather ? PS_GATHER
+        : cur_compress ? PS_COMPRESS : PS_DATA;
+    ps_slice <= {cur_vd, 1'b0} + {2'd0, cur_compress ? cmp_out : step};
+    ps_tag <= cur_tag;
+    ps_data <= cur_mvsx ? {{(BV_SLICE_W - 64) {1'b0}}, move_in} : cur_slide ? slide_data : elem_data;
+    ps_be <= step_be;
+    ps_last <= switch_now & (cur_slide | cur_gather | (cur_compress & ~cmp_two));
+    ps_nowr <= cmp_done_empty;
+  end
+
+  reg [BV_SLICE_W-1:0] ps_result;
+  always @(*) begin
+    case (ps_kind)
+      PS_MASK: ps_result = mask_res;
+      PS_GATHER: ps_result = gather_out;
+      PS_COMPRESS: ps_result = cmp_appended[BV_SLICE_W-1:0];
+      default: ps_result = ps_data;
+    endcase
   end
 
   // Tail and hand-over of a micro-op that does not stream
   reg [BV_XLEN-1:0] xres_q;
-  wire tail_wait = ~(&cur_fin) | mask_push_q | flush_pend | (cur_red & red_busy) |
+  wire tail_wait = ~(&job_done_q) | ps_valid | flush_soon | flush_pend | (cur_red & red_busy) |
       (cur_fred & fred_busy) | (cur_cnt & count_busy);
   wire tail_go = (state == S_TAIL) && !tail_wait && (cur_red || cur_fred || wb_room);
   wire tail_push = tail_go && !cur_red && !cur_fred;
@@ -1013,16 +835,15 @@ module bv_perm #(
   reg [BV_SLICE_W-1:0] push_data;
   reg [BV_SLICE_BYTES-1:0] push_be;
   reg [STAT_W-1:0] push_stat;
-  wire step_stream_last = switch_now & (cur_slide | cur_gather | (cur_compress & (cmp_rest == 6'd0)));
 
   always @(*) begin
     push_valid = 1'b0;
     push_nowr = 1'b0;
     push_last = 1'b0;
-    push_slice = {cur_vd, 1'b0} + {2'd0, step};
-    push_tag = cur_tag;
-    push_data = {BV_SLICE_W{1'b0}};
-    push_be = {BV_SLICE_BYTES{1'b1}};
+    push_slice = ps_slice;
+    push_tag = ps_tag;
+    push_data = ps_result;
+    push_be = ps_be;
     push_stat = {STAT_W{1'b0}};
     if (red_out_valid) begin
       push_valid = 1'b1;
@@ -1039,10 +860,10 @@ module bv_perm #(
       push_data = {{(BV_SLICE_W - 64) {1'b0}}, fred_result};
       push_be = elem0_be(fred_res_meta[RMETA_SEW_LSB+:BV_SEW_W]);
       push_stat[STAT_FLAGS_LSB+:BV_FFLAGS_W] = fred_flags;
-    end else if (mask_push_q) begin
+    end else if (ps_valid) begin
       push_valid = 1'b1;
-      push_slice = mask_slice_q;
-      push_data  = mask_res;
+      push_last  = ps_last;
+      push_nowr  = ps_nowr;
     end else if (flush_go) begin
       push_valid = 1'b1;
       push_last = flush_last_q;
@@ -1050,29 +871,6 @@ module bv_perm #(
       push_tag = flush_tag_q;
       push_data = flush_data_q;
       push_be = flush_be_q;
-    end else if (step_go && step_push && !cur_mlog && !cur_msxf) begin
-      push_valid = 1'b1;
-      push_last  = step_stream_last;
-      if (cur_mvsx) begin
-        push_data = {{(BV_SLICE_W - 64) {1'b0}}, move_in};
-        push_be   = elem0_be(cur_sew);
-      end else if (cur_slide) begin
-        push_data = slide_data;
-        push_be   = slide_be;
-      end else if (cur_gather) begin
-        push_data = gather_out;
-        push_be   = slide_be;
-      end else if (cur_compress) begin
-        push_slice = {cur_vd, 1'b0} + {2'd0, cmp_out};
-        push_data  = cmp_appended[BV_SLICE_W-1:0];
-      end else begin
-        push_data = elem_data;
-        push_be   = elem_be;
-      end
-    end else if (cmp_done_empty) begin
-      push_valid = 1'b1;
-      push_nowr  = 1'b1;
-      push_last  = 1'b1;
     end else if (tail_push) begin
       push_valid = 1'b1;
       push_last = 1'b1;
@@ -1082,10 +880,10 @@ module bv_perm #(
     end
   end
 
-  // Every push but the tree's and the delayed mask result reserves its place as it
-  // goes; those two reserve at their step
-  wire wb_reserve = (step_go && (step_push || (cur_red && step_is_last) || cmp_done_empty)) ||
-      flush_go || tail_push || fred_start;
+  // A step reserves the place of its write, and a tree reduction the place of its
+  // result at its last step or start
+  wire wb_reserve = (step_go && (step_writes || cmp_push || (cur_red && step_is_last))) ||
+      flush_rsv_go || tail_push || fred_start;
   wire wb_cmp_valid;
   wire [BV_TAG_W-1:0] wb_cmp_tag;
   wire [STAT_W-1:0] wb_cmp_stat;
@@ -1123,7 +921,6 @@ module bv_perm #(
   );
 
   // The scalar result goes out with its completion
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       perm_cmp_valid <= 1'b0;
@@ -1152,19 +949,28 @@ module bv_perm #(
       step <= 4'd0;
       sl_primed <= 1'b0;
       fred_started <= 1'b0;
+      ps_valid <= 1'b0;
       flush_pend <= 1'b0;
-      mask_push_q <= 1'b0;
+      flush_rsv <= 1'b0;
       for (r = 0; r < NREQ; r = r + 1) begin
         pre_cnt[r] <= 2'd0;
         pre_n[r]   <= 2'd0;
+        pre_hi[r]  <= 1'b0;
       end
     end else begin
       for (r = 0; r < NREQ; r = r + 1) begin
-        if (pre_take[r]) pre_cnt[r] <= pre_cnt[r] + 2'd1;
+        if (pre_take[r]) begin
+          pre_cnt[r] <= pre_cnt[r] + 2'd1;
+          pre_hi[r]  <= ~pre_hi[r];
+        end
       end
-      mask_push_q <= step_go & (cur_mlog | cur_msxf);
-      if (flush_go) flush_pend <= 1'b0;
-      if (cmp_last && (cmp_rest != 6'd0)) flush_pend <= 1'b1;
+      ps_valid <= ps_go;
+      if (flush_soon) flush_pend <= 1'b1;
+      if (flush_rsv_go) flush_rsv <= 1'b1;
+      if (flush_go) begin
+        flush_pend <= 1'b0;
+        flush_rsv  <= 1'b0;
+      end
 
       case (state)
         S_RUN: begin
@@ -1194,86 +1000,24 @@ module bv_perm #(
 
       if (take) begin
         state <= S_RUN;
-        steps_done <= !h_built || (h_slide && h_sl_none);
+        steps_done <= dec[PERM_D_NO_STEPS_BIT];
         sl_primed <= sw_prime;
         fred_started <= fred_switch;
-        step <= h_mask_steps ? {3'd0, h_m0} : (h_id | h_iota | h_gather | h_compress) ? h_off_first
-            : h_slide ? h_sl_k_first : 4'd0;
-        pre_cnt[0] <= 2'd0;
-        pre_cnt[1] <= 2'd0;
-        pre_cnt[2] <= 2'd0;
-        pre_n[0] <= h_anyred ? 2'd1 : (h_mlog | h_compress | h_v0_pre) ? h_mask_n : 2'd0;
-        pre_n[1] <= h_mask_kind ? h_mask_n : h_mvxs ? 2'd1 : 2'd0;
-        pre_n[2] <= (h_mlog | h_msxf) ? h_mask_n : 2'd0;
+        step <= dec[PERM_D_STEP_FIRST_LSB+:4];
+        for (r = 0; r < NREQ; r = r + 1) begin
+          pre_cnt[r] <= 2'd0;
+          pre_n[r]   <= dec[PERM_D_PRE_N_LSB+2*r+:2];
+          pre_hi[r]  <= dec[PERM_D_PRE_SLOT_LSB+r];
+        end
       end
     end
   end
 
-
   // Payload registers
   always @(posedge clk) begin
     if (take) begin
+      cur <= dec;
       cur_tag <= q_tag[dec_ptr];
-      cur_op <= h_op;
-      cur_sew <= h_sew;
-      cur_vd <= h_vd;
-      cur_vm <= h_vm;
-      cur_vl <= h_vl;
-      cur_vstart <= h_vstart;
-      cur_scalar <= h_scalar;
-      cur_rdset <= h_rdset;
-      cur_mlog <= h_mlog;
-      cur_msxf <= h_msxf;
-      cur_cnt <= h_cnt;
-      cur_iota <= h_iota;
-      cur_id <= h_id;
-      cur_mvxs <= h_mvxs;
-      cur_mvsx <= h_mvsx;
-      cur_red <= h_red;
-      cur_slide <= h_slide;
-      cur_fred <= h_fred;
-      cur_gather <= h_gather;
-      cur_compress <= h_compress;
-      cur_gather_vx <= h_gather & h_scalar_en;
-      cur_ei16 <= h_ei16;
-      cur_vs1 <= h_vs1;
-      cur_k_last <= h_off_last;
-      cur_off_first <= h_off_first;
-      cur_src_last <= h_vlmax_bytes_m1[8:5];
-      cur_idx_min <= h_idx_min;
-      cur_idx_max <= h_idx_max;
-      cur_vlmax <= h_vlmax;
-      case (h_op)
-        BV_PERM_FREDOSUM, BV_PERM_FWREDOSUM: cur_fred_kind <= 2'd0;
-        BV_PERM_FREDUSUM, BV_PERM_FWREDUSUM: cur_fred_kind <= 2'd1;
-        BV_PERM_FREDMIN: cur_fred_kind <= 2'd2;
-        default: cur_fred_kind <= 2'd3;
-      endcase
-      cur_fred_widen <= (h_op == BV_PERM_FWREDUSUM) || (h_op == BV_PERM_FWREDOSUM);
-      cur_frm <= h_frm;
-      cur_fp_scalar <= (h_op == BV_PERM_FMV_S_F) || (h_op == BV_PERM_FSLIDE1UP) ||
-          (h_op == BV_PERM_FSLIDE1DOWN);
-      cur_sl_first <= h_sl_first[8:0];
-      cur_sl_src_last <= h_sl_src_last;
-      cur_sl_shift <= h_sl_shift;
-      cur_sl_keep <= h_sl_keep;
-      cur_sl_ins <= h_slide1;
-      cur_sl_ins_idx <= h_up ? 9'd0 : h_vl_m1[8:0];
-      cur_step_last <= h_mask_steps ? {3'd0, h_m1}
-          : (h_id | h_iota | h_red | h_slide | h_gather | h_compress) ? h_off_last
-          : 4'd0;
-      pre_slot[0] <= h_anyred ? 1'b0 : h_m0;
-      pre_slot[1] <= h_mask_kind ? h_m0 : 1'b0;
-      pre_slot[2] <= h_m0;
-      for (r = 0; r < NREQ; r = r + 1) begin
-        job_need_q[r]  <= hj_need[r];
-        job_first_q[r] <= hj_first[r];
-        job_last_q[r]  <= hj_last[r];
-      end
-      job_mask_en_q <= hj_mask_en;
-      job_base_q <= hj_base;
-      job_shift_q <= hj_shift;
-      job_v0_set_q <= hj_v0_set;
     end
 
     if (pre_take[0] && cur_fred) fred_init_q <= opq_data[0][63:0];
@@ -1283,12 +1027,12 @@ module bv_perm #(
     if (wb_cmp_valid) perm_xres_data <= wb_cmp_stat[STAT_XRES_LSB+:BV_XLEN];
     if (sl_prime_go) sl_lo <= sl_lo_need ? sl_src : {BV_SLICE_W{1'b0}};
     if (step_go && cur_slide) begin
-      sl_lo <= sl_hi;
-      cur_sl_idx <= sl_hi_idx;
+      sl_lo  <= sl_hi;
+      sl_idx <= sl_hi_idx;
     end
     if (take) begin
       iota_cnt_q <= 10'd0;
-      cur_sl_idx <= h_sl_lo;
+      sl_idx <= dec[PERM_D_SL_LO_LSB+:7];
       if (sw_prime) sl_lo <= h_lo_raw ? opq_data[1] & byte_mask(h_sl_keep) : {BV_SLICE_W{1'b0}};
     end
   end

@@ -28,7 +28,9 @@ module bv_perm_chk #(
     input logic [3:0] perm_wrb_tag,
     input logic perm_cmp_valid,
     input logic [3:0] perm_cmp_tag,
-    input logic perm_xres_valid
+    input logic perm_xres_valid,
+    input logic [4:0] push_sources,
+    input logic [3:0] reserve_sources
 );
 
   `include "bv_uop.vh"
@@ -86,6 +88,14 @@ module bv_perm_chk #(
       perm_wr_be
   ))
   else $error("perm: write request dropped or changed before its grant");
+
+  // Write buffer: one push and one reservation a cycle, because the buffer takes one
+  // of each and a second would be lost
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(push_sources))
+  else $error("perm: two write buffer pushes in one cycle (%b)", push_sources);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(reserve_sources))
+  else $error("perm: two write buffer reservations in one cycle (%b)", reserve_sources);
 
   // The reset-quiet check starts at the second edge of a reset, because a power-on
   // reset reaches the flops at the first edge in simulation
@@ -171,5 +181,12 @@ bind bv_perm bv_perm_chk #(
     .perm_wrb_tag(perm_wrb_tag),
     .perm_cmp_valid(perm_cmp_valid),
     .perm_cmp_tag(perm_cmp_tag),
-    .perm_xres_valid(perm_xres_valid)
+    .perm_xres_valid(perm_xres_valid),
+    .push_sources({red_out_valid, fred_res_valid, ps_valid, flush_go, tail_push}),
+    .reserve_sources({
+      step_go && (step_writes || cmp_push || (cur_red && step_is_last)),
+      flush_rsv_go,
+      tail_push,
+      fred_start
+    })
 );

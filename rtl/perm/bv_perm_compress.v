@@ -1,55 +1,84 @@
-// Source-slice step of vcompress
+// Source-slice step of vcompress, in two stages
 //
-// The selected elements of one vs2 slice are compact to the bottom by their prefix
-// count and appended to the pending elements. The caller writes the lower slice
-// of the result once it holds a whole destination slice.
+// The first stage finds the selected elements of one vs2 slice and their prefix counts,
+// and the second packs them to the bottom and appends them behind the pending elements.
+// The caller writes the lower slice of the result once it holds a whole destination slice.
 module bv_perm_compress (
+    clk,
     sew,
     step,
     vl,
-    sel_bits,
+    window,
     src,
-    pending,
     fill,
-    appended,
-    total
+    count,
+    total,
+    pending,
+    appended
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bv_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+
+  // Selection
   input wire [BV_SEW_W-1:0] sew;
   input wire [3:0] step;
   input wire [BV_VL_W-1:0] vl;
-  input wire [2*BV_SLICE_W-1:0] sel_bits;
+  input wire [BV_SLICE_BYTES-1:0] window;
   input wire [BV_SLICE_W-1:0] src;
-  input wire [2*BV_SLICE_W-1:0] pending;
   input wire [5:0] fill;
-  output wire [2*BV_SLICE_W-1:0] appended;
+  output wire [5:0] count;
   output wire [6:0] total;
 
+  // Packing, a cycle later
+  input wire [2*BV_SLICE_W-1:0] pending;
+  output wire [2*BV_SLICE_W-1:0] appended;
 
   wire [2:0] elem_shift = 3'd5 - {1'b0, sew};
   wire [8:0] base = {5'd0, step} << elem_shift;
   wire [5:0] elems = 6'd32 >> sew;
-  // Only the 32 bits from the slice's first element on are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [511:0] sel_at = sel_bits >> base;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BV_SLICE_BYTES-1:0] sel_at = window;
 
-  // Selected elements and their prefix counts
+  // Selected elements
   reg [31:0] take;
-  reg [5:0] prefix[0:BV_SLICE_BYTES-1];
-  reg [5:0] count;
   integer j;
   always @(*) begin
-    count = 6'd0;
     for (j = 0; j < BV_SLICE_BYTES; j = j + 1) begin
       take[j] = sel_at[j] && (j[5:0] < elems) && ({1'b0, base} + j[9:0] < vl);
-      prefix[j] = count;
-      count = count + {5'd0, take[j]};
     end
+  end
+
+  // Prefix counts in five doubling levels
+  reg [5:0] level[0:5][0:BV_SLICE_BYTES-1];
+  integer lv;
+  always @(*) begin
+    for (j = 0; j < BV_SLICE_BYTES; j = j + 1) level[0][j] = {5'd0, take[j]};
+    for (lv = 0; lv < 5; lv = lv + 1) begin
+      for (j = 0; j < BV_SLICE_BYTES; j = j + 1) begin
+        level[lv+1][j] = (j >= (1 << lv)) ? level[lv][j] + level[lv][j-(1<<lv)] : level[lv][j];
+      end
+    end
+  end
+  assign count = level[5][BV_SLICE_BYTES-1];
+  assign total = {1'b0, fill} + {1'b0, count};
+
+  // Stage register
+  reg [31:0] take_q;
+  reg [5:0] prefix_q[0:BV_SLICE_BYTES-1];
+  reg [BV_SLICE_W-1:0] src_q;
+  reg [BV_SEW_W-1:0] sew_q;
+  reg [5:0] fill_q;
+  always @(posedge clk) begin
+    take_q <= take;
+    for (j = 0; j < BV_SLICE_BYTES; j = j + 1) begin
+      prefix_q[j] <= (j == 0) ? 6'd0 : level[5][j-1];
+    end
+    src_q  <= src;
+    sew_q  <= sew;
+    fill_q <= fill;
   end
 
   // Pack: output element p is the selected element whose prefix count is p
@@ -61,19 +90,18 @@ module bv_perm_compress (
   always @(*) begin
     compact = 256'd0;
     for (b = 0; b < BV_SLICE_BYTES; b = b + 1) begin
-      out_elem = b[4:0] >> sew;
-      offset   = b[4:0] & ((5'd1 << sew) - 5'd1);
+      out_elem = b[4:0] >> sew_q;
+      offset   = b[4:0] & ((5'd1 << sew_q) - 5'd1);
       for (k = 0; k < BV_SLICE_BYTES; k = k + 1) begin
-        if (take[k] && prefix[k] == {1'b0, out_elem}) begin
-          compact[b*8+:8] = compact[b*8+:8] | src[{k[4:0]<<sew|offset, 3'b000}+:8];
+        if (take_q[k] && prefix_q[k] == {1'b0, out_elem}) begin
+          compact[b*8+:8] = compact[b*8+:8] | src_q[{k[4:0]<<sew_q|offset, 3'b000}+:8];
         end
       end
     end
   end
 
   // Append behind the pending elements
-  wire [8:0] fill_bytes = {3'd0, fill} << sew;
+  wire [8:0] fill_bytes = {3'd0, fill_q} << sew_q;
   assign appended = pending | ({256'd0, compact} << {fill_bytes, 3'b000});
-  assign total = {1'b0, fill} + {1'b0, count};
 
 endmodule

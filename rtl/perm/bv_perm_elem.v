@@ -46,22 +46,31 @@ module bv_perm_elem (
   wire [31:0] in_range = (elems == 6'd32) ? 32'hffff_ffff : ((32'd1 << elems) - 32'd1);
   wire [31:0] bits = src_at[31:0] & (vm ? 32'hffff_ffff : v0_at[31:0]) & in_range;
 
-  // Element values and activity
-  reg [9:0] value[0:31];
-  reg [31:0] act;
-  reg [5:0] prefix;
-  reg [9:0] index;
+  // Counts of the set bits below each element, in five doubling levels
+  reg [5:0] level[0:5][0:31];
   integer j;
+  integer lv;
   always @(*) begin
-    prefix = 6'd0;
-    for (j = 0; j < 32; j = j + 1) begin
-      index = {1'b0, base} + j[9:0];
-      value[j] = iota ? cnt_in + {4'd0, prefix} : index;
-      act[j] = in_range[j] && (index >= {1'b0, vstart}) && (index < vl) && (vm || v0_at[j]);
-      prefix = prefix + {5'd0, bits[j]};
+    for (j = 0; j < 32; j = j + 1) level[0][j] = {5'd0, bits[j]};
+    for (lv = 0; lv < 5; lv = lv + 1) begin
+      for (j = 0; j < 32; j = j + 1) begin
+        level[lv+1][j] = (j >= (1 << lv)) ? level[lv][j] + level[lv][j-(1<<lv)] : level[lv][j];
+      end
     end
   end
-  assign cnt_out = cnt_in + {4'd0, prefix};
+
+  // Element values and activity
+  reg [ 9:0] value [0:31];
+  reg [31:0] act;
+  reg [ 9:0] index;
+  always @(*) begin
+    for (j = 0; j < 32; j = j + 1) begin
+      index = {1'b0, base} + j[9:0];
+      value[j] = iota ? cnt_in + ((j == 0) ? 10'd0 : {4'd0, level[5][j-1]}) : index;
+      act[j] = in_range[j] && (index >= {1'b0, vstart}) && (index < vl) && (vm || v0_at[j]);
+    end
+  end
+  assign cnt_out = cnt_in + {4'd0, level[5][31]};
 
   // Pack at SEW
   integer byte_idx;
