@@ -5,6 +5,7 @@
 // (no read past an older pending writer, no write past an older pending reader or
 // writer) and then come after a random delay. Reads are granted oldest first, one per
 // bank a cycle, with banks taken at random by other units, and return two cycles later.
+// The testbench may append micro-ops while the group runs (uops[n_uops], then n_uops++).
 module bv_tb_unit_env #(
     parameter int NRD = 3,
     parameter int STAT_W = 5,
@@ -12,7 +13,11 @@ module bv_tb_unit_env #(
     parameter int UOP_W = 330,
     parameter int TAGS = 16,
     parameter int SLICES = 64,
-    parameter string UNIT = "unit"
+    parameter string UNIT = "unit",
+    // Scalar result beside the completion of an XD micro-op
+    parameter bit XRES = 1'b0,
+    // The sequencer clears unwritten write-set slices at completion
+    parameter bit CMP_CLEARS_WR = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,7 +60,9 @@ module bv_tb_unit_env #(
     input logic [63:0] wrb_slices,
     input logic cmp_valid,
     input logic [3:0] cmp_tag,
-    input logic [STAT_W-1:0] cmp_stat
+    input logic [STAT_W-1:0] cmp_stat,
+    input logic xres_valid = 1'b0,
+    input logic [63:0] xres_data = '0
 );
 
   // Group contents, filled by the testbench
@@ -64,13 +71,22 @@ module bv_tb_unit_env #(
   logic [SLICES-1:0] uop_rdset[MAX_UOPS];
   logic [SLICES-1:0] uop_wrset[MAX_UOPS];
   logic [STAT_W-1:0] uop_stat[MAX_UOPS];
+  logic uop_xd[MAX_UOPS];
+  logic [63:0] uop_xres[MAX_UOPS];
   string uop_text[MAX_UOPS];
   int n_uops;
   string group_name;
   bit random_delays;
 
+  // Options that a testbench turns on: bursts of withheld write grants up to
+  // wr_hold_max cycles long, and port rules that not every unit follows (mask reads
+  // inside the read set, a write request held unchanged until its grant)
+  int wr_hold_max = 0;
+  bit strict_ports = 1'b0;
+
   // Progress and errors of the group
   int errors;
+  longint checks = 0;
   int launched;
   int completed;
   int cycle = 0;
@@ -198,14 +214,22 @@ module bv_tb_unit_env #(
 
   // Register file write
   logic wr_coin;
+  int   wr_hold_left = 0;
 
   always_ff @(posedge clk) begin
     logic coin;
     coin = ($urandom % 4 != 0);
     wr_coin <= random_delays ? coin : 1'b1;
+    if (wr_hold_max == 0 || !random_delays) begin
+      wr_hold_left <= 0;
+    end else if (wr_hold_left > 0) begin
+      wr_hold_left <= wr_hold_left - 1;
+    end else if ($urandom % 16 == 0) begin
+      wr_hold_left <= 1 + int'($urandom % wr_hold_max);
+    end
   end
 
-  assign vrf_wr_grant = wr_valid && wr_coin;
+  assign vrf_wr_grant = wr_valid && wr_coin && wr_hold_left == 0;
 
   always_ff @(posedge clk) begin
     if (vrf_wr_grant) begin
@@ -220,6 +244,12 @@ module bv_tb_unit_env #(
   end
 
   // Sequencer bookkeeping and port rules
+  logic wr_waiting = 1'b0;
+  logic [5:0] wr_slice_q;
+  logic [3:0] wr_tag_q;
+  logic [255:0] wr_data_q;
+  logic [31:0] wr_be_q;
+
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
@@ -228,11 +258,27 @@ module bv_tb_unit_env #(
         logic [3:0] tag;
         slice = rd_slice[q*6+:6];
         tag   = rd_tag[q*4+:4];
+        if (rd_valid[q]) checks += rd_mask_en[q] ? 2 : 1;
+        if (vrf_rd_grant[q]) checks += 2;
         if (rd_valid[q] && !seq_rd_ok[{tag, slice}]) begin
           error($sformatf("read of slice %0d by tag %0d without permission", slice, tag));
         end
         if (rd_valid[q] && rd_mask_en[q] && !seq_rd_ok[{tag, 5'd0, rd_mask_idx[q*9+8]}]) begin
           error($sformatf("mask read by tag %0d without permission for v0", tag));
+        end
+        if (strict_ports && vrf_rd_grant[q] && rd_mask_en[q]) begin
+          logic [5:0] mask_slice;
+          mask_slice = {5'd0, rd_mask_idx[q*9+8]};
+          checks += 2;
+          if (!uop_rdset[uop_of_tag[tag]][mask_slice]) begin
+            error($sformatf(
+                  "mask read of v0 slice %0d outside the read set of tag %0d", mask_slice, tag));
+          end
+          if (released[tag][mask_slice]) begin
+            error($sformatf(
+                  "mask read of v0 slice %0d by tag %0d after its read broadcast", mask_slice, tag
+                  ));
+          end
         end
         if (vrf_rd_grant[q]) begin
           if (!uop_rdset[uop_of_tag[tag]][slice]) begin
@@ -241,6 +287,33 @@ module bv_tb_unit_env #(
           if (released[tag][slice]) begin
             error($sformatf("slice %0d read by tag %0d after its read broadcast", slice, tag));
           end
+        end
+      end
+      if (wr_valid) checks++;
+      if (vrf_wr_grant) checks++;
+      if (strict_ports && wr_waiting) begin
+        checks++;
+        if (!wr_valid || wr_slice != wr_slice_q || wr_tag != wr_tag_q || wr_data !== wr_data_q ||
+            wr_be != wr_be_q) begin
+          error($sformatf(
+                "write request of slice %0d tag %0d dropped or changed before its grant",
+                wr_slice_q,
+                wr_tag_q
+                ));
+        end
+      end
+      wr_waiting <= wr_valid && !vrf_wr_grant;
+      wr_slice_q <= wr_slice;
+      wr_tag_q <= wr_tag;
+      wr_data_q <= wr_data;
+      wr_be_q <= wr_be;
+      if (rdb_valid) checks++;
+      if (wrb_valid) checks++;
+      if (cmp_valid) checks += (cmp_tag != head_tag || !live_tag[cmp_tag]) ? 1 : 3;
+      if (XRES && xres_valid) begin
+        checks++;
+        if (!cmp_valid || !live_tag[cmp_tag] || !uop_xd[uop_of_tag[cmp_tag]]) begin
+          error($sformatf("scalar result %h without the completion of an XD micro-op", xres_data));
         end
       end
       if (wr_valid && !seq_wr_ok[{wr_tag, wr_slice}]) begin
@@ -280,7 +353,7 @@ module bv_tb_unit_env #(
             error($sformatf(
                   "uop %0d (%s) status %b, expected %b", u, uop_text[u], cmp_stat, uop_stat[u]));
           end
-          if (rd_left != 0 || pend_wr[cmp_tag] != 0) begin
+          if (rd_left != 0 || (!CMP_CLEARS_WR && pend_wr[cmp_tag] != 0)) begin
             error($sformatf(
                   "uop %0d (%s) completed with reads %h writes %h not broadcast",
                   u,
@@ -288,6 +361,16 @@ module bv_tb_unit_env #(
                   rd_left,
                   pend_wr[cmp_tag]
                   ));
+          end
+          if (XRES && uop_xd[u]) checks++;
+          if (XRES && uop_xd[u] && !xres_valid) begin
+            error($sformatf("uop %0d (%s) completed without its scalar result", u, uop_text[u]));
+          end
+          if (XRES && uop_xd[u] && xres_valid && xres_data !== uop_xres[u]) begin
+            error(
+                $sformatf(
+                "uop %0d (%s) scalar result %h, expected %h", u, uop_text[u], xres_data, uop_xres[u]
+                ));
           end
         end
         live_tag[cmp_tag] <= 1'b0;
@@ -308,8 +391,12 @@ module bv_tb_unit_env #(
         if (launched == 0) first_launch_cycle <= cycle;
         launched <= launched + 1;
       end
+    end else begin
+      wr_waiting <= 1'b0;
     end
   end
+
+  final $display("%s environment checks: %0d", UNIT, checks);
 
   // Launch in order with random gaps
   always_ff @(posedge clk) begin

@@ -9,10 +9,11 @@ PERM_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
 
 .PHONY: test-perm
 
-$(PERM_BUILD)/obj/Vtb_perm: $(PERM_RTL) dv/perm/tb_perm.sv dv/perm/tb_perm_model.svh dv/perm/tb_perm_fp_pkg.sv \
-  dv/ref/bv_ref_fp.svh
+$(PERM_BUILD)/obj/Vtb_perm: $(PERM_RTL) dv/common/bv_tb_unit_env.sv dv/perm/tb_perm.sv \
+  dv/perm/tb_perm_model.svh dv/perm/tb_perm_fp_pkg.sv dv/ref/bv_ref_fp.svh
 	@mkdir -p $(PERM_BUILD)
-	verilator $(PERM_VFLAGS) -Mdir $(PERM_BUILD)/obj $(PERM_RTL) dv/perm/tb_perm_fp_pkg.sv dv/perm/tb_perm.sv \
+	verilator $(PERM_VFLAGS) -Mdir $(PERM_BUILD)/obj $(PERM_RTL) dv/perm/tb_perm_fp_pkg.sv \
+	  dv/common/bv_tb_unit_env.sv dv/perm/tb_perm.sv \
 	  >$(PERM_BUILD)/build.log 2>&1 || \
 	  { tail -30 $(PERM_BUILD)/build.log; echo "FAIL perm/build"; echo "perm: 0 passed, 1 failed"; exit 1; }
 

@@ -1,5 +1,4 @@
-// bv_perm testbench: random instructions against an element-level model, with a
-// behavioural register file and a sequencer permission model
+// bv_perm testbench: random instructions against an element-level model
 module tb_perm;
 
   /* verilator lint_off UNUSEDPARAM */
@@ -10,11 +9,18 @@ module tb_perm;
 
   `include "tb_perm_model.svh"
 
+
+  localparam int MAX_UOPS = 1024;
   localparam int TEST_CYCLES = 200000;
+  localparam int VSTART_MAX = (1 << BV_VSTART_W) - 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
+
+  // The environment leaves reset one cycle ahead of the unit, so that its first launch
+  // meets the unit's first cycle out of reset
+  logic env_rst_n = 1'b0;
 
   // Device under test
   logic seq_perm_valid;
@@ -87,155 +93,92 @@ module tb_perm;
       .perm_xres_data(perm_xres_data)
   );
 
+  // Register file, sequencer and launch
+  bv_tb_unit_env #(
+      .NRD(3),
+      .STAT_W(5),
+      .MAX_UOPS(MAX_UOPS),
+      .UOP_W(BV_UOP_W),
+      .UNIT("perm"),
+      .XRES(1'b1),
+      .CMP_CLEARS_WR(1'b1)
+  ) u_env (
+      .clk(clk),
+      .rst_n(env_rst_n),
+      .launch_valid(seq_perm_valid),
+      .launch_ready(perm_ready),
+      .launch_uop(seq_alu_uop),
+      .launch_tag(seq_alu_tag),
+      .seq_rd_ok(seq_rd_ok),
+      .seq_wr_ok(seq_wr_ok),
+      .rd_valid(perm_rd_valid),
+      .rd_mask_en(perm_rd_mask_en),
+      .rd_slice(perm_rd_slice),
+      .rd_tag(perm_rd_tag),
+      .rd_mask_idx(perm_rd_mask_idx),
+      .vrf_rd_grant(vrf_rd_grant),
+      .vrf_rd_valid(vrf_rd_valid),
+      .vrf_rd_data(vrf_rd_data),
+      .vrf_rd_mask(vrf_rd_mask),
+      .wr_valid(perm_wr_valid),
+      .wr_slice(perm_wr_slice),
+      .wr_tag(perm_wr_tag),
+      .wr_data(perm_wr_data),
+      .wr_be(perm_wr_be),
+      .vrf_wr_grant(vrf_wr_grant),
+      .rdb_valid(perm_rdb_valid),
+      .rdb_tag(perm_rdb_tag),
+      .rdb_slices(perm_rdb_slices),
+      .wrb_valid(perm_wrb_valid),
+      .wrb_tag(perm_wrb_tag),
+      .wrb_slices(perm_wrb_slices),
+      .cmp_valid(perm_cmp_valid),
+      .cmp_tag(perm_cmp_tag),
+      .cmp_stat(perm_cmp_fflags),
+      .xres_valid(perm_xres_valid),
+      .xres_data(perm_xres_data)
+  );
+
   // Test state
   string test_name;
+  int test_id = 0;
   int passed = 0;
   int failed = 0;
   int errors;
-  int cycle = 0;
-  int grant_pct = 100;
-  int perm_delay_max = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // Register file model
-  logic [255:0] vrf[64];
+  longint checks = 0;
+  int cycle;
+  int test_start;
+  int noops;
+  int wr_withheld;
+  int earlier_uops;
   vreg_t ref_regs[32];
-  logic [2:0] rd_en_q;
-  logic wr_en_q;
-  logic [2:0] rd_s1_valid;
-  logic [2:0] rd_s2_valid;
-  logic [255:0] rd_s1_data[3];
-  logic [255:0] rd_s2_data[3];
-  logic [31:0] rd_s1_mask[3];
-  logic [31:0] rd_s2_mask[3];
+  perm_insn_t insns[$];
 
-  assign vrf_rd_grant = perm_rd_valid & rd_en_q;
-  assign vrf_wr_grant = perm_wr_valid & wr_en_q;
+  assign cycle = u_env.cycle;
 
-  always_comb begin
-    for (int q = 0; q < 3; q++) begin
-      vrf_rd_valid[q] = rd_s2_valid[q];
-      vrf_rd_data[q*256+:256] = rd_s2_data[q];
-      vrf_rd_mask[q*32+:32] = rd_s2_mask[q];
-    end
-  end
+  function automatic void error(string text);
+    $display("ERROR %s: %s", test_name, text);
+    errors++;
+  endfunction
+
+  // Reset edges: quiet outputs in reset, and whether a request met the unit's first
+  // cycle after reset
+  logic rst_n_q = 1'b1;
+  int   first_cycle_requests = 0;
+  int   launch_cycle;
 
   always @(posedge clk) begin
-    for (int q = 0; q < 3; q++) begin
-      rd_en_q[q] <= ($urandom_range(99) < grant_pct);
-      // The register file is reset with the unit, so reads in flight are dropped
-      rd_s1_valid[q] <= rst_n && vrf_rd_grant[q];
-      rd_s2_valid[q] <= rst_n && rd_s1_valid[q];
-      rd_s2_data[q] <= rd_s1_data[q];
-      rd_s2_mask[q] <= rd_s1_mask[q];
-      if (vrf_rd_grant[q]) begin
-        automatic int idx = perm_rd_mask_idx[q*9+:9];
-        automatic logic [511:0] v0 = {vrf[1], vrf[0]};
-        rd_s1_data[q] <= vrf[perm_rd_slice[q*6+:6]];
-        rd_s1_mask[q] <= perm_rd_mask_en[q] ? 32'(v0 >> idx) : 32'hx;
+    rst_n_q <= rst_n;
+    if (!rst_n && !rst_n_q) begin
+      checks++;
+      if (perm_ready || perm_rd_valid != 0 || perm_wr_valid || perm_rdb_valid || perm_wrb_valid ||
+          perm_cmp_valid || perm_xres_valid) begin
+        error("output active in reset");
       end
     end
-    wr_en_q <= ($urandom_range(99) < grant_pct);
-    if (vrf_wr_grant && $test$plusargs("trace")) begin
-      $display("%0d write slice %0d be %h data %h", cycle, perm_wr_slice, perm_wr_be, perm_wr_data);
-    end
-    if (vrf_wr_grant) begin
-      for (int b = 0; b < 32; b++) begin
-        if (perm_wr_be[b]) vrf[perm_wr_slice][b*8+:8] <= perm_wr_data[b*8+:8];
-      end
-    end
-  end
-
-  // Sequencer model: pending sets, permissions one cycle late, tags in order
-  logic live[16];
-  logic [63:0] rdset[16];
-  logic [63:0] wrset[16];
-  logic [63:0] rdpend[16];
-  logic [63:0] wrpend[16];
-  int release_at[16];
-  logic [3:0] head_tag;
-  logic [3:0] next_tag;
-  int launched;
-  int completed;
-  logic [63:0] xres_expect[$];
-  logic [4:0] flags_expect[$];
-
-  always @(posedge clk) begin
-    for (int t = 0; t < 16; t++) begin
-      automatic logic [63:0] older_wr = '0;
-      automatic logic [63:0] older_any = '0;
-      for (int k = 0; k < 16; k++) begin
-        automatic logic [3:0] u = head_tag + 4'(k);
-        if (u == 4'(t)) break;
-        if (live[u]) begin
-          older_wr |= wrpend[u];
-          older_any |= wrpend[u] | rdpend[u];
-        end
-      end
-      if (live[t] && cycle >= release_at[t]) begin
-        seq_rd_ok[t*64+:64] <= rdset[t] & ~older_wr;
-        seq_wr_ok[t*64+:64] <= wrset[t] & ~older_any;
-      end else begin
-        seq_rd_ok[t*64+:64] <= '0;
-        seq_wr_ok[t*64+:64] <= '0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (perm_rdb_valid) begin
-        if (!live[perm_rdb_tag] || (perm_rdb_slices & ~rdset[perm_rdb_tag]) != 0) begin
-          $display("ERROR %s: read broadcast of tag %0d outside its read set", test_name,
-                   perm_rdb_tag);
-          errors++;
-        end
-        rdpend[perm_rdb_tag] &= ~perm_rdb_slices;
-      end
-      if (perm_wrb_valid) begin
-        if (!live[perm_wrb_tag] || (perm_wrb_slices & ~wrset[perm_wrb_tag]) != 0) begin
-          $display("ERROR %s: write broadcast of tag %0d outside its write set", test_name,
-                   perm_wrb_tag);
-          errors++;
-        end
-        wrpend[perm_wrb_tag] &= ~perm_wrb_slices;
-      end
-      if (vrf_wr_grant && !wrset[perm_wr_tag][perm_wr_slice]) begin
-        $display("ERROR %s: write of slice %0d outside the write set", test_name, perm_wr_slice);
-        errors++;
-      end
-      if (perm_cmp_valid) begin
-        if (!live[perm_cmp_tag]) begin
-          $display("ERROR %s: completion of dead tag %0d", test_name, perm_cmp_tag);
-          errors++;
-        end
-        if (flags_expect.size() == 0) begin
-          $display("ERROR %s: completion without a launch", test_name);
-          errors++;
-        end else begin
-          automatic logic [4:0] f = flags_expect.pop_front();
-          if (perm_cmp_fflags !== f) begin
-            $display("ERROR %s: flags %b, expected %b", test_name, perm_cmp_fflags, f);
-            errors++;
-          end
-        end
-        live[perm_cmp_tag] = 1'b0;
-        completed++;
-        while (head_tag != next_tag && !live[head_tag]) head_tag = head_tag + 4'd1;
-      end
-      if (perm_xres_valid) begin
-        if (xres_expect.size() == 0) begin
-          $display("ERROR %s: unexpected scalar result %h", test_name, perm_xres_data);
-          errors++;
-        end else begin
-          automatic logic [63:0] e = xres_expect.pop_front();
-          if (e !== perm_xres_data) begin
-            $display("ERROR %s: scalar result %h, expected %h", test_name, perm_xres_data, e);
-            errors++;
-          end
-        end
-      end
-    end
+    if (rst_n && !rst_n_q && seq_perm_valid) first_cycle_requests++;
+    if (seq_perm_valid && perm_ready) launch_cycle <= cycle;
+    if (rst_n && perm_wr_valid && !vrf_wr_grant) wr_withheld++;
   end
 
   // Slice sets
@@ -264,6 +207,8 @@ module tb_perm;
     int   uvstart = in.vstart;
     rs = '0;
     ws = '0;
+    // The dispatcher answers vl = 0 and vstart >= vl itself, except for vmv.x.s and vfmv.f.s
+    if (in.op != BV_PERM_MV_X_S && in.op != BV_PERM_FMV_F_S && in.vstart >= in.vl) return 1'b0;
     case (in.op)
       BV_PERM_MANDN, BV_PERM_MAND, BV_PERM_MOR, BV_PERM_MXOR, BV_PERM_MORN, BV_PERM_MNAND,
       BV_PERM_MNOR, BV_PERM_MXNOR: begin
@@ -300,14 +245,12 @@ module tb_perm;
       end
       BV_PERM_MV_S_X, BV_PERM_FMV_S_F: begin
         vs2_en = 1'b0;
-        if (in.vstart >= in.vl) return 1'b0;
         uvl = 1;
         uvstart = 0;
         ws = slice_range(in.vd, 0, 0);
       end
       BV_PERM_SLIDEUP, BV_PERM_SLIDEDOWN, BV_PERM_SLIDE1UP, BV_PERM_SLIDE1DOWN,
       BV_PERM_FSLIDE1UP, BV_PERM_FSLIDE1DOWN: begin
-        if (in.vstart >= in.vl) return 1'b0;
         case (in.op)
           BV_PERM_SLIDEDOWN: rs = slice_range(in.vs2, 0, vlmax_of(in) * ew - 1);
           BV_PERM_SLIDE1DOWN, BV_PERM_FSLIDE1DOWN:
@@ -322,7 +265,6 @@ module tb_perm;
         ws = slice_range(in.vd, 0, in.vl * ew - 1);
       end
       BV_PERM_RGATHER, BV_PERM_RGATHEREI16: begin
-        if (in.vstart >= in.vl) return 1'b0;
         vs1_en = !in.vx;
         rs = slice_range(in.vs2, 0, vlmax_of(in) * ew - 1);
         if (in.op == BV_PERM_RGATHEREI16) rs |= slice_range(in.vs1, in.vstart * 2, in.vl * 2 - 1);
@@ -363,48 +305,72 @@ module tb_perm;
     return 1'b1;
   endfunction
 
-  // Launch in program order; the model runs at launch
-  task automatic launch(input perm_insn_t in);
+  function automatic string insn_text(input perm_insn_t in);
+    return $sformatf(
+        "op %0d sew %0d lmul %0d vd %0d vs1 %0d vs2 %0d vm %b vl %0d vstart %0d scalar %h frm %0d",
+        in.op,
+        in.sew,
+        in.lmul_log,
+        in.vd,
+        in.vs1,
+        in.vs2,
+        in.vm,
+        in.vl,
+        in.vstart,
+        in.scalar,
+        in.frm
+    );
+  endfunction
+
+  // Micro-op and model result of one instruction; returns 0 when the dispatcher answers
+  // the instruction alone
+  function automatic logic prepare(input perm_insn_t in, ref vreg_t regs[32],
+                                   output logic [BV_UOP_W-1:0] uop, output logic [63:0] rs,
+                                   output logic [63:0] ws, output logic [63:0] x,
+                                   output logic [4:0] fflags, output string text);
+    /*verilator no_inline_task*/
+    if (!build_uop(in, uop, rs, ws)) return 1'b0;
+    text = insn_text(in);
+    if ($test$plusargs("trace")) begin
+      $display("push: %s", text);
+      $display("  vs1 %h vs2 %h", regs[in.vs1][63:0], regs[in.vs2][255:0]);
+    end
+    fflags = '0;
+    x = model_exec(regs, in, fflags);
+    return 1'b1;
+  endfunction
+
+  // Appends one instruction to the running group. The model runs here, in program
+  // order. An instruction that the dispatcher answers alone sends nothing.
+  function automatic void push(input perm_insn_t in);
     logic [BV_UOP_W-1:0] uop;
     logic [63:0] rs;
     logic [63:0] ws;
     logic [63:0] x;
     logic [4:0] fflags;
-    int gap;
-    if (!build_uop(in, uop, rs, ws)) return;
-    if ($test$plusargs("trace")) begin
-      $display("%0d launch op %0d sew %0d lmul %0d vd %0d vs1 %0d vs2 %0d vm %b vl %0d vstart %0d",
-               cycle, in.op, in.sew, in.lmul, in.vd, in.vs1, in.vs2, in.vm, in.vl, in.vstart);
+    string text;
+    int u;
+    u = u_env.n_uops;
+    if (u >= MAX_UOPS) begin
+      error("too many micro-ops for one group");
+      return;
     end
-    if ($test$plusargs("trace")) begin
-      $display("  vs1 %h vs2 %h frm %0d", ref_regs[in.vs1][63:0], ref_regs[in.vs2][255:0], in.frm);
+    if (!prepare(in, ref_regs, uop, rs, ws, x, fflags, text)) begin
+      noops++;
+      return;
     end
-    fflags = '0;
-    x = model_exec(ref_regs, in, fflags);
-    if (uop[BV_UOP_XD_BIT]) xres_expect.push_back(x);
-    flags_expect.push_back(fflags);
-    while (live[next_tag]) @(posedge clk);
-    live[next_tag] = 1'b1;
-    rdset[next_tag] = rs;
-    wrset[next_tag] = ws;
-    rdpend[next_tag] = rs;
-    wrpend[next_tag] = ws;
-    release_at[next_tag] = cycle + $urandom_range(perm_delay_max);
-    @(negedge clk);
-    seq_alu_uop = uop;
-    seq_alu_tag = next_tag;
-    seq_perm_valid = 1'b1;
-    while (!perm_ready) @(negedge clk);
-    @(negedge clk);
-    seq_perm_valid = 1'b0;
-    next_tag = next_tag + 4'd1;
-    launched++;
-    gap = $urandom_range(3) == 0 ? $urandom_range(6) : 0;
-    repeat (gap) @(posedge clk);
-  endtask
+    u_env.uops[u] = uop;
+    u_env.uop_rdset[u] = rs;
+    u_env.uop_wrset[u] = ws;
+    u_env.uop_stat[u] = fflags;
+    u_env.uop_xd[u] = uop[BV_UOP_XD_BIT];
+    u_env.uop_xres[u] = x;
+    u_env.uop_text[u] = text;
+    u_env.n_uops = u + 1;
+  endfunction
 
   // Random instruction of one class
-  function automatic perm_insn_t random_insn(input logic [5:0] op);
+  function automatic perm_insn_t random_insn(input logic [5:0] op, input bit wide);
     /*verilator no_inline_task*/
     perm_insn_t in;
     int vlmax;
@@ -484,14 +450,18 @@ module tb_perm;
           in.lmul = 1 << in.lmul_log;
         end
         vlmax = vlmax_of(in);
-        case ($urandom_range(4))
+        case ($urandom_range(
+            4
+        ))
           0: in.vl = vlmax;
           1: in.vl = 1;
           default: in.vl = $urandom_range(vlmax, 1);
         endcase
         in.vstart = ($urandom_range(2) == 0) ? $urandom_range(in.vl) : 0;
         if (op == BV_PERM_SLIDEUP || op == BV_PERM_SLIDEDOWN) begin
-          case ($urandom_range(5))
+          case ($urandom_range(
+              5
+          ))
             0: in.scalar = {$urandom, $urandom};
             1: in.scalar = 64'(vlmax + $urandom_range(2)) - 64'd1;
             2: in.scalar = 64'($urandom_range(31));
@@ -511,7 +481,9 @@ module tb_perm;
         if (op == BV_PERM_FWREDOSUM || op == BV_PERM_FWREDUSUM) in.sew = 2'($urandom_range(2, 1));
         else in.sew = 2'($urandom_range(3, 1));
         vlmax = in.lmul * 64 / (1 << in.sew);
-        case ($urandom_range(4))
+        case ($urandom_range(
+            4
+        ))
           0: in.vl = vlmax;
           1: in.vl = $urandom_range(3, 1);
           default: in.vl = $urandom_range(vlmax, 1);
@@ -525,7 +497,9 @@ module tb_perm;
           in.lmul = 1;
         end
         vlmax = vlmax_of(in);
-        case ($urandom_range(4))
+        case ($urandom_range(
+            4
+        ))
           0: in.vl = vlmax;
           1: in.vl = $urandom_range(3, 1);
           default: in.vl = $urandom_range(vlmax, 1);
@@ -559,14 +533,18 @@ module tb_perm;
         if (op == BV_PERM_RGATHER) idx_log = in.lmul_log;
         idx_regs = (idx_log > 0) ? (1 << idx_log) : 1;
         vlmax = vlmax_of(in);
-        case ($urandom_range(4))
+        case ($urandom_range(
+            4
+        ))
           0: in.vl = vlmax;
           1: in.vl = 1;
           default: in.vl = $urandom_range(vlmax, 1);
         endcase
         in.vstart = ($urandom_range(3) == 0) ? $urandom_range(in.vl) : 0;
         in.vx = (op == BV_PERM_RGATHER) && ($urandom_range(2) == 0);
-        case ($urandom_range(3))
+        case ($urandom_range(
+            3
+        ))
           0: in.scalar = {$urandom, $urandom};
           1: in.scalar = 64'(vlmax + $urandom_range(2)) - 64'd1;
           default: in.scalar = 64'($urandom_range(vlmax - 1));
@@ -585,11 +563,39 @@ module tb_perm;
         in.vs2 = $urandom_range(31 / in.lmul) * in.lmul;
       end
     endcase
+    if (wide) begin
+      // vl = 0 for every operation, and vstart at, below and past vl wherever RVV 1.0
+      // allows a nonzero vstart
+      if ($urandom_range(7) == 0) in.vl = 0;
+      case (op)
+        BV_PERM_MANDN, BV_PERM_MAND, BV_PERM_MOR, BV_PERM_MXOR, BV_PERM_MORN, BV_PERM_MNAND,
+        BV_PERM_MNOR, BV_PERM_MXNOR, BV_PERM_ID, BV_PERM_MV_X_S, BV_PERM_FMV_F_S, BV_PERM_MV_S_X,
+        BV_PERM_FMV_S_F, BV_PERM_SLIDEUP, BV_PERM_SLIDEDOWN, BV_PERM_SLIDE1UP, BV_PERM_SLIDE1DOWN,
+        BV_PERM_FSLIDE1UP, BV_PERM_FSLIDE1DOWN, BV_PERM_RGATHER, BV_PERM_RGATHEREI16: begin
+          case ($urandom_range(
+              9
+          ))
+            0, 1, 2: in.vstart = 0;
+            3, 4: in.vstart = (in.vl > 1) ? $urandom_range(in.vl - 1) : 0;
+            5: in.vstart = (in.vl > 0) ? in.vl - 1 : 0;
+            6, 7: in.vstart = in.vl;
+            default:
+            in.vstart = (in.vl < VSTART_MAX) ? $urandom_range(VSTART_MAX, in.vl + 1) : in.vl;
+          endcase
+        end
+        default: in.vstart = 0;
+      endcase
+    end
     return in;
   endfunction
 
+  // Register images are built out of line, because every inlined copy of these loops
+  // is unrolled into the initial process
+  logic [255:0] vrf_image[64];
+
   // Random register contents, with sparse masks now and then
-  task automatic fill_registers();
+  function automatic void fill_registers(ref logic [255:0] image[64]);
+    /*verilator no_inline_task*/
     for (int a = 0; a < 64; a++) begin
       logic [255:0] v;
       for (int w = 0; w < 8; w++) v[w*32+:32] = $urandom;
@@ -599,10 +605,9 @@ module tb_perm;
         v = sparse;
       end
       if ($urandom_range(7) == 0) v = '0;
-      vrf[a] = v;
+      image[a] = v;
     end
-    for (int r = 0; r < 32; r++) ref_regs[r] = {vrf[2*r+1], vrf[2*r]};
-  endtask
+  endfunction
 
   // FP values of one format: mostly small normals of both signs, with zeros,
   // infinities, NaNs, tiny and huge values
@@ -624,7 +629,8 @@ module tb_perm;
     return sign | (expo << mbits) | mant;
   endfunction
 
-  task automatic fill_fp_registers();
+  function automatic void fill_fp_registers(ref logic [255:0] image[64]);
+    /*verilator no_inline_task*/
     for (int a = 0; a < 64; a++) begin
       for (int w = 0; w < 4; w++) begin
         int fmt = $urandom_range(3, 1);
@@ -634,14 +640,14 @@ module tb_perm;
           word |= (fp_value(fmt) & ((width == 64) ? '1 : ((64'd1 << width) - 1))) << (k * width);
         end
         if ($urandom_range(5) == 0) word = {$urandom, $urandom};
-        vrf[a][w*64+:64] = word;
+        image[a][w*64+:64] = word;
       end
     end
-    for (int r = 0; r < 32; r++) ref_regs[r] = {vrf[2*r+1], vrf[2*r]};
-  endtask
+  endfunction
 
   // Small element values of every width, so that most gather indices fall below VLMAX
-  task automatic fill_index_registers();
+  function automatic void fill_index_registers(ref logic [255:0] image[64]);
+    /*verilator no_inline_task*/
     for (int a = 0; a < 64; a++) begin
       for (int w = 0; w < 4; w++) begin
         int fmt = $urandom_range(3);
@@ -653,45 +659,117 @@ module tb_perm;
             word |= 64'($urandom_range(520)) << (k * width);
           end
         end
-        vrf[a][w*64+:64] = word;
+        image[a][w*64+:64] = word;
       end
     end
-    for (int r = 0; r < 32; r++) ref_regs[r] = {vrf[2*r+1], vrf[2*r]};
+  endfunction
+
+  function automatic void load_model();
+    for (int r = 0; r < 32; r++) ref_regs[r] = {u_env.vrf[2*r+1], u_env.vrf[2*r]};
+  endfunction
+
+  function automatic void load_registers();
+    for (int a = 0; a < 64; a++) u_env.vrf[a] = vrf_image[a];
+    load_model();
+  endfunction
+
+  // Puts the unit and the environment in reset for a new group
+  task automatic enter_reset();
+    #1;
+    rst_n = 1'b0;
+    env_rst_n = 1'b0;
+    errors += u_env.errors;
+    earlier_uops += u_env.n_uops;
+    u_env.begin_group();
+    u_env.group_name = test_name;
+    u_env.n_uops = 0;
+  endtask
+
+  task automatic release_reset();
+    repeat (2) @(posedge clk);
+    #1 env_rst_n = 1'b1;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
   endtask
 
   task automatic start_test(input string name, input int seed);
-    test_name = name;
+    test_name  = name;
+    test_start = cycle;
+    test_id++;
     errors = 0;
+    noops = 0;
+    wr_withheld = 0;
+    insns.delete();
+    enter_reset();
+    earlier_uops = 0;
     void'($urandom(seed));
-    grant_pct = 100;
-    perm_delay_max = 0;
-    fill_registers();
+    u_env.random_delays = 1'b1;
+    u_env.wr_hold_max   = 0;
+    u_env.strict_ports  = 1'b1;
+    fill_registers(vrf_image);
+    load_registers();
   endtask
 
-  // Waits for every launched micro-op, then compares the register file
-  task automatic finish_test();
+  // Changes the grant delays and the write back-pressure now and then while a test runs
+  task automatic vary_grants(input int id, input int hold_top);
+    while (id == test_id) begin
+      u_env.random_delays = ($urandom_range(3) != 0);
+      case ($urandom_range(
+          3
+      ))
+        0: u_env.wr_hold_max = 0;
+        1: u_env.wr_hold_max = hold_top / 4;
+        default: u_env.wr_hold_max = hold_top;
+      endcase
+      repeat ($urandom_range(200, 40)) @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_idle();
     int start = cycle;
-    while (completed != launched && cycle - start < TEST_CYCLES) @(posedge clk);
-    repeat (4) @(posedge clk);
-    if (completed != launched) begin
-      $display("ERROR %s: watchdog, %0d of %0d micro-ops completed", test_name, completed,
-               launched);
-      errors++;
-    end
-    if (xres_expect.size() != 0) begin
-      $display("ERROR %s: %0d scalar results missing", test_name, xres_expect.size());
-      errors++;
-    end
+    while (u_env.completed < u_env.n_uops && cycle - start < TEST_CYCLES) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  function automatic int count_mismatches(ref logic [255:0] image[64], ref vreg_t want[32],
+                                          input string name, input int shown);
+    /*verilator no_inline_task*/
+    int count = 0;
     for (int r = 0; r < 32; r++) begin
-      if ({vrf[2*r+1], vrf[2*r]} !== ref_regs[r]) begin
-        if (errors < 8) begin
-          $display("ERROR %s: v%0d = %h", test_name, r, {vrf[2*r+1], vrf[2*r]});
-          $display("   expected %h", ref_regs[r]);
+      if ({image[2*r+1], image[2*r]} !== want[r]) begin
+        if (shown + count < 8) begin
+          $display("ERROR %s: v%0d = %h", name, r, {image[2*r+1], image[2*r]});
+          $display("   expected %h", want[r]);
         end
-        errors++;
+        count++;
       end
     end
-    $display("%s: %0d micro-ops, %0d errors", test_name, launched, errors);
+    return count;
+  endfunction
+
+  function automatic void compare_registers();
+    for (int a = 0; a < 64; a++) vrf_image[a] = u_env.vrf[a];
+    checks += 32;
+    errors += count_mismatches(vrf_image, ref_regs, test_name, errors);
+  endfunction
+
+  // Waits for every micro-op, then compares the register file
+  task automatic finish_test();
+    int start = cycle;
+    while (u_env.completed < u_env.n_uops && cycle - start < TEST_CYCLES) @(posedge clk);
+    repeat (4) @(posedge clk);
+    checks++;
+    if (u_env.completed < u_env.n_uops) begin
+      error($sformatf("watchdog, %0d of %0d micro-ops completed", u_env.completed, u_env.n_uops));
+    end
+    compare_registers();
+    errors += u_env.errors;
+    u_env.errors = 0;
+    test_id++;
+    $display("%s: %0d micro-ops, %0d answered by the dispatcher, %0d errors", test_name,
+             earlier_uops + u_env.n_uops, noops, errors);
+    $display("%s: %0d cycles, %0d of them with the write grant withheld", test_name,
+             cycle - test_start, wr_withheld);
     if (errors == 0) begin
       passed++;
     end else begin
@@ -701,33 +779,45 @@ module tb_perm;
   endtask
 
   task automatic run_class(input string name, input int seed, input logic [5:0] ops[$],
-                           input int count);
+                           input int count, input bit wide, input int hold_top);
     string only;
     if ($value$plusargs("only=%s", only) && only != name) return;
     start_test(name, seed);
-    if (ops[0] >= BV_PERM_FREDUSUM && ops[0] <= BV_PERM_FWREDOSUM) fill_fp_registers();
-    if (ops[0] == BV_PERM_RGATHER) fill_index_registers();
+    if (ops[0] >= BV_PERM_FREDUSUM && ops[0] <= BV_PERM_FWREDOSUM) fill_fp_registers(vrf_image);
+    if (ops[0] == BV_PERM_RGATHER) fill_index_registers(vrf_image);
+    load_registers();
     for (int n = 0; n < count; n++) begin
-      launch(random_insn(ops[$urandom_range(ops.size()-1)]));
-      if ($test$plusargs("serial")) begin
-        while (completed != launched) @(posedge clk);
-        repeat (2) @(posedge clk);
-        for (int r = 0; r < 32; r++) begin
-          if ({vrf[2*r+1], vrf[2*r]} !== ref_regs[r]) begin
-            $display("MISMATCH v%0d\n  got %h\n  exp %h", r, {vrf[2*r+1], vrf[2*r]}, ref_regs[r]);
-            $finish;
-          end
+      insns.push_back(random_insn(ops[$urandom_range(ops.size()-1)], wide));
+    end
+    load_model();
+    if ($test$plusargs("serial")) begin
+      // One instruction at a time, the register file checked after each
+      release_reset();
+      foreach (insns[n]) begin
+        push(insns[n]);
+        wait_idle();
+        for (int a = 0; a < 64; a++) vrf_image[a] = u_env.vrf[a];
+        if (count_mismatches(vrf_image, ref_regs, test_name, 0) != 0) begin
+          $display("MISMATCH after %s", insn_text(insns[n]));
+          $finish;
         end
       end
-      if (n % 3 == 2) begin
-        grant_pct = 40 + $urandom_range(60);
-        perm_delay_max = $urandom_range(1) ? 0 : 12;
+    end else begin
+      foreach (insns[n]) push(insns[n]);
+      first_cycle_requests = 0;
+      release_reset();
+      @(posedge clk);
+      #1 checks++;
+      if (u_env.n_uops > 0 && first_cycle_requests != 1) begin
+        error("no request in the first cycle after reset");
       end
+      fork
+        vary_grants(test_id, hold_top);
+      join_none
     end
     finish_test();
   endtask
 
-  // Reset in mid-traffic, then a request in the first cycle after reset
   // The ordered and unordered FP sums with signed zeros and NaNs under every rounding
   // mode, with results also checked against the values IEEE 754 gives
   task automatic run_fp_corner();
@@ -743,13 +833,14 @@ module tb_perm;
     start_test("fp_corner", 23);
     for (int c = 0; c < 6; c++) begin
       for (int w = 0; w < 8; w++) begin
-        vrf[2*(8+c)][w*32+:32]  = (w < 4) ? vals[c][w] : 32'h0;
-        vrf[2*(16+c)][w*32+:32] = init[c];
+        u_env.vrf[2*(8+c)][w*32+:32]  = (w < 4) ? vals[c][w] : 32'h0;
+        u_env.vrf[2*(16+c)][w*32+:32] = init[c];
       end
     end
     // v0 masks off element 0 of every group of four, so the sNaN of case 4 is inactive
-    vrf[0] = {64{4'b1110}};
-    for (int r = 0; r < 32; r++) ref_regs[r] = {vrf[2*r+1], vrf[2*r]};
+    u_env.vrf[0] = {64{4'b1110}};
+    load_model();
+    release_reset();
     for (int rm = 0; rm < 5; rm++) begin
       for (int c = 0; c < 6; c++) begin
         for (int k = 0; k < 2; k++) begin
@@ -767,19 +858,31 @@ module tb_perm;
           in.scalar = '0;
           in.frm = 3'(rm);
           in.vx = 1'b0;
-          launch(in);
-          while (completed != launched) @(posedge clk);
-          repeat (2) @(posedge clk);
+          push(in);
+          wait_idle();
           if ($test$plusargs("trace")) begin
-            $display("case %0d rm %0d op %0d: %h", c, rm, in.op, vrf[2*in.vd][31:0]);
+            $display("case %0d rm %0d op %0d: %h", c, rm, in.op, u_env.vrf[2*in.vd][31:0]);
           end
-          case (c)
-            0: if (vrf[2*in.vd][31:0] !== 32'h8000_0000) errors++;
-            1: if (vrf[2*in.vd][31:0] !== ((rm == 2) ? 32'h8000_0000 : 32'h0000_0000)) errors++;
-            2, 3: if (vrf[2*in.vd][31:0] !== 32'h7fc0_0000) errors++;
-            4: if (vrf[2*in.vd][31:0] !== 32'h3f80_0000) errors++;
-            default: ;
-          endcase
+          if (c < 5) begin
+            logic [31:0] want;
+            case (c)
+              0: want = 32'h8000_0000;
+              1: want = (rm == 2) ? 32'h8000_0000 : 32'h0000_0000;
+              2, 3: want = 32'h7fc0_0000;
+              default: want = 32'h3f80_0000;
+            endcase
+            checks++;
+            if (u_env.vrf[2*in.vd][31:0] !== want) begin
+              error($sformatf(
+                    "case %0d rm %0d op %0d gives %h, IEEE 754 gives %h",
+                    c,
+                    rm,
+                    in.op,
+                    u_env.vrf[2*in.vd][31:0],
+                    want
+                    ));
+            end
+          end
         end
       end
     end
@@ -812,11 +915,13 @@ module tb_perm;
     string names[5] = '{"vfredusum", "vfwredusum", "vfredmin", "vfredmax", "vfredosum"};
     if ($value$plusargs("only=%s", only) && only != "fred_rate") return;
     start_test("fred_rate", 24);
-    fill_fp_registers();
+    fill_fp_registers(vrf_image);
+    load_registers();
+    u_env.random_delays = 1'b0;
+    release_reset();
     for (int o = 0; o < 5; o++) begin
       for (int w = 1; w <= 3; w++) begin
         perm_insn_t in;
-        int start;
         int span;
         if (ops[o] == BV_PERM_FWREDUSUM && w == 3) continue;
         in.op = ops[o];
@@ -832,14 +937,13 @@ module tb_perm;
         in.scalar = '0;
         in.frm = 3'd0;
         in.vx = 1'b0;
-        @(negedge clk);
         rd1_count = 0;
-        start = cycle;
-        launch(in);
-        while (completed != launched) @(posedge clk);
+        push(in);
+        wait_idle();
         span = rd1_last - rd1_first + 1;
         $display("figure: fred_rate %s e%0d m8: %0d cycles, %0d vs2 slices read over %0d cycles",
-                 names[o], 8 << w, cycle - start, rd1_count, span);
+                 names[o], 8 << w, u_env.last_cmp_cycle - launch_cycle, rd1_count, span);
+        if (ops[o] != BV_PERM_FREDOSUM) checks++;
         if (ops[o] != BV_PERM_FREDOSUM && (rd1_count != 16 || span > 18)) begin
           $display("ERROR fred_rate: %s e%0d reads %0d slices over %0d cycles", names[o], 8 << w,
                    rd1_count, span);
@@ -850,32 +954,99 @@ module tb_perm;
     finish_test();
   endtask
 
+  // Reset in mid-traffic, then a request in the first cycle after reset
   task automatic run_reset(input int seed);
     logic [5:0] ops[$] = '{BV_PERM_REDSUM, BV_PERM_IOTA, BV_PERM_MAND, BV_PERM_CPOP};
+    string only;
+    if ($value$plusargs("only=%s", only) && only != "reset_mid_traffic") return;
     start_test("reset_mid_traffic", seed);
-    grant_pct = 50;
-    fork
-      begin
-        for (int n = 0; n < 6; n++) launch(random_insn(ops[$urandom_range(ops.size()-1)]));
+    for (int n = 0; n < 26; n++) insns.push_back(random_insn(ops[$urandom_range(ops.size()-1)], 0));
+    load_model();
+    for (int n = 0; n < 6; n++) push(insns[n]);
+    release_reset();
+    repeat (25) @(posedge clk);
+    enter_reset();
+    load_model();
+    for (int n = 6; n < 26; n++) push(insns[n]);
+    first_cycle_requests = 0;
+    release_reset();
+    @(posedge clk);
+    #1 checks++;
+    if (first_cycle_requests != 1) error("no request in the first cycle after reset");
+    finish_test();
+  endtask
+
+  // Resets at random points of random traffic under write back-pressure. After each
+  // reset a new group starts with a request in the unit's first cycle and is checked
+  // whole before the next cut.
+  task automatic run_reset_mid_op(input int seed);
+    logic [5:0] ops[$] = '{
+        BV_PERM_MAND,
+        BV_PERM_MSIF,
+        BV_PERM_CPOP,
+        BV_PERM_FIRST,
+        BV_PERM_IOTA,
+        BV_PERM_ID,
+        BV_PERM_MV_X_S,
+        BV_PERM_MV_S_X,
+        BV_PERM_REDSUM,
+        BV_PERM_WREDSUM,
+        BV_PERM_SLIDEUP,
+        BV_PERM_SLIDEDOWN,
+        BV_PERM_SLIDE1DOWN,
+        BV_PERM_FREDOSUM,
+        BV_PERM_FREDUSUM,
+        BV_PERM_FREDMAX,
+        BV_PERM_RGATHER,
+        BV_PERM_RGATHEREI16,
+        BV_PERM_COMPRESS
+    };
+    string only;
+    int cut[$];
+    if ($value$plusargs("only=%s", only) && only != "reset_mid_op") return;
+    start_test("reset_mid_op", seed);
+    fill_index_registers(vrf_image);
+    load_registers();
+    for (int round = 0; round < 16; round++) begin
+      for (int n = 0; n < 24; n++) begin
+        insns.push_back(random_insn(ops[$urandom_range(ops.size()-1)], 1'b0));
       end
-      begin
-        repeat (25) @(posedge clk);
+      cut.push_back($urandom_range(120, 2));
+    end
+    load_model();
+    release_reset();
+    for (int round = 0; round < 16; round++) begin
+      // Traffic that the reset cuts
+      for (int n = 0; n < 12; n++) push(insns[round*24+n]);
+      u_env.random_delays = 1'b1;
+      u_env.wr_hold_max   = (round % 2 == 0) ? 64 : 8;
+      repeat (cut[round]) @(posedge clk);
+      if ($test$plusargs("trace")) begin
+        $display("%0d reset with %0d of %0d micro-ops completed", cycle, u_env.completed,
+                 u_env.n_uops);
       end
-    join_any
-    disable fork;
-    @(negedge clk);
-    rst_n = 1'b0;
-    seq_perm_valid = 1'b0;
-    repeat (3) @(negedge clk);
-    for (int t = 0; t < 16; t++) live[t] = 1'b0;
-    head_tag  = next_tag;
-    launched  = 0;
-    completed = 0;
-    xres_expect.delete();
-    flags_expect.delete();
-    for (int r = 0; r < 32; r++) ref_regs[r] = {vrf[2*r+1], vrf[2*r]};
-    rst_n = 1'b1;
-    for (int n = 0; n < 20; n++) launch(random_insn(ops[$urandom_range(ops.size()-1)]));
+      enter_reset();
+
+      // A new group from the register file as the cut left it
+      load_model();
+      for (int n = 12; n < 24; n++) push(insns[round*24+n]);
+      first_cycle_requests = 0;
+      release_reset();
+      @(posedge clk);
+      #1 checks++;
+      if (u_env.n_uops > 0 && first_cycle_requests != 1) begin
+        error("no request in the first cycle after reset");
+      end
+      wait_idle();
+      checks++;
+      if (u_env.completed < u_env.n_uops) error($sformatf("round %0d did not finish", round));
+      compare_registers();
+      errors += u_env.errors;
+      u_env.errors = 0;
+      enter_reset();
+      load_model();
+      release_reset();
+    end
     finish_test();
   endtask
 
@@ -937,7 +1108,7 @@ module tb_perm;
     string only_name;
     logic [5:0] all_ops[$];
     logic [5:0] run_ops[$];
-    string run_names[11] = '{
+    string run_names[13] = '{
         "mask_logic",
         "mask_set_first",
         "cpop_first",
@@ -948,10 +1119,14 @@ module tb_perm;
         "fp_reductions",
         "gathers",
         "compress",
-        "mixed"
+        "mixed",
+        "vl_vstart",
+        "write_backpressure"
     };
-    int run_seeds[11] = '{11, 12, 13, 14, 15, 16, 19, 20, 21, 22, 17};
-    int run_counts[11] = '{300, 300, 300, 300, 300, 400, 600, 500, 400, 300, 600};
+    int run_seeds[13] = '{11, 12, 13, 14, 15, 16, 19, 20, 21, 22, 17, 25, 26};
+    int run_counts[13] = '{300, 300, 300, 300, 300, 400, 600, 500, 400, 300, 600, 600, 400};
+    bit run_wide[13] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0};
+    int run_hold[13] = '{8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 8, 64};
     all_ops = {
       mask_ops,
       set_ops,
@@ -965,27 +1140,8 @@ module tb_perm;
       compress_ops
     };
 
-    seq_perm_valid = 1'b0;
-    seq_alu_uop = '0;
-    seq_alu_tag = '0;
-    for (int t = 0; t < 16; t++) begin
-      live[t] = 1'b0;
-      rdset[t] = '0;
-      wrset[t] = '0;
-      rdpend[t] = '0;
-      wrpend[t] = '0;
-      release_at[t] = 0;
-    end
-    head_tag  = '0;
-    next_tag  = '0;
-    launched  = 0;
-    completed = 0;
-    repeat (3) @(posedge clk);
-    rst_n = 1'b1;
-    @(posedge clk);
-
     // One call site for every class, because each call of run_class is compiled apart
-    for (int k = 0; k < 11; k++) begin
+    for (int k = 0; k < 13; k++) begin
       case (k)
         0: run_ops = mask_ops;
         1: run_ops = set_ops;
@@ -999,28 +1155,37 @@ module tb_perm;
         9: run_ops = compress_ops;
         default: run_ops = all_ops;
       endcase
-      run_class(run_names[k], run_seeds[k], run_ops, run_counts[k]);
+      run_class(run_names[k], run_seeds[k], run_ops, run_counts[k], run_wide[k], run_hold[k]);
     end
     if (!$value$plusargs("only=%s", only_name) || only_name == "fp_corner") run_fp_corner();
     run_fred_rate();
     run_reset(18);
+    run_reset_mid_op(27);
 
     $display("perm: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1);
     $finish;
   end
 
+  final $display("perm testbench checks: %0d", checks);
+
   // Stall monitor
-  int last_cmp = 0;
+  int last_progress = 0;
+  int last_completed = 0;
   always @(posedge clk) begin
-    if (perm_cmp_valid || completed == launched) last_cmp <= cycle;
-    if (rst_n && cycle - last_cmp > 5000) begin
-      $display("STALL %s: state %0d pre_cnt %0d %0d %0d pre_n %0d %0d %0d jd %b rd %b wr %b",
-               test_name, u_dut.state, u_dut.pre_cnt[0], u_dut.pre_cnt[1], u_dut.pre_cnt[2],
-               u_dut.pre_n[0], u_dut.pre_n[1], u_dut.pre_n[2], u_dut.job_done_q, perm_rd_valid,
-               perm_wr_valid);
-      errors++;
-      last_cmp <= cycle;
+    last_completed <= u_env.completed;
+    if (!rst_n || u_env.completed != last_completed || u_env.completed >= u_env.n_uops) begin
+      last_progress <= cycle;
+    end else if (cycle - last_progress > 5000) begin
+      error($sformatf(
+            "no completion for 5000 cycles, %0d of %0d micro-ops done, rd %b wr %b ready %b",
+            u_env.completed,
+            u_env.n_uops,
+            perm_rd_valid,
+            perm_wr_valid,
+            perm_ready
+            ));
+      last_progress <= cycle;
     end
   end
 
