@@ -13,7 +13,7 @@ prove: depth 10
 fault: depth 9
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 fault: smtbmc --keep-going yices
 
 [script]

@@ -18,7 +18,7 @@ shallow: depth 6
 wrap: depth 22
 
 [engines]
-~fault: smtbmc yices
+~fault: smtbmc bitwuzla
 fault: smtbmc --keep-going yices
 
 [script]

@@ -6,7 +6,7 @@ set -u
 
 mode=${1:-proofs}
 out=${FORMAL_OUT:-build/formal}
-jobs=${FORMAL_JOBS:-2}
+jobs=${FORMAL_JOBS:-$(nproc)}
 limit=${FORMAL_TIMEOUT:-600}
 mkdir -p "$out"
 
@@ -36,14 +36,15 @@ if [ "$mode" = proofs ]; then
   rm -rf "$out/seq_sb" "$out/lrb"
   mkdir -p "$out/seq_sb" "$out/lrb"
 
-  # Scoreboard: slice 0 also proves the pool lemmas, slices 1 to 31 assume them
+  # The reorder buffer's proof is the longest run, so it starts first. Scoreboard slice 0
+  # also proves the pool lemmas, and slices 1 to 31 assume them.
   {
+    echo "formal/bv_lsu_lrb.sby prove $out/lrb/prove"
     echo "formal/bv_seq_sb.sby env $out/seq_sb/s0"
     for s in $(seq 1 $((slices - 1))); do
       sed "s/CHECK_SLICE=0/CHECK_SLICE=$s/" formal/bv_seq_sb.sby >"$out/seq_sb/s$s.sby"
       echo "$out/seq_sb/s$s.sby slice $out/seq_sb/s$s"
     done
-    echo "formal/bv_lsu_lrb.sby prove $out/lrb/prove"
   } | xargs -P "$jobs" -L 1 bash -c 'run_sby "$0" "$1" "$2"'
 
   bad_runs=$(grep -l FAIL "$out"/seq_sb/*.status 2>/dev/null | wc -l)

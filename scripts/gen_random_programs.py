@@ -6,9 +6,10 @@ import os
 import random
 import struct
 
-KINDS = ("int", "fp", "mem", "mix", "perm", "arith", "nofp64", "nofp16", "chain")
+KINDS = ("int", "fp", "mem", "mix", "perm", "arith", "nofp64", "nofp16", "chain", "stress")
 SEEDS = {"nofp64": (1,), "nofp16": (1,), "mem": (1, 2, 3, 4, 5, 6), "mix": (1, 2, 3, 4, 5),
-         "perm": (1, 2, 3, 4, 5, 6), "chain": (1, 2, 3, 4, 5, 6)}
+         "perm": (1, 2, 3, 4, 5, 6), "chain": (1, 2, 3, 4, 5, 6),
+         "stress": (1, 2, 3, 4, 5, 6)}
 # From this seed on the mem and mix programs draw every memory form, not only
 # unit-stride and whole-register accesses
 FORMS_SEED = 4
@@ -96,6 +97,13 @@ PERM_ALL = (
 
 # Exponent width, mantissa width and the spread of random exponents around the bias
 FP_FORMATS = {16: (5, 10, 6), 32: (8, 23, 20), 64: (11, 52, 60)}
+
+# Units that every burst of a stress program keeps busy, one instruction each
+STRESS_UNITS = ("fma", "ialu", "imul", "gather", "reduce")
+STRESS_TARGET = 120
+# The dot slots read their reload from the first bytes of the data region, where the
+# top-level testbench looks for them
+DOT_SLOT_BYTES = 1024
 
 
 def group_size(emul_log):
@@ -190,13 +198,14 @@ class Program:
         self.freg_sew = {}
         self.masked = False
         self.buf_bytes = {"mem": BUF_BYTES, "mix": BUF_BYTES // 2,
-                          "chain": BUF_BYTES // 2}.get(kind, 0)
+                          "chain": BUF_BYTES // 2, "stress": BUF_BYTES // 2}.get(kind, 0)
         # Mnemonic that the next step must emit, while the arith programs cover their list
         self.force = None
         self.last = None
         self.drawn = set()
         self.fp_widths = FP_WIDTHS.get(kind, (16, 32, 64))
-        self.all_forms = kind in ("mem", "mix") and seed >= FORMS_SEED or kind == "chain"
+        self.all_forms = kind in ("mem", "mix") and seed >= FORMS_SEED or \
+            kind in ("chain", "stress")
         self.index_tables = self.make_index_tables() if self.all_forms else {}
         if kind in FP_WIDTHS:
             self.kind = "arith"
@@ -269,7 +278,7 @@ class Program:
         self.recent = ([base] + [b for b in self.recent if b != base])[:4]
 
     def chain(self):
-        return {"mix": 0.6, "chain": 0.9}.get(self.kind, 0.25)
+        return {"mix": 0.6, "chain": 0.9, "stress": 0.3}.get(self.kind, 0.25)
 
     def mask_suffix(self, allowed=True):
         self.masked = allowed and self.rng.random() < 0.35
@@ -579,9 +588,10 @@ class Program:
         vs2 = self.pick(size, chain=self.chain())
         vs1 = self.pick(size, chain=self.chain()) if form == "vv" else None
         vd = self.pick(size, allow_v0=False, chain=0.3)
-        if self.rng.random() < 0.5:
+        # The stress programs keep loads for the memory steps, so that units overlap
+        if self.kind != "stress" and self.rng.random() < 0.5:
             self.special_load(vs2, size, f"int{self.sew}")
-        if vs1 is not None and vs1 != vs2 and self.rng.random() < 0.5:
+        if self.kind != "stress" and vs1 is not None and vs1 != vs2 and self.rng.random() < 0.5:
             self.special_load(vs1, size, f"int{self.sew}")
         if fixed:
             self.maybe_vxrm()
@@ -636,7 +646,7 @@ class Program:
         vs2 = self.pick(size, chain=self.chain())
         vs1 = self.pick(size, chain=self.chain()) if form == "vv" else None
         vd = self.pick(size, allow_v0=False, chain=0.3)
-        if self.rng.random() < 0.4:
+        if self.kind != "stress" and self.rng.random() < 0.4:
             self.special_load(vs2, size, f"fp{self.sew}")
         self.maybe_vstart()
         if form == "v":
@@ -1252,6 +1262,10 @@ class Program:
             name = self.rng.choice(PERM_FRED + (["vfwredosum"] if self.sew <= 32 else []))
         else:
             name = "vfwredusum" if self.sew <= 32 and self.rng.random() < 0.4 else "vfredusum"
+        # Ordered sums take one element per adder latency, which would hold up the stress
+        # programs' in-order launch, so those programs order only short groups
+        if self.kind == "stress" and self.lmul_log > 0 and name in ("vfredosum", "vfwredosum"):
+            name = name.replace("osum", "usum")
         # A widening reduction reads vs1 at 2 x SEW, so it stays out of the vs2 group
         if name[:3] in ("vwr", "vfw") and overlaps(vs1, 1, vs2, size):
             vs1 = self.pick(1, [(vs2, size)], chain=self.chain())
@@ -1369,6 +1383,142 @@ class Program:
         else:
             self.fp_step()
 
+    # Stress programs
+
+    def raise_flags(self):
+        # The testbench adds FP instructions in the dot slots, and QEMU never sees them
+        self.comment("NV, OF, UF and NX from the start, so added FP work changes no flag")
+        self.emit("vsetivli t0, 4, e32, m1, ta, ma", True)
+        self.emit("la a0, flagseed")
+        self.emit("vl1re32.v v1, (a0)", True)
+        self.emit("la a0, flagseed + 64")
+        self.emit("vl1re32.v v2, (a0)", True)
+        self.emit("vfmul.vv v3, v1, v2", True)
+        self.written(3)
+
+    def flag_table(self):
+        first = (0x7F000000, 0x00800000, 0x7F800000, 0x3F800000)
+        second = (0x7F000000, 0x00800000, 0x00000000, 0x3F800001)
+        lines = ["    .balign 64", "flagseed:"]
+        for values in (first, second):
+            lines.append("    .word " + ", ".join(f"0x{v:08x}" for v in values))
+            lines.append("    .zero 48")
+        return lines
+
+    def stress_vsetvli(self):
+        self.sew = self.rng.choice((8, 16, 32, 32, 64, 64))
+        self.lmul_log = self.rng.choice((0, 1, 1, 2, 2, 3, 3))
+        vlmax = self.vlmax()
+        avl = vlmax if self.rng.random() < 0.7 else self.rng.randint(1, vlmax)
+        self.vl = avl
+        tail = self.rng.choice(("ta", "tu"))
+        mask = self.rng.choice(("ma", "mu"))
+        self.stress_vtype = f"e{self.sew}, m{1 << self.lmul_log}, {tail}, {mask}"
+        self.emit(f"li t1, {avl}")
+        self.emit(f"vsetvli t0, t1, {self.stress_vtype}", True)
+
+    # A vsetvli and a whole-register load from dotslot. The testbench puts vftrv4 or
+    # vfdot4 into the reloaded group between the two, with consumers that write only it.
+    def dot_slot(self):
+        self.sew = 32
+        self.lmul_log = self.rng.choice((0, 0, 1, 1, 2, 3))
+        size = 1 << self.lmul_log
+        vlmax = self.vlmax()
+        avl = vlmax if self.rng.random() < 0.5 else 4 * self.rng.randint(1, vlmax // 4)
+        self.vl = avl
+        tail = self.rng.choice(("ta", "tu"))
+        mask = self.rng.choice(("ma", "mu"))
+        self.comment("dot slot")
+        self.emit(f"li t1, {avl}")
+        self.emit(f"vsetvli t0, t1, e32, m{size}, {tail}, {mask}", True)
+        base = self.pick(size, allow_v0=False)
+        offset = self.rng.randrange(0, DOT_SLOT_BYTES - size * VLENB + 1, 4)
+        self.emit(f"la a0, dotslot + {offset}")
+        self.emit(f"vl{size}re32.v v{base}, (a0)", True)
+        self.written(base)
+
+    def stress_step(self, unit):
+        roll = self.rng.random()
+        fp = self.sew in self.fp_widths
+        if unit == "fma":
+            if not fp:
+                if not self.fp_convert_width():
+                    self.int_step()
+            elif roll < 0.6:
+                self.fp_fma()
+            elif roll < 0.8 or not self.fp_widen():
+                self.fp_binary()
+        elif unit == "ialu":
+            self.int_step()
+        elif unit == "imul":
+            if roll < 0.5:
+                self.imul_macc()
+            elif roll < 0.8 or not self.imul_widen():
+                self.force = self.rng.choice(("vmul", "vmulh", "vmulhu", "vmulhsu"))
+                self.imul_single(IMUL_BINARY, False)
+                self.force = None
+        elif unit == "divide":
+            # Both dividers are iterative, so a divide runs on a few elements and the
+            # burst's vl comes back after it
+            burst_vl = self.vl
+            if burst_vl > 8:
+                self.vl = self.rng.randint(1, 8)
+                self.emit(f"vsetivli t0, {self.vl}, {self.stress_vtype}", True)
+            if fp and roll < 0.5:
+                self.fp_divide()
+            else:
+                self.force = self.rng.choice(("vdivu", "vdiv", "vremu", "vrem"))
+                self.imul_single(IMUL_BINARY, False)
+                self.force = None
+            if burst_vl > 8:
+                self.vl = burst_vl
+                self.emit(f"li t1, {burst_vl}")
+                self.emit(f"vsetvli t0, t1, {self.stress_vtype}", True)
+        elif unit == "gather":
+            # Gathers run at element rate, slides and vcompress at slice rate
+            if roll < 0.7 and self.lmul_log <= 1:
+                self.perm_gather()
+            else:
+                self.perm_slide()
+        elif unit == "reduce":
+            if roll < 0.75:
+                self.perm_reduce()
+            else:
+                self.perm_mask()
+        else:
+            self.stress_memory()
+
+    # Element-rate forms (strided, indexed, segments) only on short groups, because an
+    # ordered indexed load of hundreds of elements would hold up every later instruction
+    def stress_memory(self):
+        roll = self.rng.random()
+        if self.vl <= 24 and roll < 0.5:
+            self.mem_step()
+        elif roll < 0.65:
+            self.mem_unit_stride(ff=self.rng.random() < 0.15)
+        elif roll < 0.85:
+            self.mem_whole()
+        else:
+            self.mem_mask()
+
+    def stress_body(self, target):
+        self.raise_flags()
+        while self.vector_count < target:
+            self.stress_vsetvli()
+            if self.rng.random() < 0.3:
+                self.load_mask()
+            # Memory first, because decode waits for each memory instruction's answer, and
+            # the slow divide last
+            units = list(STRESS_UNITS)
+            self.rng.shuffle(units)
+            for unit in ["memory", "memory"] + units + ["divide"]:
+                self.masked = False
+                self.stress_step(unit)
+            if self.rng.random() < 0.85:
+                self.dot_slot()
+            if self.rng.random() < 0.3:
+                self.keep()
+
     # Program
 
     def body(self, target):
@@ -1430,6 +1580,10 @@ class Program:
     def data(self):
         rng = self.rng
         lines = ["", "    .data", "    .balign 64", "data_begin:"]
+        if self.kind == "stress":
+            lines.append("dotslot:")
+            for _ in range(DOT_SLOT_BYTES // 4):
+                lines.append(f"    .word 0x{fp_value(rng, 32):08x}")
 
         def bytes_block(label, payload):
             lines.append(f"{label}:")
@@ -1461,13 +1615,15 @@ class Program:
                 values = b"".join(fp_value(rng, sew, special).to_bytes(sew // 8, "little")
                                   for _ in range(1024 * 8 // sew))
                 bytes_block(f"fp{sew}", values)
-            if self.kind == "arith":
+            if self.kind in ("arith", "stress"):
                 for sew in (8, 16, 32, 64):
                     values = b"".join(int_special(rng, sew).to_bytes(sew // 8, "little")
                                       for _ in range(1024 * 8 // sew))
                     bytes_block(f"int{sew}", values)
-            if self.kind in ("perm", "chain"):
+            if self.kind in ("perm", "chain", "stress"):
                 lines += self.perm_tables()
+            if self.kind == "stress":
+                lines += self.flag_table()
             lines.append("out:")
             lines.append("    .set index, 0")
             lines.append(f"    .rept {OUT_BYTES // 8}")
@@ -1505,6 +1661,8 @@ class Program:
 
     def text(self):
         target = self.rng.randint(200, 400) if self.kind != "arith" else self.rng.randint(450, 550)
+        if self.kind == "stress":
+            target = STRESS_TARGET
         head = [f"# generated by {COMMAND}, do not edit",
                 f"# random {self.label} program, seed {self.seed}", "",
                 "    .option norvc", "    .text", "    .globl _start", "_start:"]
@@ -1525,7 +1683,10 @@ class Program:
             self.emit(f"vl8re64.v v{base}, (a0)", True)
 
         self.comment("random body")
-        self.body(target)
+        if self.kind == "stress":
+            self.stress_body(target)
+        else:
+            self.body(target)
 
         self.comment("dump region and exit")
         for text in ("la a1, data_begin", "la a2, data_end", "sub a2, a2, a1", "li a0, 1",

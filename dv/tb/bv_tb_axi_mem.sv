@@ -90,6 +90,11 @@ module bv_tb_axi_mem
   bresp_t bresp_queue[$];
   int unsigned writes_outstanding;
 
+  // Test hook: write responses wait while this is set
+  bit hold_b;
+
+  initial hold_b = 0;
+
   // Manager-side stability checks
   logic ar_hold, aw_hold, w_hold;
   logic [4:0] ar_id_q;
@@ -352,7 +357,7 @@ module bv_tb_axi_mem
         commit_write(bresp_queue.pop_front());
         writes_outstanding--;
       end
-      if ((!axi_bvalid || axi_bready) && bresp_queue.size() != 0) begin
+      if ((!axi_bvalid || axi_bready) && bresp_queue.size() != 0 && !hold_b) begin
         if (bresp_queue[0].ready_cycle <= cycle && !chance(b_stall_pct)) begin
           axi_bvalid <= 1'b1;
           axi_bid <= 1'b0;

@@ -91,6 +91,19 @@ module bv_tb_core
   bit abort_run;
   bit running;
 
+  // A trimmed fault-only-first load leaves the ISS's fault-free run behind, so from then on
+  // the program is compared with the reference model alone
+  bit follow_iss;
+
+  // Bus-error reports are not taken while this is set
+  bit buserr_hold;
+
+  // Masked fault-only-first loads that may get a load fault on their page as they are
+  // presented. The first of them with element 0 masked off gets it, so the fault trims
+  // the load instead of trapping. A flushing fence ahead of each empties the micro-TLB.
+  bit trim_candidate[int unsigned];
+  bit trim_injected;
+
   typedef struct {
     bit write;
     logic [1:0] resp;
@@ -140,6 +153,9 @@ module bv_tb_core
     last_fault_tval = '0;
     last_fault_vstart = 0;
     last_fault_cause = 0;
+    follow_iss = 1;
+    buserr_hold = 0;
+    trim_injected = 0;
     model = new();
     disp_req_valid = 1'b0;
     disp_rsp_ready = 1'b0;
@@ -381,7 +397,7 @@ module bv_tb_core
           "%s: vl %0d vtype %h, model vl %0d vtype %h", where, vl, vtype, wanted.vl, wanted.vtype));
 
     // Reference ISS, which never saw an injected fault
-    if (item.expect_kind != EXPECT_MODEL_ONLY) begin
+    if (item.expect_kind != EXPECT_MODEL_ONLY && follow_iss) begin
       case (item.expect_kind)
         0, 1, 2: begin
           if (status == BV_RSP_ILLEGAL)
@@ -645,7 +661,7 @@ module bv_tb_core
       error.overflow = buserr_overflow;
       bus_errors.push_back(error);
     end
-    buserr_ready <= rst_n && chance(50);
+    buserr_ready <= rst_n && !buserr_hold && chance(50);
   end
 
   // Quiet ports while the unit is in reset. The first edge of the simulation is skipped,
@@ -752,6 +768,12 @@ module bv_tb_core
           check_response(sent.index, sent.item, wanted, disp_rsp_status, disp_rsp_cause,
                          disp_rsp_tval, disp_rsp_vstart, disp_rsp_result, disp_rsp_vl_valid,
                          disp_rsp_vl, disp_rsp_vtype);
+          if (wanted.vl_valid && is_mem(sent.item.insn) && follow_iss &&
+              sent.item.expect_kind != EXPECT_MODEL_ONLY) begin
+            follow_iss = 0;
+            tb_note($sformatf("%s trimmed to vl %0d, the ISS run no longer applies",
+                              item_text(sent.index, sent.item), wanted.vl));
+          end
           if (disp_rsp_vl_valid) begin
             dut_vl = disp_rsp_vl;
             dut_vtype = disp_rsp_vtype;
@@ -893,6 +915,11 @@ module bv_tb_core
             )) begin
           current = program_items[ptr];
           current_index = ptr;
+          if (trim_candidate.exists(ptr) && !trim_injected && !model.get_vreg(0)[0]) begin
+            fault_load[current.op1>>12] = 1;
+            trim_injected = 1;
+            tb_note($sformatf("%s: load fault injected on its page", item_text(ptr, current)));
+          end
           if (restart_pending && ptr == restart_index && restart_has_vstart)
             current.vstart = restart_vstart;
           restart_pending = 0;
@@ -967,9 +994,25 @@ module bv_tb_core
       12'h00f: value = {61'd0, item.csr_old[2:1], dut_vxsat};
       default: known = 0;
     endcase
-    if (known && value != item.csr_old)
+    if (known && !follow_iss) begin
+      logic [63:0] modeled;
+      case (item.csr)
+        12'h001: modeled = 64'(model_fflags);
+        12'h009: modeled = 64'(model_vxsat);
+        12'hc20: modeled = 64'(model.get_vl());
+        12'hc21: modeled = model.get_vtype();
+        12'h003: modeled = {56'd0, item.csr_old[7:5], model_fflags};
+        default: modeled = {61'd0, item.csr_old[2:1], model_vxsat};
+      endcase
+      if (value != modeled)
+        tb_error($sformatf(
+                 "csr %h read at seq %0h: %h, model %h", item.csr, item.seq, value, modeled));
+      // A read leaves the flags alone; the ISS's value would be that of its own run
+      if (item.csr_new == item.csr_old) return;
+    end else if (known && value != item.csr_old) begin
       tb_error($sformatf(
                "csr %h read at seq %0h: %h, ISS %h", item.csr, item.seq, value, item.csr_old));
+    end
     case (item.csr)
       12'h001, 12'h003: begin
         dut_fflags   = item.csr_new[4:0];

@@ -304,6 +304,13 @@ package bv_tb_pkg;
   localparam logic [5:0] F6_VFNMACC = 6'b101101;
   localparam logic [5:0] F6_VFMSAC = 6'b101110;
 
+  // Any OP-V arithmetic form, funct3 selecting OPIVV to OPMVX
+  function automatic logic [31:0] enc_opv(logic [5:0] funct6, logic [2:0] funct3, int vd, int vs2,
+                                          int vs1, bit vm = 1);
+    /*verilator no_inline_task*/
+    return {funct6, vm, 5'(vs2), 5'(vs1), funct3, 5'(vd), OPC_OP_V};
+  endfunction
+
   function automatic logic [31:0] enc_opfvv(logic [5:0] funct6, int vd, int vs2, int vs1,
                                             bit vm = 1);
     /*verilator no_inline_task*/

@@ -104,24 +104,56 @@ function automatic void inject_region_faults(int unsigned count);
   end
 endfunction
 
+// From a random one on, every masked vle<eew>ff.v of the program becomes a candidate for
+// a fault that trims it, behind a fence that flushes the micro-TLB
+function automatic void add_trim_candidates();
+  int unsigned found[$];
+  bit masked_ff[int unsigned];
+  int unsigned first;
+  item_t items[$];
+  foreach (u_core.program_items[i]) begin
+    logic [31:0] insn = u_core.program_items[i].insn;
+    if (u_core.program_items[i].kind == ITEM_V && insn[6:0] == OPC_LOAD_FP &&
+        insn[31:29] == 3'd0 && insn[27:26] == 2'b00 && insn[24:20] == 5'b10000 && !insn[25]) begin
+      found.push_back(i);
+      masked_ff[i] = 1;
+    end
+  end
+  if (found.size() == 0) return;
+  first = found[$urandom_range(0, found.size()-1)];
+  foreach (u_core.program_items[i]) begin
+    if (i >= first && masked_ff.exists(i)) begin
+      items.push_back(item_fence_flush());
+      u_core.trim_candidate[items.size()] = 1;
+    end
+    items.push_back(u_core.program_items[i]);
+  end
+  u_core.program_items = items;
+endfunction
+
 // ISS program, optionally with faults and scrambled pages
 task automatic test_iss(string path, int unsigned faults);
   scramble_pages = faults != 0;
   u_core.add_zero_prologue();
   if (u_core.load_stim(path) == 0) return;
-  if (faults != 0) inject_region_faults(faults);
+  if (faults != 0) begin
+    inject_region_faults(faults);
+    add_trim_candidates();
+  end
   u_core.add_dump_epilogue();
   run_part();
   wait_quiet();
-  final_check(1);
-  if (faults != 0 && u_core.traps_fault == 0)
+  final_check(u_core.follow_iss);
+  if (faults != 0 && u_core.traps_fault == 0 && u_core.trims == 0)
     tb_error("no fault was taken, the injection missed the program");
   tb_note($sformatf(
-          "%0d responses, %0d faults, %0d illegal, %0d completions",
+          "%0d responses, %0d faults, %0d trims, %0d illegal, %0d completions%s",
           u_core.responses,
           u_core.traps_fault,
+          u_core.trims,
           u_core.traps_illegal,
-          u_core.cmpl_count
+          u_core.cmpl_count,
+          u_core.follow_iss ? "" : ", final state checked against the model only"
           ));
 endtask
 
@@ -467,30 +499,12 @@ task automatic test_fence_stores();
   finish_with_dump();
 endtask
 
-// Reset in the middle of a copy, then a request in the first cycle after reset
-task automatic test_reset_traffic(bit unit, bit bus);
+// After a unit reset the old copy is abandoned: a new program starts in the first cycle
+// after the reset, and the bytes of the abandoned stores take the unit's values
+task automatic restart_after_unit_reset(longint unsigned abandoned_base,
+                                        longint unsigned abandoned_bytes);
   longint unsigned latency;
   longint unsigned release_cycle;
-  set_performance_knobs();
-  u_core.add_zero_prologue();
-  fill_random(BUF_A, 16384);
-  fill_random(BUF_B, 16384);
-  for (int unsigned done = 0; done < 16384; done += 512) begin
-    add_vsetvli(32, 8, 128);
-    u_core.add(item_vec(enc_vle(32, 8, XA), BUF_A + done));
-    u_core.add(item_vec(enc_vse(32, 8, XB), BUF_B + done));
-  end
-  add_fence();
-  fork
-    run_part();
-  join_none
-  wait_cycles($urandom_range(300, 900));
-  if (!u_core.running) tb_error("copy finished before the reset");
-  fork
-    pulse_resets(unit, bus, $urandom_range(2, 8));
-  join_none
-  wait (!rst_n);
-  wait (!u_core.running);
   u_core.unit_reset_state();
   u_core.forget_store_checks();
   u_core.ignore_writes = 1;
@@ -516,8 +530,33 @@ task automatic test_reset_traffic(bit unit, bit bus);
   tb_note($sformatf("first request taken %0d cycles after reset release", latency));
   wait fork;
   wait_quiet();
-  u_core.adopt_memory(BUF_B, 16384);
+  u_core.adopt_memory(abandoned_base, abandoned_bytes);
   finish_with_dump();
+endtask
+
+// Reset in the middle of a copy, then a request in the first cycle after reset
+task automatic test_reset_traffic(bit unit, bit bus);
+  set_performance_knobs();
+  u_core.add_zero_prologue();
+  fill_random(BUF_A, 16384);
+  fill_random(BUF_B, 16384);
+  for (int unsigned done = 0; done < 16384; done += 512) begin
+    add_vsetvli(32, 8, 128);
+    u_core.add(item_vec(enc_vle(32, 8, XA), BUF_A + done));
+    u_core.add(item_vec(enc_vse(32, 8, XB), BUF_B + done));
+  end
+  add_fence();
+  fork
+    run_part();
+  join_none
+  wait_cycles($urandom_range(300, 900));
+  if (!u_core.running) tb_error("copy finished before the reset");
+  fork
+    pulse_resets(unit, bus, $urandom_range(2, 8));
+  join_none
+  wait (!rst_n);
+  wait (!u_core.running);
+  restart_after_unit_reset(BUF_B, 16384);
 endtask
 
 // Bus reset alone while idle, then a load in the first cycle after it
@@ -632,12 +671,14 @@ task automatic test_random_mix(int unsigned count);
   finish_with_dump();
 endtask
 
+`include "bv_tb_tests_cover.svh"
 `include "bv_tb_tests_dot.svh"
 `include "bv_tb_tests_trim.svh"
 `include "bv_tb_tests_perm.svh"
 `include "bv_tb_tests_mem.svh"
 `include "bv_tb_tests_legal.svh"
 `include "bv_tb_tests_chain.svh"
+`include "bv_tb_tests_stress.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -663,6 +704,8 @@ task automatic run_test(string name);
     "reset_unit": test_reset_traffic(1, 0);
     "reset_both": test_reset_traffic(1, 1);
     "reset_bus": test_reset_bus();
+    "reset_bus_busy": test_reset_bus_busy();
+    "bus_error_overflow": test_bus_error_overflow();
     "random_mix": test_random_mix(300);
     "vertex_loop": test_vertex_loop();
     "dot4_cancel": test_dot4_cancel();
@@ -703,6 +746,10 @@ task automatic run_test(string name);
     "kept_beat_fence": test_kept_beat_fence();
     "seg_stream": test_seg_stream(60);
     "ff_trim_reduce": test_ff_trim_reduce();
+    "stress_shared_read": test_stress_shared_read(12);
+    "stress_war": test_stress_war(24);
+    "stress_gather": test_stress_gather(3);
+    "stress_xlt_fault": test_stress_xlt_fault(12);
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages
@@ -711,7 +758,10 @@ task automatic run_test(string name);
         tb_error($sformatf("unknown test %s", name));
       end else begin
         $fclose(fd);
-        test_iss(stim_path, name.substr(0, 5) == "fault_" ? 3 : 0);
+        // The stress programs get vftrv4 and vfdot4 in their dot slots
+        if (name.substr(0, 10) == "rand_stress" || name.substr(0, 16) == "fault_rand_stress")
+          test_stress_iss(stim_path, name.substr(0, 5) == "fault_" ? 3 : 0);
+        else test_iss(stim_path, name.substr(0, 5) == "fault_" ? 3 : 0);
       end
     end
   endcase

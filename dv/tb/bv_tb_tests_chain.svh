@@ -28,20 +28,20 @@ task automatic test_ff_trim_reduce();
     if (!vm) add_random_mask(table_va + 512, k);
     add_vsetvli(sew, lmul, vlmax, 0, 0);
     // vmor.mm v0, v0, v0 puts the unit's own write of v0 just ahead of the probe's read
-    if (!vm) u_core.add(item_vec(enc_perm(6'h1a, PERM_MVV, 0, 0, 0)));
+    if (!vm) u_core.add(item_vec(enc_opv(6'h1a, PERM_MVV, 0, 0, 0)));
     u_core.add(item_vec(enc_vleff(sew, MEM_VD, XA, vm), base));
-    u_core.add(item_vec(enc_perm(6'h00, PERM_MVV, 4, MEM_VD, 5, vm)));
-    u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVV, XT, 4, 0)));
+    u_core.add(item_vec(enc_opv(6'h00, PERM_MVV, 4, MEM_VD, 5, vm)));
+    u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVV, XT, 4, 0)));
     u_core.add(item_vec(
-               enc_perm(PERM_F6_SLIDEDOWN, PERM_IVX, 16, MEM_VD, XN, vm), 64'($urandom_range(0, 3))
+               enc_opv(PERM_F6_SLIDEDOWN, PERM_IVX, 16, MEM_VD, XN, vm), 64'($urandom_range(0, 3))
                ));
-    u_core.add(item_vec(enc_perm(6'h07, PERM_MVV, 5, 16, 4)));
-    if (sew < 64) u_core.add(item_vec(enc_perm(PERM_F6_WREDSUM, PERM_IVV, 6, MEM_VD, 5, vm)));
+    u_core.add(item_vec(enc_opv(6'h07, PERM_MVV, 5, 16, 4)));
+    if (sew < 64) u_core.add(item_vec(enc_opv(PERM_F6_WREDSUM, PERM_IVV, 6, MEM_VD, 5, vm)));
     if (sew > 8) begin
-      u_core.add(item_vec(enc_perm(PERM_F6_FREDOSUM, PERM_FVV, 7, MEM_VD, 5, vm)));
-      u_core.add(item_vec(enc_perm(PERM_F6_FREDMAX, PERM_FVV, 5, 16, 7)));
+      u_core.add(item_vec(enc_opv(PERM_F6_FREDOSUM, PERM_FVV, 7, MEM_VD, 5, vm)));
+      u_core.add(item_vec(enc_opv(PERM_F6_FREDMAX, PERM_FVV, 5, 16, 7)));
     end
-    u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVV, XT, 5, 0)));
+    u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVV, XT, 5, 0)));
     u_core.add(item_csr_read(12'hc20, k));
     u_core.add(item_vec(enc_vse(sew, 16, XB), BUF_B + 512 * round));
     run_part();

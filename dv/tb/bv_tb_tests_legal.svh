@@ -87,11 +87,6 @@ localparam logic [2:0] LEGAL_MVV = 3'b010;
 localparam logic [2:0] LEGAL_FVF = 3'b101;
 localparam logic [2:0] LEGAL_MVX = 3'b110;
 
-function automatic logic [31:0] enc_legal_op(logic [5:0] funct6, logic [2:0] funct3, int vd,
-                                             int vs2, int vs1);
-  return {funct6, 1'b1, 5'(vs2), 5'(vs1), funct3, 5'(vd), OPC_OP_V};
-endfunction
-
 function automatic void legal_store(int nf, int mop, int index_eew, int data, int index,
                                     bit legal);
   item_t item = item_vec(enc_vmem(1, nf, mop, 1, index, index_eew, data, XA), BUF_D);
@@ -118,33 +113,33 @@ task automatic test_src_eew_overlap();
 
   // SEW 32, LMUL 1: vwadd.wv, vwsubu.wv, vnsrl.wv and vnclip.wv with vs1 inside vs2
   add_vsetvli(32, 1, 16, 0, 0);
-  legal_case(enc_legal_op(6'h35, LEGAL_MVV, 4, 8, 9), 0);
-  legal_case(enc_legal_op(6'h36, LEGAL_MVV, 4, 8, 8), 0);
-  legal_case(enc_legal_op(6'h35, LEGAL_MVV, 4, 8, 10), 1);
-  legal_case(enc_legal_op(6'h2c, LEGAL_IVV, 4, 8, 9), 0);
-  legal_case(enc_legal_op(6'h2f, LEGAL_IVV, 4, 8, 8), 0);
-  legal_case(enc_legal_op(6'h2e, LEGAL_IVV, 8, 8, 10), 1);
+  legal_case(enc_opv(6'h35, LEGAL_MVV, 4, 8, 9), 0);
+  legal_case(enc_opv(6'h36, LEGAL_MVV, 4, 8, 8), 0);
+  legal_case(enc_opv(6'h35, LEGAL_MVV, 4, 8, 10), 1);
+  legal_case(enc_opv(6'h2c, LEGAL_IVV, 4, 8, 9), 0);
+  legal_case(enc_opv(6'h2f, LEGAL_IVV, 4, 8, 8), 0);
+  legal_case(enc_opv(6'h2e, LEGAL_IVV, 8, 8, 10), 1);
 
   // vwmacc.vv, vwmaccus.vx, vfwnmacc.vv and vfwmacc.vf with a source in the upper half of
   // vd, which the destination rule alone would allow
-  legal_case(enc_legal_op(6'h3d, LEGAL_MVV, 8, 2, 9), 0);
-  legal_case(enc_legal_op(6'h3e, LEGAL_MVX, 8, 9, XB), 0);
-  legal_case(enc_legal_op(6'h3d, LEGAL_FVV, 8, 9, 2), 0);
-  legal_case(enc_legal_op(6'h3c, LEGAL_FVF, 8, 9, 8), 0);
-  legal_case(enc_legal_op(6'h3c, LEGAL_MVV, 8, 3, 2), 1);
-  legal_case(enc_legal_op(6'h3e, LEGAL_FVV, 8, 3, 2), 1);
+  legal_case(enc_opv(6'h3d, LEGAL_MVV, 8, 2, 9), 0);
+  legal_case(enc_opv(6'h3e, LEGAL_MVX, 8, 9, XB), 0);
+  legal_case(enc_opv(6'h3d, LEGAL_FVV, 8, 9, 2), 0);
+  legal_case(enc_opv(6'h3c, LEGAL_FVF, 8, 9, 8), 0);
+  legal_case(enc_opv(6'h3c, LEGAL_MVV, 8, 3, 2), 1);
+  legal_case(enc_opv(6'h3e, LEGAL_FVV, 8, 3, 2), 1);
 
   // vfwadd.wv and vfwsub.wv
-  legal_case(enc_legal_op(6'h34, LEGAL_FVV, 4, 8, 9), 0);
-  legal_case(enc_legal_op(6'h36, LEGAL_FVV, 4, 8, 10), 1);
+  legal_case(enc_opv(6'h34, LEGAL_FVV, 4, 8, 9), 0);
+  legal_case(enc_opv(6'h36, LEGAL_FVV, 4, 8, 10), 1);
 
   // Widening reductions with the scalar in vs2, vcompress with its mask in the data
-  legal_case(enc_legal_op(6'h31, LEGAL_IVV, 4, 8, 8), 0);
-  legal_case(enc_legal_op(6'h33, LEGAL_FVV, 4, 8, 8), 0);
-  legal_case(enc_legal_op(6'h30, LEGAL_IVV, 4, 8, 9), 1);
-  legal_case(enc_legal_op(6'h31, LEGAL_FVV, 5, 8, 9), 1);
-  legal_case(enc_legal_op(6'h17, LEGAL_MVV, 4, 8, 8), 0);
-  legal_case(enc_legal_op(6'h17, LEGAL_MVV, 4, 8, 9), 1);
+  legal_case(enc_opv(6'h31, LEGAL_IVV, 4, 8, 8), 0);
+  legal_case(enc_opv(6'h33, LEGAL_FVV, 4, 8, 8), 0);
+  legal_case(enc_opv(6'h30, LEGAL_IVV, 4, 8, 9), 1);
+  legal_case(enc_opv(6'h31, LEGAL_FVV, 5, 8, 9), 1);
+  legal_case(enc_opv(6'h17, LEGAL_MVV, 4, 8, 8), 0);
+  legal_case(enc_opv(6'h17, LEGAL_MVV, 4, 8, 9), 1);
 
   // Indexed stores: the index in the data, in the second field of a segment, then apart
   legal_store(1, 1, 8, 8, 8, 0);
@@ -154,22 +149,22 @@ task automatic test_src_eew_overlap();
 
   // SEW 32, LMUL 2: vcompress, vwredsum and vsuxei16 with a source inside the vs2 group
   add_vsetvli(32, 2, 32, 0, 0);
-  legal_case(enc_legal_op(6'h17, LEGAL_MVV, 4, 8, 9), 0);
-  legal_case(enc_legal_op(6'h17, LEGAL_MVV, 4, 8, 10), 1);
-  legal_case(enc_legal_op(6'h31, LEGAL_IVV, 4, 8, 9), 0);
+  legal_case(enc_opv(6'h17, LEGAL_MVV, 4, 8, 9), 0);
+  legal_case(enc_opv(6'h17, LEGAL_MVV, 4, 8, 10), 1);
+  legal_case(enc_opv(6'h31, LEGAL_IVV, 4, 8, 9), 0);
   legal_store(1, 1, 16, 8, 9, 0);
 
   // SEW 16, LMUL 2: vnsrl.wv with vs1 in the upper half of a four-register vs2, and
   // vwmacc.vv with vs2 in the upper half of vd
   add_vsetvli(16, 2, 64, 0, 0);
-  legal_case(enc_legal_op(6'h2c, LEGAL_IVV, 4, 8, 10), 0);
-  legal_case(enc_legal_op(6'h2c, LEGAL_IVV, 4, 8, 12), 1);
-  legal_case(enc_legal_op(6'h3d, LEGAL_MVV, 8, 10, 2), 0);
-  legal_case(enc_legal_op(6'h3d, LEGAL_MVV, 8, 2, 4), 1);
+  legal_case(enc_opv(6'h2c, LEGAL_IVV, 4, 8, 10), 0);
+  legal_case(enc_opv(6'h2c, LEGAL_IVV, 4, 8, 12), 1);
+  legal_case(enc_opv(6'h3d, LEGAL_MVV, 8, 10, 2), 0);
+  legal_case(enc_opv(6'h3d, LEGAL_MVV, 8, 2, 4), 1);
 
   // Work after the last trap, visible in the dump
   add_vsetvli(32, 1, 16, 0, 0);
-  legal_case(enc_legal_op(6'h35, LEGAL_MVV, 20, 8, 11), 1);
+  legal_case(enc_opv(6'h35, LEGAL_MVV, 20, 8, 11), 1);
   u_core.add(item_vec(enc_vse(32, 20, XB), BUF_B));
   finish_with_dump();
   if (u_core.traps_illegal != legal_rejected)

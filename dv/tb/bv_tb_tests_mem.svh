@@ -401,33 +401,58 @@ task automatic test_seg_fault_page();
   finish_with_dump();
 endtask
 
-// R-3: a strided load whose later element hits an older store's bytes while the page
-// queue is full, and the same with the roles turned round
+// Page queue entries, which the probe fills up to its 16 entries ahead of execution
+task automatic wait_page_queue_full(int unsigned limit, output bit reached);
+  int unsigned count = 0;
+  while (dut.u_lsu.pageq_count != 5'd16 && count < limit) begin
+    @(posedge clk);
+    count++;
+  end
+  reached = dut.u_lsu.pageq_count == 5'd16;
+endtask
+
+// R-3: a strided load whose element HIT hits an older store's bytes, with the page queue
+// full of the load's elements below HIT, and the same with the roles turned round. The
+// memory takes no read until the queue is full. Then the load's elements up to HIT are
+// read while the store's write response is held back, so the load must wait at HIT for
+// the response, and a younger store must wait for the read of element HIT.
 task automatic test_r3();
   scramble_pages = 1;
   xlt_lat_min = 4;
   xlt_lat_max = 12;
   u_core.add_zero_prologue();
   for (int round = 0; round < 6; round++) begin
+    bit store_first = round % 2 == 0;
     longint unsigned base = MEM_FAR + 64'h10_0000 * round + 64 * $urandom_range(0, 8);
-    int hit = 16 + $urandom_range(0, 15);
+    int hit = 18 + $urandom_range(0, 13);
+    longint unsigned hit_va = base + 4096 * hit;
+    longint unsigned hit_pa;
+    longint unsigned store_va = hit_va - 4;
+    longint unsigned store_cycle = 0;
+    longint unsigned hit_cycle = 0;
+    int unsigned reads_before;
+    int unsigned writes_before;
+    int unsigned count;
+    bit full;
     for (int i = 0; i < 32; i++) fill_random(base + 4096 * i, 64);
     fill_random(BUF_A + 1024 * round, 512);
-    if (round % 2 == 0) begin
-      b_lat_min = 150;
-      b_lat_max = 250;
-      ar_ready_pct = 80;
-    end else begin
-      b_lat_min = 2;
-      b_lat_max = 6;
-      ar_ready_pct = 15;
-    end
+    b_lat_min = 2;
+    b_lat_max = 10;
+    ar_ready_pct = 80;
     add_vsetvli(32, 8, 32, 0, 0);
     u_core.add(item_vec(enc_vle(32, 24, XA), BUF_A + 1024 * round));
-    if (round % 2 == 0) begin
-      // Store to element HIT's word (and its neighbours), then the strided load
+    add_fence();
+    run_part();
+    hit_pa = va_to_pa(hit_va);
+
+    ar_ready_pct = 0;
+    u_mem.hold_b = store_first;
+    reads_before = port_reads.size();
+    writes_before = port_writes.size();
+    if (store_first) begin
+      // Store over element HIT's word and its neighbours, then the strided load
       add_vsetvli(32, 1, 4, 0, 0);
-      u_core.add(item_vec(enc_vse(32, 24, XA), base + 4096 * hit - 4));
+      u_core.add(item_vec(enc_vse(32, 24, XA), store_va));
       add_vsetvli(32, 8, 32, 0, 0);
       u_core.add(item_vec(enc_vlse(32, MEM_VD, XA, XB), base, 4096));
       u_core.add(item_vec(enc_vse(32, MEM_VD, XB), BUF_B + 256 * round));
@@ -436,10 +461,73 @@ task automatic test_r3();
       add_vsetvli(32, 8, 32, 0, 0);
       u_core.add(item_vec(enc_vlse(32, MEM_VD, XA, XB), base, 4096));
       add_vsetvli(32, 1, 4, 0, 0);
-      u_core.add(item_vec(enc_vse(32, 24, XA), base + 4096 * hit - 4));
+      u_core.add(item_vec(enc_vse(32, 24, XA), store_va));
       add_vsetvli(32, 8, 32, 0, 0);
       u_core.add(item_vec(enc_vse(32, MEM_VD, XB), BUF_B + 256 * round));
     end
+    add_fence();
+    fork
+      run_part();
+    join_none
+
+    // The queue fills with elements below HIT, whose page is not yet translated
+    wait_page_queue_full(4000, full);
+    if (!full) tb_error($sformatf("round %0d: the page queue never held 16 entries", round));
+    if (last_answer_load.exists(hit_va >> 12))
+      tb_error($sformatf(
+               "round %0d: element %0d's page was translated while the queue was full", round, hit
+               ));
+    ar_ready_pct = 80;
+
+    // Every element below HIT is read, element HIT is not while the store is unanswered
+    if (store_first) begin
+      count = 0;
+      while (port_reads.size() - reads_before < hit && count < 3000) begin
+        @(posedge clk);
+        count++;
+      end
+      wait_cycles(100);
+      u_mem.hold_b = 0;
+    end
+    wait fork;
+
+    // Order at the ports: the read of element HIT against the write of the store
+    for (int n = reads_before; n < port_reads.size(); n++)
+    if (port_txn_covers(port_reads[n], hit_pa) && hit_cycle == 0)
+      hit_cycle = store_first ? port_reads[n].valid_cycle : port_reads[n].done_cycle;
+    for (int n = writes_before; n < port_writes.size(); n++)
+    if (port_txn_covers(port_writes[n], hit_pa) && store_cycle == 0)
+      store_cycle = store_first ? port_writes[n].done_cycle : port_writes[n].valid_cycle;
+    if (hit_cycle == 0 || store_cycle == 0)
+      tb_error($sformatf("round %0d: read of element %0d or the store over it not seen", round,
+                         hit));
+    else if (store_first && hit_cycle <= store_cycle)
+      tb_error($sformatf(
+               "round %0d: element %0d read at cycle %0d, the older store answered at %0d",
+               round,
+               hit,
+               hit_cycle,
+               store_cycle
+               ));
+    else if (!store_first && store_cycle <= hit_cycle)
+      tb_error($sformatf(
+               "round %0d: younger store written at cycle %0d, element %0d's data returned at %0d",
+               round,
+               store_cycle,
+               hit,
+               hit_cycle
+               ));
+    else
+      tb_note($sformatf(
+              "round %0d: queue full, element %0d %s at %0d, store %s at %0d",
+              round,
+              hit,
+              store_first ? "read" : "returned",
+              hit_cycle,
+              store_first ? "answered" : "written",
+              store_cycle
+              ));
+
     // An indexed load that hits a strided store's element late in the walk
     add_vsetvli(64, 1, 8, 0, 0);
     u_core.add(item_vec(enc_vmem(1, 1, 2, 1, XB, 64, 24, XA), base + 8, 4096));

@@ -28,12 +28,6 @@ localparam logic [5:0] PERM_F6_FWREDOSUM = 6'h33;
 localparam logic [5:0] PERM_F6_WREDSUMU = 6'h30;
 localparam logic [5:0] PERM_F6_WREDSUM = 6'h31;
 
-function automatic logic [31:0] enc_perm(logic [5:0] funct6, logic [2:0] funct3, int vd, int vs2,
-                                         int vs1, bit vm = 1);
-  /*verilator no_inline_task*/
-  return {funct6, vm, 5'(vs2), 5'(vs1), funct3, 5'(vd), OPC_OP_V};
-endfunction
-
 // Random FP bits of one width: mostly normal values over a wide exponent range, some specials
 function automatic logic [63:0] perm_fp_value(int sew);
   int exp_bits = sew == 16 ? 5 : sew == 32 ? 8 : 11;
@@ -119,13 +113,13 @@ task automatic test_perm_tree();
         logic [2:0] frm = 3'($urandom_range(0, 4));
         bit vm = round != 1;
         add_vsetvli(sews[s], lmuls[l], avl, perm_coin(), perm_coin());
-        u_core.add(item_vec(enc_perm(PERM_F6_FREDUSUM, PERM_FVV, vd, 8, 16 + $urandom_range(0, 7
-                                     ), vm), 0, 0, 0, frm));
-        u_core.add(item_vec(enc_perm(PERM_F6_FREDOSUM, PERM_FVV, 24 + $urandom_range(0, 7), 8, vd
-                                     , vm), 0, 0, 0, frm));
+        u_core.add(item_vec(enc_opv(PERM_F6_FREDUSUM, PERM_FVV, vd, 8, 16 + $urandom_range(0, 7
+                                    ), vm), 0, 0, 0, frm));
+        u_core.add(item_vec(enc_opv(PERM_F6_FREDOSUM, PERM_FVV, 24 + $urandom_range(0, 7), 8, vd
+                                    , vm), 0, 0, 0, frm));
         if (sews[s] != 64)
-          u_core.add(item_vec(enc_perm(PERM_F6_FWREDUSUM, PERM_FVV, 24 + $urandom_range(0, 7), 8,
-                                       16 + $urandom_range(0, 7), vm), 0, 0, 0, frm));
+          u_core.add(item_vec(enc_opv(PERM_F6_FWREDUSUM, PERM_FVV, 24 + $urandom_range(0, 7), 8,
+                                      16 + $urandom_range(0, 7), vm), 0, 0, 0, frm));
         u_core.add(item_vec(enc_vsr(1, vd, XB), PERM_OUT + 64 * $urandom_range(0, 63)));
       end
     end
@@ -146,90 +140,90 @@ task automatic test_perm_edges();
 
   // A nonzero vstart is illegal on these, and a nonzero vstart below vl is honoured by slides
   for (int start = 1; start < 25; start += 11) begin
-    u_core.add(item_vec(enc_perm(6'h00, PERM_MVV, 2, 8, 16), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(6'h07, PERM_MVV, 2, 8, 16, 0), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_WREDSUM, PERM_IVV, 2, 8, 16), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_FREDOSUM, PERM_FVV, 2, 24, 16), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_FREDUSUM, PERM_FVV, 2, 24, 16), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_FREDMAX, PERM_FVV, 2, 24, 16), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_COMPRESS, PERM_MVV, 4, 8, 1), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, 4, 1, 5'h10), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVV, XT, 1, 5'h10), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVV, XT, 1, 5'h11), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(6'h00, PERM_MVV, 2, 8, 16), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(6'h07, PERM_MVV, 2, 8, 16, 0), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_WREDSUM, PERM_IVV, 2, 8, 16), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_FREDOSUM, PERM_FVV, 2, 24, 16), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_FREDUSUM, PERM_FVV, 2, 24, 16), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_FREDMAX, PERM_FVV, 2, 24, 16), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_COMPRESS, PERM_MVV, 4, 8, 1), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, 4, 1, 5'h10), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVV, XT, 1, 5'h10), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVV, XT, 1, 5'h11), 0, 0, 9'(start)));
     for (int op = 1; op <= 3; op++)
-    u_core.add(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, 2, 1, op), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVX, 4, 8, XA), 3, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_SLIDEDOWN, PERM_IVI, 4, 8, 2, 0), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVV, 4, 8, 16), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVX, 4, 0, XA), 64'h1234, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, 4, 0, 5'h11), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(6'h19, PERM_MVV, 2, 8, 16), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, 2, 1, op), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVX, 4, 8, XA), 3, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_SLIDEDOWN, PERM_IVI, 4, 8, 2, 0), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVV, 4, 8, 16), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVX, 4, 0, XA), 64'h1234, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, 4, 0, 5'h11), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(6'h19, PERM_MVV, 2, 8, 16), 0, 0, 9'(start)));
   end
 
   // Overlaps, masks and groups that the ISA forbids
-  u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVX, 8, 8, XA), 1));
-  u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVI, 9, 8, 1)));
-  u_core.add(item_vec(enc_perm(6'h0e, PERM_MVX, 8, 8, XA), 7));
-  u_core.add(item_vec(enc_perm(PERM_F6_SLIDEDOWN, PERM_IVX, 0, 8, XA, 0), 1));
-  u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVV, 4, 8, 4)));
-  u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVX, 8, 8, XA), 2));
-  u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVV, 16, 8, 16)));
-  u_core.add(item_vec(enc_perm(PERM_F6_COMPRESS, PERM_MVV, 4, 8, 5)));
-  u_core.add(item_vec(enc_perm(PERM_F6_COMPRESS, PERM_MVV, 4, 8, 1, 0)));
-  u_core.add(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, 8, 8, 5'h10)));
-  u_core.add(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, 1, 1, 5'h01)));
-  u_core.add(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, 0, 1, 5'h03, 0)));
-  u_core.add(item_vec(enc_perm(6'h00, PERM_MVV, 2, 9, 16)));
-  u_core.add(item_vec(enc_perm(PERM_F6_FREDOSUM, PERM_FVV, 2, 24, 16), 0, 0, 0, 3'd5));
-  u_core.add(item_vec(enc_perm(6'h18, PERM_MVV, 2, 8, 16, 0)));
-  u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVX, 4, 1, XA), 5));
+  u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVX, 8, 8, XA), 1));
+  u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVI, 9, 8, 1)));
+  u_core.add(item_vec(enc_opv(6'h0e, PERM_MVX, 8, 8, XA), 7));
+  u_core.add(item_vec(enc_opv(PERM_F6_SLIDEDOWN, PERM_IVX, 0, 8, XA, 0), 1));
+  u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVV, 4, 8, 4)));
+  u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVX, 8, 8, XA), 2));
+  u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVV, 16, 8, 16)));
+  u_core.add(item_vec(enc_opv(PERM_F6_COMPRESS, PERM_MVV, 4, 8, 5)));
+  u_core.add(item_vec(enc_opv(PERM_F6_COMPRESS, PERM_MVV, 4, 8, 1, 0)));
+  u_core.add(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, 8, 8, 5'h10)));
+  u_core.add(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, 1, 1, 5'h01)));
+  u_core.add(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, 0, 1, 5'h03, 0)));
+  u_core.add(item_vec(enc_opv(6'h00, PERM_MVV, 2, 9, 16)));
+  u_core.add(item_vec(enc_opv(PERM_F6_FREDOSUM, PERM_FVV, 2, 24, 16), 0, 0, 0, 3'd5));
+  u_core.add(item_vec(enc_opv(6'h18, PERM_MVV, 2, 8, 16, 0)));
+  u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVX, 4, 1, XA), 5));
   add_vsetvli(64, 1, 4);
-  u_core.add(item_vec(enc_perm(PERM_F6_WREDSUM, PERM_IVV, 2, 8, 16)));
-  u_core.add(item_vec(enc_perm(PERM_F6_FWREDOSUM, PERM_FVV, 2, 24, 16)));
+  u_core.add(item_vec(enc_opv(PERM_F6_WREDSUM, PERM_IVV, 2, 8, 16)));
+  u_core.add(item_vec(enc_opv(PERM_F6_FWREDOSUM, PERM_FVV, 2, 24, 16)));
   add_vsetvli(8, 1, 4);
-  u_core.add(item_vec(enc_perm(PERM_F6_FREDUSUM, PERM_FVV, 2, 8, 16)));
-  u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_FVF, 4, 8, 1), 64'hffff_ffff_ffff_ff3c));
+  u_core.add(item_vec(enc_opv(PERM_F6_FREDUSUM, PERM_FVV, 2, 8, 16)));
+  u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_FVF, 4, 8, 1), 64'hffff_ffff_ffff_ff3c));
   add_vsetvli(8, 4, 100);
-  u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVV, 4, 8, 16)));
+  u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVV, 4, 8, 16)));
 
   // vl = 0 writes no destination, reductions and scalar writes included
   add_vsetvli(32, 2, 0);
-  u_core.add(item_vec(enc_perm(6'h00, PERM_MVV, 2, 8, 16)));
-  u_core.add(item_vec(enc_perm(PERM_F6_WREDSUMU, PERM_IVV, 2, 8, 16)));
-  u_core.add(item_vec(enc_perm(PERM_F6_FREDOSUM, PERM_FVV, 2, 24, 16)));
-  u_core.add(item_vec(enc_perm(PERM_F6_FREDUSUM, PERM_FVV, 3, 24, 16)));
-  u_core.add(item_vec(enc_perm(PERM_F6_FWREDUSUM, PERM_FVV, 3, 24, 16)));
-  u_core.add(item_vec(enc_perm(PERM_F6_SLIDEDOWN, PERM_IVX, 4, 8, XA), 1));
-  u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVI, 4, 8, 0)));
-  u_core.add(item_vec(enc_perm(PERM_F6_COMPRESS, PERM_MVV, 4, 8, 1)));
-  u_core.add(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, 4, 0, 5'h10)));
-  u_core.add(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, 4, 8, 5'h10)));
-  u_core.add(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, 2, 8, 5'h02)));
-  u_core.add(item_vec(enc_perm(6'h1b, PERM_MVV, 2, 8, 16)));
-  u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVX, 4, 0, XA), 64'h55));
-  u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_FVF, 4, 0, 1), 64'hffff_ffff_4000_0000));
-  u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVV, XT, 8, 5'h10)));
-  u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVV, XT, 8, 5'h11)));
-  u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVV, XT, 8, 5'h00)));
-  u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_FVV, 1, 24, 5'h00)));
+  u_core.add(item_vec(enc_opv(6'h00, PERM_MVV, 2, 8, 16)));
+  u_core.add(item_vec(enc_opv(PERM_F6_WREDSUMU, PERM_IVV, 2, 8, 16)));
+  u_core.add(item_vec(enc_opv(PERM_F6_FREDOSUM, PERM_FVV, 2, 24, 16)));
+  u_core.add(item_vec(enc_opv(PERM_F6_FREDUSUM, PERM_FVV, 3, 24, 16)));
+  u_core.add(item_vec(enc_opv(PERM_F6_FWREDUSUM, PERM_FVV, 3, 24, 16)));
+  u_core.add(item_vec(enc_opv(PERM_F6_SLIDEDOWN, PERM_IVX, 4, 8, XA), 1));
+  u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVI, 4, 8, 0)));
+  u_core.add(item_vec(enc_opv(PERM_F6_COMPRESS, PERM_MVV, 4, 8, 1)));
+  u_core.add(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, 4, 0, 5'h10)));
+  u_core.add(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, 4, 8, 5'h10)));
+  u_core.add(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, 2, 8, 5'h02)));
+  u_core.add(item_vec(enc_opv(6'h1b, PERM_MVV, 2, 8, 16)));
+  u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVX, 4, 0, XA), 64'h55));
+  u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_FVF, 4, 0, 1), 64'hffff_ffff_4000_0000));
+  u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVV, XT, 8, 5'h10)));
+  u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVV, XT, 8, 5'h11)));
+  u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVV, XT, 8, 5'h00)));
+  u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_FVV, 1, 24, 5'h00)));
 
   // vstart at or past vl writes nothing
   add_vsetvli(16, 1, 9, 0, 0);
   for (int start = 9; start < 12; start += 2) begin
-    u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVI, 4, 8, 1), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_SLIDEDOWN, PERM_IVX, 4, 8, XA), 2, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(6'h0f, PERM_MVX, 4, 8, XA), 2, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVV, 4, 8, 16), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, 4, 0, 5'h11), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVX, 4, 0, XA), 64'h77, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(6'h1c, PERM_MVV, 2, 8, 16), 0, 0, 9'(start)));
-    u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVV, XT, 8, 5'h00), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVI, 4, 8, 1), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_SLIDEDOWN, PERM_IVX, 4, 8, XA), 2, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(6'h0f, PERM_MVX, 4, 8, XA), 2, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVV, 4, 8, 16), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, 4, 0, 5'h11), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVX, 4, 0, XA), 64'h77, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(6'h1c, PERM_MVV, 2, 8, 16), 0, 0, 9'(start)));
+    u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVV, XT, 8, 5'h00), 0, 0, 9'(start)));
   end
 
   // The unit carries on
   add_vsetvli(32, 2, 19);
-  u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVI, 4, 8, 3)));
-  u_core.add(item_vec(enc_perm(PERM_F6_FREDOSUM, PERM_FVV, 2, 24, 16)));
+  u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVI, 4, 8, 3)));
+  u_core.add(item_vec(enc_opv(PERM_F6_FREDOSUM, PERM_FVV, 2, 24, 16)));
   finish_with_dump();
   if (u_core.traps_illegal < 46)
     tb_error($sformatf("only %0d illegal responses, at least 46 expected", u_core.traps_illegal));
@@ -292,14 +286,14 @@ task automatic test_perm_random(int unsigned count);
         vd = (vs2 + regs) % 32;
       if (!vm && vd == 0) vd = regs;
       case (kind)
-        0: u_core.add(item_vec(enc_perm(f6, PERM_IVX, vd, vs2, XA, vm), perm_x_value(vlmax), 0,
+        0: u_core.add(item_vec(enc_opv(f6, PERM_IVX, vd, vs2, XA, vm), perm_x_value(vlmax), 0,
                                vstart));
-        1: u_core.add(item_vec(enc_perm(f6, PERM_IVI, vd, vs2, $urandom_range(0, 31), vm), 0, 0,
+        1: u_core.add(item_vec(enc_opv(f6, PERM_IVI, vd, vs2, $urandom_range(0, 31), vm), 0, 0,
                                vstart));
-        2: u_core.add(item_vec(enc_perm(f6, PERM_MVX, vd, vs2, XA, vm), {$urandom, $urandom}, 0,
+        2: u_core.add(item_vec(enc_opv(f6, PERM_MVX, vd, vs2, XA, vm), {$urandom, $urandom}, 0,
                                vstart));
-        default: u_core.add(item_vec(enc_perm(f6, PERM_FVF, vd, vs2, 1, vm), perm_fp_scalar(
-                                     sew < 16 ? 16 : sew), 0, vstart, frm));
+        default: u_core.add(item_vec(enc_opv(f6, PERM_FVF, vd, vs2, 1, vm), perm_fp_scalar(
+                                    sew < 16 ? 16 : sew), 0, vstart, frm));
       endcase
       last_vd = vd;
     end else if (choice < 52) begin
@@ -315,13 +309,13 @@ task automatic test_perm_random(int unsigned count);
         vd = perm_group(regs);
       end
       case (kind)
-        0: u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVV, vd, vs2, vs1, vm), 0, 0, vstart));
-        1: u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVX, vd, vs2, XA, vm), perm_x_value(
-                               vlmax), 0, vstart));
-        2: u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVI, vd, vs2, $urandom_range(0, 31),
-                                        vm), 0, 0, vstart));
-        3: u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVV, vd, vs2, vs1, vm), 0, 0, vstart));
-        default: u_core.add(item_vec(enc_perm(PERM_F6_COMPRESS, PERM_MVV, vd, vs2, vs1), 0, 0,
+        0: u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVV, vd, vs2, vs1, vm), 0, 0, vstart));
+        1: u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVX, vd, vs2, XA, vm), perm_x_value(
+                              vlmax), 0, vstart));
+        2: u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVI, vd, vs2, $urandom_range(0, 31),
+                                       vm), 0, 0, vstart));
+        3: u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVV, vd, vs2, vs1, vm), 0, 0, vstart));
+        default: u_core.add(item_vec(enc_opv(PERM_F6_COMPRESS, PERM_MVV, vd, vs2, vs1), 0, 0,
                                      vstart != 0 && perm_coin() ? vstart : 9'd0));
       endcase
       last_vd = vd;
@@ -329,11 +323,11 @@ task automatic test_perm_random(int unsigned count);
       // Integer reductions, widening sums now and then
       int rd = $urandom_range(0, 31);
       if ($urandom_range(0, 3) == 0)
-        u_core.add(item_vec(enc_perm(perm_coin() ? PERM_F6_WREDSUM : PERM_F6_WREDSUMU, PERM_IVV, rd, vs2,
-                                     $urandom_range(0, 31), vm)));
+        u_core.add(item_vec(enc_opv(perm_coin() ? PERM_F6_WREDSUM : PERM_F6_WREDSUMU, PERM_IVV, rd, vs2,
+                                    $urandom_range(0, 31), vm)));
       else
-        u_core.add(item_vec(enc_perm(6'($urandom_range(0, 7)), PERM_MVV, rd, vs2, $urandom_range(0,
-                                     31), vm)));
+        u_core.add(item_vec(enc_opv(6'($urandom_range(0, 7)), PERM_MVV, rd, vs2, $urandom_range(0,
+                                    31), vm)));
       last_vd = rd;
     end else if (choice < 80) begin
       // FP reductions on data whose order matters
@@ -346,8 +340,8 @@ task automatic test_perm_random(int unsigned count);
           PERM_F6_FWREDOSUM
       };
       int rd = $urandom_range(0, 31);
-      u_core.add(item_vec(enc_perm(ops[$urandom_range(0, 5)], PERM_FVV, rd, vs2, $urandom_range(0,
-                                   31), vm), 0, 0, vstart == 0 || perm_coin() ? 9'd0 : vstart, frm));
+      u_core.add(item_vec(enc_opv(ops[$urandom_range(0, 5)], PERM_FVV, rd, vs2, $urandom_range(0,
+                                  31), vm), 0, 0, vstart == 0 || perm_coin() ? 9'd0 : vstart, frm));
       last_vd = rd;
     end else if (choice < 92) begin
       // Mask logic, the set-before-first family, viota and vid
@@ -355,22 +349,22 @@ task automatic test_perm_random(int unsigned count);
       int md = $urandom_range(0, 31);
       int ms2 = $urandom_range(0, 31);
       case (kind)
-        0, 1: u_core.add(item_vec(enc_perm(6'h18 + 6'($urandom_range(0, 7)), PERM_MVV, md, ms2,
-                                           $urandom_range(0, 31)), 0, 0, vstart));
+        0, 1: u_core.add(item_vec(enc_opv(6'h18 + 6'($urandom_range(0, 7)), PERM_MVV, md, ms2,
+                                          $urandom_range(0, 31)), 0, 0, vstart));
         2: begin
           if (md == ms2 || (!vm && md == 0)) md = (ms2 + 1) % 32;
           if (!vm && md == 0) md = 2;
-          u_core.add(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, md, ms2, $urandom_range(1, 3), vm
-                              ), 0, 0, perm_coin() ? 9'd0 : vstart));
+          u_core.add(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, md, ms2, $urandom_range(1, 3), vm
+                             ), 0, 0, perm_coin() ? 9'd0 : vstart));
         end
         3: begin
           if (perm_overlap(vd, regs, ms2, 1)) ms2 = (vd + regs) % 32;
-          u_core.add(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, vd, ms2, 5'h10, vm), 0, 0,
+          u_core.add(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, vd, ms2, 5'h10, vm), 0, 0,
                               perm_coin() ? 9'd0 : vstart));
           md = vd;
         end
         default: begin
-          u_core.add(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, vd, 0, 5'h11, vm), 0, 0, vstart));
+          u_core.add(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, vd, 0, 5'h11, vm), 0, 0, vstart));
           md = vd;
         end
       endcase
@@ -379,14 +373,14 @@ task automatic test_perm_random(int unsigned count);
       // Scalar moves, vcpop and vfirst
       int kind = $urandom_range(0, 5);
       case (kind)
-        0: u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVX, vd, 0, XA), {$urandom, $urandom
+        0: u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVX, vd, 0, XA), {$urandom, $urandom
                                }, 0, vstart));
-        1: u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_FVF, vd, 0, 1), perm_fp_scalar(
-                               sew < 16 ? 16 : sew), 0, vstart, frm));
-        2: u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVV, XT, vs2, 5'h00)));
-        3: u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_FVV, 1, vs2, 5'h00), 0, 0, 0, frm));
-        default: u_core.add(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVV, XT, $urandom_range(0, 31),
-                                     5'h10 + 5'(kind - 4), vm)));
+        1: u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_FVF, vd, 0, 1), perm_fp_scalar(
+                              sew < 16 ? 16 : sew), 0, vstart, frm));
+        2: u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVV, XT, vs2, 5'h00)));
+        3: u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_FVV, 1, vs2, 5'h00), 0, 0, 0, frm));
+        default: u_core.add(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVV, XT, $urandom_range(0, 31),
+                                    5'h10 + 5'(kind - 4), vm)));
       endcase
       if (kind < 2) last_vd = vd;
     end
@@ -529,7 +523,7 @@ task automatic fred_one(int sew, int lmul, logic [5:0] f6, int avl, bit vm, logi
                         int vd);
   bit wide = f6 == PERM_F6_FWREDUSUM || f6 == PERM_F6_FWREDOSUM;
   add_vsetvli(sew, lmul, avl, perm_coin(), perm_coin());
-  u_core.add(item_vec(enc_perm(f6, PERM_FVV, vd, 8, wide ? 17 : 16, vm), 0, 0, 0, frm));
+  u_core.add(item_vec(enc_opv(f6, PERM_FVV, vd, 8, wide ? 17 : 16, vm), 0, 0, 0, frm));
   fred_flags_part($sformatf("funct6 %h e%0d lmul %0d vl %0d vm %0d frm %0d", f6, sew, lmul, avl,
                             vm, frm));
 endtask
@@ -629,7 +623,7 @@ task automatic fred_hand(string name, int sew, logic [5:0] f6, logic [2:0] frm, 
   u_core.add(item_vec(enc_vlre(1, 8, 16, XA), FRED_SCALAR));
   u_core.add(item_vec(enc_vlre(1, 8, 0, XA), FRED_MASK));
   add_vsetvli(sew, 1, vl);
-  u_core.add(item_vec(enc_perm(f6, PERM_FVV, 24, 8, 16, mask == '1), 0, 0, 0, frm));
+  u_core.add(item_vec(enc_opv(f6, PERM_FVV, 24, 8, 16, mask == '1), 0, 0, 0, frm));
   add_fence();
   run_part();
   seen = u_core.model.get_vreg(24)[63:0] & acc_mask;
@@ -806,8 +800,8 @@ task automatic perm_rate_reduction(string name, int sew, logic [5:0] f6, logic [
   real cycles_m1;
   real average_m1;
   real rate;
-  perm_stream_steady(sew, 8, enc_perm(f6, funct3, 24, 8, 16), 8, cycles_m8, average_m8);
-  perm_stream_steady(sew, 1, enc_perm(f6, funct3, 24, 8, 16), 8, cycles_m1, average_m1);
+  perm_stream_steady(sew, 8, enc_opv(f6, funct3, 24, 8, 16), 8, cycles_m8, average_m8);
+  perm_stream_steady(sew, 1, enc_opv(f6, funct3, 24, 8, 16), 8, cycles_m1, average_m1);
   rate = 16.0 / cycles_m8;
   tb_note($sformatf("%s e%0d: %0.1f cycles at LMUL 8 back to back (%0.1f with fill), %0.1f at LMUL 1",
                     name, sew, cycles_m8, average_m8, cycles_m1));
@@ -857,8 +851,8 @@ task automatic test_perf_perm_fredosum();
     real per_element;
     if ((sews[s] == 16 && !TRIM_FP16) || (sews[s] == 64 && !TRIM_FP64)) continue;
     perm_rate_data(sews[s]);
-    perm_stream(sews[s], 8, enc_perm(PERM_F6_FREDOSUM, PERM_FVV, 24, 8, 16), 4, cycles);
-    perm_stream(sews[s], 1, enc_perm(PERM_F6_FREDOSUM, PERM_FVV, 24, 8, 16), 4, cycles_m1);
+    perm_stream(sews[s], 8, enc_opv(PERM_F6_FREDOSUM, PERM_FVV, 24, 8, 16), 4, cycles);
+    perm_stream(sews[s], 1, enc_opv(PERM_F6_FREDOSUM, PERM_FVV, 24, 8, 16), 4, cycles_m1);
     per_element = cycles / real'(4096 / sews[s]);
     tb_note($sformatf("vfredosum e%0d: %0.1f cycles at LMUL 8, %0.1f at LMUL 1", sews[s], cycles,
                       cycles_m1));
@@ -904,15 +898,15 @@ task automatic test_perf_perm_move(string which);
   run_part();
   case (which)
     "slide": begin
-      perm_rate_move("vslidedown", enc_perm(PERM_F6_SLIDEDOWN, PERM_IVX, 24, 8, XA), 16.0, 8, rate, 3);
-      perm_rate_move("vslideup", enc_perm(PERM_F6_SLIDEUP, PERM_IVX, 24, 8, XA), 16.0, 8, rate_up, 3);
+      perm_rate_move("vslidedown", enc_opv(PERM_F6_SLIDEDOWN, PERM_IVX, 24, 8, XA), 16.0, 8, rate, 3);
+      perm_rate_move("vslideup", enc_opv(PERM_F6_SLIDEUP, PERM_IVX, 24, 8, XA), 16.0, 8, rate_up, 3);
       if (rate_up < rate) rate = rate_up;
     end
     "gather": begin
       // Every destination slice takes a pass over the whole source group
-      perm_rate_move("vrgather_vv", enc_perm(PERM_F6_RGATHER, PERM_IVV, 24, 8, 16), 256.0, 4, rate);
+      perm_rate_move("vrgather_vv", enc_opv(PERM_F6_RGATHER, PERM_IVV, 24, 8, 16), 256.0, 4, rate);
     end
-    default: perm_rate_move("vcompress", enc_perm(PERM_F6_COMPRESS, PERM_MVV, 24, 8, 16), 16.0, 8, rate);
+    default: perm_rate_move("vcompress", enc_opv(PERM_F6_COMPRESS, PERM_MVV, 24, 8, 16), 16.0, 8, rate);
   endcase
   if (rate < 1.0) tb_error($sformatf("%s at %0.2f slices a cycle, target 1", which, rate));
   finish_with_dump();
@@ -976,34 +970,34 @@ task automatic test_perm_vlmax();
     perm_edge_indices(sew, vlmax, avl);
     add_vsetvli(sew, lmul, avl, perm_coin(), perm_coin());
     foreach (offsets[k]) begin
-      u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVX, 24, 8, XA, perm_coin()), offsets[k]));
-      u_core.add(item_vec(enc_perm(PERM_F6_SLIDEDOWN, PERM_IVX, 24, 8, XA, perm_coin()), offsets[k]
+      u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVX, 24, 8, XA, perm_coin()), offsets[k]));
+      u_core.add(item_vec(enc_opv(PERM_F6_SLIDEDOWN, PERM_IVX, 24, 8, XA, perm_coin()), offsets[k]
                  ));
     end
     foreach (indices[k])
-    u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVX, 24, 8, XA, perm_coin()), indices[k]));
-    u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVI, 24, 8, 31, perm_coin())));
-    u_core.add(item_vec(enc_perm(PERM_F6_SLIDEDOWN, PERM_IVI, 24, 8, 31, perm_coin())));
-    u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVI, 24, 8, 31, perm_coin())));
+    u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVX, 24, 8, XA, perm_coin()), indices[k]));
+    u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVI, 24, 8, 31, perm_coin())));
+    u_core.add(item_vec(enc_opv(PERM_F6_SLIDEDOWN, PERM_IVI, 24, 8, 31, perm_coin())));
+    u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVI, 24, 8, 31, perm_coin())));
     if (vlmax <= 32) begin
-      u_core.add(item_vec(enc_perm(PERM_F6_SLIDEDOWN, PERM_IVI, 24, 8, vlmax - 1, perm_coin())));
-      u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVI, 24, 8, vlmax - 1, perm_coin())));
+      u_core.add(item_vec(enc_opv(PERM_F6_SLIDEDOWN, PERM_IVI, 24, 8, vlmax - 1, perm_coin())));
+      u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVI, 24, 8, vlmax - 1, perm_coin())));
       if (vlmax < 32) begin
-        u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVI, 24, 8, vlmax, perm_coin())));
-        u_core.add(item_vec(enc_perm(PERM_F6_SLIDEDOWN, PERM_IVI, 24, 8, vlmax, perm_coin())));
-        u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVI, 24, 8, vlmax, perm_coin())));
+        u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVI, 24, 8, vlmax, perm_coin())));
+        u_core.add(item_vec(enc_opv(PERM_F6_SLIDEDOWN, PERM_IVI, 24, 8, vlmax, perm_coin())));
+        u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVI, 24, 8, vlmax, perm_coin())));
       end
     end
-    u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVV, 24, 8, 16)));
-    u_core.add(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVV, 24, 8, 16, 0)));
+    u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVV, 24, 8, 16)));
+    u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVV, 24, 8, 16, 0)));
     run_part();
 
     // 16-bit indices, where the group of vs1 is legal
     if (!(sew == 8 && lmul == 8)) begin
       perm_edge_indices(16, vlmax, avl);
       add_vsetvli(sew, lmul, avl, perm_coin(), perm_coin());
-      u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVV, 24, 8, 16)));
-      u_core.add(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVV, 24, 8, 16, 0)));
+      u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVV, 24, 8, 16)));
+      u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVV, 24, 8, 16, 0)));
       run_part();
     end
   end
@@ -1021,39 +1015,39 @@ task automatic test_perm_vl0_all();
   u_core.add(item_vec(enc_vlre(1, 8, 0, XA), FRED_DATA + 1536));
 
   // Every operation once, with its scalar operand
-  for (int f6 = 0; f6 < 8; f6++) ops.push_back(item_vec(enc_perm(6'(f6), PERM_MVV, 24, 8, 16, f6 % 2)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_WREDSUMU, PERM_IVV, 24, 8, 16)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_WREDSUM, PERM_IVV, 25, 8, 16, 0)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_FREDUSUM, PERM_FVV, 24, 8, 16)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_FREDOSUM, PERM_FVV, 25, 8, 16, 0)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_FREDMIN, PERM_FVV, 26, 8, 16)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_FREDMAX, PERM_FVV, 27, 8, 16, 0)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_FWREDUSUM, PERM_FVV, 28, 8, 16)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_FWREDOSUM, PERM_FVV, 29, 8, 16, 0)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVX, 24, 8, XA), 1));
-  ops.push_back(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVI, 24, 8, 1, 0)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_SLIDEDOWN, PERM_IVX, 24, 8, XA, 0), 2));
-  ops.push_back(item_vec(enc_perm(PERM_F6_SLIDEDOWN, PERM_IVI, 24, 8, 2)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_MVX, 24, 8, XA), 64'h1234_5678_9abc_def0));
-  ops.push_back(item_vec(enc_perm(PERM_F6_SLIDEDOWN, PERM_MVX, 24, 8, XA, 0), 64'h0fed_cba9_8765_4321));
-  ops.push_back(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_FVF, 24, 8, 1), 64'hffff_ffff_3fc0_0000));
-  ops.push_back(item_vec(enc_perm(PERM_F6_SLIDEDOWN, PERM_FVF, 24, 8, 1, 0), 64'hffff_ffff_bfc0_0000));
-  ops.push_back(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVV, 24, 8, 16)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVX, 24, 8, XA, 0), 1));
-  ops.push_back(item_vec(enc_perm(PERM_F6_RGATHER, PERM_IVI, 24, 8, 3)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_SLIDEUP, PERM_IVV, 24, 8, 16, 0)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_COMPRESS, PERM_MVV, 24, 8, 16)));
-  for (int f6 = 6'h18; f6 <= 6'h1f; f6++) ops.push_back(item_vec(enc_perm(6'(f6), PERM_MVV, 2, 3, 4)));
+  for (int f6 = 0; f6 < 8; f6++) ops.push_back(item_vec(enc_opv(6'(f6), PERM_MVV, 24, 8, 16, f6 % 2)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_WREDSUMU, PERM_IVV, 24, 8, 16)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_WREDSUM, PERM_IVV, 25, 8, 16, 0)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_FREDUSUM, PERM_FVV, 24, 8, 16)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_FREDOSUM, PERM_FVV, 25, 8, 16, 0)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_FREDMIN, PERM_FVV, 26, 8, 16)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_FREDMAX, PERM_FVV, 27, 8, 16, 0)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_FWREDUSUM, PERM_FVV, 28, 8, 16)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_FWREDOSUM, PERM_FVV, 29, 8, 16, 0)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVX, 24, 8, XA), 1));
+  ops.push_back(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVI, 24, 8, 1, 0)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_SLIDEDOWN, PERM_IVX, 24, 8, XA, 0), 2));
+  ops.push_back(item_vec(enc_opv(PERM_F6_SLIDEDOWN, PERM_IVI, 24, 8, 2)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_MVX, 24, 8, XA), 64'h1234_5678_9abc_def0));
+  ops.push_back(item_vec(enc_opv(PERM_F6_SLIDEDOWN, PERM_MVX, 24, 8, XA, 0), 64'h0fed_cba9_8765_4321));
+  ops.push_back(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_FVF, 24, 8, 1), 64'hffff_ffff_3fc0_0000));
+  ops.push_back(item_vec(enc_opv(PERM_F6_SLIDEDOWN, PERM_FVF, 24, 8, 1, 0), 64'hffff_ffff_bfc0_0000));
+  ops.push_back(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVV, 24, 8, 16)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVX, 24, 8, XA, 0), 1));
+  ops.push_back(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVI, 24, 8, 3)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVV, 24, 8, 16, 0)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_COMPRESS, PERM_MVV, 24, 8, 16)));
+  for (int f6 = 6'h18; f6 <= 6'h1f; f6++) ops.push_back(item_vec(enc_opv(6'(f6), PERM_MVV, 2, 3, 4)));
   for (int op = 1; op <= 3; op++)
-  ops.push_back(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, 2, 3, op, op != 2)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, 24, 3, 5'h10, 0)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_MUNARY, PERM_MVV, 24, 0, 5'h11)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVV, XT, 3, 5'h10)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVV, XT, 3, 5'h11, 0)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVV, XT, 8, 5'h00)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_FVV, 1, 8, 5'h00)));
-  ops.push_back(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_MVX, 24, 0, XA), 64'h7766_5544_3322_1100));
-  ops.push_back(item_vec(enc_perm(PERM_F6_WXUNARY, PERM_FVF, 25, 0, 1), 64'hffff_ffff_4049_0fdb));
+  ops.push_back(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, 2, 3, op, op != 2)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, 24, 3, 5'h10, 0)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_MUNARY, PERM_MVV, 24, 0, 5'h11)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVV, XT, 3, 5'h10)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVV, XT, 3, 5'h11, 0)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVV, XT, 8, 5'h00)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_FVV, 1, 8, 5'h00)));
+  ops.push_back(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_MVX, 24, 0, XA), 64'h7766_5544_3322_1100));
+  ops.push_back(item_vec(enc_opv(PERM_F6_WXUNARY, PERM_FVF, 25, 0, 1), 64'hffff_ffff_4049_0fdb));
 
   // vl = 0 at two element widths, then vstart at and past vl, then below vl
   for (int round = 0; round < 5; round++) begin

@@ -8,9 +8,20 @@ TB_SRC := dv/ref/bv_ref_model.sv dv/tb/bv_tb_pkg.sv dv/tb/bv_tb_ref.sv dv/tb/bv_
 TB_CHK ?= $(wildcard rtl/*/bv_*_chk.sv)
 TB_DEPS := $(TB_SRC) $(wildcard dv/tb/*.svh) \
   $(wildcard dv/ref/*.svh rtl/include/*.vh rtl/*/*.v rtl/*/*.vh) $(TB_CHK)
-TB_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique --unroll-count 4 -Idv/ref -Idv/tb -Irtl/include --top-module tb_top \
-  -MAKEFLAGS OPT_FAST=-O0
+TB_VFLAGS := --cc --exe --main --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique --unroll-count 4 -Idv/ref -Idv/tb -Irtl/include --top-module tb_top
+
+# The models are compiled at TB_OPT, except their largest C++ file. That file holds the
+# testbench's initial process as one function of over 200,000 lines, which gcc takes
+# many minutes to optimize, and it uses only a few percent of the simulation time. It is
+# compiled like Verilator's cold code, unoptimized and with the matching header.
+TB_OPT ?= -O1
+tb_compile = big=$$(ls -S $(1)/Vtb_top___024root__*.cpp | grep -v Slow | head -n 1); \
+  big=$$(basename $$big .cpp); \
+  $(MAKE) --no-print-directory -C $(1) -f Vtb_top.mk -j 2 OPT_FAST=$(TB_OPT) \
+    "--eval=$$big.o: override OPT_FAST =" \
+    "--eval=$$big.o: override VK_PCH_I_FAST = -include Vtb_top__pch.h.slow" \
+    "--eval=$$big.o: Vtb_top__pch.h.slow.gch" default
 TB_CASES := dv/tests/cases/gen
 TB_COVER := dv/tb/bv_tb_cover.sv
 
@@ -23,7 +34,8 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   perf_vfmacc:1 perf_copy:1 perf_copy_unaligned:1 \
   fault_copy:1 fault_copy:2 fault_load_fmacc_store:3 fault_random:4 fault_random:5 \
   dr1:1 dr2:1 dr6:1 dr7:1 dr8:1 dr10:1 vl0_vstart:1 slverr:1 fence_stores:1 \
-  reset_unit:1 reset_unit:2 reset_both:3 reset_bus:1 random_mix:1 random_mix:2 random_mix:3 \
+  reset_unit:1 reset_unit:2 reset_both:3 reset_bus:1 reset_bus_busy:1 reset_bus_busy:2 \
+  bus_error_overflow:1 random_mix:1 random_mix:2 random_mix:3 \
   vertex_loop:1 dot4_cancel:1 dot4_frm:1 dot4_frm:2 dot4_vstart:1 dot4_vstart:2 \
   dot_random:1 dot_random:2 dot_random:3 \
   rand_arith_1:1 rand_arith_2:1 rand_arith_3:1 rand_nofp64_1:1 rand_nofp16_1:1 \
@@ -45,8 +57,14 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   r5_vloxei_pairs:1 r5_vloxei_pairs:2 kept_beat_fence:1 kept_beat_fence:2 \
   seg_stream:1 seg_stream:2 \
   perm_chain:1 fault_perm_chain:1 mem_chain:1 mem_chain:2 fault_mem_chain:1 \
-  fault_mem_chain:2 ff_trim_reduce:1 ff_trim_reduce:2 rand_chain_1:1 rand_chain_2:1 \
-  rand_chain_3:1 rand_chain_4:1 rand_chain_5:1 rand_chain_6:1
+  fault_mem_chain:2 fault_mem_chain:3 fault_mem_chain:4 ff_trim_reduce:1 ff_trim_reduce:2 \
+  rand_chain_1:1 rand_chain_2:1 rand_chain_3:1 rand_chain_4:1 rand_chain_5:1 rand_chain_6:1 \
+  rand_stress_1:1 rand_stress_2:1 rand_stress_3:1 rand_stress_4:1 rand_stress_5:1 \
+  rand_stress_6:1 rand_stress_1:2 rand_stress_2:2 rand_stress_3:2 rand_stress_4:2 \
+  rand_stress_5:2 rand_stress_6:2 fault_rand_stress_1:2 fault_rand_stress_4:3 \
+  fault_rand_stress_6:4 stress_shared_read:1 stress_shared_read:2 stress_shared_read:3 \
+  stress_war:1 stress_war:2 stress_war:3 stress_gather:1 stress_gather:2 stress_xlt_fault:1 \
+  stress_xlt_fault:2 stress_xlt_fault:3
 
 tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
 
@@ -58,11 +76,17 @@ tb-build: $(TB_BUILD)/Vtb_top
 $(TB_BUILD)/Vtb_top: $(TB_DEPS) $(TB_COVER) $(TB_DUT_F) $(TB_MODELS_F)
 	@mkdir -p $(TB_BUILD)
 	verilator $(TB_VFLAGS) --coverage-line --coverage-user --Mdir $(TB_BUILD)/obj -o ../Vtb_top -f $(TB_DUT_F) -f $(TB_MODELS_F) $(TB_CHK) $(TB_COVER) $(TB_SRC)
+	$(call tb_compile,$(TB_BUILD)/obj)
 
 # Tests run side by side, up to TOP_JOBS at once, on the one model. The wall-clock limit
 # only guards against a hung simulator: a test stopped by it fails.
 TOP_JOBS ?= $(NPROC)
 TOP_WALL_LIMIT ?= 1200
+
+# The dependent-chain programs run longest, so they start first
+TOP_TESTS_FIRST := mem_chain fault_mem_chain perm_chain fault_perm_chain
+top_order = $(filter $(addsuffix :%,$(TOP_TESTS_FIRST)),$(1)) \
+  $(filter-out $(addsuffix :%,$(TOP_TESTS_FIRST)),$(1))
 
 test-top:
 	@mkdir -p $(TB_BUILD)/logs
@@ -71,7 +95,7 @@ test-top:
 	@rm -f $(TB_BUILD)/logs/*.rc
 	@mkdir -p $(TB_BUILD)/cov
 	@rm -f $(TB_BUILD)/cov/*.dat
-	@printf '%s\n' $(TOP_TESTS) | xargs -P $(TOP_JOBS) -I '{}' bash -c '\
+	@printf '%s\n' $(call top_order,$(TOP_TESTS)) | xargs -P $(TOP_JOBS) -I '{}' bash -c '\
 	  entry={}; test=$${entry%%:*}; seed=$${entry##*:}; \
 	  log=$(TB_BUILD)/logs/$$test.$$seed.log; \
 	  timeout $(TOP_WALL_LIMIT) $(TB_BUILD)/Vtb_top +test=$$test +seed=$$seed \
@@ -118,6 +142,7 @@ TOP_TESTS_no_dot := $(TOP_TESTS_TRIM) load_fmacc_store:1 scalar_order:1 \
 build/tb_%/Vtb_top: $(TB_DEPS) rtl/bv_top_%.f $(TB_MODELS_F)
 	@mkdir -p build/tb_$*
 	verilator $(TB_VFLAGS) --Mdir build/tb_$*/obj -o ../Vtb_top -f rtl/bv_top_$*.f -f $(TB_MODELS_F) $(TB_CHK) $(TB_SRC)
+	$(call tb_compile,build/tb_$*/obj)
 
 $(addprefix test-top-,$(TRIM_BUILDS)): test-top-%:
 	@mkdir -p build/tb_$*/logs

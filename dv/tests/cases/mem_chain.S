@@ -108,6 +108,9 @@
     vredsum.vs v4, v24, v7
     csrr t3, vl
     add s10, s10, t3
+    # every element but 0 active, so a fault on the page trims the next load at element 1
+    vid.v v16
+    vmsne.vi v0, v16, 0
     vle\sew\()ff.v v16, (a2), v0.t
     vredor.vs v5, v16, v4, v0.t
 
