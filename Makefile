@@ -23,6 +23,7 @@ TOP := bv_top
 
 # Unit and top-level test suites. Each prints one closing line
 # "<suite>: N passed, M failed" and a "FAIL <suite>/<test>" line per failing test.
+# They start in the order of the list, so the longest come first.
 TEST_SUITES := $(strip $(file < dv/suites.txt))
 
 .PHONY: help ci lint elab test coverage mutants mutants-draw model synth pnr clean filelists
@@ -30,12 +31,14 @@ TEST_SUITES := $(strip $(file < dv/suites.txt))
 help:
 	@echo "targets: ci lint elab test coverage formal mutants model synth pnr clean filelists"
 
-# Each step runs its own parts side by side on the cores this process may use
+# Each step runs its own parts side by side on the cores this process may use, and
+# prints its wall-clock and processor time
+step_time = TIMEFORMAT="== ci step $(1): %R s wall, %U s user, %S s system"; time
+
 ci:
-	$(MAKE) --no-print-directory -j$(NPROC) -O lint elab
-	$(MAKE) --no-print-directory test
-	bash scripts/run_tests.sh coverage formal formal-sim
-	$(MAKE) --no-print-directory mutants
+	@$(call step_time,lint elab) $(MAKE) --no-print-directory -j$(NPROC) -O lint elab
+	@$(call step_time,test) $(MAKE) --no-print-directory test
+	@$(call step_time,mutants coverage formal) bash scripts/run_tests.sh mutants formal coverage formal-sim
 
 lint: $(addprefix lint-,$(BUILDS))
 

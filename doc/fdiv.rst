@@ -123,7 +123,7 @@ each completion.
 
 The register file, the sequencer permissions and the launch come from
 ``dv/common/bv_tb_unit_env.sv``, which the testbenches of bv_fma, bv_ialu, bv_imul,
-bv_fdiv and bv_dot share. It checks every read and write against its permission (v0
+bv_fdiv, bv_dot and bv_perm share. It checks every read and write against its permission (v0
 included), that reads stay in the micro-op's read set and never follow its read
 broadcast, that each slice of the write set is written once, that broadcasts name
 pending slices, and the order, status and broadcasts of every completion.

@@ -56,14 +56,13 @@ reference copy of every pending set is kept in the harness.
      - tag pool bookkeeping, and live tags keep their age order (lemmas)
      - no
 
-The proof is unbounded (k-induction, smtbmc with yices, depth 1). Slices never
+The proof is unbounded (k-induction, smtbmc with bitwuzla, depth 1). Slices never
 interact in the scoreboard, so every run proves the properties of one slice and
-synthesis removes the other 31 from the cone. The make target runs all 32 slices, two
-at a time. The run of slice 0 also proves the two pool lemmas, and the runs of slices
-1 to 31 assume them. One slice takes about 24 s of processor time, so the scoreboard
-takes about 6.5 minutes on two idle cores. On the shared build machine with a load
-near 15 it took 16.5 minutes, so ``make formal`` as a whole is over its ten-minute aim
-there.
+synthesis removes the other 31 from the cone. The make target runs the slices one per
+core, after the reorder buffer's proof has started. The run of slice 0 also proves the
+two pool lemmas, and the runs of slices 1 to 31 assume them. One slice takes about 12 s
+of processor time, most of it in reading and flattening the design, so the 32 slices
+take about 6.5 minutes of processor time. With yices a slice took about 17 s.
 
 We tried one run over all 32 slices (word level, and gate level after ``techmap``) and
 a run with the slice index as a free constant. Neither finished its induction step in
@@ -100,10 +99,10 @@ entry is null or saw an error.
    * - ``lrb_empty``
      - ``lrb_empty`` only when nothing is allocated and no beat waits at the output
 
-This proof is bounded: BMC to a depth of 10 cycles, four minutes of processor time. Each step past
-nine costs several minutes with yices because the 16 Kbit RAM and 128-bit data are solved as
-arrays, so the bound does not yet reach a wrap of the 32 entries. Deeper BMC (another
-engine, or a narrower data word) and an induction proof are not done.
+This proof is bounded: BMC to a depth of 10 cycles with bitwuzla, about 15 s of processor
+time. With yices the same depth took over three minutes, and each step past nine cost
+several more, because the 16 Kbit RAM and 128-bit data are solved as arrays. The bound does
+not yet reach a wrap of the 32 entries. Deeper BMC and an induction proof are not done.
 
 Planted faults
 --------------

@@ -25,8 +25,9 @@ Targets
      - Synthesis of the default build (``bv_top`` from ``rtl/bv_top_default.f``) at
        2.5 ns, unit by unit, timed whole at the slow corner before placement (see
        Whole-build synthesis). It prints the worst setup slack and the total negative
-       slack of the data paths, the cell count and worst setup slack of each unit, and
-       the 20 worst paths with their start and end points.
+       slack of the data paths, the cell count and worst setup slack of each unit, the
+       20 worst paths with their start and end points, and the worst path into each unit
+       in full.
    * - ``make synth-bv_disp``
      - Synthesis of one unit (here ``bv_disp``) from its own folder, timed on the
        synthesized netlist with the 625 ps port budgets. ``bv_vrf`` and ``bv_seq`` are
@@ -373,6 +374,122 @@ the translation port's ``xlt_rsp_fault`` into the probe's page registers
 takes 2.7 ns of it. ``bv_perm``'s worst path now ends in its write buffer
 (``u_perm/u_wb/wbuf``). The paths into ``bv_fma``, ``bv_ialu``, ``bv_imul`` and
 ``bv_fdiv`` still start at ``u_perm/cur_sew[0]`` and end in their issue queues.
+
+The register-file grant path was then made shallower in ``bv_vrf`` and in the shared unit
+queue (see the register file in Sequencer and register file). ``make -j2 synth`` on the
+RTL of commit 97f82d9 took 50 minutes beside other jobs and gives the figures below. A
+run on the RTL just before the change (5839238) reproduced every slack of the a6f5615
+run above.
+
+.. list-table:: Units in the whole build before and after the grant-path change (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells, 97f82d9
+     - Worst setup slack, 5839238 (ps)
+     - Worst setup slack, 97f82d9 (ps)
+   * - ``bv_disp``
+     - 27,602
+     - 903.8
+     - 903.8
+   * - ``bv_seq``
+     - 66,957
+     - 1,533.5
+     - 1,595.3
+   * - ``bv_vrf``
+     - 223,007
+     - 364.9
+     - 533.9
+   * - ``bv_fma``
+     - 314,908
+     - -124.0
+     - 113.7
+   * - ``bv_ialu``
+     - 113,702
+     - -100.0
+     - 245.2
+   * - ``bv_imul``
+     - 271,994
+     - -81.3
+     - 204.6
+   * - ``bv_fdiv``
+     - 56,845
+     - -67.4
+     - 185.7
+   * - ``bv_perm``
+     - 291,615
+     - -876.2
+     - -876.2
+   * - ``bv_dot``
+     - 179,759
+     - 125.1
+     - 346.3
+   * - ``bv_lsu``
+     - 262,519
+     - -1,491.4
+     - -1,491.4
+
+The worst data path is unchanged (-1,491.4 ps into ``u_lsu/u_probe/e_ppn_q``), and so
+are the 20 worst paths, all of them from ``xlt_rsp_fault[0]`` into the same registers
+(-1,491.4 to -1,487.8 ps). The total negative slack is -4,106,601.9 ps over 1,808,919
+cells. The paths into ``bv_fma``, ``bv_ialu``, ``bv_imul``, ``bv_fdiv``, ``bv_dot`` and
+``bv_vrf`` still start at ``u_perm/cur_sew[0]``, and they now end in the read-broadcast
+state of the unit queues (``rdb_pend``, ``v0_rem``) or in the grant registers of the
+register file. Of the 2,322 ps that reach ``u_fma/u_queue/v0_rem``, 1,108 ps are spent
+in ``bv_perm`` on the first slice of a requester's job, 430 ps in its requester on the
+read permission of that slice, 331 ps in the arbitration and 454 ps in the FMA's unit
+queue, from the grant through ``job_done`` to the v0 broadcast state. The paths are
+below the 500 ps kept for wires because ``bv_perm`` hands its requesters a job whose
+first slice is computed in the same cycle.
+
+``bv_lsu`` then took the translation answers and the AXI ready and response inputs off
+its wide enables, and ``bv_perm`` presents its read requests from job registers and
+pushes its writes through one more stage before the write buffer. ``make -j2 synth`` on
+the RTL of commit a478345 took 44 minutes beside other jobs. The worst data-path slack
+is 122.4 ps and no data path fails, over 1,818,034 cells.
+
+.. list-table:: Units in the whole build on the RTL of commit a478345 (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst setup slack (ps)
+   * - ``bv_disp``
+     - 27,602
+     - 903.8
+   * - ``bv_seq``
+     - 66,957
+     - 1,595.3
+   * - ``bv_vrf``
+     - 223,007
+     - 1,009.4
+   * - ``bv_fma``
+     - 314,908
+     - 709.0
+   * - ``bv_ialu``
+     - 113,702
+     - 804.0
+   * - ``bv_imul``
+     - 271,994
+     - 567.4
+   * - ``bv_fdiv``
+     - 56,845
+     - 691.7
+   * - ``bv_perm``
+     - 298,628
+     - 122.4
+   * - ``bv_dot``
+     - 179,759
+     - 816.8
+   * - ``bv_lsu``
+     - 264,621
+     - 578.1
+
+The 20 worst paths are all in ``bv_perm`` (122.4 to 306.3 ps). The worst four run from
+its step register through the vcompress element count into the write buffer's
+reservation count. Others end in its flush registers, and paths that start at a store
+requester of ``bv_lsu`` and pass the register-file grant end in its gather stage and
+requester jobs. These keep less than the 500 ps we leave for wires.
 
 The reset synchronizers' paths are reported apart. Before placement the second stage
 of the core reset synchronizer drives 12,714 loads through one inverter, and the

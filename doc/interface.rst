@@ -581,10 +581,10 @@ registers are not reset and read as unknown until written. The request channel m
 taken in the first cycle after reset ends.
 
 ``rst_n`` alone (the interconnect stays up) abandons every instruction in flight. The
-AXI trackers, which run on ``axi_rst_n``, finish what the interconnect is owed: an
-address handshake in progress is completed, a write burst in progress is completed with
-its remaining beats sent with all strobes low, and the responses of old transactions
-are taken and discarded. New AXI requests wait until no old transaction is
+AXI trackers, which run on ``axi_rst_n``, finish what the interconnect is owed: the
+addresses and write beats already queued for the AXI ports (up to two per channel) are
+sent, a write burst in progress is completed with its remaining beats sent with all
+strobes low, and the responses of old transactions are taken and discarded. New AXI requests wait until no old transaction is
 outstanding, so a response is never matched to the wrong request.
 
 ``axi_rst_n`` alone resets the AXI trackers and holds the AXI valid and ready outputs

@@ -72,10 +72,23 @@ unit-stride segment load, see below). A block form that faults takes two more cy
 in which the probe forms the byte offset of element *k* and then its address, to
 keep the multiply and the 64-bit add in separate cycles.
 
-The first and last byte of the request are added up in registers that load every
-cycle, and the plan cycle takes them from there. We keep these two adders apart from
-the probe's later arithmetic on purpose: when synthesis shares them, the request
-valid (which arrives late at the port) ends up in front of a 64-bit add.
+The instruction's fields are registered in every cycle in which the probe is ready,
+so the request valid never reaches their enables. At the port we add only the page
+offsets of the first and last byte, into registers that also load every cycle. The
+first byte's carry out of the page offset and the last byte's page step (-1, 0 or
++1, since a request covers at most 4 KB) then pick the two page numbers in the plan
+cycle, from the registered base page and its neighbours. A 64-bit add behind the uop
+bits, which arrive late at the port, does not fit the cycle, and neither did a page
+decrement at the port (see Timing).
+
+While the probe waits for a translation, the registers that take the answer (the
+element walk's page slot, or the staged page queue entry, and the fault address)
+load the answer port in every waiting cycle. Only narrow state looks at
+``xlt_rsp_valid`` and ``xlt_rsp_fault``: the slot's valid bit, the next state and the
+fault cause. The slot being filled is therefore invalid until a good answer arrives.
+The micro-TLB writes its fill the cycle after the answer, from a register stage of
+its own. A lookup compares one cycle after it is made, and none is made before the
+cycle after the answer, so every lookup sees the fill.
 
 Block segment accesses
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -364,6 +377,16 @@ block segment store on two pages sends no burst until its second page slot is
 filled. When that slot is a STOP, its entry carries *k*, and the W stage clears the
 strobes of every byte from the first byte of segment *k* on.
 
+AXI requests
+------------
+
+The AXI trackers (``bv_lsu_axi``) send every request through a two-entry queue per
+channel (AR, AW and W). A pipe sees the queue's count as its ready, so the bus's
+``axi_arready``, ``axi_awready`` and ``axi_wready`` only pop the queues and never
+reach the address generators or the beat registers. A request is presented the cycle
+after the pipe issues it, and with two entries one request a cycle keeps flowing
+while the bus takes one a cycle. The AXI outputs are the head entries of the queues.
+
 Bus errors
 ----------
 
@@ -371,15 +394,20 @@ A read or write answered SLVERR or DECERR does not stop the unit. A failing read
 bytes are not written to the register file, and every transaction still completes.
 The first error is held on ``buserr_*`` with its physical address until
 ``buserr_ready``. An error arriving while one is held sets ``buserr_overflow``.
+Each pipe registers its error report in the cycle after the response, the load pipe
+with the reorder buffer entry whose address it reports, so ``buserr_valid`` rises
+two cycles after the last beat of a failing read or after a failing write response.
+The held address alternates between two registers, and ``buserr_ready`` moves only
+the select between them.
 
 Resets and fence
 ----------------
 
 ``rst_n`` resets the probe, the pipes and the micro-TLB. The AXI trackers run on
 ``axi_rst_n``. During and after a unit reset they are stale until every old
-transaction has finished: a presented AR or AW stays until it is taken, the beats
-still owed to accepted AWs go out with all strobes low, and R and B responses are
-taken and dropped. New requests wait until the trackers are idle, so an old response
+transaction has finished: the requests and beats already in their queues are sent,
+the beats still owed to accepted AWs go out with all strobes low, and R and B
+responses are taken and dropped. New requests wait until the trackers are idle, so an old response
 can never be matched to a new read with the same ID. ``lsu_prb_ready``,
 ``lsu_ld_ready`` and ``lsu_st_ready`` rise one cycle after ``rst_n`` deasserts.
 
@@ -392,8 +420,22 @@ Timing
 ------
 
 ``make synth-bv_lsu`` synthesizes the unit alone and times it at the slow corner
-before placement, with the 2.5 ns clock. We keep 500 ps of setup slack on every path
-for the wires that placement adds. Three paths had less and were restructured:
+before placement, with the 2.5 ns clock and a quarter of the period on every port.
+We keep 500 ps of setup slack on every path for the wires that placement adds.
+
+No enable or data select of a wide register depends on an input that comes from
+outside the vector unit: the translation answer, the AXI ready and response inputs
+and ``buserr_ready``. Their valid, ready, ID, response and fault bits reach only
+narrow state, namely queue pointers and counts, valid bits, per-entry beat counters
+of the reorder buffer, the probe's state and fault cause, and the bus-error select,
+and their data bits only the data inputs of registers. The reorder buffer RAM is a
+macro, and its write enable and address come straight from the R channel. Before
+placement a net has no buffer tree, so an input that drives the enable of a wide
+register through one gate can take nanoseconds. In the whole-build timing (``make
+synth``) the translation fault input did exactly that into the element walk's page
+registers.
+
+The paths below had less than 500 ps and were restructured:
 
 .. list-table::
    :header-rows: 1
@@ -416,22 +458,48 @@ for the wires that placement adds. Three paths had less and were restructured:
      - 381.3 ps
      - The request's first and last byte are formed in registers of their own, and a
        block form's fault address takes two cycles (see Probe).
+   * - ``xlt_rsp_fault`` into the element walk's page registers (``e_ppn_q``), through
+       one gate that drives their enables (whole build, ``make synth``)
+     - -1,491.4 ps
+     - The page registers load in every waiting cycle and the micro-TLB fill comes
+       from a register stage (see Probe).
+   * - Probe request uop into the first-byte and last-page registers, through a
+       64-bit add
+     - 395.7 ps
+     - Only the page offsets are added at the port, and the page numbers are
+       selected in the plan cycle (see Probe).
+   * - Element walk's field address add through the page compares into the page
+       queue entries
+     - 435.3 ps
+     - The field address is a register of its own.
+   * - ``axi_rid`` through the reorder buffer's address select into the bus-error
+       address, and the AXI ready inputs into the pipes' request and beat registers
+     - 694.6 ps
+     - Bus errors are registered, and the requests leave through two-entry queues
+       (see AXI requests).
 
-None of these changes adds a cycle to a load, a store or a fault-free answer, and
-the rates measured after them by ``make test-lsu`` and ``make test-top`` are those of
-the earlier RTL.
+None of these changes adds a cycle to a load, a store or a fault-free answer. A
+bus error is reported one cycle later than before, and a translation miss fills the
+micro-TLB one cycle later. ``make test-lsu`` gives the same figures as before them.
+At the top level (``make test-top``, seeds 1 to 4, before and after) the aligned copy
+reads 26.29 to 27.96 and 26.00 to 26.94 B a cycle and writes 25.68 to 27.49 and 26.29
+to 26.61, the unaligned copy reads 26.64 to 27.32 and 26.61 to 27.94 and writes 26.31
+to 27.03 and 26.28 to 27.61, and the vertex loop runs at 0.951 to 0.969 and 0.959 to
+0.965 vertices a cycle. The differences lie within the spread over seeds.
 
-With the load address generator and the probe's fault address changed, the unit has
-218,800 cells, and the slack is 537.8 ps in the load pipe (page queue head through an
-element load's ordering compare into the reorder buffer), 670.9 ps in the page queue,
-701.0 ps in the store pipe and 497.4 ps in the probe, on the 64-bit add from the
-request's base address into its capture register. We also tried adding the offsets to
-the page offset only, with the page number registered as it is, one up and one down.
-With the segment store interleaver (see Store pipe) that version had 260,270 cells,
-519.8 ps in the load pipe, 600.6 ps in the page queue and 587.6 ps in the store pipe,
-but only 198.2 ps in the probe, on the 52-bit decrement of the page number from the
-port. We went back to the 64-bit add, so the current RTL has not been synthesized
-since.
+With these changes the unit has 262,701 cells (262,519 before them) and keeps
+706.9 ps in the probe, 728.4 ps in the AXI trackers, 563.6 ps in the store pipe and
+543.0 ps in the load pipe (page queue head through an element load's ordering
+compare into the reorder buffer allocation). The store pipe's worst path runs from
+the launch uop through the segment byte range into the two-page flag. One path
+misses the 500 ps: 442.6 ps
+from the store address generator's op pointer through an element store's ordering
+compare (the element's last byte depends on the op's EEW) and ``st_elem_take`` into
+the page queue's count. This logic did not change. Before these changes the page
+queue's worst path kept 630.5 ps, and in a run between them the same store path
+into the launch queue's count kept 670.4 ps (517.9 ps in the final run), so the
+synthesis result of this path varies by about 200 ps from run to run. It has not
+been restructured yet (see Known issues).
 
 Sizes
 -----
@@ -623,11 +691,15 @@ Known issues
 
 * The copy rate at the unit is 27.6 to 28.3 B a cycle depending on the seed, so it
   misses the target of 28 on three of four seeds. At the top level, with write
-  responses 40 to 60 cycles late as well, the copy runs at 26.62 B a cycle read and
-  25.97 write aligned, and 26.64 and 26.31 unaligned (``make test-top``,
-  ``perf_copy`` and ``perf_copy_unaligned``). Over seeds 1 to 4 the aligned copy reads
-  26.3 to 28.0 B a cycle.
+  responses 40 to 60 cycles late as well, the copy runs at 26.94 B a cycle read and
+  26.52 write aligned, and 26.61 and 26.28 unaligned (``make test-top``,
+  ``perf_copy`` and ``perf_copy_unaligned``, seed 1). Over seeds 1 to 4 the aligned
+  copy reads 26.0 to 26.9 B a cycle.
 * A strided or indexed segment load writes its destination slices once per element,
   so a younger instruction that reads them waits for the load's completion.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not
   measured.
+* The element store's ordering compare into the page queue pop keeps 442.6 ps before
+  placement (``make synth-bv_lsu``), below the 500 ps kept for wires. Comparing the
+  element's 8-byte word instead of its exact last byte would take the EEW select
+  off the path, at the cost of a few false waits. Not tried.

@@ -203,6 +203,13 @@ a request granted in the next. Each requester of a unit has a queue of at least 
 slices, so the three operands of vfmacc.vv on aligned groups, which all start in one
 bank, settle one slice apart after the first conflict.
 
+Because the grant is combinational, it chains the request logic of one unit through the
+arbitration into the requesters of every other unit. A requester therefore uses the
+grant only to select between values formed earlier in the cycle, and an entry of the unit
+queue is freed from registered state alone. An idle ``bv_vrf_req`` requests straight
+from the job it is given, so the job fields must come from registers through little
+logic.
+
 Unit queue and write buffer
 ---------------------------
 

@@ -357,6 +357,8 @@ The ports are those of the interface definition for bv_perm: launch
 completion with ``perm_cmp_fflags`` (the flags of an FP reduction, 0 for every
 other operation) and the scalar result (``perm_xres_valid``, ``perm_xres_data``),
 which is pulsed once per XD micro-op, in the cycle of its completion.
+``perm_ready`` is low in the first cycle after reset, so a launch presented in that
+cycle is taken in the next one. The sequencer never launches in that cycle.
 
 Limits
 ------
@@ -442,30 +444,78 @@ finish in the time of that run.
 Verification
 ------------
 
-``make test-perm`` runs ``dv/perm/tb_perm.sv`` through the unit's ports with a
-behavioural register file (random read and write grants, two-cycle read latency)
-and a sequencer model that grants a tag only the slices of its own RDSET and
-WRSET, after older writers and readers, with random delays. Expected values come
-from an element-level model written from RVV 1.0 (``dv/perm/tb_perm_model.svh``),
-whose FP arithmetic is the reference model's (``dv/ref/bv_ref_fp.svh``). The fourteen
-tests (mask logic, vmsbf/vmsif/vmsof, vcpop/vfirst, viota/vid, scalar moves,
-integer reductions, slides, FP reductions, gathers, ``vcompress``, a mix of all,
-the FP corner cases, the FP reduction rate, and a reset in
-mid-traffic followed by a request in the first cycle after reset) run about
-4,600 random instructions at every SEW and LMUL, masked and unmasked, and
-compare the whole register file, every scalar result and the fflags of every
-completion. Slides and gathers draw fractional LMUL, nonzero ``vstart`` and offsets or
-indices at, past and far past VLMAX; the FP reductions draw every rounding mode and registers
-filled with signed zeros, infinities, quiet and signaling NaNs, tiny and huge
-values. The FP corner test runs ``vfredosum`` and ``vfredusum`` under every
-rounding mode on all -0 terms (-0), +0 and -0 terms (-0 under RDN only, +0
-otherwise), an active signaling NaN (canonical NaN and NV), a quiet NaN
-(canonical NaN, no NV) and a masked-off signaling NaN (no NV), and checks those
-results against their IEEE 754 values as well as the model.
+``make test-perm`` runs ``dv/perm/tb_perm.sv`` through the unit's ports on the
+environment that the unit testbenches share (``dv/common/bv_tb_unit_env.sv``): a
+behavioural register file with bank conflicts, random read and write grants and the
+two-cycle read latency, and a sequencer model that grants ``seq_rd_ok`` and
+``seq_wr_ok`` from the scoreboard rules after random delays and launches the micro-ops
+in order with random gaps. The environment checks every read and write against its
+permission, that reads stay in the micro-op's read set and never follow its read
+broadcast, that each slice is written at most once, that broadcasts name pending
+slices, and the order, fflags and read broadcasts of every completion. bv_perm turns on
+three more checks in it: every scalar result comes in the cycle of its XD micro-op's
+completion with the model's value, every v0 slice read as a mask is in the read set and
+not yet released, and a write request keeps its slice, tag, data and byte enables until
+its grant. Because the sequencer clears unwritten write-set slices at completion, a
+write-set slice of bv_perm need not be broadcast.
+
+Expected values come from an element-level model written from RVV 1.0
+(``dv/perm/tb_perm_model.svh``), whose FP arithmetic is the reference model's
+(``dv/ref/bv_ref_fp.svh``). The testbench also stands in for the dispatcher's no-op rule:
+an instruction with vl = 0 or ``vstart`` >= vl sends no micro-op, except ``vmv.x.s`` and
+``vfmv.f.s``, and leaves the model's registers as they are. Each test starts from reset
+and ends by comparing the whole register file, and the random tests present their first
+request in the unit's first cycle after reset. Every run prints the number of checks that the environment and the
+testbench evaluated.
+
+.. list-table:: Tests of ``make test-perm``
+   :header-rows: 1
+
+   * - Test (seed)
+     - What it runs
+   * - ``mask_logic`` (11), ``mask_set_first`` (12), ``cpop_first`` (13), ``iota_id`` (14),
+       ``scalar_moves`` (15), ``int_reductions`` (16), ``slides`` (19),
+       ``fp_reductions`` (20), ``gathers`` (21), ``compress`` (22)
+     - 300 to 600 random instructions of one family at every SEW and LMUL, masked and
+       unmasked
+   * - ``mixed`` (17)
+     - 600 random instructions of every family
+   * - ``vl_vstart`` (25)
+     - 600 random instructions of every family, with vl = 0 one time in eight and
+       ``vstart`` at 0, below vl, at vl - 1, at vl and past vl wherever RVV 1.0 allows a
+       nonzero ``vstart``
+   * - ``write_backpressure`` (26)
+     - 400 random instructions of every family with the write grant withheld in bursts
+       of up to 64 cycles
+   * - ``fp_corner`` (23)
+     - ``vfredosum`` and ``vfredusum`` on signed zeros and NaNs under every rounding mode
+   * - ``fred_rate`` (24)
+     - every FP reduction at LMUL 8 and vl = VLMAX, with every grant given at once
+   * - ``reset_mid_traffic`` (18)
+     - a reset 25 cycles into a stream of reductions, ``viota``, mask logic and
+       ``vcpop``, then 20 more instructions
+   * - ``reset_mid_op`` (27)
+     - 16 rounds of 12 instructions of every family cut by a reset 2 to 120 cycles
+       after they start, under write bursts of up to 64 or 8 cycles, each followed by
+       12 instructions that run to the end and are checked
+
+Every 40 to 200 cycles the random tests draw again whether grants are delayed (three
+times in four) and the longest burst of withheld write grants (none, 2 or 8 cycles, and
+in ``write_backpressure`` none, 16 or 64 cycles). Slides and gathers draw fractional LMUL, nonzero
+``vstart`` and offsets or indices at, past and far past VLMAX. The FP reductions draw
+every rounding mode and registers filled with signed zeros, infinities, quiet and
+signaling NaNs, tiny and huge values. The FP corner test runs ``vfredosum`` and
+``vfredusum`` under every rounding mode on all -0 terms (-0), +0 and -0 terms (-0 under
+RDN only, +0 otherwise), an active signaling NaN (canonical NaN and NV), a quiet NaN
+(canonical NaN, no NV) and a masked-off signaling NaN (no NV), and checks those results
+against their IEEE 754 values as well as the model. The reset tests also check that
+every output is low from the second cycle of a reset on. Note that bv_perm keeps
+``perm_ready`` low in its first cycle after reset, so the request that meets that cycle
+is taken in the next one.
 
 The rate test (``fred_rate``) runs every FP reduction at LMUL 8 with vl = VLMAX,
-unmasked, with every grant given at once, and prints the cycles from launch to
-completion and the cycles over which the 16 ``vs2`` slices are read. For the
+unmasked, with every grant given at once, and prints the cycles from the launch
+handshake to the completion and the cycles over which the 16 ``vs2`` slices are read. For the
 unordered forms those 16 reads must fit in 18 cycles, or the test fails. The
 results are checked against the model like every other test.
 
@@ -478,26 +528,26 @@ results are checked against the model like every other test.
      - Cycles over which 16 ``vs2`` slices are read
    * - ``vfredusum``
      - 16, 32, 64
-     - 77
+     - 73
      - 16
    * - ``vfwredusum``
      - 16, 32
-     - 77
+     - 73
      - 16
    * - ``vfredmin``, ``vfredmax``
      - 16, 32, 64
-     - 35
+     - 31
      - 16
    * - ``vfredosum``
      - 16 / 32 / 64
-     - 1,298 / 658 / 338
+     - 1,295 / 655 / 335
      - 720 / 360 / 180
 
 The bound checker ``bv_perm_chk`` checks permissions, stable requests,
 quiet outputs in reset, one completion per micro-op in order, not before its
-scalar result, and broadcasts only for micro-ops that are still in the unit. The plusargs ``+trace`` and ``+serial`` print every instruction
-and write and check the register file after each instruction, and ``+only=NAME``
-runs one test.
+scalar result, and broadcasts only for micro-ops that are still in the unit. The
+plusargs ``+trace`` and ``+serial`` print every instruction and write and check the
+register file after each instruction, and ``+only=NAME`` runs one test.
 
 Top-level tests
 ^^^^^^^^^^^^^^^

@@ -94,18 +94,25 @@ the bank ports.
 
 Reads and writes are arbitrated per bank in the request cycle. Among the requesters of
 one bank, the oldest tag relative to ``seq_head_tag`` wins and equal tags go to the lower
-requester index. Grants are combinational. At the end of the grant cycle we register the
-bank address of every granted read and the slice, data and byte enables of every granted
-write, so the path from a requester through the arbitration ends in those registers
-and in the requesters, never in a bank. In the next cycle the banks are read and written, which makes them behave as a
-1R1W register-file macro with registered inputs. A granted read therefore reads its bank
-word and its mask bits in the cycle after the grant, routes them to the requester in the
-same cycle, and presents them two cycles after the grant. A write granted in cycle *c*
-is stored at the end of *c* + 1, so a read granted in *c* returns the old value and a
-read granted in *c* + 1 returns the new one. Nothing is granted while reset is asserted
-or in the first cycle after it, and reads in flight at a reset are dropped. A write
-granted in the last cycle before a reset may be lost. The banks and the v0 shadow are
-not reset, so the rest of the register contents survive a reset.
+requester index. Grants are combinational, and we keep them shallow because a grant sits
+between the request logic of one unit and the queue of another. The pairwise order of
+every two requesters is formed from their tags alone, which come from registers in every
+unit, so it is ready before the requests and slices arrive. A grant is then one bank
+compare per other requester, an AND with its request and order bit, and one OR tree.
+
+At the end of the grant cycle we register the grants and, without an enable, the slice,
+mask index, data and byte enables of every request, granted or not. A grant therefore
+drives only a few flops per requester and never a bank or a wide enable. In the next
+cycle the bank addresses are formed from the registered grants and slices, and the banks
+are read and written, which makes them behave as a 1R1W register-file macro with
+registered inputs. A granted read therefore reads its bank word and its mask bits in the
+cycle after the grant, routes them to the requester in the same cycle, and presents them
+two cycles after the grant. A write granted in cycle *c* is stored at the end of *c* + 1,
+so a read granted in *c* returns the old value and a read granted in *c* + 1 returns the
+new one. Nothing is granted while reset is asserted or in the first cycle after it, and
+reads in flight at a reset are dropped. A write granted in the last cycle before a reset
+may be lost. The banks and the v0 shadow are not reset, so the rest of the register
+contents survive a reset.
 
 .. list-table:: Read timing
    :header-rows: 1
@@ -113,21 +120,21 @@ not reset, so the rest of the register contents survive a reset.
    * - Cycle
      - Read port
    * - *c*
-     - ``unit_rd_valid`` and ``vrf_rd_grant`` high, bank address registered
+     - ``unit_rd_valid`` and ``vrf_rd_grant`` high, grant and request fields registered
    * - *c* + 1
-     - bank word and v0 words read, bank-to-requester crossbar and mask shift
+     - bank address formed, bank word and v0 words read, bank-to-requester crossbar and
+       mask shift
    * - *c* + 2
      - ``vrf_rd_valid``, ``vrf_rd_data``, ``vrf_rd_mask``
 
-Synthesized alone at 2.5 ns with the module's default of six read and two write
-requesters (``make -C syn pnr-bv_vrf PNR_STAGE_bv_vrf=synth``, slow corner, before
-placement), the register file has 1,204 ps of setup slack from a requester input, which
-arrives 625 ps into the cycle, through the arbitration to the bank address registers,
-and 1,887 ps from those registers through the bank word multiplexer and the crossbar
-to ``vrf_rd_data``. With the 19 read and 7
-write requesters of the default build (``make synth-bv_vrf``), the closest path is the
-combinational grant from a request to ``vrf_wr_grant``, with 527.3 ps between the two
-port budgets. The implementation document lists both runs.
+With the 19 read and 7 write requesters of the default build, the register file alone
+has 223,007 cells and 615.4 ps of setup slack at the slow corner before placement (RTL of
+commit 97f82d9, the netlist that ``make synth`` wrote, timed by the flow step that
+``make synth-bv_vrf`` runs). Its closest paths are the combinational grants, from
+``seq_head_tag`` or a requester tag through the age compare to ``vrf_rd_grant`` and
+``vrf_wr_grant``, with both port budgets applied. Before the grant was restructured (an
+AND chain over the other requesters, and bank addresses registered from the grants),
+``make synth-bv_vrf`` left 527.3 ps from a request to ``vrf_wr_grant``.
 
 ``vrf_rd_mask`` holds v0 bits ``[mask_idx +: 32]``, zero past bit 511, when
 ``unit_rd_mask_en`` was set and zero otherwise.
@@ -138,31 +145,32 @@ Timing
 ``make synth-bv_seq`` synthesizes the sequencer alone at 2.5 ns and times it at the slow
 corner before placement, with the 625 ps port budgets of the unit constraints.
 
-.. list-table:: bv_seq before placement (RTL of commit d76e0ff)
+.. list-table:: bv_seq before placement (RTL of commit 97f82d9)
    :header-rows: 1
 
    * - Part
      - Cells
      - Worst setup slack (ps)
    * - ``bv_seq`` in all
-     - 55,426
-     - 1,127.1
+     - 66,957
+     - 1,129.6
    * - ``u_sb`` (scoreboard)
-     - 28,723
-     - 1,294.2
+     - 39,107
+     - 1,251.4
    * - ``u_alu_queue``
      - 12,806
-     - 1,412.1
+     - 1,414.7
    * - ``u_mem_queue``
      - 12,806
-     - 1,353.4
+     - 1,357.5
 
-The total negative slack is zero. All 20 worst paths start at the unit field of
-``disp_iss_uop``. The worst one ends at ``seq_iss_ready``, because the target queue of
-the offered micro-op decides whether there is room, and it goes through three gates
-between the two port budgets. The next ones end in the pending-set registers of the
-scoreboard. Every path keeps more than 500 ps of slack for the wires, so none was
-changed.
+The total negative slack is zero. The worst path starts at the unit field of
+``disp_iss_uop`` and ends at ``seq_iss_ready``, because the target queue of the offered
+micro-op decides whether there is room, and it goes through three gates between the two
+port budgets. The next ones end in the pending-set registers of the scoreboard. Every
+path keeps more than 500 ps of slack for the wires, so none was changed. The figures
+come from the netlist that ``make synth`` wrote, timed by the same flow step that
+``make synth-bv_seq`` runs.
 
 Ports
 -----

@@ -84,6 +84,65 @@ write is broadcast in the cycle after its grant and the scoreboard registers the
 permission it gives. ``cover_mask_undisturbed`` fires on a write of a masked instruction
 that leaves some bytes of the slice alone.
 
+Register-file arbitration and unit overlap
+------------------------------------------
+
+These tests keep as many units as possible reading the register file in the same
+cycles, so that a fault in read arbitration, in the grants into the units' queues, in
+``bv_perm``'s request and write paths or in the LSU's translation path shows up as a
+wrong register write or stored byte. Each of them prints the largest number of read
+requesters seen in one cycle, the number of cycles with six or more, and its read
+requests and grants. In ``make test-top``, ``stress_shared_read`` reaches 12 and 9
+requesters at once on seeds 1 and 2, ``stress_xlt_fault`` 9, and the ``rand_stress``
+programs 5 to 7, because the in-order launch and their chains keep some units waiting.
+
+The ``rand_stress`` programs run in bursts. A burst sets a random vtype at LMUL 1 to 8
+and then gives one instruction to each unit: two memory accesses first, because decode
+waits for the answer to each of them, then an FP multiply-add, an integer operation, a
+multiply, a gather, slide or vcompress and a reduction or mask operation in a random
+order, and last a divide or square root on at most eight elements, since both dividers
+are iterative. Strided, indexed and segment accesses, gathers and ordered FP reductions
+work at element rate and would hold up the in-order launch for hundreds of cycles, so
+the programs use them only on short groups. About a third of the sources are the
+destinations of the last few instructions, so every unit consumes the slices of every
+other one, in both orders.
+
+QEMU does not know ``vftrv4`` and ``vfdot4``, so most bursts end in a dot slot: a
+``vsetvli`` at SEW 32 and a whole-register load from the first kilobyte of the data
+region. The testbench puts a ``vftrv4`` or ``vfdot4`` between the two, reading groups
+that the last instructions wrote, followed by consumers in other units (a store outside
+the program's region, an FP add or multiply-add, ``vredsum`` or ``vxor``) that write
+only the slot's group. The reload then restores QEMU's state. Every program sets NV, OF,
+UF and NX at its start, so the flags of the added instructions change nothing that QEMU
+sees, while every added register write and stored byte is checked against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Case
+     - Tests
+     - Cover point
+   * - Every unit streaming at once, chained to each other at slice granularity
+     - ``rand_stress_1`` to ``rand_stress_6``, ``fault_rand_stress_1``,
+       ``fault_rand_stress_4``, ``fault_rand_stress_6``
+     - ``cover_chain_read``, ``cover_vrf_read_refused``
+   * - Seven units reading one source group right behind its producer
+     - ``stress_shared_read``
+     - ``cover_vrf_read_refused``
+   * - A slow reader and a younger writer of one group in different units, then a
+       consumer of the new value
+     - ``stress_war``
+     - ``cover_chain_read``
+   * - ``vrgather.vv`` at LMUL 8 beside a ``vfmacc`` chain that reads the gather's
+       source, a load stream, and a load that overwrites the source
+     - ``stress_gather``
+     - ``cover_vrf_read_refused``
+   * - Slow translation answers with page and access faults while five units have reads
+       of shared groups queued
+     - ``stress_xlt_fault``
+     - ``cover_xlt_page_fault``, ``cover_xlt_access_fault``, ``cover_trap_vstart``
+
 Traps and restarts
 ------------------
 
@@ -99,7 +158,8 @@ the testbench's core model sends the instruction again from there.
      - Cover point
    * - Page and access fault at a later element
      - ``fault_random``, ``fault_forms``, ``fault_copy``, ``fault_load_fmacc_store``,
-       ``fault_mem_strided``, ``fault_mem_indexed``, ``fault_mem_segment``
+       ``fault_mem_strided``, ``fault_mem_indexed``, ``fault_mem_segment``,
+       ``fault_mem_chain``
      - ``cover_trap_vstart``, ``cover_xlt_page_fault``, ``cover_xlt_access_fault``
    * - Restart from the faulting element
      - the fault tests above, ``dot4_vstart``, ``seg_unit_fault``
@@ -110,6 +170,18 @@ the testbench's core model sends the instruction again from there.
    * - Illegal instruction and the closed request window after a trap
      - ``illegal_vill``, ``dr8``
      - ``cover_illegal``
+
+The ``fault_`` form of an ISS program injects page and access faults on three random
+pages of its region. A trap and its restart end in the ISS's fault-free state, but a
+fault that trims a fault-only-first load does not, because every later instruction
+runs with the trimmed vl. From that response on, the program is checked against the
+reference model alone: its answers and register-file writes as before, the reads of vl
+and the flag CSRs, and the final registers and memory. Faults on random pages rarely
+trim a load, because an unmasked load of the same page traps first and the handler
+repairs the page. So from a random masked ``vle<eew>ff.v`` of the program on, each one
+is put behind a fence that flushes the micro-TLB, and the first of them whose element 0
+is masked off gets a load fault on its page as it is presented. The fault then trims
+the load at its first active element. ``fault_mem_chain`` runs on four seeds.
 
 Corner cases of the requirements
 --------------------------------
@@ -191,9 +263,9 @@ fix. The cover points show that the condition behind each case came up in the ru
      - ``cover_load_waits_store``
    * - R-3
      - ``r3_strided_store``
-     - ``cover_load_waits_store``
+     - ``cover_load_waits_store``, ``cover_pageq_full``
    * - R-4
-     - ``reset_unit``, ``reset_both``, ``reset_bus``
+     - ``reset_unit``, ``reset_both``, ``reset_bus``, ``reset_bus_busy``
      - ``cover_reset_core_busy``, ``cover_reset_bus_busy``
    * - R-5
      - ``r5_vloxei_order``, ``r5_vloxei_pairs``
@@ -227,7 +299,7 @@ Ordering rules of the interface
      - ``slverr``
      - ``cover_bus_error_read``, ``cover_bus_error_write``
    * - A second bus error before the core takes the first
-     - none yet
+     - ``bus_error_overflow``
      - ``cover_bus_error_overflow``
    * - A request presented in the cycle of a trap decision
      - ``dr8``
@@ -235,6 +307,24 @@ Ordering rules of the interface
 
 ``cover_read_out_of_order`` fires when read data fills a load reorder buffer entry
 while the oldest entry still waits for its data.
+
+``r3_strided_store`` builds the R-3 case in each round. The memory takes no read until
+the probe has filled the page queue with the first 16 elements of a ``vlse32`` (stride
+4096, vl 32), so element *HIT* (18 to 31) has not been translated when the queue is
+full, and the test checks both. In even rounds an older ``vse32`` covers element *HIT*
+and the memory holds back its write response until the load has read every element
+below *HIT*. The read of element *HIT* must be issued after that response, and it
+returns the stored bytes. In odd rounds the store is younger, and its write must be
+issued after element *HIT*'s data has returned. The order is checked at the AXI ports
+and the data against the reference model.
+
+``bus_error_overflow`` leaves the bus-error report untaken while errors arrive: a read,
+a write and a read (DECERR) error, then a write and a read error, and last a single
+read error. The report must show the first error of each group with its physical burst
+address, stay unchanged until it is taken, and carry ``buserr_overflow`` when more
+errors followed. After it is taken no other report may follow. Each failing read is one
+128-byte block of a unit-stride load, and the registers it would have written must keep
+their old bytes, while the rest of the load is written.
 
 Resets
 ------
@@ -250,8 +340,17 @@ Resets
      - ``reset_unit``, ``reset_both``
      - ``cover_reset_core_busy``
    * - Bus reset with the core reset high and work in flight
-     - none yet (``reset_bus`` resets the bus while the unit is idle)
+     - ``reset_bus_busy`` (``reset_bus`` resets the bus while the unit is idle)
      - ``cover_reset_bus_busy``
 
 The resets are sampled on the clock, which keeps running through them, and the two
 reset cover points are the only ones not disabled during reset.
+
+The interface lets the system assert ``axi_rst_n`` alone only while ``bv_idle`` is
+high, and it does not say what becomes of instructions whose transactions a bus reset
+under traffic loses. ``reset_bus_busy`` therefore checks what is specified. It resets
+the bus alone in a copy, with reads and writes outstanding. The AXI valid and ready
+outputs must be low during the reset, and everything the unit sends after it must
+follow the AXI rules of the memory model. Then the unit is reset alone, as the system
+has to, and a new program presented in the first cycle after that reset must match
+the reference model.

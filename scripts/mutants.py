@@ -276,10 +276,12 @@ def job_count():
 
 
 def run(only=()):
-    enabled = set()
+    enabled = []
     if os.path.exists(UNITS):
-        enabled = {l.split()[0] for l in open(UNITS) if l.strip() and not l.startswith("#")}
+        enabled = [l.split()[0] for l in open(UNITS) if l.strip() and not l.startswith("#")]
     rows = [r for r in read_table() if r["unit"] in enabled and (not only or r["id"] in only)]
+    # Rows start in the order of their units in the list, which puts the longest tests first
+    rows.sort(key=lambda r: enabled.index(r["unit"]))
     if not rows:
         print("mutants: no unit enabled in " + UNITS)
         print("mutants: 0 passed, 0 failed")
@@ -295,7 +297,7 @@ def run(only=()):
     if os.path.exists(KNOWN):
         known = {l.split()[0] for l in open(KNOWN) if l.strip() and not l.startswith("#")}
     killed = bad = unlisted = 0
-    for row, status, note in results:
+    for row, status, note in sorted(results, key=lambda result: int(result[0]["id"])):
         ok = status in ("killed", "proved") or (status == "survived" and bool(row["waiver"]))
         killed += ok
         bad += not ok

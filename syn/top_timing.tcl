@@ -95,3 +95,9 @@ foreach instance [lsort [dict keys $data_pins]] {
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format summary >> $::env(REPORT)
 report_checks -path_delay max -fields {fanout} >> $::env(REPORT)
+
+# Worst path into each unit in full, to show how much of a path between units lies in each
+foreach instance [lsort [dict keys $data_pins]] {
+  report_checks -path_delay max -to [dict get $data_pins $instance] -fields {fanout} \
+    >> $::env(REPORT)
+}

@@ -6,8 +6,9 @@ LSU_SEEDS ?= $(or $(SEED),0 6 8 10)
 
 .PHONY: test-lsu
 
-# Built at -O0, because the compile costs more than a run, and every LSU row of the
-# mutant table builds the model again for one seed
+# Built at -O0. At -O1 the four seeds run nine times faster, but gcc needs minutes for the
+# largest evaluation functions, which every LSU row of the mutant table compiles again.
+# Failures print as they happen, so that a mutant row can stop at its first one.
 test-lsu:
 	@mkdir -p $(LSU_DIR)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0 \
@@ -15,8 +16,8 @@ test-lsu:
 	  --top-module tb_lsu -Mdir $(LSU_DIR) -o tb_lsu >$(LSU_DIR)/build.log 2>&1 || \
 	  { cat $(LSU_DIR)/build.log; echo "FAIL lsu/build"; echo "lsu: 0 passed, 1 failed"; exit 1; }
 	@pass=0; fail=0; for s in $(LSU_SEEDS); do \
-	  $(LSU_DIR)/tb_lsu +verilator+rand+reset+2 +seed=$$s >$(LSU_DIR)/run_$$s.log 2>&1; \
-	  grep -E '^(FAIL|figure:)' $(LSU_DIR)/run_$$s.log | sed "s/^FAIL lsu\//FAIL lsu\/seed$$s\//"; \
+	  $(LSU_DIR)/tb_lsu +verilator+rand+reset+2 +seed=$$s 2>&1 | tee $(LSU_DIR)/run_$$s.log | \
+	    grep --line-buffered -E '^(FAIL|figure:)' | sed -u "s/^FAIL lsu\//FAIL lsu\/seed$$s\//"; \
 	  line=$$(grep -E '^lsu: [0-9]+ passed' $(LSU_DIR)/run_$$s.log); \
 	  if [ -z "$$line" ]; then echo "FAIL lsu/seed$$s/run"; fail=$$((fail + 1)); continue; fi; \
 	  pass=$$((pass + $$(echo $$line | awk '{print $$2}'))); fail=$$((fail + $$(echo $$line | awk '{print $$4}'))); \

@@ -58,6 +58,12 @@ for one clock near 400 MHz on ASAP7.
   reordered into element order, 16 outstanding writes, load/store ordering by physical
   byte ranges, a fence handshake with micro-TLB flush, and bus-error reporting.
 - Build options that remove FP64, FP16/BF16 and the dot-product extension.
+- Top-level stress tests of the register-file arbitration and unit overlap: random
+  programs that keep every unit busy at LMUL 1 to 8 with chains between units
+  (`rand_stress_1` to `rand_stress_6`, QEMU programs into which the testbench inserts
+  vftrv4 and vfdot4), and directed tests of shared reads, reads behind a younger writer
+  in another unit, a long gather beside a vfmacc chain and translation faults under
+  queued reads.
 
 The interface is specified in `doc/interface.rst`, the design in
 `doc/microarchitecture.rst` and the instruction set in `doc/isa.rst` and
@@ -66,15 +72,20 @@ The interface is specified in `doc/interface.rst`, the design in
 ## Building and testing
 
 The test command is `make ci`, which runs `lint` and `elab`, then `test`, then
-`coverage`, `formal` and `formal-sim`, then `mutants`. `.ci/run` installs the packages
+`mutants`, `formal`, `coverage` and `formal-sim` side by side. `.ci/run` installs the packages
 the flow uses and runs it. Each step runs its parts side by side, up to the number of
 cores the process may use (`nproc`) and the free memory at 2 GB a build (`JOB_MEM_MB`;
 `TEST_JOBS` and `MUTANT_JOBS` override it): the builds of lint and elab, the test suites,
 the top-level tests (all on one Verilator model) and the mutants. A model that several
 suites use is built once before the suites start. Every mutant runs only the make
 target and seed named in its row of `dv/mutants.tsv` and ends at its first failing
-test. Unit and top-level models are compiled at `-O0`, because their runs take seconds
-and the C++ compile of the model takes minutes. Verilator compiles through ccache, and
+test. The top-level models and the bv_fdiv testbench are compiled at `-O1`, except the
+top-level model's largest C++ file (the testbench's initial process, one function of
+over 200,000 lines), which is compiled unoptimized like Verilator's cold code. The other
+unit testbenches are compiled at `-O0`, because their runs take seconds and the C++
+compile takes minutes. Suites, top-level tests and mutant rows start longest first, and
+`make ci` prints each step's wall-clock and processor time. The proofs use smtbmc with
+bitwuzla. Verilator compiles through ccache, and
 the mutant copies share the cache in `build/ccache`, so a mutant recompiles only what
 its line changes. The LSU testbench's whole-run cycle watchdog is
 400,000 cycles. Cycle watchdogs decide hangs; the wall-clock limits
@@ -115,25 +126,25 @@ average is given beside it as the figure with fill.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dependent vfmacc.vv chain at LMUL 8, SEW 32 | at least 7.2 FMAs a cycle | 7.82 | `make test-top` (`perf_vfmacc`) |
-| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 26.62 read, 25.97 write on seed 1 (26.3 to 28.0 read over seeds 1 to 4) (missed) | `make test-top` (`perf_copy`) |
-| The same copy, unaligned source | at least 28 B a cycle each way | 26.64 read, 26.31 write (missed) | `make test-top` (`perf_copy_unaligned`) |
+| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 26.94 read, 26.52 write on seed 1 (26.0 to 26.9 read over seeds 1 to 4) (missed) | `make test-top` (`perf_copy`) |
+| The same copy, unaligned source | at least 28 B a cycle each way | 26.61 read, 26.28 write (missed) | `make test-top` (`perf_copy_unaligned`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory (LSU testbench) | reported, no target | 0.49 elements a cycle | `make test-lsu` (`strided_rate`) |
 | vluxei32 gather of 32 elements, same memory (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`gather_rate`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | 0.49 elements a cycle | `make test-top` (`perf_vlse32`) |
 | vluxei32 gather at LMUL 8 over 64 KB, same memory as the copy | reported, no target | 0.23 elements a cycle | `make test-top` (`perf_vluxei32`) |
 | vloxei32 ordered gather at LMUL 8, same memory as the copy | reported, no target | 0.23 elements a cycle (4.37 cycles an element) | `make test-top` (`perf_vloxei32`) |
 | vloxei32 ordered gather of 32 elements (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`ordered_gather_rate`) |
-| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 22.14 and 25.52 B a cycle (vlseg4e8), 17.07 and 25.60 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
+| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 26.26 and 26.01 B a cycle (vlseg4e8), 15.88 and 26.77 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
 | vsseg4e32 at EMUL 2 (LSU testbench) | reported, no target | 0.96 to 0.98 source slices a cycle | `make test-lsu` (`segment_store_rate`) |
 | vlseg4e32 at EMUL 2 (LSU testbench) | one destination slice a cycle in the drain | 0.72 to 0.73 destination slices a cycle, one memory latency included | `make test-lsu` (`segment_rate`) |
-| vfredusum, vfwredusum at LMUL 8 (bv_perm testbench) | one source slice a cycle | 16 source slices read in 16 cycles at every SEW, 77 cycles launch to completion | `make test-perm` (`fred_rate`) |
+| vfredusum, vfwredusum at LMUL 8 (bv_perm testbench) | one source slice a cycle | 16 source slices read in 16 cycles at every SEW, 73 cycles from the launch handshake to completion | `make test-perm` (`fred_rate`) |
 | vredsum at LMUL 8, back to back | one source slice a cycle | 1.00 at every SEW (16.0 cycles an instruction; 17.4 with fill) | `make test-top` (`perf_perm_ired`) |
 | vfredusum and vfredmax at LMUL 8, back to back | one source slice a cycle | 1.00 each at every SEW (16.0 cycles an instruction; 20.1 and 17.5 with fill) | `make test-top` (`perf_perm_fred`) |
 | vfredosum at LMUL 8 | one element per adder latency | 5.05, 5.10 and 5.20 cycles an element at SEW 16, 32 and 64 (five-cycle adder) | `make test-top` (`perf_perm_fredosum`) |
-| vslidedown.vx and vslideup.vx at e32 LMUL 8, back to back | one destination slice a cycle | 1.00 and 1.00 (16.0 cycles an instruction; 17.2 and 17.1 with fill) | `make test-top` (`perf_perm_slide`) |
-| vrgather.vv at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (256.0 cycles an instruction; 258.4 with fill) | `make test-top` (`perf_perm_gather`) |
-| vcompress.vm at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (16.0 cycles an instruction; 17.2 with fill) | `make test-top` (`perf_perm_compress`) |
-| Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.969 | `make test-top` (`vertex_loop`) |
+| vslidedown.vx and vslideup.vx at e32 LMUL 8, back to back | one destination slice a cycle | 1.00 and 1.00 (16.0 cycles an instruction; 17.25 and 17.19 with fill) | `make test-top` (`perf_perm_slide`) |
+| vrgather.vv at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (256.0 cycles an instruction; 258.5 with fill) | `make test-top` (`perf_perm_gather`) |
+| vcompress.vm at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (16.0 cycles an instruction; 17.19 with fill) | `make test-top` (`perf_perm_compress`) |
+| Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.965 | `make test-top` (`vertex_loop`) |
 | vfdot4 accuracy of the reference model on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
 | vfdot4 accuracy of bv_dot's RTL on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product, and bit for bit with the reference model | no violation; 0 of 105,000 groups (5,000 more with special operands) differ from the model | `make test-dot-accuracy` |
 | vfdot4 cancellation case (2, -2, 1, 0) | exactly 1 | exactly 1 in FP32, FP16 and BF16 | `make test-top` (`dot4_cancel`) |
@@ -141,11 +152,27 @@ average is given beside it as the figure with fill.
 | bv_fma, LMUL 8 vfmacc.vv stream in its own testbench | one slice a cycle | 0.960 (1.0 in steady state) | `make test-fma` |
 | bv_dot, back-to-back vftrv4 at LMUL 8 | one vertex a cycle | 1.000 | `make test-dot` |
 | bv_imul, dependent vmul.vv at e32 m8 | one slice a cycle | 1.000 | `make test-imul` |
-| RTL line and branch coverage of the top-level tests | at least 90% each | lines 99.5% (5,802 of 5,831), branches 96.9% (5,708 of 5,892) | `make coverage` |
-| Test plan cover points reached by the top-level tests | every point | 38 of 40 (missed) | `make coverage` |
+| RTL line and branch coverage of the top-level tests | at least 90% each | lines 99.5% (5,785 of 5,813), branches 96.9% (5,812 of 5,995) | `make coverage` |
+| Test plan cover points reached by the top-level tests | every point | 40 of 40 | `make coverage` |
 | Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
 | LSU pipeline model, with the write table and a fence | no error, no deadlock | 375,662 states, no error | `make model` |
-| Whole default build, synthesized unit by unit and timed whole before placement, slow corner, on the RTL of commit a6f5615 | near 400 MHz on ASAP7 | 1,816,482 cells; worst data-path setup slack -1,491.4 ps, total negative slack -4,119,987.8 ps (missed) | `make synth` |
+| Whole default build, synthesized unit by unit and timed whole before placement, slow corner, on the RTL of commit a478345 | near 400 MHz on ASAP7, with about 500 ps left for wires | 1,818,034 cells; worst data-path setup slack 122.4 ps, total negative slack 0 (the 500 ps margin is missed in bv_perm) | `make synth` |
+
+The same `make synth` run gives each unit's cells and its worst setup slack in the
+whole build, with the real connections between units.
+
+| Unit | Cells | Worst setup slack in the whole build |
+|---|---|---|
+| bv_disp | 27,602 | 903.8 ps |
+| bv_seq | 66,957 | 1,595.3 ps |
+| bv_vrf | 223,007 | 1,009.4 ps |
+| bv_fma | 314,908 | 709.0 ps |
+| bv_ialu | 113,702 | 804.0 ps |
+| bv_imul | 271,994 | 567.4 ps |
+| bv_fdiv | 56,845 | 691.7 ps |
+| bv_perm | 298,628 | 122.4 ps |
+| bv_dot | 179,759 | 816.8 ps |
+| bv_lsu | 264,621 | 578.1 ps |
 
 Units synthesized alone and timed at the slow corner before placement, at 2.5 ns. Each
 port carries a quarter-period budget. About 500 ps must be left for wires after
@@ -154,24 +181,31 @@ placement.
 | Unit | Cells | Worst data-path setup slack | Make target |
 |---|---|---|---|
 | bv_disp | 27,486 | 898.0 ps | `make synth-bv_disp` |
-| bv_seq | 55,426 | 1,127.1 ps | `make synth-bv_seq` |
-| bv_vrf, with the default build's 19 read and 7 write requesters | 226,446 | 527.3 ps | `make synth-bv_vrf` |
+| bv_seq, with the default build's 8 read, 7 write and 8 completion ports, timed alone on the netlist of `make synth` | 66,957 | 1,129.6 ps (micro-op input to `seq_iss_ready`) | `make synth` (the step of `make synth-bv_seq`) |
+| bv_vrf, with the default build's 19 read and 7 write requesters, timed alone on the netlist of `make synth` | 223,007 | 615.4 ps (`seq_head_tag` to `vrf_rd_grant`) | `make synth` (the step of `make synth-bv_vrf`) |
 | bv_ialu | 113,094 | 671.0 ps (lanes 1,114 ps or more) | `make synth-bv_ialu` |
 | bv_dot | 179,845 | 705.9 ps (trees 831 ps or more) | `make synth-bv_dot` |
 | bv_fdiv | 56,574 | 759.3 ps (lanes 1,453 ps or more) | `make synth-bv_fdiv` |
 | bv_fma, one FP64 slot | 36,116 | 607.9 ps (operand format on the control input into the stage 1 multiplier tree rows) | `make synth-bv_fma_slot` |
 | bv_imul | 273,834 | 640.3 ps (write grant through the write buffer to the write request; divider 807.6 ps, lanes 990 ps or more) | `make synth-bv_imul` |
+| bv_perm | 297,080 | 74.0 ps (step register through the vcompress element count into the write buffer's reservation count; vcompress remainder 168 ps, gather stage 452 ps, mask unit 468 ps), measured just before a formatting pass and an equivalent rewrite of one byte-enable multiplexer | `make synth-bv_perm` |
 | bv_perm_red (integer reduction tree), before the micro-op overlap | | 612 ps | `make synth-bv_perm_red` |
 | bv_perm_mask (population count, prefix OR) | 9,715 | 924 ps (prefix OR to the mask result register 927 ps, population count 950 ps) | `make synth-bv_perm_mask` |
 | bv_perm_fred (FP adder and compare-select trees), before the micro-op overlap | 98,136 | 805 ps | `make synth-bv_perm_fred` |
-| bv_lsu, with the address generator and probe fault address changed, before the segment store interleaver | 218,800 | 497.4 ps (probe, 64-bit add from the request's base address into its capture register; load pipe 537.8 ps, page queue 670.9 ps, store pipe 701.0 ps) | `make synth-bv_lsu` |
+| bv_lsu | 262,701 | 442.6 ps (page queue count from an element store's ordering compare; load pipe 543.0, store pipe 563.6, probe 706.9, AXI trackers 728.4 ps) | `make synth-bv_lsu` |
 
 Place and route (`make pnr PNR_UNITS=bv_disp`, two threads) passes bv_disp on the RTL
 of commit 1bceed5 (before the two-EEW source rule): 29,407 cells in 3,801.9 um2, no
 router violation and no unrouted net, setup slack 445.1 ps and hold slack 39.1 ps at the
 slow corner, setup 1,150.0 ps and hold 2.6 ps at the fast corner. Hold is repaired to a
-5 ps margin. Its detailed route took 1 h 20 min and 8.6 GB. The other units have not
-been placed and routed (see known issues).
+5 ps margin. Its detailed route took 1 h 20 min and 8.6 GB. bv_seq, with the default
+build's ports, on the RTL of commit 5839238 (`make pnr PNR_UNITS=bv_seq`, two threads),
+passed placement, clock tree synthesis and global route with 76,050 cells in 9,899.2 um2,
+setup slack 652.8 ps and hold slack 47.3 ps at the slow corner, setup 1,076.5 ps and hold
+5.0 ps at the fast corner, on global-route parasitics. Its detailed route was stopped at
+30% (7,486 open violations, 15.2 GB after 14 minutes), because the machine's memory ran
+out beside other work. The other units have not been placed and routed (see known
+issues).
 
 ## Known issues
 
@@ -179,70 +213,64 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 reason. The failing tests are also listed in `dv/known_failures.txt`, which `make test`
 reads.
 
-- Copy bandwidth below target: 26.62 B a cycle read and 25.97 write aligned, 26.64 and
-  26.31 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`), after two
+- Copy bandwidth below target: 26.94 B a cycle read and 26.52 write aligned, 26.61 and
+  26.28 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`), after two
   attempts. The figure depends on the memory model's random latencies and stalls: the
-  aligned copy reads 26.3 to 28.0 B a cycle over seeds 1 to 4, and a testbench change
-  that added one process moved seed 1 from 27.59 to 26.62 with the same RTL. In the aligned copy all 16 tags are in use in 62% of the cycles and the
-  load address generator has no load to work on in 67%, so loads are not launched far
-  enough ahead to cover the read latency (13 reads in flight on average). In the
+  aligned copy has read 26.0 to 28.0 B a cycle over seeds 1 to 4 in the last two
+  releases, and a testbench change that added one process once moved seed 1 from 27.59
+  to 26.62 with the same RTL. In the aligned copy all 16 tags are in use in 62% of the
+  cycles and the load address generator has no load to work on in 67%, so loads are not
+  launched far enough ahead to cover the read latency (13 reads in flight on average). In the
   unaligned copy the load reorder buffer is full in 63% of the cycles, because a
   512-byte load needs five reads of about 3.2 beats each. The LSU testbench's own copy
   reaches 27.6 to 28.3 B a cycle.
 - bv_perm uses the shared write buffer (`bv_wr_buf`) but keeps its own two-entry
-  micro-op queue and read tracking, and its testbench its own environment. The shared
-  `bv_uop_queue` broadcasts a slice's read at its last grant, while a gather reads its
-  whole source group again for each destination slice.
+  micro-op queue and read tracking. The shared `bv_uop_queue` broadcasts a slice's read
+  at its last grant, while a gather reads its whole source group again for each
+  destination slice. Its testbench now runs on the shared unit environment.
 - Strided and indexed segment loads write their destination slices once per element.
-- Two cover points of the test plan are not reached: no test raises a second bus error
-  before the core has taken the first, so the bus-error overflow flag is never set
-  (`coverage/cover_bus_error_overflow`), and no test resets the bus alone with work in
-  flight (`coverage/cover_reset_bus_busy`).
-- `top/r3_strided_store` is meant to meet the older store with the page queue full, but
-  the queue never reaches its 16 entries in that test. Other tests fill it
-  (`cover_pageq_full`), so the R-3 case with a full queue is not shown by one test.
-- `fault_mem_chain` passes on seeds 1 and 2 because the pages it faults never cut a
-  fault-only-first load short. A seed that did would end in a state QEMU's user mode
-  cannot produce, so another seed can fail without a design fault.
-- Rows 5 and 9 of the mutant table survive and are waived as equivalent at the ports,
-  with the reason in the table, and have no proof (row 5's port does differ in and just
-  after reset). Rows 27 and 29 are proved equivalent at the ports by eqy in
-  `make mutants`, from the reset state.
-- Paths below the 500 ps kept for wires, before placement: bv_lsu's probe keeps 497.4 ps
-  on the 64-bit add from the request's base address (`make synth-bv_lsu`, measured
-  before the segment store interleaver, which added about 40,000 cells to the store
-  pipe; the current RTL of bv_lsu has not been synthesized alone). A split of that add
-  into page offset and page number left 198.2 ps on the page decrement and was undone.
-  The register-file grant is combinational from request to grant and keeps 527.3 ps
-  with the default build's requesters when bv_vrf is timed alone. The integer and FP
-  reduction trees of bv_perm were not synthesized alone after the micro-op overlap.
-- `make synth` (whole default build) fails timing before placement, on the RTL of
-  commit a6f5615 (the RTL of this release): worst data-path slack -1,491.4 ps, total
-  -4,119,987.8 ps. Worst setup slack into each unit: bv_lsu -1,491.4 ps (from the
-  translation port's fault input into the probe's page registers, through one NOR gate
-  that drives an unbuffered enable with 2.7 ns of delay), bv_perm -876.2 (its write
-  buffer), bv_fma -124.0, bv_ialu -100.0, bv_imul -81.3 and bv_fdiv -67.4 (the
-  register-file grant path from bv_perm's SEW register into their issue queues), bv_dot
-  125.1, bv_vrf 364.9, bv_disp 913.5, bv_seq 1,533.5. On the RTL of commit 10d3e3f,
-  before this release's bv_perm and bv_lsu changes, the same run gave -220.7 ps (TNS
-  -41,777.1 ps), with bv_lsu at 319.3 ps and bv_perm at -220.7 ps, so both units' changes
-  made their worst paths longer. The figure is taken before placement, with no buffer
-  tree on high-fanout nets. The paths from the reset synchronizers are reported on
-  their own line and left out of the figure, because they are timed after placement.
-  A whole run took 54 minutes at two units at a time and 6.8 GB.
-- `make pnr` has passed bv_disp only. bv_seq's detailed route (on an older RTL) was
-  stopped by the out-of-memory killer beside other work. Most units are far past the
-  30,000 cells the flow routes in an hour (bv_fma 314k, bv_imul 274k, bv_perm 274k,
-  bv_lsu 260k, bv_vrf 226k, bv_dot 180k, bv_ialu 113k), so a reduced-size configuration
-  or register-file macros are needed.
-- `make ci` does not meet its half-hour aim on two cores. A fresh-clone `.ci/run` on six
-  cores of the shared machine (`taskset`, `nproc` 6), beside a whole-build synthesis,
-  passed in 27.8 minutes and used 121 minutes of processor time (test 70, coverage and
-  formal 16, mutants 29, lint and elab about 6), so two cores need at least an hour. The top-level model
-  is compiled at `-O0` and simulates about 1,000 cycles a second; its 151 runs use
-  about 38 processor minutes, and the dependent-chain programs (mem_chain,
-  fault_mem_chain, perm_chain, fault_perm_chain) about 14 of them. A faster-compiled
-  top-level model has not been tried since its C++ was cut to a fifth.
+- A reset of the bus domain alone (`axi_rst_n`) with work in flight is outside the
+  interface, which allows it only with `rst_n` or while `bv_idle` is high. After such a
+  reset the unit stays busy until `rst_n`, because the lost reads never return
+  (`top/reset_bus_busy`). The interface does not say what it does.
+- A register-file arbitration fault that only changes the grant order is caught only if
+  it hangs a unit (the top-level tests' cycle watchdog), because the tests check values,
+  not grant order. The random stress programs reach only 5 to 8 read requesters in one
+  cycle (the directed `stress_shared_read` reaches 12), because in-order launch and their
+  dependent chains keep units waiting.
+- Row 5 of the mutant table survives and is waived as equivalent at the ports, with the
+  reason in the table, and has no proof (its port does differ in and just after reset).
+  Row 9 left the table because the register-file grant change removed its line. Rows 27
+  and 29 are proved equivalent at the ports by eqy in `make mutants`, from the reset
+  state.
+- Paths below the 500 ps kept for wires, before placement, in the whole-build synthesis
+  (`make synth`, RTL of commit a478345), after two attempts: the 20 worst paths of the
+  design are all in bv_perm, from 122.4 to 306.3 ps. The worst run from its step register
+  through the vcompress element count into the write buffer's reservation count (122.4
+  to 172.8 ps) and into its flush registers (297.8 ps). Paths that start at a store
+  requester of bv_lsu and pass the register-file grant end in bv_perm's gather stage and
+  requester jobs (288.7 to 306.3 ps). Precomputing each step's vl limit in a register
+  and duplicating the step register would shorten the first group (not tried). Alone
+  (`make synth-bv_perm`) bv_perm keeps 74.0 ps on the same path. bv_lsu alone
+  (`make synth-bv_lsu`) keeps 442.6 ps from the store pipe's op pointer through an
+  element store's ordering compare into the page queue count (its worst path in the
+  whole build, 578.1 ps, is another one). The integer and FP reduction trees of bv_perm were not synthesized
+  alone after the micro-op overlap (inside the bv_perm run they keep 526 and 582 ps).
+- The figures before placement have no buffer tree on high-fanout nets. The paths from
+  the reset synchronizers are reported on their own line of `make synth` and left out of
+  its figure, because they are timed after placement.
+- `make pnr` has passed bv_disp only. bv_seq passed global route with positive setup and
+  hold slack at both corners, but its detailed route needed more than 15 GB and was
+  stopped. Most units are far past the 30,000 cells the flow routes in an hour (bv_fma
+  315k, bv_perm 299k, bv_imul 272k, bv_lsu 265k, bv_vrf 223k, bv_dot 180k, bv_ialu
+  114k), so a reduced-size configuration or register-file macros are needed.
+- `make ci` misses its half-hour aim on two cores by under a minute, after two attempts.
+  A fresh-clone `.ci/run` with an empty HOME, pinned to two cores of the shared machine
+  (`taskset`, `nproc` 2) while a whole-build synthesis ran on the others, passed in 30.8
+  minutes and used 61.2 minutes of processor time: lint and elab 5.7, test 32.1 (the
+  top-level model's build and 182 runs 10.7 of them), mutants, formal, coverage and formal-sim
+  23.3. The LSU mutant rows are the largest remaining part, because each recompiles the
+  LSU testbench's largest functions.
 - The LSU order model takes 116 s on a quiet machine and 272 s at a load average of
   30, near the 300 s limit of `make model`.
 - The top-level testbench matches each register-file write to its micro-op by tag and
