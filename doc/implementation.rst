@@ -377,7 +377,7 @@ takes 2.7 ns of it. ``bv_perm``'s worst path now ends in its write buffer
 
 The register-file grant path was then made shallower in ``bv_vrf`` and in the shared unit
 queue (see the register file in Sequencer and register file). ``make -j2 synth`` on the
-RTL of commit 97f82d9 took 50 minutes beside other jobs and gives the figures below. A
+RTL of commit c8b2e23 took 50 minutes beside other jobs and gives the figures below. A
 run on the RTL just before the change (5839238) reproduced every slack of the a6f5615
 run above.
 
@@ -385,9 +385,9 @@ run above.
    :header-rows: 1
 
    * - Unit
-     - Cells, 97f82d9
+     - Cells, c8b2e23
      - Worst setup slack, 5839238 (ps)
-     - Worst setup slack, 97f82d9 (ps)
+     - Worst setup slack, c8b2e23 (ps)
    * - ``bv_disp``
      - 27,602
      - 903.8
@@ -445,10 +445,10 @@ first slice is computed in the same cycle.
 ``bv_lsu`` then took the translation answers and the AXI ready and response inputs off
 its wide enables, and ``bv_perm`` presents its read requests from job registers and
 pushes its writes through one more stage before the write buffer. ``make -j2 synth`` on
-the RTL of commit a478345 took 44 minutes beside other jobs. The worst data-path slack
+the RTL of commit 0e3db98 took 44 minutes beside other jobs. The worst data-path slack
 is 122.4 ps and no data path fails, over 1,818,034 cells.
 
-.. list-table:: Units in the whole build on the RTL of commit a478345 (``make synth``)
+.. list-table:: Units in the whole build on the RTL of commit 0e3db98 (``make synth``)
    :header-rows: 1
 
    * - Unit

@@ -129,7 +129,7 @@ contents survive a reset.
 
 With the 19 read and 7 write requesters of the default build, the register file alone
 has 223,007 cells and 615.4 ps of setup slack at the slow corner before placement (RTL of
-commit 97f82d9, the netlist that ``make synth`` wrote, timed by the flow step that
+commit c8b2e23, the netlist that ``make synth`` wrote, timed by the flow step that
 ``make synth-bv_vrf`` runs). Its closest paths are the combinational grants, from
 ``seq_head_tag`` or a requester tag through the age compare to ``vrf_rd_grant`` and
 ``vrf_wr_grant``, with both port budgets applied. Before the grant was restructured (an
@@ -145,7 +145,7 @@ Timing
 ``make synth-bv_seq`` synthesizes the sequencer alone at 2.5 ns and times it at the slow
 corner before placement, with the 625 ps port budgets of the unit constraints.
 
-.. list-table:: bv_seq before placement (RTL of commit 97f82d9)
+.. list-table:: bv_seq before placement (RTL of commit c8b2e23)
    :header-rows: 1
 
    * - Part

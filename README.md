@@ -156,7 +156,7 @@ average is given beside it as the figure with fill.
 | Test plan cover points reached by the top-level tests | every point | 40 of 40 | `make coverage` |
 | Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
 | LSU pipeline model, with the write table and a fence | no error, no deadlock | 375,662 states, no error | `make model` |
-| Whole default build, synthesized unit by unit and timed whole before placement, slow corner, on the RTL of commit a478345 | near 400 MHz on ASAP7, with about 500 ps left for wires | 1,818,034 cells; worst data-path setup slack 122.4 ps, total negative slack 0 (the 500 ps margin is missed in bv_perm) | `make synth` |
+| Whole default build, synthesized unit by unit and timed whole before placement, slow corner, on the RTL of commit 0e3db98 | near 400 MHz on ASAP7, with about 500 ps left for wires | 1,818,034 cells; worst data-path setup slack 122.4 ps, total negative slack 0 (the 500 ps margin is missed in bv_perm) | `make synth` |
 
 The same `make synth` run gives each unit's cells and its worst setup slack in the
 whole build, with the real connections between units.
@@ -244,7 +244,7 @@ reads.
   and 29 are proved equivalent at the ports by eqy in `make mutants`, from the reset
   state.
 - Paths below the 500 ps kept for wires, before placement, in the whole-build synthesis
-  (`make synth`, RTL of commit a478345), after two attempts: the 20 worst paths of the
+  (`make synth`, RTL of commit 0e3db98), after two attempts: the 20 worst paths of the
   design are all in bv_perm, from 122.4 to 306.3 ps. The worst run from its step register
   through the vcompress element count into the write buffer's reservation count (122.4
   to 172.8 ps) and into its flush registers (297.8 ps). Paths that start at a store
