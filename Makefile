@@ -18,6 +18,13 @@ export OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD_DIR)/ccache
 export CCACHE_MAXSIZE ?= 4G
 
+# The unit testbenches that mutant rows run keep one object per generated C++ file and
+# skip Verilator's DFG pass. That pass renumbers its temporaries in the model header
+# after any change, and every file includes the header, so a mutant copy would compile
+# the whole model again. Without it a one-line fault changes one to a dozen files of the
+# 30 to 50, and the copy takes the others from the cache that make test filled.
+UNIT_VFLAGS := --output-groups 0 -fno-dfg
+
 BUILDS := default no_fp64 no_fp16 no_dot
 TOP := bv_top
 

@@ -7,11 +7,11 @@ LSU_SEEDS ?= $(or $(SEED),0 6 8 10)
 .PHONY: test-lsu
 
 # Built at -O0. At -O1 the four seeds run nine times faster, but gcc needs minutes for the
-# largest evaluation functions, which every LSU row of the mutant table compiles again.
+# largest evaluation functions.
 # Failures print as they happen, so that a mutant row can stop at its first one.
 test-lsu:
 	@mkdir -p $(LSU_DIR)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0 \
+	$(VERILATOR) --binary --timing --assert -j 2 $(UNIT_VFLAGS) -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0 \
 	  --x-assign unique --x-initial unique +incdir+rtl/include +incdir+dv/lsu $(LSU_SRC) \
 	  --top-module tb_lsu -Mdir $(LSU_DIR) -o tb_lsu >$(LSU_DIR)/build.log 2>&1 || \
 	  { cat $(LSU_DIR)/build.log; echo "FAIL lsu/build"; echo "lsu: 0 passed, 1 failed"; exit 1; }
