@@ -1,7 +1,7 @@
 # bv_disp testbench against the reference model, one run per build
 DISP_SEED ?= $(or $(SEED),11)
 DISP_SRC := -f rtl/disp/bv_disp.f rtl/disp/bv_disp_chk.sv dv/ref/bv_ref_model.sv dv/disp/tb_disp.sv
-DISP_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+DISP_VFLAGS := --binary --timing --assert -j 2 $(UNIT_VFLAGS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique +incdir+rtl/include -Idv/ref -Idv/disp --top-module tb_disp \
   -MAKEFLAGS OPT_FAST=-O0
 

@@ -8,7 +8,7 @@ DOT_RTL := $(filter-out +%,$(shell cat rtl/dot/bv_dot.f)) rtl/dot/bv_dot_chk.sv 
   rtl/lib/bv_uop_queue_chk.sv rtl/lib/bv_wr_buf_chk.sv
 DOT_TB := dv/common/bv_tb_unit_env.sv dv/ref/bv_ref_model.sv dv/dot/tb_dot.sv
 DOT_TB_DEPS := $(DOT_TB) dv/dot/tb_dot_accuracy.svh dv/ref/bv_ref_fp.svh
-DOT_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
+DOT_VFLAGS := --binary --timing --assert -j 2 $(UNIT_VFLAGS) -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include +incdir+rtl/dot +incdir+dv/ref +incdir+dv/dot --top-module tb_dot \
   --x-initial unique --x-assign unique -MAKEFLAGS OPT_FAST=-O0
 DOT_VARIANTS := default no_fp16

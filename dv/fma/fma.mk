@@ -5,7 +5,7 @@ FMA_BUILD := build/fma
 FMA_SEED ?= $(or $(SEED),1)
 FMA_RTL := $(shell cat rtl/fma/bv_fma.f) rtl/fma/bv_fma_chk.sv \
   rtl/lib/bv_uop_queue_chk.sv rtl/lib/bv_wr_buf_chk.sv
-FMA_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
+FMA_VFLAGS := --binary --timing --assert -j 2 $(UNIT_VFLAGS) -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include +incdir+rtl/fma --top-module tb_fma \
   --x-initial unique --x-assign unique -MAKEFLAGS OPT_FAST=-O0
 FMA_VARIANTS := default no_fp64 no_fp16

@@ -4,7 +4,7 @@ IALU_BUILD := build/ialu
 IALU_SEED ?= $(or $(SEED),1)
 IALU_RTL := $(filter-out +incdir%,$(shell cat rtl/ialu/bv_ialu.f)) rtl/ialu/bv_ialu_chk.sv \
   rtl/lib/bv_uop_queue_chk.sv rtl/lib/bv_wr_buf_chk.sv
-IALU_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
+IALU_VFLAGS := --binary --timing --assert -j 2 $(UNIT_VFLAGS) -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include +incdir+rtl/ialu +incdir+dv/ialu --top-module tb_ialu \
   --x-initial unique --x-assign unique -MAKEFLAGS OPT_FAST=-O0
 
