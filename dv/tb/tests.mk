@@ -3,8 +3,8 @@
 TB_BUILD := build/tb
 TB_DUT_F ?= rtl/bv_top_default.f
 TB_MODELS_F ?= rtl/bv_models.f
-TB_SRC := dv/ref/bv_ref_model.sv dv/tb/bv_tb_pkg.sv dv/tb/bv_tb_ref.sv dv/tb/bv_tb_tlb.sv \
-  dv/tb/bv_tb_axi_mem.sv dv/tb/bv_tb_core.sv dv/tb/tb_top.sv
+TB_SRC := dv/ref/bv_ref_model.sv dv/tb/bv_tb_pkg.sv dv/tb/bv_tb_arb_chk.sv dv/tb/bv_tb_ref.sv \
+  dv/tb/bv_tb_tlb.sv dv/tb/bv_tb_axi_mem.sv dv/tb/bv_tb_core.sv dv/tb/tb_top.sv
 TB_CHK ?= $(wildcard rtl/*/bv_*_chk.sv)
 TB_DEPS := $(TB_SRC) $(wildcard dv/tb/*.svh) \
   $(wildcard dv/ref/*.svh rtl/include/*.vh rtl/*/*.v rtl/*/*.vh) $(TB_CHK)
@@ -64,7 +64,7 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   rand_stress_5:2 rand_stress_6:2 fault_rand_stress_1:2 fault_rand_stress_4:3 \
   fault_rand_stress_6:4 stress_shared_read:1 stress_shared_read:2 stress_shared_read:3 \
   stress_war:1 stress_war:2 stress_war:3 stress_gather:1 stress_gather:2 stress_xlt_fault:1 \
-  stress_xlt_fault:2 stress_xlt_fault:3
+  stress_xlt_fault:2 stress_xlt_fault:3 stress_crowd:1 stress_crowd:2 stress_crowd:3
 
 tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
 
