@@ -750,6 +750,7 @@ task automatic run_test(string name);
     "stress_war": test_stress_war(24);
     "stress_gather": test_stress_gather(3);
     "stress_xlt_fault": test_stress_xlt_fault(12);
+    "stress_crowd": test_stress_crowd(60);
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages

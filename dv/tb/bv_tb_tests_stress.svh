@@ -455,3 +455,102 @@ task automatic test_stress_xlt_fault(int unsigned rounds);
   if (u_core.traps_fault < expected)
     tb_error($sformatf("%0d faults taken, %0d injected", u_core.traps_fault, expected));
 endtask
+
+// Every unit streams an operation of its own from two shared source groups in the same
+// cycles, so that most read requesters ask at once and meet on one bank. Sources are
+// either left alone by the round or written by the round before, and each unit writes a
+// group of its own, so the in-order launch seldom waits on a chain.
+localparam logic [5:0] STRESS_F6_VMSEQ = 6'b011000;
+localparam logic [5:0] STRESS_F6_VMSLT = 6'b011011;
+
+task automatic test_stress_crowd(int unsigned rounds);
+  int lmuls[4] = '{2, 4, 4, 8};
+  int previous[$];
+  stress_prologue(32);
+  for (int unsigned round = 0; round < rounds; round++) begin
+    int lmul = lmuls[$urandom_range(0, 3)];
+    int slots[$];
+    int alu_order[$];
+    int source_a;
+    int source_b;
+    int dest[6];
+    stress_slots(lmul, slots);
+
+    // Now and then a source is the last round's result
+    if (previous.size() != 0 && $urandom_range(0, 2) == 0) begin
+      int group = (previous[$urandom_range(0, previous.size() - 1)] / lmul) * lmul;
+      foreach (slots[j])
+      if (slots[j] == group) begin
+        slots[j] = slots[0];
+        slots[0] = group;
+      end
+    end
+    source_a = slots[0];
+    source_b = slots[1];
+    for (int u = 0; u < 6; u++) dest[u] = slots[2+u%(slots.size()-2)];
+    previous.delete();
+    add_vsetvli(32, lmul, 16 * lmul);
+
+    // Memory first, because decode waits for the probe's answer to each access
+    u_core.add(item_vec(enc_vse(32, source_a, XB, coin()),
+                        STRESS_OUT + 2048 * (round % 8)));
+    if ($urandom_range(0, 2) != 0) begin
+      u_core.add(item_vec(enc_vle(32, dest[5], XA, $urandom_range(0, 2) != 0),
+                          STRESS_IN + 4 * $urandom_range(0, 2048)));
+      previous.push_back(dest[5]);
+    end
+
+    // One operation a unit, in random order
+    for (int k = 0; k < 5; k++) alu_order.push_back(k);
+    alu_order.shuffle();
+    foreach (alu_order[n]) begin
+      case (alu_order[n])
+        0: begin
+          u_core.add(item_vec(enc_opfvv(coin() ? F6_VFMACC : F6_VFNMACC, dest[0], source_b,
+                                        source_a, $urandom_range(0, 3) != 0)));
+          previous.push_back(dest[0]);
+        end
+        1: begin
+          u_core.add(item_vec(enc_opv(STRESS_F6_VMACC, PERM_MVV, dest[1], source_a, source_b,
+                                      $urandom_range(0, 3) != 0)));
+          previous.push_back(dest[1]);
+        end
+        2:
+        u_core.add(item_vec(enc_opv(coin() ? STRESS_F6_VMSEQ : STRESS_F6_VMSLT, PERM_IVV, 1,
+                                    source_b, source_a, $urandom_range(0, 3) != 0)));
+        3: begin
+          case ($urandom_range(0, 3))
+            0:
+            u_core.add(item_vec(enc_opv(PERM_F6_REDSUM, PERM_MVV, dest[3], source_a, source_b,
+                                        coin())));
+            1:
+            u_core.add(item_vec(enc_opv(PERM_F6_SLIDEDOWN, PERM_IVI, dest[3], source_a,
+                                        $urandom_range(0, 9), coin())));
+            2:
+            u_core.add(item_vec(enc_opv(PERM_F6_COMPRESS, PERM_MVV, dest[3], source_a, source_b)));
+            default:
+            if (lmul <= 2)
+              u_core.add(item_vec(enc_opv(PERM_F6_RGATHER, PERM_IVV, dest[3], source_a, source_b)));
+            else
+              u_core.add(item_vec(enc_opv(PERM_F6_SLIDEUP, PERM_IVI, dest[3], source_a,
+                                          $urandom_range(0, 9))));
+          endcase
+          previous.push_back(dest[3]);
+        end
+        default: begin
+          u_core.add(item_vec(enc_vftrv4(dest[4], source_a, source_b)));
+          previous.push_back(dest[4]);
+        end
+      endcase
+    end
+
+    // A short divide last, since the dividers are iterative
+    if ($urandom_range(0, 3) == 0) begin
+      add_vsetvli(32, lmul, 8);
+      u_core.add(item_vec(enc_opfvv(F6_VFDIV, dest[2], source_a, source_b)));
+    end
+    if (round % 10 == 9) add_fence();
+  end
+  finish_with_dump();
+  stress_report();
+endtask
