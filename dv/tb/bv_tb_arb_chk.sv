@@ -149,6 +149,10 @@ module bv_tb_arb_chk
   read_t flight[PIPE][NUM_RD];
 
   logic rst_seen_q = 1'b0;
+
+  // The first edge is skipped, because the flops of a random initial state see no falling
+  // reset edge before it, while silicon holds them in reset from power-on
+  bit power_on_edge = 1'b1;
   int unsigned rd_wait[NUM_RD];
   int unsigned wr_wait[NUM_WR];
   logic [NUM_WR-1:0] wr_held_q;
@@ -162,11 +166,23 @@ module bv_tb_arb_chk
   int unsigned rd_peak, wr_peak, rd_wait_peak, wr_wait_peak;
   longint unsigned rd_crowded;
 
-  initial
+  initial begin
     for (int s = 0; s < SLICES; s++) begin
       model_known[s] = '0;
       model_data[s]  = '0;
     end
+    for (int i = 0; i < NUM_RD; i++) begin
+      flight[0][i].valid = 1'b0;
+      flight[1][i].valid = 1'b0;
+      rd_wait[i] = 0;
+    end
+    for (int w = 0; w < NUM_WR; w++) begin
+      landing[w].valid = 1'b0;
+      wr_wait[w] = 0;
+    end
+    {rd_checked, wr_checked, rd_refused, wr_refused, data_checked, rd_crowded} = '0;
+    {rd_peak, wr_peak, rd_wait_peak, wr_wait_peak} = '0;
+  end
 
   function automatic void mask_bits(input logic [8:0] index, output logic [31:0] bits,
                                     output logic [31:0] known);
@@ -191,14 +207,14 @@ module bv_tb_arb_chk
     // Grants
     rd_expected = live ? predict_reads() : '0;
     wr_expected = live ? predict_writes() : '0;
-    if (rd_expected != vrf_rd_grant) begin
+    if (rd_expected != vrf_rd_grant && !power_on_edge) begin
       if (!live)
         tb_error($sformatf("arbitration: read grant %b in or just after reset", vrf_rd_grant));
       else
         compare(0, NUM_RD, 32'(rd_expected), 32'(vrf_rd_grant), 32'(unit_rd_valid),
                 (32 * 6)'(unit_rd_slice));
     end
-    if (wr_expected != vrf_wr_grant) begin
+    if (wr_expected != vrf_wr_grant && !power_on_edge) begin
       if (!live)
         tb_error($sformatf("arbitration: write grant %b in or just after reset", vrf_wr_grant));
       else
@@ -336,6 +352,7 @@ module bv_tb_arb_chk
     wr_data_q  <= unit_wr_data;
     wr_be_q    <= unit_wr_be;
     rst_seen_q <= rst_n;
+    power_on_edge = 1'b0;
   end
 
   // Crowded read ports
