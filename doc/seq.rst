@@ -321,6 +321,8 @@ dependent chain, v0 masks, a full tag pool, a full queue, the issue rate of an
 independent stream (one micro-op a cycle), reset in mid-traffic and twelve random
 streams. ``make test-vrf`` checks data, byte enables, same-cycle and next-cycle reads
 after a write, v0 mask bits at every offset and the arbitration order against a model.
+Every top-level test also predicts the grants of ``bv_vrf`` from its requests in each
+cycle and compares them, as the test plan describes.
 The bound checkers ``bv_seq_chk``, ``bv_seq_sb_chk`` and ``bv_vrf_chk`` run in both.
 Every checker property is one boolean expression under a clock, so it can also be used
 by a proof.

@@ -92,9 +92,10 @@ cycles, so that a fault in read arbitration, in the grants into the units' queue
 ``bv_perm``'s request and write paths or in the LSU's translation path shows up as a
 wrong register write or stored byte. Each of them prints the largest number of read
 requesters seen in one cycle, the number of cycles with six or more, and its read
-requests and grants. In ``make test-top``, ``stress_shared_read`` reaches 12 and 9
-requesters at once on seeds 1 and 2, ``stress_xlt_fault`` 9, and the ``rand_stress``
-programs 5 to 7, because the in-order launch and their chains keep some units waiting.
+requests and grants. In ``make test-top``, ``stress_shared_read`` reaches 12, 10 and
+11 requesters at once on seeds 1 to 3, ``stress_xlt_fault`` 8 to 11, and the
+``rand_stress`` programs 5 to 8, because the in-order launch and their chains keep
+some units waiting. ``stress_crowd`` (below) reaches 14 or more.
 
 The ``rand_stress`` programs run in bursts. A burst sets a random vtype at LMUL 1 to 8
 and then gives one instruction to each unit: two memory accesses first, because decode
@@ -115,6 +116,34 @@ the program's region, an FP add or multiply-add, ``vredsum`` or ``vxor``) that w
 only the slot's group. The reload then restores QEMU's state. Every program sets NV, OF,
 UF and NX at its start, so the flags of the added instructions change nothing that QEMU
 sees, while every added register write and stored byte is checked against the model.
+
+``stress_crowd`` gives each unit one operation of its own in every round, all reading
+the same two source groups at SEW 32 and LMUL 2, 4 or 8: a store and a load (each
+masked at random), a ``vfmacc``, a ``vmacc``, a compare into v1, a reduction, slide,
+``vcompress`` or gather, and a ``vftrv4``, with a short ``vfdiv`` in about one round
+of four. Each unit writes a group that no other unit of the round reads, and in a
+third of the rounds one source is a result of the round before, so the in-order
+launch seldom waits on a chain. The source groups are aligned, so every unit starts
+in bank 0 and the requests pile up on one bank. In ``make test-top`` it reaches
+15, 14 and 14 read requesters at once on seeds 1 to 3, and twelve or more
+in 48, 67 and 67 cycles.
+
+Every top-level test also runs a reference check of ``bv_vrf`` at its ports
+(``bv_tb_arb_chk``, bound into ``bv_vrf``). It predicts each cycle's read and write
+grants from the requests, their tags and ``seq_head_tag`` by the rule of the register
+file specification, and reports every difference with the bank's requests, their
+ages, and the grants expected and seen. It also checks that a refused write is
+presented unchanged in the next cycle, that a granted read returns two cycles later
+with the slice and v0 bits that the writes granted before it left (bytes not yet
+written since power-on are not compared), and that no request is refused for 1,024
+cycles in a row. The specification sets no such bound. A request is refused only
+while an older request, or one of its own tag at a lower index, is granted its bank,
+and fifteen older micro-ops make at most 15 x 34 reads of one bank (a ``vrgather.vv``
+at LMUL 8 reads its 16 source slices once for each of its 16 destination slices, and
+its index group once), so we took about twice that. At the end of a test the check
+prints its request and grant counts, the largest number of requesters in one cycle
+and the longest wait. ``cover_vrf_reads_12`` fires in a cycle with twelve or more
+read requests and ``cover_vrf_bank_contest_4`` in one with four or more refused.
 
 .. list-table::
    :header-rows: 1
@@ -142,6 +171,9 @@ sees, while every added register write and stored byte is checked against the mo
        of shared groups queued
      - ``stress_xlt_fault``
      - ``cover_xlt_page_fault``, ``cover_xlt_access_fault``, ``cover_trap_vstart``
+   * - Twelve or more read requesters asking in one cycle, four or more of them refused
+     - ``stress_crowd``
+     - ``cover_vrf_reads_8``, ``cover_vrf_reads_12``, ``cover_vrf_bank_contest_4``
 
 Traps and restarts
 ------------------
