@@ -145,6 +145,32 @@ prints its request and grant counts, the largest number of requesters in one cyc
 and the longest wait. ``cover_vrf_reads_12`` fires in a cycle with twelve or more
 read requests and ``cover_vrf_bank_contest_4`` in one with four or more refused.
 
+The check was shown to fail on three deliberate test bugs in ``bv_vrf``, each applied
+to a copy of the RTL and never to the product. The copies were built for the top
+level without the register file's own bound checker (``bv_vrf_chk``), so that only
+this check could report them, and every error in these runs came from it. The rows
+are not in the mutant table, because the table's lines are drawn by its script and a
+top-level model takes several minutes of processor time to build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Deliberate fault
+     - ``stress_crowd`` seed 1
+     - ``rand_stress_1`` seed 1
+   * - Read order reversed, the youngest tag wins (``<=`` and ``<`` of the read
+       age compare turned into ``>=`` and ``>``)
+     - 1,273 errors, first at cycle 219
+     - 52 errors, first at cycle 294
+   * - Equal read tags go to the higher requester index (``j < i`` turned into
+       ``j > i``)
+     - 496 errors, first at cycle 250
+     - 48 errors, first at cycle 260
+   * - Write age taken from the tag alone, without ``seq_head_tag``
+     - 24 errors, first at cycle 313
+     - passes (no write conflict across the tag wrap)
+
 .. list-table::
    :header-rows: 1
    :widths: 30 40 30
