@@ -80,21 +80,18 @@ module bv_tb_arb_chk
       logic granted = is_write ? vrf_wr_grant[i] : vrf_rd_grant[i];
       logic [5:0] slice = is_write ? unit_wr_slice[i*6+:6] : unit_rd_slice[i*6+:6];
       logic [3:0] tag = is_write ? unit_wr_tag[i*4+:4] : unit_rd_tag[i*4+:4];
-      if ((valid && slice[2:0] == 3'(bank)) || granted)
-        text = {
-          text,
-          $sformatf(
-              " [%0d%s slice %0d tag %0d age %0d%s]",
-              i,
-              valid ? "" : " idle",
-              slice,
-              tag,
-              4'(tag - seq_head_tag),
-              granted ? " granted" : ""
-          )
-        };
+      if (valid && slice[2:0] == 3'(bank)) begin
+        text = {text, $sformatf(" [%0d slice %0d tag %0d age %0d", i, slice, tag, 4'(tag - seq_head_tag))};
+        text = {text, granted ? " granted]" : "]"};
+      end
     end
     return text;
+  endfunction
+
+  function automatic string list_bits(logic [31:0] bits, int count);
+    string text = "";
+    for (int i = 0; i < count; i++) if (bits[i]) text = {text, text == "" ? "" : ",", $sformatf("%0d", i)};
+    return text == "" ? "none" : text;
   endfunction
 
   // Mismatches: grants to idle requesters, then one report per bank
@@ -113,12 +110,12 @@ module bv_tb_arb_chk
       for (int i = 0; i < count; i++) in_bank[i] = valid[i] && slices[i*6+:3] == 3'(bank);
       if (((expected ^ seen) & in_bank) != '0)
         tb_error($sformatf(
-                 "arbitration: %s bank %0d head tag %0d granted %b, expected %b;%s",
+                 "arbitration: %s bank %0d head tag %0d granted requesters %s, expected %s;%s",
                  kind,
                  bank,
                  seq_head_tag,
-                 seen & in_bank,
-                 expected & in_bank,
+                 list_bits(seen & in_bank, count),
+                 list_bits(expected & in_bank, count),
                  describe(is_write, bank)
                  ));
     end
