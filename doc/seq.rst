@@ -303,7 +303,7 @@ Ports
    * - ``vrf_wr_grant``
      - out
      - NWR
-     - written at the end of this cycle
+     - granted, stored at the end of the next cycle
    * - ``seq_head_tag``
      - in
      - 4
