@@ -322,22 +322,49 @@ module bv_lsu_st #(
   wire aw_drop = aw_run && aw_skip && burst_room && !aw_wait;
   wire aw_step = aw_write || aw_drop;
 
-  // element form: page queue head
-  wire [1:0] aw_estate = st_elem_data[LSU_PQ_STATE_LSB+:2];
-  wire [LSU_PA_W-1:0] aw_epa = {
+  // Element form: page queue entries of the op at the address generator pass through
+  // a two-entry stage that takes one while it holds at most one. Its ordering compare
+  // therefore starts from a register and never reaches the page queue pop.
+  wire [LSU_PA_W-1:0] take_pa = {
     st_elem_data[LSU_PQ_PPN_LSB+:LSU_PPN_W], st_elem_data[LSU_PQ_OFF_LSB+:LSU_OFF_W]
   };
-  wire [LSU_PA_W-1:0] aw_epa_last = {
-    aw_epa[LSU_PA_W-1:3], aw_epa[2:0] | ((3'd1 << op_eew_q[aw_e]) - 3'd1)
+  wire [2:0] take_last = take_pa[2:0] | ((3'd1 << op_eew_q[aw_e]) - 3'd1);
+  wire [LSU_PA_W-1:0] take_pa_last = {take_pa[LSU_PA_W-1:3], take_last};
+  wire take_ok = st_elem_data[LSU_PQ_STATE_LSB+:2] == LSU_SLOT_OK;
+  wire es_valid;
+  // The last flag of a staged entry is not used
+  // verilator lint_off UNUSEDSIGNAL
+  wire [LSU_PQ_W+2:0] es_head;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [1:0] es_count;
+
+  assign st_elem_take = aw_erun && st_elem_valid && st_elem_entry == aw_e && es_count != 2'd2;
+
+  wire [1:0] aw_estate = es_head[LSU_PQ_STATE_LSB+:2];
+  wire [LSU_PA_W-1:0] aw_epa = {
+    es_head[LSU_PQ_PPN_LSB+:LSU_PPN_W], es_head[LSU_PQ_OFF_LSB+:LSU_OFF_W]
   };
-  wire aw_ehere = aw_erun && st_elem_valid && st_elem_entry == aw_e;
+  wire [LSU_PA_W-1:0] aw_epa_last = {aw_epa[LSU_PA_W-1:3], es_head[LSU_PQ_W+:3]};
+  wire aw_ehere = aw_erun && es_valid;
   wire aw_eok = aw_estate == LSU_SLOT_OK;
   wire aw_ereq = aw_ehere && aw_eok && burst_room && resp_room && !aw_hazard;
   wire aw_ewrite = aw_ereq && st_aw_ready;
   wire aw_eend = aw_ehere && !aw_eok && burst_room;
   wire aw_push = aw_step || aw_ewrite || aw_eend;
 
-  assign st_elem_take = aw_ewrite || aw_eend;
+  bv_lsu_fifo #(
+      .DEPTH(2),
+      .WIDTH(LSU_PQ_W + 3)
+  ) u_elem_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (st_elem_take),
+      .push_data ({take_last, st_elem_data}),
+      .pop       (aw_ewrite || aw_eend),
+      .head_valid(es_valid),
+      .head_data (es_head),
+      .count     (es_count)
+  );
 
   // request range for the ordering checks
   wire [LSU_PA_W-1:0] aw_req_lo = aw_elem ? aw_epa : {aw_ppn, aw_va[11:0]};
@@ -468,10 +495,14 @@ module bv_lsu_st #(
     end
   endgenerate
 
-  assign st_dist_valid = (st_slot_valid && st_slot_state == LSU_SLOT_OK) || aw_ewrite;
-  assign st_dist_lo = aw_ewrite ? aw_epa : {st_slot_ppn, st_slot_page ? 12'd0 :
+  // An element joins its op's range when it is taken, ahead of its write, because the
+  // launch queue moves on with the last entry and a younger load may then issue.
+  wire take_range = st_elem_take && take_ok;
+
+  assign st_dist_valid = (st_slot_valid && st_slot_state == LSU_SLOT_OK) || take_range;
+  assign st_dist_lo = take_range ? take_pa : {st_slot_ppn, st_slot_page ? 12'd0 :
       op_start_q[st_slot_entry]};
-  assign st_dist_hi = aw_ewrite ? aw_epa_last : {st_slot_ppn,
+  assign st_dist_hi = take_range ? take_pa_last : {st_slot_ppn,
       (!st_slot_page && op_two_q[st_slot_entry]) ? 12'hfff : op_end_q[st_slot_entry]};
 
   assign st_live = op_valid_q;
@@ -598,7 +629,7 @@ module bv_lsu_st #(
       if (aw_push) begin
         op_pushed_q[aw_e] <= op_pushed_q[aw_e] + 3'd1;
       end
-      if (aw_ewrite) begin
+      if (take_range) begin
         op_range_q[aw_e] <= 1'b1;
       end
       if (aw_eend) begin
@@ -675,9 +706,9 @@ module bv_lsu_st #(
       op_cut_q[st_slot_entry] <= {1'b0, op_start_q[st_slot_entry]} + cut_bytes -
           {3'd0, op_lo_q[st_slot_entry]};
     end
-    if (aw_ewrite) begin
-      op_min_q[aw_e] <= (!op_range_q[aw_e] || aw_epa < op_min_q[aw_e]) ? aw_epa : op_min_q[aw_e];
-      op_max_q[aw_e] <= (!op_range_q[aw_e] || aw_epa_last > op_max_q[aw_e]) ? aw_epa_last :
+    if (take_range) begin
+      op_min_q[aw_e] <= (!op_range_q[aw_e] || take_pa < op_min_q[aw_e]) ? take_pa : op_min_q[aw_e];
+      op_max_q[aw_e] <= (!op_range_q[aw_e] || take_pa_last > op_max_q[aw_e]) ? take_pa_last :
           op_max_q[aw_e];
     end
     if (st_slot_valid) begin
@@ -756,8 +787,8 @@ module bv_lsu_st #(
   // Bursts in address order, dropped ones included
   wire [LSU_BU_W-1:0] burst_push_data = {
     aw_va[12:5],
-    st_elem_data[LSU_PQ_FIELD_LSB+:3],
-    st_elem_data[LSU_PQ_ELEM_LSB+:LSU_ELEM_W],
+    es_head[LSU_PQ_FIELD_LSB+:3],
+    es_head[LSU_PQ_ELEM_LSB+:LSU_ELEM_W],
     aw_epa[4:0],
     aw_eend,
     aw_elem,
@@ -814,6 +845,7 @@ module bv_lsu_st #(
   );
 
   assign st_idle = op_valid_q == 8'd0 && !data_valid && !beat_valid && !burst_valid && seg_idle &&
+      !es_valid &&
       wr_valid_q == 16'd0 && rd_inflight_q == 3'd0 && !rdb_valid_q && !cmp_stage_q && !cmp_valid_q;
 
 endmodule
