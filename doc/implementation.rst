@@ -592,3 +592,11 @@ ps with the module's default of eight. About 150 ps of it is the buffer tree of
 so we left the arbitration as it is. The margin at the top level depends on the
 requester logic on both sides of the grant (``bv_vrf_req`` and the unit queues behind
 it), which only the whole-build run times.
+
+``make synth-bv_lsu`` times the load/store unit alone in the same way. Its element
+stores now take their page queue entries through a two-entry stage, so the ordering
+compare of an element write no longer reaches the page queue pop (see the load/store
+unit document, Timing). The unit then has 264,323 cells and keeps 520.3 ps, in the
+probe's field address add, against 588.6 ps for the same run without the stage. The
+whole-build figures above were measured before the stage and have not been measured
+again.

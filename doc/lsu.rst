@@ -174,6 +174,13 @@ entry before the last one is taken, so the address range of an element form (the
 lowest and highest physical byte of its elements, gathered as the entries are taken)
 is complete before any younger instruction can issue a request.
 
+The store pipe takes its element entries into a two-entry stage in front of its
+address generator instead of writing straight from the queue head (see Store pipe).
+An element joins its store's range when it is taken, not when it is written,
+because the last entry may leave the page queue while earlier ones still wait in
+the stage. The range is then still complete before a younger instruction gets an
+entry.
+
 Ordering
 --------
 
@@ -305,7 +312,7 @@ so the rule is:
   it is usable only if no store that overlaps any byte of the beat is unacknowledged
   at that moment (older or younger, in the store pipe or with a write in the write
   table);
-* a store whose page slot is filled later, or an element store write issued later,
+* a store whose page slot is filled later, or an element store entry taken later,
   that overlaps the beat makes it unusable. Its range is registered first, so it
   takes effect one cycle later, and in that cycle a load that would take the beat
   reads it from memory instead;
@@ -343,7 +350,13 @@ would wait as well.
 An element store (strided or indexed) reads its source slices as a unit-stride
 store does, without rotation. The index group has been read by the probe already. Its address generator issues one single-beat write per active element, in
 element order, and the W stage moves the element's bytes from its slice to its
-offset in the beat, with strobes on those bytes only. A strided or indexed segment
+offset in the beat, with strobes on those bytes only. The page queue entries pass
+through a two-entry stage on the way. The stage takes the head entry whenever it
+held at most one at the start of the cycle, so it delivers one element a cycle, and
+each write's ordering compare starts from the staged entry and its last byte, which
+is formed from the op's EEW as the entry is taken. The compare result therefore
+never reaches the page queue pop. A write leaves at the earliest one cycle after its
+entry is taken. A strided or indexed segment
 store reads slice *j* of every field before slice *j* + 1, and the W stage holds the
 slices *j* of all fields in a segment buffer of eight slices while it writes the
 segments of that slice in element and field order. Source slices that hold no active
@@ -477,29 +490,65 @@ The paths below had less than 500 ps and were restructured:
      - 694.6 ps
      - Bus errors are registered, and the requests leave through two-entry queues
        (see AXI requests).
+   * - Store address generator's op pointer through an element store's ordering
+       compare (the element's last byte depends on the op's EEW) and
+       ``st_elem_take`` into the page queue's count
+     - 442.6 ps
+     - Element entries pass through a two-entry stage that carries their last byte,
+       and the write's compare starts from it (see Store pipe).
 
-None of these changes adds a cycle to a load, a store or a fault-free answer. A
-bus error is reported one cycle later than before, and a translation miss fills the
-micro-TLB one cycle later. ``make test-lsu`` gives the same figures as before them.
-At the top level (``make test-top``, seeds 1 to 4, before and after) the aligned copy
-reads 26.29 to 27.96 and 26.00 to 26.94 B a cycle and writes 25.68 to 27.49 and 26.29
-to 26.61, the unaligned copy reads 26.64 to 27.32 and 26.61 to 27.94 and writes 26.31
-to 27.03 and 26.28 to 27.61, and the vertex loop runs at 0.951 to 0.969 and 0.959 to
-0.965 vertices a cycle. The differences lie within the spread over seeds.
+None of the first seven changes adds a cycle to a load, a store or a fault-free
+answer. A bus error is reported one cycle later than before, and a translation miss
+fills the micro-TLB one cycle later. ``make test-lsu`` gives the same figures as before
+them. At the top level (``make test-top``, seeds 1 to 4, before and after) the aligned
+copy reads 26.29 to 27.96 and 26.00 to 26.94 B a cycle and writes 25.68 to 27.49 and
+26.29 to 26.61, the unaligned copy reads 26.64 to 27.32 and 26.61 to 27.94 and writes
+26.31 to 27.03 and 26.28 to 27.61, and the vertex loop runs at 0.951 to 0.969 and
+0.959 to 0.965 vertices a cycle. The differences lie within the spread over seeds.
+The element store stage delays each element store's writes by one cycle and leaves
+its rate at one element a cycle. Block forms do not use it.
 
-With these changes the unit has 262,701 cells (262,519 before them) and keeps
-706.9 ps in the probe, 728.4 ps in the AXI trackers, 563.6 ps in the store pipe and
-543.0 ps in the load pipe (page queue head through an element load's ordering
-compare into the reorder buffer allocation). The store pipe's worst path runs from
-the launch uop through the segment byte range into the two-page flag. One path
-misses the 500 ps: 442.6 ps
-from the store address generator's op pointer through an element store's ordering
-compare (the element's last byte depends on the op's EEW) and ``st_elem_take`` into
-the page queue's count. This logic did not change. Before these changes the page
-queue's worst path kept 630.5 ps, and in a run between them the same store path
-into the launch queue's count kept 670.4 ps (517.9 ps in the final run), so the
-synthesis result of this path varies by about 200 ps from run to run. It has not
-been restructured yet (see Known issues).
+The synthesis result of the element store path varies by about 200 ps from one run
+to the next. A run of the RTL without the element store stage kept 588.6 ps over the
+whole unit (264,621 cells) and 616.0 ps on this path. With the stage the unit has 264,323
+cells and keeps 520.3 ps. The page queue's count keeps 730.7 ps, and its worst path
+now starts at the queue's own read pointer. The stage itself keeps 868.4 ps on its
+input side and 981.2 ps from its head into the AXI write trackers. The ten worst
+paths of the two runs were these:
+
+.. list-table:: Ten worst paths, ``make synth-bv_lsu``
+   :header-rows: 1
+
+   * - Run
+     - Start
+     - End
+     - Slack (ps)
+   * - before the stage
+     - ``seq_mem_uop[68]``
+     - ``u_st/op_two_q`` (eight entries)
+     - 588.6
+   * - before the stage
+     - ``seq_mem_uop[62]``
+     - ``u_ld/op_two_q[7]`` and ``[0]``
+     - 591.7
+   * - with the stage
+     - ``u_probe/e_faddr[0]``
+     - ``u_probe/e_faddr[63]``
+     - 520.3
+   * - with the stage
+     - ``seq_mem_uop[69]``
+     - ``u_st/op_two_q`` (eight entries)
+     - 568.1 to 568.3
+   * - with the stage
+     - ``u_probe/e_faddr[0]``
+     - ``u_probe/e_faddr[60]``
+     - 584.2
+
+The worst path of the second run is the 64-bit add of the next field address
+(``e_faddr_q``) in the probe's element walk. That logic did not change, and the
+probe kept 706.9 ps in an earlier run.
+Both launch uop paths come from the store pipe's segment byte range into the two-page
+flag. Every path keeps at least 500 ps in both runs.
 
 Sizes
 -----
@@ -699,7 +748,3 @@ Known issues
   so a younger instruction that reads them waits for the load's completion.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not
   measured.
-* The element store's ordering compare into the page queue pop keeps 442.6 ps before
-  placement (``make synth-bv_lsu``), below the 500 ps kept for wires. Comparing the
-  element's 8-byte word instead of its exact last byte would take the EEW select
-  off the path, at the cost of a few false waits. Not tried.
