@@ -507,7 +507,10 @@ copy reads 26.29 to 27.96 and 26.00 to 26.94 B a cycle and writes 25.68 to 27.49
 0.959 to 0.965 vertices a cycle. The differences lie within the spread over seeds.
 The element store stage delays each element store's writes by one cycle and leaves
 its rate at one element a cycle. Block forms do not use it. With the stage,
-``make test-lsu`` passes its 164 runs and gives the same figures as without it.
+``make test-lsu`` passes its 164 runs and gives the same figures as without it. The
+top-level memory, fault, segment, fault-only-first and stress tests (``make
+test-top``, 53 runs) pass, except the two copy rate tests, which measure exactly the
+figures of the known issue below on seed 1.
 
 The synthesis result of the element store path varies by about 200 ps from one run
 to the next. A run of the RTL without the element store stage kept 588.6 ps over the
