@@ -87,6 +87,12 @@ module bv_tb_core
   longint unsigned last_rsp_cycle;
   longint unsigned last_cmpl_cycle;
   bit hold_across_trap = 1;
+  int unsigned trap_ack_min = 1;
+  int unsigned trap_ack_max = 6;
+
+  // A fence raised in the trap window, before the acknowledge
+  bit fence_before_ack;
+  int unsigned fences_in_window;
   int unsigned flush_after_fault_pct = 50;
   bit abort_run;
   bit running;
@@ -149,6 +155,8 @@ module bv_tb_core
   initial begin
     foreach (excused_vreg[r]) excused_vreg[r] = '0;
     trims = 0;
+    fence_before_ack = 0;
+    fences_in_window = 0;
     last_trim_vl = 0;
     last_fault_tval = '0;
     last_fault_vstart = 0;
@@ -683,7 +691,8 @@ module bv_tb_core
     TRAP_WAIT,
     TRAP_ACK,
     FENCE,
-    FENCE_DONE
+    FENCE_DONE,
+    TRAP_FENCE
   } state_e;
 
   task automatic run_program(input longint unsigned max_cycles = 2000000);
@@ -698,6 +707,7 @@ module bv_tb_core
     bit restart_pending = 0;
     int unsigned trap_delay;
     bit trap_flush;
+    bit trap_fenced;
     bit fence_after_trap;
     bit fence_is_end;
     bit window_open = 0;
@@ -734,6 +744,9 @@ module bv_tb_core
                    ));
         sent.index = current_index;
         sent.item  = current;
+        if (trace)
+          tb_note($sformatf("req %s op2 %h frm %0d vxrm %0d", item_text(current_index, current),
+                            current.op2, current.frm, current.vxrm));
         outstanding.push_back(sent);
         presenting = 0;
         if (first_req_cycle == 0) first_req_cycle = cycle;
@@ -749,7 +762,7 @@ module bv_tb_core
           int unsigned vl_before = model.get_vl();
           if (trace)
             tb_note($sformatf(
-                    "rsp #%0d status %0d cause %0d tval %h vstart %0d result %h vl %0d/%0d",
+                    "rsp #%0d status %0d cause %0d tval %h vstart %0d result %h vl %0d/%0d vtype %h",
                     sent.index,
                     disp_rsp_status,
                     disp_rsp_cause,
@@ -757,7 +770,8 @@ module bv_tb_core
                     disp_rsp_vstart,
                     disp_rsp_result,
                     disp_rsp_vl_valid,
-                    disp_rsp_vl
+                    disp_rsp_vl,
+                    disp_rsp_vtype
                     ));
           responses++;
           last_rsp_cycle = cycle;
@@ -804,7 +818,8 @@ module bv_tb_core
             outstanding.delete();
             window_open = 1;
             state = TRAP_WAIT;
-            trap_delay = $urandom_range(1, 6);
+            trap_delay = $urandom_range(trap_ack_min, trap_ack_max);
+            trap_fenced = 0;
             restart_pending = 1;
             if (disp_rsp_status == BV_RSP_FAULT) begin
               traps_fault++;
@@ -850,7 +865,11 @@ module bv_tb_core
       case (state)
         TRAP_WAIT: begin
           if (trap_delay != 0) trap_delay--;
-          else begin
+          else if (fence_before_ack && !trap_fenced) begin
+            fence_valid <= 1'b1;
+            fence_flush_tlb <= 1'b1;
+            state = TRAP_FENCE;
+          end else begin
             disp_trap_ack <= 1'b1;
             window_open = 0;
             state = TRAP_ACK;
@@ -872,6 +891,15 @@ module bv_tb_core
           end else if (!fence_valid && outstanding.size() == 0) begin
             fence_valid <= 1'b1;
             fence_flush_tlb <= fence_after_trap || program_items[ptr].data == 4 ? 1'b1 : chance(20);
+          end
+        end
+        TRAP_FENCE: begin
+          if (fence_valid && fence_ready) begin
+            fence_valid <= 1'b0;
+            fence_flush_tlb <= 1'b0;
+            trap_fenced = 1;
+            fences_in_window++;
+            state = TRAP_WAIT;
           end
         end
         // One cycle later, so that a completion in the answer cycle is counted
