@@ -679,6 +679,7 @@ endtask
 `include "bv_tb_tests_legal.svh"
 `include "bv_tb_tests_chain.svh"
 `include "bv_tb_tests_stress.svh"
+`include "bv_tb_tests_corner.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -750,18 +751,34 @@ task automatic run_test(string name);
     "stress_war": test_stress_war(24);
     "stress_gather": test_stress_gather(3);
     "stress_xlt_fault": test_stress_xlt_fault(12);
+    "corner_random", "corner_random_trap": test_corner_random(400);
+    "corner_inactive_fault": test_corner_inactive_fault();
+    "corner_ff_vstart": test_corner_ff_vstart();
+    "corner_vstart_legal": test_corner_vstart_legal();
+    "corner_flags_trap": test_corner_flags_trap(4);
+    "corner_ack_late": test_corner_ack_late();
+    "corner_trap_fence": test_corner_trap_fence();
+    "corner_trap_reset": test_corner_trap_reset();
+    "corner_reset_fence": test_corner_reset_fence();
+    "corner_fp_trap": test_corner_fp_trap(60);
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages
       int fd = stim_path == "" ? 0 : $fopen(stim_path, "r");
+      bit faults = name.substr(0, 5) == "fault_";
+      // slow_<name> runs the program with backpressure on every port
+      if (faults) name = name.substr(6, name.len() - 1);
+      if (name.substr(0, 4) == "slow_") begin
+        set_slow_knobs();
+        name = name.substr(5, name.len() - 1);
+      end
       if (fd == 0) begin
         tb_error($sformatf("unknown test %s", name));
       end else begin
         $fclose(fd);
         // The stress programs get vftrv4 and vfdot4 in their dot slots
-        if (name.substr(0, 10) == "rand_stress" || name.substr(0, 16) == "fault_rand_stress")
-          test_stress_iss(stim_path, name.substr(0, 5) == "fault_" ? 3 : 0);
-        else test_iss(stim_path, name.substr(0, 5) == "fault_" ? 3 : 0);
+        if (name.substr(0, 10) == "rand_stress") test_stress_iss(stim_path, faults ? 3 : 0);
+        else test_iss(stim_path, faults ? 3 : 0);
       end
     end
   endcase
