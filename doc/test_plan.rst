@@ -354,3 +354,66 @@ outputs must be low during the reset, and everything the unit sends after it mus
 follow the AXI rules of the memory model. Then the unit is reset alone, as the system
 has to, and a new program presented in the first cycle after that reset must match
 the reference model.
+
+Edges of vstart, vl and the trap window
+---------------------------------------
+
+These tests go after cases that the program-based tests reach rarely. The reference
+model gives every expected value, and each test also counts the traps and trims that
+its cases must produce.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Case
+     - Tests
+     - Cover point
+   * - Every instruction class with a random vtype (every SEW, fractional LMUL, both
+       tail and mask policies), vl = 0 and vl = VLMAX, AVL above VLMAX, reserved vtypes
+       through ``vsetvl``, random masks, vstart below, at and past vl, groups at the
+       last register numbers and reserved ``frm`` values
+     - ``corner_random`` (seeds 1, 3, 4 and 5), ``corner_random_trap`` (seeds 2 and 68)
+     - ``cover_vl_zero``, ``cover_vstart_ge_vl``, ``cover_illegal``
+   * - An FP micro-op (``vfwadd.wv``, ``vfwadd.vv``, ``vfwmacc``, ``vfadd`` at LMUL 8,
+       ``vfncvt.f.f.w``) still executing when a younger instruction traps: an FP
+       reduction with vstart > 0, a reserved ``frm``, an illegal integer form or a load
+       fault
+     - ``corner_fp_trap``
+     - ``cover_illegal``
+   * - A faulting page touched only by inactive elements, by elements below vstart or
+       past vl, in unit-stride, strided, indexed, segment and fault-only-first forms,
+       and misaligned inactive indexed elements
+     - ``corner_inactive_fault``
+     - none (no trap may be taken)
+   * - A fault-only-first load restarted from vstart > 0 that faults at vstart or
+       later, and a masked one whose first active element faults
+     - ``corner_ff_vstart``
+     - ``cover_ff_trim``
+   * - Instructions that need vstart = 0, legal ones with a nonzero vstart (``vid``,
+       the scalar moves, slides, gathers, whole-register moves under ``vill``, the
+       vsetvl family) and segment, widening and whole-register groups that end at v31
+       or run past it
+     - ``corner_vstart_legal``
+     - ``cover_illegal``
+   * - fflags and vxsat of instructions discarded behind a fault or an illegal
+       instruction and sent again
+     - ``corner_flags_trap``
+     - ``cover_trap_vstart``
+   * - An acknowledge held back for up to 400 cycles with the request held and slow
+       responses; a fence raised in the trap window before the acknowledge; a unit
+       reset in the trap window and in a fence that waits for slow write responses
+     - ``corner_ack_late``, ``corner_trap_fence``, ``corner_trap_reset``,
+       ``corner_reset_fence``
+     - ``cover_reset_core_busy``
+
+``corner_random_trap`` runs the same generator as ``corner_random`` on the seeds on
+which an illegal FP instruction follows a ``vfwadd.wv`` that is still executing.
+
+The ``slow_`` form of an ISS program runs it with backpressure on every port: the
+translation port takes 30% of requests and answers after 2 to 30 cycles, AR and AW take
+25% and W 30% of cycles, read data stalls 50%, write responses stall 50% and come after 5
+to 100 cycles, the core takes 15% of responses and leaves gaps between its requests.
+The ``fault_`` form of the arithmetic, permutation and chain programs injects page and
+access faults as for the memory programs. The trimmed builds run ``corner_random``,
+``corner_inactive_fault``, ``corner_flags_trap`` and ``corner_trap_reset`` as well.

@@ -64,9 +64,20 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   rand_stress_5:2 rand_stress_6:2 fault_rand_stress_1:2 fault_rand_stress_4:3 \
   fault_rand_stress_6:4 stress_shared_read:1 stress_shared_read:2 stress_shared_read:3 \
   stress_war:1 stress_war:2 stress_war:3 stress_gather:1 stress_gather:2 stress_xlt_fault:1 \
-  stress_xlt_fault:2 stress_xlt_fault:3
+  stress_xlt_fault:2 stress_xlt_fault:3 \
+  corner_random:1 corner_random:3 corner_random:4 corner_random:5 corner_random_trap:2 \
+  corner_random_trap:68 corner_fp_trap:1 corner_fp_trap:2 corner_inactive_fault:1 \
+  corner_inactive_fault:2 corner_ff_vstart:1 corner_ff_vstart:2 corner_vstart_legal:1 \
+  corner_flags_trap:1 corner_flags_trap:2 corner_ack_late:1 corner_ack_late:2 \
+  corner_trap_fence:1 corner_trap_fence:2 corner_trap_reset:1 corner_trap_reset:2 \
+  corner_reset_fence:1 corner_reset_fence:2 \
+  slow_rand_mix_4:1 slow_rand_perm_2:1 slow_rand_mem_5:1 slow_scalar_results:1 \
+  slow_rand_arith_2:1 slow_mem_segment:1 slow_mem_indexed:1 slow_rand_chain_1:1 \
+  slow_whole_reg:1 slow_perm_mask:1 slow_mem_ff:1 fault_slow_rand_mem_4:1 \
+  fault_rand_arith_1:2 fault_rand_int_1:2 fault_rand_fp_2:2 fault_rand_perm_1:2 \
+  fault_rand_mix_5:2 fault_rand_chain_2:2
 
-tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
+tb_stim = $(TB_CASES)/$(patsubst slow_%,%,$(patsubst fault_%,%,$(1))).stim
 
 .PHONY: test-top tb-build
 tb-build: $(TB_BUILD)/Vtb_top
@@ -98,8 +109,9 @@ test-top:
 	@printf '%s\n' $(call top_order,$(TOP_TESTS)) | xargs -P $(TOP_JOBS) -I '{}' bash -c '\
 	  entry={}; test=$${entry%%:*}; seed=$${entry##*:}; \
 	  log=$(TB_BUILD)/logs/$$test.$$seed.log; \
+	  program=$${test#fault_}; program=$${program#slow_}; \
 	  timeout $(TOP_WALL_LIMIT) $(TB_BUILD)/Vtb_top +test=$$test +seed=$$seed \
-	    +stim=$(TB_CASES)/$${test#fault_}.stim \
+	    +stim=$(TB_CASES)/$$program.stim \
 	    +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    +verilator+coverage+file+$(TB_BUILD)/cov/$$test.$$seed.dat >$$log 2>&1; \
 	  echo $$? >$$log.rc'
@@ -127,7 +139,9 @@ test-top:
 TRIM_BUILDS := no_fp64 no_fp16 no_dot
 TOP_TESTS_TRIM := smoke:1 illegal_vill:1 trim_illegal:1 vsetvl_edges:1 copy:1 whole_reg:1 \
   copy_stream:1 fmacc_chain:1 mask_ops:1 rand_int_1:1 rand_int_2:1 rand_int_3:1 \
-  rand_mem_1:1 rand_mem_2:1 rand_mem_3:1 fault_copy:1 random_mix:1
+  rand_mem_1:1 rand_mem_2:1 rand_mem_3:1 fault_copy:1 random_mix:1 \
+  corner_random:1 corner_random:3 corner_inactive_fault:1 corner_flags_trap:1 \
+  corner_trap_reset:1
 TOP_TESTS_no_fp64 := $(TOP_TESTS_TRIM) rand_nofp64_1:1 dot4_vstart:1 vertex_loop:1 \
   perm_fred_hand:1 perm_fred_e16:1 perm_fred_e32:1 perm_vlmax:1 perm_vl0_all:1
 TOP_TESTS_no_fp16 := $(TOP_TESTS_TRIM) rand_nofp16_1:1 load_fmacc_store:1 scalar_order:1 \
@@ -152,7 +166,8 @@ $(addprefix test-top-,$(TRIM_BUILDS)): test-top-%:
 	for entry in $(TOP_TESTS_$*); do \
 	  test=$${entry%%:*}; seed=$${entry##*:}; \
 	  log=build/tb_$*/logs/$$test.$$seed.log; \
-	  stim=$(TB_CASES)/$${test#fault_}.stim; \
+	  program=$${test#fault_}; program=$${program#slow_}; \
+	  stim=$(TB_CASES)/$$program.stim; \
 	  timeout 600 build/tb_$*/Vtb_top +test=$$test +seed=$$seed +stim=$$stim \
 	    +verilator+seed+$$seed +verilator+rand+reset+2 >$$log 2>&1; \
 	  if grep -qE "^PASS top/$$test " $$log; then \
