@@ -408,7 +408,10 @@ its cases must produce.
      - ``cover_reset_core_busy``
 
 ``corner_random_trap`` runs the same generator as ``corner_random`` on the seeds on
-which an illegal FP instruction follows a ``vfwadd.wv`` that is still executing.
+which an illegal FP instruction follows a ``vfwadd.wv`` that is still executing. On
+both seeds the last destination slice of the ``vfwadd.wv`` is written with its results
+rounded to SEW precision instead of 2 x SEW, a known failure. ``corner_fp_trap`` has not
+reproduced it, so the timing that it needs is not yet known.
 
 The ``slow_`` form of an ISS program runs it with backpressure on every port: the
 translation port takes 30% of requests and answers after 2 to 30 cycles, AR and AW take
