@@ -354,3 +354,115 @@ outputs must be low during the reset, and everything the unit sends after it mus
 follow the AXI rules of the memory model. Then the unit is reset alone, as the system
 has to, and a new program presented in the first cycle after that reset must match
 the reference model.
+
+Code coverage
+-------------
+
+``make coverage`` merges the line and branch counts of every run of ``make test-top``
+and reports them for the RTL alone. The last run gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Covered
+     - Target
+   * - RTL lines
+     - 99.7% (5,796 of 5,813)
+     - 90%
+   * - RTL branches
+     - 97.3% (5,832 of 5,995)
+     - 90%
+   * - Test plan cover points
+     - 40 of 40
+     - every point
+
+The tests below were written for lines and branches that no other test reached. Each
+one compares every response, register and stored byte with the reference model, and
+checks the outcome that RVV 1.0 or the interface specification fixes on its own (the
+cause, element and ``tval`` of each fault, the illegal answers, the bus-error report).
+``cov_fp_corners`` is an ISS program, so QEMU checks it as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``cov_misaligned``
+     - Misaligned unit-stride, segment and fault-only-first accesses, masked and
+       unmasked, from zero and nonzero ``vstart``. The fault lands on the first active
+       element, a fault-only-first load whose first active element is not element 0 is
+       trimmed to it, and an access with no active element is accepted.
+   * - ``cov_illegal_forms``
+     - Reserved lumop and sumop values, whole-register stores with a width other than
+       EEW 8, ``vlm.v`` and ``vsm.v`` with a mask, two fields or a wide EEW, custom-2
+       encodings without an instruction, ``vfdot4`` at SEW 8 and 64, ``vfmv.f.s`` at SEW
+       8, reserved VWXUNARY0 and VMUNARY0 forms, EMUL above 8, and ``vmv<nr>r.v``
+       while vtype has vill.
+   * - ``cov_pageq_hit``
+     - The memory takes no read while unit-stride loads over translated pages fill the
+       page queue. The queue reaches 16 entries, but the probe never finds a micro-TLB
+       hit with no room to push it (see below).
+   * - ``cov_read_error_beats``
+     - Two failing beats in one read burst (SLVERR then DECERR, and the reverse). They
+       are one error, to be reported once with the first beat's code and no overflow,
+       and the registers of the failing block keep their old bytes. The unit reports
+       the code of the failing last beat instead, so this test is a known failure.
+   * - ``cov_fp_corners``
+     - Narrowing FP-to-integer conversions whose rounding carries into 2^n, in every
+       rounding mode, and FP16, FP32 and FP64 sums that overflow in the reduction tree.
+
+Three points can be reached but no test reaches them yet:
+
+* ``bv_lsu_probe``, a micro-TLB hit in ``PS_LOOK`` while the page queue is full. A
+  unit-stride access pushes at most two entries, the sequencer's memory queue holds
+  eight instructions, and the entries of a launched unit-stride access leave the queue
+  at once, so ``cov_pageq_hit`` fills the queue only with the push of the last probed
+  access. An older strided access whose element entries wait for the bus should reach
+  it.
+* ``bv_lsu_probe``, a misaligned masked access whose active elements all lie on its
+  second page (the ``first_q[1]`` arm of the fault element).
+* ``bv_perm_fadd``, the FP64 overflow arm in the reduction-tree adders built without
+  FP64. The FP64 overflow sums of ``cov_fp_corners`` reach the FP64 adders of the tree,
+  and we have not shown whether the other adders can take this arm.
+
+The other uncovered points cannot be reached in the default build. They are grouped by
+reason in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Where
+     - Why no test reaches it
+   * - ``bv_fma_misc``, ``bv_fma_unpack``, ``bv_fma_round`` (format arms)
+     - Each FMA slot is built with its own ``HAS_H``, ``HAS_S``, ``HAS_D`` and integer
+       width, so a test of one of them has a fixed outcome in every instance. The FP64
+       slot never skips its FP64 arm, and the narrower slots never take it.
+   * - ``bv_fma_mul`` (``sign_offset``)
+     - A constant function that is only called for a localparam, so it never runs in
+       simulation.
+   * - ``bv_disp_decode`` (unit availability)
+     - Every unit is present in ``bv_top``, so the tests that refuse an instruction whose
+       unit is missing always pass.
+   * - ``bv_uop_queue`` in ``bv_dot``
+     - The dot unit has no mask requester and needs both sources of every micro-op, so
+       the mask release and the unused-source arm never apply.
+   * - ``bv_disp_group`` (``group_end`` out of range)
+     - ``group_end`` serves only the vs2 group of the gathers and ``vslidedown``, whose
+       EMUL is LMUL, and whole-register operands of one to eight registers. An
+       instruction with EMUL above 8 fails the range check elsewhere
+       (``cov_illegal_forms``).
+   * - ``bv_perm`` (``vfmv.f.s`` at SEW 8)
+     - The decoder answers an FP instruction at SEW 8 as illegal (``cov_illegal_forms``
+       checks it), so the FP move never sees that width.
+   * - ``bv_perm_fred`` (reduction start with vl = 0)
+     - An instruction with vl = 0 is accepted by the dispatch unit and never issued.
+   * - ``bv_perm_fred`` (fourth pairing without a held node)
+     - A reduction covers at most 16 slices, so the fourth pairing gets two nodes at
+       most. When it gets two, the first is held, and a single node is the root.
+   * - ``bv_lsu_probe`` (``default`` of the probe state)
+     - The probe has 17 states in a 5-bit register, and no transition leads to the
+       other codes.

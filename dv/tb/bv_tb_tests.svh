@@ -679,6 +679,7 @@ endtask
 `include "bv_tb_tests_legal.svh"
 `include "bv_tb_tests_chain.svh"
 `include "bv_tb_tests_stress.svh"
+`include "bv_tb_tests_cov.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -750,6 +751,10 @@ task automatic run_test(string name);
     "stress_war": test_stress_war(24);
     "stress_gather": test_stress_gather(3);
     "stress_xlt_fault": test_stress_xlt_fault(12);
+    "cov_illegal_forms": test_cov_illegal_forms();
+    "cov_misaligned": test_cov_misaligned();
+    "cov_pageq_hit": test_cov_pageq_hit();
+    "cov_read_error_beats": test_cov_read_error_beats();
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages

@@ -64,7 +64,9 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   rand_stress_5:2 rand_stress_6:2 fault_rand_stress_1:2 fault_rand_stress_4:3 \
   fault_rand_stress_6:4 stress_shared_read:1 stress_shared_read:2 stress_shared_read:3 \
   stress_war:1 stress_war:2 stress_war:3 stress_gather:1 stress_gather:2 stress_xlt_fault:1 \
-  stress_xlt_fault:2 stress_xlt_fault:3
+  stress_xlt_fault:2 stress_xlt_fault:3 \
+  cov_illegal_forms:1 cov_misaligned:1 cov_pageq_hit:1 cov_pageq_hit:2 cov_read_error_beats:1 \
+  cov_fp_corners:1
 
 tb_stim = $(TB_CASES)/$(patsubst fault_%,%,$(1)).stim
 
