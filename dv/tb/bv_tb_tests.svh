@@ -680,6 +680,7 @@ endtask
 `include "bv_tb_tests_chain.svh"
 `include "bv_tb_tests_stress.svh"
 `include "bv_tb_tests_corner.svh"
+`include "bv_tb_tests_cov.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -762,6 +763,10 @@ task automatic run_test(string name);
     "corner_trap_reset": test_corner_trap_reset();
     "corner_reset_fence": test_corner_reset_fence();
     "corner_fp_trap": test_corner_fp_trap(60);
+    "cov_illegal_forms": test_cov_illegal_forms();
+    "cov_misaligned": test_cov_misaligned();
+    "cov_pageq_hit": test_cov_pageq_hit();
+    "cov_read_error_beats": test_cov_read_error_beats();
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages

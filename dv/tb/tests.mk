@@ -75,7 +75,9 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   slow_rand_arith_2:1 slow_mem_segment:1 slow_mem_indexed:1 slow_rand_chain_1:1 \
   slow_whole_reg:1 slow_perm_mask:1 slow_mem_ff:1 fault_slow_rand_mem_4:1 \
   fault_rand_arith_1:2 fault_rand_int_1:2 fault_rand_fp_2:2 fault_rand_perm_1:2 \
-  fault_rand_mix_5:2 fault_rand_chain_2:2
+  fault_rand_mix_5:2 fault_rand_chain_2:2 \
+  cov_illegal_forms:1 cov_misaligned:1 cov_pageq_hit:1 cov_pageq_hit:2 cov_read_error_beats:1 \
+  cov_fp_corners:1
 
 tb_stim = $(TB_CASES)/$(patsubst slow_%,%,$(patsubst fault_%,%,$(1))).stim
 
