@@ -90,7 +90,7 @@ mutants:
 	python3 scripts/mutants.py run
 
 mutants-draw:
-	python3 scripts/mutants.py draw $(UNIT) $(COUNT) $(TEST)
+	python3 scripts/mutants.py draw $(UNIT) $(COUNT) $(TEST) $(FILES)
 
 synth:
 	$(MAKE) -C syn synth

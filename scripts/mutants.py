@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Mutant table: draw one-line RTL faults and run each against its unit's test.
 
-  mutants.py draw UNIT COUNT TEST   add COUNT rows for rtl/UNIT (half control lines)
+  mutants.py draw UNIT COUNT TEST [FILE ...]
+                                    add COUNT rows for rtl/UNIT (half control lines),
+                                    or for the named files only, run by UNIT's TEST
   mutants.py run [ID ...]           run every row whose unit is in dv/mutant_units.txt,
                                     or only the rows named
 
@@ -71,13 +73,13 @@ def read_table():
     return rows
 
 
-def candidates(unit):
+def candidates(unit, only=()):
     out = []
     folder = os.path.join("rtl", unit)
-    for name in sorted(os.listdir(folder)):
-        if not name.endswith(".v"):
+    paths = list(only) or [os.path.join(folder, n) for n in sorted(os.listdir(folder))]
+    for path in paths:
+        if not path.endswith(".v"):
             continue
-        path = os.path.join(folder, name)
         with open(path) as f:
             lines = f.read().split("\n")
         for number, text in enumerate(lines, 1):
@@ -100,10 +102,10 @@ def shuffled(items):
     return [items[int(i)] for i in order]
 
 
-def draw(unit, count, test):
+def draw(unit, count, test, only=()):
     rows = read_table()
     used = {(r["file"], r["old"]) for r in rows}
-    pool = [c for c in shuffled(candidates(unit)) if (c[0], c[2]) not in used]
+    pool = [c for c in shuffled(candidates(unit, only)) if (c[0], c[2]) not in used]
     want = {"control": count // 2, "data": count - count // 2}
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     new_rows = []
@@ -313,8 +315,8 @@ def run(only=()):
 if __name__ == "__main__":
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(run(sys.argv[2:]))
-    if len(sys.argv) == 5 and sys.argv[1] == "draw":
-        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
+    if len(sys.argv) >= 5 and sys.argv[1] == "draw":
+        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5:])
         sys.exit(0)
     print(__doc__)
     sys.exit(2)
