@@ -119,7 +119,7 @@ module bv_tb_unit_env #(
   endfunction
 
   function automatic void error(string text);
-    $display("ERROR %s: %s", group_name, text);
+    $display("ERROR %s cycle %0d: %s", group_name, cycle, text);
     errors++;
   endfunction
 
