@@ -705,6 +705,7 @@ task automatic run_test(string name);
     "reset_both": test_reset_traffic(1, 1);
     "reset_bus": test_reset_bus();
     "reset_bus_busy": test_reset_bus_busy();
+    "reset_bus_ar_waiting": test_reset_bus_busy(1'b1);
     "bus_error_overflow": test_bus_error_overflow();
     "random_mix": test_random_mix(300);
     "vertex_loop": test_vertex_loop();

@@ -291,7 +291,9 @@ endtask
 // reset only while the unit is idle, so it does not say what becomes of the instructions
 // whose transactions were lost. We check the port rules in and after the reset, then
 // reset the unit as the system has to, and run a program from the first cycle after it.
-task automatic test_reset_bus_busy();
+// With AR_WAITING the memory stops taking read requests first, so that one waits at
+// the read address port when the reset comes.
+task automatic test_reset_bus_busy(bit ar_waiting = 1'b0);
   int unsigned count = 0;
   int unsigned reads_open = 0;
   int unsigned writes_open;
@@ -322,6 +324,19 @@ task automatic test_reset_bus_busy();
     count++;
   end
   wait_cycles($urandom_range(0, 3));
+
+  // A read request held at the port
+  if (ar_waiting) begin
+    ar_ready_pct = 0;
+    count = 0;
+    wait_cycles(2);
+    while (!axi_arvalid && count < 2000) begin
+      @(posedge clk);
+      count++;
+    end
+    wait_cycles($urandom_range(1, 4));
+    if (!axi_arvalid) tb_error("bus reset with a read request waiting: no read request came");
+  end
   foreach (port_reads_by_id[id]) reads_open += port_reads_by_id[id].size();
   writes_open = port_writes.size() - port_write_next;
   if (reads_open == 0 || writes_open == 0 || bv_idle)
@@ -339,6 +354,7 @@ task automatic test_reset_bus_busy();
     pulse_resets(0, 1, $urandom_range(2, 8));
   join_none
   wait (!axi_rst_n);
+  ar_ready_pct = 100;
   wait (axi_rst_n);
 
   // The AXI outputs were low throughout (checked in tb_top), and the memory model's
