@@ -196,6 +196,11 @@ cancels further on.
      - ``formal/mutants/bv_ialu_ctl_lane.eqy``, decoder feeding one lane
      - proved, one partition, 87 s of processor time alone and 345 s in a mutant run
        on the loaded build machine
+   * - 47
+     - ``bv_lsu_utlb`` resets ``result_hit`` to one
+     - ``formal/mutants/bv_lsu_utlb_look.eqy``, micro-TLB with the hit flag qualified
+       by ``result_valid``
+     - proved, 247 partitions, 42 s of processor time alone
 
 Row 27 only matters while the buffer holds an entry, and the buffer is empty in reset
 and in the first cycle after it, when ``wr_hold`` takes its first computed value. We
@@ -220,6 +225,18 @@ from ``wr_valid`` alone (the grant ignored), eqy fails partition ``wr_valid``. W
 clip bit set for every narrowing shift (``clip = 1'b1;`` in place of
 ``clip = (op == BV_IALU_NCLIPU || op == BV_IALU_NCLIP);``), eqy fails the merged
 partition.
+
+Row 47 is proved on ``formal/mutants/bv_lsu_utlb_look.v``, which brings out the
+micro-TLB's valid and address outputs and its hit flag ANDed with ``result_valid``.
+``bv_lsu_probe`` reads the hit flag only in a cycle with ``result_valid`` (the hit push
+and the ``PS_LOOK`` and ``PS_ELOOK`` states), so equivalence of this wrapper carries
+over to the LSU's ports. The hit flag differs only in reset and in the first cycle
+after it, and ``result_valid`` is low in both, because a lookup takes two cycles. We
+leave the hit flag and the valid pipe unmatched and merge the outputs into one
+partition, so the proof sees the valid pipe from reset. With the valid pipe matched,
+eqy cuts the design at ``result_valid`` and finds the difference at an unreachable
+state. With the hit flag also set by ``lookup_store_q`` (``result_hit <= |tlb_match |
+lookup_store_q;``), eqy fails the merged partition.
 
 Rows 5 and 9 stay waived without a proof. Row 5 resets ``cmpl_fflags`` of ``bv_seq``
 to all ones. That output port then differs in reset and in the first cycle after it,

@@ -342,6 +342,9 @@ Resets
    * - Bus reset with the core reset high and work in flight
      - ``reset_bus_busy`` (``reset_bus`` resets the bus while the unit is idle)
      - ``cover_reset_bus_busy``
+   * - Bus reset with a read request held at the read address port
+     - ``reset_bus_ar_waiting``
+     - ``cover_reset_bus_busy``
 
 The resets are sampled on the clock, which keeps running through them, and the two
 reset cover points are the only ones not disabled during reset.
@@ -353,4 +356,63 @@ the bus alone in a copy, with reads and writes outstanding. The AXI valid and re
 outputs must be low during the reset, and everything the unit sends after it must
 follow the AXI rules of the memory model. Then the unit is reset alone, as the system
 has to, and a new program presented in the first cycle after that reset must match
-the reference model.
+the reference model. ``reset_bus_ar_waiting`` does the same after the memory has
+stopped taking read requests, so that one waits at the read address port when the
+reset comes.
+
+Deliberate test bugs in the top-level and unit environment checks
+-----------------------------------------------------------------
+
+To show that the newest checks can fail, we planted one fault for each of them in a
+copy of the sources and ran the test on the copy. These are deliberate test bugs and
+none of them is in the product. Each fault was switched on by a plusarg of the copy, so
+one build served all of them, and the same test on the same copy without the plusarg
+passed. The cycle is the testbench's cycle count at the first error line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 30 14
+
+   * - Fault planted in the copy
+     - Test and seed
+     - Check that reported it
+     - First report
+   * - ``bv_vrf`` hands the last read port (the second ``bv_dot`` requester) the bank
+       word of port 0 (``bv_fma``) whenever both were granted in one cycle
+     - ``top/stress_shared_read``, seed 1
+     - register write compared with the model (a ``vftrv4`` result byte)
+     - cycle 686
+   * - ``bv_lsu`` does not set the overflow flag when an error arrives while a report
+       is held
+     - ``top/bus_error_overflow``, seed 1
+     - the held report's fields, in ``take_bus_error``
+     - cycle 356
+   * - ``bv_lsu`` page queue stops at 15 entries
+     - ``top/r3_strided_store``, seed 1
+     - "the page queue never held 16 entries", in every round
+     - cycle 4194
+   * - ``bv_lsu_probe`` reports the faulting element plus one in ``vstart``
+     - ``top/fault_mem_chain``, seed 1
+     - the core model's comparison of the fault answer with the model
+     - cycle 49
+   * - ``bv_lsu_axi`` keeps its count of outstanding reads through every bus reset
+       after the first
+     - ``top/reset_bus_busy``, seed 1
+     - "unit or memory not idle 5000 cycles after the program" for the program run
+       after the unit reset, then the cycle watchdog
+     - cycle 7277
+   * - ``bv_perm`` returns the ``vcpop.m`` count plus one as its scalar result
+     - ``perm/cpop_first`` (``make test-perm``, seed 1)
+     - the environment's scalar result check at completion
+     - cycle 5255
+   * - ``bv_wr_buf`` withdraws its write request in the cycle after a refused grant
+     - ``perm/mask_logic`` (``make test-perm``, seed 1)
+     - the bound checker of ``bv_perm`` ("write request dropped or changed before its
+       grant"), and with assertions off (``+verilator+noassert``) the environment's
+       held-request rule
+     - cycle 30 for both
+
+A first attempt at ``reset_bus_busy`` planted a read address queue that ignores every
+bus reset after the first. The test passed with it on seeds 1 and 2, which suggests that
+no read request waits in that queue when the bus reset comes. We have not checked this
+further, and the case stays a known gap of the test.
