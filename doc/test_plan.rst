@@ -411,8 +411,13 @@ passed. The cycle is the testbench's cycle count at the first error line.
        grant"), and with assertions off (``+verilator+noassert``) the environment's
        held-request rule
      - cycle 30 for both
+   * - ``bv_lsu_axi`` read address queue ignores every bus reset after the first
+     - ``top/reset_bus_ar_waiting``, seeds 1 and 2
+     - "an AXI valid or ready output is high in bus reset" in the testbench, and the
+       bound checker of ``bv_lsu`` (``axi_quiet_in_reset``) in the same cycle
+     - cycle 223 (seed 1) and 236 (seed 2)
 
 A first attempt at ``reset_bus_busy`` planted a read address queue that ignores every
-bus reset after the first. The test passed with it on seeds 1 and 2, which suggests that
-no read request waits in that queue when the bus reset comes. We have not checked this
-further, and the case stays a known gap of the test.
+bus reset after the first. ``reset_bus_busy`` passed with it on seeds 1 and 2, because
+no read request waited in that queue when the bus reset came. ``reset_bus_ar_waiting``
+was added for this case, and it reports the same fault (last row of the table).
