@@ -235,8 +235,8 @@ after it, and ``result_valid`` is low in both, because a lookup takes two cycles
 leave the hit flag and the valid pipe unmatched and merge the outputs into one
 partition, so the proof sees the valid pipe from reset. With the valid pipe matched,
 eqy cuts the design at ``result_valid`` and finds the difference at an unreachable
-state. A check that this configuration finds a difference (the hit flag also set by
-``lookup_store_q``) has not been run yet.
+state. With the hit flag also set by ``lookup_store_q`` (``result_hit <= |tlb_match |
+lookup_store_q;``), eqy fails partition ``look_hit``.
 
 Rows 5 and 9 stay waived without a proof. Row 5 resets ``cmpl_fflags`` of ``bv_seq``
 to all ones. That output port then differs in reset and in the first cycle after it,
