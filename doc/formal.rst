@@ -200,7 +200,7 @@ cancels further on.
      - ``bv_lsu_utlb`` resets ``result_hit`` to one
      - ``formal/mutants/bv_lsu_utlb_look.eqy``, micro-TLB with the hit flag qualified
        by ``result_valid``
-     - proved, 247 partitions, 42 s of processor time alone
+     - proved, 247 partitions, 42 s of processor time alone and 36 s in a mutant run
 
 Row 27 only matters while the buffer holds an entry, and the buffer is empty in reset
 and in the first cycle after it, when ``wr_hold`` takes its first computed value. We
