@@ -198,6 +198,14 @@ module bv_fdiv #(
     iss_vstart
   } = iss_data;
 
+  // Head release and pass runs of the queue, which this unit does not use
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NREQ-1:0] q_head_done;
+  wire [NREQ-1:0] q_head_done_now;
+  wire [NREQ*4-1:0] q_run_pass;
+  wire [NREQ*ISS_W-1:0] q_run_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bv_uop_queue #(
       .NREQ(NREQ),
       .REQ_DEPTH(2),
@@ -211,6 +219,9 @@ module bv_fdiv #(
       .launch_ready(fdiv_ready),
       .launch_ptr(q_wr_ptr),
       .launch_tag(seq_alu_tag),
+      .launch_rdset({BV_NUM_SLICES{1'b0}}),
+      .launch_pass_last(4'd0),
+      .launch_repeat({NREQ{1'b0}}),
       .launch_need({uop_vs2_en, uop_vs1_en}),
       .launch_first({{uop_vs2, 1'b0} + {1'b0, dec_k0}, {uop_vs1, 1'b0} + {1'b0, dec_k0}}),
       .launch_last({{uop_vs2, 1'b0} + {1'b0, dec_kn}, {uop_vs1, 1'b0} + {1'b0, dec_kn}}),
@@ -250,6 +261,13 @@ module bv_fdiv #(
       .rdb_valid(fdiv_rdb_valid),
       .rdb_tag(fdiv_rdb_tag),
       .rdb_slices(fdiv_rdb_slices),
+      .head_release(1'b0),
+      .head_done(q_head_done),
+      .head_done_now(q_head_done_now),
+      .run_pass(q_run_pass),
+      .run_data(q_run_data),
+      .run_first({NREQ * BV_SLICE_IDX_W{1'b0}}),
+      .run_last({NREQ * BV_SLICE_IDX_W{1'b0}}),
       .iss_fire(i_fire),
       .iss_valid(i_valid),
       .iss_ptr(iss_ptr),

@@ -264,6 +264,14 @@ module bv_fma #(
     iss_vstart
   } = iss_data;
 
+  // Head release and pass runs of the queue, which this unit does not use
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NREQ-1:0] q_head_done;
+  wire [NREQ-1:0] q_head_done_now;
+  wire [NREQ*4-1:0] q_run_pass;
+  wire [NREQ*ISS_W-1:0] q_run_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bv_uop_queue #(
       .NREQ(NREQ),
       .REQ_DEPTH(6),
@@ -277,6 +285,9 @@ module bv_fma #(
       .launch_ready(fma_ready),
       .launch_ptr(q_wr_ptr),
       .launch_tag(seq_alu_tag),
+      .launch_rdset({BV_NUM_SLICES{1'b0}}),
+      .launch_pass_last(4'd0),
+      .launch_repeat({NREQ{1'b0}}),
       .launch_need({uop_vd_rd, uop_vs2_en, uop_vs1_en}),
       .launch_first({dec_vd_first, dec_vs2_first, dec_vs1_first}),
       .launch_last({dec_vd_last, dec_vs2_last, dec_vs1_last}),
@@ -326,6 +337,13 @@ module bv_fma #(
       .rdb_valid(fma_rdb_valid),
       .rdb_tag(fma_rdb_tag),
       .rdb_slices(fma_rdb_slices),
+      .head_release(1'b0),
+      .head_done(q_head_done),
+      .head_done_now(q_head_done_now),
+      .run_pass(q_run_pass),
+      .run_data(q_run_data),
+      .run_first({NREQ * BV_SLICE_IDX_W{1'b0}}),
+      .run_last({NREQ * BV_SLICE_IDX_W{1'b0}}),
       .iss_fire(i_fire),
       .iss_valid(i_valid),
       .iss_ptr(iss_ptr),

@@ -8,12 +8,22 @@
 // the head entry is freed once it has issued and every broadcast is out. The entry
 // also keeps the unit's own issue fields (launch_data). A unit without a mask
 // requester sets MASK_REQ to NREQ.
+//
+// With RELEASE set the unit frees the head itself (head_release), and the read set
+// given at launch is broadcast in the next cycle. With PASSES set a requester marked
+// in launch_repeat walks its run once per pass of the entry, and one of RUN_REQ takes
+// the run of every pass after the first from run_first and run_last. PASSES needs
+// RELEASE, because a run read more than once has no last use of a slice.
 module bv_uop_queue #(
     parameter integer NREQ = 3,
     parameter integer REQ_DEPTH = 6,
     parameter integer STEP_W = 5,
     parameter integer MASK_REQ = 1,
-    parameter integer DATA_W = 1
+    parameter integer DATA_W = 1,
+    parameter integer RELEASE = 0,
+    parameter integer PASSES = 0,
+    parameter integer PASS_W = 4,
+    parameter integer RUN_REQ = 0
 ) (
     clk,
     rst_n,
@@ -31,6 +41,9 @@ module bv_uop_queue #(
     launch_step_first,
     launch_step_last,
     launch_data,
+    launch_rdset,
+    launch_pass_last,
+    launch_repeat,
     seq_rd_ok,
     rd_valid,
     rd_mask_en,
@@ -48,6 +61,13 @@ module bv_uop_queue #(
     rdb_valid,
     rdb_tag,
     rdb_slices,
+    head_release,
+    head_done,
+    head_done_now,
+    run_pass,
+    run_data,
+    run_first,
+    run_last,
     iss_fire,
     iss_valid,
     iss_ptr,
@@ -91,6 +111,12 @@ module bv_uop_queue #(
   input wire [STEP_W-1:0] launch_step_first;
   input wire [STEP_W-1:0] launch_step_last;
   input wire [DATA_W-1:0] launch_data;
+  // Read set and passes, used only with RELEASE or PASSES
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BV_NUM_SLICES-1:0] launch_rdset;
+  input wire [PASS_W-1:0] launch_pass_last;
+  input wire [NREQ-1:0] launch_repeat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Permissions
   input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
@@ -116,6 +142,22 @@ module bv_uop_queue #(
   output wire rdb_valid;
   output wire [BV_TAG_W-1:0] rdb_tag;
   output wire [BV_NUM_SLICES-1:0] rdb_slices;
+
+  // Head release and requester progress on the head
+  // The release input is read only with RELEASE, the pass runs only for RUN_REQ
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire head_release;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [NREQ-1:0] head_done;
+  output reg [NREQ-1:0] head_done_now;
+
+  // Runs of later passes
+  output wire [NREQ*PASS_W-1:0] run_pass;
+  output wire [NREQ*DATA_W-1:0] run_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NREQ*SLICE_W-1:0] run_first;
+  input wire [NREQ*SLICE_W-1:0] run_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Issue
   input wire iss_fire;
@@ -144,6 +186,12 @@ module bv_uop_queue #(
   reg q_mask_en[0:NQ-1];
   reg [V0_W-1:0] q_v0_set[0:NQ-1];
   reg [DATA_W-1:0] q_data[0:NQ-1];
+  // Left unread by a unit without RELEASE or PASSES
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [BV_NUM_SLICES-1:0] q_rdset[0:NQ-1];
+  reg [PASS_W-1:0] q_pass_last[0:NQ-1];
+  reg [NREQ-1:0] q_repeat[0:NQ-1];
+  /* verilator lint_on UNUSEDSIGNAL */
   reg q_wr_ptr;
   reg q_head;
   reg out_of_reset;
@@ -163,11 +211,50 @@ module bv_uop_queue #(
   // Requesters walk the entries in order
   reg  [NREQ-1:0] req_ptr;
   wire [NREQ-1:0] job_done;
+  wire [NREQ-1:0] req_fin;
 
   genvar g;
   generate
     for (g = 0; g < NREQ; g = g + 1) begin : g_req
       wire p = req_ptr[g];
+      wire [SLICE_W-1:0] job_first;
+      wire [SLICE_W-1:0] job_last;
+
+      if (PASSES != 0) begin : g_pass
+        reg [PASS_W-1:0] pass;
+        reg [SLICE_W-1:0] pass_first;
+        reg [SLICE_W-1:0] pass_last;
+        wire more = q_repeat[p][g] & (pass != q_pass_last[p]);
+        wire own_run = (((RUN_REQ >> g) & 1) != 0) && (pass != {PASS_W{1'b0}});
+
+        assign req_fin[g] = job_done[g] & ~more;
+        assign job_first = own_run ? pass_first : q_first[p][g*SLICE_W+:SLICE_W];
+        assign job_last = own_run ? pass_last : q_last[p][g*SLICE_W+:SLICE_W];
+        assign run_pass[g*PASS_W+:PASS_W] = pass + 1'b1;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            pass <= {PASS_W{1'b0}};
+          end else if (job_done[g]) begin
+            pass <= more ? pass + 1'b1 : {PASS_W{1'b0}};
+          end
+        end
+
+        // The grant only enables the load of a run formed from registers
+        always @(posedge clk) begin
+          if (job_done[g] && more) begin
+            pass_first <= run_first[g*SLICE_W+:SLICE_W];
+            pass_last  <= run_last[g*SLICE_W+:SLICE_W];
+          end
+        end
+      end else begin : g_once
+        assign req_fin[g] = job_done[g];
+        assign job_first = q_first[p][g*SLICE_W+:SLICE_W];
+        assign job_last = q_last[p][g*SLICE_W+:SLICE_W];
+        assign run_pass[g*PASS_W+:PASS_W] = {PASS_W{1'b0}};
+      end
+
+      assign run_data[g*DATA_W+:DATA_W] = q_data[p];
 
       bv_vrf_req #(
           .DEPTH(REQ_DEPTH)
@@ -176,8 +263,8 @@ module bv_uop_queue #(
           .rst_n(rst_n),
           .job_valid(entry_valid[p] & ~q_req_done[p][g]),
           .job_need(q_need[p][g]),
-          .job_first(q_first[p][g*SLICE_W+:SLICE_W]),
-          .job_last(q_last[p][g*SLICE_W+:SLICE_W]),
+          .job_first(job_first),
+          .job_last(job_last),
           .job_tag(q_tag[p]),
           .job_mask_en((g == MASK_REQ) ? q_mask_en[p] : 1'b0),
           .job_base(q_base[p][g*SLICE_W+:SLICE_W]),
@@ -202,15 +289,131 @@ module bv_uop_queue #(
     end
   endgenerate
 
-  // Read broadcasts at the last use of each slice
-  reg [BV_NUM_SLICES-1:0] rem[0:NQ-1][0:NREQ-1];
-  reg [BV_NUM_SLICES-1:0] rem_next[0:NQ-1][0:NREQ-1];
-  reg [BV_NUM_SLICES-1:0] v0_rem[0:NQ-1];
-  reg [BV_NUM_SLICES-1:0] v0_rem_next[0:NQ-1];
-  reg [BV_NUM_SLICES-1:0] rdb_pend[0:NQ-1];
-  reg [BV_NUM_SLICES-1:0] rdb_new[0:NQ-1];
-  wire rdb_sel = (rdb_pend[q_head] != {BV_NUM_SLICES{1'b0}}) ? q_head : ~q_head;
-  wire [NREQ-1:0] rd_grant = rd_valid & vrf_rd_grant;
+  // Requester progress on the head: done in an earlier cycle, or also this cycle for a
+  // run that needs no read. A last grant of this cycle is left out, because it comes
+  // too late in the cycle for the decisions that the unit makes on it.
+  assign head_done = q_req_done[q_head];
+
+  always @(*) begin : head_progress
+    integer r;
+    for (r = 0; r < NREQ; r = r + 1) begin
+      head_done_now[r] = q_req_done[q_head][r] | (entry_valid[q_head] & ~q_need[q_head][r] &
+          (req_ptr[r] == q_head));
+    end
+  end
+
+  // Read broadcasts and the release of the head
+  // The bound checker reads head_rdb_new
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire head_rdb_new;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire head_free;
+
+  generate
+    if (RELEASE == 0) begin : g_slice_rdb
+      // Broadcast at the last use of each slice
+      reg [BV_NUM_SLICES-1:0] rem[0:NQ-1][0:NREQ-1];
+      reg [BV_NUM_SLICES-1:0] rem_next[0:NQ-1][0:NREQ-1];
+      reg [BV_NUM_SLICES-1:0] v0_rem[0:NQ-1];
+      reg [BV_NUM_SLICES-1:0] v0_rem_next[0:NQ-1];
+      reg [BV_NUM_SLICES-1:0] rdb_pend[0:NQ-1];
+      reg [BV_NUM_SLICES-1:0] rdb_new[0:NQ-1];
+      wire rdb_sel = (rdb_pend[q_head] != {BV_NUM_SLICES{1'b0}}) ? q_head : ~q_head;
+      wire [NREQ-1:0] rd_grant = rd_valid & vrf_rd_grant;
+
+      always @(*) begin : rdb_form
+        integer e;
+        integer r;
+        reg [BV_NUM_SLICES-1:0] union_now;
+        reg [BV_NUM_SLICES-1:0] union_next;
+        for (e = 0; e < NQ; e = e + 1) begin
+          v0_rem_next[e] = v0_rem[e];
+          if (HAS_MASK && req_fin[MASK_IDX] && req_ptr[MASK_IDX] == e[0]) begin
+            v0_rem_next[e] = {BV_NUM_SLICES{1'b0}};
+          end
+          union_now  = v0_rem[e];
+          union_next = v0_rem_next[e];
+          for (r = 0; r < NREQ; r = r + 1) begin
+            rem_next[e][r] = rem[e][r];
+            if (rd_grant[r] && req_ptr[r] == e[0]) begin
+              rem_next[e][r][rd_slice[r*SLICE_W+:SLICE_W]] = 1'b0;
+            end
+            union_now  = union_now | rem[e][r];
+            union_next = union_next | rem_next[e][r];
+          end
+          rdb_new[e] = union_now & ~union_next;
+        end
+      end
+
+      assign rdb_valid = (rdb_pend[0] != {BV_NUM_SLICES{1'b0}}) |
+          (rdb_pend[1] != {BV_NUM_SLICES{1'b0}});
+      assign rdb_tag = q_tag[rdb_sel];
+      assign rdb_slices = rdb_pend[rdb_sel];
+      assign head_rdb_new = (rdb_new[q_head] != {BV_NUM_SLICES{1'b0}});
+
+      // Once every requester is done with the head, no grant of this cycle can belong
+      // to it, so it has no new broadcast either. We leave rdb_new out of the check to
+      // keep the register-file grant away from entry_valid and q_head.
+      assign head_free = entry_valid[q_head] & entry_issued[q_head] & (&q_req_done[q_head]) &
+          (rdb_pend[q_head] == {BV_NUM_SLICES{1'b0}});
+
+      always @(posedge clk or negedge rst_n) begin : rdb_progress
+        integer e;
+        integer r;
+        if (!rst_n) begin
+          for (e = 0; e < NQ; e = e + 1) begin
+            rdb_pend[e] <= {BV_NUM_SLICES{1'b0}};
+            v0_rem[e]   <= {BV_NUM_SLICES{1'b0}};
+            for (r = 0; r < NREQ; r = r + 1) begin
+              rem[e][r] <= {BV_NUM_SLICES{1'b0}};
+            end
+          end
+        end else begin
+          for (e = 0; e < NQ; e = e + 1) begin
+            for (r = 0; r < NREQ; r = r + 1) begin
+              rem[e][r] <= rem_next[e][r];
+            end
+            v0_rem[e] <= v0_rem_next[e];
+            rdb_pend[e] <= ((rdb_valid && rdb_sel == e[0]) ? {BV_NUM_SLICES{1'b0}} :
+                rdb_pend[e]) | rdb_new[e];
+          end
+          if (launch) begin
+            for (r = 0; r < NREQ; r = r + 1) begin
+              rem[q_wr_ptr][r] <= launch_need[r] ?
+                  range_mask(launch_first[r*SLICE_W+:SLICE_W], launch_last[r*SLICE_W+:SLICE_W]) :
+                  {BV_NUM_SLICES{1'b0}};
+            end
+            v0_rem[q_wr_ptr] <= {{(BV_NUM_SLICES - V0_W) {1'b0}}, launch_v0_set};
+          end
+        end
+      end
+    end else begin : g_release_rdb
+      // Broadcast of the whole read set one cycle after the unit releases the head
+      reg rel_valid;
+      reg [BV_TAG_W-1:0] rel_tag;
+      reg [BV_NUM_SLICES-1:0] rel_slices;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rel_valid  <= 1'b0;
+          rel_tag    <= {BV_TAG_W{1'b0}};
+          rel_slices <= {BV_NUM_SLICES{1'b0}};
+        end else begin
+          rel_valid <= head_release && (q_rdset[q_head] != {BV_NUM_SLICES{1'b0}});
+          if (head_release) begin
+            rel_tag <= q_tag[q_head];
+            rel_slices <= q_rdset[q_head];
+          end
+        end
+      end
+
+      assign rdb_valid = rel_valid;
+      assign rdb_tag = rel_tag;
+      assign rdb_slices = rel_slices;
+      assign head_rdb_new = 1'b0;
+      assign head_free = head_release;
+    end
+  endgenerate
 
   function automatic [BV_NUM_SLICES-1:0] range_mask;
     input [SLICE_W-1:0] first;
@@ -220,34 +423,6 @@ module bv_uop_queue #(
           ({BV_NUM_SLICES{1'b1}} >> (LAST_SLICE[SLICE_W-1:0] - last));
     end
   endfunction
-
-  always @(*) begin : rdb_form
-    integer e;
-    integer r;
-    reg [BV_NUM_SLICES-1:0] union_now;
-    reg [BV_NUM_SLICES-1:0] union_next;
-    for (e = 0; e < NQ; e = e + 1) begin
-      v0_rem_next[e] = v0_rem[e];
-      if (HAS_MASK && job_done[MASK_IDX] && req_ptr[MASK_IDX] == e[0]) begin
-        v0_rem_next[e] = {BV_NUM_SLICES{1'b0}};
-      end
-      union_now  = v0_rem[e];
-      union_next = v0_rem_next[e];
-      for (r = 0; r < NREQ; r = r + 1) begin
-        rem_next[e][r] = rem[e][r];
-        if (rd_grant[r] && req_ptr[r] == e[0]) begin
-          rem_next[e][r][rd_slice[r*SLICE_W+:SLICE_W]] = 1'b0;
-        end
-        union_now  = union_now | rem[e][r];
-        union_next = union_next | rem_next[e][r];
-      end
-      rdb_new[e] = union_now & ~union_next;
-    end
-  end
-
-  assign rdb_valid  = (rdb_pend[0] != {BV_NUM_SLICES{1'b0}}) | (rdb_pend[1] != {BV_NUM_SLICES{1'b0}});
-  assign rdb_tag = q_tag[rdb_sel];
-  assign rdb_slices = rdb_pend[rdb_sel];
 
   // Issue pointer and step
   reg iss_started;
@@ -261,12 +436,6 @@ module bv_uop_queue #(
   assign iss_data  = q_data[iss_ptr];
 
   // Queue control
-  // Once every requester is done with the head, no grant of this cycle can belong to
-  // it, so it has no new broadcast either. We leave rdb_new out of the check to keep the
-  // register-file grant away from entry_valid and q_head.
-  wire head_free = entry_valid[q_head] & entry_issued[q_head] & (&q_req_done[q_head]) &
-      (rdb_pend[q_head] == {BV_NUM_SLICES{1'b0}});
-
   always @(posedge clk or negedge rst_n) begin : queue_ctl
     integer e;
     integer r;
@@ -275,11 +444,6 @@ module bv_uop_queue #(
       entry_issued <= {NQ{1'b0}};
       for (e = 0; e < NQ; e = e + 1) begin
         q_req_done[e] <= {NREQ{1'b0}};
-        rdb_pend[e] <= {BV_NUM_SLICES{1'b0}};
-        v0_rem[e] <= {BV_NUM_SLICES{1'b0}};
-        for (r = 0; r < NREQ; r = r + 1) begin
-          rem[e][r] <= {BV_NUM_SLICES{1'b0}};
-        end
       end
       req_ptr <= {NREQ{1'b0}};
       q_wr_ptr <= 1'b0;
@@ -289,16 +453,8 @@ module bv_uop_queue #(
       iss_step_q <= {STEP_W{1'b0}};
     end else begin
       // Read progress
-      for (e = 0; e < NQ; e = e + 1) begin
-        for (r = 0; r < NREQ; r = r + 1) begin
-          rem[e][r] <= rem_next[e][r];
-        end
-        v0_rem[e] <= v0_rem_next[e];
-        rdb_pend[e] <= ((rdb_valid && rdb_sel == e[0]) ? {BV_NUM_SLICES{1'b0}} : rdb_pend[e]) |
-            rdb_new[e];
-      end
       for (r = 0; r < NREQ; r = r + 1) begin
-        if (job_done[r]) begin
+        if (req_fin[r]) begin
           q_req_done[req_ptr[r]][r] <= 1'b1;
           req_ptr[r] <= ~req_ptr[r];
         end
@@ -326,12 +482,6 @@ module bv_uop_queue #(
         entry_issued[q_wr_ptr] <= 1'b0;
         q_req_done[q_wr_ptr] <= {NREQ{1'b0}};
         q_wr_ptr <= ~q_wr_ptr;
-        for (r = 0; r < NREQ; r = r + 1) begin
-          rem[q_wr_ptr][r] <= launch_need[r] ?
-              range_mask(launch_first[r*SLICE_W+:SLICE_W], launch_last[r*SLICE_W+:SLICE_W]) :
-              {BV_NUM_SLICES{1'b0}};
-        end
-        v0_rem[q_wr_ptr] <= {{(BV_NUM_SLICES - V0_W) {1'b0}}, launch_v0_set};
       end
     end
   end
@@ -349,6 +499,9 @@ module bv_uop_queue #(
       q_mask_en[q_wr_ptr] <= launch_mask_en;
       q_v0_set[q_wr_ptr] <= launch_v0_set;
       q_data[q_wr_ptr] <= launch_data;
+      q_rdset[q_wr_ptr] <= launch_rdset;
+      q_pass_last[q_wr_ptr] <= launch_pass_last;
+      q_repeat[q_wr_ptr] <= launch_repeat;
     end
   end
 

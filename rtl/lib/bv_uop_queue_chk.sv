@@ -2,7 +2,8 @@
 module bv_uop_queue_chk #(
     parameter int NREQ = 3,
     parameter int REQ_DEPTH = 6,
-    parameter int COUNT_W = 3
+    parameter int COUNT_W = 3,
+    parameter int RELEASE = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,7 +17,10 @@ module bv_uop_queue_chk #(
     input logic rdb_valid,
     input logic head_valid,
     input logic head_req_done,
-    input logic head_rdb_new
+    input logic head_rdb_new,
+    input logic head_release,
+    input logic head_issued,
+    input logic [NREQ-1:0] head_done_now
 );
 
   // Launch only into a free entry, issue only from a launched and unissued one
@@ -38,9 +42,15 @@ module bv_uop_queue_chk #(
     else $error("uop_queue: requester %0d queue holds %0d slices", r, count);
   end
 
-  // A read broadcast belongs to a queued micro-op
-  assert property (@(posedge clk) disable iff (!rst_n) rdb_valid |-> entry_valid != 2'b00)
-  else $error("uop_queue: read broadcast with an empty queue");
+  // A read broadcast belongs to a queued micro-op, or with RELEASE to the head released
+  // in the cycle before
+  if (RELEASE == 0) begin : g_rdb_own
+    assert property (@(posedge clk) disable iff (!rst_n) rdb_valid |-> entry_valid != 2'b00)
+    else $error("uop_queue: read broadcast with an empty queue");
+  end else begin : g_rdb_release
+    assert property (@(posedge clk) disable iff (!rst_n) rdb_valid |-> $past(head_release))
+    else $error("uop_queue: read broadcast without a release");
+  end
 
   // The head is freed without looking at this cycle's broadcasts, which is safe only
   // while a head that every requester is done with has none
@@ -48,12 +58,18 @@ module bv_uop_queue_chk #(
                    !head_rdb_new)
   else $error("uop_queue: read broadcast for a head that every requester is done with");
 
+  // A unit that frees the head itself does so only after issue and its last read
+  assert property (@(posedge clk) disable iff (!rst_n) head_release |->
+                   head_valid && head_issued && (&head_done_now))
+  else $error("uop_queue: head released before issue or before its reads");
+
 endmodule
 
 bind bv_uop_queue bv_uop_queue_chk #(
     .NREQ(NREQ),
     .REQ_DEPTH(REQ_DEPTH),
-    .COUNT_W(COUNT_W)
+    .COUNT_W(COUNT_W),
+    .RELEASE(RELEASE)
 ) u_uop_queue_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -67,5 +83,8 @@ bind bv_uop_queue bv_uop_queue_chk #(
     .rdb_valid(rdb_valid),
     .head_valid(entry_valid[q_head]),
     .head_req_done(&q_req_done[q_head]),
-    .head_rdb_new(rdb_new[q_head] != '0)
+    .head_rdb_new(head_rdb_new),
+    .head_release(RELEASE != 0 && head_release),
+    .head_issued(entry_issued[q_head]),
+    .head_done_now(head_done_now)
 );
