@@ -2,7 +2,8 @@
 
 PERM_BUILD := build/perm
 PERM_SEED ?= $(or $(SEED),1)
-PERM_RTL := $(filter-out +incdir%,$(shell cat rtl/perm/bv_perm.f)) rtl/perm/bv_perm_chk.sv
+PERM_RTL := $(filter-out +incdir%,$(shell cat rtl/perm/bv_perm.f)) rtl/perm/bv_perm_chk.sv \
+  rtl/lib/bv_uop_queue_chk.sv rtl/lib/bv_wr_buf_chk.sv
 PERM_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include +incdir+rtl/fma +incdir+dv/perm +incdir+dv/ref --top-module tb_perm \
   --x-initial unique --x-assign unique -MAKEFLAGS OPT_FAST=-O0

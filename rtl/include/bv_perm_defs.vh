@@ -7,8 +7,7 @@ localparam integer PERM_D_VM_BIT = PERM_D_VS1_LSB + 5;
 localparam integer PERM_D_VL_LSB = PERM_D_VM_BIT + 1;
 localparam integer PERM_D_VSTART_LSB = PERM_D_VL_LSB + 10;
 localparam integer PERM_D_SCALAR_LSB = PERM_D_VSTART_LSB + 9;
-localparam integer PERM_D_RDSET_LSB = PERM_D_SCALAR_LSB + 64;
-localparam integer PERM_D_FRM_LSB = PERM_D_RDSET_LSB + 64;
+localparam integer PERM_D_FRM_LSB = PERM_D_SCALAR_LSB + 64;
 
 // Operation classes
 localparam integer PERM_D_MLOG_BIT = PERM_D_FRM_LSB + 3;

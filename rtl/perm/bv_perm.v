@@ -88,9 +88,9 @@ module bv_perm #(
   input wire vrf_wr_grant;
 
   // Broadcasts and completion
-  output reg perm_rdb_valid;
-  output reg [BV_TAG_W-1:0] perm_rdb_tag;
-  output reg [BV_NUM_SLICES-1:0] perm_rdb_slices;
+  output wire perm_rdb_valid;
+  output wire [BV_TAG_W-1:0] perm_rdb_tag;
+  output wire [BV_NUM_SLICES-1:0] perm_rdb_slices;
   output wire perm_wrb_valid;
   output wire [BV_TAG_W-1:0] perm_wrb_tag;
   output wire [BV_NUM_SLICES-1:0] perm_wrb_slices;
@@ -125,57 +125,167 @@ module bv_perm #(
   localparam [1:0] PS_GATHER = 2'd2;
   localparam [1:0] PS_COMPRESS = 2'd3;
 
-  // Micro-op queue. The step engine works on the head entry, and the other one is
-  // decoded for the requesters that run ahead and for the next hand-over.
-  reg q_valid[0:1];
-  reg [UOP_W-1:0] q_uop[0:1];
-  reg [BV_TAG_W-1:0] q_tag[0:1];
-  reg q_wr_ptr;
-  reg q_head;
-  reg out_of_reset;
+  // Micro-op queue and requesters. The step engine works on the head entry and takes
+  // the next one at the issue pointer, while the requesters walk both entries on their
+  // own. Gathers repeat the runs of requesters 1 and 2 once per destination slice.
+  localparam integer ISS_W = PERM_D_J_NEED_LSB;
+  localparam integer PASS_W = 4;
+  localparam integer SLICE_W = BV_SLICE_IDX_W;
+
   reg [1:0] state;
   wire release_op;
+  wire take;
 
-  wire launch = seq_perm_valid & perm_ready;
-  assign perm_ready = out_of_reset & ~(q_valid[0] & q_valid[1]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_of_reset <= 1'b0;
-      q_valid[0] <= 1'b0;
-      q_valid[1] <= 1'b0;
-      q_wr_ptr <= 1'b0;
-      q_head <= 1'b0;
-    end else begin
-      out_of_reset <= 1'b1;
-      if (launch) begin
-        q_valid[q_wr_ptr] <= 1'b1;
-        q_wr_ptr <= ~q_wr_ptr;
-      end
-      if (release_op) begin
-        q_valid[q_head] <= 1'b0;
-        q_head <= ~q_head;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (launch) begin
-      q_uop[q_wr_ptr] <= seq_alu_uop;
-      q_tag[q_wr_ptr] <= seq_alu_tag;
-    end
-  end
-
-  // Decode of the next micro-op: the head while the engine is idle, else the other entry
-  wire dec_ptr = (state == S_IDLE) ? q_head : ~q_head;
-  wire dec_valid = q_valid[dec_ptr];
-  wire [PERM_D_W-1:0] dec;
+  // Launch decode
+  wire [PERM_D_W-1:0] ld;
 
   bv_perm_dec #(
       .UOP_W(UOP_W)
   ) u_dec (
-      .uop(q_uop[dec_ptr]),
-      .dec(dec)
+      .uop(seq_alu_uop),
+      .dec(ld)
+  );
+
+  wire ld_gather = ld[PERM_D_GATHER_BIT];
+  wire [NREQ-1:0] ld_need = ld[PERM_D_J_NEED_LSB+:NREQ];
+  wire [NREQ*SLICE_W-1:0] ld_first = ld[PERM_D_J_FIRST_LSB+:NREQ*SLICE_W];
+  wire [NREQ*SLICE_W-1:0] ld_last = ld[PERM_D_J_LAST_LSB+:NREQ*SLICE_W];
+  wire [3:0] ld_off_first = ld[PERM_D_OFF_FIRST_LSB+:4];
+  wire [5:0] ld_idx_base = {ld[PERM_D_VS1_LSB+:5], 1'b0};
+
+  // Index slices of a gather's passes: the first at launch, the later ones from the
+  // entry that requester 2 is on
+  wire [3:0] ld_span_first;
+  wire [3:0] ld_span_last;
+  wire [ISS_W-1:0] run_dec;
+  wire [3:0] run_span_first;
+  wire [3:0] run_span_last;
+  // Only the slices of a pass are requested
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [4:0] ld_span_offset;
+  wire ld_span_clamped;
+  wire [4:0] run_span_offset;
+  wire run_span_clamped;
+  wire [NREQ*ISS_W-1:0] run_data_all;
+  wire [NREQ*PASS_W-1:0] run_pass_all;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bv_perm_span u_ld_span (
+      .ei16(ld[PERM_D_EI16_BIT]),
+      .sew(ld[PERM_D_SEW_LSB+:2]),
+      .k(ld_off_first),
+      .min_slice(ld[PERM_D_IDX_MIN_LSB+:5]),
+      .max_slice(ld[PERM_D_IDX_MAX_LSB+:5]),
+      .first(ld_span_first),
+      .last(ld_span_last),
+      .offset(ld_span_offset),
+      .clamped(ld_span_clamped)
+  );
+
+  assign run_dec = run_data_all[2*ISS_W+:ISS_W];
+
+  bv_perm_span u_run_span (
+      .ei16(run_dec[PERM_D_EI16_BIT]),
+      .sew(run_dec[PERM_D_SEW_LSB+:2]),
+      .k(run_dec[PERM_D_OFF_FIRST_LSB+:4] + run_pass_all[2*PASS_W+:PASS_W]),
+      .min_slice(run_dec[PERM_D_IDX_MIN_LSB+:5]),
+      .max_slice(run_dec[PERM_D_IDX_MAX_LSB+:5]),
+      .first(run_span_first),
+      .last(run_span_last),
+      .offset(run_span_offset),
+      .clamped(run_span_clamped)
+  );
+
+  wire [5:0] run_idx_base = {run_dec[PERM_D_VS1_LSB+:5], 1'b0};
+  wire [SLICE_W-1:0] ld_first2 = ld_gather ? ld_idx_base + {2'd0, ld_span_first} :
+      ld_first[2*SLICE_W+:SLICE_W];
+  wire [SLICE_W-1:0] ld_last2 = ld_gather ? ld_idx_base + {2'd0, ld_span_last} :
+      ld_last[2*SLICE_W+:SLICE_W];
+
+  wire dec_valid;
+  wire [ISS_W-1:0] dec;
+  wire [BV_TAG_W-1:0] dec_tag;
+  wire [NREQ-1:0] cur_fin;
+  wire [NREQ-1:0] job_done_q;
+  reg [NREQ-1:0] opq_pop;
+  wire [NREQ*BV_SLICE_W-1:0] opq_data_all;
+  wire [NREQ*BV_MASK_BITS_W-1:0] opq_mask_all;
+  wire [NREQ*3-1:0] opq_count_all;
+  // The step engine keeps its own copy of the taken entry and needs no pointers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire q_wr_ptr;
+  wire iss_ptr;
+  wire iss_step;
+  wire iss_first;
+  wire iss_last;
+  wire [1:0] entry_valid;
+  wire [1:0] entry_issued;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bv_uop_queue #(
+      .NREQ(NREQ),
+      .REQ_DEPTH(6),
+      .STEP_W(1),
+      .MASK_REQ(1),
+      .DATA_W(ISS_W),
+      .RELEASE(1),
+      .PASSES(1),
+      .PASS_W(PASS_W),
+      .RUN_REQ(4)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .launch_valid(seq_perm_valid),
+      .launch_ready(perm_ready),
+      .launch_ptr(q_wr_ptr),
+      .launch_tag(seq_alu_tag),
+      .launch_need(ld_need),
+      .launch_first({ld_first2, ld_first[0+:2*SLICE_W]}),
+      .launch_last({ld_last2, ld_last[0+:2*SLICE_W]}),
+      .launch_base({NREQ{ld[PERM_D_J_BASE_LSB+:SLICE_W]}}),
+      .launch_mask_shift({NREQ{ld[PERM_D_J_SHIFT_LSB+:3]}}),
+      .launch_mask_en(ld[PERM_D_J_MASK_EN_BIT]),
+      .launch_v0_set(ld[PERM_D_J_V0_SET_LSB+:2]),
+      .launch_step_first(1'b0),
+      .launch_step_last(1'b0),
+      .launch_data(ld[ISS_W-1:0]),
+      .launch_rdset(seq_alu_uop[BV_UOP_RDSET_LSB+:BV_NUM_SLICES]),
+      .launch_pass_last(ld_gather ? ld[PERM_D_OFF_LAST_LSB+:4] - ld_off_first : 4'd0),
+      .launch_repeat({ld_gather & ld_need[2], ld_gather, 1'b0}),
+      .seq_rd_ok(seq_rd_ok),
+      .rd_valid(perm_rd_valid),
+      .rd_mask_en(perm_rd_mask_en),
+      .rd_slice(perm_rd_slice),
+      .rd_tag(perm_rd_tag),
+      .rd_mask_idx(perm_rd_mask_idx),
+      .vrf_rd_grant(vrf_rd_grant),
+      .vrf_rd_valid(vrf_rd_valid),
+      .vrf_rd_data(vrf_rd_data),
+      .vrf_rd_mask(vrf_rd_mask),
+      .opq_pop(opq_pop),
+      .opq_data(opq_data_all),
+      .opq_mask(opq_mask_all),
+      .opq_count(opq_count_all),
+      .rdb_valid(perm_rdb_valid),
+      .rdb_tag(perm_rdb_tag),
+      .rdb_slices(perm_rdb_slices),
+      .head_release(release_op),
+      .head_done(job_done_q),
+      .head_done_now(cur_fin),
+      .run_pass(run_pass_all),
+      .run_data(run_data_all),
+      .run_first({run_idx_base + {2'd0, run_span_first}, {2 * SLICE_W{1'b0}}}),
+      .run_last({run_idx_base + {2'd0, run_span_last}, {2 * SLICE_W{1'b0}}}),
+      .iss_fire(take),
+      .iss_valid(dec_valid),
+      .iss_ptr(iss_ptr),
+      .iss_tag(dec_tag),
+      .iss_step(iss_step),
+      .iss_first(iss_first),
+      .iss_last(iss_last),
+      .iss_data(dec),
+      .entry_valid(entry_valid),
+      .entry_issued(entry_issued)
   );
 
   wire [5:0] h_op = dec[PERM_D_OP_LSB+:6];
@@ -190,7 +300,7 @@ module bv_perm #(
   wire [31:0] h_sl_keep = dec[PERM_D_SL_KEEP_LSB+:32];
 
   // Current micro-op
-  reg [PERM_D_W-1:0] cur;
+  reg [ISS_W-1:0] cur;
   reg [BV_TAG_W-1:0] cur_tag;
   wire [5:0] cur_op = cur[PERM_D_OP_LSB+:6];
   wire [1:0] cur_sew = cur[PERM_D_SEW_LSB+:2];
@@ -199,7 +309,6 @@ module bv_perm #(
   wire [9:0] cur_vl = cur[PERM_D_VL_LSB+:10];
   wire [8:0] cur_vstart = cur[PERM_D_VSTART_LSB+:9];
   wire [63:0] cur_scalar = cur[PERM_D_SCALAR_LSB+:64];
-  wire [63:0] cur_rdset = cur[PERM_D_RDSET_LSB+:64];
   wire [2:0] cur_frm = cur[PERM_D_FRM_LSB+:3];
   wire cur_mlog = cur[PERM_D_MLOG_BIT];
   wire cur_msxf = cur[PERM_D_MSXF_BIT];
@@ -229,54 +338,6 @@ module bv_perm #(
   wire [3:0] cur_sl_src_last = cur[PERM_D_SL_SRC_LAST_LSB+:4];
   wire [5:0] cur_sl_shift = cur[PERM_D_SL_SHIFT_LSB+:6];
   wire [31:0] cur_sl_keep = cur[PERM_D_SL_KEEP_LSB+:32];
-
-  // Requesters
-  wire take;
-  wire [NREQ-1:0] cur_fin;
-  wire [NREQ-1:0] job_done_q;
-  reg [NREQ-1:0] opq_pop;
-  wire [NREQ*BV_SLICE_W-1:0] opq_data_all;
-  wire [NREQ*BV_MASK_BITS_W-1:0] opq_mask_all;
-  wire [NREQ*3-1:0] opq_count_all;
-
-  bv_perm_req u_req (
-      .clk(clk),
-      .rst_n(rst_n),
-      .take(take),
-      .dec_valid(dec_valid),
-      .dec_tag(q_tag[dec_ptr]),
-      .dec_need(dec[PERM_D_J_NEED_LSB+:NREQ]),
-      .dec_first(dec[PERM_D_J_FIRST_LSB+:NREQ*6]),
-      .dec_last(dec[PERM_D_J_LAST_LSB+:NREQ*6]),
-      .dec_mask_en(dec[PERM_D_J_MASK_EN_BIT]),
-      .dec_base(dec[PERM_D_J_BASE_LSB+:6]),
-      .dec_shift(dec[PERM_D_J_SHIFT_LSB+:3]),
-      .dec_v0_set(dec[PERM_D_J_V0_SET_LSB+:2]),
-      .dec_gather(dec[PERM_D_GATHER_BIT]),
-      .dec_ei16(dec[PERM_D_EI16_BIT]),
-      .dec_sew(h_sew),
-      .dec_off_first(dec[PERM_D_OFF_FIRST_LSB+:4]),
-      .dec_off_last(dec[PERM_D_OFF_LAST_LSB+:4]),
-      .dec_idx_min(dec[PERM_D_IDX_MIN_LSB+:5]),
-      .dec_idx_max(dec[PERM_D_IDX_MAX_LSB+:5]),
-      .dec_vs1(dec[PERM_D_VS1_LSB+:5]),
-      .cur_fin(cur_fin),
-      .fin_q(job_done_q),
-      .seq_rd_ok(seq_rd_ok),
-      .perm_rd_valid(perm_rd_valid),
-      .perm_rd_mask_en(perm_rd_mask_en),
-      .perm_rd_slice(perm_rd_slice),
-      .perm_rd_tag(perm_rd_tag),
-      .perm_rd_mask_idx(perm_rd_mask_idx),
-      .vrf_rd_grant(vrf_rd_grant),
-      .vrf_rd_valid(vrf_rd_valid),
-      .vrf_rd_data(vrf_rd_data),
-      .vrf_rd_mask(vrf_rd_mask),
-      .opq_pop(opq_pop),
-      .opq_data(opq_data_all),
-      .opq_mask(opq_mask_all),
-      .opq_count(opq_count_all)
-  );
 
   wire [BV_SLICE_W-1:0] opq_data[0:NREQ-1];
   wire [31:0] opq_mask[0:NREQ-1];
@@ -927,17 +988,11 @@ module bv_perm #(
       perm_xres_valid <= 1'b0;
       perm_cmp_tag <= {BV_TAG_W{1'b0}};
       perm_cmp_fflags <= {BV_FFLAGS_W{1'b0}};
-      perm_rdb_valid <= 1'b0;
-      perm_rdb_tag <= {BV_TAG_W{1'b0}};
-      perm_rdb_slices <= {BV_NUM_SLICES{1'b0}};
     end else begin
       perm_cmp_valid <= wb_cmp_valid;
       perm_xres_valid <= wb_cmp_valid & wb_cmp_stat[STAT_XRES_BIT];
       perm_cmp_tag <= wb_cmp_tag;
       perm_cmp_fflags <= wb_cmp_stat[STAT_FLAGS_LSB+:BV_FFLAGS_W];
-      perm_rdb_valid <= release_op && (cur_rdset != 64'd0);
-      perm_rdb_tag <= cur_tag;
-      perm_rdb_slices <= cur_rdset;
     end
   end
 
@@ -1017,7 +1072,7 @@ module bv_perm #(
   always @(posedge clk) begin
     if (take) begin
       cur <= dec;
-      cur_tag <= q_tag[dec_ptr];
+      cur_tag <= dec_tag;
     end
 
     if (pre_take[0] && cur_fred) fred_init_q <= opq_data[0][63:0];

@@ -162,7 +162,6 @@ module bv_perm_dec #(
   assign dec[PERM_D_VL_LSB+:10] = vl;
   assign dec[PERM_D_VSTART_LSB+:9] = vstart;
   assign dec[PERM_D_SCALAR_LSB+:64] = scalar;
-  assign dec[PERM_D_RDSET_LSB+:64] = uop[BV_UOP_RDSET_LSB+:64];
   assign dec[PERM_D_FRM_LSB+:3] = frm;
 
   assign dec[PERM_D_MLOG_BIT] = mlog;
