@@ -213,11 +213,20 @@ logic.
 Unit queue and write buffer
 ---------------------------
 
-bv_fma, bv_ialu, bv_imul, bv_fdiv and bv_dot share their front and back ends, which sit
-in ``rtl/lib``. ``bv_uop_queue`` holds two launched micro-ops with the slice run of each
-operand, runs one ``bv_vrf_req`` requester per operand over the entries in order, sends
-a read broadcast when no requester of an entry still has a slice to read, and keeps the
-issue pointer and step. A unit stores beside it only what its issue stage needs.
+bv_fma, bv_ialu, bv_imul, bv_fdiv, bv_dot and bv_perm share their front and back ends,
+which sit in ``rtl/lib``. ``bv_uop_queue`` holds two launched micro-ops with the slice run
+of each operand, runs one ``bv_vrf_req`` requester per operand over the entries in order,
+sends a read broadcast when no requester of an entry still has a slice to read, and keeps
+the issue pointer and step. A unit stores beside it only what its issue stage needs.
+
+bv_perm sets two options of the queue that the other units leave off. With ``RELEASE``
+the unit frees the head itself, and the read set of the micro-op goes out in one
+broadcast in the next cycle, because a gather reads its source group once per
+destination slice and so has no last read of a slice. With ``PASSES`` an entry carries a
+pass count, and each requester marked for it walks its run once per pass. A requester
+of ``RUN_REQ`` takes the run of every pass after the first from the unit, which forms it
+from the entry the requester is on, and the queue loads it into a register at the last
+grant of the previous pass, so requests still start from registers.
 ``bv_wr_buf`` takes the results, requests each slice once the sequencer allows the write,
 and sends the write broadcast one cycle after the grant and the completion one cycle
 after that. A step that will write reserves its place at issue, so the pipelines never
@@ -263,6 +272,12 @@ stall on a full buffer.
      - 5 bits
      - 8 slices
      - fflags
+   * - bv_perm
+     - vs1 or v0, vs2, old vd
+     - 6 slices
+     - 1 bit (one issue per micro-op)
+     - 8 slices
+     - fflags, scalar result
 
 The v0 bits come back beside every slice of the mask requester (vs2), and v0 is
 released with the last of them. bv_dot has no mask requester.

@@ -1,9 +1,11 @@
 bv_perm permutation, reduction and mask unit
 ============================================
 
-bv_perm has a two-entry micro-op queue, three requesters (the shared
-``bv_vrf_req``), a step engine and the shared write buffer ``bv_wr_buf``. The step
-engine works on the head entry. It first loads the short operands into local
+bv_perm has the shared unit queue ``bv_uop_queue`` (two entries and three
+``bv_vrf_req`` requesters), a step engine and the shared write buffer ``bv_wr_buf``.
+A micro-op is decoded at launch, so each entry holds the decoded fields and the slice
+run of every operand. The step engine takes the entry at the issue pointer and works
+on it while it is the head. It first loads the short operands into local
 buffers: the mask registers (at most two slices each), element 0 of ``vs1`` for a
 reduction and element 0 of ``vs2`` for a scalar move. It then produces one result
 a cycle: one mask slice, one destination slice of ``viota``, ``vid`` or a slide, or
@@ -34,6 +36,34 @@ the tree is empty, so results always enter the write buffer in program order. FP
 tree reductions follow each other the same way (see below). The other micro-ops
 end in a tail cycle, in which the unit waits for its last mask result, count or
 ``vcompress`` remainder and puts a completion entry into the write buffer.
+
+Micro-op queue
+--------------
+
+bv_perm runs the queue with its ``RELEASE`` and ``PASSES`` options. The step engine
+frees the head itself (``head_release``) in the cycle it releases the micro-op, and the
+queue broadcasts the micro-op's whole read set one cycle later. A slice can not be
+broadcast at its last read as in the other units, because a gather reads the ``vs2``
+group once per destination slice.
+
+A gather's entry carries its number of destination slices less one as the pass count,
+and requesters 1 and 2 walk their runs once per pass. Requester 1 reads the same ``vs2``
+group on every pass. Requester 2 reads the index slices of the pass: the run of the
+first pass is formed at launch, and that of each later pass is formed from the entry
+requester 2 is on and loaded into a register at the last grant of the pass before, so
+the next pass starts in the following cycle from registers. For example
+``vrgather.vv`` at SEW 32 and LMUL 2 with vl = 16 has two passes. Requester 1 reads
+``vs2`` slices 0 to 3 twice, and requester 2 reads slice 0 of ``vs1`` and then slice 1.
+The ``.vx`` and ``.vi`` forms have no index run, so requester 2 is done at once.
+
+The queue tells the step engine which requesters are done with the head. The tail
+cycle looks at the requesters done in an earlier cycle, and the hand-over at the last
+step also counts a requester whose run on the head needs no read. A last grant of the
+same cycle is not counted, because the register-file grant comes too late in the cycle
+to decide a hand-over. This costs no cycle, since the last step uses its last operand
+slice at least three cycles after that slice's grant. A requester presents the next
+entry's run in the cycle after its launch, or in the cycle after its last grant on the
+entry before.
 
 Operations
 ----------
