@@ -395,7 +395,7 @@ Limits
 
 The step engine runs one micro-op at a time, and the queue has two entries, so a
 short micro-op pays part of the read latency: at LMUL 1 a reduction or slide of two
-slices takes about four cycles back to back (``make test-top``, ``perf_perm_ired``
+slices takes 3 to 3.5 cycles back to back (``make test-top``, ``perf_perm_ired``
 and ``perf_perm_slide``). Mask operations, ``viota``, ``vid``, the scalar moves, the ordered
 FP sums and any micro-op after an integer or FP reduction of another kind end in a
 tail cycle and start the next one from the idle state.
@@ -645,13 +645,13 @@ target fails the test. ``vfredosum`` is timed over one stream of four instructio
 figure                                 target             measured                test
 =====================================  =================  ======================  ======================
 ``vredsum`` at LMUL 8, SEW 8 to 64     1 source slice     1.00 (16.0 cycles;      ``perf_perm_ired``
-                                       a cycle            17.4 with fill, 4.0
+                                       a cycle            17.4 with fill, 3.5
                                                           at LMUL 1)
 ``vfredusum`` at LMUL 8, SEW 16 to 64  1 source slice     1.00 (16.0 cycles;      ``perf_perm_fred``
-                                       a cycle            20.1 with fill, 12.3
+                                       a cycle            20.1 with fill, 11.8
                                                           at LMUL 1)
 ``vfredmax`` at LMUL 8, SEW 16 to 64   1 source slice     1.00 (16.0 cycles;      ``perf_perm_fred``
-                                       a cycle            17.5 with fill, 4.0
+                                       a cycle            17.4 with fill, 3.5
                                                           at LMUL 1)
 ``vfredosum`` at LMUL 8                6 cycles an        5.05 (e16), 5.10        ``perf_perm_fredosum``
                                        element            (e32), 5.20 (e64)
@@ -661,7 +661,7 @@ at e32, LMUL 8                                            cycles; 17.2 and 17.1
 ``vrgather.vv`` at e32, LMUL 8         1 source slice     1.00 (256.0 cycles;     ``perf_perm_gather``
                                        a cycle            258.4 with fill)
 ``vcompress.vm`` at e32, LMUL 8        1 slice a cycle    1.00 (16.0 cycles;      ``perf_perm_compress``
-                                                          17.2 with fill, 4.0
+                                                          17.1 with fill, 3.5
                                                           at LMUL 1)
 =====================================  =================  ======================  ======================
 
