@@ -465,11 +465,12 @@ mask operation still leave one a cycle. The ``bv_perm_red`` and ``bv_perm_fred``
 figures above were measured before their trees carried the fields of each
 reduction beside its slices, and were not measured again.
 
-``make synth-bv_perm`` synthesized the whole unit before the FP trees were built
-(219,398 cells, 25,661 square micrometres, of which the integer reduction tree was
-30,574, the gather network 29,474, the ``vcompress`` network 21,878 and the FMA
-slot of the former FP engine about 36,800). Its floorplan and timing step did not
-finish in the time of that run.
+``make synth-bv_perm`` synthesizes and times the whole unit. With the shared unit
+queue it gives 300,044 cells and 37,124 square micrometres, and a worst setup slack
+of 153.3 ps, from the step register through the ``vcompress`` element count into the
+write buffer's reservation count. Paths into the registers of the queue and its
+requesters (``u_queue``, 39,529 cells) keep 551.3 ps, those into the gather stage
+890.4 ps, into ``bv_perm_compress`` 725.4 ps and into the integer tree 547.0 ps.
 
 Verification
 ------------
