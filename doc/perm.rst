@@ -1,9 +1,11 @@
 bv_perm permutation, reduction and mask unit
 ============================================
 
-bv_perm has a two-entry micro-op queue, three requesters (the shared
-``bv_vrf_req``), a step engine and the shared write buffer ``bv_wr_buf``. The step
-engine works on the head entry. It first loads the short operands into local
+bv_perm has the shared unit queue ``bv_uop_queue`` (two entries and three
+``bv_vrf_req`` requesters), a step engine and the shared write buffer ``bv_wr_buf``.
+A micro-op is decoded at launch, so each entry holds the decoded fields and the slice
+run of every operand. The step engine takes the entry at the issue pointer and works
+on it while it is the head. It first loads the short operands into local
 buffers: the mask registers (at most two slices each), element 0 of ``vs1`` for a
 reduction and element 0 of ``vs2`` for a scalar move. It then produces one result
 a cycle: one mask slice, one destination slice of ``viota``, ``vid`` or a slide, or
@@ -34,6 +36,34 @@ the tree is empty, so results always enter the write buffer in program order. FP
 tree reductions follow each other the same way (see below). The other micro-ops
 end in a tail cycle, in which the unit waits for its last mask result, count or
 ``vcompress`` remainder and puts a completion entry into the write buffer.
+
+Micro-op queue
+--------------
+
+bv_perm runs the queue with its ``RELEASE`` and ``PASSES`` options. The step engine
+frees the head itself (``head_release``) in the cycle it releases the micro-op, and the
+queue broadcasts the micro-op's whole read set one cycle later. A slice can not be
+broadcast at its last read as in the other units, because a gather reads the ``vs2``
+group once per destination slice.
+
+A gather's entry carries its number of destination slices less one as the pass count,
+and requesters 1 and 2 walk their runs once per pass. Requester 1 reads the same ``vs2``
+group on every pass. Requester 2 reads the index slices of the pass: the run of the
+first pass is formed at launch, and that of each later pass is formed from the entry
+requester 2 is on and loaded into a register at the last grant of the pass before, so
+the next pass starts in the following cycle from registers. For example
+``vrgather.vv`` at SEW 32 and LMUL 2 with vl = 16 has two passes. Requester 1 reads
+``vs2`` slices 0 to 3 twice, and requester 2 reads slice 0 of ``vs1`` and then slice 1.
+The ``.vx`` and ``.vi`` forms have no index run, so requester 2 is done at once.
+
+The queue tells the step engine which requesters are done with the head. The tail
+cycle looks at the requesters done in an earlier cycle, and the hand-over at the last
+step also counts a requester whose run on the head needs no read. A last grant of the
+same cycle is not counted, because the register-file grant comes too late in the cycle
+to decide a hand-over. This costs no cycle, since the last step uses its last operand
+slice at least three cycles after that slice's grant. A requester presents the next
+entry's run in the cycle after its launch, or in the cycle after its last grant on the
+entry before.
 
 Operations
 ----------
@@ -365,7 +395,7 @@ Limits
 
 The step engine runs one micro-op at a time, and the queue has two entries, so a
 short micro-op pays part of the read latency: at LMUL 1 a reduction or slide of two
-slices takes about four cycles back to back (``make test-top``, ``perf_perm_ired``
+slices takes 3 to 3.5 cycles back to back (``make test-top``, ``perf_perm_ired``
 and ``perf_perm_slide``). Mask operations, ``viota``, ``vid``, the scalar moves, the ordered
 FP sums and any micro-op after an integer or FP reduction of another kind end in a
 tail cycle and start the next one from the idle state.
@@ -435,11 +465,12 @@ mask operation still leave one a cycle. The ``bv_perm_red`` and ``bv_perm_fred``
 figures above were measured before their trees carried the fields of each
 reduction beside its slices, and were not measured again.
 
-``make synth-bv_perm`` synthesized the whole unit before the FP trees were built
-(219,398 cells, 25,661 square micrometres, of which the integer reduction tree was
-30,574, the gather network 29,474, the ``vcompress`` network 21,878 and the FMA
-slot of the former FP engine about 36,800). Its floorplan and timing step did not
-finish in the time of that run.
+``make synth-bv_perm`` synthesizes and times the whole unit. With the shared unit
+queue it gives 300,044 cells and 37,124 square micrometres, and a worst setup slack
+of 153.3 ps, from the step register through the ``vcompress`` element count into the
+write buffer's reservation count. Paths into the registers of the queue and its
+requesters (``u_queue``, 39,529 cells) keep 551.3 ps, those into the gather stage
+890.4 ps, into ``bv_perm_compress`` 725.4 ps and into the integer tree 547.0 ps.
 
 Verification
 ------------
@@ -615,13 +646,13 @@ target fails the test. ``vfredosum`` is timed over one stream of four instructio
 figure                                 target             measured                test
 =====================================  =================  ======================  ======================
 ``vredsum`` at LMUL 8, SEW 8 to 64     1 source slice     1.00 (16.0 cycles;      ``perf_perm_ired``
-                                       a cycle            17.4 with fill, 4.0
+                                       a cycle            17.4 with fill, 3.5
                                                           at LMUL 1)
 ``vfredusum`` at LMUL 8, SEW 16 to 64  1 source slice     1.00 (16.0 cycles;      ``perf_perm_fred``
-                                       a cycle            20.1 with fill, 12.3
+                                       a cycle            20.1 with fill, 11.8
                                                           at LMUL 1)
 ``vfredmax`` at LMUL 8, SEW 16 to 64   1 source slice     1.00 (16.0 cycles;      ``perf_perm_fred``
-                                       a cycle            17.5 with fill, 4.0
+                                       a cycle            17.4 with fill, 3.5
                                                           at LMUL 1)
 ``vfredosum`` at LMUL 8                6 cycles an        5.05 (e16), 5.10        ``perf_perm_fredosum``
                                        element            (e32), 5.20 (e64)
@@ -631,7 +662,7 @@ at e32, LMUL 8                                            cycles; 17.2 and 17.1
 ``vrgather.vv`` at e32, LMUL 8         1 source slice     1.00 (256.0 cycles;     ``perf_perm_gather``
                                        a cycle            258.4 with fill)
 ``vcompress.vm`` at e32, LMUL 8        1 slice a cycle    1.00 (16.0 cycles;      ``perf_perm_compress``
-                                                          17.2 with fill, 4.0
+                                                          17.1 with fill, 3.5
                                                           at LMUL 1)
 =====================================  =================  ======================  ======================
 
