@@ -599,8 +599,7 @@ cause, element and ``tval`` of each fault, the illegal answers, the bus-error re
    * - ``cov_read_error_beats``
      - Two failing beats in one read burst (SLVERR then DECERR, and the reverse). They
        are one error, to be reported once with the first beat's code and no overflow,
-       and the registers of the failing block keep their old bytes. The unit reports
-       the code of the failing last beat instead, so this test is a known failure.
+       and the registers of the failing block keep their old bytes.
    * - ``cov_fp_corners``
      - Narrowing FP-to-integer conversions whose rounding carries into 2^n, in every
        rounding mode, and FP16, FP32 and FP64 sums that overflow in the reduction tree.

@@ -82,7 +82,9 @@ module bv_lsu_lrb #(
   assign lrb_done_valid = lrb_fill_valid && lrb_fill_last;
   assign lrb_done_id = lrb_fill_id;
   assign lrb_done_err = lrb_err_q[lrb_fill_id] || lrb_fill_err;
-  assign lrb_done_resp = lrb_fill_err ? lrb_fill_resp : lrb_resp_q[lrb_fill_id];
+  // A burst reports the code of its first failing beat
+  assign lrb_done_resp = lrb_fill_err && !lrb_err_q[lrb_fill_id] ? lrb_fill_resp :
+      lrb_resp_q[lrb_fill_id];
   // The fill ID comes from the port late in the cycle, so the wide address select
   // waits for it in a register. The entry cannot be released before then.
   assign lrb_done_addr = lrb_addr_q[lrb_done_id_q];
