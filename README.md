@@ -61,9 +61,14 @@ for one clock near 400 MHz on ASAP7.
 - Top-level stress tests of the register-file arbitration and unit overlap: random
   programs that keep every unit busy at LMUL 1 to 8 with chains between units
   (`rand_stress_1` to `rand_stress_6`, QEMU programs into which the testbench inserts
-  vftrv4 and vfdot4), and directed tests of shared reads, reads behind a younger writer
+  vftrv4 and vfdot4), directed tests of shared reads, reads behind a younger writer
   in another unit, a long gather beside a vfmacc chain and translation faults under
-  queued reads.
+  queued reads, and `stress_crowd`, random rounds in which every unit streams from two
+  shared source groups (up to 15 read requesters in one cycle).
+- Top-level corner tests (`corner_*`) of vstart and vl edges over every instruction
+  class, inactive faulting elements, trap windows and resets, and coverage tests
+  (`cov_*`) of misaligned accesses, reserved encodings and bus-error bursts. Any ISS
+  program also runs as `slow_<name>`, with backpressure on every port.
 
 The interface is specified in `doc/interface.rst`, the design in
 `doc/microarchitecture.rst` and the instruction set in `doc/isa.rst` and
@@ -86,8 +91,10 @@ unit testbenches are compiled at `-O0`, because their runs take seconds and the 
 compile takes minutes. Suites, top-level tests and mutant rows start longest first, and
 `make ci` prints each step's wall-clock and processor time. The proofs use smtbmc with
 bitwuzla. Verilator compiles through ccache, and
-the mutant copies share the cache in `build/ccache`, so a mutant recompiles only what
-its line changes. The LSU testbench's whole-run cycle watchdog is
+the mutant copies share the cache in `build/ccache`. The unit testbenches that mutant
+rows run are built without Verilator's DFG pass and with one object per generated C++
+file, so a mutant copy compiles only the one to a dozen files its line changes (an LSU
+row's build takes 33 s of processor time instead of 133 s). The LSU testbench's whole-run cycle watchdog is
 400,000 cycles. Cycle watchdogs decide hangs; the wall-clock limits
 (1,200 s a top-level test, 1,800 s a mutant) only stop a stuck simulator and count as a
 failure.
@@ -224,25 +231,27 @@ reads.
   unaligned copy the load reorder buffer is full in 63% of the cycles, because a
   512-byte load needs five reads of about 3.2 beats each. The LSU testbench's own copy
   reaches 27.6 to 28.3 B a cycle.
-- bv_perm uses the shared write buffer (`bv_wr_buf`) but keeps its own two-entry
-  micro-op queue and read tracking. The shared `bv_uop_queue` broadcasts a slice's read
-  at its last grant, while a gather reads its whole source group again for each
-  destination slice. Its testbench now runs on the shared unit environment.
 - Strided and indexed segment loads write their destination slices once per element.
 - A reset of the bus domain alone (`axi_rst_n`) with work in flight is outside the
   interface, which allows it only with `rst_n` or while `bv_idle` is high. After such a
   reset the unit stays busy until `rst_n`, because the lost reads never return
-  (`top/reset_bus_busy`). The interface does not say what it does.
-- A register-file arbitration fault that only changes the grant order is caught only if
-  it hangs a unit (the top-level tests' cycle watchdog), because the tests check values,
-  not grant order. The random stress programs reach only 5 to 8 read requesters in one
-  cycle (the directed `stress_shared_read` reaches 12), because in-order launch and their
-  dependent chains keep units waiting.
+  (`top/reset_bus_busy`, `top/reset_bus_ar_waiting`). The interface does not say what it
+  does.
+- The random ISS stress programs reach only 5 to 8 read requesters of the register file
+  in one cycle, because in-order launch and their dependent chains keep units waiting.
+  The directed `stress_crowd` reaches 14 or 15 and `stress_shared_read` 12. Every
+  top-level test checks the register file's grants cycle by cycle against the
+  oldest-first rule (`dv/tb/bv_tb_arb_chk.sv`), so a fault that only changes the grant
+  order fails the test. The specification gives no bound on how long a request may wait
+  (the check uses 1,024 cycles) and does not say whether a refused read request must be
+  held.
 - Row 5 of the mutant table survives and is waived as equivalent at the ports, with the
   reason in the table, and has no proof (its port does differ in and just after reset).
-  Row 9 left the table because the register-file grant change removed its line. Rows 27
-  and 29 are proved equivalent at the ports by eqy in `make mutants`, from the reset
-  state.
+  Row 9 left the table because the register-file grant change removed its line, and row
+  46 because it does not build (a zero-width replication). Rows 27, 29 and 47 are proved
+  equivalent at the ports by eqy in `make mutants`, from the reset state. The LSU rows
+  take 130 to 160 s of processor time each and the bv_perm rows 33, 48 and 50 take 97 to
+  144 s, most of it in rebuilding the unit testbench.
 - Paths below the 500 ps kept for wires, before placement, in the whole-build synthesis
   (`make synth`, RTL of commit 0e3db98), after two attempts: the 20 worst paths of the
   design are all in bv_perm, from 122.4 to 306.3 ps. The worst run from its step register
