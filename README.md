@@ -211,8 +211,13 @@ passed placement, clock tree synthesis and global route with 76,050 cells in 9,8
 setup slack 652.8 ps and hold slack 47.3 ps at the slow corner, setup 1,076.5 ps and hold
 5.0 ps at the fast corner, on global-route parasitics. Its detailed route was stopped at
 30% (7,486 open violations, 15.2 GB after 14 minutes), because the machine's memory ran
-out beside other work. The other units have not been placed and routed (see known
-issues).
+out beside other work. A third run on the RTL of commit edf6c57 (the same bv_seq) at
+35% core utilization instead of 45% (`make pnr-bv_seq CORE_UTILIZATION=35`, two
+threads) passed global route with 76,286 cells in 9,923.4 um2, setup slack 557.0 ps
+and hold slack 30.8 ps at the slow corner, setup 1,081.3 ps and hold 5.0 ps at the fast
+corner. Its detailed route was stopped at 10% with no violation, when it passed the
+14 GB we allowed it beside other work. The other units have not been placed and routed
+(see known issues).
 
 ## Known issues
 
@@ -269,8 +274,8 @@ reads.
   the reset synchronizers are reported on their own line of `make synth` and left out of
   its figure, because they are timed after placement.
 - `make pnr` has passed bv_disp only. bv_seq passed global route with positive setup and
-  hold slack at both corners, but its detailed route needed more than 15 GB and was
-  stopped. Most units are far past the 30,000 cells the flow routes in an hour (bv_fma
+  hold slack at both corners in three runs, but its detailed route needed more than 14 GB
+  each time and was stopped (after three attempts). Most units are far past the 30,000 cells the flow routes in an hour (bv_fma
   315k, bv_perm 299k, bv_imul 272k, bv_lsu 265k, bv_vrf 223k, bv_dot 180k, bv_ialu
   114k), so a reduced-size configuration or register-file macros are needed.
 - `make ci` misses its half-hour aim on two cores by under a minute, after two attempts.
