@@ -165,15 +165,16 @@ endtask
 task automatic test_cov_misaligned();
   logic [7:0] mask_bytes[$];
   u_core.add_zero_prologue();
-  fill_random(BUF_A, 4096);
+  fill_random(BUF_A, 8192);
   fill_random(BUF_B, 4096);
   u_core.add(item_vec(enc_vlre(8, 8, 16, XA), BUF_A + 1024));
 
-  // v0 with elements 3, 4 and from 9 on active, and v0 with none
+  // v0 with elements 3, 4 and from 9 on active, with none, and from 9 on only
   mask_bytes.push_back(8'h18);
   for (int b = 1; b < 64; b++) mask_bytes.push_back(b == 1 ? 8'hfe : 8'hff);
   for (int b = 0; b < 64; b++) mask_bytes.push_back(8'h00);
-  u_core.preload_bytes(BUF_C, 128, mask_bytes);
+  for (int b = 0; b < 64; b++) mask_bytes.push_back(b == 0 ? 8'h00 : b == 1 ? 8'hfe : 8'hff);
+  u_core.preload_bytes(BUF_C, 192, mask_bytes);
   u_core.add(item_vec(enc_vlre(1, 8, 0, XA), BUF_C));
   add_vsetvli(32, 1, 16, 0, 0);
   run_part();
@@ -231,31 +232,40 @@ task automatic test_cov_misaligned();
   cov_expect_accept("vle32 +2 all masked off", item_vec(enc_vle(32, 14, XA, 0), BUF_A + 2));
   cov_expect_accept("vse32 +2 all masked off", item_vec(enc_vse(32, 16, XB, 0), BUF_B + 2));
 
+  // Across a page boundary with every active element on the second page
+  u_core.add(item_vec(enc_vlre(1, 8, 0, XA), BUF_C + 128));
+  add_vsetvli(32, 1, 16, 0, 0);
+  run_part();
+  cov_expect_fault("masked vle32 +2 second page", item_vec(enc_vle(32, 14, XA, 0), BUF_A + 4082),
+                   BV_CAUSE_LOAD_MISALIGNED, 9, BUF_A + 4082 + 36);
+
   // Aligned again, to see the unit carries on
   u_core.add(item_vec(enc_vle(32, 15, XA), BUF_A + 64));
   u_core.add(item_vec(enc_vse(32, 15, XB), BUF_B + 512));
   finish_with_dump();
 endtask
 
-// A full page queue while the micro-TLB hits. The memory takes no read, so the loads' page
-// entries pile up behind the first one. Each load crosses a page boundary of four pages
-// that the first loads have translated.
+// A full page queue while the micro-TLB hits. The memory takes no read, so an older
+// strided load keeps most of its element entries in the page queue, and the younger
+// unit-stride loads, each across a boundary of the pages that the strided load has
+// translated, fill it.
 task automatic test_cov_pageq_hit();
   longint unsigned pages = MEM_FAR + 64'h20_0000;
   bit full;
   u_core.add_zero_prologue();
-  for (int p = 0; p < 5; p++) fill_random(pages + 4096 * p, 4096);
+  for (int p = 0; p < 14; p++) fill_random(pages + 4096 * p, 4096);
   add_vsetvli(32, 1, 16, 0, 0);
   run_part();
   wait_quiet();
 
   for (int round = 0; round < 3; round++) begin
     ar_ready_pct = 0;
+    add_vsetvli(32, 1, 14, 0, 0);
+    u_core.add(item_vec(enc_vlse(32, 8, XA, XB), pages + 4 * round, 4096));
     add_vsetvli(32, 1, 16, 0, 0);
-    for (int p = 0; p < 4; p++) u_core.add(item_vec(enc_vle(32, 1 + p, XA), pages + 4096 * p));
-    for (int i = 0; i < 14; i++) begin
-      longint unsigned va = pages + 4096 * (1 + (i + round) % 4) - 4 * (1 + i % 15);
-      u_core.add(item_vec(enc_vle(32, 8 + i, XA), va));
+    for (int i = 0; i < 10; i++) begin
+      longint unsigned va = pages + 4096 * (1 + (i + round) % 12) - 4 * (1 + i % 15);
+      u_core.add(item_vec(enc_vle(32, 9 + i, XA), va));
     end
     add_fence();
     fork
