@@ -57,6 +57,16 @@ The add forms multiply by one, and conversions enter as an addend with no
 product, so the rounder is shared by every operation. Tininess is detected after
 rounding. NaN results are the canonical NaN.
 
+When the addend's exponent lies above the frame top, the product is reduced to a
+sticky bit. That is only safe while the addend is in the result format, or in the
+format of a product multiplied by one, because a subnormal addend of a narrower
+format has its leading one far below its exponent. ``vfwadd.wv`` and ``vfwsub.wv``
+(and their ``.wf`` forms) therefore take the wide ``vs2`` as the addend and
+multiply the narrow ``vs1`` by one. For example, at SEW 16 under RUP the narrow
+0x000f plus the wide 0xaac9e69b gives 0x356ffffa. With the operands the other
+way round the wide operand would be lost to the sticky bit, giving 0x35700000.
+The checker asserts this format rule on every launched micro-op.
+
 Results pass one of three paths into an eight-entry write buffer: whole slices
 directly, narrowing results through an assembly register that writes each
 destination slice once, and compare bits into a mask that is merged with the
@@ -93,7 +103,9 @@ or ``vd``, so a wrong first ``vs1`` slice would hold back that slice's broadcast
 Further directed groups put the addend 1 to 200 exponents below the product, often
 subnormal and mostly with an exact product, for every fused form and for ``vfadd``
 and ``vfsub``, in every rounding mode and format, with the ``vfmsac.vv`` element
-above as the first group.
+above as the first group. Two more groups run ``vfwadd.wv`` and ``vfwsub.wv`` at
+SEW 16 and 32 under RUP with a subnormal ``vs1`` just above a small wide ``vs2``,
+in every slot, starting with the SEW 16 element above.
 A chain of 24 dependent ``vfmacc.vv`` at LMUL 8 and SEW 32 must sustain 0.9 slices
 a cycle from the first launch to the last completion (7.2 FP32 FMAs a cycle). It
 measures 0.960 (384 slices in 400 cycles).

@@ -686,6 +686,32 @@ def main():
         execute(check, u)
         assert all(check.get(24, i, 2) == 0x9bf2 for i in range(4))
         emit_group(out, "far_addend_nmsub_rmm_e16", 0, None, [u], v)
+    # vfwadd.wv and vfwsub.wv under RUP with a subnormal narrow vs1 whose exponent lies
+    # just above the wide vs2. The narrow operand's leading one is far below its exponent,
+    # so vs2 still reaches the result. The first group's element comes from a random top
+    # level program, where the lost vs2 left 0x35700000.
+    wide_sub = [(1, 0xaac9e69b, 0x000f, 0x356ffffa)] if not NO_FP16 else []
+    if not NO_FP64:
+        wide_sub.append((2, 0xb6dc9e69b5d00000, 0x0000000f, None))
+    for sew, wide_val, narrow_val, expected in wide_sub:
+        v = Vrf()
+        uops = []
+        for k, op in enumerate(("ADD", "SUB")):
+            vl = VLEN_BYTES // (BITS[sew] // 8)
+            u = dict(op=op, sew=sew, vm=1, vdw=1, vs2w=1, vs1en=1, vs2en=1, vdrd=0, scen=0,
+                     frm=3, scalar=0, vs1=2 + 6 * k, vs2=4 + 6 * k, vd=6 + 6 * k, vl=vl,
+                     vstart=0, lmul=1)
+            for i in range(vl):
+                sign = (i & 1) << (2 * BITS[sew] - 1)
+                v.put(u["vs2"], i, 2 * BITS[sew] // 8, wide_val ^ sign)
+                v.put(u["vs1"], i, BITS[sew] // 8, narrow_val + (i >> 1))
+            uops.append(u)
+        if expected is not None:
+            check = Vrf()
+            check.b[:] = v.b
+            execute(check, uops[0])
+            assert check.get(6, 0, 4) == expected
+        emit_group(out, "wide_wv_subnormal_e%d" % BITS[sew], 0, None, uops, v)
     far_sews = [s for s in (1, 2, 3) if not (NO_FP64 and s == 3) and not (NO_FP16 and s == 1)]
     for op in FUSED + ["ADD", "SUB"]:
         for sew in far_sews:

@@ -22,7 +22,8 @@ module bv_fma_chk (
     input logic fma_rdb_valid,
     input logic fma_wrb_valid,
     input logic fma_cmp_valid,
-    input logic [3:0] fma_cmp_tag
+    input logic [3:0] fma_cmp_tag,
+    input logic [23:0] dec_ctl
 );
 
   logic [3:0] accepted[$];
@@ -80,6 +81,15 @@ module bv_fma_chk (
                    !fma_rdb_valid && !fma_wrb_valid && !fma_cmp_valid)
   else $error("fma: output active in reset");
 
+  // A subnormal addend narrower than the result can have its leading one below the
+  // product, which the slot alignment does not allow for. The addend is therefore in the
+  // result format, or in the format of a product that is multiplied by one.
+  wire ctl_fused = dec_ctl[2:0] == 3'd0 && dec_ctl[16] && dec_ctl[17];
+  wire ctl_addend_ok = dec_ctl[9:8] == dec_ctl[11:10] || (dec_ctl[18] && dec_ctl[9:8] == dec_ctl[7:6]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_fma_valid && fma_ready && ctl_fused |-> ctl_addend_ok)
+  else $error("fma: addend narrower than the result");
+
   // One completion per accepted micro-op, in order
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,5 +136,6 @@ bind bv_fma bv_fma_chk u_fma_chk (
     .fma_rdb_valid(fma_rdb_valid),
     .fma_wrb_valid(fma_wrb_valid),
     .fma_cmp_valid(fma_cmp_valid),
-    .fma_cmp_tag(fma_cmp_tag)
+    .fma_cmp_tag(fma_cmp_tag),
+    .dec_ctl(dec_ctl)
 );

@@ -89,13 +89,22 @@ module bv_fma_decode (
     src_c = SRC_VD;
 
     case (op)
-      // Add forms multiply by one
+      // Add forms multiply by one. The wide forms take vs2 as the addend, because a
+      // subnormal addend narrower than the result has its leading one far below its
+      // exponent, and the slot would then drop a product placed under it to sticky.
       BV_FMA_ADD, BV_FMA_SUB, BV_FMA_RSUB: begin
         b_one = 1'b1;
-        fmt_ab = fmt_vs2;
-        src_c = SRC_VS1;
-        neg_add = (op == BV_FMA_SUB);
-        neg_prod = (op == BV_FMA_RSUB);
+        if (vs2_wide) begin
+          src_a_vs2 = 1'b0;
+          src_c = SRC_VS2;
+          fmt_c = fmt_vs2;
+          neg_prod = (op == BV_FMA_SUB);
+        end else begin
+          fmt_ab = fmt_vs2;
+          src_c = SRC_VS1;
+          neg_add = (op == BV_FMA_SUB);
+          neg_prod = (op == BV_FMA_RSUB);
+        end
       end
       BV_FMA_MUL: begin
         use_add = 1'b0;
