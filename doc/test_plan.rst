@@ -439,6 +439,10 @@ its cases must produce.
        fault
      - ``corner_fp_trap``
      - ``cover_illegal``
+   * - ``vfwadd.wv`` and ``vfwsub.wv`` with a subnormal narrow ``vs1`` just above a much
+       smaller wide ``vs2``, at SEW 16 and 32, in every rounding mode
+     - ``corner_widen_subnormal``
+     - none
    * - A faulting page touched only by inactive elements, by elements below vstart or
        past vl, in unit-stride, strided, indexed, segment and fault-only-first forms,
        and misaligned inactive indexed elements
@@ -465,11 +469,14 @@ its cases must produce.
        ``corner_reset_fence``
      - ``cover_reset_core_busy``
 
-``corner_random_trap`` runs the same generator as ``corner_random`` on the seeds on
-which an illegal FP instruction follows a ``vfwadd.wv`` that is still executing. On
-both seeds the last destination slice of the ``vfwadd.wv`` is written with its results
-rounded to SEW precision instead of 2 x SEW, a known failure. ``corner_fp_trap`` has not
-reproduced it, so the timing that it needs is not yet known.
+``corner_random_trap`` runs the same generator as ``corner_random`` on seeds 2 and 68,
+where an illegal FP instruction follows a ``vfwadd.wv`` that is still executing. The
+trap turned out not to matter. On both seeds one or two elements of the ``vfwadd.wv``
+have a subnormal ``vs1`` just above a much smaller wide ``vs2``, and bv_fma used to
+drop ``vs2`` to a sticky bit (see Operation in bv_fma floating-point unit).
+``corner_widen_subnormal`` repeats the seed 2 element directly, for ``vfwadd.wv`` and
+``vfwsub.wv`` at SEW 16 and 32 in every rounding mode and every slot, and checks the
+stored results.
 
 The ``slow_`` form of an ISS program runs it with backpressure on every port: the
 translation port takes 30% of requests and answers after 2 to 30 cycles, AR and AW take

@@ -762,6 +762,7 @@ task automatic run_test(string name);
     "corner_trap_reset": test_corner_trap_reset();
     "corner_reset_fence": test_corner_reset_fence();
     "corner_fp_trap": test_corner_fp_trap(60);
+    "corner_widen_subnormal": test_corner_widen_subnormal();
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages

@@ -66,8 +66,8 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   stress_war:1 stress_war:2 stress_war:3 stress_gather:1 stress_gather:2 stress_xlt_fault:1 \
   stress_xlt_fault:2 stress_xlt_fault:3 stress_crowd:1 stress_crowd:2 stress_crowd:3 \
   corner_random:1 corner_random:3 corner_random:4 corner_random:5 corner_random_trap:2 \
-  corner_random_trap:68 corner_fp_trap:1 corner_fp_trap:2 corner_inactive_fault:1 \
-  corner_inactive_fault:2 corner_ff_vstart:1 corner_ff_vstart:2 corner_vstart_legal:1 \
+  corner_random_trap:68 corner_fp_trap:1 corner_fp_trap:2 corner_widen_subnormal:1 \
+  corner_inactive_fault:1 corner_inactive_fault:2 corner_ff_vstart:1 corner_ff_vstart:2 corner_vstart_legal:1 \
   corner_flags_trap:1 corner_flags_trap:2 corner_ack_late:1 corner_ack_late:2 \
   corner_trap_fence:1 corner_trap_fence:2 corner_trap_reset:1 corner_trap_reset:2 \
   corner_reset_fence:1 corner_reset_fence:2 \
