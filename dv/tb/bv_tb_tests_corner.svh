@@ -988,8 +988,9 @@ endtask
 // vfwadd.wv and vfwsub.wv with a subnormal narrow vs1 just above a much smaller wide vs2.
 // The narrow operand's leading one lies far below its exponent, so vs2 still changes the
 // rounded result. The first pair repeats an element of corner_random_trap seed 2.
-function automatic void widen_sub_register(int vreg, int nregs, int width_bytes, logic [63:0] value,
-                                           bit alternate_sign, bit count_up);
+function automatic void widen_subnormal_register(int vreg, int nregs, int width_bytes,
+                                                 logic [63:0] value, bit alternate_sign,
+                                                 bit count_up);
   logic [7:0] bytes[$];
   longint unsigned va = corner_table(64 * nregs);
   for (int i = 0; i < 64 * nregs / width_bytes; i++) begin
@@ -1006,8 +1007,8 @@ task automatic test_corner_widen_subnormal();
   u_core.add_zero_prologue();
 
   // SEW 16 at LMUL 1/2, the wide operand in FP32
-  widen_sub_register(11, 1, 4, 64'haac9e69b, 1, 0);
-  widen_sub_register(24, 1, 2, 64'h000f, 0, 1);
+  widen_subnormal_register(11, 1, 4, 64'haac9e69b, 1, 0);
+  widen_subnormal_register(24, 1, 2, 64'h000f, 0, 1);
   add_vsetvli(16, -2, 16, 0, 0);
   for (int frm = 0; frm < 5; frm++) begin
     u_core.add(item_vec(enc_opv(6'h34, C_FVV, 26, 11, 24), 0, 0, 0, 3'(frm)));
@@ -1017,8 +1018,8 @@ task automatic test_corner_widen_subnormal();
   end
 
   // SEW 32 at LMUL 1, the wide operand in FP64
-  widen_sub_register(12, 2, 8, 64'hb6dc9e69b5d00000, 1, 0);
-  widen_sub_register(20, 1, 4, 64'h0000000f, 0, 1);
+  widen_subnormal_register(12, 2, 8, 64'hb6dc9e69b5d00000, 1, 0);
+  widen_subnormal_register(20, 1, 4, 64'h0000000f, 0, 1);
   add_vsetvli(32, 1, 16, 0, 0);
   for (int frm = 0; frm < 5; frm++) begin
     u_core.add(item_vec(enc_opv(6'h34, C_FVV, 6, 12, 20), 0, 0, 0, 3'(frm)));
