@@ -768,6 +768,7 @@ task automatic run_test(string name);
     "cov_misaligned": test_cov_misaligned();
     "cov_pageq_hit": test_cov_pageq_hit();
     "cov_read_error_beats": test_cov_read_error_beats();
+    "corner_widen_subnormal": test_corner_widen_subnormal();
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages
