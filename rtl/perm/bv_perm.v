@@ -397,7 +397,32 @@ module bv_perm #(
   reg steps_done;
   wire step_sel = step[0];
   wire step_writes = cur_mlog | cur_msxf | cur_iota | cur_id | cur_mvsx | cur_slide | cur_gather;
-  wire step_is_last = (step == cur_step_last);
+
+  // Copies of the step register and its decisions, kept beside it because the step
+  // register drives every datapath of the unit and is too slow for the hand-over. The
+  // gather copy counts only in gathers, so synthesis keeps it apart.
+  reg step_is_last;
+  reg step_is_first;
+  reg [3:0] step_gather;
+
+  // Elements of the step below vl, for vcompress and integer reductions, whose steps
+  // start at slice 0. The remaining count is kept instead of being formed from the
+  // step, so the popcount of vcompress starts from a register.
+  reg signed [10:0] step_rem;
+  reg [31:0] step_live;
+  wire [5:0] step_elems = 6'd32 >> cur_sew;
+  wire signed [10:0] step_rem_next = step_rem - $signed({5'd0, step_elems});
+
+  function automatic [31:0] live_elems;
+    input signed [10:0] rem;
+    input [1:0] sew;
+    integer le;
+    begin
+      for (le = 0; le < 32; le = le + 1) begin
+        live_elems[le] = ($signed(le[10:0]) < rem) && (le[5:0] < (6'd32 >> sew));
+      end
+    end
+  endfunction
   wire cmp_emit;
   // Every vcompress step asks for room, because whether it fills a slice is known only
   // at the end of its popcount, too late for the step's own go
@@ -537,13 +562,11 @@ module bv_perm #(
   wire red_busy;
   reg [63:0] red_init_q;
   reg [31:0] red_act;
-  wire [2:0] red_shift = 3'd5 - {1'b0, cur_sew};
-  wire [9:0] red_base = {6'd0, step} << red_shift;
   integer j;
 
   always @(*) begin
     for (j = 0; j < 32; j = j + 1) begin
-      red_act[j] = ((red_base + j[9:0]) < cur_vl) && (cur_vm || opq_mask[1][j]);
+      red_act[j] = step_live[j] && (cur_vm || opq_mask[1][j]);
     end
   end
 
@@ -555,7 +578,7 @@ module bv_perm #(
       .op(cur_op),
       .sew(cur_sew),
       .in_valid(step_go & cur_red),
-      .in_first(step == 4'd0),
+      .in_first(step_is_first),
       .in_last(step_is_last),
       .in_init(pre_take[0] ? red_init : red_init_q),
       .in_meta({cur_tag, cur_vd, red_wsew}),
@@ -689,7 +712,7 @@ module bv_perm #(
       .take(take),
       .run(gather_run),
       .step_go(step_go),
-      .k(step),
+      .k(step_gather),
       .sew(cur_sew),
       .ei16(cur_ei16),
       .use_scalar(cur_gather_vx),
@@ -717,17 +740,31 @@ module bv_perm #(
   reg [3:0] cmp_out;
   wire [2*BV_SLICE_W-1:0] cmp_appended;
   wire [5:0] cmp_count;
+  // The total is used only when it stays below one slice of elements
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [6:0] cmp_total;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [6:0] cmp_elems = 7'd32 >> cur_sew;
   assign cmp_emit = ({1'b0, cmp_count} >= cmp_need);
-  wire [5:0] cmp_left = cmp_total[5:0] - cmp_elems[5:0];
+
+  // Counts after the step. The need is always the slice's elements less the fill, so
+  // the register terms are combined ahead of the count and only one add follows it.
+  wire [5:0] cmp_fill_less = cmp_fill - cmp_elems[5:0];
+  wire [6:0] cmp_need_more = cmp_need + cmp_elems;
+  wire [5:0] cmp_left = cmp_fill_less + cmp_count;
   wire [5:0] cmp_rest = cmp_emit ? cmp_left : cmp_total[5:0];
+  wire cmp_rest_any = cmp_emit ? ({1'b0, cmp_count} != cmp_need)
+      : ((cmp_fill != 6'd0) || (cmp_count != 6'd0));
 
   // Selection bits of the step. Those of the next step are shifted out a cycle ahead,
   // because the window shift in front of the popcount would not fit in one cycle.
   // Step 0 takes the low bits, straight from the queue when the last slice arrives.
-  wire [BV_SLICE_W-1:0] cmp_sel_lo = (pre_take[0] && !pre_hi[0]) ? opq_data[0] : buf_lo[0];
-  wire [BV_SLICE_W-1:0] cmp_sel_hi = (pre_take[0] && pre_hi[0]) ? opq_data[0] : buf_hi[0];
+  // A selection slice that is not in its buffer yet can only be in use in the cycle
+  // that takes it, so the choice needs no look at the queue count.
+  wire cmp_lo_now = !pre_full[0] && !pre_hi[0];
+  wire cmp_hi_now = !pre_full[0] && pre_hi[0];
+  wire [BV_SLICE_W-1:0] cmp_sel_lo = cmp_lo_now ? opq_data[0] : buf_lo[0];
+  wire [BV_SLICE_W-1:0] cmp_sel_hi = cmp_hi_now ? opq_data[0] : buf_hi[0];
   wire [2:0] cmp_elem_shift = 3'd5 - {1'b0, cur_sew};
   wire [8:0] cmp_next_base = {5'd0, step + 4'd1} << cmp_elem_shift;
   // Only the bits of the next step's elements are used
@@ -735,14 +772,13 @@ module bv_perm #(
   wire [2*BV_SLICE_W-1:0] cmp_next_bits = {cmp_sel_hi, cmp_sel_lo} >> cmp_next_base;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [BV_SLICE_BYTES-1:0] cmp_window_q;
-  wire [BV_SLICE_BYTES-1:0] cmp_window = (step == 4'd0) ? cmp_sel_lo[BV_SLICE_BYTES-1:0]
+  wire [BV_SLICE_BYTES-1:0] cmp_window = step_is_first ? cmp_sel_lo[BV_SLICE_BYTES-1:0]
       : cmp_window_q;
 
   bv_perm_compress u_compress (
       .clk(clk),
       .sew(cur_sew),
-      .step(step),
-      .vl(cur_vl),
+      .live(step_live),
       .window(cmp_window),
       .src(opq_data[1]),
       .fill(cmp_fill),
@@ -757,27 +793,33 @@ module bv_perm #(
   // When the last step also fills a slice, the remainder waits in the flush register.
   wire cmp_step = step_go && cur_compress;
   wire cmp_last = cmp_step && step_is_last;
-  wire cmp_two = cmp_last && cmp_emit && (cmp_rest != 6'd0);
-  wire cmp_done_empty = cmp_last && switch_now && !cmp_emit && (cmp_rest == 6'd0);
-  wire cmp_push = cmp_step && (cmp_emit || (step_is_last && (cmp_rest != 6'd0)) || cmp_done_empty);
-  reg [BV_SLICE_BYTES-1:0] cmp_rest_be;
-  integer fb;
-  always @(*) begin
-    for (fb = 0; fb < BV_SLICE_BYTES; fb = fb + 1) begin
-      cmp_rest_be[fb] = ({1'b0, fb[4:0]} >> cur_sew) < cmp_rest;
+  wire cmp_two = cmp_last && cmp_emit && cmp_rest_any;
+  wire cmp_done_empty = cmp_last && switch_now && !cmp_emit && !cmp_rest_any;
+  wire cmp_push = cmp_step && (cmp_emit || (step_is_last && cmp_rest_any) || cmp_done_empty);
+
+  // Byte enables of the remainder, formed a cycle after the step from its registered
+  // count, because the count is known only late in the step cycle
+  function automatic [BV_SLICE_BYTES-1:0] rest_be;
+    input [5:0] rest;
+    input [1:0] sew;
+    integer fb;
+    begin
+      for (fb = 0; fb < BV_SLICE_BYTES; fb = fb + 1) begin
+        rest_be[fb] = ({1'b0, fb[4:0]} >> sew) < rest;
+      end
     end
-  end
+  endfunction
 
   always @(posedge clk) begin
     if (step_go) cmp_window_q <= cmp_next_bits[BV_SLICE_BYTES-1:0];
     if (cmp_step) begin
       if (cmp_emit) begin
         cmp_fill <= cmp_left;
-        cmp_need <= cmp_elems - {1'b0, cmp_left};
+        cmp_need <= cmp_need_more - {1'b0, cmp_count};
         cmp_out  <= cmp_out + 4'd1;
       end else begin
         cmp_fill <= cmp_total[5:0];
-        cmp_need <= cmp_elems - cmp_total;
+        cmp_need <= cmp_need - {1'b0, cmp_count};
       end
     end
     if (take) begin
@@ -791,6 +833,10 @@ module bv_perm #(
   reg cmp2_emit;
   reg cmp2_last;
   reg cmp2_two;
+  reg [5:0] cmp2_rest;
+  reg [1:0] cmp2_sew;
+  wire [BV_SLICE_BYTES-1:0] cmp2_be = cmp2_emit ? {BV_SLICE_BYTES{1'b1}}
+      : rest_be(cmp2_rest, cmp2_sew);
   assign flush_soon = cmp2_valid & cmp2_two;
 
   always @(posedge clk or negedge rst_n) begin
@@ -807,6 +853,8 @@ module bv_perm #(
     cmp2_emit <= cmp_emit;
     cmp2_last <= step_is_last;
     cmp2_two  <= cmp_two;
+    cmp2_rest <= cmp_rest;
+    cmp2_sew  <= cur_sew;
     if (cmp2_valid) begin
       cmp_pending <= cmp2_emit ? {{BV_SLICE_W{1'b0}}, cmp_appended[2*BV_SLICE_W-1:BV_SLICE_W]}
           : cmp_appended;
@@ -821,14 +869,19 @@ module bv_perm #(
   wire flush_rsv_go = flush_block && wb_room;
   wire flush_go = flush_pend && flush_rsv;
 
+  // The flush fields are loaded at every last step, whether or not it leaves a
+  // remainder, to keep the popcount off their enables. No step runs between a step
+  // that leaves a remainder and the cycle that pushes it, so nothing overwrites them.
   always @(posedge clk) begin
-    if (cmp_two) begin
+    if (cmp_last) begin
       flush_slice_q <= {cur_vd, 1'b0} + {2'd0, cmp_out} + 6'd1;
       flush_tag_q <= cur_tag;
-      flush_be_q <= cmp_rest_be;
       flush_last_q <= switch_now;
     end
-    if (flush_soon) flush_data_q <= cmp_appended[2*BV_SLICE_W-1:BV_SLICE_W];
+    if (flush_soon) begin
+      flush_data_q <= cmp_appended[2*BV_SLICE_W-1:BV_SLICE_W];
+      flush_be_q <= rest_be(cmp2_rest, cmp2_sew);
+    end
   end
 
   // Push stage: a step's write enters the write buffer in the next cycle
@@ -846,7 +899,6 @@ module bv_perm #(
     if (cur_mlog | cur_msxf) step_be = {BV_SLICE_BYTES{1'b1}};
     else if (cur_mvsx) step_be = elem0_be(cur_sew);
     else if (cur_slide | cur_gather) step_be = slide_be;
-    else if (cur_compress) step_be = cmp_emit ? {BV_SLICE_BYTES{1'b1}} : cmp_rest_be;
     else step_be = elem_be;
   end
 
@@ -904,7 +956,7 @@ module bv_perm #(
     push_slice = ps_slice;
     push_tag = ps_tag;
     push_data = ps_result;
-    push_be = ps_be;
+    push_be = (ps_kind == PS_COMPRESS) ? cmp2_be : ps_be;
     push_stat = {STAT_W{1'b0}};
     if (red_out_valid) begin
       push_valid = 1'b1;
@@ -1002,6 +1054,9 @@ module bv_perm #(
       state <= S_IDLE;
       steps_done <= 1'b0;
       step <= 4'd0;
+      step_is_last <= 1'b0;
+      step_is_first <= 1'b1;
+      step_gather <= 4'd0;
       sl_primed <= 1'b0;
       fred_started <= 1'b0;
       ps_valid <= 1'b0;
@@ -1035,6 +1090,9 @@ module bv_perm #(
               state <= S_TAIL;
             end else begin
               step <= step + 4'd1;
+              step_is_last <= (step + 4'd1 == cur_step_last);
+              step_is_first <= 1'b0;
+              if (cur_gather) step_gather <= step_gather + 4'd1;
             end
           end else if (sl_prime_go) begin
             sl_primed <= 1'b1;
@@ -1059,6 +1117,9 @@ module bv_perm #(
         sl_primed <= sw_prime;
         fred_started <= fred_switch;
         step <= dec[PERM_D_STEP_FIRST_LSB+:4];
+        step_gather <= dec[PERM_D_STEP_FIRST_LSB+:4];
+        step_is_last <= (dec[PERM_D_STEP_FIRST_LSB+:4] == dec[PERM_D_STEP_LAST_LSB+:4]);
+        step_is_first <= (dec[PERM_D_STEP_FIRST_LSB+:4] == 4'd0);
         for (r = 0; r < NREQ; r = r + 1) begin
           pre_cnt[r] <= 2'd0;
           pre_n[r]   <= dec[PERM_D_PRE_N_LSB+2*r+:2];
@@ -1077,6 +1138,10 @@ module bv_perm #(
 
     if (pre_take[0] && cur_fred) fred_init_q <= opq_data[0][63:0];
     if (pre_take[0] && cur_red) red_init_q <= red_init;
+    if (step_go) begin
+      step_rem  <= step_rem_next;
+      step_live <= live_elems(step_rem_next, cur_sew);
+    end
     if (step_go && cur_iota) iota_cnt_q <= elem_cnt;
     if (step_go && cur_mvxs) xres_q <= move_out;
     if (wb_cmp_valid) perm_xres_data <= wb_cmp_stat[STAT_XRES_LSB+:BV_XLEN];
@@ -1086,6 +1151,8 @@ module bv_perm #(
       sl_idx <= sl_hi_idx;
     end
     if (take) begin
+      step_rem <= $signed({1'b0, h_vl});
+      step_live <= live_elems($signed({1'b0, h_vl}), h_sew);
       iota_cnt_q <= 10'd0;
       sl_idx <= dec[PERM_D_SL_LO_LSB+:7];
       if (sw_prime) sl_lo <= h_lo_raw ? opq_data[1] & byte_mask(h_sl_keep) : {BV_SLICE_W{1'b0}};

@@ -6,8 +6,7 @@
 module bv_perm_compress (
     clk,
     sew,
-    step,
-    vl,
+    live,
     window,
     src,
     fill,
@@ -25,8 +24,7 @@ module bv_perm_compress (
 
   // Selection
   input wire [BV_SEW_W-1:0] sew;
-  input wire [3:0] step;
-  input wire [BV_VL_W-1:0] vl;
+  input wire [BV_SLICE_BYTES-1:0] live;
   input wire [BV_SLICE_BYTES-1:0] window;
   input wire [BV_SLICE_W-1:0] src;
   input wire [5:0] fill;
@@ -37,17 +35,12 @@ module bv_perm_compress (
   input wire [2*BV_SLICE_W-1:0] pending;
   output wire [2*BV_SLICE_W-1:0] appended;
 
-  wire [2:0] elem_shift = 3'd5 - {1'b0, sew};
-  wire [8:0] base = {5'd0, step} << elem_shift;
-  wire [5:0] elems = 6'd32 >> sew;
-  wire [BV_SLICE_BYTES-1:0] sel_at = window;
-
-  // Selected elements
+  // Selected elements of the slice below vl
   reg [31:0] take;
   integer j;
   always @(*) begin
     for (j = 0; j < BV_SLICE_BYTES; j = j + 1) begin
-      take[j] = sel_at[j] && (j[5:0] < elems) && ({1'b0, base} + j[9:0] < vl);
+      take[j] = window[j] && live[j];
     end
   end
 
