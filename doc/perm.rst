@@ -166,11 +166,15 @@ because that slice goes straight to ``bv_perm_compress`` as well as into its
 buffer, so a ``vcompress`` behind another loses no cycle.
 ``bv_perm_compress`` packs the selected elements of the slice to the bottom by
 their prefix count and appends them behind the elements still pending from
-earlier slices (at most one slice less one element). When the pending elements
+earlier slices (at most one slice less one element). The elements of a step below
+vl come from a register that counts down from vl by one slice of elements a step,
+so the popcount of the selection bits starts from registers. Integer reductions take
+their active elements from the same register. When the pending elements
 fill a destination slice it is written with every byte enabled and the rest
 moves down. After the last source slice the remaining elements, if any, are
 written with byte enables for them alone, so every element from the count of
-selected bits on keeps its value. That last write is held in a register and
+selected bits on keeps its value. Their byte enables are formed in the cycle after the
+step, from the registered count. That last write is held in a register and
 enters the write buffer in the next cycle with room, while the next micro-op
 already runs. A step of the next micro-op that writes waits for it.
 
@@ -465,12 +469,69 @@ mask operation still leave one a cycle. The ``bv_perm_red`` and ``bv_perm_fred``
 figures above were measured before their trees carried the fields of each
 reduction beside its slices, and were not measured again.
 
-``make synth-bv_perm`` synthesizes and times the whole unit. With the shared unit
-queue it gives 300,044 cells and 37,124 square micrometres, and a worst setup slack
-of 153.3 ps, from the step register through the ``vcompress`` element count into the
-write buffer's reservation count. Paths into the registers of the queue and its
-requesters (``u_queue``, 39,529 cells) keep 551.3 ps, those into the gather stage
-890.4 ps, into ``bv_perm_compress`` 725.4 ps and into the integer tree 547.0 ps.
+``make synth-bv_perm`` synthesizes and times the whole unit. It gives 298,803 cells
+and 37,142 square micrometres, and a worst setup slack of 417.2 ps. The step engine
+keeps copies of the step register's decisions (last step, first step) and a copy of
+the step for the gather pass, and a register counts down the elements of each step
+below vl, so neither the integer tree nor the ``vcompress`` popcount starts from the
+step register. The counts after a ``vcompress`` step need one add or compare after the
+element count, the remainder's byte enables are formed a cycle after the step, and the
+flush registers load at every last step. Before these changes the worst slack was
+153.3 ps, from the step register through the ``vcompress`` element count into the
+write buffer's reservation count.
+
+The worst paths now start at a read pointer of the queue. The first ``vcompress`` step
+takes its last selection slice straight from requester 0's queue, and the popcount,
+the fill decision and the reservation follow in the same cycle. Paths into the integer
+tree start at requester 1's read pointer. The worst slack into the registers of each
+part is given below.
+
+.. list-table:: Ten worst paths of ``make synth-bv_perm``, slow corner, 2.5 ns
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+   * - ``u_queue/g_req[0].u_req/rd_ptr[1]``
+     - ``u_wb/wres[3]``, ``[2]``, ``[1]``, ``[0]``
+     - 417.2, 423.7, 454.9, 502.1
+   * - ``u_queue/g_req[0].u_req/rd_ptr[1]``
+     - ``cmp_need[3]``
+     - 523.3
+   * - ``u_queue/g_req[1].u_req/rd_ptr[1]``
+     - ``u_red/level1[0][233]`` to ``[237]``
+     - 551.7
+
+.. list-table:: Worst setup slack into each part (``make synth-bv_perm``)
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Slack (ps)
+   * - write buffer (``u_wb``)
+     - 17,782
+     - 417.2
+   * - integer tree (``u_red``)
+     - 29,687
+     - 551.7
+   * - queue and requesters (``u_queue``)
+     - 39,195
+     - 612.0
+   * - FP engine (``u_fred``)
+     - 100,377
+     - 851.5
+   * - gather stage (``u_gather``)
+     - 31,798
+     - 960.5
+   * - mask step (``u_mask``)
+     - 9,565
+     - 961.0
+   * - ``bv_perm_compress`` (``u_compress``)
+     - 20,155
+     - 999.2
+
+The step engine's own registers are not listed apart. Their worst path is the one into
+``cmp_need`` above.
 
 Verification
 ------------
