@@ -483,8 +483,10 @@ write buffer's reservation count.
 The worst paths now start at a read pointer of the queue. The first ``vcompress`` step
 takes its last selection slice straight from requester 0's queue, and the popcount,
 the fill decision and the reservation follow in the same cycle. Paths into the integer
-tree start at requester 1's read pointer. The worst slack into the registers of each
-part is given below.
+tree start at requester 1's read pointer. These paths keep less than the 500 ps we
+leave for wires before placement, so that margin is still missed in bv_perm. The whole
+build was not synthesized again with these changes. The worst slack into the
+registers of each part is given below.
 
 .. list-table:: Ten worst paths of ``make synth-bv_perm``, slow corner, 2.5 ns
    :header-rows: 1
