@@ -195,11 +195,11 @@ placement.
 | bv_fdiv | 56,574 | 759.3 ps (lanes 1,453 ps or more) | `make synth-bv_fdiv` |
 | bv_fma, one FP64 slot | 36,116 | 607.9 ps (operand format on the control input into the stage 1 multiplier tree rows) | `make synth-bv_fma_slot` |
 | bv_imul | 273,834 | 640.3 ps (write grant through the write buffer to the write request; divider 807.6 ps, lanes 990 ps or more) | `make synth-bv_imul` |
-| bv_perm | 297,080 | 74.0 ps (step register through the vcompress element count into the write buffer's reservation count; vcompress remainder 168 ps, gather stage 452 ps, mask unit 468 ps), measured just before a formatting pass and an equivalent rewrite of one byte-enable multiplexer | `make synth-bv_perm` |
+| bv_perm, on the shared unit queue with the step registers | 298,803 | 417.2 ps (requester 0's queue read pointer through the first vcompress step's selection slice and element count into the write buffer's reservation count; integer tree 551.7 ps, queue 612.0 ps, FP trees 851.5 ps, gather stage 960.5 ps, mask unit 961.0 ps) | `make synth-bv_perm` |
 | bv_perm_red (integer reduction tree), before the micro-op overlap | | 612 ps | `make synth-bv_perm_red` |
 | bv_perm_mask (population count, prefix OR) | 9,715 | 924 ps (prefix OR to the mask result register 927 ps, population count 950 ps) | `make synth-bv_perm_mask` |
 | bv_perm_fred (FP adder and compare-select trees), before the micro-op overlap | 98,136 | 805 ps | `make synth-bv_perm_fred` |
-| bv_lsu | 262,701 | 442.6 ps (page queue count from an element store's ordering compare; load pipe 543.0, store pipe 563.6, probe 706.9, AXI trackers 728.4 ps) | `make synth-bv_lsu` |
+| bv_lsu, with the element store stage | 264,323 | 520.3 ps (probe's field address add; store pipe 568.1, load pipe 633.3, AXI trackers 682.0, page queue 730.7 ps); 588.6 ps in the same flow on the RTL before the element store stage | `make synth-bv_lsu` |
 
 Place and route (`make pnr PNR_UNITS=bv_disp`, two threads) passes bv_disp on the RTL
 of commit 1bceed5 (before the two-EEW source rule): 29,407 cells in 3,801.9 um2, no
@@ -263,13 +263,13 @@ reads.
   through the vcompress element count into the write buffer's reservation count (122.4
   to 172.8 ps) and into its flush registers (297.8 ps). Paths that start at a store
   requester of bv_lsu and pass the register-file grant end in bv_perm's gather stage and
-  requester jobs (288.7 to 306.3 ps). Precomputing each step's vl limit in a register
-  and duplicating the step register would shorten the first group (not tried). Alone
-  (`make synth-bv_perm`) bv_perm keeps 74.0 ps on the same path. bv_lsu alone
-  (`make synth-bv_lsu`) keeps 442.6 ps from the store pipe's op pointer through an
-  element store's ordering compare into the page queue count (its worst path in the
-  whole build, 578.1 ps, is another one). The integer and FP reduction trees of bv_perm were not synthesized
-  alone after the micro-op overlap (inside the bv_perm run they keep 526 and 582 ps).
+  requester jobs (288.7 to 306.3 ps). Since then bv_perm moved onto the shared unit
+  queue, keeps its step decisions, a gather copy of the step and each step's vl limit in
+  registers, and forms the vcompress counts with one add after the element count. Alone
+  (`make synth-bv_perm`) it keeps 417.2 ps, still below the margin, from requester 0's
+  queue read pointer through the first vcompress step's selection slice and element count
+  into the reservation count (it kept 122.4 ps in the same flow before these changes).
+  bv_lsu alone (`make synth-bv_lsu`) keeps 520.3 ps.
 - The figures before placement have no buffer tree on high-fanout nets. The paths from
   the reset synchronizers are reported on their own line of `make synth` and left out of
   its figure, because they are timed after placement.
