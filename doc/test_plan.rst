@@ -567,13 +567,13 @@ and reports them for the RTL alone. The last run gave the figures below.
      - Covered
      - Target
    * - RTL lines
-     - 99.7% (5,796 of 5,813)
+     - 99.8% (5,801 of 5,814)
      - 90%
    * - RTL branches
-     - 97.3% (5,832 of 5,995)
+     - 97.3% (5,997 of 6,165)
      - 90%
    * - Test plan cover points
-     - 40 of 40
+     - 43 of 43
      - every point
 
 The tests below were written for lines and branches that no other test reached. Each
@@ -611,16 +611,11 @@ cause, element and ``tval`` of each fault, the illegal answers, the bus-error re
      - Narrowing FP-to-integer conversions whose rounding carries into 2^n, in every
        rounding mode, and FP16, FP32 and FP64 sums that overflow in the reduction tree.
 
-Three points can be reached but no test reaches them yet:
+``cov_pageq_hit`` puts an older strided load ahead of the unit-stride loads, so the probe
+finds a micro-TLB hit while the page queue is full, and ``cov_misaligned`` has a
+misaligned masked access whose active elements all lie on its second page. One point
+may be reachable, and no test reaches it yet:
 
-* ``bv_lsu_probe``, a micro-TLB hit in ``PS_LOOK`` while the page queue is full. A
-  unit-stride access pushes at most two entries, the sequencer's memory queue holds
-  eight instructions, and the entries of a launched unit-stride access leave the queue
-  at once, so ``cov_pageq_hit`` fills the queue only with the push of the last probed
-  access. An older strided access whose element entries wait for the bus should reach
-  it.
-* ``bv_lsu_probe``, a misaligned masked access whose active elements all lie on its
-  second page (the ``first_q[1]`` arm of the fault element).
 * ``bv_perm_fadd``, the FP64 overflow arm in the reduction-tree adders built without
   FP64. The FP64 overflow sums of ``cov_fp_corners`` reach the FP64 adders of the tree,
   and we have not shown whether the other adders can take this arm.

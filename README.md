@@ -159,8 +159,8 @@ average is given beside it as the figure with fill.
 | bv_fma, LMUL 8 vfmacc.vv stream in its own testbench | one slice a cycle | 0.960 (1.0 in steady state) | `make test-fma` |
 | bv_dot, back-to-back vftrv4 at LMUL 8 | one vertex a cycle | 1.000 | `make test-dot` |
 | bv_imul, dependent vmul.vv at e32 m8 | one slice a cycle | 1.000 | `make test-imul` |
-| RTL line and branch coverage of the top-level tests | at least 90% each | lines 99.5% (5,785 of 5,813), branches 96.9% (5,812 of 5,995) | `make coverage` |
-| Test plan cover points reached by the top-level tests | every point | 40 of 40 | `make coverage` |
+| RTL line and branch coverage of the top-level tests | at least 90% each | lines 99.8% (5,801 of 5,814), branches 97.3% (5,997 of 6,165) | `make coverage` |
+| Test plan cover points reached by the top-level tests | every point | 43 of 43 | `make coverage` |
 | Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
 | LSU pipeline model, with the write table and a fence | no error, no deadlock | 375,662 states, no error | `make model` |
 | Whole default build, synthesized unit by unit and timed whole before placement, slow corner, on the RTL of commit 0e3db98 | near 400 MHz on ASAP7, with about 500 ps left for wires | 1,818,034 cells; worst data-path setup slack 122.4 ps, total negative slack 0 (the 500 ps margin is missed in bv_perm) | `make synth` |
