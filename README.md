@@ -278,13 +278,16 @@ reads.
   each time and was stopped (after three attempts). Most units are far past the 30,000 cells the flow routes in an hour (bv_fma
   315k, bv_perm 299k, bv_imul 272k, bv_lsu 265k, bv_vrf 223k, bv_dot 180k, bv_ialu
   114k), so a reduced-size configuration or register-file macros are needed.
-- `make ci` misses its half-hour aim on two cores by under a minute, after two attempts.
-  A fresh-clone `.ci/run` with an empty HOME, pinned to two cores of the shared machine
-  (`taskset`, `nproc` 2) while a whole-build synthesis ran on the others, passed in 30.8
-  minutes and used 61.2 minutes of processor time: lint and elab 5.7, test 32.1 (the
-  top-level model's build and 182 runs 10.7 of them), mutants, formal, coverage and formal-sim
-  23.3. The LSU mutant rows are the largest remaining part, because each recompiles the
-  LSU testbench's largest functions.
+- `make ci` misses its half-hour aim on two cores, after three attempts. A fresh-clone
+  `.ci/run` with an empty HOME, pinned to two cores (`taskset`, `nproc` 2) of the shared
+  machine while another CI run and a whole-build synthesis used the other six, took 70.3
+  minutes and 128.7 minutes of processor time: lint and elab 4.3 minutes of wall time,
+  test 34.5 (63.9 of processor time), mutants, formal, coverage and formal-sim 31.3. The
+  same tree without the 53 top-level tests added since had taken 30.8 minutes and 61.2
+  processor minutes on a quieter machine, so about half of the rise is the load of the
+  machine. The same run on four cores (`nproc` 4) took 40.6 minutes. This is within
+  CI's two-hour limit. The mutant copies now reuse the unit testbenches' cached objects;
+  the top-level tests are the largest part.
 - The LSU order model takes 116 s on a quiet machine and 272 s at a load average of
   30, near the 300 s limit of `make model`.
 - The top-level testbench matches each register-file write to its micro-op by tag and
