@@ -282,10 +282,11 @@ reads.
   `.ci/run` with an empty HOME, pinned to two cores (`taskset`, `nproc` 2) of the shared
   machine while another CI run and a whole-build synthesis used the other six, took 70.3
   minutes and 128.7 minutes of processor time: lint and elab 4.3 minutes of wall time,
-  test 34.5 (63.9 of processor time), mutants, formal, coverage and formal-sim 31.3. The
-  same tree without the 53 top-level tests added since had taken 30.8 minutes and 61.2
-  processor minutes on a quieter machine, so about half of the rise is the load of the
-  machine. The same run on four cores (`nproc` 4) took 40.6 minutes. This is within
+  test 34.5 (63.9 of processor time), mutants, formal, coverage and formal-sim 31.3. On
+  the same loaded machine the tree before the 53 top-level tests added in this release
+  took 65.4 minutes and 127.9 processor minutes, against 30.8 and 61.2 on a quieter
+  machine, so most of the rise comes from the load. A run of this release on four cores
+  (`nproc` 4) took 40.6 minutes. This is within
   CI's two-hour limit. The mutant copies now reuse the unit testbenches' cached objects;
   the top-level tests are the largest part.
 - The LSU order model takes 116 s on a quiet machine and 272 s at a load average of
