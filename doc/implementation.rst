@@ -491,6 +491,65 @@ reservation count. Others end in its flush registers, and paths that start at a 
 requester of ``bv_lsu`` and pass the register-file grant end in its gather stage and
 requester jobs. These keep less than the 500 ps we leave for wires.
 
+``bv_perm`` then moved onto the shared unit queue and ``bv_lsu`` gained its element store
+stage. ``make -j2 synth`` on the RTL of commit 7152a7e gives 1,823,552 cells, a worst
+data-path slack of 153.3 ps and no negative slack. Only ``bv_perm`` keeps less than 500
+ps, on the path from its step register through the vcompress element count into the
+write buffer's reservation count.
+
+.. list-table:: Units in the whole build on the RTL of commit 7152a7e (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst setup slack (ps)
+     - Worst path
+   * - ``bv_disp``
+     - 27,602
+     - 903.8
+     - ``disp_req_s1`` to ``disp_send_s2``
+   * - ``bv_seq``
+     - 66,957
+     - 1,595.3
+     - ``seq_head_tag`` to the scoreboard's ``rd_ok``
+   * - ``bv_vrf``
+     - 223,007
+     - 986.3
+     - ``bv_lsu`` store requester to ``rd_mask_en_s1``
+   * - ``bv_fma``
+     - 315,889
+     - 675.8
+     - ``bv_lsu`` store requester through the grant to the queue's ``v0_rem``
+   * - ``bv_ialu``
+     - 113,084
+     - 729.9
+     - the same, to ``rdb_pend``
+   * - ``bv_imul``
+     - 274,551
+     - 632.3
+     - the same, to ``rdb_pend``
+   * - ``bv_fdiv``
+     - 57,600
+     - 750.6
+     - the same, to ``rdb_pend``
+   * - ``bv_perm``
+     - 300,044
+     - 153.3
+     - ``step`` to ``u_wb/wres``
+   * - ``bv_dot``
+     - 180,226
+     - 708.2
+     - tree ``inv_count_s4`` to ``lzc_s5``
+   * - ``bv_lsu``
+     - 264,581
+     - 520.3
+     - the probe's field address add (``e_faddr``)
+
+After this run ``bv_perm`` took its step decisions, a gather copy of the step and each
+step's vl limit into registers (``make synth-bv_perm``: 417.2 ps, see the permutation
+unit document), and ``bv_fma`` changed the operand selection of its wide add forms.
+The whole build has not been synthesized again since.
+
 The reset synchronizers' paths are reported apart. Before placement the second stage
 of the core reset synchronizer drives 12,714 loads through one inverter, and the
 paths that use the synchronized reset as data (for example the probe registers of

@@ -163,7 +163,7 @@ average is given beside it as the figure with fill.
 | Test plan cover points reached by the top-level tests | every point | 43 of 43 | `make coverage` |
 | Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
 | LSU pipeline model, with the write table and a fence | no error, no deadlock | 375,662 states, no error | `make model` |
-| Whole default build, synthesized unit by unit and timed whole before placement, slow corner, on the RTL of commit 0e3db98 | near 400 MHz on ASAP7, with about 500 ps left for wires | 1,818,034 cells; worst data-path setup slack 122.4 ps, total negative slack 0 (the 500 ps margin is missed in bv_perm) | `make synth` |
+| Whole default build, synthesized unit by unit and timed whole before placement, slow corner, on the RTL of commit 7152a7e (before the bv_perm step registers and the bv_fma wide-add fix) | near 400 MHz on ASAP7, with about 500 ps left for wires | 1,823,552 cells; worst data-path setup slack 153.3 ps, total negative slack 0 (the 500 ps margin is missed in bv_perm only; every other unit keeps 520.3 ps or more) | `make synth` |
 
 The same `make synth` run gives each unit's cells and its worst setup slack in the
 whole build, with the real connections between units.
@@ -172,14 +172,14 @@ whole build, with the real connections between units.
 |---|---|---|
 | bv_disp | 27,602 | 903.8 ps |
 | bv_seq | 66,957 | 1,595.3 ps |
-| bv_vrf | 223,007 | 1,009.4 ps |
-| bv_fma | 314,908 | 709.0 ps |
-| bv_ialu | 113,702 | 804.0 ps |
-| bv_imul | 271,994 | 567.4 ps |
-| bv_fdiv | 56,845 | 691.7 ps |
-| bv_perm | 298,628 | 122.4 ps |
-| bv_dot | 179,759 | 816.8 ps |
-| bv_lsu | 264,621 | 578.1 ps |
+| bv_vrf | 223,007 | 986.3 ps |
+| bv_fma | 315,889 | 675.8 ps |
+| bv_ialu | 113,084 | 729.9 ps |
+| bv_imul | 274,551 | 632.3 ps |
+| bv_fdiv | 57,600 | 750.6 ps |
+| bv_perm | 300,044 | 153.3 ps |
+| bv_dot | 180,226 | 708.2 ps |
+| bv_lsu | 264,581 | 520.3 ps |
 
 Units synthesized alone and timed at the slow corner before placement, at 2.5 ns. Each
 port carries a quarter-period budget. About 500 ps must be left for wires after
@@ -257,19 +257,17 @@ reads.
   equivalent at the ports by eqy in `make mutants`, from the reset state. The LSU rows
   take 130 to 160 s of processor time each and the bv_perm rows 33, 48 and 50 take 97 to
   144 s, most of it in rebuilding the unit testbench.
-- Paths below the 500 ps kept for wires, before placement, in the whole-build synthesis
-  (`make synth`, RTL of commit 0e3db98), after two attempts: the 20 worst paths of the
-  design are all in bv_perm, from 122.4 to 306.3 ps. The worst run from its step register
-  through the vcompress element count into the write buffer's reservation count (122.4
-  to 172.8 ps) and into its flush registers (297.8 ps). Paths that start at a store
-  requester of bv_lsu and pass the register-file grant end in bv_perm's gather stage and
-  requester jobs (288.7 to 306.3 ps). Since then bv_perm moved onto the shared unit
-  queue, keeps its step decisions, a gather copy of the step and each step's vl limit in
-  registers, and forms the vcompress counts with one add after the element count. Alone
-  (`make synth-bv_perm`) it keeps 417.2 ps, still below the margin, from requester 0's
-  queue read pointer through the first vcompress step's selection slice and element count
-  into the reservation count (it kept 122.4 ps in the same flow before these changes).
-  bv_lsu alone (`make synth-bv_lsu`) keeps 520.3 ps.
+- Paths below the 500 ps kept for wires, before placement, after three attempts. In the
+  whole-build synthesis (`make synth`, RTL of commit 7152a7e) the worst data path keeps
+  153.3 ps, from bv_perm's step register through the vcompress element count into the
+  write buffer's reservation count, and every path below 500 ps is in bv_perm (the next
+  worst, 520.3 ps, is bv_lsu's probe field address add). bv_perm then took its step
+  decisions, a gather copy of the step and each step's vl limit into registers and forms
+  the vcompress counts with one add after the element count. Alone (`make
+  synth-bv_perm`) it keeps 417.2 ps, still below the margin, from requester 0's queue
+  read pointer through the first vcompress step's selection slice and element count into
+  the reservation count. The whole build was not synthesized again after that change or
+  after the bv_fma wide-add fix (a change of operand selection in its decode).
 - The figures before placement have no buffer tree on high-fanout nets. The paths from
   the reset synchronizers are reported on their own line of `make synth` and left out of
   its figure, because they are timed after placement.
