@@ -36,32 +36,16 @@ module bv_tb_arb_chk
   localparam int SLICES = 64;
   localparam int PIPE = 2;
 
-  // Oldest-first winner of each bank
-  function automatic logic [NUM_RD-1:0] predict_reads();
-    logic [NUM_RD-1:0] grant = '0;
+  // Oldest-first winner of each bank, ties to the lower index
+  function automatic logic [31:0] predict(int count, logic [31:0] valid,
+                                          logic [32*6-1:0] slices, logic [32*4-1:0] tags);
+    logic [31:0] grant = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       int winner = -1;
       logic [3:0] best = '0;
-      for (int i = 0; i < NUM_RD; i++) begin
-        logic [3:0] age = unit_rd_tag[i*4+:4] - seq_head_tag;
-        if (unit_rd_valid[i] && unit_rd_slice[i*6+:3] == 3'(bank) && (winner < 0 || age < best)) begin
-          winner = i;
-          best   = age;
-        end
-      end
-      if (winner >= 0) grant[winner] = 1'b1;
-    end
-    return grant;
-  endfunction
-
-  function automatic logic [NUM_WR-1:0] predict_writes();
-    logic [NUM_WR-1:0] grant = '0;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      int winner = -1;
-      logic [3:0] best = '0;
-      for (int i = 0; i < NUM_WR; i++) begin
-        logic [3:0] age = unit_wr_tag[i*4+:4] - seq_head_tag;
-        if (unit_wr_valid[i] && unit_wr_slice[i*6+:3] == 3'(bank) && (winner < 0 || age < best)) begin
+      for (int i = 0; i < count; i++) begin
+        logic [3:0] age = tags[i*4+:4] - seq_head_tag;
+        if (valid[i] && slices[i*6+:3] == 3'(bank) && (winner < 0 || age < best)) begin
           winner = i;
           best   = age;
         end
@@ -202,8 +186,10 @@ module bv_tb_arb_chk
     automatic int unsigned asking = $countones(unit_rd_valid);
 
     // Grants
-    rd_expected = live ? predict_reads() : '0;
-    wr_expected = live ? predict_writes() : '0;
+    rd_expected = live ? NUM_RD'(predict(NUM_RD, 32'(unit_rd_valid), (32 * 6)'(unit_rd_slice),
+                                         (32 * 4)'(unit_rd_tag))) : '0;
+    wr_expected = live ? NUM_WR'(predict(NUM_WR, 32'(unit_wr_valid), (32 * 6)'(unit_wr_slice),
+                                         (32 * 4)'(unit_wr_tag))) : '0;
     if (rd_expected != vrf_rd_grant && !power_on_edge) begin
       if (!live)
         tb_error($sformatf("arbitration: read grant %b in or just after reset", vrf_rd_grant));
