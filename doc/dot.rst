@@ -14,7 +14,7 @@ Operation
 A launched micro-op enters a two-entry queue (``bv_uop_queue``). Requester 0 streams the vs2 slices from
 the one that holds vstart to the one that holds vl-1. Requester 1 streams the vs1
 slices of ``vfdot4`` in the same order, or reads both slices of the matrix register of
-``vftrv4``. Both request a slice only when ``seq_rd_ok`` allows it and keep six slices
+``vftrv4``. Both request a slice only when ``seq_rdp_ok`` allows it and keep six slices
 each in their own queue.
 
 The matrix of a ``vftrv4`` goes into a 512-bit latch that belongs to its queue entry.
@@ -63,7 +63,7 @@ and written once with byte enables for the elements in [vstart, vl). A ``vfdot4`
 destination slice therefore collects four FP32 steps or two 16-bit steps, and a
 ``vftrv4`` slice two vertices. The slice goes into an eight-entry write buffer. Each
 step that ends a slice reserves a place at issue, so the trees never stall and a
-write that waits for ``seq_wr_ok`` or loses arbitration is kept.
+write that waits for ``seq_wrp_ok`` or loses arbitration is kept.
 
 A read broadcast is sent once neither requester will read a slice again (vs1 may lie
 inside vs2 for ``vftrv4``). A write broadcast follows each granted write, and the

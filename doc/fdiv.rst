@@ -18,7 +18,7 @@ Operation
 ---------
 
 A launched micro-op enters a two-entry queue. Two requesters (vs1, vs2) read
-its source slices in order under ``seq_rd_ok`` into two-slice queues, with the
+its source slices in order under ``seq_rdp_ok`` into two-slice queues, with the
 v0 bits fetched beside vs2. The queue and its requesters are the shared
 ``bv_uop_queue``.
 

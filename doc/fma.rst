@@ -12,7 +12,7 @@ Operation
 ---------
 
 A launched micro-op enters a two-entry queue (``bv_uop_queue``). Three requesters (vs1, vs2, vd)
-walk its source slices in order and request each one only when ``seq_rd_ok``
+walk its source slices in order and request each one only when ``seq_rdp_ok``
 allows it, with the v0 mask bits fetched beside vs2. Each requester has its own
 six-slice queue. That is enough for the three operands of ``vfmacc.vv`` on aligned
 groups to drift two slices apart after their first bank conflict and then stream
@@ -72,7 +72,7 @@ directly, narrowing results through an assembly register that writes each
 destination slice once, and compare bits into a mask that is merged with the
 old destination (read through the vd requester) and written at the end of the
 micro-op. An issue step reserves a buffer place, so the lanes never stall and a
-write that waits for ``seq_wr_ok`` or loses arbitration is kept.
+write that waits for ``seq_wrp_ok`` or loses arbitration is kept.
 
 A read broadcast is sent when no requester of the micro-op will read that slice
 again, and v0 is released when the vs2 requester finishes. A write broadcast

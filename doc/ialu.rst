@@ -14,7 +14,7 @@ Operation
 
 A launched micro-op enters a two-entry queue. Three requesters, one each for
 vs1, vs2 and the old value of a mask destination, walk the source slices in
-order and request a slice only when ``seq_rd_ok`` allows it. The v0 bits come
+order and request a slice only when ``seq_rdp_ok`` allows it. The v0 bits come
 back beside every vs2 slice. The queue and its requesters are the shared
 ``bv_uop_queue``, and results leave through the shared ``bv_wr_buf``.
 
@@ -63,8 +63,8 @@ the active elements of the micro-op and reported with its completion.
 Scoreboard protocol
 -------------------
 
-A slice is requested only with ``seq_rd_ok`` and written only with
-``seq_wr_ok`` for its tag and slice. A source slice is broadcast as read when
+A slice is requested only with ``seq_rdp_ok`` and written only with
+``seq_wrp_ok`` for its tag and slice. A source slice is broadcast as read when
 its last read request is granted: a widening source slice after its second
 half, a slice named by two operands after both reads, and the v0 slices after
 the last vs2 slice. A destination slice is broadcast when its only write is
@@ -120,7 +120,7 @@ Verification
 ``make -f dv/ialu/ialu.mk test-ialu`` runs ``tb_ialu`` with the bound checker
 ``bv_ialu_chk``. The shared ``dv/common/bv_tb_unit_env.sv`` holds a behavioural register file with bank
 conflicts, random grant delays and the two-cycle read latency, and a sequencer
-model that grants ``seq_rd_ok`` and ``seq_wr_ok`` from the scoreboard rules
+model that grants ``seq_rdp_ok`` and ``seq_wrp_ok`` from the scoreboard rules
 after random delays. Expected values come from an element-level model of the
 RVV 1.0 definitions in ``dv/ialu/tb_ialu_model.svh``. Every group checks the
 register file, vxsat per completion, that no read leaves the micro-op's read set

@@ -15,7 +15,7 @@ Operation
 ---------
 
 A launched micro-op enters a two-entry queue (``bv_uop_queue``). Three requesters
-fetch vs1, vs2 and vd (the accumulator) in slice order under ``seq_rd_ok``. The
+fetch vs1, vs2 and vd (the accumulator) in slice order under ``seq_rdp_ok``. The
 v0 bits come back beside every vs2 slice.
 
 The issue stage takes one step a cycle, and a step produces one destination
@@ -85,8 +85,8 @@ over the active elements of the micro-op and reported with its completion.
 Scoreboard protocol
 -------------------
 
-A slice is requested only with ``seq_rd_ok`` and written only with
-``seq_wr_ok`` for its tag and slice. A source slice is broadcast as read when
+A slice is requested only with ``seq_rdp_ok`` and written only with
+``seq_wrp_ok`` for its tag and slice. A source slice is broadcast as read when
 its last read request is granted. That is after both halves of a widening
 source have been fetched (one read serves both), after both reads of a slice
 that two operands name, and for v0 after the last vs2 slice. A destination
@@ -133,7 +133,7 @@ Verification
 ``make -f dv/imul/imul.mk test-imul`` runs ``tb_imul`` with the bound checker
 ``bv_imul_chk``. The shared ``dv/common/bv_tb_unit_env.sv`` holds a behavioural register file with bank
 conflicts, random grant delays and the two-cycle read latency, and a sequencer
-model that grants ``seq_rd_ok`` and ``seq_wr_ok`` from the scoreboard rules
+model that grants ``seq_rdp_ok`` and ``seq_wrp_ok`` from the scoreboard rules
 after random delays. Expected values come from an element-level model of the
 RVV 1.0 definitions in ``dv/imul/tb_imul_model.svh``. Every group checks the
 register file, vxsat per completion, that no access leaves the micro-op's read

@@ -115,7 +115,7 @@ order. For a strided access it keeps the address of the current element and adds
 stride for the next one, so no multiplier is needed beyond the start address (base +
 ``vstart`` x stride, formed by shift and add over the nine bits of ``vstart`` before
 the walk). For an indexed access it reads the index group one slice at a time on its
-register-file port, under the same ``seq_rd_ok`` permission as any other read (the
+register-file port, under the same ``seq_rdp_ok`` permission as any other read (the
 index group is in the instruction's read set), and adds the zero-extended index of
 the next element to the base while the current one is pushed. Masked element forms
 read v0 in 32-element chunks on the same port. Every
@@ -327,7 +327,7 @@ Store pipe
 
 The store pipe has four stages that work on different instructions at once. The data
 reader requests the source slices of the oldest store that still needs data, when
-``seq_rd_ok`` allows it (and, for a masked store, when the v0 slice with the mask bits
+``seq_rdp_ok`` allows it (and, for a masked store, when the v0 slice with the mask bits
 is allowed too), and broadcasts each slice read. The assembler rotates the slices into
 memory beats with strobes. The address generator splits the instruction into bursts
 of 256-byte aligned blocks (up to eight beats) and issues each AW once no older load

@@ -69,7 +69,7 @@ Units
        younger entries on a trap
      - one instruction a cycle
    * - ``bv_seq``
-     - ALU and memory queues, sixteen tags, scoreboard, launch, completion and flag
+     - ALU and memory queues, thirty-two tags, scoreboard, launch, completion and flag
        collection
      - one launch per queue a cycle
    * - ``bv_vrf``
@@ -169,7 +169,7 @@ vstart, the resolved rounding mode, the scalar operands, the memory fields, and 
 Sequencing and chaining
 -----------------------
 
-``bv_seq`` gives each micro-op one of sixteen tags, allocated in order, so tag age is
+``bv_seq`` gives each micro-op one of thirty-two tags, allocated in order, so tag age is
 program order. The oldest live tag is the head, and the age of any tag is its distance
 from the head. The ALU queue and the memory queue each launch their head in order when
 the target unit can take it, and the two queues launch independently.
@@ -177,7 +177,9 @@ the target unit can take it, and the two queues launch independently.
 The scoreboard keeps two 64-bit sets per live tag: the slices it still has to read, and
 the slices it still has to write. Both start as ``RDSET`` and ``WRSET``. A unit clears
 bits by broadcasting the slices it has finished with, and all of a tag's bits clear when
-it completes. The permissions given to the units follow directly:
+it completes. Each register-file requester names the tag it works on and gets that tag's
+permissions back (a 64-bit row), so the interface does not grow with the tag count. The
+permissions follow directly:
 
 * a tag may read slice *a* when no older tag still has to write *a* (RAW);
 * a tag may write slice *a* when no older tag still has to read or write *a* (WAR and

@@ -15,7 +15,7 @@ in order, and once it has read its operand of the head entry it starts on the
 other entry, so the next micro-op's first slices are already queued when the step
 engine reaches it.
 
-Results enter the write buffer, which requests each slice once ``seq_wr_ok``
+Results enter the write buffer, which requests each slice once ``seq_wrp_ok``
 allows it and broadcasts the slice one cycle after the register file grant. Every
 slice the unit writes is written once and whole for its micro-op, so it can be
 broadcast at once. The last entry of a micro-op completes it two cycles after its
@@ -541,8 +541,8 @@ Verification
 ``make test-perm`` runs ``dv/perm/tb_perm.sv`` through the unit's ports on the
 environment that the unit testbenches share (``dv/common/bv_tb_unit_env.sv``): a
 behavioural register file with bank conflicts, random read and write grants and the
-two-cycle read latency, and a sequencer model that grants ``seq_rd_ok`` and
-``seq_wr_ok`` from the scoreboard rules after random delays and launches the micro-ops
+two-cycle read latency, and a sequencer model that grants ``seq_rdp_ok`` and
+``seq_wrp_ok`` from the scoreboard rules after random delays and launches the micro-ops
 in order with random gaps. The environment checks every read and write against its
 permission, that reads stay in the micro-op's read set and never follow its read
 broadcast, that each slice is written at most once, that broadcasts name pending

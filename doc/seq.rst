@@ -4,15 +4,17 @@ Sequencer and register file
 bv_seq takes micro-ops from bv_disp in program order, gives each one a tag and launches
 it from one of two in-order queues. Its scoreboard tracks, for every live tag, which
 register-file slices the micro-op still has to read and to write, and turns that into
-per-tag read and write permissions for the units. bv_vrf holds the 64 slices and
+per-tag read and write permissions. Each register-file requester of a unit names the
+tag it works on and gets that tag's permissions back. bv_vrf holds the 64 slices and
 arbitrates the units' reads and writes per bank, oldest tag first.
 
 Tags and queues
 ---------------
 
-There are sixteen tags. The next free tag is offered on ``seq_iss_tag`` and is taken by
-the micro-op transferred on the issue channel, so tags are allocated in program order and
-the age of a tag is ``(tag - seq_head_tag) mod 16``. Arithmetic micro-ops (units 0 to 5)
+There are thirty-two tags (``BV_NUM_TAGS``, with ``BV_TAG_W`` = 5 bits in every tag
+port). The next free tag is offered on ``seq_iss_tag`` and is taken by the micro-op
+transferred on the issue channel, so tags are allocated in program order and the age of a
+tag is ``(tag - seq_head_tag) mod 32``. Arithmetic micro-ops (units 0 to 5)
 enter the ALU queue, loads and stores the memory queue. Each queue holds eight micro-ops
 and launches its head as soon as the target unit is ready, independently of the other
 queue. ``seq_iss_ready`` is high when a tag is free and the queue that the presented
@@ -58,27 +60,72 @@ clears both sets of its tag. The sets of a live tag therefore only shrink.
 
 The permissions for tag *t* and slice *a* are:
 
-- ``seq_rd_ok[t*64+a]`` is high when no tag older than *t* has *a* in its pending-write
-  set (read after write).
-- ``seq_wr_ok[t*64+a]`` is high when no tag older than *t* has *a* in its pending-read or
+- read permission is given when no tag older than *t* has *a* in its pending-write set
+  (read after write).
+- write permission is given when no tag older than *t* has *a* in its pending-read or
   pending-write set (write after read, write after write).
 
-Both arrays are registered and computed from the registered pending sets, so a broadcast
+Both arrays (32 x 64 bits each) are registered and computed from the registered pending sets, so a broadcast
 in cycle *c* shows in the permissions of cycle *c* + 2. A permission bit of a live tag
 only ever rises, so a unit may act on it in the cycle it sees it. v0 used as a mask is
 simply slices 0 and 1 of RDSET. The unit broadcasts them after its last data slice,
 which keeps a younger writer of v0 waiting until then.
 
 For example, take a vfmacc.vv at LMUL 8 with vd = v8 followed by a vse32.v of v8. The
-store's tag sees ``seq_rd_ok`` for slice 16 two cycles after the FMA broadcasts its write
-of slice 16, long before the FMA writes slice 31, so the store streams behind the FMA.
+store pipe's permission port sees read permission for slice 16 two cycles after the FMA
+broadcasts its write of slice 16, long before the FMA writes slice 31, so the store
+streams behind the FMA.
 
 "Older than *t*" runs circularly from the head. We split the tags at the head into those
 at or above it and those below it, and form two log-depth prefix ORs over the tag index.
 A tag at or above the head sees the prefix of the upper group up to itself. A tag below
 the head has wrapped, so it sees the whole upper group and the prefix of the lower group.
-This avoids rotating the 16 x 64-bit sets by the head, and the path from the pending
-registers to the permission registers is a mask, four OR levels and a multiplexer.
+This avoids rotating the 32 x 64-bit sets by the head, and the path from the pending
+registers to the permission registers is a mask, five OR levels and a multiplexer.
+
+Permission ports
+----------------
+
+The units do not see the permission arrays. Every register-file requester has a
+permission port instead: it drives the tag of the micro-op it works on (``*_rdp_tag`` or
+``*_wrp_tag``), and ``bv_seq`` returns that tag's 64 bits from the registered read or
+write array on ``seq_rdp_ok`` or ``seq_wrp_ok`` in the same cycle. The tag named is
+always one that the unit holds, queued or running. A requester that reads for two
+different micro-ops in one cycle would need two ports, so every unit has exactly one
+port per register-file requester and the port names the same tag as the request
+(``*_rd_tag`` or ``*_wr_tag``). The interface therefore grows with the number of
+requesters, not with the tag count. The lookup is a 32-to-1 multiplexer of 64 bits on
+registered data, so a permission bit arrives as early in the cycle as before.
+
+``bv_top`` concatenates the ports of all units in the order of their register-file
+requesters, so port *p* of ``unit_rdp_tag`` belongs to read requester *p* of ``bv_vrf``
+for every unit except ``bv_lsu``, whose rows are ordered by function.
+
+.. list-table:: Permission ports of each unit (default build: 19 read, 7 write)
+   :header-rows: 1
+
+   * - Unit
+     - Read ports
+     - Write ports
+   * - ``bv_fma``, ``bv_ialu``, ``bv_imul``
+     - 3: vs1, vs2 (with v0), vd
+     - 1: write buffer
+   * - ``bv_fdiv``
+     - 2: vs1, vs2 (with v0)
+     - 1: write buffer
+   * - ``bv_perm``
+     - 3: vs1 or v0, vs2, old vd
+     - 1: write buffer
+   * - ``bv_dot`` (absent in the no-dot build)
+     - 2: vs2, vs1
+     - 1: write buffer
+   * - ``bv_lsu``
+     - 3: 0 probe mask and index reads, 1 store pipe data and mask reads, 2 load drain
+       mask reads
+     - 1: load drain writes
+
+A read port's row also carries the v0 bits (slices 0 and 1), so a requester that
+returns mask bits with its data checks both in one row.
 
 The scoreboard is its own module, ``bv_seq_sb``, parameterized by TAGS, LANES and VLEN.
 It has 32 x VLEN / (LANES x 64) slices (32 registers, 64-bit lanes), so that it can be
@@ -190,6 +237,12 @@ Ports
    * - NCMP
      - 3
      - completion ports
+   * - NRDP
+     - 3
+     - read permission ports
+   * - NWRP
+     - 1
+     - write permission ports
    * - LANES, VLEN
      - 4, 512
      - scoreboard geometry
@@ -214,7 +267,7 @@ Ports
      - micro-op
    * - ``seq_iss_tag``
      - out
-     - 4
+     - 5
      - tag of the micro-op transferred this cycle
    * - ``seq_alu_valid``, ``alu_ready``
      - out, in
@@ -222,7 +275,7 @@ Ports
      - ALU queue launch, one bit per unit code
    * - ``seq_alu_uop``, ``seq_alu_tag``
      - out
-     - UOP_W, 4
+     - UOP_W, 5
      - ALU queue head
    * - ``seq_ld_valid``, ``seq_st_valid``
      - out
@@ -234,31 +287,35 @@ Ports
      - pipe ready
    * - ``seq_mem_uop``, ``seq_mem_tag``
      - out
-     - UOP_W, 4
+     - UOP_W, 5
      - memory queue head
    * - ``unit_rdb_valid``, ``unit_rdb_tag``, ``unit_rdb_slices``
      - in
-     - NRDB x (1, 4, 64)
+     - NRDB x (1, 5, 64)
      - slices read for the last time
    * - ``unit_wrb_valid``, ``unit_wrb_tag``, ``unit_wrb_slices``
      - in
-     - NWRB x (1, 4, 64)
+     - NWRB x (1, 5, 64)
      - slices written completely
    * - ``unit_cmp_valid``, ``unit_cmp_tag``
      - in
-     - NCMP x (1, 4)
+     - NCMP x (1, 5)
      - completion, at most one per micro-op, after its broadcasts
    * - ``unit_cmp_fflags``, ``unit_cmp_vxsat``
      - in
      - NCMP x (5, 1)
      - flags of the micro-op
-   * - ``seq_rd_ok``, ``seq_wr_ok``
+   * - ``unit_rdp_tag``, ``unit_wrp_tag``
+     - in
+     - NRDP x 5, NWRP x 5
+     - tag named by each permission port
+   * - ``seq_rdp_ok``, ``seq_wrp_ok``
      - out
-     - 16 x 64
-     - registered permissions
+     - NRDP x 64, NWRP x 64
+     - permission row of the tag named, from the registered arrays
    * - ``seq_head_tag``
      - out
-     - 4
+     - 5
      - oldest live tag
    * - ``cmpl_valid``, ``cmpl_fflags``, ``cmpl_vxsat``
      - out
@@ -278,7 +335,7 @@ Ports
      - Meaning
    * - ``unit_rd_valid``, ``unit_rd_slice``, ``unit_rd_tag``
      - in
-     - NRD x (1, 6, 4)
+     - NRD x (1, 6, 5)
      - read request
    * - ``unit_rd_mask_en``, ``unit_rd_mask_idx``
      - in
@@ -294,7 +351,7 @@ Ports
      - read result two cycles after the grant
    * - ``unit_wr_valid``, ``unit_wr_slice``, ``unit_wr_tag``
      - in
-     - NWR x (1, 6, 4)
+     - NWR x (1, 6, 5)
      - write request, held until granted
    * - ``unit_wr_data``, ``unit_wr_be``
      - in
@@ -306,7 +363,7 @@ Ports
      - granted, stored at the end of the next cycle
    * - ``seq_head_tag``
      - in
-     - 4
+     - 5
      - age reference for arbitration
 
 Verification

@@ -3,7 +3,8 @@
 // The testbench loads vrf[] and the micro-op arrays, calls begin_group() in reset and
 // reads errors, completed and vrf[] afterwards. Permissions follow the scoreboard rule
 // (no read past an older pending writer, no write past an older pending reader or
-// writer) and then come after a random delay. Reads are granted oldest first, one per
+// writer) and then come after a random delay. Each permission port gets the row of the
+// tag that it names, as from the sequencer. Reads are granted oldest first, one per
 // bank a cycle, with banks taken at random by other units, and return two cycles later.
 // The testbench may append micro-ops while the group runs (uops[n_uops], then n_uops++).
 module bv_tb_unit_env #(
@@ -11,7 +12,7 @@ module bv_tb_unit_env #(
     parameter int STAT_W = 5,
     parameter int MAX_UOPS = 64,
     parameter int UOP_W = 330,
-    parameter int TAGS = 16,
+    parameter int TAGS = 32,
     parameter int SLICES = 64,
     parameter string UNIT = "unit",
     // Scalar result beside the completion of an XD micro-op
@@ -28,15 +29,17 @@ module bv_tb_unit_env #(
     output logic [UOP_W-1:0] launch_uop,
     output logic [$clog2(TAGS)-1:0] launch_tag,
 
-    // Permissions
-    output logic [TAGS*SLICES-1:0] seq_rd_ok,
-    output logic [TAGS*SLICES-1:0] seq_wr_ok,
+    // Permission ports, one read port per requester
+    input logic [NRD*$clog2(TAGS)-1:0] rdp_tag,
+    output logic [NRD*SLICES-1:0] seq_rdp_ok,
+    input logic [$clog2(TAGS)-1:0] wrp_tag,
+    output logic [SLICES-1:0] seq_wrp_ok,
 
     // Register file reads
     input logic [NRD-1:0] rd_valid,
     input logic [NRD-1:0] rd_mask_en,
     input logic [NRD*6-1:0] rd_slice,
-    input logic [NRD*4-1:0] rd_tag,
+    input logic [NRD*$clog2(TAGS)-1:0] rd_tag,
     input logic [NRD*9-1:0] rd_mask_idx,
     output logic [NRD-1:0] vrf_rd_grant,
     output logic [NRD-1:0] vrf_rd_valid,
@@ -46,24 +49,26 @@ module bv_tb_unit_env #(
     // Register file write
     input logic wr_valid,
     input logic [5:0] wr_slice,
-    input logic [3:0] wr_tag,
+    input logic [$clog2(TAGS)-1:0] wr_tag,
     input logic [255:0] wr_data,
     input logic [31:0] wr_be,
     output logic vrf_wr_grant,
 
     // Broadcasts and completion
     input logic rdb_valid,
-    input logic [3:0] rdb_tag,
+    input logic [$clog2(TAGS)-1:0] rdb_tag,
     input logic [63:0] rdb_slices,
     input logic wrb_valid,
-    input logic [3:0] wrb_tag,
+    input logic [$clog2(TAGS)-1:0] wrb_tag,
     input logic [63:0] wrb_slices,
     input logic cmp_valid,
-    input logic [3:0] cmp_tag,
+    input logic [$clog2(TAGS)-1:0] cmp_tag,
     input logic [STAT_W-1:0] cmp_stat,
     input logic xres_valid = 1'b0,
     input logic [63:0] xres_data = '0
 );
+
+  localparam int TAG_W = $clog2(TAGS);
 
   // Group contents, filled by the testbench
   logic [255:0] vrf[SLICES];
@@ -96,7 +101,7 @@ module bv_tb_unit_env #(
 
   // Sequencer state
   int uop_of_tag[TAGS];
-  logic [3:0] head_tag;
+  logic [TAG_W-1:0] head_tag;
   logic live_tag[TAGS];
   logic [SLICES-1:0] pend_rd[TAGS];
   logic [SLICES-1:0] pend_wr[TAGS];
@@ -115,7 +120,7 @@ module bv_tb_unit_env #(
       pend_rd[t]  = '0;
       pend_wr[t]  = '0;
     end
-    head_tag = 4'($urandom % TAGS);
+    head_tag = TAG_W'($urandom % TAGS);
   endfunction
 
   function automatic void error(string text);
@@ -129,6 +134,8 @@ module bv_tb_unit_env #(
   end
 
   // Permissions: the scoreboard rule, then a random delay before the bit is given
+  logic [TAGS*SLICES-1:0] seq_rd_ok;
+  logic [TAGS*SLICES-1:0] seq_wr_ok;
   logic [SLICES-1:0] rd_cond[TAGS];
   logic [SLICES-1:0] wr_cond[TAGS];
 
@@ -137,7 +144,7 @@ module bv_tb_unit_env #(
       rd_cond[t] = '1;
       wr_cond[t] = '1;
       for (int o = 0; o < TAGS; o++) begin
-        if (live_tag[o] && live_tag[t] && 4'(o - head_tag) < 4'(t - head_tag)) begin
+        if (live_tag[o] && live_tag[t] && TAG_W'(o - head_tag) < TAG_W'(t - head_tag)) begin
           rd_cond[t] &= ~pend_wr[o];
           wr_cond[t] &= ~(pend_wr[o] | pend_rd[o]);
         end
@@ -164,6 +171,14 @@ module bv_tb_unit_env #(
     end
   end
 
+  // Permission ports
+  always_comb begin
+    for (int q = 0; q < NRD; q++) begin
+      seq_rdp_ok[q*SLICES+:SLICES] = seq_rd_ok[rdp_tag[q*TAG_W+:TAG_W]*SLICES+:SLICES];
+    end
+    seq_wrp_ok = seq_wr_ok[wrp_tag*SLICES+:SLICES];
+  end
+
   // Register file reads
   logic [7:0] bank_taken;
   logic [NRD-1:0] grant_coin;
@@ -185,7 +200,7 @@ module bv_tb_unit_env #(
       for (int q = 0; q < NRD; q++) begin
         logic [2:0] bank;
         bank = rd_slice[q*6+:3];
-        if (rd_valid[q] && 4'(rd_tag[q*4+:4] - head_tag) == 4'(age) && grant_coin[q] &&
+        if (rd_valid[q] && TAG_W'(rd_tag[q*TAG_W+:TAG_W] - head_tag) == TAG_W'(age) && grant_coin[q] &&
             !used[bank]) begin
           vrf_rd_grant[q] = 1'b1;
           used[bank] = 1'b1;
@@ -246,7 +261,7 @@ module bv_tb_unit_env #(
   // Sequencer bookkeeping and port rules
   logic wr_waiting = 1'b0;
   logic [5:0] wr_slice_q;
-  logic [3:0] wr_tag_q;
+  logic [TAG_W-1:0] wr_tag_q;
   logic [255:0] wr_data_q;
   logic [31:0] wr_be_q;
 
@@ -255,11 +270,22 @@ module bv_tb_unit_env #(
     if (rst_n) begin
       for (int q = 0; q < NRD; q++) begin
         logic [5:0] slice;
-        logic [3:0] tag;
+        logic [TAG_W-1:0] tag;
         slice = rd_slice[q*6+:6];
-        tag   = rd_tag[q*4+:4];
+        tag   = rd_tag[q*TAG_W+:TAG_W];
         if (rd_valid[q]) checks += rd_mask_en[q] ? 2 : 1;
         if (vrf_rd_grant[q]) checks += 2;
+        if (rd_valid[q] && rdp_tag[q*TAG_W+:TAG_W] != tag) begin
+          error($sformatf(
+                "read request %0d of tag %0d under the permissions of tag %0d",
+                q,
+                tag,
+                rdp_tag[q*TAG_W+:TAG_W]
+                ));
+        end
+        if (rd_valid[q] && !live_tag[tag]) begin
+          error($sformatf("read request %0d names tag %0d, which the unit does not hold", q, tag));
+        end
         if (rd_valid[q] && !seq_rd_ok[{tag, slice}]) begin
           error($sformatf("read of slice %0d by tag %0d without permission", slice, tag));
         end
@@ -315,6 +341,9 @@ module bv_tb_unit_env #(
         if (!cmp_valid || !live_tag[cmp_tag] || !uop_xd[uop_of_tag[cmp_tag]]) begin
           error($sformatf("scalar result %h without the completion of an XD micro-op", xres_data));
         end
+      end
+      if (wr_valid && wrp_tag != wr_tag) begin
+        error($sformatf("write of tag %0d under the permissions of tag %0d", wr_tag, wrp_tag));
       end
       if (wr_valid && !seq_wr_ok[{wr_tag, wr_slice}]) begin
         error($sformatf("write of slice %0d by tag %0d without permission", wr_slice, wr_tag));
@@ -376,7 +405,7 @@ module bv_tb_unit_env #(
         live_tag[cmp_tag] <= 1'b0;
         pend_rd[cmp_tag] <= '0;
         pend_wr[cmp_tag] <= '0;
-        head_tag <= head_tag + 4'd1;
+        head_tag <= head_tag + 1'b1;
         completed <= completed + 1;
         last_cmp_cycle <= cycle;
         cmp_cycle[u] <= cycle;
@@ -416,7 +445,7 @@ module bv_tb_unit_env #(
       end else if (next < n_uops && (live + took) < TAGS) begin
         launch_valid <= 1'b1;
         launch_uop   <= uops[next];
-        launch_tag   <= 4'(head_tag + 4'(live + took));
+        launch_tag   <= TAG_W'(head_tag + TAG_W'(live + took));
         if (random_delays && $urandom % 3 == 0) launch_wait <= $urandom % 6;
       end
     end

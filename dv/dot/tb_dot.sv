@@ -17,13 +17,15 @@ module tb_dot;
   logic seq_dot_valid;
   logic dot_ready;
   logic [BV_UOP_W-1:0] seq_alu_uop;
-  logic [3:0] seq_alu_tag;
-  logic [16*64-1:0] seq_rd_ok;
-  logic [16*64-1:0] seq_wr_ok;
+  logic [BV_TAG_W-1:0] seq_alu_tag;
+  logic [2*BV_TAG_W-1:0] dot_rdp_tag;
+  logic [2*64-1:0] seq_rdp_ok;
+  logic [BV_TAG_W-1:0] dot_wrp_tag;
+  logic [63:0] seq_wrp_ok;
   logic [1:0] dot_rd_valid;
   logic [1:0] dot_rd_mask_en;
   logic [2*6-1:0] dot_rd_slice;
-  logic [2*4-1:0] dot_rd_tag;
+  logic [2*BV_TAG_W-1:0] dot_rd_tag;
   logic [2*9-1:0] dot_rd_mask_idx;
   logic [1:0] vrf_rd_grant;
   logic [1:0] vrf_rd_valid;
@@ -31,18 +33,18 @@ module tb_dot;
   logic [2*32-1:0] vrf_rd_mask;
   logic dot_wr_valid;
   logic [5:0] dot_wr_slice;
-  logic [3:0] dot_wr_tag;
+  logic [BV_TAG_W-1:0] dot_wr_tag;
   logic [255:0] dot_wr_data;
   logic [31:0] dot_wr_be;
   logic vrf_wr_grant;
   logic dot_rdb_valid;
-  logic [3:0] dot_rdb_tag;
+  logic [BV_TAG_W-1:0] dot_rdb_tag;
   logic [63:0] dot_rdb_slices;
   logic dot_wrb_valid;
-  logic [3:0] dot_wrb_tag;
+  logic [BV_TAG_W-1:0] dot_wrb_tag;
   logic [63:0] dot_wrb_slices;
   logic dot_cmp_valid;
-  logic [3:0] dot_cmp_tag;
+  logic [BV_TAG_W-1:0] dot_cmp_tag;
   logic [4:0] dot_cmp_fflags;
 
   bv_dot u_dut (
@@ -52,8 +54,10 @@ module tb_dot;
       .dot_ready(dot_ready),
       .seq_alu_uop(seq_alu_uop),
       .seq_alu_tag(seq_alu_tag),
-      .seq_rd_ok(seq_rd_ok),
-      .seq_wr_ok(seq_wr_ok),
+      .dot_rdp_tag(dot_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
+      .dot_wrp_tag(dot_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .dot_rd_valid(dot_rd_valid),
       .dot_rd_mask_en(dot_rd_mask_en),
       .dot_rd_slice(dot_rd_slice),
@@ -102,6 +106,7 @@ module tb_dot;
 
   // Register file, sequencer and launch
   bv_tb_unit_env #(
+      .TAGS(BV_NUM_TAGS),
       .NRD(2),
       .STAT_W(BV_FFLAGS_W),
       .MAX_UOPS(MAX_UOPS),
@@ -114,8 +119,10 @@ module tb_dot;
       .launch_ready(dot_ready),
       .launch_uop(seq_alu_uop),
       .launch_tag(seq_alu_tag),
-      .seq_rd_ok(seq_rd_ok),
-      .seq_wr_ok(seq_wr_ok),
+      .rdp_tag(dot_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
+      .wrp_tag(dot_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .rd_valid(dot_rd_valid),
       .rd_mask_en(dot_rd_mask_en),
       .rd_slice(dot_rd_slice),

@@ -17,13 +17,15 @@ module tb_fdiv;
   logic seq_fdiv_valid;
   logic fdiv_ready;
   logic [BV_UOP_W-1:0] seq_alu_uop;
-  logic [3:0] seq_alu_tag;
-  logic [16*64-1:0] seq_rd_ok;
-  logic [16*64-1:0] seq_wr_ok;
+  logic [BV_TAG_W-1:0] seq_alu_tag;
+  logic [2*BV_TAG_W-1:0] fdiv_rdp_tag;
+  logic [2*64-1:0] seq_rdp_ok;
+  logic [BV_TAG_W-1:0] fdiv_wrp_tag;
+  logic [63:0] seq_wrp_ok;
   logic [1:0] fdiv_rd_valid;
   logic [1:0] fdiv_rd_mask_en;
   logic [2*6-1:0] fdiv_rd_slice;
-  logic [2*4-1:0] fdiv_rd_tag;
+  logic [2*BV_TAG_W-1:0] fdiv_rd_tag;
   logic [2*9-1:0] fdiv_rd_mask_idx;
   logic [1:0] vrf_rd_grant;
   logic [1:0] vrf_rd_valid;
@@ -31,18 +33,18 @@ module tb_fdiv;
   logic [2*32-1:0] vrf_rd_mask;
   logic fdiv_wr_valid;
   logic [5:0] fdiv_wr_slice;
-  logic [3:0] fdiv_wr_tag;
+  logic [BV_TAG_W-1:0] fdiv_wr_tag;
   logic [255:0] fdiv_wr_data;
   logic [31:0] fdiv_wr_be;
   logic vrf_wr_grant;
   logic fdiv_rdb_valid;
-  logic [3:0] fdiv_rdb_tag;
+  logic [BV_TAG_W-1:0] fdiv_rdb_tag;
   logic [63:0] fdiv_rdb_slices;
   logic fdiv_wrb_valid;
-  logic [3:0] fdiv_wrb_tag;
+  logic [BV_TAG_W-1:0] fdiv_wrb_tag;
   logic [63:0] fdiv_wrb_slices;
   logic fdiv_cmp_valid;
-  logic [3:0] fdiv_cmp_tag;
+  logic [BV_TAG_W-1:0] fdiv_cmp_tag;
   logic [4:0] fdiv_cmp_fflags;
 
   bv_fdiv u_dut (
@@ -52,8 +54,10 @@ module tb_fdiv;
       .fdiv_ready(fdiv_ready),
       .seq_alu_uop(seq_alu_uop),
       .seq_alu_tag(seq_alu_tag),
-      .seq_rd_ok(seq_rd_ok),
-      .seq_wr_ok(seq_wr_ok),
+      .fdiv_rdp_tag(fdiv_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
+      .fdiv_wrp_tag(fdiv_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .fdiv_rd_valid(fdiv_rd_valid),
       .fdiv_rd_mask_en(fdiv_rd_mask_en),
       .fdiv_rd_slice(fdiv_rd_slice),
@@ -99,6 +103,7 @@ module tb_fdiv;
 
   // Register file, sequencer and launch
   bv_tb_unit_env #(
+      .TAGS(BV_NUM_TAGS),
       .NRD(2),
       .STAT_W(BV_FFLAGS_W),
       .MAX_UOPS(MAX_UOPS),
@@ -111,8 +116,10 @@ module tb_fdiv;
       .launch_ready(fdiv_ready),
       .launch_uop(seq_alu_uop),
       .launch_tag(seq_alu_tag),
-      .seq_rd_ok(seq_rd_ok),
-      .seq_wr_ok(seq_wr_ok),
+      .rdp_tag(fdiv_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
+      .wrp_tag(fdiv_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .rd_valid(fdiv_rd_valid),
       .rd_mask_en(fdiv_rd_mask_en),
       .rd_slice(fdiv_rd_slice),

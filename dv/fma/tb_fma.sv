@@ -17,13 +17,15 @@ module tb_fma;
   logic seq_fma_valid;
   logic fma_ready;
   logic [BV_UOP_W-1:0] seq_alu_uop;
-  logic [3:0] seq_alu_tag;
-  logic [16*64-1:0] seq_rd_ok;
-  logic [16*64-1:0] seq_wr_ok;
+  logic [BV_TAG_W-1:0] seq_alu_tag;
+  logic [3*BV_TAG_W-1:0] fma_rdp_tag;
+  logic [3*64-1:0] seq_rdp_ok;
+  logic [BV_TAG_W-1:0] fma_wrp_tag;
+  logic [63:0] seq_wrp_ok;
   logic [2:0] fma_rd_valid;
   logic [2:0] fma_rd_mask_en;
   logic [3*6-1:0] fma_rd_slice;
-  logic [3*4-1:0] fma_rd_tag;
+  logic [3*BV_TAG_W-1:0] fma_rd_tag;
   logic [3*9-1:0] fma_rd_mask_idx;
   logic [2:0] vrf_rd_grant;
   logic [2:0] vrf_rd_valid;
@@ -31,18 +33,18 @@ module tb_fma;
   logic [3*32-1:0] vrf_rd_mask;
   logic fma_wr_valid;
   logic [5:0] fma_wr_slice;
-  logic [3:0] fma_wr_tag;
+  logic [BV_TAG_W-1:0] fma_wr_tag;
   logic [255:0] fma_wr_data;
   logic [31:0] fma_wr_be;
   logic vrf_wr_grant;
   logic fma_rdb_valid;
-  logic [3:0] fma_rdb_tag;
+  logic [BV_TAG_W-1:0] fma_rdb_tag;
   logic [63:0] fma_rdb_slices;
   logic fma_wrb_valid;
-  logic [3:0] fma_wrb_tag;
+  logic [BV_TAG_W-1:0] fma_wrb_tag;
   logic [63:0] fma_wrb_slices;
   logic fma_cmp_valid;
-  logic [3:0] fma_cmp_tag;
+  logic [BV_TAG_W-1:0] fma_cmp_tag;
   logic [4:0] fma_cmp_fflags;
 
   bv_fma u_dut (
@@ -52,8 +54,10 @@ module tb_fma;
       .fma_ready(fma_ready),
       .seq_alu_uop(seq_alu_uop),
       .seq_alu_tag(seq_alu_tag),
-      .seq_rd_ok(seq_rd_ok),
-      .seq_wr_ok(seq_wr_ok),
+      .fma_rdp_tag(fma_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
+      .fma_wrp_tag(fma_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .fma_rd_valid(fma_rd_valid),
       .fma_rd_mask_en(fma_rd_mask_en),
       .fma_rd_slice(fma_rd_slice),
@@ -82,6 +86,7 @@ module tb_fma;
 
   // Register file, sequencer and launch
   bv_tb_unit_env #(
+      .TAGS(BV_NUM_TAGS),
       .NRD(3),
       .STAT_W(BV_FFLAGS_W),
       .MAX_UOPS(MAX_UOPS),
@@ -94,8 +99,10 @@ module tb_fma;
       .launch_ready(fma_ready),
       .launch_uop(seq_alu_uop),
       .launch_tag(seq_alu_tag),
-      .seq_rd_ok(seq_rd_ok),
-      .seq_wr_ok(seq_wr_ok),
+      .rdp_tag(fma_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
+      .wrp_tag(fma_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .rd_valid(fma_rd_valid),
       .rd_mask_en(fma_rd_mask_en),
       .rd_slice(fma_rd_slice),

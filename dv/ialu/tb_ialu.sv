@@ -18,13 +18,15 @@ module tb_ialu;
   logic seq_ialu_valid;
   logic ialu_ready;
   logic [BV_UOP_W-1:0] seq_alu_uop;
-  logic [3:0] seq_alu_tag;
-  logic [16*64-1:0] seq_rd_ok;
-  logic [16*64-1:0] seq_wr_ok;
+  logic [BV_TAG_W-1:0] seq_alu_tag;
+  logic [3*BV_TAG_W-1:0] ialu_rdp_tag;
+  logic [3*64-1:0] seq_rdp_ok;
+  logic [BV_TAG_W-1:0] ialu_wrp_tag;
+  logic [63:0] seq_wrp_ok;
   logic [2:0] ialu_rd_valid;
   logic [2:0] ialu_rd_mask_en;
   logic [3*6-1:0] ialu_rd_slice;
-  logic [3*4-1:0] ialu_rd_tag;
+  logic [3*BV_TAG_W-1:0] ialu_rd_tag;
   logic [3*9-1:0] ialu_rd_mask_idx;
   logic [2:0] vrf_rd_grant;
   logic [2:0] vrf_rd_valid;
@@ -32,18 +34,18 @@ module tb_ialu;
   logic [3*32-1:0] vrf_rd_mask;
   logic ialu_wr_valid;
   logic [5:0] ialu_wr_slice;
-  logic [3:0] ialu_wr_tag;
+  logic [BV_TAG_W-1:0] ialu_wr_tag;
   logic [255:0] ialu_wr_data;
   logic [31:0] ialu_wr_be;
   logic vrf_wr_grant;
   logic ialu_rdb_valid;
-  logic [3:0] ialu_rdb_tag;
+  logic [BV_TAG_W-1:0] ialu_rdb_tag;
   logic [63:0] ialu_rdb_slices;
   logic ialu_wrb_valid;
-  logic [3:0] ialu_wrb_tag;
+  logic [BV_TAG_W-1:0] ialu_wrb_tag;
   logic [63:0] ialu_wrb_slices;
   logic ialu_cmp_valid;
-  logic [3:0] ialu_cmp_tag;
+  logic [BV_TAG_W-1:0] ialu_cmp_tag;
   logic ialu_cmp_vxsat;
 
   bv_ialu u_dut (
@@ -53,8 +55,10 @@ module tb_ialu;
       .ialu_ready(ialu_ready),
       .seq_alu_uop(seq_alu_uop),
       .seq_alu_tag(seq_alu_tag),
-      .seq_rd_ok(seq_rd_ok),
-      .seq_wr_ok(seq_wr_ok),
+      .ialu_rdp_tag(ialu_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
+      .ialu_wrp_tag(ialu_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .ialu_rd_valid(ialu_rd_valid),
       .ialu_rd_mask_en(ialu_rd_mask_en),
       .ialu_rd_slice(ialu_rd_slice),
@@ -102,6 +106,7 @@ module tb_ialu;
 
   // Register file, sequencer and launch
   bv_tb_unit_env #(
+      .TAGS(BV_NUM_TAGS),
       .NRD(3),
       .STAT_W(1),
       .MAX_UOPS(MAX_UOPS),
@@ -114,8 +119,10 @@ module tb_ialu;
       .launch_ready(ialu_ready),
       .launch_uop(seq_alu_uop),
       .launch_tag(seq_alu_tag),
-      .seq_rd_ok(seq_rd_ok),
-      .seq_wr_ok(seq_wr_ok),
+      .rdp_tag(ialu_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
+      .wrp_tag(ialu_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .rd_valid(ialu_rd_valid),
       .rd_mask_en(ialu_rd_mask_en),
       .rd_slice(ialu_rd_slice),

@@ -19,13 +19,15 @@ module tb_imul;
   logic seq_imul_valid;
   logic imul_ready;
   logic [BV_UOP_W-1:0] seq_alu_uop;
-  logic [3:0] seq_alu_tag;
-  logic [16*64-1:0] seq_rd_ok;
-  logic [16*64-1:0] seq_wr_ok;
+  logic [BV_TAG_W-1:0] seq_alu_tag;
+  logic [3*BV_TAG_W-1:0] imul_rdp_tag;
+  logic [3*64-1:0] seq_rdp_ok;
+  logic [BV_TAG_W-1:0] imul_wrp_tag;
+  logic [63:0] seq_wrp_ok;
   logic [2:0] imul_rd_valid;
   logic [2:0] imul_rd_mask_en;
   logic [3*6-1:0] imul_rd_slice;
-  logic [3*4-1:0] imul_rd_tag;
+  logic [3*BV_TAG_W-1:0] imul_rd_tag;
   logic [3*9-1:0] imul_rd_mask_idx;
   logic [2:0] vrf_rd_grant;
   logic [2:0] vrf_rd_valid;
@@ -33,18 +35,18 @@ module tb_imul;
   logic [3*32-1:0] vrf_rd_mask;
   logic imul_wr_valid;
   logic [5:0] imul_wr_slice;
-  logic [3:0] imul_wr_tag;
+  logic [BV_TAG_W-1:0] imul_wr_tag;
   logic [255:0] imul_wr_data;
   logic [31:0] imul_wr_be;
   logic vrf_wr_grant;
   logic imul_rdb_valid;
-  logic [3:0] imul_rdb_tag;
+  logic [BV_TAG_W-1:0] imul_rdb_tag;
   logic [63:0] imul_rdb_slices;
   logic imul_wrb_valid;
-  logic [3:0] imul_wrb_tag;
+  logic [BV_TAG_W-1:0] imul_wrb_tag;
   logic [63:0] imul_wrb_slices;
   logic imul_cmp_valid;
-  logic [3:0] imul_cmp_tag;
+  logic [BV_TAG_W-1:0] imul_cmp_tag;
   logic imul_cmp_vxsat;
 
   bv_imul u_dut (
@@ -54,8 +56,10 @@ module tb_imul;
       .imul_ready(imul_ready),
       .seq_alu_uop(seq_alu_uop),
       .seq_alu_tag(seq_alu_tag),
-      .seq_rd_ok(seq_rd_ok),
-      .seq_wr_ok(seq_wr_ok),
+      .imul_rdp_tag(imul_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
+      .imul_wrp_tag(imul_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .imul_rd_valid(imul_rd_valid),
       .imul_rd_mask_en(imul_rd_mask_en),
       .imul_rd_slice(imul_rd_slice),
@@ -104,6 +108,7 @@ module tb_imul;
 
   // Register file, sequencer and launch
   bv_tb_unit_env #(
+      .TAGS(BV_NUM_TAGS),
       .NRD(3),
       .STAT_W(1),
       .MAX_UOPS(PERF_UOPS),
@@ -116,8 +121,10 @@ module tb_imul;
       .launch_ready(imul_ready),
       .launch_uop(seq_alu_uop),
       .launch_tag(seq_alu_tag),
-      .seq_rd_ok(seq_rd_ok),
-      .seq_wr_ok(seq_wr_ok),
+      .rdp_tag(imul_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
+      .wrp_tag(imul_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .rd_valid(imul_rd_valid),
       .rd_mask_en(imul_rd_mask_en),
       .rd_slice(imul_rd_slice),

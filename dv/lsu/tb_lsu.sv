@@ -21,7 +21,7 @@ module tb_lsu;
   logic             disp_prb_valid;
   logic             lsu_prb_ready;
   logic [UOP_W-1:0] disp_prb_uop;
-  logic [      3:0] disp_prb_tag;
+  logic [BV_TAG_W-1:0] disp_prb_tag;
   logic             lsu_ans_valid;
   logic             lsu_ans_fault;
   logic [      4:0] lsu_ans_cause;
@@ -33,13 +33,15 @@ module tb_lsu;
   logic             lsu_ld_ready;
   logic             lsu_st_ready;
   logic [UOP_W-1:0] seq_mem_uop;
-  logic [      3:0] seq_mem_tag;
-  logic [   1023:0] seq_rd_ok;
-  logic [   1023:0] seq_wr_ok;
+  logic [BV_TAG_W-1:0] seq_mem_tag;
+  logic [3*BV_TAG_W-1:0] lsu_rdp_tag;
+  logic [    191:0] seq_rdp_ok;
+  logic [BV_TAG_W-1:0] lsu_wrp_tag;
+  logic [     63:0] seq_wrp_ok;
   logic [      2:0] lsu_rd_valid;
   logic [      2:0] lsu_rd_mask_en;
   logic [     17:0] lsu_rd_slice;
-  logic [     11:0] lsu_rd_tag;
+  logic [3*BV_TAG_W-1:0] lsu_rd_tag;
   logic [     26:0] lsu_rd_mask_idx;
   logic [      2:0] vrf_rd_grant;
   logic [      2:0] vrf_rd_valid;
@@ -47,18 +49,18 @@ module tb_lsu;
   logic [     95:0] vrf_rd_mask;
   logic             lsu_wr_valid;
   logic [      5:0] lsu_wr_slice;
-  logic [      3:0] lsu_wr_tag;
+  logic [BV_TAG_W-1:0] lsu_wr_tag;
   logic [    255:0] lsu_wr_data;
   logic [     31:0] lsu_wr_be;
   logic             vrf_wr_grant;
   logic [      1:0] lsu_rdb_valid;
-  logic [      7:0] lsu_rdb_tag;
+  logic [2*BV_TAG_W-1:0] lsu_rdb_tag;
   logic [    127:0] lsu_rdb_slices;
   logic             lsu_wrb_valid;
-  logic [      3:0] lsu_wrb_tag;
+  logic [BV_TAG_W-1:0] lsu_wrb_tag;
   logic [     63:0] lsu_wrb_slices;
   logic [      1:0] lsu_cmp_valid;
-  logic [      7:0] lsu_cmp_tag;
+  logic [2*BV_TAG_W-1:0] lsu_cmp_tag;
   logic             xlt_req_valid;
   logic             xlt_req_ready;
   logic [     51:0] xlt_req_vpn;
@@ -112,7 +114,10 @@ module tb_lsu;
   logic             buserr_overflow;
   logic             lsu_idle;
 
-  bv_lsu #(.UOP_W(UOP_W)) dut (.*);
+  bv_lsu #(
+      .UOP_W(UOP_W),
+      .TAG_W(BV_TAG_W)
+  ) dut (.*);
 
   tb_lsu_axi_mem mem (
       .clk        (clk),
@@ -247,40 +252,44 @@ module tb_lsu;
   // ---------------------------------------------------------------------------
   // Sequencer stand-in: tags, permissions, launch queue
 
-  bit tag_live[16];
-  bit tag_done[16];
-  int tag_op[16];
-  logic [63:0] rd_pend[16];
-  logic [63:0] wr_pend[16];
+  bit tag_live[BV_NUM_TAGS];
+  bit tag_done[BV_NUM_TAGS];
+  int tag_op[BV_NUM_TAGS];
+  logic [63:0] rd_pend[BV_NUM_TAGS];
+  logic [63:0] wr_pend[BV_NUM_TAGS];
   int tag_head;
   int tag_count;
   int memq[$];
   int ops_issued;
   int ops_completed;
-  int cmp_count[16];
+  int cmp_count[BV_NUM_TAGS];
 
   function automatic bit older(int a, int b);
-    return ((a - tag_head) & 15) < ((b - tag_head) & 15);
+    return ((a - tag_head) & (BV_NUM_TAGS - 1)) < ((b - tag_head) & (BV_NUM_TAGS - 1));
   endfunction
 
+  logic [BV_NUM_TAGS*64-1:0] seq_rd_ok;
+  logic [BV_NUM_TAGS*64-1:0] seq_wr_ok;
+
   always @(posedge clk) begin
-    for (int t = 0; t < 16; t++) begin
-      for (int a = 0; a < 64; a++) begin
-        automatic bit rd = 1, wr = 1;
-        if (tag_live[t])
-          for (int o = 0; o < 16; o++) begin
-            if (o != t && tag_live[o] && !tag_done[o] && older(o, t)) begin
-              if (wr_pend[o][a]) begin
-                rd = 0;
-                wr = 0;
-              end
-              if (rd_pend[o][a]) wr = 0;
-            end
+    for (int t = 0; t < BV_NUM_TAGS; t++) begin
+      automatic logic [63:0] older_rd = '0, older_wr = '0;
+      if (tag_live[t])
+        for (int o = 0; o < BV_NUM_TAGS; o++) begin
+          if (o != t && tag_live[o] && !tag_done[o] && older(o, t)) begin
+            older_rd |= rd_pend[o];
+            older_wr |= wr_pend[o];
           end
-        seq_rd_ok[t*64+a] <= rd;
-        seq_wr_ok[t*64+a] <= wr;
-      end
+        end
+      seq_rd_ok[t*64+:64] <= ~older_wr;
+      seq_wr_ok[t*64+:64] <= ~(older_wr | older_rd);
     end
+  end
+
+  // Permission ports: probe, store pipe and load drain, then the load drain's writes
+  always_comb begin
+    for (int p = 0; p < 3; p++) seq_rdp_ok[p*64+:64] = seq_rd_ok[lsu_rdp_tag[p*BV_TAG_W+:BV_TAG_W]*64+:64];
+    seq_wrp_ok = seq_wr_ok[lsu_wrp_tag*64+:64];
   end
 
   // ---------------------------------------------------------------------------
@@ -639,7 +648,7 @@ module tb_lsu;
       // completions and broadcasts
       for (int p = 0; p < 2; p++) begin
         if (lsu_cmp_valid[p]) begin
-          automatic int t = lsu_cmp_tag[p*4+:4];
+          automatic int t = lsu_cmp_tag[p*BV_TAG_W+:BV_TAG_W];
           if (debug) $display("%0t cmp port %0d tag %0d", $time, p, t);
           if (!tag_live[t] || tag_done[t])
             fail($sformatf("completion for tag %0d not in flight", t));
@@ -664,7 +673,7 @@ module tb_lsu;
           end
         end
       end
-      if (lsu_rdb_valid[1]) rd_pend[lsu_rdb_tag[7:4]] &= ~lsu_rdb_slices[127:64];
+      if (lsu_rdb_valid[1]) rd_pend[lsu_rdb_tag[BV_TAG_W+:BV_TAG_W]] &= ~lsu_rdb_slices[127:64];
       if (lsu_wrb_valid) wr_pend[lsu_wrb_tag] &= ~lsu_wrb_slices;
       if (lsu_wr_valid && vrf_wr_grant) begin
         automatic int t = lsu_wr_tag;
@@ -675,11 +684,17 @@ module tb_lsu;
         else early_writes.push_back('{tag_op[t], lsu_wr_slice, lsu_wr_data, lsu_wr_be});
       end
       for (int k = 0; k < 3; k++)
-      if (lsu_rd_valid[k] && vrf_rd_grant[k] && !seq_rd_ok[lsu_rd_tag[k*4+:4]*64+lsu_rd_slice[k*6+:6]])
+      if (lsu_rd_valid[k] && vrf_rd_grant[k] && !seq_rd_ok[lsu_rd_tag[k*BV_TAG_W+:BV_TAG_W]*64+lsu_rd_slice[k*6+:6]])
         fail("read without permission");
+      // Requesters store, load and probe read under permission ports 1, 2 and 0
+      for (int k = 0; k < 3; k++)
+      if (lsu_rd_valid[k] &&
+          lsu_rdp_tag[((k + 1) % 3)*BV_TAG_W+:BV_TAG_W] != lsu_rd_tag[k*BV_TAG_W+:BV_TAG_W])
+        fail($sformatf("read request %0d under the permissions of another tag", k));
+      if (lsu_wr_valid && lsu_wrp_tag != lsu_wr_tag) fail("write under the permissions of another tag");
       while (tag_count > 0 && tag_done[tag_head]) begin
         tag_live[tag_head] = 0;
-        tag_head = (tag_head + 1) % 16;
+        tag_head = (tag_head + 1) % BV_NUM_TAGS;
         tag_count--;
       end
 
@@ -727,9 +742,9 @@ module tb_lsu;
             end else if (it.kind == ITEM_REMAP) begin
               ppn_salt = ppn_salt + 64'h13;
               prog_idx <= prog_idx + 1;
-            end else if (tag_count < 16) begin
+            end else if (tag_count < BV_NUM_TAGS) begin
               op_rec_t r;
-              automatic int t = (tag_head + tag_count) % 16;
+              automatic int t = (tag_head + tag_count) % BV_NUM_TAGS;
               r.it = it;
               r.tag = t;
               r.answered = 0;
@@ -738,7 +753,7 @@ module tb_lsu;
               cur_op = ops.size() - 1;
               disp_prb_valid <= 1;
               disp_prb_uop   <= make_uop(it);
-              disp_prb_tag   <= t[3:0];
+              disp_prb_tag   <= BV_TAG_W'(t);
               dstate         <= D_PRB;
             end
           end
@@ -862,7 +877,7 @@ module tb_lsu;
     bus_errors = 0;
     tag_head = 0;
     tag_count = 0;
-    for (int t = 0; t < 16; t++) begin
+    for (int t = 0; t < BV_NUM_TAGS; t++) begin
       tag_live[t] = 0;
       tag_done[t] = 0;
       rd_pend[t]  = 0;

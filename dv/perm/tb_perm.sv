@@ -26,13 +26,15 @@ module tb_perm;
   logic seq_perm_valid;
   logic perm_ready;
   logic [BV_UOP_W-1:0] seq_alu_uop;
-  logic [3:0] seq_alu_tag;
-  logic [16*64-1:0] seq_rd_ok;
-  logic [16*64-1:0] seq_wr_ok;
+  logic [BV_TAG_W-1:0] seq_alu_tag;
+  logic [3*BV_TAG_W-1:0] perm_rdp_tag;
+  logic [3*64-1:0] seq_rdp_ok;
+  logic [BV_TAG_W-1:0] perm_wrp_tag;
+  logic [63:0] seq_wrp_ok;
   logic [2:0] perm_rd_valid;
   logic [2:0] perm_rd_mask_en;
   logic [3*6-1:0] perm_rd_slice;
-  logic [3*4-1:0] perm_rd_tag;
+  logic [3*BV_TAG_W-1:0] perm_rd_tag;
   logic [3*9-1:0] perm_rd_mask_idx;
   logic [2:0] vrf_rd_grant;
   logic [2:0] vrf_rd_valid;
@@ -40,18 +42,18 @@ module tb_perm;
   logic [3*32-1:0] vrf_rd_mask;
   logic perm_wr_valid;
   logic [5:0] perm_wr_slice;
-  logic [3:0] perm_wr_tag;
+  logic [BV_TAG_W-1:0] perm_wr_tag;
   logic [255:0] perm_wr_data;
   logic [31:0] perm_wr_be;
   logic vrf_wr_grant;
   logic perm_rdb_valid;
-  logic [3:0] perm_rdb_tag;
+  logic [BV_TAG_W-1:0] perm_rdb_tag;
   logic [63:0] perm_rdb_slices;
   logic perm_wrb_valid;
-  logic [3:0] perm_wrb_tag;
+  logic [BV_TAG_W-1:0] perm_wrb_tag;
   logic [63:0] perm_wrb_slices;
   logic perm_cmp_valid;
-  logic [3:0] perm_cmp_tag;
+  logic [BV_TAG_W-1:0] perm_cmp_tag;
   logic [4:0] perm_cmp_fflags;
   logic perm_xres_valid;
   logic [63:0] perm_xres_data;
@@ -63,8 +65,10 @@ module tb_perm;
       .perm_ready(perm_ready),
       .seq_alu_uop(seq_alu_uop),
       .seq_alu_tag(seq_alu_tag),
-      .seq_rd_ok(seq_rd_ok),
-      .seq_wr_ok(seq_wr_ok),
+      .perm_rdp_tag(perm_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
+      .perm_wrp_tag(perm_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .perm_rd_valid(perm_rd_valid),
       .perm_rd_mask_en(perm_rd_mask_en),
       .perm_rd_slice(perm_rd_slice),
@@ -95,6 +99,7 @@ module tb_perm;
 
   // Register file, sequencer and launch
   bv_tb_unit_env #(
+      .TAGS(BV_NUM_TAGS),
       .NRD(3),
       .STAT_W(5),
       .MAX_UOPS(MAX_UOPS),
@@ -109,8 +114,10 @@ module tb_perm;
       .launch_ready(perm_ready),
       .launch_uop(seq_alu_uop),
       .launch_tag(seq_alu_tag),
-      .seq_rd_ok(seq_rd_ok),
-      .seq_wr_ok(seq_wr_ok),
+      .rdp_tag(perm_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
+      .wrp_tag(perm_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .rd_valid(perm_rd_valid),
       .rd_mask_en(perm_rd_mask_en),
       .rd_slice(perm_rd_slice),

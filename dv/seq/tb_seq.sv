@@ -26,30 +26,32 @@ module tb_seq;
   logic disp_iss_valid;
   logic seq_iss_ready;
   logic [BV_UOP_W-1:0] disp_iss_uop;
-  logic [3:0] seq_iss_tag;
+  logic [BV_TAG_W-1:0] seq_iss_tag;
   logic [5:0] seq_alu_valid;
   logic [5:0] alu_ready;
   logic [BV_UOP_W-1:0] seq_alu_uop;
-  logic [3:0] seq_alu_tag;
+  logic [BV_TAG_W-1:0] seq_alu_tag;
   logic seq_ld_valid;
   logic seq_st_valid;
   logic lsu_ld_ready;
   logic lsu_st_ready;
   logic [BV_UOP_W-1:0] seq_mem_uop;
-  logic [3:0] seq_mem_tag;
+  logic [BV_TAG_W-1:0] seq_mem_tag;
   logic [NRDB-1:0] unit_rdb_valid;
-  logic [NRDB*4-1:0] unit_rdb_tag;
+  logic [NRDB*BV_TAG_W-1:0] unit_rdb_tag;
   logic [NRDB*64-1:0] unit_rdb_slices;
   logic [NWRB-1:0] unit_wrb_valid;
-  logic [NWRB*4-1:0] unit_wrb_tag;
+  logic [NWRB*BV_TAG_W-1:0] unit_wrb_tag;
   logic [NWRB*64-1:0] unit_wrb_slices;
   logic [NCMP-1:0] unit_cmp_valid;
-  logic [NCMP*4-1:0] unit_cmp_tag;
+  logic [NCMP*BV_TAG_W-1:0] unit_cmp_tag;
   logic [NCMP*5-1:0] unit_cmp_fflags;
   logic [NCMP-1:0] unit_cmp_vxsat;
-  logic [16*64-1:0] seq_rd_ok;
-  logic [16*64-1:0] seq_wr_ok;
-  logic [3:0] seq_head_tag;
+  logic [NUNITS*BV_TAG_W-1:0] unit_rdp_tag;
+  logic [NUNITS*BV_TAG_W-1:0] unit_wrp_tag;
+  logic [NUNITS*64-1:0] seq_rdp_ok;
+  logic [NUNITS*64-1:0] seq_wrp_ok;
+  logic [BV_TAG_W-1:0] seq_head_tag;
   logic cmpl_valid;
   logic [4:0] cmpl_fflags;
   logic cmpl_vxsat;
@@ -58,7 +60,9 @@ module tb_seq;
   bv_seq #(
       .NRDB(NRDB),
       .NWRB(NWRB),
-      .NCMP(NCMP)
+      .NCMP(NCMP),
+      .NRDP(NUNITS),
+      .NWRP(NUNITS)
   ) dut (
       .*
   );
@@ -120,7 +124,7 @@ module tb_seq;
   longint unit_last_bc[MAX_OPS];
   int unit_list[NUNITS][$];
 
-  int tag_to_op[16];
+  int tag_to_op[BV_NUM_TAGS];
   int next_issue;
   int next_alu_launch;
   int next_mem_launch;
@@ -293,7 +297,7 @@ module tb_seq;
     first_issue_cycle = -1;
     last_issue_cycle = 0;
     for (int u = 0; u < NUNITS; u++) unit_list[u].delete();
-    for (int t = 0; t < 16; t++) tag_to_op[t] = -1;
+    for (int t = 0; t < BV_NUM_TAGS; t++) tag_to_op[t] = -1;
   endtask
 
   function automatic bit is_alu(int id);
@@ -301,20 +305,32 @@ module tb_seq;
   endfunction
 
   // Unit accesses in this cycle, using this cycle's permissions
+  // Each unit names on its permission ports the micro-op it reads for and the one it
+  // writes for, then looks at the rows that come back.
   task automatic unit_accesses();
+    int reader_of[NUNITS];
+    int writer_of[NUNITS];
+    for (int u = 0; u < NUNITS; u++) begin
+      reader_of[u] = -1;
+      writer_of[u] = -1;
+      foreach (unit_list[u][i]) begin
+        int id;
+        id = unit_list[u][i];
+        if (reader_of[u] < 0 && unit_rd_left[id] != '0) reader_of[u] = id;
+        if (writer_of[u] < 0 && unit_wr_left[id] != '0) writer_of[u] = id;
+      end
+      unit_rdp_tag[u*BV_TAG_W+:BV_TAG_W] = reader_of[u] < 0 ? '0 : BV_TAG_W'(op_tag[reader_of[u]]);
+      unit_wrp_tag[u*BV_TAG_W+:BV_TAG_W] = writer_of[u] < 0 ? '0 : BV_TAG_W'(op_tag[writer_of[u]]);
+    end
+    #1;
+
     for (int u = 0; u < NUNITS; u++) begin
       int reader;
       int writer;
       bit random_order;
       random_order = unit_mode[u] == MODE_RANDOM;
-      reader = -1;
-      writer = -1;
-      foreach (unit_list[u][i]) begin
-        int id;
-        id = unit_list[u][i];
-        if (reader < 0 && unit_rd_left[id] != '0) reader = id;
-        if (writer < 0 && unit_wr_left[id] != '0) writer = id;
-      end
+      reader = reader_of[u];
+      writer = writer_of[u];
 
       // Reads
       if (reader >= 0) begin
@@ -323,7 +339,7 @@ module tb_seq;
         for (int n = 0; n < budget && unit_rd_left[reader] != '0; n++) begin
           int a;
           a = pick(unit_rd_left[reader], random_order);
-          if (!seq_rd_ok[op_tag[reader]*64+a]) break;
+          if (!seq_rdp_ok[u*64+a]) break;
           check_read(reader, a);
           unit_rd_left[reader][a] = 1'b0;
           if (unit_mode[u] != MODE_AT_END) unit_rd_bc[reader][a] = 1'b1;
@@ -336,7 +352,7 @@ module tb_seq;
       if (writer >= 0 && unit_rd_left[writer] == '0 && cycle >= unit_wr_start[writer]) begin
         int a;
         a = pick(unit_wr_left[writer], random_order);
-        if (seq_wr_ok[op_tag[writer]*64+a]) begin
+        if (seq_wrp_ok[u*64+a]) begin
           check_write(writer, a);
           unit_wr_left[writer][a] = 1'b0;
           if (unit_mode[u] != MODE_AT_END) unit_wr_bc[writer][a] = 1'b1;
@@ -365,7 +381,7 @@ module tb_seq;
         if (op_masked[id] && unit_rd_left[id] != '0) rd_send &= ~64'h3;
         if (rd_send != '0 && !unit_rdb_valid[u%NRDB] && chance(knob_bc_pct)) begin
           unit_rdb_valid[u%NRDB] = 1'b1;
-          unit_rdb_tag[(u%NRDB)*4+:4] = 4'(op_tag[id]);
+          unit_rdb_tag[(u%NRDB)*BV_TAG_W+:BV_TAG_W] = BV_TAG_W'(op_tag[id]);
           unit_rdb_slices[(u%NRDB)*64+:64] = rd_send;
           unit_rd_bc[id] &= ~rd_send;
           model_rd_pend[id] &= ~rd_send;
@@ -374,7 +390,7 @@ module tb_seq;
         end
         if (unit_wr_bc[id] != '0 && !unit_wrb_valid[u%NWRB] && chance(knob_bc_pct)) begin
           unit_wrb_valid[u%NWRB] = 1'b1;
-          unit_wrb_tag[(u%NWRB)*4+:4] = 4'(op_tag[id]);
+          unit_wrb_tag[(u%NWRB)*BV_TAG_W+:BV_TAG_W] = BV_TAG_W'(op_tag[id]);
           unit_wrb_slices[(u%NWRB)*64+:64] = unit_wr_bc[id];
           model_wr_pend[id] &= ~unit_wr_bc[id];
           unit_wr_bc[id] = '0;
@@ -398,7 +414,7 @@ module tb_seq;
             )) begin
           done_at = i;
           unit_cmp_valid[u%NCMP] = 1'b1;
-          unit_cmp_tag[(u%NCMP)*4+:4] = 4'(op_tag[id]);
+          unit_cmp_tag[(u%NCMP)*BV_TAG_W+:BV_TAG_W] = BV_TAG_W'(op_tag[id]);
           unit_cmp_fflags[(u%NCMP)*5+:5] = op_fflags[id];
           unit_cmp_vxsat[u%NCMP] = op_vxsat[id];
           model_done[id] = 1'b1;
@@ -481,7 +497,7 @@ module tb_seq;
 
     #1;
     if (disp_iss_valid && seq_iss_ready) begin
-      if (int'(seq_iss_tag) != next_issue % 16)
+      if (int'(seq_iss_tag) != next_issue % BV_NUM_TAGS)
         fail($sformatf("op %0d got tag %0d", next_issue, seq_iss_tag));
       if (tag_to_op[seq_iss_tag] >= 0)
         fail($sformatf("tag %0d reused while op %0d holds it", seq_iss_tag, tag_to_op[seq_iss_tag]
@@ -682,8 +698,8 @@ module tb_seq;
     knob_lat_max = 60;
     knob_issue_pct = 100;
     knob_cmp_pct = 30;
-    unit_cap[UNIT_LD] = 8;
-    unit_cap[UNIT_ST] = 8;
+    unit_cap[UNIT_LD] = BV_NUM_TAGS / 2;
+    unit_cap[UNIT_ST] = BV_NUM_TAGS / 2;
     max_live = 0;
     last_progress = cycle;
     while (next_report < knob_ops && cycle - last_progress <= WATCHDOG && errors <= 20) begin
@@ -691,8 +707,9 @@ module tb_seq;
       if (next_issue - next_report > max_live) max_live = next_issue - next_report;
     end
     if (next_report < knob_ops) fail("stream did not drain");
-    if (max_live < 16) fail($sformatf("only %0d micro-ops were ever live at once", max_live));
-    if (max_live > 17) fail($sformatf("%0d micro-ops live at once", max_live));
+    if (max_live < BV_NUM_TAGS)
+      fail($sformatf("only %0d micro-ops were ever live at once", max_live));
+    if (max_live > BV_NUM_TAGS + 1) fail($sformatf("%0d micro-ops live at once", max_live));
     finish_test("tag_pool");
   endtask
 

@@ -10,13 +10,14 @@ module bv_tb_arb_chk
 #(
     parameter int NUM_RD = 19,
     parameter int NUM_WR = 7,
-    parameter int WAIT_LIMIT = 1024
+    parameter int WAIT_LIMIT = 1024,
+    parameter int TAG_W
 ) (
     input logic                  clk,
     input logic                  rst_n,
     input logic [    NUM_RD-1:0] unit_rd_valid,
     input logic [  NUM_RD*6-1:0] unit_rd_slice,
-    input logic [  NUM_RD*4-1:0] unit_rd_tag,
+    input logic [NUM_RD*TAG_W-1:0] unit_rd_tag,
     input logic [    NUM_RD-1:0] unit_rd_mask_en,
     input logic [  NUM_RD*9-1:0] unit_rd_mask_idx,
     input logic [    NUM_RD-1:0] vrf_rd_grant,
@@ -25,11 +26,11 @@ module bv_tb_arb_chk
     input logic [ NUM_RD*32-1:0] vrf_rd_mask,
     input logic [    NUM_WR-1:0] unit_wr_valid,
     input logic [  NUM_WR*6-1:0] unit_wr_slice,
-    input logic [  NUM_WR*4-1:0] unit_wr_tag,
+    input logic [NUM_WR*TAG_W-1:0] unit_wr_tag,
     input logic [NUM_WR*256-1:0] unit_wr_data,
     input logic [ NUM_WR*32-1:0] unit_wr_be,
     input logic [    NUM_WR-1:0] vrf_wr_grant,
-    input logic [           3:0] seq_head_tag
+    input logic [     TAG_W-1:0] seq_head_tag
 );
 
   localparam int BANKS = 8;
@@ -38,13 +39,13 @@ module bv_tb_arb_chk
 
   // Oldest-first winner of each bank, ties to the lower index
   function automatic logic [31:0] predict(int count, logic [31:0] valid,
-                                          logic [32*6-1:0] slices, logic [32*4-1:0] tags);
+                                          logic [32*6-1:0] slices, logic [32*TAG_W-1:0] tags);
     logic [31:0] grant = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       int winner = -1;
-      logic [3:0] best = '0;
+      logic [TAG_W-1:0] best = '0;
       for (int i = 0; i < count; i++) begin
-        logic [3:0] age = tags[i*4+:4] - seq_head_tag;
+        logic [TAG_W-1:0] age = tags[i*TAG_W+:TAG_W] - seq_head_tag;
         if (valid[i] && slices[i*6+:3] == 3'(bank) && (winner < 0 || age < best)) begin
           winner = i;
           best   = age;
@@ -63,9 +64,9 @@ module bv_tb_arb_chk
       logic valid = is_write ? unit_wr_valid[i] : unit_rd_valid[i];
       logic granted = is_write ? vrf_wr_grant[i] : vrf_rd_grant[i];
       logic [5:0] slice = is_write ? unit_wr_slice[i*6+:6] : unit_rd_slice[i*6+:6];
-      logic [3:0] tag = is_write ? unit_wr_tag[i*4+:4] : unit_rd_tag[i*4+:4];
+      logic [TAG_W-1:0] tag = is_write ? unit_wr_tag[i*TAG_W+:TAG_W] : unit_rd_tag[i*TAG_W+:TAG_W];
       if (valid && slice[2:0] == 3'(bank)) begin
-        text = {text, $sformatf(" [%0d slice %0d tag %0d age %0d", i, slice, tag, 4'(tag - seq_head_tag))};
+        text = {text, $sformatf(" [%0d slice %0d tag %0d age %0d", i, slice, tag, TAG_W'(tag - seq_head_tag))};
         text = {text, granted ? " granted]" : "]"};
       end
     end
@@ -138,7 +139,7 @@ module bv_tb_arb_chk
   int unsigned wr_wait[NUM_WR];
   logic [NUM_WR-1:0] wr_held_q;
   logic [NUM_WR*6-1:0] wr_slice_q;
-  logic [NUM_WR*4-1:0] wr_tag_q;
+  logic [NUM_WR*TAG_W-1:0] wr_tag_q;
   logic [NUM_WR*256-1:0] wr_data_q;
   logic [NUM_WR*32-1:0] wr_be_q;
 
@@ -187,9 +188,9 @@ module bv_tb_arb_chk
 
     // Grants
     rd_expected = live ? NUM_RD'(predict(NUM_RD, 32'(unit_rd_valid), (32 * 6)'(unit_rd_slice),
-                                         (32 * 4)'(unit_rd_tag))) : '0;
+                                         (32 * TAG_W)'(unit_rd_tag))) : '0;
     wr_expected = live ? NUM_WR'(predict(NUM_WR, 32'(unit_wr_valid), (32 * 6)'(unit_wr_slice),
-                                         (32 * 4)'(unit_wr_tag))) : '0;
+                                         (32 * TAG_W)'(unit_wr_tag))) : '0;
     if (rd_expected != vrf_rd_grant && !power_on_edge) begin
       if (!live)
         tb_error($sformatf("arbitration: read grant %b in or just after reset", vrf_rd_grant));
@@ -209,14 +210,14 @@ module bv_tb_arb_chk
     if (live)
       for (int w = 0; w < NUM_WR; w++)
       if (wr_held_q[w] && (!unit_wr_valid[w] || unit_wr_slice[w*6+:6] != wr_slice_q[w*6+:6] ||
-                           unit_wr_tag[w*4+:4] != wr_tag_q[w*4+:4] ||
+                           unit_wr_tag[w*TAG_W+:TAG_W] != wr_tag_q[w*TAG_W+:TAG_W] ||
                            unit_wr_data[w*256+:256] != wr_data_q[w*256+:256] ||
                            unit_wr_be[w*32+:32] != wr_be_q[w*32+:32]))
         tb_error($sformatf(
                  "arbitration: write requester %0d dropped or changed its refused request (slice %0d tag %0d)",
                  w,
                  wr_slice_q[w*6+:6],
-                 wr_tag_q[w*4+:4]
+                 wr_tag_q[w*TAG_W+:TAG_W]
                  ));
 
     // Waiting time of every request
@@ -229,7 +230,7 @@ module bv_tb_arb_chk
                  i,
                  WAIT_LIMIT,
                  unit_rd_slice[i*6+:6],
-                 unit_rd_tag[i*4+:4],
+                 unit_rd_tag[i*TAG_W+:TAG_W],
                  seq_head_tag
                  ));
     end
@@ -242,7 +243,7 @@ module bv_tb_arb_chk
                  w,
                  WAIT_LIMIT,
                  unit_wr_slice[w*6+:6],
-                 unit_wr_tag[w*4+:4],
+                 unit_wr_tag[w*TAG_W+:TAG_W],
                  seq_head_tag
                  ));
     end
@@ -366,7 +367,8 @@ endmodule
 
 bind bv_vrf bv_tb_arb_chk #(
     .NUM_RD(NRD),
-    .NUM_WR(NWR)
+    .NUM_WR(NWR),
+    .TAG_W (BV_TAG_W)
 ) u_tb_arb_chk (
     .clk             (clk),
     .rst_n           (rst_n),

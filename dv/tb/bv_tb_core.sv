@@ -39,7 +39,7 @@ module bv_tb_core
     input  logic                       buserr_overflow,
     input  logic [    TB_WR_PORTS-1:0] vrf_wr_valid,
     input  logic [  TB_WR_PORTS*6-1:0] vrf_wr_slice,
-    input  logic [  TB_WR_PORTS*4-1:0] vrf_wr_tag,
+    input  logic [TB_WR_PORTS*BV_TAG_W-1:0] vrf_wr_tag,
     input  logic [TB_WR_PORTS*256-1:0] vrf_wr_data,
     input  logic [ TB_WR_PORTS*32-1:0] vrf_wr_be,
     input  logic [    TB_WR_PORTS-1:0] vrf_wr_grant
@@ -129,7 +129,7 @@ module bv_tb_core
     logic [63:0] written[32];
   } wr_record_t;
 
-  wr_record_t tag_record[16];
+  wr_record_t tag_record[BV_NUM_TAGS];
 
   typedef struct {
     int unsigned tag;
@@ -442,7 +442,7 @@ module bv_tb_core
       tag_record[tag].written[r] = '0;
     end
     if (trace) tb_note($sformatf("record #%0d tag %0d micro-op %0d", index, tag, issue_count));
-    next_tag = (next_tag + 1) % 16;
+    next_tag = (next_tag + 1) % BV_NUM_TAGS;
     issue_count++;
     if (trace)
       for (int r = 0; r < 32; r++)
@@ -616,14 +616,14 @@ module bv_tb_core
   // ---------------------------------------------------------------------------------------
   // Register-file write monitor
 
-  // Micro-ops take the sixteen tags in program order and complete in program order, and a
-  // tag is reused only after its owner completed. So the owner of a write with tag t is
-  // the micro-op n with n mod 16 = t among the sixteen from cmpl_count on. A write of an
+  // Micro-ops take the tags in program order and complete in program order, and a tag is
+  // reused only after its owner completed. So the owner of a write with tag t is the
+  // micro-op n with n mod BV_NUM_TAGS = t among the BV_NUM_TAGS from cmpl_count on. A write of an
   // owner that has already written all its bytes still belongs to it (a mask destination
   // is written as a whole slice with the old bits merged), never to the next user of the
   // tag.
   function automatic int unsigned write_owner(int unsigned tag);
-    return cmpl_count + ((tag - cmpl_count) % 16);
+    return cmpl_count + ((tag - cmpl_count) % BV_NUM_TAGS);
   endfunction
 
   always @(posedge clk) begin
@@ -631,7 +631,7 @@ module bv_tb_core
       for (int p = 0; p < TB_WR_PORTS; p++) begin
         if (vrf_wr_valid[p] && vrf_wr_grant[p] && vrf_wr_be[32*p+:32] != 0) begin
           vrf_write_t write;
-          write.tag = vrf_wr_tag[4*p+:4];
+          write.tag = vrf_wr_tag[BV_TAG_W*p+:BV_TAG_W];
           write.uop = write_owner(write.tag);
           write.slice = vrf_wr_slice[6*p+:6];
           write.be = vrf_wr_be[32*p+:32];

@@ -1,7 +1,8 @@
 // Cover points of the test plan, bound into bv_top of the default build
 module bv_tb_cover #(
     parameter int NUM_RD = 19,
-    parameter int NUM_WR = 7
+    parameter int NUM_WR = 7,
+    parameter int TAG_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,18 +18,18 @@ module bv_tb_cover #(
     input logic [1:0] disp_rsp_status,
     input logic [8:0] disp_rsp_vstart,
 
-    input logic         disp_iss_valid,
-    input logic         seq_iss_ready,
-    input logic [329:0] disp_iss_uop,
-    input logic [  3:0] seq_iss_tag,
-    input logic         disp_prb_valid,
-    input logic         lsu_prb_ready,
-    input logic [329:0] disp_prb_uop,
-    input logic         lsu_ans_valid,
-    input logic         lsu_ans_fault,
-    input logic [ 63:0] lsu_ans_tval,
-    input logic [  8:0] lsu_ans_vstart,
-    input logic         lsu_ans_trim,
+    input logic             disp_iss_valid,
+    input logic             seq_iss_ready,
+    input logic [    329:0] disp_iss_uop,
+    input logic [TAG_W-1:0] seq_iss_tag,
+    input logic             disp_prb_valid,
+    input logic             lsu_prb_ready,
+    input logic [    329:0] disp_prb_uop,
+    input logic             lsu_ans_valid,
+    input logic             lsu_ans_fault,
+    input logic [     63:0] lsu_ans_tval,
+    input logic [      8:0] lsu_ans_vstart,
+    input logic             lsu_ans_trim,
 
     input logic [5:0] seq_alu_valid,
     input logic [5:0] alu_ready,
@@ -42,7 +43,7 @@ module bv_tb_cover #(
     input logic [NUM_RD-1:0] vrf_rd_grant,
     input logic [NUM_WR-1:0] unit_wr_valid,
     input logic [NUM_WR*6-1:0] unit_wr_slice,
-    input logic [NUM_WR*4-1:0] unit_wr_tag,
+    input logic [NUM_WR*TAG_W-1:0] unit_wr_tag,
     input logic [NUM_WR*32-1:0] unit_wr_be,
     input logic [NUM_WR-1:0] vrf_wr_grant,
 
@@ -58,28 +59,28 @@ module bv_tb_cover #(
     input logic [1:0] xlt_rsp_fault,
 
     // Unit internals
-    input logic [  4:0] seq_live,
-    input logic         seq_alu_room,
-    input logic         seq_mem_room,
-    input logic         disp_s1_adv,
-    input logic         disp_noop,
-    input logic         disp_illegal,
-    input logic [  9:0] disp_vl,
-    input logic [  1:0] fma_entries,
-    input logic [  1:0] ialu_entries,
-    input logic [  1:0] imul_entries,
-    input logic [  1:0] fdiv_entries,
-    input logic [  1:0] dot_entries,
-    input logic [ 31:0] lrb_valid,
-    input logic         lrb_fill_early,
-    input logic         ld_store_hazard,
-    input logic [  4:0] pageq_count,
-    input logic         st_idle,
-    input logic         fred_pop,
-    input logic         fred_vm,
-    input logic [  1:0] fred_sew,
-    input logic [255:0] fred_data,
-    input logic [ 31:0] fred_mask
+    input logic [TAG_W:0] seq_live,
+    input logic           seq_alu_room,
+    input logic           seq_mem_room,
+    input logic           disp_s1_adv,
+    input logic           disp_noop,
+    input logic           disp_illegal,
+    input logic [    9:0] disp_vl,
+    input logic [    1:0] fma_entries,
+    input logic [    1:0] ialu_entries,
+    input logic [    1:0] imul_entries,
+    input logic [    1:0] fdiv_entries,
+    input logic [    1:0] dot_entries,
+    input logic [   31:0] lrb_valid,
+    input logic           lrb_fill_early,
+    input logic           ld_store_hazard,
+    input logic [    4:0] pageq_count,
+    input logic           st_idle,
+    input logic           fred_pop,
+    input logic           fred_vm,
+    input logic [    1:0] fred_sew,
+    input logic [  255:0] fred_data,
+    input logic [   31:0] fred_mask
 );
 
   `include "bv_defs.vh"
@@ -87,7 +88,7 @@ module bv_tb_cover #(
 
   // Probe under answer, masked tags, trap awaiting its restart
   logic [329:0] probe_uop_q;
-  logic [15:0] tag_masked_q;
+  logic [BV_NUM_TAGS-1:0] tag_masked_q;
   logic trapped_mid_q;
 
   wire trap_mid = disp_rsp_valid && disp_rsp_ready && disp_rsp_status == BV_RSP_FAULT &&
@@ -138,7 +139,7 @@ module bv_tb_cover #(
     for (int w = 0; w < NUM_WR; w++) begin
       if (unit_wr_valid[w] && vrf_wr_grant[w]) begin
         wrote_now[unit_wr_slice[w*6+:6]] = 1'b1;
-        if (tag_masked_q[unit_wr_tag[w*4+:4]] && unit_wr_be[w*32+:32] != '0 &&
+        if (tag_masked_q[unit_wr_tag[w*TAG_W+:TAG_W]] && unit_wr_be[w*32+:32] != '0 &&
             unit_wr_be[w*32+:32] != '1)
           masked_partial = 1'b1;
       end
@@ -223,7 +224,7 @@ module bv_tb_cover #(
 
   // Tags and queues
   cover_tags_all_live :
-  cover property (@(posedge clk) disable iff (!rst_core_n) seq_live == 5'(BV_NUM_TAGS));
+  cover property (@(posedge clk) disable iff (!rst_core_n) seq_live == (TAG_W + 1)'(BV_NUM_TAGS));
   cover_seq_alu_queue_full :
   cover property (@(posedge clk) disable iff (!rst_core_n) !seq_alu_room);
   cover_seq_mem_queue_full :
@@ -297,7 +298,8 @@ endmodule
 
 bind bv_top bv_tb_cover #(
     .NUM_RD(NUM_RD),
-    .NUM_WR(NUM_WR)
+    .NUM_WR(NUM_WR),
+    .TAG_W (BV_TAG_W)
 ) u_tb_cover (
     .*,
     .seq_live(u_seq.seq_live_q),

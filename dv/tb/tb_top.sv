@@ -157,12 +157,12 @@ module tb_top;
 
   // Register-file write ports, the only signals watched inside the unit. They are
   // zero-extended to TB_WR_PORTS, so every writer of the build is seen.
-  wire [    TB_WR_PORTS-1:0] vrf_wr_valid = dut.u_vrf.unit_wr_valid;
-  wire [  TB_WR_PORTS*6-1:0] vrf_wr_slice = dut.u_vrf.unit_wr_slice;
-  wire [  TB_WR_PORTS*4-1:0] vrf_wr_tag = dut.u_vrf.unit_wr_tag;
-  wire [TB_WR_PORTS*256-1:0] vrf_wr_data = dut.u_vrf.unit_wr_data;
-  wire [ TB_WR_PORTS*32-1:0] vrf_wr_be = dut.u_vrf.unit_wr_be;
-  wire [    TB_WR_PORTS-1:0] vrf_wr_grant = dut.u_vrf.vrf_wr_grant;
+  wire [         TB_WR_PORTS-1:0] vrf_wr_valid = dut.u_vrf.unit_wr_valid;
+  wire [       TB_WR_PORTS*6-1:0] vrf_wr_slice = dut.u_vrf.unit_wr_slice;
+  wire [TB_WR_PORTS*BV_TAG_W-1:0] vrf_wr_tag = dut.u_vrf.unit_wr_tag;
+  wire [     TB_WR_PORTS*256-1:0] vrf_wr_data = dut.u_vrf.unit_wr_data;
+  wire [      TB_WR_PORTS*32-1:0] vrf_wr_be = dut.u_vrf.unit_wr_be;
+  wire [         TB_WR_PORTS-1:0] vrf_wr_grant = dut.u_vrf.vrf_wr_grant;
 
   bv_tb_core u_core (
       .clk              (clk),

@@ -2,6 +2,10 @@
 
 module tb_vrf;
 
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam int NRD = 6;
   localparam int NWR = 2;
   localparam int SLICES = 64;
@@ -12,7 +16,7 @@ module tb_vrf;
 
   logic [NRD-1:0] unit_rd_valid;
   logic [NRD*6-1:0] unit_rd_slice;
-  logic [NRD*4-1:0] unit_rd_tag;
+  logic [NRD*BV_TAG_W-1:0] unit_rd_tag;
   logic [NRD-1:0] unit_rd_mask_en;
   logic [NRD*9-1:0] unit_rd_mask_idx;
   logic [NRD-1:0] vrf_rd_grant;
@@ -21,11 +25,11 @@ module tb_vrf;
   logic [NRD*32-1:0] vrf_rd_mask;
   logic [NWR-1:0] unit_wr_valid;
   logic [NWR*6-1:0] unit_wr_slice;
-  logic [NWR*4-1:0] unit_wr_tag;
+  logic [NWR*BV_TAG_W-1:0] unit_wr_tag;
   logic [NWR*256-1:0] unit_wr_data;
   logic [NWR*32-1:0] unit_wr_be;
   logic [NWR-1:0] vrf_wr_grant;
-  logic [3:0] seq_head_tag;
+  logic [BV_TAG_W-1:0] seq_head_tag;
 
   bv_vrf #(
       .NRD(NRD),
@@ -85,8 +89,8 @@ module tb_vrf;
   function automatic bit beats(int tag_a, int tag_b, int index_a, int index_b);
     int age_a;
     int age_b;
-    age_a = (tag_a - seq_head_tag) & 15;
-    age_b = (tag_b - seq_head_tag) & 15;
+    age_a = (tag_a - seq_head_tag) & (BV_NUM_TAGS - 1);
+    age_b = (tag_b - seq_head_tag) & (BV_NUM_TAGS - 1);
     return age_a < age_b || (age_a == age_b && index_a < index_b);
   endfunction
 
@@ -97,7 +101,7 @@ module tb_vrf;
       win = unit_rd_valid[i] && model_run;
       for (int j = 0; j < NRD; j++) begin
         if (j != i && unit_rd_valid[j] && unit_rd_slice[j*6+:3] == unit_rd_slice[i*6+:3] && beats(
-                unit_rd_tag[j*4+:4], unit_rd_tag[i*4+:4], j, i
+                unit_rd_tag[j*BV_TAG_W+:BV_TAG_W], unit_rd_tag[i*BV_TAG_W+:BV_TAG_W], j, i
             )) begin
           win = 1'b0;
         end
@@ -110,7 +114,7 @@ module tb_vrf;
       win = unit_wr_valid[i] && model_run;
       for (int j = 0; j < NWR; j++) begin
         if (j != i && unit_wr_valid[j] && unit_wr_slice[j*6+:3] == unit_wr_slice[i*6+:3] && beats(
-                unit_wr_tag[j*4+:4], unit_wr_tag[i*4+:4], j, i
+                unit_wr_tag[j*BV_TAG_W+:BV_TAG_W], unit_wr_tag[i*BV_TAG_W+:BV_TAG_W], j, i
             )) begin
           win = 1'b0;
         end
@@ -199,7 +203,7 @@ module tb_vrf;
   task automatic set_read(int i, int slice, int tag, bit mask_en, int index);
     unit_rd_valid[i] = 1'b1;
     unit_rd_slice[i*6+:6] = 6'(slice);
-    unit_rd_tag[i*4+:4] = 4'(tag);
+    unit_rd_tag[i*BV_TAG_W+:BV_TAG_W] = BV_TAG_W'(tag);
     unit_rd_mask_en[i] = mask_en;
     unit_rd_mask_idx[i*9+:9] = 9'(index);
   endtask
@@ -207,7 +211,7 @@ module tb_vrf;
   task automatic set_write(int i, int slice, int tag, logic [255:0] data, logic [31:0] be);
     unit_wr_valid[i] = 1'b1;
     unit_wr_slice[i*6+:6] = 6'(slice);
-    unit_wr_tag[i*4+:4] = 4'(tag);
+    unit_wr_tag[i*BV_TAG_W+:BV_TAG_W] = BV_TAG_W'(tag);
     unit_wr_data[i*256+:256] = data;
     unit_wr_be[i*32+:32] = be;
   endtask
@@ -348,20 +352,21 @@ module tb_vrf;
       set_write(0, s, 0, rnd_word(), '1);
       cycle_end();
     end
-    for (int head = 0; head < 16; head += 5) begin
+    for (int head = 0; head < BV_NUM_TAGS; head += 5) begin
       bit pending[NRD];
       int tags[NRD];
       for (int i = 0; i < NRD; i++) begin
         pending[i] = 1'b1;
-        tags[i] = (head + 2 * i + 3) % 16;
+        tags[i] = (head + 2 * i + 3) % BV_NUM_TAGS;
       end
       tags[4] = tags[1];
       for (int n = 0; n < NRD; n++) begin
         cycle_begin();
         idle_inputs();
-        seq_head_tag = 4'(head);
+        seq_head_tag = BV_TAG_W'(head);
         for (int i = 0; i < NRD; i++) if (pending[i]) set_read(i, 8 * i + 5, tags[i], 1'b0, 0);
-        for (int i = 0; i < NWR; i++) set_write(i, 8 * i + 5, (head + 7 * i) % 16, rnd_word(), '1);
+        for (int i = 0; i < NWR; i++)
+        set_write(i, 8 * i + 5, (head + 7 * i) % BV_NUM_TAGS, rnd_word(), '1);
         cycle_end();
         for (int i = 0; i < NRD; i++) if (vrf_rd_grant[i]) pending[i] = 1'b0;
         if ($countones(vrf_rd_grant) != 1) fail("not exactly one read grant on a shared bank");
@@ -372,17 +377,17 @@ module tb_vrf;
 
   // Random traffic on every port, writers held until granted
   task automatic random_requests();
-    if (rnd(8) == 0) seq_head_tag = 4'(rnd(16));
+    if (rnd(8) == 0) seq_head_tag = BV_TAG_W'(rnd(BV_NUM_TAGS));
     for (int i = 0; i < NRD; i++) begin
       unit_rd_valid[i]   = 1'b0;
       unit_rd_mask_en[i] = 1'b0;
-      if (rnd(100) < 60) set_read(i, rnd(SLICES), rnd(16), rnd(3) == 0, 4 * rnd(128));
+      if (rnd(100) < 60) set_read(i, rnd(SLICES), rnd(BV_NUM_TAGS), rnd(3) == 0, 4 * rnd(128));
     end
     for (int i = 0; i < NWR; i++) begin
       if (!unit_wr_valid[i] || wr_granted[i]) begin
         unit_wr_valid[i] = 1'b0;
         if (rnd(100) < 50) begin
-          set_write(i, rnd(4) == 0 ? rnd(2) : rnd(SLICES), rnd(16), rnd_word(), rnd(4
+          set_write(i, rnd(4) == 0 ? rnd(2) : rnd(SLICES), rnd(BV_NUM_TAGS), rnd_word(), rnd(4
                     ) == 0 ? '1 : rnd(32'hffff_ffff));
         end
       end

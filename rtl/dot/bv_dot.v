@@ -16,8 +16,10 @@ module bv_dot #(
     dot_ready,
     seq_alu_uop,
     seq_alu_tag,
-    seq_rd_ok,
-    seq_wr_ok,
+    dot_rdp_tag,
+    seq_rdp_ok,
+    dot_wrp_tag,
+    seq_wrp_ok,
     dot_rd_valid,
     dot_rd_mask_en,
     dot_rd_slice,
@@ -70,9 +72,11 @@ module bv_dot #(
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [BV_TAG_W-1:0] seq_alu_tag;
 
-  // Permissions
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
+  // Permissions of the tags named, one row per requester
+  output wire [NREQ*BV_TAG_W-1:0] dot_rdp_tag;
+  input wire [NREQ*BV_NUM_SLICES-1:0] seq_rdp_ok;
+  output wire [BV_TAG_W-1:0] dot_wrp_tag;
+  input wire [BV_NUM_SLICES-1:0] seq_wrp_ok;
 
   // Register file reads: vs2, vs1
   output wire [NREQ-1:0] dot_rd_valid;
@@ -212,7 +216,8 @@ module bv_dot #(
       .launch_step_first(dec_s0),
       .launch_data({dec_quad, dec_fmt, uop_vd, uop_vl, uop_vstart}),
       .launch_step_last(dec_sn),
-      .seq_rd_ok(seq_rd_ok),
+      .rdp_tag(dot_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
       .rd_valid(dot_rd_valid),
       .rd_mask_en(dot_rd_mask_en),
       .rd_slice(dot_rd_slice),
@@ -399,7 +404,8 @@ module bv_dot #(
       .wb_room(wb_room),
       .tree_res_s6(res_flat),
       .tree_flags_s6(flags_flat),
-      .seq_wr_ok(seq_wr_ok),
+      .dot_wrp_tag(dot_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .dot_wr_valid(dot_wr_valid),
       .dot_wr_slice(dot_wr_slice),
       .dot_wr_tag(dot_wr_tag),

@@ -17,7 +17,8 @@ module bv_dot_wb (
     wb_room,
     tree_res_s6,
     tree_flags_s6,
-    seq_wr_ok,
+    dot_wrp_tag,
+    seq_wrp_ok,
     dot_wr_valid,
     dot_wr_slice,
     dot_wr_tag,
@@ -58,7 +59,8 @@ module bv_dot_wb (
   input wire [DOT_TREES*BV_FFLAGS_W-1:0] tree_flags_s6;
 
   // Register file write
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
+  output wire [BV_TAG_W-1:0] dot_wrp_tag;
+  input wire [BV_NUM_SLICES-1:0] seq_wrp_ok;
   output wire dot_wr_valid;
   output wire [BV_SLICE_IDX_W-1:0] dot_wr_slice;
   output wire [BV_TAG_W-1:0] dot_wr_tag;
@@ -173,7 +175,8 @@ module bv_dot_wb (
       .wb_push_last(m_last),
       .wb_push_stat(flag_acc | step_flags),
       .wb_push_nowr(1'b0),
-      .seq_wr_ok(seq_wr_ok),
+      .wrp_tag(dot_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .wr_valid(dot_wr_valid),
       .wr_slice(dot_wr_slice),
       .wr_tag(dot_wr_tag),

@@ -15,8 +15,10 @@ module bv_fdiv #(
     fdiv_ready,
     seq_alu_uop,
     seq_alu_tag,
-    seq_rd_ok,
-    seq_wr_ok,
+    fdiv_rdp_tag,
+    seq_rdp_ok,
+    fdiv_wrp_tag,
+    seq_wrp_ok,
     fdiv_rd_valid,
     fdiv_rd_mask_en,
     fdiv_rd_slice,
@@ -68,9 +70,11 @@ module bv_fdiv #(
   input wire [UOP_W-1:0] seq_alu_uop;
   input wire [BV_TAG_W-1:0] seq_alu_tag;
 
-  // Permissions
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
+  // Permissions of the tags named, one row per requester
+  output wire [NREQ*BV_TAG_W-1:0] fdiv_rdp_tag;
+  input wire [NREQ*BV_NUM_SLICES-1:0] seq_rdp_ok;
+  output wire [BV_TAG_W-1:0] fdiv_wrp_tag;
+  input wire [BV_NUM_SLICES-1:0] seq_wrp_ok;
 
   // Register file reads: vs1, vs2
   output wire [NREQ-1:0] fdiv_rd_valid;
@@ -244,7 +248,8 @@ module bv_fdiv #(
         uop_vstart
       }),
       .launch_step_last(dec_kn),
-      .seq_rd_ok(seq_rd_ok),
+      .rdp_tag(fdiv_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
       .rd_valid(fdiv_rd_valid),
       .rd_mask_en(fdiv_rd_mask_en),
       .rd_slice(fdiv_rd_slice),
@@ -433,7 +438,8 @@ module bv_fdiv #(
       .wb_push_last(step_last),
       .wb_push_stat(flag_acc | step_flags),
       .wb_push_nowr(1'b0),
-      .seq_wr_ok(seq_wr_ok),
+      .wrp_tag(fdiv_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .wr_valid(fdiv_wr_valid),
       .wr_slice(fdiv_wr_slice),
       .wr_tag(fdiv_wr_tag),

@@ -1,47 +1,55 @@
 // Protocol checks of bv_fdiv, bound into every instance
-module bv_fdiv_chk (
+module bv_fdiv_chk #(
+    parameter int TAG_W
+) (
     input logic clk,
     input logic rst_n,
     input logic seq_fdiv_valid,
     input logic fdiv_ready,
-    input logic [3:0] seq_alu_tag,
-    input logic [16*64-1:0] seq_rd_ok,
-    input logic [16*64-1:0] seq_wr_ok,
+    input logic [TAG_W-1:0] seq_alu_tag,
+    input logic [2*TAG_W-1:0] fdiv_rdp_tag,
+    input logic [2*64-1:0] seq_rdp_ok,
+    input logic [TAG_W-1:0] fdiv_wrp_tag,
+    input logic [63:0] seq_wrp_ok,
     input logic [1:0] fdiv_rd_valid,
     input logic [1:0] fdiv_rd_mask_en,
     input logic [2*6-1:0] fdiv_rd_slice,
-    input logic [2*4-1:0] fdiv_rd_tag,
+    input logic [2*TAG_W-1:0] fdiv_rd_tag,
     input logic [2*9-1:0] fdiv_rd_mask_idx,
     input logic [1:0] vrf_rd_grant,
     input logic fdiv_wr_valid,
     input logic [5:0] fdiv_wr_slice,
-    input logic [3:0] fdiv_wr_tag,
+    input logic [TAG_W-1:0] fdiv_wr_tag,
     input logic [255:0] fdiv_wr_data,
     input logic [31:0] fdiv_wr_be,
     input logic vrf_wr_grant,
     input logic fdiv_rdb_valid,
     input logic fdiv_wrb_valid,
     input logic fdiv_cmp_valid,
-    input logic [3:0] fdiv_cmp_tag
+    input logic [TAG_W-1:0] fdiv_cmp_tag
 );
 
-  logic [3:0] accepted[$];
+  logic [TAG_W-1:0] accepted[$];
+
+  function automatic logic held_tag(logic [TAG_W-1:0] tag);
+    foreach (accepted[i]) if (accepted[i] == tag) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // Read requests
   for (genvar q = 0; q < 2; q++) begin : g_rd
     wire [5:0] slice = fdiv_rd_slice[q*6+:6];
-    wire [3:0] tag = fdiv_rd_tag[q*4+:4];
+    wire [TAG_W-1:0] tag = fdiv_rd_tag[q*TAG_W+:TAG_W];
 
-    assert property (@(posedge clk) disable iff (!rst_n) fdiv_rd_valid[q] |-> seq_rd_ok[{
-      tag, slice
-    }])
+    assert property (@(posedge clk) disable iff (!rst_n) fdiv_rd_valid[q] |->
+        fdiv_rdp_tag[q*TAG_W+:TAG_W] == tag && seq_rdp_ok[q*64+slice])
     else $error("fdiv: read of slice %0d by tag %0d without permission", slice, tag);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         fdiv_rd_valid[q] && !vrf_rd_grant[q] |=> fdiv_rd_valid[q] && $stable(
         fdiv_rd_slice[q*6+:6]
     ) && $stable(
-        fdiv_rd_tag[q*4+:4]
+        fdiv_rd_tag[q*TAG_W+:TAG_W]
     ) && $stable(
         fdiv_rd_mask_en[q]
     ) && $stable(
@@ -51,9 +59,8 @@ module bv_fdiv_chk (
   end
 
   // Write requests
-  assert property (@(posedge clk) disable iff (!rst_n) fdiv_wr_valid |-> seq_wr_ok[{
-    fdiv_wr_tag, fdiv_wr_slice
-  }])
+  assert property (@(posedge clk) disable iff (!rst_n) fdiv_wr_valid |->
+      fdiv_wrp_tag == fdiv_wr_tag && seq_wrp_ok[fdiv_wr_slice])
   else $error("fdiv: write of slice %0d by tag %0d without permission", fdiv_wr_slice, fdiv_wr_tag);
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -85,6 +92,16 @@ module bv_fdiv_chk (
     if (!rst_n) begin
       accepted.delete();
     end else begin
+      // Permission ports name a tag that the unit holds
+      for (int q = 0; q < 2; q++) begin
+        if (fdiv_rd_valid[q] && !held_tag(fdiv_rd_tag[q*TAG_W+:TAG_W])) begin
+          $error("fdiv: permission port %0d names tag %0d, which has no micro-op", q,
+                 fdiv_rd_tag[q*TAG_W+:TAG_W]);
+        end
+      end
+      if (fdiv_wr_valid && !held_tag(fdiv_wr_tag)) begin
+        $error("fdiv: write permission port names tag %0d, which has no micro-op", fdiv_wr_tag);
+      end
       if (fdiv_cmp_valid) begin
         if (accepted.size() == 0) begin
           $error("fdiv: completion of tag %0d without a micro-op", fdiv_cmp_tag);
@@ -103,14 +120,18 @@ module bv_fdiv_chk (
 
 endmodule
 
-bind bv_fdiv bv_fdiv_chk u_fdiv_chk (
+bind bv_fdiv bv_fdiv_chk #(
+    .TAG_W(BV_TAG_W)
+) u_fdiv_chk (
     .clk(clk),
     .rst_n(rst_n),
     .seq_fdiv_valid(seq_fdiv_valid),
     .fdiv_ready(fdiv_ready),
     .seq_alu_tag(seq_alu_tag),
-    .seq_rd_ok(seq_rd_ok),
-    .seq_wr_ok(seq_wr_ok),
+    .fdiv_rdp_tag(fdiv_rdp_tag),
+    .seq_rdp_ok(seq_rdp_ok),
+    .fdiv_wrp_tag(fdiv_wrp_tag),
+    .seq_wrp_ok(seq_wrp_ok),
     .fdiv_rd_valid(fdiv_rd_valid),
     .fdiv_rd_mask_en(fdiv_rd_mask_en),
     .fdiv_rd_slice(fdiv_rd_slice),

@@ -16,8 +16,10 @@ module bv_fma #(
     fma_ready,
     seq_alu_uop,
     seq_alu_tag,
-    seq_rd_ok,
-    seq_wr_ok,
+    fma_rdp_tag,
+    seq_rdp_ok,
+    fma_wrp_tag,
+    seq_wrp_ok,
     fma_rd_valid,
     fma_rd_mask_en,
     fma_rd_slice,
@@ -71,9 +73,11 @@ module bv_fma #(
   input wire [UOP_W-1:0] seq_alu_uop;
   input wire [BV_TAG_W-1:0] seq_alu_tag;
 
-  // Permissions
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
+  // Permissions of the tags named, one row per requester
+  output wire [NREQ*BV_TAG_W-1:0] fma_rdp_tag;
+  input wire [NREQ*BV_NUM_SLICES-1:0] seq_rdp_ok;
+  output wire [BV_TAG_W-1:0] fma_wrp_tag;
+  input wire [BV_NUM_SLICES-1:0] seq_wrp_ok;
 
   // Register file reads: vs1, vs2, vd
   output wire [NREQ-1:0] fma_rd_valid;
@@ -320,7 +324,8 @@ module bv_fma #(
         uop_vstart
       }),
       .launch_step_last(dec_kn),
-      .seq_rd_ok(seq_rd_ok),
+      .rdp_tag(fma_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
       .rd_valid(fma_rd_valid),
       .rd_mask_en(fma_rd_mask_en),
       .rd_slice(fma_rd_slice),
@@ -706,7 +711,8 @@ module bv_fma #(
       .wb_push_last(m_last),
       .wb_push_stat(flag_acc | step_flags),
       .wb_push_nowr(1'b0),
-      .seq_wr_ok(seq_wr_ok),
+      .wrp_tag(fma_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .wr_valid(fma_wr_valid),
       .wr_slice(fma_wr_slice),
       .wr_tag(fma_wr_tag),

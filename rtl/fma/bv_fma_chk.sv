@@ -1,48 +1,56 @@
 // Protocol checks of bv_fma, bound into every instance
-module bv_fma_chk (
+module bv_fma_chk #(
+    parameter int TAG_W
+) (
     input logic clk,
     input logic rst_n,
     input logic seq_fma_valid,
     input logic fma_ready,
-    input logic [3:0] seq_alu_tag,
-    input logic [16*64-1:0] seq_rd_ok,
-    input logic [16*64-1:0] seq_wr_ok,
+    input logic [TAG_W-1:0] seq_alu_tag,
+    input logic [3*TAG_W-1:0] fma_rdp_tag,
+    input logic [3*64-1:0] seq_rdp_ok,
+    input logic [TAG_W-1:0] fma_wrp_tag,
+    input logic [63:0] seq_wrp_ok,
     input logic [2:0] fma_rd_valid,
     input logic [2:0] fma_rd_mask_en,
     input logic [3*6-1:0] fma_rd_slice,
-    input logic [3*4-1:0] fma_rd_tag,
+    input logic [3*TAG_W-1:0] fma_rd_tag,
     input logic [3*9-1:0] fma_rd_mask_idx,
     input logic [2:0] vrf_rd_grant,
     input logic fma_wr_valid,
     input logic [5:0] fma_wr_slice,
-    input logic [3:0] fma_wr_tag,
+    input logic [TAG_W-1:0] fma_wr_tag,
     input logic [255:0] fma_wr_data,
     input logic [31:0] fma_wr_be,
     input logic vrf_wr_grant,
     input logic fma_rdb_valid,
     input logic fma_wrb_valid,
     input logic fma_cmp_valid,
-    input logic [3:0] fma_cmp_tag,
+    input logic [TAG_W-1:0] fma_cmp_tag,
     input logic [23:0] dec_ctl
 );
 
-  logic [3:0] accepted[$];
+  logic [TAG_W-1:0] accepted[$];
+
+  function automatic logic held_tag(logic [TAG_W-1:0] tag);
+    foreach (accepted[i]) if (accepted[i] == tag) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // Read requests
   for (genvar q = 0; q < 3; q++) begin : g_rd
     wire [5:0] slice = fma_rd_slice[q*6+:6];
-    wire [3:0] tag = fma_rd_tag[q*4+:4];
+    wire [TAG_W-1:0] tag = fma_rd_tag[q*TAG_W+:TAG_W];
 
-    assert property (@(posedge clk) disable iff (!rst_n) fma_rd_valid[q] |-> seq_rd_ok[{
-      tag, slice
-    }])
+    assert property (@(posedge clk) disable iff (!rst_n) fma_rd_valid[q] |->
+        fma_rdp_tag[q*TAG_W+:TAG_W] == tag && seq_rdp_ok[q*64+slice])
     else $error("fma: read of slice %0d by tag %0d without permission", slice, tag);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         fma_rd_valid[q] && !vrf_rd_grant[q] |=> fma_rd_valid[q] && $stable(
         fma_rd_slice[q*6+:6]
     ) && $stable(
-        fma_rd_tag[q*4+:4]
+        fma_rd_tag[q*TAG_W+:TAG_W]
     ) && $stable(
         fma_rd_mask_en[q]
     ) && $stable(
@@ -52,9 +60,8 @@ module bv_fma_chk (
   end
 
   // Write requests
-  assert property (@(posedge clk) disable iff (!rst_n) fma_wr_valid |-> seq_wr_ok[{
-    fma_wr_tag, fma_wr_slice
-  }])
+  assert property (@(posedge clk) disable iff (!rst_n) fma_wr_valid |->
+      fma_wrp_tag == fma_wr_tag && seq_wrp_ok[fma_wr_slice])
   else $error("fma: write of slice %0d by tag %0d without permission", fma_wr_slice, fma_wr_tag);
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -95,6 +102,16 @@ module bv_fma_chk (
     if (!rst_n) begin
       accepted.delete();
     end else begin
+      // Permission ports name a tag that the unit holds
+      for (int q = 0; q < 3; q++) begin
+        if (fma_rd_valid[q] && !held_tag(fma_rd_tag[q*TAG_W+:TAG_W])) begin
+          $error("fma: permission port %0d names tag %0d, which has no micro-op", q,
+                 fma_rd_tag[q*TAG_W+:TAG_W]);
+        end
+      end
+      if (fma_wr_valid && !held_tag(fma_wr_tag)) begin
+        $error("fma: write permission port names tag %0d, which has no micro-op", fma_wr_tag);
+      end
       if (fma_cmp_valid) begin
         if (accepted.size() == 0) begin
           $error("fma: completion of tag %0d without a micro-op", fma_cmp_tag);
@@ -113,14 +130,18 @@ module bv_fma_chk (
 
 endmodule
 
-bind bv_fma bv_fma_chk u_fma_chk (
+bind bv_fma bv_fma_chk #(
+    .TAG_W(BV_TAG_W)
+) u_fma_chk (
     .clk(clk),
     .rst_n(rst_n),
     .seq_fma_valid(seq_fma_valid),
     .fma_ready(fma_ready),
     .seq_alu_tag(seq_alu_tag),
-    .seq_rd_ok(seq_rd_ok),
-    .seq_wr_ok(seq_wr_ok),
+    .fma_rdp_tag(fma_rdp_tag),
+    .seq_rdp_ok(seq_rdp_ok),
+    .fma_wrp_tag(fma_wrp_tag),
+    .seq_wrp_ok(seq_wrp_ok),
     .fma_rd_valid(fma_rd_valid),
     .fma_rd_mask_en(fma_rd_mask_en),
     .fma_rd_slice(fma_rd_slice),

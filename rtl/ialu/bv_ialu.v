@@ -15,8 +15,10 @@ module bv_ialu #(
     ialu_ready,
     seq_alu_uop,
     seq_alu_tag,
-    seq_rd_ok,
-    seq_wr_ok,
+    ialu_rdp_tag,
+    seq_rdp_ok,
+    ialu_wrp_tag,
+    seq_wrp_ok,
     ialu_rd_valid,
     ialu_rd_mask_en,
     ialu_rd_slice,
@@ -68,9 +70,11 @@ module bv_ialu #(
   input wire [UOP_W-1:0] seq_alu_uop;
   input wire [BV_TAG_W-1:0] seq_alu_tag;
 
-  // Permissions
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
+  // Permissions of the tags named, one row per requester
+  output wire [NREQ*BV_TAG_W-1:0] ialu_rdp_tag;
+  input wire [NREQ*BV_NUM_SLICES-1:0] seq_rdp_ok;
+  output wire [BV_TAG_W-1:0] ialu_wrp_tag;
+  input wire [BV_NUM_SLICES-1:0] seq_wrp_ok;
 
   // Register file reads: vs1, vs2, vd
   output wire [NREQ-1:0] ialu_rd_valid;
@@ -299,7 +303,8 @@ module bv_ialu #(
         uop_vstart[ELEM_OFF_W-1:0]
       }),
       .launch_step_last(dec_kn),
-      .seq_rd_ok(seq_rd_ok),
+      .rdp_tag(ialu_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
       .rd_valid(ialu_rd_valid),
       .rd_mask_en(ialu_rd_mask_en),
       .rd_slice(ialu_rd_slice),
@@ -631,7 +636,8 @@ module bv_ialu #(
       .wb_push_last(m_last),
       .wb_push_stat(sat_acc | step_sat),
       .wb_push_nowr(1'b0),
-      .seq_wr_ok(seq_wr_ok),
+      .wrp_tag(ialu_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .wr_valid(ialu_wr_valid),
       .wr_slice(ialu_wr_slice),
       .wr_tag(ialu_wr_tag),

@@ -15,8 +15,10 @@ module bv_imul #(
     imul_ready,
     seq_alu_uop,
     seq_alu_tag,
-    seq_rd_ok,
-    seq_wr_ok,
+    imul_rdp_tag,
+    seq_rdp_ok,
+    imul_wrp_tag,
+    seq_wrp_ok,
     imul_rd_valid,
     imul_rd_mask_en,
     imul_rd_slice,
@@ -68,9 +70,11 @@ module bv_imul #(
   input wire [UOP_W-1:0] seq_alu_uop;
   input wire [BV_TAG_W-1:0] seq_alu_tag;
 
-  // Permissions
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
+  // Permissions of the tags named, one row per requester
+  output wire [NREQ*BV_TAG_W-1:0] imul_rdp_tag;
+  input wire [NREQ*BV_NUM_SLICES-1:0] seq_rdp_ok;
+  output wire [BV_TAG_W-1:0] imul_wrp_tag;
+  input wire [BV_NUM_SLICES-1:0] seq_wrp_ok;
 
   // Register file reads: vs1, vs2, vd
   output wire [NREQ-1:0] imul_rd_valid;
@@ -305,7 +309,8 @@ module bv_imul #(
         uop_vstart[ELEM_OFF_W-1:0]
       }),
       .launch_step_last(dec_kn),
-      .seq_rd_ok(seq_rd_ok),
+      .rdp_tag(imul_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
       .rd_valid(imul_rd_valid),
       .rd_mask_en(imul_rd_mask_en),
       .rd_slice(imul_rd_slice),
@@ -608,7 +613,8 @@ module bv_imul #(
       .wb_push_last(m_last),
       .wb_push_stat(sat_acc | step_sat),
       .wb_push_nowr(1'b0),
-      .seq_wr_ok(seq_wr_ok),
+      .wrp_tag(imul_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .wr_valid(imul_wr_valid),
       .wr_slice(imul_wr_slice),
       .wr_tag(imul_wr_tag),

@@ -20,8 +20,8 @@ localparam integer BV_VSTART_W = 9;
 localparam integer BV_VLENB_LOG2 = $clog2(BV_VLEN / 8);
 
 // Sequencer tags
-localparam integer BV_NUM_TAGS = 16;
-localparam integer BV_TAG_W = 4;
+localparam integer BV_NUM_TAGS = 32;
+localparam integer BV_TAG_W = $clog2(BV_NUM_TAGS);
 
 // Scalar side and addresses
 localparam integer BV_XLEN = 64;

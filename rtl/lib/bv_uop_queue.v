@@ -44,7 +44,8 @@ module bv_uop_queue #(
     launch_rdset,
     launch_pass_last,
     launch_repeat,
-    seq_rd_ok,
+    rdp_tag,
+    seq_rdp_ok,
     rd_valid,
     rd_mask_en,
     rd_slice,
@@ -118,8 +119,9 @@ module bv_uop_queue #(
   input wire [NREQ-1:0] launch_repeat;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Permissions
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
+  // Read permissions, one row per requester
+  output wire [NREQ*BV_TAG_W-1:0] rdp_tag;
+  input wire [NREQ*BV_NUM_SLICES-1:0] seq_rdp_ok;
 
   // Register file reads
   output wire [NREQ-1:0] rd_valid;
@@ -271,7 +273,8 @@ module bv_uop_queue #(
           .job_mask_shift(q_mask_shift[p][g*SHIFT_W+:SHIFT_W]),
           .job_v0_set((g == MASK_REQ) ? q_v0_set[p] : {V0_W{1'b0}}),
           .job_done(job_done[g]),
-          .seq_rd_ok(seq_rd_ok),
+          .rdp_tag(rdp_tag[g*BV_TAG_W+:BV_TAG_W]),
+          .seq_rdp_ok(seq_rdp_ok[g*BV_NUM_SLICES+:BV_NUM_SLICES]),
           .req_valid(rd_valid[g]),
           .req_slice(rd_slice[g*SLICE_W+:SLICE_W]),
           .req_tag(rd_tag[g*BV_TAG_W+:BV_TAG_W]),

@@ -21,7 +21,8 @@ module bv_vrf_req #(
     job_mask_shift,
     job_v0_set,
     job_done,
-    seq_rd_ok,
+    rdp_tag,
+    seq_rdp_ok,
     req_valid,
     req_slice,
     req_tag,
@@ -61,8 +62,9 @@ module bv_vrf_req #(
   input wire [V0_W-1:0] job_v0_set;
   output wire job_done;
 
-  // Permissions
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
+  // Read permissions of the tag being worked on
+  output wire [BV_TAG_W-1:0] rdp_tag;
+  input wire [BV_NUM_SLICES-1:0] seq_rdp_ok;
 
   // Register file read port
   output wire req_valid;
@@ -113,11 +115,12 @@ module bv_vrf_req #(
   wire [SHIFT_W-1:0] shift_now = busy ? mask_shift : job_mask_shift;
   wire [V0_W-1:0] v0_set_now = busy ? v0_set : job_v0_set;
 
-  wire [BV_NUM_SLICES-1:0] ok_row = seq_rd_ok[tag_now*BV_NUM_SLICES+:BV_NUM_SLICES];
+  wire [BV_NUM_SLICES-1:0] ok_row = seq_rdp_ok;
   wire v0_ok = (~v0_set_now[0] | ok_row[0]) & (~v0_set_now[1] | ok_row[1]);
   wire room = ({1'b0, count} + {1'b0, in_flight}) < DEPTH_W;
   wire grant = req_valid & vrf_grant;
 
+  assign rdp_tag = tag_now;
   assign req_valid = active & (hold | (room & ok_row[cur_now] & (~mask_en_now | v0_ok)));
   assign req_slice = cur_now;
   assign req_tag = tag_now;

@@ -24,7 +24,8 @@ module bv_wr_buf #(
     wb_push_last,
     wb_push_stat,
     wb_push_nowr,
-    seq_wr_ok,
+    wrp_tag,
+    seq_wrp_ok,
     wr_valid,
     wr_slice,
     wr_tag,
@@ -66,7 +67,8 @@ module bv_wr_buf #(
   input wire wb_push_nowr;
 
   // Register file write
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
+  output wire [BV_TAG_W-1:0] wrp_tag;
+  input wire [BV_NUM_SLICES-1:0] seq_wrp_ok;
   output wire wr_valid;
   output wire [BV_SLICE_IDX_W-1:0] wr_slice;
   output wire [BV_TAG_W-1:0] wr_tag;
@@ -135,8 +137,8 @@ module bv_wr_buf #(
   assign wr_data = wb_head[DATA_LSB+:BV_SLICE_W];
   assign wr_be = wb_head[BE_LSB+:BV_SLICE_BYTES];
   assign wr_tag = wb_head[TAG_LSB+:BV_TAG_W];
-  assign wr_valid = (wb_count != {COUNT_W{1'b0}}) & ~wb_nowr &
-      (wr_hold | seq_wr_ok[{wr_tag, wr_slice}]);
+  assign wrp_tag = wr_tag;
+  assign wr_valid = (wb_count != {COUNT_W{1'b0}}) & ~wb_nowr & (wr_hold | seq_wrp_ok[wr_slice]);
 
   always @(posedge clk) begin
     if (wb_push) begin

@@ -7,7 +7,8 @@
 // against each other by physical byte ranges, the AXI trackers keep the bus
 // protocol across a unit reset, and bus errors are latched for the system.
 module bv_lsu #(
-    parameter integer UOP_W = 330
+    parameter integer UOP_W = 330,
+    parameter integer TAG_W = 5
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -16,7 +17,7 @@ module bv_lsu #(
     input  wire             disp_prb_valid,
     output wire             lsu_prb_ready,
     input  wire [UOP_W-1:0] disp_prb_uop,
-    input  wire [      3:0] disp_prb_tag,
+    input  wire [TAG_W-1:0] disp_prb_tag,
     output wire             lsu_ans_valid,
     output wire             lsu_ans_fault,
     output wire [      4:0] lsu_ans_cause,
@@ -29,14 +30,16 @@ module bv_lsu #(
     output wire             lsu_ld_ready,
     output wire             lsu_st_ready,
     input  wire [UOP_W-1:0] seq_mem_uop,
-    input  wire [      3:0] seq_mem_tag,
-    input  wire [   1023:0] seq_rd_ok,
-    input  wire [   1023:0] seq_wr_ok,
+    input  wire [TAG_W-1:0] seq_mem_tag,
+    output wire [3*TAG_W-1:0] lsu_rdp_tag,
+    input  wire [    191:0] seq_rdp_ok,
+    output wire [TAG_W-1:0] lsu_wrp_tag,
+    input  wire [     63:0] seq_wrp_ok,
     // register file
     output wire [      2:0] lsu_rd_valid,
     output wire [      2:0] lsu_rd_mask_en,
     output wire [     17:0] lsu_rd_slice,
-    output wire [     11:0] lsu_rd_tag,
+    output wire [3*TAG_W-1:0] lsu_rd_tag,
     output wire [     26:0] lsu_rd_mask_idx,
     input  wire [      2:0] vrf_rd_grant,
     input  wire [      2:0] vrf_rd_valid,
@@ -47,18 +50,18 @@ module bv_lsu #(
     input  wire [     95:0] vrf_rd_mask,
     output wire             lsu_wr_valid,
     output wire [      5:0] lsu_wr_slice,
-    output wire [      3:0] lsu_wr_tag,
+    output wire [TAG_W-1:0] lsu_wr_tag,
     output wire [    255:0] lsu_wr_data,
     output wire [     31:0] lsu_wr_be,
     input  wire             vrf_wr_grant,
     output wire [      1:0] lsu_rdb_valid,
-    output wire [      7:0] lsu_rdb_tag,
+    output wire [2*TAG_W-1:0] lsu_rdb_tag,
     output wire [    127:0] lsu_rdb_slices,
     output wire             lsu_wrb_valid,
-    output wire [      3:0] lsu_wrb_tag,
+    output wire [TAG_W-1:0] lsu_wrb_tag,
     output wire [     63:0] lsu_wrb_slices,
     output wire [      1:0] lsu_cmp_valid,
-    output wire [      7:0] lsu_cmp_tag,
+    output wire [2*TAG_W-1:0] lsu_cmp_tag,
     // translation
     output wire             xlt_req_valid,
     input  wire             xlt_req_ready,
@@ -143,7 +146,8 @@ module bv_lsu #(
   wire                probe_idle;
 
   bv_lsu_probe #(
-      .UOP_W(UOP_W)
+      .UOP_W(UOP_W),
+      .TAG_W(TAG_W)
   ) u_probe (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -165,10 +169,10 @@ module bv_lsu #(
       .xlt_rsp_valid    (xlt_rsp_valid),
       .xlt_rsp_ppn      (xlt_rsp_ppn),
       .xlt_rsp_fault    (xlt_rsp_fault),
-      .seq_rd_ok        (seq_rd_ok),
+      .seq_rdp_ok       (seq_rdp_ok[0+:64]),
       .prb_rd_valid     (lsu_rd_valid[2]),
       .prb_rd_slice     (lsu_rd_slice[12+:6]),
-      .prb_rd_tag       (lsu_rd_tag[8+:4]),
+      .prb_rd_tag       (lsu_rd_tag[2*TAG_W+:TAG_W]),
       .prb_rd_mask_idx  (lsu_rd_mask_idx[18+:9]),
       .prb_rd_grant     (vrf_rd_grant[2]),
       .prb_rd_data_valid(vrf_rd_valid[2]),
@@ -298,7 +302,8 @@ module bv_lsu #(
   wire                   st_idle;
 
   bv_lsu_ld #(
-      .UOP_W(UOP_W)
+      .UOP_W(UOP_W),
+      .TAG_W(TAG_W)
   ) u_ld (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -345,11 +350,11 @@ module bv_lsu #(
       .ld_err_valid    (ld_err_valid),
       .ld_err_resp     (ld_err_resp),
       .ld_err_addr     (ld_err_addr),
-      .seq_rd_ok       (seq_rd_ok),
-      .seq_wr_ok       (seq_wr_ok),
+      .seq_rdp_ok      (seq_rdp_ok[128+:64]),
+      .seq_wrp_ok      (seq_wrp_ok),
       .ld_rd_valid     (lsu_rd_valid[1]),
       .ld_rd_slice     (lsu_rd_slice[6+:6]),
-      .ld_rd_tag       (lsu_rd_tag[4+:4]),
+      .ld_rd_tag       (lsu_rd_tag[TAG_W+:TAG_W]),
       .ld_rd_mask_idx  (lsu_rd_mask_idx[9+:9]),
       .ld_rd_grant     (vrf_rd_grant[1]),
       .ld_rd_data_valid(vrf_rd_valid[1]),
@@ -364,13 +369,14 @@ module bv_lsu #(
       .ld_wrb_tag      (lsu_wrb_tag),
       .ld_wrb_slices   (lsu_wrb_slices),
       .ld_cmp_valid    (lsu_cmp_valid[0]),
-      .ld_cmp_tag      (lsu_cmp_tag[0+:4]),
+      .ld_cmp_tag      (lsu_cmp_tag[0+:TAG_W]),
       .ld_fence_drop   (fence_drop),
       .ld_idle         (ld_idle)
   );
 
   bv_lsu_st #(
-      .UOP_W(UOP_W)
+      .UOP_W(UOP_W),
+      .TAG_W(TAG_W)
   ) u_st (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -405,10 +411,10 @@ module bv_lsu #(
       .st_dist_valid   (st_dist_valid),
       .st_dist_lo      (st_dist_lo),
       .st_dist_hi      (st_dist_hi),
-      .seq_rd_ok       (seq_rd_ok),
+      .seq_rdp_ok      (seq_rdp_ok[64+:64]),
       .st_rd_valid     (lsu_rd_valid[0]),
       .st_rd_slice     (lsu_rd_slice[0+:6]),
-      .st_rd_tag       (lsu_rd_tag[0+:4]),
+      .st_rd_tag       (lsu_rd_tag[0+:TAG_W]),
       .st_rd_mask_en   (lsu_rd_mask_en[0]),
       .st_rd_mask_idx  (lsu_rd_mask_idx[0+:9]),
       .st_rd_grant     (vrf_rd_grant[0]),
@@ -416,10 +422,10 @@ module bv_lsu #(
       .st_rd_data      (vrf_rd_data[0+:256]),
       .st_rd_mask      (vrf_rd_mask[0+:32]),
       .st_rdb_valid    (lsu_rdb_valid[1]),
-      .st_rdb_tag      (lsu_rdb_tag[4+:4]),
+      .st_rdb_tag      (lsu_rdb_tag[TAG_W+:TAG_W]),
       .st_rdb_slices   (lsu_rdb_slices[64+:64]),
       .st_cmp_valid    (lsu_cmp_valid[1]),
-      .st_cmp_tag      (lsu_cmp_tag[4+:4]),
+      .st_cmp_tag      (lsu_cmp_tag[TAG_W+:TAG_W]),
       .st_aw_valid     (aw_valid),
       .st_aw_ready     (aw_ready),
       .st_aw_addr      (aw_addr),
@@ -436,11 +442,15 @@ module bv_lsu #(
       .st_idle         (st_idle)
   );
 
+  // Permission rows: probe, store pipe, load drain. Each names the tag of its own read.
+  assign lsu_rdp_tag = {lsu_rd_tag[TAG_W+:TAG_W], lsu_rd_tag[0+:TAG_W], lsu_rd_tag[2*TAG_W+:TAG_W]};
+  assign lsu_wrp_tag = lsu_wr_tag;
+
   // The load side and probe report their reads at completion only
   assign lsu_rd_mask_en[1] = 1'b1;
   assign lsu_rd_mask_en[2] = 1'b1;
   assign lsu_rdb_valid[0] = 1'b0;
-  assign lsu_rdb_tag[0+:4] = 4'd0;
+  assign lsu_rdb_tag[0+:TAG_W] = {TAG_W{1'b0}};
   assign lsu_rdb_slices[0+:64] = 64'd0;
 
   bv_lsu_axi u_axi (

@@ -1,6 +1,8 @@
 // Assertions on the ports of bv_lsu: AXI handshakes, nothing lost or duplicated,
 // responses in order within each ID, probe answers and page queue order, reset
-module bv_lsu_chk (
+module bv_lsu_chk #(
+    parameter int TAG_W = 5
+) (
     input logic         clk,
     input logic         rst_n,
     input logic         axi_rst_n,
@@ -11,7 +13,7 @@ module bv_lsu_chk (
     input logic         seq_st_valid,
     input logic         lsu_ld_ready,
     input logic         lsu_st_ready,
-    input logic [  3:0] seq_mem_tag,
+    input logic [TAG_W-1:0] seq_mem_tag,
     input logic [  2:0] lsu_rd_valid,
     input logic [  2:0] vrf_rd_grant,
     input logic [  2:0] vrf_rd_valid,
@@ -19,7 +21,7 @@ module bv_lsu_chk (
     input logic [  1:0] lsu_rdb_valid,
     input logic         lsu_wrb_valid,
     input logic [  1:0] lsu_cmp_valid,
-    input logic [  7:0] lsu_cmp_tag,
+    input logic [2*TAG_W-1:0] lsu_cmp_tag,
     input logic         xlt_req_valid,
     input logic         xlt_req_ready,
     input logic         xlt_rsp_valid,
@@ -67,7 +69,7 @@ module bv_lsu_chk (
   int          w_lens       [$];
   int          w_beat_q;
   logic        prb_open_q;
-  logic [15:0] tag_live_q;
+  logic [(1<<TAG_W)-1:0] tag_live_q;
   logic        xlt_open_q;
   logic [ 2:0] rd_inflight_q[3];
   logic [ 4:0] wr_table_q;
@@ -117,7 +119,7 @@ module bv_lsu_chk (
     end else begin
       if (disp_prb_valid && lsu_prb_ready) prb_open_q <= 1'b1;
       else if (lsu_ans_valid) prb_open_q <= 1'b0;
-      for (int p = 0; p < 2; p++) if (lsu_cmp_valid[p]) tag_live_q[lsu_cmp_tag[p*4+:4]] <= 1'b0;
+      for (int p = 0; p < 2; p++) if (lsu_cmp_valid[p]) tag_live_q[lsu_cmp_tag[p*TAG_W+:TAG_W]] <= 1'b0;
       if ((seq_ld_valid && lsu_ld_ready) || (seq_st_valid && lsu_st_ready))
         tag_live_q[seq_mem_tag] <= 1'b1;
       if (xlt_req_valid && xlt_req_ready) xlt_open_q <= 1'b1;
@@ -202,13 +204,13 @@ module bv_lsu_chk (
       !tag_live_q[seq_mem_tag]);
   load_completion_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_cmp_valid[0] |-> tag_live_q[lsu_cmp_tag[3:0]]);
+      lsu_cmp_valid[0] |-> tag_live_q[lsu_cmp_tag[0+:TAG_W]]);
   store_completion_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_cmp_valid[1] |-> tag_live_q[lsu_cmp_tag[7:4]]);
+      lsu_cmp_valid[1] |-> tag_live_q[lsu_cmp_tag[TAG_W+:TAG_W]]);
   two_completions_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      &lsu_cmp_valid |-> lsu_cmp_tag[3:0] != lsu_cmp_tag[7:4]);
+      &lsu_cmp_valid |-> lsu_cmp_tag[0+:TAG_W] != lsu_cmp_tag[TAG_W+:TAG_W]);
 
   // Translation: one request at a time, every answer expected
   xlt_one :
@@ -257,4 +259,6 @@ module bv_lsu_chk (
 
 endmodule
 
-bind bv_lsu bv_lsu_chk u_lsu_chk (.*);
+bind bv_lsu bv_lsu_chk #(
+    .TAG_W(TAG_W)
+) u_lsu_chk (.*);

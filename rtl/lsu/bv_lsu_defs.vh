@@ -18,9 +18,9 @@ localparam [1:0] LSU_SLOT_SKIP = 2'd2;
 localparam [1:0] LSU_SLOT_STOP = 2'd3;
 
 // load drain descriptor
-localparam integer LSU_DESC_W = 65;
+localparam integer LSU_DESC_W = 66;
 // load mask descriptor
-localparam integer LSU_MDESC_W = 14;
+localparam integer LSU_MDESC_W = 15;
 localparam integer LSU_MDESC_JLAST_LSB = 0;
 localparam integer LSU_MDESC_J0_LSB = 4;
 localparam integer LSU_MDESC_EEW_LSB = 8;
@@ -53,13 +53,13 @@ localparam integer LSU_DESC_VM_BIT = 26;
 localparam integer LSU_DESC_EEW_LSB = 27;
 localparam integer LSU_DESC_VD_LSB = 29;
 localparam integer LSU_DESC_TAG_LSB = 34;
-localparam integer LSU_DESC_ELEM_BIT = 38;
-localparam integer LSU_DESC_SEG_BIT = 39;
-localparam integer LSU_DESC_FLOG_LSB = 40;
-localparam integer LSU_DESC_SBLK_BIT = 42;
-localparam integer LSU_DESC_NF_LSB = 43;
-localparam integer LSU_DESC_VSTART_LSB = 46;
-localparam integer LSU_DESC_VLIM_LSB = 55;
+localparam integer LSU_DESC_ELEM_BIT = 39;
+localparam integer LSU_DESC_SEG_BIT = 40;
+localparam integer LSU_DESC_FLOG_LSB = 41;
+localparam integer LSU_DESC_SBLK_BIT = 43;
+localparam integer LSU_DESC_NF_LSB = 44;
+localparam integer LSU_DESC_VSTART_LSB = 47;
+localparam integer LSU_DESC_VLIM_LSB = 56;
 
 // load element queue entry
 localparam integer LSU_EQ_LAST_BIT = 0;

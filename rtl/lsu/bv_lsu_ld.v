@@ -13,14 +13,15 @@
 // count as received, in order, once every read has returned, and the drain writes
 // the register file.
 module bv_lsu_ld #(
-    parameter integer UOP_W = 330
+    parameter integer UOP_W = 330,
+    parameter integer TAG_W = 5
 ) (
     input  wire             clk,
     input  wire             rst_n,
     // launch
     input  wire             ld_launch_valid,
     input  wire [UOP_W-1:0] ld_launch_uop,
-    input  wire [      3:0] ld_launch_tag,
+    input  wire [TAG_W-1:0] ld_launch_tag,
     output wire             ld_launch_ready,
     output wire [      2:0] ld_launch_entry,
     output wire             ld_launch_elem,
@@ -71,26 +72,26 @@ module bv_lsu_ld #(
     output wire [      1:0] ld_err_resp,
     output wire [     55:0] ld_err_addr,
     // register file
-    input  wire [   1023:0] seq_rd_ok,
-    input  wire [   1023:0] seq_wr_ok,
+    input  wire [     63:0] seq_rdp_ok,
+    input  wire [     63:0] seq_wrp_ok,
     output wire             ld_rd_valid,
     output wire [      5:0] ld_rd_slice,
-    output wire [      3:0] ld_rd_tag,
+    output wire [TAG_W-1:0] ld_rd_tag,
     output wire [      8:0] ld_rd_mask_idx,
     input  wire             ld_rd_grant,
     input  wire             ld_rd_data_valid,
     input  wire [     31:0] ld_rd_mask,
     output wire             ld_wr_valid,
     output wire [      5:0] ld_wr_slice,
-    output wire [      3:0] ld_wr_tag,
+    output wire [TAG_W-1:0] ld_wr_tag,
     output wire [    255:0] ld_wr_data,
     output wire [     31:0] ld_wr_be,
     input  wire             ld_wr_grant,
     output wire             ld_wrb_valid,
-    output wire [      3:0] ld_wrb_tag,
+    output wire [TAG_W-1:0] ld_wrb_tag,
     output wire [     63:0] ld_wrb_slices,
     output wire             ld_cmp_valid,
-    output wire [      3:0] ld_cmp_tag,
+    output wire [TAG_W-1:0] ld_cmp_tag,
     // fence
     input  wire             ld_fence_drop,
     output wire             ld_idle
@@ -713,7 +714,9 @@ module bv_lsu_ld #(
   // Drain
   wire drain_idle;
 
-  bv_lsu_ld_drain u_drain (
+  bv_lsu_ld_drain #(
+      .TAG_W(TAG_W)
+  ) u_drain (
       .clk             (clk),
       .rst_n           (rst_n),
       .desc_valid      (desc_valid),
@@ -729,8 +732,8 @@ module bv_lsu_ld #(
       .beat_data       (lrb_beat_data),
       .beat_off        (lrb_beat_off),
       .beat_pop        (lrb_beat_pop),
-      .seq_rd_ok       (seq_rd_ok),
-      .seq_wr_ok       (seq_wr_ok),
+      .seq_rdp_ok      (seq_rdp_ok),
+      .seq_wrp_ok      (seq_wrp_ok),
       .dr_rd_valid     (ld_rd_valid),
       .dr_rd_slice     (ld_rd_slice),
       .dr_rd_tag       (ld_rd_tag),

@@ -12,18 +12,20 @@
 // NFIELDS aligned slices of its byte stream (one group, holding the same elements of
 // every field) and hands the group to the field stage, which writes one field slice a
 // cycle while the next group is collected.
-module bv_lsu_ld_drain (
+module bv_lsu_ld_drain #(
+    parameter integer TAG_W = 5
+) (
     input  wire          clk,
     input  wire          rst_n,
     // descriptors
     input  wire          desc_valid,
-    input  wire [  64:0] desc_data,
+    input  wire [  65:0] desc_data,
     output wire          desc_pop,
     input  wire          eq_valid,
     input  wire [  18:0] eq_data,
     output wire          eq_pop,
     input  wire          mdesc_valid,
-    input  wire [  13:0] mdesc_data,
+    input  wire [  14:0] mdesc_data,
     output wire          mdesc_pop,
     // beats in order
     input  wire          beat_valid,
@@ -31,33 +33,33 @@ module bv_lsu_ld_drain (
     input  wire          beat_off,
     output wire          beat_pop,
     // register file
-    input  wire [1023:0] seq_rd_ok,
-    input  wire [1023:0] seq_wr_ok,
+    input  wire [  63:0] seq_rdp_ok,
+    input  wire [  63:0] seq_wrp_ok,
     output wire          dr_rd_valid,
     output wire [   5:0] dr_rd_slice,
-    output wire [   3:0] dr_rd_tag,
+    output wire [TAG_W-1:0] dr_rd_tag,
     output wire [   8:0] dr_rd_mask_idx,
     input  wire          dr_rd_grant,
     input  wire          dr_rd_data_valid,
     input  wire [  31:0] dr_rd_mask,
     output wire          dr_wr_valid,
     output wire [   5:0] dr_wr_slice,
-    output wire [   3:0] dr_wr_tag,
+    output wire [TAG_W-1:0] dr_wr_tag,
     output wire [ 255:0] dr_wr_data,
     output wire [  31:0] dr_wr_be,
     input  wire          dr_wr_grant,
     output wire          dr_wrb_valid,
-    output wire [   3:0] dr_wrb_tag,
+    output wire [TAG_W-1:0] dr_wrb_tag,
     output wire [  63:0] dr_wrb_slices,
     output wire          dr_cmp_valid,
-    output wire [   3:0] dr_cmp_tag,
+    output wire [TAG_W-1:0] dr_cmp_tag,
     output wire          dr_idle
 );
 
   `include "bv_lsu_defs.vh"
 
   // descriptor fields
-  wire [3:0] d_tag = desc_data[LSU_DESC_TAG_LSB+:4];
+  wire [TAG_W-1:0] d_tag = desc_data[LSU_DESC_TAG_LSB+:TAG_W];
   wire [4:0] d_vd = desc_data[LSU_DESC_VD_LSB+:5];
   wire [1:0] d_eew = desc_data[LSU_DESC_EEW_LSB+:2];
   wire d_vm = desc_data[LSU_DESC_VM_BIT];
@@ -92,7 +94,7 @@ module bv_lsu_ld_drain (
   reg [2:0] o_nf_q;
   reg [1:0] o_eew_q;
   reg [1:0] o_flog_q;
-  reg [3:0] o_tag_q;
+  reg [TAG_W-1:0] o_tag_q;
   reg [5:0] o_slice_q;
   reg o_last_q;
   reg [31:0] o_en_q;
@@ -102,18 +104,18 @@ module bv_lsu_ld_drain (
   // write register and completion
   reg wr_valid_q;
   reg [5:0] wr_slice_q;
-  reg [3:0] wr_tag_q;
+  reg [TAG_W-1:0] wr_tag_q;
   reg [255:0] wr_data_q;
   reg [31:0] wr_be_q;
   reg wr_last_q;
   reg wrb_valid_q;
   reg wr_seg_q;
-  reg [3:0] wrb_tag_q;
+  reg [TAG_W-1:0] wrb_tag_q;
   reg [5:0] wrb_slice_q;
   reg cmp_stage_q;
-  reg [3:0] cmp_stage_tag_q;
+  reg [TAG_W-1:0] cmp_stage_tag_q;
   reg cmp_valid_q;
-  reg [3:0] cmp_tag_q;
+  reg [TAG_W-1:0] cmp_tag_q;
 
   // mask reads
   reg m_active_q;
@@ -124,7 +126,7 @@ module bv_lsu_ld_drain (
   wire [2:0] mask_count;
 
   // mask requester fields
-  wire [3:0] m_tag = mdesc_data[LSU_MDESC_TAG_LSB+:4];
+  wire [TAG_W-1:0] m_tag = mdesc_data[LSU_MDESC_TAG_LSB+:TAG_W];
   wire [1:0] m_eew = mdesc_data[LSU_MDESC_EEW_LSB+:2];
   wire [3:0] m_j0 = mdesc_data[LSU_MDESC_J0_LSB+:4];
   wire [3:0] m_jlast = mdesc_data[LSU_MDESC_JLAST_LSB+:4];
@@ -294,10 +296,10 @@ module bv_lsu_ld_drain (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmp_stage_tag_q <= 4'd0;
-      cmp_tag_q       <= 4'd0;
+      cmp_stage_tag_q <= {TAG_W{1'b0}};
+      cmp_tag_q       <= {TAG_W{1'b0}};
       wrb_slice_q     <= 6'd0;
-      wrb_tag_q       <= 4'd0;
+      wrb_tag_q       <= {TAG_W{1'b0}};
       dr_active_q     <= 1'b0;
       dr_j_q          <= 4'd0;
       dr_prev_ok_q    <= 1'b0;
@@ -321,7 +323,7 @@ module bv_lsu_ld_drain (
       o_nf_q          <= 3'd0;
       o_eew_q         <= 2'd0;
       o_flog_q        <= 2'd0;
-      o_tag_q         <= 4'd0;
+      o_tag_q         <= {TAG_W{1'b0}};
       o_slice_q       <= 6'd0;
       o_last_q        <= 1'b0;
     end else begin
@@ -458,7 +460,7 @@ module bv_lsu_ld_drain (
     end
   end
 
-  assign dr_wr_valid    = wr_valid_q && seq_wr_ok[{wr_tag_q, wr_slice_q}];
+  assign dr_wr_valid    = wr_valid_q && seq_wrp_ok[wr_slice_q];
   assign dr_wr_slice    = wr_slice_q;
   assign dr_wr_tag      = wr_tag_q;
   assign dr_wr_data     = wr_data_q;
@@ -470,7 +472,7 @@ module bv_lsu_ld_drain (
   assign dr_cmp_tag     = cmp_tag_q;
 
   // Mask requester
-  assign dr_rd_valid    = mdesc_valid && m_credit && seq_rd_ok[{m_tag, 5'd0, m_idx[8]}];
+  assign dr_rd_valid    = mdesc_valid && m_credit && seq_rdp_ok[{5'd0, m_idx[8]}];
   assign dr_rd_slice    = {5'd0, m_idx[8]};
   assign dr_rd_tag      = m_tag;
   assign dr_rd_mask_idx = m_idx;

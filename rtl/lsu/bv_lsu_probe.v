@@ -9,7 +9,8 @@
 // changes, and ends the op with a skip or stop entry. Indexed ops read their index
 // group one slice at a time on the mask port. The answer leaves with the last entry.
 module bv_lsu_probe #(
-    parameter integer UOP_W = 330
+    parameter integer UOP_W = 330,
+    parameter integer TAG_W = 5
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -18,7 +19,7 @@ module bv_lsu_probe #(
     input  wire             disp_prb_valid,
     output wire             lsu_prb_ready,
     input  wire [UOP_W-1:0] disp_prb_uop,
-    input  wire [      3:0] disp_prb_tag,
+    input  wire [TAG_W-1:0] disp_prb_tag,
     output reg              lsu_ans_valid,
     output reg              lsu_ans_fault,
     output reg  [      4:0] lsu_ans_cause,
@@ -34,10 +35,10 @@ module bv_lsu_probe #(
     input  wire [     43:0] xlt_rsp_ppn,
     input  wire [      1:0] xlt_rsp_fault,
     // mask reads of v0
-    input  wire [   1023:0] seq_rd_ok,
+    input  wire [     63:0] seq_rdp_ok,
     output wire             prb_rd_valid,
     output wire [      5:0] prb_rd_slice,
-    output wire [      3:0] prb_rd_tag,
+    output wire [TAG_W-1:0] prb_rd_tag,
     output wire [      8:0] prb_rd_mask_idx,
     input  wire             prb_rd_grant,
     input  wire             prb_rd_data_valid,
@@ -77,7 +78,7 @@ module bv_lsu_probe #(
   reg [4:0] ps_q;
 
   // op
-  reg [3:0] p_tag_q;
+  reg [BV_TAG_W-1:0] p_tag_q;
   reg p_store_q;
   reg [1:0] p_eew_q;
   reg p_vm_q;
@@ -241,8 +242,7 @@ module bv_lsu_probe #(
 
   // mask scan of one 32-element chunk
   wire [4:0] scan_last = p_vl_q[9:5] - ((p_vl_q[4:0] == 5'd0) ? 5'd1 : 5'd0);
-  wire        scan_issue = ps_q == PS_SCAN && scan_req_q <= scan_last &&
-      seq_rd_ok[{p_tag_q, 5'd0, scan_req_q[3]}];
+  wire scan_issue = ps_q == PS_SCAN && scan_req_q <= scan_last && seq_rdp_ok[{5'd0, scan_req_q[3]}];
   reg [31:0] scan_in0;
   reg [31:0] scan_in1;
   reg [4:0] scan_first0;
@@ -299,7 +299,7 @@ module bv_lsu_probe #(
   wire e_next = e_skip || (e_push && e_field_last);
   wire e_look = e_ready && e_active && !e_filling_q && !e_misaligned && !e_same_page;
   wire        e_mask_issue = e_walk && !e_done && !e_mask_here && !e_mask_pend_q &&
-      seq_rd_ok[{p_tag_q, 5'd0, e_idx_q[8]}];
+      seq_rdp_ok[{5'd0, e_idx_q[8]}];
   wire [63:0] e_mul_add = e_addr_q + (p_stride_q << e_mul_q);
   wire [63:0] e_stride_next = e_addr_q + p_stride_q;
 
@@ -316,7 +316,7 @@ module bv_lsu_probe #(
   wire n_here = e_islice_valid_q && e_islice_num_q == n_byte[8:5];
   wire [5:0] i_slice = {p_vs2_q, 1'b0} + {2'd0, i_byte[8:5]};
   wire e_idx_issue = ps_q == PS_EIDX && !e_done && !i_here && !e_islice_pend_q &&
-      seq_rd_ok[{p_tag_q, i_slice}];
+      seq_rdp_ok[i_slice];
 
   function automatic [63:0] index_value;
     input [63:0] bits;

@@ -11,14 +11,15 @@
 // its last beat is sent, and the write table keeps the range of every write still
 // waiting for its response, for the load pipe to check.
 module bv_lsu_st #(
-    parameter integer UOP_W = 330
+    parameter integer UOP_W = 330,
+    parameter integer TAG_W = 5
 ) (
     input  wire             clk,
     input  wire             rst_n,
     // launch
     input  wire             st_launch_valid,
     input  wire [UOP_W-1:0] st_launch_uop,
-    input  wire [      3:0] st_launch_tag,
+    input  wire [TAG_W-1:0] st_launch_tag,
     output wire             st_launch_ready,
     output wire [      2:0] st_launch_entry,
     output wire             st_launch_elem,
@@ -55,10 +56,10 @@ module bv_lsu_st #(
     output wire [     55:0] st_dist_lo,
     output wire [     55:0] st_dist_hi,
     // register file
-    input  wire [   1023:0] seq_rd_ok,
+    input  wire [     63:0] seq_rdp_ok,
     output wire             st_rd_valid,
     output wire [      5:0] st_rd_slice,
-    output wire [      3:0] st_rd_tag,
+    output wire [TAG_W-1:0] st_rd_tag,
     output wire             st_rd_mask_en,
     output wire [      8:0] st_rd_mask_idx,
     input  wire             st_rd_grant,
@@ -66,10 +67,10 @@ module bv_lsu_st #(
     input  wire [    255:0] st_rd_data,
     input  wire [     31:0] st_rd_mask,
     output wire             st_rdb_valid,
-    output wire [      3:0] st_rdb_tag,
+    output wire [TAG_W-1:0] st_rdb_tag,
     output wire [     63:0] st_rdb_slices,
     output wire             st_cmp_valid,
-    output wire [      3:0] st_cmp_tag,
+    output wire [TAG_W-1:0] st_cmp_tag,
     // write address, data and response
     output wire             st_aw_valid,
     input  wire             st_aw_ready,
@@ -93,7 +94,7 @@ module bv_lsu_st #(
 
   // Op queue
   reg [7:0] op_valid_q;
-  reg [3:0] op_tag_q[0:7];
+  reg [BV_TAG_W-1:0] op_tag_q[0:7];
   reg [4:0] op_vd_q[0:7];
   reg [1:0] op_eew_q[0:7];
   reg [7:0] op_vm_q;
@@ -131,12 +132,12 @@ module bv_lsu_st #(
   reg [2:0] rd_f_q;
   reg [2:0] rd_inflight_q;
   reg rdb_valid_q;
-  reg [3:0] rdb_tag_q;
+  reg [BV_TAG_W-1:0] rdb_tag_q;
   reg [5:0] rdb_slice_q;
   reg cmp_stage_q;
-  reg [3:0] cmp_stage_tag_q;
+  reg [BV_TAG_W-1:0] cmp_stage_tag_q;
   reg cmp_valid_q;
-  reg [3:0] cmp_tag_q;
+  reg [BV_TAG_W-1:0] cmp_tag_q;
 
   // assembler
   reg [2:0] asm_ptr_q;
@@ -227,9 +228,9 @@ module bv_lsu_st #(
 
   // Mask bits come from v0, so a masked read also waits for the v0 slice that holds them
   wire [8:0] rd_mask_idx = {rd_j, 5'd0} >> op_eew_q[rd_e];
-  wire rd_mask_ok = op_vm_q[rd_e] || seq_rd_ok[{op_tag_q[rd_e], 5'd0, rd_mask_idx[8]}];
+  wire rd_mask_ok = op_vm_q[rd_e] || seq_rdp_ok[{5'd0, rd_mask_idx[8]}];
 
-  assign st_rd_valid = rd_run && rd_credit && seq_rd_ok[{op_tag_q[rd_e], rd_slice}] && rd_mask_ok;
+  assign st_rd_valid = rd_run && rd_credit && seq_rdp_ok[rd_slice] && rd_mask_ok;
   assign st_rd_slice = rd_slice;
   assign st_rd_tag = op_tag_q[rd_e];
   assign st_rd_mask_en = !op_vm_q[rd_e];
@@ -513,10 +514,10 @@ module bv_lsu_st #(
   integer e;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmp_stage_tag_q <= 4'd0;
-      cmp_tag_q       <= 4'd0;
+      cmp_stage_tag_q <= {BV_TAG_W{1'b0}};
+      cmp_tag_q       <= {BV_TAG_W{1'b0}};
       rdb_slice_q     <= 6'd0;
-      rdb_tag_q       <= 4'd0;
+      rdb_tag_q       <= {BV_TAG_W{1'b0}};
       op_valid_q      <= 8'd0;
       op_data_done_q  <= 8'd0;
       op_gen_q        <= 8'd0;

@@ -16,8 +16,10 @@ module bv_perm #(
     perm_ready,
     seq_alu_uop,
     seq_alu_tag,
-    seq_rd_ok,
-    seq_wr_ok,
+    perm_rdp_tag,
+    seq_rdp_ok,
+    perm_wrp_tag,
+    seq_wrp_ok,
     perm_rd_valid,
     perm_rd_mask_en,
     perm_rd_slice,
@@ -64,9 +66,11 @@ module bv_perm #(
   input wire [UOP_W-1:0] seq_alu_uop;
   input wire [BV_TAG_W-1:0] seq_alu_tag;
 
-  // Permissions
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
-  input wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
+  // Permissions of the tags named, one row per requester
+  output wire [NREQ*BV_TAG_W-1:0] perm_rdp_tag;
+  input wire [NREQ*BV_NUM_SLICES-1:0] seq_rdp_ok;
+  output wire [BV_TAG_W-1:0] perm_wrp_tag;
+  input wire [BV_NUM_SLICES-1:0] seq_wrp_ok;
 
   // Register file reads: vs1 or v0, vs2, old vd
   output wire [NREQ-1:0] perm_rd_valid;
@@ -252,7 +256,8 @@ module bv_perm #(
       .launch_rdset(seq_alu_uop[BV_UOP_RDSET_LSB+:BV_NUM_SLICES]),
       .launch_pass_last(ld_gather ? ld[PERM_D_OFF_LAST_LSB+:4] - ld_off_first : 4'd0),
       .launch_repeat({ld_gather & ld_need[2], ld_gather, 1'b0}),
-      .seq_rd_ok(seq_rd_ok),
+      .rdp_tag(perm_rdp_tag),
+      .seq_rdp_ok(seq_rdp_ok),
       .rd_valid(perm_rd_valid),
       .rd_mask_en(perm_rd_mask_en),
       .rd_slice(perm_rd_slice),
@@ -1018,7 +1023,8 @@ module bv_perm #(
       .wb_push_last(push_last),
       .wb_push_stat(push_stat),
       .wb_push_nowr(push_nowr),
-      .seq_wr_ok(seq_wr_ok),
+      .wrp_tag(perm_wrp_tag),
+      .seq_wrp_ok(seq_wrp_ok),
       .wr_valid(perm_wr_valid),
       .wr_slice(perm_wr_slice),
       .wr_tag(perm_wr_tag),

@@ -1,33 +1,36 @@
 // Protocol checks of bv_perm, bound into every instance
 module bv_perm_chk #(
-    parameter integer UOP_W = 330
+    parameter integer UOP_W = 330,
+    parameter int TAG_W
 ) (
     input logic clk,
     input logic rst_n,
     input logic seq_perm_valid,
     input logic perm_ready,
     input logic [UOP_W-1:0] seq_alu_uop,
-    input logic [3:0] seq_alu_tag,
-    input logic [16*64-1:0] seq_rd_ok,
-    input logic [16*64-1:0] seq_wr_ok,
+    input logic [TAG_W-1:0] seq_alu_tag,
+    input logic [3*TAG_W-1:0] perm_rdp_tag,
+    input logic [3*64-1:0] seq_rdp_ok,
+    input logic [TAG_W-1:0] perm_wrp_tag,
+    input logic [63:0] seq_wrp_ok,
     input logic [2:0] perm_rd_valid,
     input logic [2:0] perm_rd_mask_en,
     input logic [3*6-1:0] perm_rd_slice,
-    input logic [3*4-1:0] perm_rd_tag,
+    input logic [3*TAG_W-1:0] perm_rd_tag,
     input logic [3*9-1:0] perm_rd_mask_idx,
     input logic [2:0] vrf_rd_grant,
     input logic perm_wr_valid,
     input logic [5:0] perm_wr_slice,
-    input logic [3:0] perm_wr_tag,
+    input logic [TAG_W-1:0] perm_wr_tag,
     input logic [255:0] perm_wr_data,
     input logic [31:0] perm_wr_be,
     input logic vrf_wr_grant,
     input logic perm_rdb_valid,
-    input logic [3:0] perm_rdb_tag,
+    input logic [TAG_W-1:0] perm_rdb_tag,
     input logic perm_wrb_valid,
-    input logic [3:0] perm_wrb_tag,
+    input logic [TAG_W-1:0] perm_wrb_tag,
     input logic perm_cmp_valid,
-    input logic [3:0] perm_cmp_tag,
+    input logic [TAG_W-1:0] perm_cmp_tag,
     input logic perm_xres_valid,
     input logic [4:0] push_sources,
     input logic [3:0] reserve_sources
@@ -36,14 +39,14 @@ module bv_perm_chk #(
   `include "bv_uop.vh"
 
   typedef struct {
-    logic [3:0] tag;
+    logic [TAG_W-1:0] tag;
     logic xd;
     logic xres_seen;
   } pending_t;
 
   pending_t accepted[$];
 
-  function automatic logic pending_tag(logic [3:0] tag);
+  function automatic logic pending_tag(logic [TAG_W-1:0] tag);
     foreach (accepted[i]) if (accepted[i].tag == tag) return 1'b1;
     return 1'b0;
   endfunction
@@ -51,18 +54,17 @@ module bv_perm_chk #(
   // Read requests
   for (genvar q = 0; q < 3; q++) begin : g_rd
     wire [5:0] slice = perm_rd_slice[q*6+:6];
-    wire [3:0] tag = perm_rd_tag[q*4+:4];
+    wire [TAG_W-1:0] tag = perm_rd_tag[q*TAG_W+:TAG_W];
 
-    assert property (@(posedge clk) disable iff (!rst_n) perm_rd_valid[q] |-> seq_rd_ok[{
-      tag, slice
-    }])
+    assert property (@(posedge clk) disable iff (!rst_n) perm_rd_valid[q] |->
+        perm_rdp_tag[q*TAG_W+:TAG_W] == tag && seq_rdp_ok[q*64+slice])
     else $error("perm: read of slice %0d by tag %0d without permission", slice, tag);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         perm_rd_valid[q] && !vrf_rd_grant[q] |=> perm_rd_valid[q] && $stable(
         perm_rd_slice[q*6+:6]
     ) && $stable(
-        perm_rd_tag[q*4+:4]
+        perm_rd_tag[q*TAG_W+:TAG_W]
     ) && $stable(
         perm_rd_mask_en[q]
     ) && $stable(
@@ -72,9 +74,8 @@ module bv_perm_chk #(
   end
 
   // Write request
-  assert property (@(posedge clk) disable iff (!rst_n) perm_wr_valid |-> seq_wr_ok[{
-    perm_wr_tag, perm_wr_slice
-  }])
+  assert property (@(posedge clk) disable iff (!rst_n) perm_wr_valid |->
+      perm_wrp_tag == perm_wr_tag && seq_wrp_ok[perm_wr_slice])
   else $error("perm: write of slice %0d by tag %0d without permission", perm_wr_slice, perm_wr_tag);
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,6 +115,15 @@ module bv_perm_chk #(
     if (!rst_n) begin
       accepted.delete();
     end else begin
+      for (int q = 0; q < 3; q++) begin
+        if (perm_rd_valid[q] && !pending_tag(perm_rd_tag[q*TAG_W+:TAG_W])) begin
+          $error("perm: permission port %0d names tag %0d, which has no micro-op", q,
+                 perm_rd_tag[q*TAG_W+:TAG_W]);
+        end
+      end
+      if (perm_wr_valid && !pending_tag(perm_wr_tag)) begin
+        $error("perm: write permission port names tag %0d, which has no micro-op", perm_wr_tag);
+      end
       if (perm_rdb_valid && !pending_tag(perm_rdb_tag)) begin
         $error("perm: read broadcast for tag %0d, which has no micro-op", perm_rdb_tag);
       end
@@ -153,7 +163,8 @@ module bv_perm_chk #(
 endmodule
 
 bind bv_perm bv_perm_chk #(
-    .UOP_W(UOP_W)
+    .UOP_W(UOP_W),
+    .TAG_W(BV_TAG_W)
 ) u_perm_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -161,8 +172,10 @@ bind bv_perm bv_perm_chk #(
     .perm_ready(perm_ready),
     .seq_alu_uop(seq_alu_uop),
     .seq_alu_tag(seq_alu_tag),
-    .seq_rd_ok(seq_rd_ok),
-    .seq_wr_ok(seq_wr_ok),
+    .perm_rdp_tag(perm_rdp_tag),
+    .seq_rdp_ok(seq_rdp_ok),
+    .perm_wrp_tag(perm_wrp_tag),
+    .seq_wrp_ok(seq_wrp_ok),
     .perm_rd_valid(perm_rd_valid),
     .perm_rd_mask_en(perm_rd_mask_en),
     .perm_rd_slice(perm_rd_slice),

@@ -1,13 +1,16 @@
-// Sequencer. Micro-ops arrive in program order, take the next of sixteen tags and enter
-// the ALU or the memory queue; each queue launches its head in order as soon as the
-// target unit is ready. The scoreboard turns the units' read and write broadcasts into
-// per-tag slice permissions. Units complete out of order, and tags are reclaimed in
+// Sequencer. Micro-ops arrive in program order, take the next of thirty-two tags and
+// enter the ALU or the memory queue; each queue launches its head in order as soon as
+// the target unit is ready. The scoreboard turns the units' read and write broadcasts
+// into registered per-tag slice permissions, and every permission port of a unit gets
+// the row of the tag it names. Units complete out of order, and tags are reclaimed in
 // order from the head, where the completion and its flags are reported to the core.
 
 module bv_seq #(
     parameter integer NRDB  = 3,
     parameter integer NWRB  = 2,
     parameter integer NCMP  = 3,
+    parameter integer NRDP  = 3,
+    parameter integer NWRP  = 1,
     parameter integer LANES = 4,
     parameter integer VLEN  = 512,
     parameter integer UOP_W = 330
@@ -38,8 +41,10 @@ module bv_seq #(
     unit_cmp_tag,
     unit_cmp_fflags,
     unit_cmp_vxsat,
-    seq_rd_ok,
-    seq_wr_ok,
+    unit_rdp_tag,
+    unit_wrp_tag,
+    seq_rdp_ok,
+    seq_wrp_ok,
     seq_head_tag,
     cmpl_valid,
     cmpl_fflags,
@@ -86,9 +91,11 @@ module bv_seq #(
   input wire [NCMP*BV_FFLAGS_W-1:0] unit_cmp_fflags;
   input wire [NCMP-1:0] unit_cmp_vxsat;
 
-  // Permissions
-  output wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_rd_ok;
-  output wire [BV_NUM_TAGS*BV_NUM_SLICES-1:0] seq_wr_ok;
+  // Permission ports
+  input wire [NRDP*BV_TAG_W-1:0] unit_rdp_tag;
+  input wire [NWRP*BV_TAG_W-1:0] unit_wrp_tag;
+  output wire [NRDP*BV_NUM_SLICES-1:0] seq_rdp_ok;
+  output wire [NWRP*BV_NUM_SLICES-1:0] seq_wrp_ok;
   output wire [BV_TAG_W-1:0] seq_head_tag;
 
   // Completion channel
@@ -262,17 +269,33 @@ module bv_seq #(
     for (gp = 0; gp < NWRB; gp = gp + 1) begin : g_wrb
       assign wrb_slices[gp*SLICES+:SLICES] = unit_wrb_slices[gp*BV_NUM_SLICES+:SLICES];
     end
-    for (gp = 0; gp < BV_NUM_TAGS; gp = gp + 1) begin : g_ok
+  endgenerate
+
+  // Permission lookup
+  // Each port reads one row of the registered arrays, so a port costs a 64-bit tag mux
+  // and the interface does not grow with the tag count.
+  wire [NRDP*SLICES-1:0] rdp_row;
+  wire [NWRP*SLICES-1:0] wrp_row;
+
+  generate
+    for (gp = 0; gp < NRDP; gp = gp + 1) begin : g_rdp
+      assign rdp_row[gp*SLICES+:SLICES] = sb_rd_ok[unit_rdp_tag[gp*BV_TAG_W+:BV_TAG_W]*SLICES+:SLICES];
       if (SLICES < BV_NUM_SLICES) begin : g_pad
-        assign seq_rd_ok[gp*BV_NUM_SLICES+:BV_NUM_SLICES] = {
-          {(BV_NUM_SLICES - SLICES) {1'b0}}, sb_rd_ok[gp*SLICES+:SLICES]
-        };
-        assign seq_wr_ok[gp*BV_NUM_SLICES+:BV_NUM_SLICES] = {
-          {(BV_NUM_SLICES - SLICES) {1'b0}}, sb_wr_ok[gp*SLICES+:SLICES]
+        assign seq_rdp_ok[gp*BV_NUM_SLICES+:BV_NUM_SLICES] = {
+          {(BV_NUM_SLICES - SLICES) {1'b0}}, rdp_row[gp*SLICES+:SLICES]
         };
       end else begin : g_full
-        assign seq_rd_ok[gp*BV_NUM_SLICES+:BV_NUM_SLICES] = sb_rd_ok[gp*SLICES+:SLICES];
-        assign seq_wr_ok[gp*BV_NUM_SLICES+:BV_NUM_SLICES] = sb_wr_ok[gp*SLICES+:SLICES];
+        assign seq_rdp_ok[gp*BV_NUM_SLICES+:BV_NUM_SLICES] = rdp_row[gp*SLICES+:SLICES];
+      end
+    end
+    for (gp = 0; gp < NWRP; gp = gp + 1) begin : g_wrp
+      assign wrp_row[gp*SLICES+:SLICES] = sb_wr_ok[unit_wrp_tag[gp*BV_TAG_W+:BV_TAG_W]*SLICES+:SLICES];
+      if (SLICES < BV_NUM_SLICES) begin : g_pad
+        assign seq_wrp_ok[gp*BV_NUM_SLICES+:BV_NUM_SLICES] = {
+          {(BV_NUM_SLICES - SLICES) {1'b0}}, wrp_row[gp*SLICES+:SLICES]
+        };
+      end else begin : g_full
+        assign seq_wrp_ok[gp*BV_NUM_SLICES+:BV_NUM_SLICES] = wrp_row[gp*SLICES+:SLICES];
       end
     end
   endgenerate

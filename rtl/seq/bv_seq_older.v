@@ -4,8 +4,8 @@
 // cover both cases without rotating the sets.
 
 module bv_seq_older #(
-    parameter integer TAGS   = 16,
-    parameter integer TAG_W  = 4,
+    parameter integer TAGS   = 32,
+    parameter integer TAG_W  = $clog2(TAGS),
     parameter integer SLICES = 64
 ) (
     input  wire [TAGS*SLICES-1:0] pend,

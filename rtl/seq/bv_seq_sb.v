@@ -5,7 +5,7 @@
 // write. Both permission arrays are registered.
 
 module bv_seq_sb #(
-    parameter integer TAGS  = 16,
+    parameter integer TAGS  = 32,
     parameter integer LANES = 4,
     parameter integer VLEN  = 512,
     parameter integer NRDB  = 3,

@@ -1,7 +1,7 @@
 // Scoreboard checker, bound into every bv_seq_sb
 
 module bv_seq_sb_chk #(
-    parameter int TAGS   = 16,
+    parameter int TAGS   = 32,
     parameter int NRDB   = 3,
     parameter int NWRB   = 2,
     parameter int NCMP   = 3,

@@ -200,8 +200,6 @@ module bv_top (
   localparam integer NUM_CMP = 8;
   localparam integer LSU_PIPES = 2;
 
-  localparam integer PERM_W = BV_NUM_TAGS * BV_NUM_SLICES;
-
   wire rst_core_n;
   wire rst_axi_n;
 
@@ -235,9 +233,11 @@ module bv_top (
   wire [BV_TAG_W-1:0] seq_mem_tag;
   wire fma_ready;
 
-  // Scoreboard
-  wire [PERM_W-1:0] seq_rd_ok;
-  wire [PERM_W-1:0] seq_wr_ok;
+  // Scoreboard and permission ports, one per register-file requester
+  wire [NUM_RD*BV_TAG_W-1:0] unit_rdp_tag;
+  wire [NUM_WR*BV_TAG_W-1:0] unit_wrp_tag;
+  wire [NUM_RD*BV_NUM_SLICES-1:0] seq_rdp_ok;
+  wire [NUM_WR*BV_NUM_SLICES-1:0] seq_wrp_ok;
   wire [BV_TAG_W-1:0] seq_head_tag;
   wire seq_idle;
   wire lsu_idle;
@@ -470,7 +470,9 @@ module bv_top (
   bv_seq #(
       .NRDB(NUM_RDB),
       .NWRB(NUM_WRB),
-      .NCMP(NUM_CMP)
+      .NCMP(NUM_CMP),
+      .NRDP(NUM_RD),
+      .NWRP(NUM_WR)
   ) u_seq (
       .clk            (clk),
       .rst_n          (rst_core_n),
@@ -498,8 +500,10 @@ module bv_top (
       .unit_cmp_tag   (unit_cmp_tag),
       .unit_cmp_fflags(unit_cmp_fflags),
       .unit_cmp_vxsat (unit_cmp_vxsat),
-      .seq_rd_ok      (seq_rd_ok),
-      .seq_wr_ok      (seq_wr_ok),
+      .unit_rdp_tag   (unit_rdp_tag),
+      .unit_wrp_tag   (unit_wrp_tag),
+      .seq_rdp_ok     (seq_rdp_ok),
+      .seq_wrp_ok     (seq_wrp_ok),
       .seq_head_tag   (seq_head_tag),
       .cmpl_valid     (cmpl_valid),
       .cmpl_fflags    (cmpl_fflags),
@@ -538,8 +542,10 @@ module bv_top (
       .fma_ready      (fma_ready),
       .seq_alu_uop    (seq_alu_uop),
       .seq_alu_tag    (seq_alu_tag),
-      .seq_rd_ok      (seq_rd_ok),
-      .seq_wr_ok      (seq_wr_ok),
+      .fma_rdp_tag    (unit_rdp_tag[RD_FMA*BV_TAG_W+:3*BV_TAG_W]),
+      .seq_rdp_ok     (seq_rdp_ok[RD_FMA*BV_NUM_SLICES+:3*BV_NUM_SLICES]),
+      .fma_wrp_tag    (unit_wrp_tag[WR_FMA*BV_TAG_W+:BV_TAG_W]),
+      .seq_wrp_ok     (seq_wrp_ok[WR_FMA*BV_NUM_SLICES+:BV_NUM_SLICES]),
       .fma_rd_valid   (unit_rd_valid[RD_FMA+:3]),
       .fma_rd_mask_en (unit_rd_mask_en[RD_FMA+:3]),
       .fma_rd_slice   (unit_rd_slice[RD_FMA*BV_SLICE_IDX_W+:3*BV_SLICE_IDX_W]),
@@ -573,8 +579,10 @@ module bv_top (
       .ialu_ready      (ialu_ready),
       .seq_alu_uop     (seq_alu_uop),
       .seq_alu_tag     (seq_alu_tag),
-      .seq_rd_ok       (seq_rd_ok),
-      .seq_wr_ok       (seq_wr_ok),
+      .ialu_rdp_tag    (unit_rdp_tag[RD_IALU*BV_TAG_W+:3*BV_TAG_W]),
+      .seq_rdp_ok      (seq_rdp_ok[RD_IALU*BV_NUM_SLICES+:3*BV_NUM_SLICES]),
+      .ialu_wrp_tag    (unit_wrp_tag[WR_IALU*BV_TAG_W+:BV_TAG_W]),
+      .seq_wrp_ok      (seq_wrp_ok[WR_IALU*BV_NUM_SLICES+:BV_NUM_SLICES]),
       .ialu_rd_valid   (unit_rd_valid[RD_IALU+:3]),
       .ialu_rd_mask_en (unit_rd_mask_en[RD_IALU+:3]),
       .ialu_rd_slice   (unit_rd_slice[RD_IALU*BV_SLICE_IDX_W+:3*BV_SLICE_IDX_W]),
@@ -608,8 +616,10 @@ module bv_top (
       .imul_ready      (imul_ready),
       .seq_alu_uop     (seq_alu_uop),
       .seq_alu_tag     (seq_alu_tag),
-      .seq_rd_ok       (seq_rd_ok),
-      .seq_wr_ok       (seq_wr_ok),
+      .imul_rdp_tag    (unit_rdp_tag[RD_IMUL*BV_TAG_W+:3*BV_TAG_W]),
+      .seq_rdp_ok      (seq_rdp_ok[RD_IMUL*BV_NUM_SLICES+:3*BV_NUM_SLICES]),
+      .imul_wrp_tag    (unit_wrp_tag[WR_IMUL*BV_TAG_W+:BV_TAG_W]),
+      .seq_wrp_ok      (seq_wrp_ok[WR_IMUL*BV_NUM_SLICES+:BV_NUM_SLICES]),
       .imul_rd_valid   (unit_rd_valid[RD_IMUL+:3]),
       .imul_rd_mask_en (unit_rd_mask_en[RD_IMUL+:3]),
       .imul_rd_slice   (unit_rd_slice[RD_IMUL*BV_SLICE_IDX_W+:3*BV_SLICE_IDX_W]),
@@ -643,8 +653,10 @@ module bv_top (
       .fdiv_ready      (fdiv_ready),
       .seq_alu_uop     (seq_alu_uop),
       .seq_alu_tag     (seq_alu_tag),
-      .seq_rd_ok       (seq_rd_ok),
-      .seq_wr_ok       (seq_wr_ok),
+      .fdiv_rdp_tag    (unit_rdp_tag[RD_FDIV*BV_TAG_W+:2*BV_TAG_W]),
+      .seq_rdp_ok      (seq_rdp_ok[RD_FDIV*BV_NUM_SLICES+:2*BV_NUM_SLICES]),
+      .fdiv_wrp_tag    (unit_wrp_tag[WR_FDIV*BV_TAG_W+:BV_TAG_W]),
+      .seq_wrp_ok      (seq_wrp_ok[WR_FDIV*BV_NUM_SLICES+:BV_NUM_SLICES]),
       .fdiv_rd_valid   (unit_rd_valid[RD_FDIV+:2]),
       .fdiv_rd_mask_en (unit_rd_mask_en[RD_FDIV+:2]),
       .fdiv_rd_slice   (unit_rd_slice[RD_FDIV*BV_SLICE_IDX_W+:2*BV_SLICE_IDX_W]),
@@ -678,8 +690,10 @@ module bv_top (
       .perm_ready      (perm_ready),
       .seq_alu_uop     (seq_alu_uop),
       .seq_alu_tag     (seq_alu_tag),
-      .seq_rd_ok       (seq_rd_ok),
-      .seq_wr_ok       (seq_wr_ok),
+      .perm_rdp_tag    (unit_rdp_tag[RD_PERM*BV_TAG_W+:3*BV_TAG_W]),
+      .seq_rdp_ok      (seq_rdp_ok[RD_PERM*BV_NUM_SLICES+:3*BV_NUM_SLICES]),
+      .perm_wrp_tag    (unit_wrp_tag[WR_PERM*BV_TAG_W+:BV_TAG_W]),
+      .seq_wrp_ok      (seq_wrp_ok[WR_PERM*BV_NUM_SLICES+:BV_NUM_SLICES]),
       .perm_rd_valid   (unit_rd_valid[RD_PERM+:3]),
       .perm_rd_mask_en (unit_rd_mask_en[RD_PERM+:3]),
       .perm_rd_slice   (unit_rd_slice[RD_PERM*BV_SLICE_IDX_W+:3*BV_SLICE_IDX_W]),
@@ -717,8 +731,10 @@ module bv_top (
           .dot_ready      (dot_ready),
           .seq_alu_uop    (seq_alu_uop),
           .seq_alu_tag    (seq_alu_tag),
-          .seq_rd_ok      (seq_rd_ok),
-          .seq_wr_ok      (seq_wr_ok),
+          .dot_rdp_tag    (unit_rdp_tag[RD_DOT*BV_TAG_W+:2*BV_TAG_W]),
+          .seq_rdp_ok     (seq_rdp_ok[RD_DOT*BV_NUM_SLICES+:2*BV_NUM_SLICES]),
+          .dot_wrp_tag    (unit_wrp_tag[WR_DOT*BV_TAG_W+:BV_TAG_W]),
+          .seq_wrp_ok     (seq_wrp_ok[WR_DOT*BV_NUM_SLICES+:BV_NUM_SLICES]),
           .dot_rd_valid   (unit_rd_valid[RD_DOT+:2]),
           .dot_rd_mask_en (unit_rd_mask_en[RD_DOT+:2]),
           .dot_rd_slice   (unit_rd_slice[RD_DOT*BV_SLICE_IDX_W+:2*BV_SLICE_IDX_W]),
@@ -758,7 +774,9 @@ module bv_top (
     end
   endgenerate
 
-  bv_lsu u_lsu (
+  bv_lsu #(
+      .TAG_W(BV_TAG_W)
+  ) u_lsu (
       .clk            (clk),
       .rst_n          (rst_core_n),
       .axi_rst_n      (rst_axi_n),
@@ -778,8 +796,10 @@ module bv_top (
       .lsu_st_ready   (lsu_st_ready),
       .seq_mem_uop    (seq_mem_uop),
       .seq_mem_tag    (seq_mem_tag),
-      .seq_rd_ok      (seq_rd_ok),
-      .seq_wr_ok      (seq_wr_ok),
+      .lsu_rdp_tag    (unit_rdp_tag[RD_LSU*BV_TAG_W+:3*BV_TAG_W]),
+      .seq_rdp_ok     (seq_rdp_ok[RD_LSU*BV_NUM_SLICES+:3*BV_NUM_SLICES]),
+      .lsu_wrp_tag    (unit_wrp_tag[WR_LSU*BV_TAG_W+:BV_TAG_W]),
+      .seq_wrp_ok     (seq_wrp_ok[WR_LSU*BV_NUM_SLICES+:BV_NUM_SLICES]),
       .lsu_rd_valid   (unit_rd_valid[RD_LSU+:3]),
       .lsu_rd_mask_en (unit_rd_mask_en[RD_LSU+:3]),
       .lsu_rd_slice   (unit_rd_slice[RD_LSU*BV_SLICE_IDX_W+:3*BV_SLICE_IDX_W]),

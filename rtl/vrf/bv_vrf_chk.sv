@@ -1,21 +1,22 @@
 // Register-file checker, bound into every bv_vrf
 
 module bv_vrf_chk #(
-    parameter int NRD = 6,
-    parameter int NWR = 2
+    parameter int NRD   = 6,
+    parameter int NWR   = 2,
+    parameter int TAG_W
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic [  NRD-1:0] unit_rd_valid,
-    input logic [NRD*6-1:0] unit_rd_slice,
-    input logic [NRD*4-1:0] unit_rd_tag,
-    input logic [  NRD-1:0] vrf_rd_grant,
-    input logic [  NRD-1:0] vrf_rd_valid,
-    input logic [  NWR-1:0] unit_wr_valid,
-    input logic [NWR*6-1:0] unit_wr_slice,
-    input logic [NWR*4-1:0] unit_wr_tag,
-    input logic [  NWR-1:0] vrf_wr_grant,
-    input logic [      3:0] seq_head_tag
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [      NRD-1:0] unit_rd_valid,
+    input logic [    NRD*6-1:0] unit_rd_slice,
+    input logic [NRD*TAG_W-1:0] unit_rd_tag,
+    input logic [      NRD-1:0] vrf_rd_grant,
+    input logic [      NRD-1:0] vrf_rd_valid,
+    input logic [      NWR-1:0] unit_wr_valid,
+    input logic [    NWR*6-1:0] unit_wr_slice,
+    input logic [NWR*TAG_W-1:0] unit_wr_tag,
+    input logic [      NWR-1:0] vrf_wr_grant,
+    input logic [    TAG_W-1:0] seq_head_tag
 );
 
   // Grant rules per port kind, evaluated pairwise
@@ -29,10 +30,10 @@ module bv_vrf_chk #(
   logic run_q;
   logic [NRD-1:0] grant_d2_q;
 
-  function automatic logic beats(input logic [3:0] tag_a, input logic [3:0] tag_b,
+  function automatic logic beats(input logic [TAG_W-1:0] tag_a, input logic [TAG_W-1:0] tag_b,
                                  input int index_a, input int index_b);
-    logic [3:0] age_a;
-    logic [3:0] age_b;
+    logic [TAG_W-1:0] age_a;
+    logic [TAG_W-1:0] age_b;
     age_a = tag_a - seq_head_tag;
     age_b = tag_b - seq_head_tag;
     return age_a < age_b || (age_a == age_b && index_a < index_b);
@@ -49,7 +50,7 @@ module bv_vrf_chk #(
         if (j != i && unit_rd_slice[j*6+:3] == unit_rd_slice[i*6+:3]) begin
           if (vrf_rd_grant[i] && vrf_rd_grant[j]) rd_bank_clash = 1'b1;
           if (vrf_rd_grant[i] && unit_rd_valid[j] && beats(
-                  unit_rd_tag[j*4+:4], unit_rd_tag[i*4+:4], j, i
+                  unit_rd_tag[j*TAG_W+:TAG_W], unit_rd_tag[i*TAG_W+:TAG_W], j, i
               )) begin
             rd_not_oldest = 1'b1;
           end
@@ -68,7 +69,7 @@ module bv_vrf_chk #(
         if (j != i && unit_wr_slice[j*6+:3] == unit_wr_slice[i*6+:3]) begin
           if (vrf_wr_grant[i] && vrf_wr_grant[j]) wr_bank_clash = 1'b1;
           if (vrf_wr_grant[i] && unit_wr_valid[j] && beats(
-                  unit_wr_tag[j*4+:4], unit_wr_tag[i*4+:4], j, i
+                  unit_wr_tag[j*TAG_W+:TAG_W], unit_wr_tag[i*TAG_W+:TAG_W], j, i
               )) begin
             wr_not_oldest = 1'b1;
           end
@@ -142,6 +143,7 @@ module bv_vrf_chk #(
 endmodule
 
 bind bv_vrf bv_vrf_chk #(
-    .NRD(NRD),
-    .NWR(NWR)
+    .NRD  (NRD),
+    .NWR  (NWR),
+    .TAG_W(BV_TAG_W)
 ) u_vrf_chk (.*);

@@ -33,7 +33,7 @@ for one clock near 400 MHz on ASAP7.
   widths (the .wv forms, narrowing shifts and clips, widening multiply-adds and
   reductions, vrgatherei16, vcompress and indexed stores). Where QEMU accepts such an
   encoding, the unit follows RVV 1.0.
-- Sixteen in-flight micro-ops with slice-granular chaining (256-bit slices), out-of-order
+- Thirty-two in-flight micro-ops with slice-granular chaining (256-bit slices), out-of-order
   completion, and a scoreboard of pending reads and writes per tag.
 - bv_fma: FP16, FP32 and FP64 arithmetic, fused multiply-adds, widening forms, min/max,
   sign injection, classify, compares, merges and every conversion, all five rounding
