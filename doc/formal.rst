@@ -2,8 +2,8 @@ Formal proofs
 =============
 
 Two blocks are proved with SymbiYosys at two lanes and VLEN 128: the sequencer
-scoreboard ``bv_seq_sb`` (16 tags, 32 slices, three read broadcast ports, two write
-broadcast ports and three completion ports, as in ``bv_top``) and the load reorder
+scoreboard ``bv_seq_sb`` (32 tags as in the design, 32 slices, three read broadcast
+ports, two write broadcast ports and three completion ports, as in ``bv_top``) and the load reorder
 buffer ``bv_lsu_lrb`` (32 entries of four 128-bit beats, RAM through the
 ``fakeregfile_128x64`` model). The harnesses are in ``formal/``. ``make formal`` runs
 every proof and prints one ``PASS formal/<property>`` or ``FAIL formal/<property>``
@@ -60,9 +60,11 @@ The proof is unbounded (k-induction, smtbmc with bitwuzla, depth 1). Slices neve
 interact in the scoreboard, so every run proves the properties of one slice and
 synthesis removes the other 31 from the cone. The make target runs the slices one per
 core, after the reorder buffer's proof has started. The run of slice 0 also proves the
-two pool lemmas, and the runs of slices 1 to 31 assume them. One slice takes about 12 s
-of processor time, most of it in reading and flattening the design, so the 32 slices
-take about 6.5 minutes of processor time. With yices a slice took about 17 s.
+two pool lemmas, and the runs of slices 1 to 31 assume them. With 32 tags one slice
+takes about 140 s of processor time (the run of slice 0 with the lemmas 162 s), most of
+it in the induction step, so the 32 slices take about 75 minutes of processor time. With
+16 tags a slice took about 12 s. Each run has a wall-clock limit of 600 s
+(``FORMAL_TIMEOUT``), which a slice stays below only on an unloaded core.
 
 We tried one run over all 32 slices (word level, and gate level after ``techmap``) and
 a run with the slice index as a free constant. Neither finished its induction step in

@@ -15,7 +15,7 @@ wrap fault
 ~fault: depth 1
 fault: mode bmc
 shallow: depth 6
-wrap: depth 22
+wrap: depth 38
 
 [engines]
 ~fault: smtbmc bitwuzla

@@ -1,7 +1,7 @@
 // Proof harness for bv_seq_sb, also run in Verilator from tb_bv_seq_sb_formal
 
 module bv_seq_sb_formal #(
-    parameter int TAGS = 16,
+    parameter int TAGS = 32,
     parameter int LANES = 2,
     parameter int VLEN = 128,
     parameter int NRDB = 3,

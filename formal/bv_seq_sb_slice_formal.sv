@@ -1,7 +1,7 @@
 // Scoreboard properties of one slice, instanced by bv_seq_sb_formal
 
 module bv_seq_sb_slice_formal #(
-    parameter int TAGS = 16,
+    parameter int TAGS = 32,
     parameter int SLICES = 32,
     parameter int NRDB = 3,
     parameter int NWRB = 2,

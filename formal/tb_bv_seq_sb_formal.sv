@@ -2,7 +2,7 @@
 
 module tb_bv_seq_sb_formal;
 
-  localparam int TAGS = 16;
+  localparam int TAGS = 32;
   localparam int LANES = 2;
   localparam int VLEN = 128;
   localparam int NRDB = 3;
