@@ -5,18 +5,22 @@
 // index, and nothing is granted while reset is asserted or in the cycle after it. A read
 // granted in cycle c must come back in c + 2 with the slice as it stood after every write
 // granted up to c - 1, because a write granted in c is stored at the end of c + 1.
+//
+// A refused request is held unchanged until its grant, and it waits at most TAGS x 34
+// cycles for a read port and TAGS x 64 for a write port. Those bounds rest on the most
+// grants one micro-op gets from one bank (34 reads, 64 writes), which is checked as well.
 module bv_tb_arb_chk
   import bv_tb_pkg::*;
 #(
     parameter int NUM_RD = 19,
     parameter int NUM_WR = 7,
-    parameter int WAIT_LIMIT = 1024
+    parameter int TAG_W = 4
 ) (
     input logic                  clk,
     input logic                  rst_n,
     input logic [    NUM_RD-1:0] unit_rd_valid,
     input logic [  NUM_RD*6-1:0] unit_rd_slice,
-    input logic [  NUM_RD*4-1:0] unit_rd_tag,
+    input logic [NUM_RD*TAG_W-1:0] unit_rd_tag,
     input logic [    NUM_RD-1:0] unit_rd_mask_en,
     input logic [  NUM_RD*9-1:0] unit_rd_mask_idx,
     input logic [    NUM_RD-1:0] vrf_rd_grant,
@@ -25,26 +29,35 @@ module bv_tb_arb_chk
     input logic [ NUM_RD*32-1:0] vrf_rd_mask,
     input logic [    NUM_WR-1:0] unit_wr_valid,
     input logic [  NUM_WR*6-1:0] unit_wr_slice,
-    input logic [  NUM_WR*4-1:0] unit_wr_tag,
+    input logic [NUM_WR*TAG_W-1:0] unit_wr_tag,
     input logic [NUM_WR*256-1:0] unit_wr_data,
     input logic [ NUM_WR*32-1:0] unit_wr_be,
     input logic [    NUM_WR-1:0] vrf_wr_grant,
-    input logic [           3:0] seq_head_tag
+    input logic [     TAG_W-1:0] seq_head_tag
 );
 
   localparam int BANKS = 8;
   localparam int SLICES = 64;
   localparam int PIPE = 2;
+  localparam int TAGS = 1 << TAG_W;
+
+  // Grants of one bank to one micro-op: vrgather.vv at LMUL 8 reads two vs2 slices of
+  // every bank for each of its 16 destination slices, and two index slices; a strided or
+  // indexed segment load at EEW 8 writes each of two slices of a bank per element, 32 each
+  localparam int RD_PER_OP = 34;
+  localparam int WR_PER_OP = 64;
+  localparam int RD_WAIT_LIMIT = TAGS * RD_PER_OP;
+  localparam int WR_WAIT_LIMIT = TAGS * WR_PER_OP;
 
   // Oldest-first winner of each bank, ties to the lower index
   function automatic logic [31:0] predict(int count, logic [31:0] valid,
-                                          logic [32*6-1:0] slices, logic [32*4-1:0] tags);
+                                          logic [32*6-1:0] slices, logic [32*TAG_W-1:0] tags);
     logic [31:0] grant = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       int winner = -1;
-      logic [3:0] best = '0;
+      logic [TAG_W-1:0] best = '0;
       for (int i = 0; i < count; i++) begin
-        logic [3:0] age = tags[i*4+:4] - seq_head_tag;
+        logic [TAG_W-1:0] age = tags[i*TAG_W+:TAG_W] - seq_head_tag;
         if (valid[i] && slices[i*6+:3] == 3'(bank) && (winner < 0 || age < best)) begin
           winner = i;
           best   = age;
@@ -63,9 +76,10 @@ module bv_tb_arb_chk
       logic valid = is_write ? unit_wr_valid[i] : unit_rd_valid[i];
       logic granted = is_write ? vrf_wr_grant[i] : vrf_rd_grant[i];
       logic [5:0] slice = is_write ? unit_wr_slice[i*6+:6] : unit_rd_slice[i*6+:6];
-      logic [3:0] tag = is_write ? unit_wr_tag[i*4+:4] : unit_rd_tag[i*4+:4];
+      logic [TAG_W-1:0] tag = is_write ? unit_wr_tag[i*TAG_W+:TAG_W] : unit_rd_tag[i*TAG_W+:TAG_W];
       if (valid && slice[2:0] == 3'(bank)) begin
-        text = {text, $sformatf(" [%0d slice %0d tag %0d age %0d", i, slice, tag, 4'(tag - seq_head_tag))};
+        text = {text, $sformatf(" [%0d slice %0d tag %0d age %0d", i, slice, tag,
+                                TAG_W'(tag - seq_head_tag))};
         text = {text, granted ? " granted]" : "]"};
       end
     end
@@ -138,7 +152,18 @@ module bv_tb_arb_chk
   int unsigned wr_wait[NUM_WR];
   logic [NUM_WR-1:0] wr_held_q;
   logic [NUM_WR*6-1:0] wr_slice_q;
-  logic [NUM_WR*4-1:0] wr_tag_q;
+  logic [NUM_WR*TAG_W-1:0] wr_tag_q;
+  logic [NUM_RD-1:0] rd_held_q;
+  logic [NUM_RD*6-1:0] rd_slice_q;
+  logic [NUM_RD*TAG_W-1:0] rd_tag_q;
+  logic [NUM_RD-1:0] rd_mask_en_q;
+  logic [NUM_RD*9-1:0] rd_mask_idx_q;
+
+  // Grants of each bank to each live tag, cleared when the head passes the tag
+  int unsigned rd_by_tag[TAGS][BANKS];
+  int unsigned wr_by_tag[TAGS][BANKS];
+  logic [TAG_W-1:0] head_q;
+  int unsigned rd_op_peak, wr_op_peak;
   logic [NUM_WR*256-1:0] wr_data_q;
   logic [NUM_WR*32-1:0] wr_be_q;
 
@@ -162,7 +187,11 @@ module bv_tb_arb_chk
       wr_wait[w] = 0;
     end
     {rd_checked, wr_checked, rd_refused, wr_refused, data_checked, rd_crowded} = '0;
-    {rd_peak, wr_peak, rd_wait_peak, wr_wait_peak} = '0;
+    {rd_peak, wr_peak, rd_wait_peak, wr_wait_peak, rd_op_peak, wr_op_peak} = '0;
+    foreach (rd_by_tag[t, bank]) begin
+      rd_by_tag[t][bank] = 0;
+      wr_by_tag[t][bank] = 0;
+    end
   end
 
   function automatic void mask_bits(input logic [8:0] index, output logic [31:0] bits,
@@ -187,9 +216,9 @@ module bv_tb_arb_chk
 
     // Grants
     rd_expected = live ? NUM_RD'(predict(NUM_RD, 32'(unit_rd_valid), (32 * 6)'(unit_rd_slice),
-                                         (32 * 4)'(unit_rd_tag))) : '0;
+                                         (32 * TAG_W)'(unit_rd_tag))) : '0;
     wr_expected = live ? NUM_WR'(predict(NUM_WR, 32'(unit_wr_valid), (32 * 6)'(unit_wr_slice),
-                                         (32 * 4)'(unit_wr_tag))) : '0;
+                                         (32 * TAG_W)'(unit_wr_tag))) : '0;
     if (rd_expected != vrf_rd_grant && !power_on_edge) begin
       if (!live)
         tb_error($sformatf("arbitration: read grant %b in or just after reset", vrf_rd_grant));
@@ -209,40 +238,93 @@ module bv_tb_arb_chk
     if (live)
       for (int w = 0; w < NUM_WR; w++)
       if (wr_held_q[w] && (!unit_wr_valid[w] || unit_wr_slice[w*6+:6] != wr_slice_q[w*6+:6] ||
-                           unit_wr_tag[w*4+:4] != wr_tag_q[w*4+:4] ||
+                           unit_wr_tag[w*TAG_W+:TAG_W] != wr_tag_q[w*TAG_W+:TAG_W] ||
                            unit_wr_data[w*256+:256] != wr_data_q[w*256+:256] ||
                            unit_wr_be[w*32+:32] != wr_be_q[w*32+:32]))
         tb_error($sformatf(
                  "arbitration: write requester %0d dropped or changed its refused request (slice %0d tag %0d)",
                  w,
                  wr_slice_q[w*6+:6],
-                 wr_tag_q[w*4+:4]
+                 wr_tag_q[w*TAG_W+:TAG_W]
                  ));
+
+    // A refused read stays presented unchanged, mask fields included
+    if (live)
+      for (int i = 0; i < NUM_RD; i++)
+      if (rd_held_q[i] && (!unit_rd_valid[i] || unit_rd_slice[i*6+:6] != rd_slice_q[i*6+:6] ||
+                           unit_rd_tag[i*TAG_W+:TAG_W] != rd_tag_q[i*TAG_W+:TAG_W] ||
+                           unit_rd_mask_en[i] != rd_mask_en_q[i] ||
+                           (rd_mask_en_q[i] && unit_rd_mask_idx[i*9+:9] != rd_mask_idx_q[i*9+:9])))
+        tb_error($sformatf(
+                 "arbitration: read requester %0d dropped or changed its refused request (slice %0d tag %0d), now valid %0d slice %0d tag %0d",
+                 i,
+                 rd_slice_q[i*6+:6],
+                 rd_tag_q[i*TAG_W+:TAG_W],
+                 unit_rd_valid[i],
+                 unit_rd_slice[i*6+:6],
+                 unit_rd_tag[i*TAG_W+:TAG_W]
+                 ));
+
+    // Grants per micro-op and bank; a tag is free again once the head has passed it
+    if (!live) begin
+      foreach (rd_by_tag[t, bank]) begin
+        rd_by_tag[t][bank] = 0;
+        wr_by_tag[t][bank] = 0;
+      end
+    end else begin
+      for (logic [TAG_W-1:0] t = head_q; t != seq_head_tag; t++)
+      for (int bank = 0; bank < BANKS; bank++) begin
+        rd_by_tag[t][bank] = 0;
+        wr_by_tag[t][bank] = 0;
+      end
+      for (int i = 0; i < NUM_RD; i++)
+      if (unit_rd_valid[i] && vrf_rd_grant[i]) begin
+        automatic int t = int'(unit_rd_tag[i*TAG_W+:TAG_W]);
+        automatic int bank = int'(unit_rd_slice[i*6+:3]);
+        rd_by_tag[t][bank]++;
+        if (rd_by_tag[t][bank] > rd_op_peak) rd_op_peak = rd_by_tag[t][bank];
+        if (rd_by_tag[t][bank] == RD_PER_OP + 1)
+          tb_error($sformatf(
+                   "arbitration: tag %0d granted more than %0d reads of bank %0d (requester %0d)",
+                   t, RD_PER_OP, bank, i));
+      end
+      for (int w = 0; w < NUM_WR; w++)
+      if (unit_wr_valid[w] && vrf_wr_grant[w]) begin
+        automatic int t = int'(unit_wr_tag[w*TAG_W+:TAG_W]);
+        automatic int bank = int'(unit_wr_slice[w*6+:3]);
+        wr_by_tag[t][bank]++;
+        if (wr_by_tag[t][bank] > wr_op_peak) wr_op_peak = wr_by_tag[t][bank];
+        if (wr_by_tag[t][bank] == WR_PER_OP + 1)
+          tb_error($sformatf(
+                   "arbitration: tag %0d granted more than %0d writes of bank %0d (requester %0d)",
+                   t, WR_PER_OP, bank, w));
+      end
+    end
 
     // Waiting time of every request
     for (int i = 0; i < NUM_RD; i++) begin
       rd_wait[i] = live && unit_rd_valid[i] && !vrf_rd_grant[i] ? rd_wait[i] + 1 : 0;
       if (rd_wait[i] > rd_wait_peak) rd_wait_peak = rd_wait[i];
-      if (rd_wait[i] == WAIT_LIMIT)
+      if (rd_wait[i] == RD_WAIT_LIMIT + 1)
         tb_error($sformatf(
-                 "arbitration: read requester %0d refused for %0d cycles (slice %0d tag %0d head %0d)",
+                 "arbitration: read requester %0d refused for more than %0d cycles (slice %0d tag %0d head %0d)",
                  i,
-                 WAIT_LIMIT,
+                 RD_WAIT_LIMIT,
                  unit_rd_slice[i*6+:6],
-                 unit_rd_tag[i*4+:4],
+                 unit_rd_tag[i*TAG_W+:TAG_W],
                  seq_head_tag
                  ));
     end
     for (int w = 0; w < NUM_WR; w++) begin
       wr_wait[w] = live && unit_wr_valid[w] && !vrf_wr_grant[w] ? wr_wait[w] + 1 : 0;
       if (wr_wait[w] > wr_wait_peak) wr_wait_peak = wr_wait[w];
-      if (wr_wait[w] == WAIT_LIMIT)
+      if (wr_wait[w] == WR_WAIT_LIMIT + 1)
         tb_error($sformatf(
-                 "arbitration: write requester %0d refused for %0d cycles (slice %0d tag %0d head %0d)",
+                 "arbitration: write requester %0d refused for more than %0d cycles (slice %0d tag %0d head %0d)",
                  w,
-                 WAIT_LIMIT,
+                 WR_WAIT_LIMIT,
                  unit_wr_slice[w*6+:6],
-                 unit_wr_tag[w*4+:4],
+                 unit_wr_tag[w*TAG_W+:TAG_W],
                  seq_head_tag
                  ));
     end
@@ -334,6 +416,12 @@ module bv_tb_arb_chk
     wr_tag_q   <= unit_wr_tag;
     wr_data_q  <= unit_wr_data;
     wr_be_q    <= unit_wr_be;
+    rd_held_q  <= live ? unit_rd_valid & ~vrf_rd_grant : '0;
+    rd_slice_q <= unit_rd_slice;
+    rd_tag_q   <= unit_rd_tag;
+    rd_mask_en_q <= unit_rd_mask_en;
+    rd_mask_idx_q <= unit_rd_mask_idx;
+    head_q     <= seq_head_tag;
     rst_seen_q <= rst_n;
     power_on_edge = 1'b0;
   end
@@ -349,7 +437,7 @@ module bv_tb_arb_chk
 
   final
     $display(
-        "note  arbitration: %0d read and %0d write requests checked, %0d and %0d refused, %0d read results; at most %0d read and %0d write requesters in one cycle, 12 or more in %0d cycles; longest wait %0d read and %0d write cycles",
+        "note  arbitration: %0d read and %0d write requests checked, %0d and %0d refused, %0d read results; at most %0d read and %0d write requesters in one cycle, 12 or more in %0d cycles; longest wait %0d read and %0d write cycles (bounds %0d and %0d); most grants of one bank to one micro-op %0d reads and %0d writes",
         rd_checked,
         wr_checked,
         rd_refused,
@@ -359,14 +447,19 @@ module bv_tb_arb_chk
         wr_peak,
         rd_crowded,
         rd_wait_peak,
-        wr_wait_peak
+        wr_wait_peak,
+        RD_WAIT_LIMIT,
+        WR_WAIT_LIMIT,
+        rd_op_peak,
+        wr_op_peak
     );
 
 endmodule
 
 bind bv_vrf bv_tb_arb_chk #(
     .NUM_RD(NRD),
-    .NUM_WR(NWR)
+    .NUM_WR(NWR),
+    .TAG_W ($bits(seq_head_tag))
 ) u_tb_arb_chk (
     .clk             (clk),
     .rst_n           (rst_n),

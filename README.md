@@ -247,9 +247,9 @@ reads.
   The directed `stress_crowd` reaches 14 or 15 and `stress_shared_read` 12. Every
   top-level test checks the register file's grants cycle by cycle against the
   oldest-first rule (`dv/tb/bv_tb_arb_chk.sv`), so a fault that only changes the grant
-  order fails the test. The specification gives no bound on how long a request may wait
-  (the check uses 1,024 cycles) and does not say whether a refused read request must be
-  held.
+  order fails the test. It also asserts the interface specification's bounds on how
+  long a request may wait (34 cycles per tag for a read, 64 for a write) and that a
+  refused read request is held until granted.
 - Row 5 of the mutant table survives and is waived as equivalent at the ports, with the
   reason in the table, and has no proof (its port does differ in and just after reset).
   Row 9 left the table because the register-file grant change removed its line, and row
