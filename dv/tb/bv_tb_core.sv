@@ -90,6 +90,13 @@ module bv_tb_core
   int unsigned trap_ack_min = 1;
   int unsigned trap_ack_max = 6;
 
+  // The acknowledge waits while this is set
+  bit trap_ack_hold;
+
+  // One acknowledge pulse outside any trap window, in the first cycle the unit takes requests
+  bit stray_ack;
+  int unsigned stray_acks;
+
   // A fence raised in the trap window, before the acknowledge
   bit fence_before_ack;
   int unsigned fences_in_window;
@@ -157,6 +164,9 @@ module bv_tb_core
     trims = 0;
     fence_before_ack = 0;
     fences_in_window = 0;
+    trap_ack_hold = 0;
+    stray_ack = 0;
+    stray_acks = 0;
     last_trim_vl = 0;
     last_fault_tval = '0;
     last_fault_vstart = 0;
@@ -861,18 +871,27 @@ module bv_tb_core
         end
       end
 
+      if (stray_ack && state == RUN && rst_n && disp_req_ready) begin
+        disp_trap_ack <= 1'b1;
+        stray_ack = 0;
+        stray_acks++;
+      end
+
       // Next drive
       case (state)
         TRAP_WAIT: begin
-          if (trap_delay != 0) trap_delay--;
-          else if (fence_before_ack && !trap_fenced) begin
-            fence_valid <= 1'b1;
-            fence_flush_tlb <= 1'b1;
-            state = TRAP_FENCE;
-          end else begin
-            disp_trap_ack <= 1'b1;
-            window_open = 0;
-            state = TRAP_ACK;
+          if (trap_delay != 0) begin
+            trap_delay--;
+          end else if (!trap_ack_hold) begin
+            if (fence_before_ack && !trap_fenced) begin
+              fence_valid <= 1'b1;
+              fence_flush_tlb <= 1'b1;
+              state = TRAP_FENCE;
+            end else begin
+              disp_trap_ack <= 1'b1;
+              window_open = 0;
+              state = TRAP_ACK;
+            end
           end
         end
         TRAP_ACK: begin

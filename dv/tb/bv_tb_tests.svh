@@ -681,6 +681,7 @@ endtask
 `include "bv_tb_tests_stress.svh"
 `include "bv_tb_tests_corner.svh"
 `include "bv_tb_tests_cov.svh"
+`include "bv_tb_tests_rules.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -690,6 +691,11 @@ task automatic run_test(string name);
         "fp_mix", "fmacc_chain", "scalar_order", "scalar_results":
     test_iss(stim_path, 0);
     "fault_copy", "fault_load_fmacc_store": test_iss(stim_path, 3);
+    // Its seeds are chosen so that the injected fault trims a fault-only-first load
+    "fault_mem_chain": begin
+      test_iss(stim_path, 3);
+      if (u_core.trims == 0) tb_error("no fault-only-first load of the chain was trimmed");
+    end
     "fault_random": test_fault_random();
     "perf_vfmacc": test_perf_vfmacc();
     "perf_copy": test_perf_copy(0);
@@ -769,6 +775,12 @@ task automatic run_test(string name);
     "cov_pageq_hit": test_cov_pageq_hit();
     "cov_read_error_beats": test_cov_read_error_beats();
     "corner_widen_subnormal": test_corner_widen_subnormal();
+    "dr13": test_dr13(8);
+    "dr14": test_dr14(6);
+    "trap_bus_reset": test_trap_bus_reset(4);
+    "trap_unit_reset": test_trap_unit_reset();
+    "scalar_move_vstart": test_scalar_move_vstart();
+    "gatherei16_dest": test_gatherei16_dest();
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages
