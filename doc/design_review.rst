@@ -94,6 +94,25 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - vill is checked only by instructions that depend on vtype. vmsbf, vmsif and vmsof
        are illegal with a nonzero vstart.
      - ``top/dr10`` and ``disp`` pass
+   * - DR-13
+     - ``vse32 v8, (a0)`` then ``vle32 v16, (a0)``. A store left the load/store compare at
+       its last write beat, before its write response, so the load issued in the next
+       cycle could be served before the write landed.
+     - high
+     - The byte range of every write still waiting for its response is kept in a
+       16-entry table, and a load's reads are compared with it as well.
+     - ``top/dr13`` (vse32/vle32 and vs8r.v/vl8re32.v, aligned and not, every write
+       response 60 cycles late), ``top/fence_stores`` and ``top/r3_strided_store`` pass
+   * - DR-14
+     - A copy from 0x10004 whose one-beat read of 0x10200 fails. The next load was
+       split without that beat, since it takes the kept beat, and wrote 28 stale bytes
+       of it into v8.
+     - medium
+     - The kept beat carries the error state of its read. A load that takes a failed
+       beat leaves those bytes unwritten, and the error is reported once, for the read.
+     - ``top/dr14`` (SLVERR and DECERR on the shared beat of an unaligned vle32 stream)
+       passes. The same loss at a bus reset is not tested, because the interface
+       allows ``axi_rst_n`` alone only while the unit is idle.
    * - R-1
      - Requests carry no privilege or address space. A kernel vs8r.v fills a micro-TLB
        entry for a supervisor page, sret needs no sfence.vma, and a user vle32.v from

@@ -147,6 +147,7 @@ Dispatch response
      - in
      - 1
      - One-cycle pulse from the core after it has taken an illegal or fault response.
+       A pulse outside a trap window has no effect.
 
 Completion and flags
 ~~~~~~~~~~~~~~~~~~~~
@@ -325,7 +326,9 @@ Status
    * - ``bv_idle``
      - out
      - 1
-     - Nothing is queued, executing or outstanding on any port.
+     - Nothing is queued, executing or outstanding on any port. A trap response
+       waiting for ``disp_trap_ack`` does not count, so the flag can be high in a trap
+       window.
 
 Dispatch protocol
 -----------------
@@ -551,6 +554,10 @@ The table gives the outcome wherever two requests can meet on one address or res
        order.
    * - A fence against work in flight
      - The fence is answered after everything transferred before it has finished.
+   * - A fence raised in a trap window, before ``disp_trap_ack``
+     - The fence is answered as above, without waiting for the acknowledge. The
+       requests discarded by the trap count as finished. ``disp_req_ready`` stays low
+       until the acknowledge, also after the fence is answered.
    * - A micro-TLB flush against a probe
      - The flush happens in the fence's answer cycle, when no probe is active. A probe
        after the fence translates again.
@@ -567,7 +574,27 @@ The table gives the outcome wherever two requests can meet on one address or res
        may take those bytes from the earlier read instead of reading memory again. It
        never does so when a store older than it wrote any byte of that beat after the
        beat was read, or was still unacknowledged when the beat was read. A fence drops
-       the kept beat.
+       the kept beat. When the read of the beat was answered SLVERR or DECERR, a load
+       that takes the beat leaves its bytes of that beat unwritten. The error is
+       reported once, for the failing read.
+   * - Register-file requests of one bank (inside the unit)
+     - The oldest tag relative to the head of the tag pool wins the bank's read or
+       write port, and of two requests with one tag the lower requester index wins. A
+       refused request is held unchanged until it is granted. With *T* tags (16 in
+       this release) a read request waits at most 34 *T* cycles (544) and a write
+       request at most 64 *T* cycles (1,024).
+
+The wait bounds of the register file follow from its arbitration. A request is
+refused only in a cycle in which its bank grants an older request, or one of its own
+tag at a lower index. A micro-op that arrives later is younger, so at most *T* - 1
+older micro-ops and its own can take the bank ahead of it, and the wait is at most the
+number of accesses that these make to one bank. A requester walks its run of slices in
+order, and a run of up to 16 slices (a group at LMUL 8) meets each of the eight banks
+at most twice. The most reads of one bank by one micro-op are those of ``vrgather.vv``
+at LMUL 8, which walks its ``vs2`` group once for each of its 16 destination slices and
+its index group once (16 x 2 + 2 = 34). Every destination slice is written once, except
+by strided and indexed segment loads, which write a slice once for each element it
+holds. At EEW 8 that is 32 writes of each of two slices, or 64 writes of one bank.
 
 Reset
 -----
@@ -590,3 +617,9 @@ outstanding, so a response is never matched to the wrong request.
 ``axi_rst_n`` alone resets the AXI trackers and holds the AXI valid and ready outputs
 low. The interconnect is reset with it, so outstanding transactions are lost. The system
 must assert ``axi_rst_n`` only together with ``rst_n`` or while ``bv_idle`` is high.
+
+A reset can also come in a trap window, between a trap response and its
+``disp_trap_ack``. ``rst_n`` ends the window, and the request channel takes a request
+in the first cycle after reset without an acknowledge. ``axi_rst_n`` alone is allowed
+there once ``bv_idle`` is high, and it leaves the window as it was, so
+``disp_req_ready`` stays low until the acknowledge.

@@ -121,8 +121,10 @@ For whole-register loads, stores and moves the length is the whole group
 differ:
 
 * ``vmv.x.s`` and ``vfmv.f.s`` read element 0 whatever vl and ``vstart`` are.
-* ``vmv.s.x`` and ``vfmv.s.f`` write element 0 when ``vstart`` < vl, and do nothing
-  otherwise.
+* ``vmv.s.x`` and ``vfmv.s.f`` write element 0 whenever ``vstart`` < vl, also when
+  ``vstart`` is above 0, and do nothing otherwise. This is what RVV 1.0, the reference
+  ISS and the reference model do. For example, with vl = 8 and ``vstart`` = 3,
+  ``vmv.s.x v4, a0`` writes element 0 of v4 and leaves elements 1 to 7 alone.
 * ``vcpop.m`` with vl = 0 returns 0, ``vfirst.m`` with vl = 0 returns -1.
 
 Legality
@@ -149,7 +151,12 @@ instruction word) in any of these cases. The check happens before anything is wr
 * The destination overlaps a source it must not overlap: ``vslideup``, ``vslide1up``,
   ``vfslide1up``, ``vrgather``, ``vrgatherei16``, ``vcompress``, ``viota``, ``vmsbf``,
   ``vmsif`` and ``vmsof`` (their vector sources), indexed segment loads (the index
-  group), and the custom instructions as their page states.
+  group), and the custom instructions as their page states. Here no register may be
+  shared at all, whatever the EEWs. ``vrgatherei16.vv`` reads ``vs2`` at SEW and LMUL
+  and its index ``vs1`` at EEW 16 with EMUL = (16/SEW) x LMUL, so at SEW 8 and LMUL 1
+  the index is a group of two registers and ``vrgatherei16.vv v5, v8, v4`` is illegal,
+  while at SEW 64 and LMUL 4 it is one register and ``vrgatherei16.vv v8, v4, v12``
+  is legal.
 * A masked instruction whose destination is a vector group (not a mask and not the
   scalar of a reduction) has ``vd`` = v0. ``vadc``, ``vsbc`` and ``vmerge`` count as
   masked. ``vmsbf``, ``vmsif`` and ``vmsof`` also must not write v0 when masked.

@@ -132,17 +132,17 @@ Every top-level test also runs a reference check of ``bv_vrf`` at its ports
 (``bv_tb_arb_chk``, bound into ``bv_vrf``). It predicts each cycle's read and write
 grants from the requests, their tags and ``seq_head_tag`` by the rule of the register
 file specification, and reports every difference with the bank's requests, their
-ages, and the grants expected and seen. It also checks that a refused write is
+ages, and the grants expected and seen. It also checks that a refused read or write is
 presented unchanged in the next cycle, that a granted read returns two cycles later
 with the slice and v0 bits that the writes granted before it left (bytes not yet
-written since power-on are not compared), and that no request is refused for 1,024
-cycles in a row. The specification sets no such bound. A request is refused only
-while an older request, or one of its own tag at a lower index, is granted its bank,
-and fifteen older micro-ops make at most 15 x 34 reads of one bank (a ``vrgather.vv``
-at LMUL 8 reads its 16 source slices once for each of its 16 destination slices, and
-its index group once), so we took about twice that. At the end of a test the check
-prints its request and grant counts, the largest number of requesters in one cycle
-and the longest wait. ``cover_vrf_reads_12`` fires in a cycle with twelve or more
+written since power-on are not compared), and that no request waits longer than the
+interface specification allows (section Ordering): 34 cycles per tag for a read and
+64 per tag for a write, so 544 and 1,024 cycles with 16 tags. The check takes the tag
+count from the width of ``seq_head_tag``. The bounds rest on the most grants that one
+micro-op gets from one bank (34 reads, 64 writes), and the check counts those as well,
+per tag from its first grant until the head of the pool passes it. At the end of a
+test it prints its request and grant counts, the largest number of requesters in one
+cycle, the longest wait and the most grants of one bank to one micro-op. ``cover_vrf_reads_12`` fires in a cycle with twelve or more
 read requests and ``cover_vrf_bank_contest_4`` in one with four or more refused.
 
 The check was shown to fail on three deliberate test bugs in ``bv_vrf``, each applied
@@ -239,7 +239,9 @@ trim a load, because an unmasked load of the same page traps first and the handl
 repairs the page. So from a random masked ``vle<eew>ff.v`` of the program on, each one
 is put behind a fence that flushes the micro-TLB, and the first of them whose element 0
 is masked off gets a load fault on its page as it is presented. The fault then trims
-the load at its first active element. ``fault_mem_chain`` runs on four seeds.
+the load at its first active element. ``fault_mem_chain`` runs on seeds 1 to 4, on each
+of which one ``vle<eew>ff.v`` of the chain is trimmed this way (the log shows the
+response with the new vl), and it fails when no load was trimmed.
 
 Corner cases of the requirements
 --------------------------------
@@ -313,6 +315,12 @@ fix. The cover points show that the condition behind each case came up in the ru
    * - DR-10
      - ``dr10``
      - none (line coverage only)
+   * - DR-13
+     - ``dr13``
+     - ``cover_load_waits_store``
+   * - DR-14
+     - ``dr14``
+     - ``cover_bus_error_read``
    * - R-1
      - ``fence_stores``
      - ``cover_fence_flush_tlb``
@@ -362,6 +370,22 @@ Ordering rules of the interface
    * - A request presented in the cycle of a trap decision
      - ``dr8``
      - ``cover_trap_vstart``
+   * - A load of the bytes of an older store whose write response is 60 cycles late
+     - ``dr13``
+     - ``cover_load_waits_store``
+   * - A kept beat whose read failed, taken by the next load
+     - ``dr14``
+     - ``cover_bus_error_read``
+   * - A fence in a trap window
+     - ``corner_trap_fence``
+     - ``cover_fence_flush_tlb``
+   * - A unit reset, a bus reset, or both in a trap window, and an acknowledge outside
+       any window
+     - ``corner_trap_reset``, ``trap_unit_reset``, ``trap_bus_reset``
+     - ``cover_reset_core_busy``
+   * - Register-file requests of one bank: order, held requests, wait bounds
+     - every test, through ``bv_tb_arb_chk``
+     - ``cover_vrf_read_refused``, ``cover_vrf_bank_contest_4``
 
 ``cover_read_out_of_order`` fires when read data fills a load reorder buffer entry
 while the oldest entry still waits for its data.
@@ -375,6 +399,37 @@ below *HIT*. The read of element *HIT* must be issued after that response, and i
 returns the stored bytes. In odd rounds the store is younger, and its write must be
 issued after element *HIT*'s data has returned. The order is checked at the AXI ports
 and the data against the reference model.
+
+``dr13`` stores a register group and loads it back from the same bytes, four times as
+``vse32``/``vle32`` (one of them with a short vl) and four times as ``vs8r.v``/
+``vl8re32.v``, half of them at an address that is not 32-byte aligned. Every write
+response comes exactly 60 cycles after the last beat of its burst, and the memory model
+changes its bytes only when it sends the response. The test checks that the load was
+answered before the store's first write response, so the order really mattered, that
+no read of a byte of the store was issued before the response of the write that covers
+it (at the AXI ports), and through the reference model that the load returned the
+stored bytes.
+
+``dr14`` runs six rounds of four ``vle32`` loads at LMUL 1 that follow each other
+through memory from an address 4 to 28 bytes past a beat boundary, so each starts in
+the last beat of the one before. The first read of one of these shared beats answers
+SLVERR (DECERR in odd rounds). From the read log it finds whether the next load read
+the beat again or took the kept beat. The bytes of the failing read must keep their
+old value in the earlier load's register, and so must the later load's bytes of the
+beat when it took the kept beat. A read of the beat again must succeed and write them.
+Each round must give exactly one bus-error report, with the failing read's address and
+code, and at least one round must take the failed kept beat.
+
+``trap_bus_reset`` takes a load fault in each of four rounds and holds back the
+acknowledge. Once ``bv_idle`` is high it resets the bus alone. The request channel
+must stay closed through the reset and until the acknowledge, which comes in the first
+cycle after the bus reset in odd rounds, and the restarted load must read and match the
+model. ``trap_unit_reset`` resets the unit in a trap window, alone on odd seeds and with
+the bus on even ones. The new program is presented in the first cycle after the reset,
+without an acknowledge, and the core pulses ``disp_trap_ack`` in the cycle its first
+request is taken, which must change nothing. ``corner_trap_fence`` raises a fence in
+every trap window and acknowledges only after the fence is answered, so a fence that
+waited for the acknowledge would hang the test.
 
 ``bus_error_overflow`` leaves the bus-error report untaken while errors arrive: a read,
 a write and a read (DECERR) error, then a write and a read error, and last a single
@@ -529,6 +584,16 @@ its cases must produce.
        instruction and sent again
      - ``corner_flags_trap``
      - ``cover_trap_vstart``
+   * - ``vmv.s.x`` and ``vfmv.s.f`` with 0 < ``vstart`` < vl, at vl - 1, at vl and past
+       it, at every SEW and LMUL, with FP values NaN-boxed or not. The expected
+       register is formed from the rule of the instruction set specification alone and
+       compared with the model and the unit.
+     - ``scalar_move_vstart``
+     - none
+   * - ``vrgatherei16.vv`` whose ``vd`` meets its ``vs2`` group or its EEW-16 index
+       group, at SEW 8, 16, 32 and 64
+     - ``gatherei16_dest``
+     - ``cover_illegal``
    * - An acknowledge held back for up to 400 cycles with the request held and slow
        responses; a fence raised in the trap window before the acknowledge; a unit
        reset in the trap window and in a fence that waits for slow write responses
