@@ -581,7 +581,7 @@ The table gives the outcome wherever two requests can meet on one address or res
      - The oldest tag relative to the head of the tag pool wins the bank's read or
        write port, and of two requests with one tag the lower requester index wins. A
        refused request is held unchanged until it is granted. With *T* tags (16 in
-       this release) a read request waits at most 34 *T* cycles (544) and a write
+       this release) a read request waits at most 37 *T* cycles (592) and a write
        request at most 64 *T* cycles (1,024).
 
 The wait bounds of the register file follow from its arbitration. A request is
@@ -590,9 +590,11 @@ tag at a lower index. A micro-op that arrives later is younger, so at most *T* -
 older micro-ops and its own can take the bank ahead of it, and the wait is at most the
 number of accesses that these make to one bank. A requester walks its run of slices in
 order, and a run of up to 16 slices (a group at LMUL 8) meets each of the eight banks
-at most twice. The most reads of one bank by one micro-op are those of ``vrgather.vv``
-at LMUL 8, which walks its ``vs2`` group once for each of its 16 destination slices and
-its index group once (16 x 2 + 2 = 34). Every destination slice is written once, except
+at most twice. The most reads of one bank by one micro-op are those of a masked
+``vrgatherei16.vv`` at SEW 64 and LMUL 8. It walks its ``vs2`` group once for each of
+its 16 destination slices (32 reads of every bank), reads each of its four index slices
+once for each of the four destination slices whose indices it holds (4 reads of a
+bank), and reads v0 once, which makes 37. Every destination slice is written once, except
 by strided and indexed segment loads, which write a slice once for each element it
 holds. At EEW 8 that is 32 writes of each of two slices, or 64 writes of one bank.
 

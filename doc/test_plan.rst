@@ -136,10 +136,10 @@ ages, and the grants expected and seen. It also checks that a refused read or wr
 presented unchanged in the next cycle, that a granted read returns two cycles later
 with the slice and v0 bits that the writes granted before it left (bytes not yet
 written since power-on are not compared), and that no request waits longer than the
-interface specification allows (section Ordering): 34 cycles per tag for a read and
-64 per tag for a write, so 544 and 1,024 cycles with 16 tags. The check takes the tag
+interface specification allows (section Ordering): 37 cycles per tag for a read and
+64 per tag for a write, so 592 and 1,024 cycles with 16 tags. The check takes the tag
 count from the width of ``seq_head_tag``. The bounds rest on the most grants that one
-micro-op gets from one bank (34 reads, 64 writes), and the check counts those as well,
+micro-op gets from one bank (37 reads, 64 writes), and the check counts those as well,
 per tag from its first grant until the head of the pool passes it. At the end of a
 test it prints its request and grant counts, the largest number of requesters in one
 cycle, the longest wait and the most grants of one bank to one micro-op. ``cover_vrf_reads_12`` fires in a cycle with twelve or more
@@ -382,7 +382,7 @@ Ordering rules of the interface
    * - A unit reset, a bus reset, or both in a trap window, and an acknowledge outside
        any window
      - ``corner_trap_reset``, ``trap_unit_reset``, ``trap_bus_reset``
-     - ``cover_reset_core_busy``
+     - none
    * - Register-file requests of one bank: order, held requests, wait bounds
      - every test, through ``bv_tb_arb_chk``
      - ``cover_vrf_read_refused``, ``cover_vrf_bank_contest_4``

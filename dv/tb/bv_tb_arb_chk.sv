@@ -6,9 +6,9 @@
 // granted in cycle c must come back in c + 2 with the slice as it stood after every write
 // granted up to c - 1, because a write granted in c is stored at the end of c + 1.
 //
-// A refused request is held unchanged until its grant, and it waits at most TAGS x 34
+// A refused request is held unchanged until its grant, and it waits at most TAGS x 37
 // cycles for a read port and TAGS x 64 for a write port. Those bounds rest on the most
-// grants one micro-op gets from one bank (34 reads, 64 writes), which is checked as well.
+// grants one micro-op gets from one bank (37 reads, 64 writes), which is checked as well.
 module bv_tb_arb_chk
   import bv_tb_pkg::*;
 #(
@@ -41,10 +41,11 @@ module bv_tb_arb_chk
   localparam int PIPE = 2;
   localparam int TAGS = 1 << TAG_W;
 
-  // Grants of one bank to one micro-op: vrgather.vv at LMUL 8 reads two vs2 slices of
-  // every bank for each of its 16 destination slices, and two index slices; a strided or
-  // indexed segment load at EEW 8 writes each of two slices of a bank per element, 32 each
-  localparam int RD_PER_OP = 34;
+  // Grants of one bank to one micro-op: a masked vrgatherei16.vv at SEW 64 and LMUL 8
+  // reads two vs2 slices of every bank for each of its 16 destination slices, each of its
+  // four index slices for four destination slices, and v0 once; a strided or indexed
+  // segment load at EEW 8 writes each of two slices of a bank once per element, 32 each
+  localparam int RD_PER_OP = 37;
   localparam int WR_PER_OP = 64;
   localparam int RD_WAIT_LIMIT = TAGS * RD_PER_OP;
   localparam int WR_WAIT_LIMIT = TAGS * WR_PER_OP;

@@ -248,7 +248,7 @@ reads.
   top-level test checks the register file's grants cycle by cycle against the
   oldest-first rule (`dv/tb/bv_tb_arb_chk.sv`), so a fault that only changes the grant
   order fails the test. It also asserts the interface specification's bounds on how
-  long a request may wait (34 cycles per tag for a read, 64 for a write) and that a
+  long a request may wait (37 cycles per tag for a read, 64 for a write) and that a
   refused read request is held until granted.
 - Row 5 of the mutant table survives and is waived as equivalent at the ports, with the
   reason in the table, and has no proof (its port does differ in and just after reset).
