@@ -151,8 +151,8 @@ instruction word) in any of these cases. The check happens before anything is wr
 * The destination overlaps a source it must not overlap: ``vslideup``, ``vslide1up``,
   ``vfslide1up``, ``vrgather``, ``vrgatherei16``, ``vcompress``, ``viota``, ``vmsbf``,
   ``vmsif`` and ``vmsof`` (their vector sources), indexed segment loads (the index
-  group), and the custom instructions as their page states. Here no register may be
-  shared at all, whatever the EEWs. ``vrgatherei16.vv`` reads ``vs2`` at SEW and LMUL
+  group), and the custom instructions as their page states. For the RVV instructions
+  of this list no register may be shared at all, whatever the EEWs. ``vrgatherei16.vv`` reads ``vs2`` at SEW and LMUL
   and its index ``vs1`` at EEW 16 with EMUL = (16/SEW) x LMUL, so at SEW 8 and LMUL 1
   the index is a group of two registers and ``vrgatherei16.vv v5, v8, v4`` is illegal,
   while at SEW 64 and LMUL 4 it is one register and ``vrgatherei16.vv v8, v4, v12``
