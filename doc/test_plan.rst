@@ -142,8 +142,9 @@ count from the width of ``seq_head_tag``. The bounds rest on the most grants tha
 micro-op gets from one bank (37 reads, 64 writes), and the check counts those as well,
 per tag from its first grant until the head of the pool passes it. At the end of a
 test it prints its request and grant counts, the largest number of requesters in one
-cycle, the longest wait and the most grants of one bank to one micro-op. ``cover_vrf_reads_12`` fires in a cycle with twelve or more
-read requests and ``cover_vrf_bank_contest_4`` in one with four or more refused.
+cycle, the longest wait and the most grants of one bank to one micro-op.
+``cover_vrf_reads_12`` fires in a cycle with twelve or more read requests and
+``cover_vrf_bank_contest_4`` in one with four or more refused.
 
 The check was shown to fail on three deliberate test bugs in ``bv_vrf``, each applied
 to a copy of the RTL and never to the product. The copies were built for the top
@@ -425,8 +426,8 @@ acknowledge. Once ``bv_idle`` is high it resets the bus alone. The request chann
 must stay closed through the reset and until the acknowledge, which comes in the first
 cycle after the bus reset in odd rounds, and the restarted load must read and match the
 model. ``trap_unit_reset`` resets the unit in a trap window, alone on odd seeds and with
-the bus on even ones. The new program is presented in the first cycle after the reset,
-without an acknowledge, and the core pulses ``disp_trap_ack`` in the cycle its first
+the bus on even ones. The new program is presented from the first cycle after the
+reset, without an acknowledge, and the core pulses ``disp_trap_ack`` in the cycle its first
 request is taken, which must change nothing. ``corner_trap_fence`` raises a fence in
 every trap window and acknowledges only after the fence is answered, so a fence that
 waited for the acknowledge would hang the test.
