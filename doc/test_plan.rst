@@ -144,8 +144,8 @@ per tag from its first grant until the head of the pool passes it. At the end of
 test it prints its request and grant counts, the largest number of requesters in one
 cycle, the longest wait and the most grants of one bank to one micro-op. The longest
 read wait we have seen is 25 cycles (``stress_crowd``, seed 3). The per-micro-op
-counts reach their bounds: 37 reads in ``perm_gather`` (the masked ``vrgatherei16.vv``
-at SEW 64) and 64 writes in ``mem_segment`` and ``fault_mem_chain``.
+counts reach their bounds: 37 reads in ``perm_gather`` and 64 writes in ``mem_segment``
+and ``fault_mem_chain``.
 ``cover_vrf_reads_12`` fires in a cycle with twelve or more read requests and
 ``cover_vrf_bank_contest_4`` in one with four or more refused.
 
