@@ -7,7 +7,7 @@ FDIV_RTL := $(filter-out +incdir%,$(shell cat rtl/fdiv/bv_fdiv.f)) rtl/fdiv/bv_f
   rtl/lib/bv_uop_queue_chk.sv rtl/lib/bv_wr_buf_chk.sv
 # Compiled at -O1: the runs are eight times faster than at -O0, which saves far more
 # than the longer compile costs
-FDIV_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
+FDIV_VFLAGS := --binary --timing --assert -j 2 $(UNIT_VFLAGS) -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include +incdir+rtl/fdiv --top-module tb_fdiv --x-initial unique --x-assign unique \
   -MAKEFLAGS OPT_FAST=-O1
 FDIV_VARIANTS := default no_fp64 no_fp16

@@ -4,7 +4,7 @@ IMUL_BUILD := build/imul
 IMUL_SEED ?= $(or $(SEED),1)
 IMUL_RTL := $(filter-out +incdir%,$(shell cat rtl/imul/bv_imul.f)) rtl/imul/bv_imul_chk.sv \
   rtl/lib/bv_uop_queue_chk.sv rtl/lib/bv_wr_buf_chk.sv
-IMUL_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-UNUSEDPARAM \
+IMUL_VFLAGS := --binary --timing --assert -j 2 $(UNIT_VFLAGS) -Wno-fatal -Wno-UNUSEDPARAM \
   +incdir+rtl/include +incdir+rtl/imul +incdir+dv/imul --top-module tb_imul \
   --x-initial unique --x-assign unique -MAKEFLAGS OPT_FAST=-O0
 
