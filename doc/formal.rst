@@ -172,8 +172,9 @@ row passes only when eqy ends with ``DONE (PASS, rc=0)``. A partition that eqy c
 prove, whether the strategy found a difference or ran out of depth, makes the row a
 survivor, and one that does not end within the mutant time limit fails the run.
 
-Both configurations read the unit with ``read_slang``, simulate one clock edge in reset
-and write the resulting register values back as initial values (``sim -w``). eqy proves
+The configurations of rows 27, 29 and 47 read the unit with ``read_slang``, simulate
+one clock edge in reset and write the resulting register values back as initial values
+(``sim -w``). eqy proves
 each partition from those values, so the proofs hold from reset. eqy matches the two
 copies by signal name and cuts the design into partitions at every matched signal,
 which is why each configuration leaves unmatched the signals whose difference only
@@ -190,7 +191,7 @@ cancels further on.
      - ``bv_wr_buf`` resets ``wr_hold`` to one
      - ``formal/mutants/bv_wr_buf.eqy``, ports of ``bv_wr_buf`` with its default
        parameters
-     - proved, 328 partitions, 50 s of processor time in a mutant run
+     - proved, 641 partitions, 112 s of processor time in a mutant run
    * - 29
      - ``bv_ialu_decode`` sets its clip control for every operation
      - ``formal/mutants/bv_ialu_ctl_lane.eqy``, decoder feeding one lane
@@ -201,6 +202,25 @@ cancels further on.
      - ``formal/mutants/bv_lsu_utlb_look.eqy``, micro-TLB with the hit flag qualified
        by ``result_valid``
      - proved, 247 partitions, 42 s of processor time alone and 36 s in a mutant run
+   * - 53
+     - ``bv_imul_lane`` fills its stage 1 control word with ones before it assigns the
+       fields
+     - ``formal/mutants/bv_imul_lane.eqy``, one lane with its result stages cut out
+     - proved, one partition, 253 s of processor time in a mutant run
+   * - 55
+     - ``bv_imul`` ties the queue's ``head_release`` input high
+     - ``formal/mutants/bv_imul_queue.eqy``, ``bv_imul`` with its micro-op queue, the
+       other submodules cut out
+     - proved, one partition, 431 s of processor time in a mutant run
+   * - 59
+     - ``bv_fdiv`` ties the queue's ``head_release`` input high
+     - ``formal/mutants/bv_fdiv_queue.eqy``, ``bv_fdiv`` with its micro-op queue, the
+       other submodules cut out
+     - proved, one partition, 298 s of processor time in a mutant run
+   * - 61
+     - ``bv_wr_buf`` builds the one-hot of ``wrb_slices`` from 66 bits instead of 64
+     - ``formal/mutants/bv_wr_buf.eqy``, as row 27
+     - proved, 641 partitions, 112 s of processor time in a mutant run
 
 Row 27 only matters while the buffer holds an entry, and the buffer is empty in reset
 and in the first cycle after it, when ``wr_hold`` takes its first computed value. We
@@ -221,7 +241,9 @@ and the configuration starts them at zero in both copies, so a difference that s
 only with other power-up contents of those registers would be missed.
 
 We checked that both configurations can find a difference. With ``wr_hold`` loaded
-from ``wr_valid`` alone (the grant ignored), eqy fails partition ``wr_valid``. With the
+from ``wr_valid`` alone (the grant ignored), eqy fails partition ``wr_valid``. That
+check was made before ``bv_wr_buf.eqy`` started its registers without a reset at zero
+and has not been repeated. With the
 clip bit set for every narrowing shift (``clip = 1'b1;`` in place of
 ``clip = (op == BV_IALU_NCLIPU || op == BV_IALU_NCLIP);``), eqy fails the merged
 partition.
@@ -238,12 +260,62 @@ eqy cuts the design at ``result_valid`` and finds the difference at an unreachab
 state. With the hit flag also set by ``lookup_store_q`` (``result_hit <= |tlb_match |
 lookup_store_q;``), eqy fails partition ``look_hit``.
 
-Rows 5 and 9 stay waived without a proof. Row 5 resets ``cmpl_fflags`` of ``bv_seq``
-to all ones. That output port then differs in reset and in the first cycle after it,
-while ``cmpl_valid`` is low, so the two copies are not equivalent at the ports and eqy
-cannot prove it. Row 9 enables every bank read of ``bv_vrf``, so an idle bank loads
-address zero into its read address register instead of holding it. We have not tried
-eqy or sby on row 9.
+Rows 53, 55, 59 and 61 make no difference by construction. The lane assigns all ten
+bits of its control word right after the default, so the default never reaches a
+register. ``bv_imul`` and ``bv_fdiv`` build their queue without ``RELEASE``, and the
+queue reads ``head_release`` only with ``RELEASE`` set. In row 61 the one-hot is
+shifted by a slice index below 64 and cut to the 64 bits of ``wrb_slices``, so the
+two extra bits are always zero.
+
+The configurations of rows 53, 55 and 59 read only the module that holds the changed
+line with its own logic, and cut every other submodule out at its ports (``expose
+-evert``). The pins of a cut submodule become ports of the proof, so what it receives
+is compared and what it drives is a free input common to both copies. Every register
+stays matched and everything is merged into one partition, because eqy otherwise
+makes a partition of every matched bit (about 20,000 in ``bv_imul``) and spends most
+of its time starting a solver for each. The wire ``u_queue.head_release`` is left
+unmatched in rows 55 and 59, because it is the changed constant itself and drives
+nothing. Every register starts at zero in both copies (``setundef -zero -init``), and
+``rst_n`` is a free input, so the proof covers every state reachable from reset in
+which the registers without a reset powered up at zero.
+
+The start values matter. Without ``setundef -zero -init`` the lane proof passed with
+the negate bit of the control word inverted (``~lane_neg_s1``), which is a real
+difference. The SAT strategy's base case was unsatisfiable whatever the property,
+because the registers started undefined, and the induction step then assumed an
+impossible state. The proofs of rows 55 and 59 also passed without it, although the
+changed wire itself differed, so they were vacuous too.
+``bv_wr_buf.eqy`` (rows 27 and 61) gave only the registers with a reset their reset
+values and left the others undefined. It now starts those at zero too, and rows 27 and
+61 still pass.
+
+We checked that each of these configurations can find a difference, with only the
+named fault in the gate copy. Each failure below is a counterexample found in the base
+case, not a failed induction step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Fault in the gate copy
+     - Result
+   * - ``bv_imul_lane.eqy``
+     - ``ctl_s1[IMUL_CTL_NEG_BIT] = ~lane_neg_s1;``
+     - fails, ``ctl_s1`` differs in the first step
+   * - ``bv_imul_queue.eqy``
+     - ``launch_ready = out_of_reset | ~(entry_valid[0] & entry_valid[1]);`` in the queue
+     - fails, ``imul_ready`` differs in the first step
+   * - ``bv_fdiv_queue.eqy``
+     - the same queue fault
+     - fails, ``fdiv_ready`` differs in the first step
+   * - ``bv_wr_buf.eqy``
+     - ``wrb_slices`` shifted by ``wr_tag`` instead of ``wr_slice``
+     - fails partition ``wrb_slices`` in the first steps
+
+Row 5 stays waived without a proof. It resets ``cmpl_fflags`` of ``bv_seq`` to all
+ones. That output port then differs in reset and in the first cycle after it, while
+``cmpl_valid`` is low, so the two copies are not equivalent at the ports and eqy cannot
+prove it. Row 9 left the table when the register-file grant change removed its line.
 
 Left out
 --------

@@ -99,6 +99,13 @@ row's build takes 33 s of processor time instead of 133 s). The LSU testbench's 
 (1,200 s a top-level test, 1,800 s a mutant) only stop a stuck simulator and count as a
 failure.
 
+The mutant table has 62 rows, 27 in control logic and 35 in data, over every unit and
+the shared modules of `rtl/lib` (unit `lib`, whose rows run the bv_imul testbench).
+Of these, 55 run a test and 7 are proved equivalent at the ports by eqy (rows 27, 29,
+47, 53, 55, 59 and 61, described in `doc/formal.rst`). Row 5 survives its test and is
+waived. The twelve rows of bv_imul, bv_fdiv and `rtl/lib` (53 to 64) take 10 to 52 s
+of processor time each on a test and 112 to 431 s on a proof.
+
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build (default, no FP64, no FP16, no dot) |
@@ -253,10 +260,14 @@ reads.
 - Row 5 of the mutant table survives and is waived as equivalent at the ports, with the
   reason in the table, and has no proof (its port does differ in and just after reset).
   Row 9 left the table because the register-file grant change removed its line, and row
-  46 because it does not build (a zero-width replication). Rows 27, 29 and 47 are proved
-  equivalent at the ports by eqy in `make mutants`, from the reset state. The LSU rows
-  take 130 to 160 s of processor time each and the bv_perm rows 33, 48 and 50 take 97 to
-  144 s, most of it in rebuilding the unit testbench.
+  46 because it does not build (a zero-width replication). Rows 27, 29, 47, 53, 55, 59
+  and 61 are proved equivalent at the ports by eqy in `make mutants`, with every
+  register that has no reset starting at zero in both copies, so a difference that
+  needs other power-up contents would be missed. Four of the twelve rows drawn for
+  bv_imul, bv_fdiv and `rtl/lib` change nothing at the ports and needed such a proof. The
+  LSU rows take 130 to 160 s of processor time each, the bv_perm rows 33, 48 and 50 take
+  97 to 144 s, most of it in rebuilding the unit testbench, and the proofs of rows 55
+  and 59 take 431 and 298 s.
 - Paths below the 500 ps kept for wires, before placement, after three attempts. In the
   whole-build synthesis (`make synth`, RTL of commit 7152a7e) the worst data path keeps
   153.3 ps, from bv_perm's step register through the vcompress element count into the
