@@ -1,6 +1,6 @@
-# bv_fdiv with its micro-op queue. The lanes, requesters and write buffer are cut
-# out at their ports (expose -evert), which turns their pins into ports of the
-# proof, so what they see and drive is compared too.
+# bv_fdiv with its micro-op queue. The lanes, requesters and write buffer are cut out
+# at their ports (expose -evert), which turns their pins into ports of the proof. What
+# they receive is compared, and what they drive is a free input shared by both copies.
 [gold]
 read_slang --top bv_fdiv -I @GOLD@/rtl/include -I @GOLD@/rtl/fdiv --blackboxed-module bv_fdiv_lane --blackboxed-module bv_wr_buf --blackboxed-module bv_vrf_req @GOLD@/rtl/fdiv/bv_fdiv_unpack.v @GOLD@/rtl/fdiv/bv_fdiv_core.v @GOLD@/rtl/fdiv/bv_fdiv_lane.v @GOLD@/rtl/lib/bv_vrf_req.v @GOLD@/rtl/lib/bv_uop_queue.v @GOLD@/rtl/lib/bv_wr_buf.v @GOLD@/rtl/fdiv/bv_fdiv.v
 prep -top bv_fdiv

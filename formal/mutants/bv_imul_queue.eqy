@@ -1,6 +1,7 @@
 # bv_imul with its micro-op queue. The lanes, dividers, decoder, operand routes,
 # requesters and write buffer are cut out at their ports (expose -evert), which turns
-# their pins into ports of the proof, so what they see and drive is compared too.
+# their pins into ports of the proof. What they receive is compared, and what they
+# drive is a free input shared by both copies.
 [gold]
 read_slang --top bv_imul -I @GOLD@/rtl/include -I @GOLD@/rtl/imul --blackboxed-module bv_imul_lane --blackboxed-module bv_imul_div --blackboxed-module bv_imul_route --blackboxed-module bv_imul_decode --blackboxed-module bv_wr_buf --blackboxed-module bv_vrf_req @GOLD@/rtl/imul/bv_imul_fin.v @GOLD@/rtl/imul/bv_imul_lane.v @GOLD@/rtl/imul/bv_imul_div_elem.v @GOLD@/rtl/imul/bv_imul_div.v @GOLD@/rtl/imul/bv_imul_route.v @GOLD@/rtl/imul/bv_imul_decode.v @GOLD@/rtl/lib/bv_vrf_req.v @GOLD@/rtl/lib/bv_uop_queue.v @GOLD@/rtl/lib/bv_wr_buf.v @GOLD@/rtl/imul/bv_imul.v
 prep -top bv_imul
