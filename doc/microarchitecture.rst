@@ -203,6 +203,11 @@ a request granted in the next. Each requester of a unit has a queue of at least 
 slices, so the three operands of vfmacc.vv on aligned groups, which all start in one
 bank, settle one slice apart after the first conflict.
 
+Each bank gives its read port and its write port to the oldest requesting tag, where the
+age of a tag is its distance from ``seq_head_tag``. Requests of one tag on one bank go to
+the lower requester index. The request fields are registered every cycle whether granted
+or not, and the banks are read and written from those registers in the next cycle.
+
 Because the grant is combinational, it chains the request logic of one unit through the
 arbitration into the requesters of every other unit. A requester therefore uses the
 grant only to select between values formed earlier in the cycle, and an entry of the unit
@@ -217,7 +222,11 @@ bv_fma, bv_ialu, bv_imul, bv_fdiv, bv_dot and bv_perm share their front and back
 which sit in ``rtl/lib``. ``bv_uop_queue`` holds two launched micro-ops with the slice run
 of each operand, runs one ``bv_vrf_req`` requester per operand over the entries in order,
 sends a read broadcast when no requester of an entry still has a slice to read, and keeps
-the issue pointer and step. A unit stores beside it only what its issue stage needs.
+the issue pointer and step. A unit stores beside it only what its issue stage needs. v0
+is released with the last slice of the mask requester, and a unit without a mask
+requester sets ``MASK_REQ`` to the requester count. ``bv_wr_buf`` entries built with
+``NOWR`` may carry no write: such an entry leaves in its turn without a request or a
+broadcast and still completes its micro-op when it is the last.
 
 bv_perm sets two options of the queue that the other units leave off. With ``RELEASE``
 the unit frees the head itself, and the read set of the micro-op goes out in one

@@ -1,12 +1,9 @@
 // Dot-product and transform unit: four four-term FP32 dot trees behind a micro-op queue
 //
-// Micro-ops wait in a two-entry queue while requester 0 streams vs2 slices and
-// requester 1 either streams vs1 slices (vfdot4) or fetches the matrix register into
-// the latch that belongs to the queue entry (vftrv4), so the next vftrv4 loads its
-// matrix while the current one runs. The issue stage starts one step a cycle: one
-// vertex of vftrv4 on all four trees, or one source slice of vfdot4 (two FP32 or four
-// FP16/BF16 groups). The results go to bv_dot_wb, which writes each destination
-// slice once.
+// Requester 0 streams vs2 slices and requester 1 streams vs1 (vfdot4) or loads the
+// matrix latch of the queue entry (vftrv4), so the next vftrv4 loads its matrix while the
+// current one runs. One vertex or one vfdot4 source slice starts a cycle, and bv_dot_wb
+// writes each destination slice once.
 module bv_dot #(
     parameter integer UOP_W = 330
 ) (

@@ -1,12 +1,8 @@
 // Radix-2 divide and square-root recurrence for one element at a time
 //
-// An element is unpacked and normalized, then the recurrence retires one result
-// bit a cycle with a full-width trial subtraction (p + 1 bits for p significand
-// bits, the last being the round bit, and the final remainder giving sticky).
-// Division and square root share the subtractor: division subtracts the divisor
-// from the remainder, square root subtracts 4Q + 1 from the remainder with the
-// next two radicand bits shifted in. Two further cycles denormalize a tiny
-// quotient and round, pack and raise the flags.
+// After unpacking and normalizing, one result bit is retired a cycle with a full-width
+// trial subtraction that division and square root share. Two more cycles denormalize a
+// tiny quotient, round, pack and raise the flags.
 module bv_fdiv_core #(
     parameter integer MW = 53,
     parameter integer HAS_FP64 = 1,

@@ -1,12 +1,9 @@
 // Floating-point unit: four lanes of multi-format FMA slots behind a micro-op queue
 //
-// Micro-ops wait in a two-entry queue while three requesters fetch vs1, vs2 and
-// vd slices into their own queues under the sequencer's read permissions. The
-// issue stage takes one step a cycle (the elements of one destination slice, or
-// of one wide source slice when narrowing), routes half slices for widening,
-// applies v0, vstart and vl, and starts the five-stage lanes. Results pass a
-// narrowing pack or compare-mask merge into an elastic write buffer that holds
-// every result until the register file grants it, so the lanes never stall.
+// Three requesters fetch vs1, vs2 and vd slices under the sequencer's read permissions,
+// and the issue stage starts one destination slice (or one wide source slice when
+// narrowing) a cycle into the five-stage lanes. Results pass the narrowing pack or mask
+// merge into an elastic write buffer, so the lanes never stall.
 module bv_fma #(
     parameter integer UOP_W = 330
 ) (

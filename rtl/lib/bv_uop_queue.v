@@ -1,19 +1,10 @@
 // Two-entry micro-op queue of an execution unit, with its operand requesters
 //
-// A launched micro-op takes the entry at the write pointer with the slice run of
-// each operand. Every requester walks the entries in order and fetches its run
-// into its own slice queue, while the issue stage steps through the entry at the
-// issue pointer. A read broadcast goes out when no requester of the entry still
-// has the slice to read (v0 goes with the last slice of the mask requester), and
-// the head entry is freed once it has issued and every broadcast is out. The entry
-// also keeps the unit's own issue fields (launch_data). A unit without a mask
-// requester sets MASK_REQ to NREQ.
-//
-// With RELEASE set the unit frees the head itself (head_release), and the read set
-// given at launch is broadcast in the next cycle. With PASSES set a requester marked
-// in launch_repeat walks its run once per pass of the entry, and one of RUN_REQ takes
-// the run of every pass after the first from run_first and run_last. PASSES needs
-// RELEASE, because a run read more than once has no last use of a slice.
+// A launched micro-op takes an entry with the slice run of each operand, and every
+// requester walks the entries in order, fetching its run into its own slice queue.
+// A read broadcast goes out at the last use of each slice, and the head entry is freed
+// once it has issued and its broadcasts are out. The RELEASE and PASSES options, used by
+// bv_perm, let the unit free the head itself and walk a run once per pass.
 module bv_uop_queue #(
     parameter integer NREQ = 3,
     parameter integer REQ_DEPTH = 6,

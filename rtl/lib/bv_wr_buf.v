@@ -1,12 +1,9 @@
 // Elastic register-file write buffer of an execution unit, with its broadcasts
 //
-// A step that will produce a write reserves its place at issue, so results never
-// wait for room. The head slice is requested once the sequencer gives write
-// permission and is then held until granted. A granted write is broadcast the
-// next cycle, and the last write of a micro-op completes it the cycle after with
-// the status gathered over its steps (fflags or vxsat). With NOWR set, an entry
-// can also carry no write at all: it leaves in its turn without a register file
-// request or broadcast, and still completes its micro-op when it is the last.
+// A step that will produce a write reserves its place at issue, so results never wait
+// for room. The head slice is requested under the sequencer's write permission and held
+// until granted, broadcast the cycle after, and the last write of a micro-op completes
+// it with the flags gathered over its steps.
 module bv_wr_buf #(
     parameter integer DEPTH  = 8,
     parameter integer STAT_W = 5,

@@ -1,12 +1,9 @@
 // Permutation, reduction and mask unit behind a two-entry micro-op queue
 //
-// The step engine runs one micro-op at a time and produces one destination slice, one
-// mask slice or one reduced source slice a cycle, while the three requesters walk
-// the queue on their own and fetch the next micro-op's operands ahead of it. A step's
-// write goes through a push stage into the shared write buffer, which broadcasts each
-// slice as it is written and completes a micro-op after its last entry. Slides,
-// gathers, vcompress and integer reductions hand their micro-op over in the cycle of
-// the last step, so the next one follows without a gap.
+// The step engine produces one destination slice, mask slice or reduced source slice a
+// cycle, while three requesters fetch the next micro-op's operands ahead of it. Results
+// go through a push stage into the shared write buffer, and a micro-op hands over in the
+// cycle of its last step, so the next one follows without a gap.
 module bv_perm #(
     parameter integer UOP_W = 330
 ) (

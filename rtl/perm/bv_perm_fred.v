@@ -1,14 +1,9 @@
 // FP reductions: an adder tree for the unordered sums, a compare-select tree for
 // vfredmin and vfredmax, and one adder looped on itself for the ordered sums
 //
-// The unordered forms take one vs2 slice a cycle. The elements of a slice are the
-// leaves of an adder tree of one five-stage adder per level, whose root is the slice's
-// node in the fixed pairwise tree. Three cross-slice adders pair the slice nodes, each
-// holding the even node until its partner comes, and a last shared adder makes the
-// fourth pairing, adds the root to vs1[0] and runs the ordered sums. Every node
-// carries the flags raised below it, so the slices of the next tree reduction can
-// follow the last one of the previous without a gap, and each result leaves with its
-// own flags.
+// The unordered forms take one vs2 slice a cycle through the fixed pairwise tree, with
+// cross-slice adders pairing the slice nodes. Every node carries the flags raised below
+// it, so one reduction can follow another without a gap.
 module bv_perm_fred #(
     parameter integer META_W = 1
 ) (

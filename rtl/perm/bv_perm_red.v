@@ -1,12 +1,8 @@
 // Integer reduction of one source slice a cycle, pipelined one tree level a stage
 //
-// Elements are extended to 64 bits (signed for vredmin, vredmax and vwredsum), so one
-// 64-bit operator serves every width and the caller truncates the final value.
-// Inactive elements enter as the identity of the operation. Each of the five tree
-// levels has its own register, and the operation, the start value and the caller's
-// fields travel beside the slice, so the slices of the next reduction follow the last
-// one of the previous without a gap. A slice's value is folded into the accumulator
-// after the last level, and the last slice of a reduction gives the result.
+// Elements are extended to 64 bits, so one 64-bit operator serves every width, and
+// inactive elements enter as the identity of the operation. The operation and start
+// value travel beside each slice, so one reduction follows another without a gap.
 module bv_perm_red #(
     parameter integer META_W = 1
 ) (

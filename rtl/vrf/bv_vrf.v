@@ -1,10 +1,8 @@
-// Vector register file: 64 slices of 256 bits in eight banks, slice a in bank a mod 8.
-// Reads and writes are arbitrated per bank in the request cycle, oldest tag first
-// (age is the tag minus seq_head_tag), ties to the lower requester index. Grants are a
-// shallow AND-OR of the requests, and the request fields are registered every cycle
-// whether granted or not, so a grant drives nothing wide. The banks are read and written
-// in the next cycle from those registers, and the read word is presented in the one after.
-// A shadow copy of v0 supplies the mask bits so that masked reads never occupy the bank
+// Vector register file: 64 slices of 256 bits in eight banks, slice a in bank a mod 8
+//
+// Reads and writes are arbitrated per bank in the request cycle, oldest tag first, and
+// the banks are accessed in the next cycle from registered request fields, so a grant
+// drives nothing wide. A shadow copy of v0 supplies mask bits without using the bank
 // ports of slices 0 and 1.
 
 module bv_vrf #(
