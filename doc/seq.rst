@@ -192,32 +192,40 @@ Timing
 ``make synth-bv_seq`` synthesizes the sequencer alone at 2.5 ns and times it at the slow
 corner before placement, with the 625 ps port budgets of the unit constraints.
 
-.. list-table:: bv_seq before placement (RTL of commit c8b2e23)
+.. list-table:: bv_seq before placement, thirty-two tags and the default build's ports
    :header-rows: 1
 
    * - Part
      - Cells
      - Worst setup slack (ps)
    * - ``bv_seq`` in all
-     - 66,957
-     - 1,129.6
+     - 205,784
+     - 810.2
+   * - ``bv_seq`` itself (tag pool and permission lookup)
+     - 99,860
+     - 810.2
    * - ``u_sb`` (scoreboard)
-     - 39,107
-     - 1,251.4
+     - 80,236
+     - 1,189.2
    * - ``u_alu_queue``
-     - 12,806
-     - 1,414.7
+     - 12,844
+     - 1,334.5
    * - ``u_mem_queue``
-     - 12,806
-     - 1,357.5
+     - 12,844
+     - 1,390.9
 
-The total negative slack is zero. The worst path starts at the unit field of
-``disp_iss_uop`` and ends at ``seq_iss_ready``, because the target queue of the offered
-micro-op decides whether there is room, and it goes through three gates between the two
-port budgets. The next ones end in the pending-set registers of the scoreboard. Every
-path keeps more than 500 ps of slack for the wires, so none was changed. The figures
-come from the netlist that ``make synth`` wrote, timed by the same flow step that
-``make synth-bv_seq`` runs.
+The figures come from ``make synth-bv_seq`` with the ports of the default build (8 read
+and 7 write broadcast ports, 8 completion ports, 19 read and 7 write permission ports).
+The total negative slack is zero. The worst paths run from a ``unit_rdp_tag`` input
+through the permission lookup to ``seq_rdp_ok`` and carry both 625 ps port budgets. The
+lookup itself takes about 390 ps (a buffer tree on the tag bits and four levels of
+AND-OR). In the whole build the same lookup sits between a unit's requester and its
+request to ``bv_vrf``, where the units used to hold it themselves, but the whole build
+has not been synthesized again. Every path keeps more than 500 ps of slack for the wires, so none was changed.
+Most of the growth over sixteen tags is the lookup, 26 multiplexers of 32 rows of 64
+bits, which used to sit inside the units as 16-row multiplexers. The scoreboard doubles
+with its pending sets and permission arrays. With sixteen tags, ``bv_seq`` had 66,957
+cells and 1,129.6 ps (RTL of commit c8b2e23, the netlist that ``make synth`` wrote).
 
 Ports
 -----

@@ -26,7 +26,7 @@ ifeq ($(DESIGN_NAME),bv_vrf)
 export VERILOG_TOP_PARAMS ?= NRD 19 NWR 7
 endif
 ifeq ($(DESIGN_NAME),bv_seq)
-export VERILOG_TOP_PARAMS ?= NRDB 8 NWRB 7 NCMP 8
+export VERILOG_TOP_PARAMS ?= NRDB 8 NWRB 7 NCMP 8 NRDP 19 NWRP 7
 endif
 export SDC_FILE = $(BV_ROOT)/syn/bv.sdc
 

@@ -188,7 +188,7 @@ placement.
 | Unit | Cells | Worst data-path setup slack | Make target |
 |---|---|---|---|
 | bv_disp | 27,486 | 898.0 ps | `make synth-bv_disp` |
-| bv_seq, with the default build's 8 read, 7 write and 8 completion ports, timed alone on the netlist of `make synth` | 66,957 | 1,129.6 ps (micro-op input to `seq_iss_ready`) | `make synth` (the step of `make synth-bv_seq`) |
+| bv_seq with thirty-two tags and the default build's 8 read, 7 write and 8 completion ports and 19 read and 7 write permission ports | 205,784 | 810.2 ps (permission tag input through the lookup to `seq_rdp_ok`, both port budgets; scoreboard 1,189.2 ps, queues 1,334.5 ps or more) | `make synth-bv_seq` |
 | bv_vrf, with the default build's 19 read and 7 write requesters, timed alone on the netlist of `make synth` | 223,007 | 615.4 ps (`seq_head_tag` to `vrf_rd_grant`) | `make synth` (the step of `make synth-bv_vrf`) |
 | bv_ialu | 113,094 | 671.0 ps (lanes 1,114 ps or more) | `make synth-bv_ialu` |
 | bv_dot | 179,845 | 705.9 ps (trees 831 ps or more) | `make synth-bv_dot` |
