@@ -158,7 +158,8 @@ result assembly (``u_wb``)  18,172              1,250.8
 ==========================  ==================  ==================
 
 The standard-cell area is 22,336 square micrometres. The worst path of the unit runs
-from the ``seq_rd_ok`` input through a read requester of the queue to the
+from the permission input (``seq_rd_ok``, the whole permission array that the units
+received before the per-port interface) through a read requester of the queue to the
 ``dot_rd_valid`` output and carries both 625 ps port budgets. In a tree the closest
 paths are the stage 5 add, magnitude and leading-zero count (``inv_count_s4`` into
 ``lzc_s5``, 831 ps) and the stage 2 product halves (``a_sig_s1`` into ``prod_hi_s2``,

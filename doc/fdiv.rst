@@ -145,7 +145,8 @@ write buffer                4,968               1,233.2
 ==========================  ==================  ==================
 
 The standard-cell area is 7,149 square micrometres. The worst path runs from the
-``seq_rd_ok`` input through a read requester of the queue to the ``fdiv_rd_valid``
+permission input (``seq_rd_ok``, the whole array before the per-port interface)
+through a read requester of the queue to the ``fdiv_rd_valid``
 output and carries both 625 ps port budgets. The recurrence keeps more than 1.4 ns,
 so no path is below the 500 ps that we keep for wires after placement, and the
 latency stays as it is. The unit has not been placed or routed.

@@ -108,7 +108,8 @@ write buffer                14,714              1,282.6
 ==========================  ==================  ==================
 
 The standard-cell area is 13,889 square micrometres. The worst path runs from the
-``seq_rd_ok`` input through the read requester of the queue to the
+permission input (``seq_rd_ok``, the whole array before the per-port interface)
+through the read requester of the queue to the
 ``ialu_rd_valid`` output, so it carries both 625 ps port budgets. The lanes keep more
 than 1.1 ns, so no path of the unit is below the 500 ps that we keep for wires after
 placement, and the unit needs no further stage. The floorplan step of that target was

@@ -115,7 +115,8 @@ to the last write.
 
 ``make synth-bv_imul`` synthesizes the unit alone (273,834 cells) and times it at
 the slow corner before placement, with a quarter-period budget on every port. Its
-worst setup slack is 640.3 ps, from ``seq_wr_ok`` through the write buffer to
+worst setup slack is 640.3 ps, from the permission input (``seq_wr_ok``, the whole array before the per-port
+interface) through the write buffer to
 ``imul_wr_valid``, so no path is below the 500 ps we keep for wires and the
 pipeline keeps its seven stages. The worst paths that start and end inside the
 unit keep 807.6 ps (the divider load flag into the result registers of the
