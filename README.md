@@ -290,12 +290,13 @@ reads.
 - The scoreboard proof at thirty-two tags has not been run to the end. A slice now takes
   about 140 s of processor time instead of 12 s, so `make formal` needs about 75 minutes
   of processor time for the 32 slices, and a slice passes the 600 s wall-clock limit on a
-  loaded core. Slices 0 (with the pool lemmas) to 9 were proved at 32 tags, slices 10 to
-  31 were not run, and `make formal` therefore reports the scoreboard properties as
+  loaded core. Slices 0 (with the pool lemmas) to 13 were proved at 32 tags, slices 14
+  to 31 were not run, and `make formal` therefore reports the scoreboard properties as
   failed. Of the planted faults, raw, war, shrink, progress, lost, match and exact are
   caught at 32 tags. The wrap fault needs a BMC depth of 38 (a wrapped tag exists only
-  after the tail passes the head of the 32-tag pool), and its run reached only step 19
-  in 27 minutes on the loaded machine, so it is not yet shown to be caught. `make formal-sim`
+  after the tail passes the head of the 32-tag pool), and its run reached only step 21
+  before its 40-minute limit on the loaded machine, so `make formal-faults` reports it as
+  failed and it is not yet shown to be caught. The other thirteen faults are caught. `make formal-sim`
   passes at 32 tags and takes about 390 s of processor time.
 - The tag ports of the LSU modules take their width from a module parameter (`TAG_W`,
   set from `BV_TAG_W` by `bv_top`), because their port lists are declared in the module
