@@ -155,10 +155,10 @@ average is given beside it as the figure with fill.
 | vredsum at LMUL 8, back to back | one source slice a cycle | 1.00 at every SEW (16.0 cycles an instruction; 17.4 with fill) | `make test-top` (`perf_perm_ired`) |
 | vfredusum and vfredmax at LMUL 8, back to back | one source slice a cycle | 1.00 each at every SEW (16.0 cycles an instruction; 20.1 and 17.5 with fill) | `make test-top` (`perf_perm_fred`) |
 | vfredosum at LMUL 8 | one element per adder latency | 5.05, 5.10 and 5.20 cycles an element at SEW 16, 32 and 64 (five-cycle adder) | `make test-top` (`perf_perm_fredosum`) |
-| vslidedown.vx and vslideup.vx at e32 LMUL 8, back to back | one destination slice a cycle | 1.00 and 1.00 (16.0 cycles an instruction; 17.25 and 17.19 with fill) | `make test-top` (`perf_perm_slide`) |
-| vrgather.vv at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (256.0 cycles an instruction; 258.5 with fill) | `make test-top` (`perf_perm_gather`) |
-| vcompress.vm at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (16.0 cycles an instruction; 17.19 with fill) | `make test-top` (`perf_perm_compress`) |
-| Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.965 | `make test-top` (`vertex_loop`) |
+| vslidedown.vx and vslideup.vx at e32 LMUL 8, back to back | one destination slice a cycle | 1.00 and 1.00 (16.0 cycles an instruction; 17.19 and 17.12 with fill) | `make test-top` (`perf_perm_slide`) |
+| vrgather.vv at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (256.0 cycles an instruction; 258.4 with fill) | `make test-top` (`perf_perm_gather`) |
+| vcompress.vm at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (16.0 cycles an instruction; 17.12 with fill) | `make test-top` (`perf_perm_compress`) |
+| Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.967 | `make test-top` (`vertex_loop`) |
 | vfdot4 accuracy of the reference model on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
 | vfdot4 accuracy of bv_dot's RTL on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product, and bit for bit with the reference model | no violation; 0 of 105,000 groups (5,000 more with special operands) differ from the model | `make test-dot-accuracy` |
 | vfdot4 cancellation case (2, -2, 1, 0) | exactly 1 | exactly 1 in FP32, FP16 and BF16 | `make test-top` (`dot4_cancel`) |
@@ -195,7 +195,7 @@ placement.
 | Unit | Cells | Worst data-path setup slack | Make target |
 |---|---|---|---|
 | bv_disp | 27,486 | 898.0 ps | `make synth-bv_disp` |
-| bv_seq, with the default build's 8 read, 7 write and 8 completion ports, timed alone on the netlist of `make synth` | 66,957 | 1,129.6 ps (micro-op input to `seq_iss_ready`) | `make synth` (the step of `make synth-bv_seq`) |
+| bv_seq with thirty-two tags and the default build's 8 read, 7 write and 8 completion ports and 19 read and 7 write permission ports | 205,784 | 810.2 ps (permission tag input through the lookup to `seq_rdp_ok`, both port budgets; scoreboard 1,189.2 ps, queues 1,334.5 ps or more) | `make synth-bv_seq` |
 | bv_vrf, with the default build's 19 read and 7 write requesters, timed alone on the netlist of `make synth` | 223,007 | 615.4 ps (`seq_head_tag` to `vrf_rd_grant`) | `make synth` (the step of `make synth-bv_vrf`) |
 | bv_ialu | 113,094 | 671.0 ps (lanes 1,114 ps or more) | `make synth-bv_ialu` |
 | bv_dot | 179,845 | 705.9 ps (trees 831 ps or more) | `make synth-bv_dot` |
@@ -298,6 +298,22 @@ reads.
   (`nproc` 4) took 40.6 minutes. This is within
   CI's two-hour limit. The mutant copies now reuse the unit testbenches' cached objects;
   the top-level tests are the largest part.
+- The scoreboard proof at thirty-two tags has not been run to the end. A slice now takes
+  about 140 s of processor time instead of 12 s, so `make formal` needs about 75 minutes
+  of processor time for the 32 slices, and a slice passes the 600 s wall-clock limit on a
+  loaded core. Slices 0 (with the pool lemmas) to 13 were proved at 32 tags, slices 14
+  to 31 were not run, and `make formal` therefore reports the scoreboard properties as
+  failed. Of the planted faults, raw, war, shrink, progress, lost, match and exact are
+  caught at 32 tags. The wrap fault needs a BMC depth of 38 (a wrapped tag exists only
+  after the tail passes the head of the 32-tag pool), and its run reached only step 21
+  before its 40-minute limit on the loaded machine, so `make formal-faults` reports it as
+  failed and it is not yet shown to be caught. The other thirteen faults are caught. `make formal-sim`
+  passes at 32 tags and takes about 390 s of processor time.
+- The tag ports of the LSU modules take their width from a module parameter (`TAG_W`,
+  set from `BV_TAG_W` by `bv_top`), because their port lists are declared in the module
+  header, ahead of the shared include file. The port lists of `bv_lsu`,
+  `bv_lsu_ld_drain` and the LSU checker were left unaligned after the wider tags, to keep
+  that change to single lines, and need a Verible pass.
 - The LSU order model takes 116 s on a quiet machine and 272 s at a load average of
   30, near the 300 s limit of `make model`.
 - The top-level testbench matches each register-file write to its micro-op by tag and
