@@ -39,8 +39,9 @@ Clock and reset
      - in
      - 1
      - Bus-side reset, active low, tied to the interconnect's reset. It resets only the
-       trackers of AXI transactions. Asserts asynchronously, deasserts through a
-       two-stage synchronizer.
+       trackers of AXI transactions, and ends every outstanding transaction as a bus
+       error (see Reset). Asserts asynchronously, deasserts through a two-stage
+       synchronizer.
 
 Dispatch request
 ~~~~~~~~~~~~~~~~
@@ -221,11 +222,12 @@ Bus error
    * - ``buserr_resp``
      - out
      - 2
-     - The AXI response code (2 SLVERR, 3 DECERR).
+     - The AXI response code (2 SLVERR, 3 DECERR), or 0 for transactions lost at a
+       bus-side reset.
    * - ``buserr_addr``
      - out
      - 56
-     - Physical start address of the failing transaction.
+     - Physical start address of the failing transaction, or 0 for a bus-side reset.
    * - ``buserr_overflow``
      - out
      - 1
@@ -584,9 +586,74 @@ taken in the first cycle after reset ends.
 AXI trackers, which run on ``axi_rst_n``, finish what the interconnect is owed: the
 addresses and write beats already queued for the AXI ports (up to two per channel) are
 sent, a write burst in progress is completed with its remaining beats sent with all
-strobes low, and the responses of old transactions are taken and discarded. New AXI requests wait until no old transaction is
-outstanding, so a response is never matched to the wrong request.
+strobes low, and the responses of old transactions are taken and discarded. New AXI
+requests wait until no old transaction is outstanding, so a response is never matched
+to the wrong request, and the beats of a new store never join an old burst. No bus error
+is reported for the abandoned transactions.
 
-``axi_rst_n`` alone resets the AXI trackers and holds the AXI valid and ready outputs
-low. The interconnect is reset with it, so outstanding transactions are lost. The system
-must assert ``axi_rst_n`` only together with ``rst_n`` or while ``bv_idle`` is high.
+Bus-side reset alone
+~~~~~~~~~~~~~~~~~~~~
+
+``axi_rst_n`` alone (``rst_n`` stays high) resets the AXI trackers, and the interconnect
+and the subordinates are reset with it. From the moment ``axi_rst_n`` falls until the
+trackers leave reset, ``axi_arvalid``, ``axi_rready``, ``axi_awvalid``, ``axi_wvalid``
+and ``axi_bready`` are low. Every transaction that is outstanding when ``axi_rst_n``
+falls is lost, and the unit ends each of them as if it had been answered with a bus
+error. A transaction is outstanding from the cycle the unit's AXI queues take it, which
+can be before it is presented on the port, until its last read beat or its write
+response is transferred. The table gives the outcome for each kind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transaction at the reset
+     - Outcome
+   * - A read that has not returned all its beats (including one queued but not yet
+       presented on AR, and one presented on AR but not yet taken)
+     - The read fails as a whole, as if one of its beats had been answered SLVERR. None
+       of its bytes are written to the register file, including beats that arrived
+       before the reset, and the destination keeps its old bytes there. A later load
+       that would have taken the kept beat of this read leaves those bytes unwritten
+       too.
+   * - A write whose address was taken but not all of whose beats were transferred on
+       W
+     - The write is dropped. Its remaining beats are never sent, neither during nor
+       after the reset, and no later write supplies them.
+   * - A write with all beats sent, waiting for its response
+     - The write is retired without a response.
+
+The subordinate may or may not have written the bytes of a lost write, so memory holds
+either the old or the new value of each of them. The instructions concerned are not
+stopped: a load writes all its other bytes and a store sends all its other writes, and
+each completes and sends its completion pulse as after any bus error. A lost write
+counts as acknowledged for the fence and for the ordering of later loads.
+
+One bus error is reported for the reset if at least one transaction was lost. It is
+held on the bus-error port like any other, with ``buserr_resp`` = 0,
+``buserr_write`` = 0 and ``buserr_addr`` = 0, and ``buserr_valid`` rises at the second
+rising edge of ``clk`` after ``axi_rst_n`` falls. If an earlier error is still held, or
+a read or write error is reported in the same cycle, the reset sets
+``buserr_overflow`` instead. No error is reported for a reset while ``bv_idle`` is high,
+nor for transactions already abandoned by an earlier ``rst_n``. If transactions are
+outstanding only inside the unit's queues (none is visible on the ports), whether an
+error is reported depends on that internal state. A transaction that failed with SLVERR
+or DECERR before the reset reports its own error as usual.
+
+The unit then reaches ``bv_idle`` without ``rst_n``. Instructions whose requests had
+all been issued before the reset finish while ``axi_rst_n`` is still low. Requests that
+had not been issued wait for the release and are then issued and answered as usual.
+For example, take an aligned ``vle32.v`` at LMUL 8 (four reads of 128 bytes) that had
+issued two reads, one of them fully answered, when the bus reset came. It writes its
+register group except the 128 bytes of the unanswered read, once its last two reads
+have been issued and answered after the release.
+
+The trackers leave reset at the second rising edge of ``clk`` that samples
+``axi_rst_n`` high. ``axi_rready`` and ``axi_bready`` are high from the next edge, a
+request waiting in the unit is taken at the edge after that, and it is presented on AR
+or AW from then on. The subordinate may raise ``axi_arready``, ``axi_awready`` and
+``axi_wready`` in the first cycle after its own reset. Nothing of the old transactions
+is matched to new ones: the unit expects no response for a lost transaction, so the
+interconnect must return none after the reset, and read IDs are handed out again from
+the state of the reorder buffer as usual.
+
+``rst_n`` and ``axi_rst_n`` together reset everything, and nothing is owed afterwards.
