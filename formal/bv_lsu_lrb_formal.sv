@@ -64,6 +64,7 @@ module bv_lsu_lrb_formal #(
       .lrb_fill_id       (fill_id),
       .lrb_fill_data     (fill_data),
       .lrb_fill_resp     (fill_resp),
+      .lrb_abort         (1'b0),
       .lrb_done_valid    (done_valid),
       .lrb_done_id       (done_id),
       .lrb_done_err      (done_err),

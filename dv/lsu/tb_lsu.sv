@@ -562,16 +562,33 @@ module tb_lsu;
   // Read addresses and IDs in issue order, for the ordered indexed load test
   longint unsigned ar_log[$];
   int ar_id_log[$];
+  int ar_len_log[$];
   int ar_open = 0;
   int ar_open_max = 0;
   always @(posedge clk) begin
     if (axi_arvalid && axi_arready) begin
       ar_log.push_back(axi_araddr);
       ar_id_log.push_back(int'(axi_arid));
+      ar_len_log.push_back(int'(axi_arlen));
       if (ar_open + 1 > ar_open_max) ar_open_max = ar_open + 1;
     end
     if (!axi_rst_n) ar_open <= 0;
     else ar_open <= ar_open + (axi_arvalid && axi_arready) - (axi_rvalid && axi_rready && axi_rlast);
+  end
+
+  // Write addresses in issue order, write responses, and beats of the burst on W
+  longint unsigned aw_log[$];
+  int aw_len_log[$];
+  int b_count = 0;
+  int w_beats_in_burst = 0;
+  always @(posedge clk) begin
+    if (axi_awvalid && axi_awready) begin
+      aw_log.push_back(axi_awaddr);
+      aw_len_log.push_back(int'(axi_awlen));
+    end
+    if (axi_bvalid && axi_bready) b_count++;
+    if (!axi_rst_n) w_beats_in_burst = 0;
+    else if (axi_wvalid && axi_wready) w_beats_in_burst = axi_wlast ? 0 : w_beats_in_burst + 1;
   end
 
   // ---------------------------------------------------------------------------
@@ -587,6 +604,9 @@ module tb_lsu;
   int prog_idx;
   int cur_op;
   int bus_errors;
+  int bus_reset_reports;
+  // Loads may leave bytes unwritten; the test checks them itself
+  bit loose_loads;
   int launch_wait;
   bit debug = $test$plusargs("debug");
 
@@ -651,7 +671,7 @@ module tb_lsu;
             ops[oi].completed = 1;
             ops_completed++;
             if ((p == 1) != ops[oi].it.store) fail("completion on the wrong port");
-            if (!ops[oi].it.store && ops[oi].answered)
+            if (!ops[oi].it.store && ops[oi].answered && !loose_loads)
               for (int s = 0; s < 64; s++)
               if (ops[oi].got_be[s] != ops[oi].exp_be[s])
                 fail($sformatf(
@@ -686,7 +706,11 @@ module tb_lsu;
       // bus errors
       if (buserr_valid && buserr_ready) begin
         bus_errors++;
-        if (!mem.err_page.exists(buserr_addr >> 12))
+        if (buserr_resp == 2'd0) begin
+          bus_reset_reports++;
+          if (buserr_addr != 56'd0 || buserr_write)
+            fail($sformatf("bus reset reported at %h write %0d", buserr_addr, buserr_write));
+        end else if (!mem.err_page.exists(buserr_addr >> 12))
           fail($sformatf(
                "bus error reported at %h (write %0d resp %0d), not an error page",
                buserr_addr,
@@ -831,6 +855,8 @@ module tb_lsu;
     mem.b_lat_max    = 8;
     mem.b_lat_min    = 0;
     mem.due_order    = 0;
+    mem.w_hold       = 0;
+    loose_loads      = 0;
     ppn_salt         = 64'h3a5;
     fault_pct.delete();
     fault_kind.delete();
@@ -860,6 +886,7 @@ module tb_lsu;
     ops_issued = 0;
     ops_completed = 0;
     bus_errors = 0;
+    bus_reset_reports = 0;
     tag_head = 0;
     tag_count = 0;
     for (int t = 0; t < 16; t++) begin

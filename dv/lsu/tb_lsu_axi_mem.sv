@@ -37,6 +37,7 @@ module tb_lsu_axi_mem (
   int unsigned b_lat_min = 0;
   int unsigned b_lat_max = 8;
   bit due_order = 0;
+  bit w_hold = 0;
 
   // Memory and error pages
   byte unsigned mem[longint unsigned];
@@ -200,7 +201,7 @@ module tb_lsu_axi_mem (
         end
       end
       axi_awready <= ($urandom_range(99) < ready_pct);
-      axi_wready  <= ($urandom_range(99) < ready_pct);
+      axi_wready  <= ($urandom_range(99) < ready_pct) && !w_hold;
 
       // write responses in order
       if (axi_bvalid && axi_bready) begin

@@ -840,6 +840,304 @@ task automatic t_segment_store_rate();
   end_test();
 endtask
 
+// Bus-side reset tests. Every load and store has its own window, so each 32-byte beat
+// is requested at most once and the port logs tell which request carried it.
+localparam longint unsigned REGION_C = 64'h0000_0000_1005_0000;
+
+function automatic longint unsigned pa_of(longint unsigned va);
+  return (ppn_of(va >> 12) << 12) | (va & 64'hfff);
+endfunction
+
+// index of the logged read (or write) whose burst covers the beat of pa, or -1
+function automatic int ar_index(longint unsigned pa);
+  longint unsigned beat = pa & ~64'd31;
+  foreach (ar_log[j])
+  if (beat >= ar_log[j] && beat < ar_log[j] + 32 * (ar_len_log[j] + 1)) return j;
+  return -1;
+endfunction
+
+function automatic int aw_index(longint unsigned pa);
+  longint unsigned beat = pa & ~64'd31;
+  foreach (aw_log[j])
+  if (beat >= aw_log[j] && beat < aw_log[j] + 32 * (aw_len_log[j] + 1)) return j;
+  return -1;
+endfunction
+
+// Pulse axi_rst_n alone between two clock edges. A request waiting at the unit when
+// the bus comes back must be taken in the first cycle after the trackers leave reset
+// and be on the port in the second.
+task automatic bus_reset_pulse(int cycles, bit read_port);
+  bit waiting;
+  axi_rst_n = 0;
+  repeat (cycles) @(posedge clk);
+  mem.ready_pct = 100;
+  mem.w_hold = 0;
+  @(negedge clk);
+  axi_rst_n = 1;
+  @(negedge clk);
+  if (axi_arvalid || axi_awvalid || axi_wvalid)
+    fail("AXI request valid in the cycle the trackers leave reset");
+  waiting = read_port ? dut.ar_valid : dut.aw_valid;
+  @(negedge clk);
+  if (!waiting)
+    fail($sformatf("no request waiting at the unit when the bus came back (%0d of %0d ops complete, item %0d of %0d, st ops %b, bursts %0d)",
+                   ops_completed, ops_issued, prog_idx, prog.size(), dut.u_st.op_valid_q,
+                   dut.u_st.burst_count));
+  else if (read_port ? !(axi_arvalid && axi_arready) : !(axi_awvalid && axi_awready))
+    fail("request waiting at the release not on the port in the second cycle");
+  mem.ready_pct = 80;
+endtask
+
+// Waits for the unit to finish without rst_n
+task automatic wait_idle_after_reset(string what);
+  int cycles = 0;
+  while (!(prog_idx == prog.size() && dstate == D_IDLE && ops_completed == ops_issued &&
+           lsu_idle) && cycles < 5000) begin
+    @(posedge clk);
+    cycles++;
+  end
+  if (cycles >= 5000)
+    fail($sformatf("unit not idle 5000 cycles after %s (%0d of %0d ops complete)", what,
+                   ops_completed, ops_issued));
+  for (int c = 0; c < 200 && buserr_valid; c++) @(posedge clk);
+endtask
+
+// Bus reset alone with reads in flight, one of them part way through its burst. A
+// read outstanding at the reset leaves all its bytes unwritten, and so does one the
+// unit had taken but never presented; every other byte is written. A load waits at
+// the read port for the release, and random traffic afterwards must be exact.
+task automatic t_bus_reset_read(int seed);
+  int cycles = 0;
+  int n_ar;
+  int lost_bytes = 0;
+  longint unsigned open_lo[$];
+  longint unsigned open_hi[$];
+  logic [255:0] vrf_before[64];
+  begin_test($sformatf("bus_reset_read_%0d", seed), seed);
+  mem.lat_min = 20;
+  mem.lat_max = 50;
+  mem.r_stall_pct = 30;
+  loose_loads = 1;
+  ar_log.delete();
+  ar_len_log.delete();
+  ar_id_log.delete();
+  for (int s = 0; s < 64; s++) vrf_before[s] = vrf[s];
+  for (int i = 1; i < 15; i++)
+    prog.push_back(op(0, 2, 2 * i, REGION_A + 1024 * i + (i % 3 == 0 ? 36 : 0), 32));
+
+  while (cycles < 20000) begin
+    bit partial = 0;
+    @(negedge clk);
+    cycles++;
+    foreach (mem.reads[r]) if (mem.reads[r].next > 0) partial = 1;
+    if (partial) break;
+  end
+  if (cycles >= 20000) begin
+    fail("no read burst part way through");
+    end_test();
+    return;
+  end
+  n_ar = ar_log.size();
+  foreach (mem.reads[r]) begin
+    open_lo.push_back(mem.reads[r].addr);
+    open_hi.push_back(mem.reads[r].addr + 32 * mem.reads[r].beats);
+  end
+  prog.push_back(op(0, 2, 30, REGION_B + 64, 16));
+  bus_reset_pulse(150 + $urandom_range(50), 1);
+  wait_idle_after_reset("a bus reset with reads in flight");
+
+  foreach (ops[oi]) begin
+    item_t it = ops[oi].it;
+    for (int g = 0; g < it.vl * 4; g++) begin
+      longint unsigned pa = pa_of(it.base + longint'(g));
+      int j = ar_index(pa);
+      int slice = field_slice(it, 0, g);
+      bit open = 0;
+      bit lost;
+      foreach (open_lo[r]) if (pa >= open_lo[r] && pa < open_hi[r]) open = 1;
+      lost = j < 0 || (j < n_ar && open);
+      if (ops[oi].got_be[slice][g%32] == lost) begin
+        fail($sformatf("op %0d byte %0d at %h %s, read %0d of %0d before the reset, open %0d",
+                       oi, g, pa, lost ? "written" : "not written", j, n_ar, open));
+        break;
+      end
+      if (lost && vrf[slice][(g%32)*8+:8] !== vrf_before[slice][(g%32)*8+:8]) begin
+        fail($sformatf("op %0d byte %0d lost but changed", oi, g));
+        break;
+      end
+      lost_bytes += lost;
+    end
+  end
+  if (lost_bytes == 0) fail("the bus reset lost no load byte");
+  if (bus_reset_reports != 1)
+    fail($sformatf("%0d bus reset reports, expected 1", bus_reset_reports));
+
+  // exact again from here
+  for (int s = 0; s < 64; s++) ref_vrf[s] = vrf[s];
+  loose_loads = 0;
+  for (int i = 0; i < 40; i++) prog.push_back(random_op(REGION_A, 16384, 1));
+  run_prog(100000);
+  if (bus_reset_reports != 1) fail("a bus reset report without a bus reset");
+  end_test();
+endtask
+
+// Bus reset alone with writes in flight. With HALF set a burst is part way through
+// W at the reset: its other beats must never be sent. Without it the writes have
+// all their beats sent and wait for late responses. A write answered before the
+// reset is in memory, a lost one (on AW before the reset without a response, or
+// taken by the unit and never presented) is not, and every later one is exact.
+task automatic t_bus_reset_write(int seed, bit half);
+  int cycles = 0;
+  int n_aw;
+  int n_b;
+  bit b_pending;
+  int lost_bytes = 0;
+  int k = 1 + $urandom_range(4);
+  begin_test($sformatf("bus_reset_%s_%0d", half ? "half_burst" : "write_resp", seed), seed);
+  if (!half) begin
+    mem.b_lat_min = 60;
+    mem.b_lat_max = 120;
+  end
+  aw_log.delete();
+  aw_len_log.delete();
+  b_count = 0;
+  for (int i = 0; i < 12; i++)
+    prog.push_back(op(1, 2, 8 * (1 + i % 3), REGION_C + 1024 * i + (i % 4 == 1 ? 36 : 0), 128));
+
+  while (cycles < 20000) begin
+    @(negedge clk);
+    cycles++;
+    if (half && w_beats_in_burst >= k) begin
+      bit room = 0;
+      foreach (mem.writes[w])
+      if (mem.writes[w].seen > 0 && mem.writes[w].beats - mem.writes[w].seen >= 2) room = 1;
+      if (room) begin
+        mem.w_hold = 1;
+        repeat (3) @(negedge clk);
+        if (w_beats_in_burst == 0) fail("the held burst finished");
+        break;
+      end
+    end
+    if (!half && mem.writes.size() >= 2 && w_beats_in_burst == 0 &&
+        mem.writes[mem.writes.size()-1].seen == mem.writes[mem.writes.size()-1].beats)
+      break;
+  end
+  if (cycles >= 20000) begin
+    fail("no write traffic for the reset");
+    end_test();
+    return;
+  end
+  n_aw = aw_log.size();
+  n_b = b_count;
+  b_pending = axi_bvalid;
+  // a store that waits at AW for the release, after long enough for the lost bursts
+  // to drop their beats
+  prog.push_back(op(1, 2, 8, REGION_C + 1024 * 12, 128));
+  bus_reset_pulse(80 + $urandom_range(40), 0);
+  wait_idle_after_reset("a bus reset with writes in flight");
+
+  foreach (ops[oi]) begin
+    item_t it = ops[oi].it;
+    for (int g = 0; g < it.vl * 4; g++) begin
+      longint unsigned pa = pa_of(it.base + longint'(g));
+      int j = aw_index(pa);
+      byte unsigned d = mem.rd_byte(pa);
+      bit lost = j < 0 || (j < n_aw && j >= n_b);
+      bit either = j == n_b && b_pending;
+      if (!either && d != (lost ? mem.init_byte(pa) : ref_rd(pa))) begin
+        fail($sformatf("store %0d byte %0d at %h is %h, write %0d of %0d, %0d answered: %s",
+                       oi, g, pa, d, j, n_aw, n_b, lost ? "lost" : "kept"));
+        break;
+      end
+      lost_bytes += lost;
+      ref_mem[pa] = d;
+    end
+  end
+  if (lost_bytes == 0) fail("the bus reset lost no store byte");
+  if (bus_reset_reports != 1)
+    fail($sformatf("%0d bus reset reports, expected 1", bus_reset_reports));
+
+  for (int i = 0; i < 40; i++) prog.push_back(random_op(REGION_C, 16384, 1));
+  run_prog(100000);
+  if (bus_reset_reports != 1) fail("a bus reset report without a bus reset");
+  end_test();
+endtask
+
+// DR-15: rst_n alone with reads in flight and a write burst part way through W. The
+// old burst is finished with its remaining beats at all strobes low (only the up to
+// two beats already queued for W may carry data), old responses are dropped, and a
+// new store and load of the same bytes right after the reset are exact.
+task automatic t_reset_unit_burst(int seed);
+  int cycles = 0;
+  int k = 1 + $urandom_range(3);
+  int found = -1;
+  longint unsigned held_addr;
+  int held_beats;
+  int held_seen;
+  begin_test($sformatf("reset_unit_burst_%0d", seed), seed);
+  mem.lat_min = 20;
+  mem.lat_max = 50;
+  for (int i = 0; i < 12; i++) begin
+    if (i % 2 == 0) prog.push_back(op(0, 2, 2 + 2 * (i / 2), REGION_A + 1024 * i, 32));
+    else prog.push_back(op(1, 2, 16, REGION_B + 1024 * i + (i % 4 == 1 ? 36 : 0), 128));
+  end
+
+  while (cycles < 20000) begin
+    @(negedge clk);
+    cycles++;
+    if (w_beats_in_burst >= k && mem.reads.size() != 0) begin
+      mem.w_hold = 1;
+      repeat (2) @(negedge clk);
+      foreach (mem.writes[w])
+      if (found < 0 && mem.writes[w].seen > 0 && mem.writes[w].seen < mem.writes[w].beats)
+        found = w;
+      if (found >= 0 && mem.reads.size() != 0) break;
+      mem.w_hold = 0;
+      found = -1;
+    end
+  end
+  if (cycles >= 20000) begin
+    fail("no burst part way through with reads in flight");
+    end_test();
+    return;
+  end
+  held_addr = mem.writes[found].addr;
+  held_beats = mem.writes[found].beats;
+  held_seen = mem.writes[found].seen;
+
+  rst_n = 0;
+  repeat (3) @(posedge clk);
+  clear_state();
+  mem.w_hold = 0;
+  @(negedge clk);
+  rst_n = 1;
+  // new store and load of the same bytes, the store's data from a group no load writes
+  prog.push_back(op(1, 2, 24, REGION_A + 64, 32));
+  prog.push_back(op(0, 2, 28, REGION_A + 64, 32));
+  run_prog(20000);
+  for (int c = 0; c < 2000 && !(lsu_idle && mem.writes.size() == 0 && mem.reads.size() == 0); c++)
+    @(posedge clk);
+
+  // beats of the held burst from the third unsent one on reached memory with no strobe
+  for (int b = held_seen + 2; b < held_beats; b++)
+  for (int i = 0; i < 32; i++) begin
+    longint unsigned a = held_addr + longint'(32 * b + i);
+    if (mem.rd_byte(a) != mem.init_byte(a)) begin
+      fail($sformatf("byte %h of the burst held at the reset was written", a));
+      break;
+    end
+  end
+
+  // the abandoned stores may have stopped anywhere
+  foreach (touched[a])
+  for (int p = 0; p < 4; p++)
+  if (a >> 12 == pa_of(REGION_B + 4096 * p) >> 12) ref_mem[a] = mem.rd_byte(a);
+  for (int s = 0; s < 64; s++) ref_vrf[s] = vrf[s];
+  for (int i = 0; i < 30; i++) prog.push_back(random_op(REGION_A, 8192, 1));
+  run_prog(100000);
+  end_test();
+endtask
+
 task automatic run_tests();
   string only = "";
   void'($value$plusargs("test=%s", only));
@@ -861,6 +1159,10 @@ task automatic run_tests();
   if (only == "" || only == "t_reset_mid") t_reset_mid(9);
   if (only == "" || only == "t_reset_mid") t_reset_mid(10, 1);
   if (only == "" || only == "t_axi_reset_idle") t_axi_reset_idle();
+  if (only == "" || only == "t_bus_reset") t_bus_reset_read(60);
+  if (only == "" || only == "t_bus_reset") t_bus_reset_write(61, 1);
+  if (only == "" || only == "t_bus_reset") t_bus_reset_write(62, 0);
+  if (only == "" || only == "t_reset_unit_burst") t_reset_unit_burst(63);
   if (only == "" || only == "t_random_all") t_random_all(17);
   if (only == "" || only == "t_strided_basic") t_strided_basic();
   if (only == "" || only == "t_strided_random") t_strided_random(34);

@@ -287,6 +287,7 @@ module bv_lsu #(
   wire                   b_valid;
   wire [            1:0] b_resp;
   wire                   axi_idle;
+  wire                   axi_alive;
 
   wire                   ld_err_valid;
   wire [            1:0] ld_err_resp;
@@ -296,6 +297,21 @@ module bv_lsu #(
   wire [           55:0] st_err_addr;
   wire                   ld_idle;
   wire                   st_idle;
+  wire                   ld_reads_open;
+
+  // Bus-side reset seen from the unit: one cycle with the trackers in reset after
+  // they were up. The trackers take nothing in that cycle, so the pipes can end
+  // everything outstanding at once.
+  reg                    bus_up_q;
+  wire                   bus_lost = bus_up_q && !axi_alive;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_up_q <= 1'b0;
+    end else begin
+      bus_up_q <= axi_alive;
+    end
+  end
 
   bv_lsu_ld #(
       .UOP_W(UOP_W)
@@ -342,6 +358,8 @@ module bv_lsu #(
       .ld_r_id         (r_id),
       .ld_r_data       (r_data),
       .ld_r_resp       (r_resp),
+      .ld_bus_lost     (bus_lost),
+      .ld_reads_open   (ld_reads_open),
       .ld_err_valid    (ld_err_valid),
       .ld_err_resp     (ld_err_resp),
       .ld_err_addr     (ld_err_addr),
@@ -430,6 +448,7 @@ module bv_lsu #(
       .st_w_strb       (w_strb),
       .st_b_valid      (b_valid),
       .st_b_resp       (b_resp),
+      .st_bus_lost     (bus_lost),
       .st_err_valid    (st_err_valid),
       .st_err_resp     (st_err_resp),
       .st_err_addr     (st_err_addr),
@@ -467,6 +486,7 @@ module bv_lsu #(
       .b_out_valid (b_valid),
       .b_out_resp  (b_resp),
       .axi_idle    (axi_idle),
+      .axi_alive   (axi_alive),
       .axi_arvalid (axi_arvalid),
       .axi_arready (axi_arready),
       .axi_arid    (axi_arid),
@@ -512,15 +532,20 @@ module bv_lsu #(
   reg         err_valid_q;
   reg         err_write_q;
   reg  [ 1:0] err_resp_q;
-  reg  [55:0] err_addr_q                               [0:1];
+  reg  [55:0] err_addr_q                                            [0:1];
   reg         err_sel_q;
   reg         err_overflow_q;
-  wire        err_new = ld_err_valid || st_err_valid_q;
+  reg         bus_err_q;
+  wire        err_new = ld_err_valid || st_err_valid_q || bus_err_q;
+  wire [ 1:0] err_count;
   wire        err_take = err_valid_q && buserr_ready;
+
+  assign err_count = {1'b0, ld_err_valid} + {1'b0, st_err_valid_q} + {1'b0, bus_err_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_err_valid_q <= 1'b0;
+      bus_err_q      <= 1'b0;
       err_valid_q    <= 1'b0;
       err_write_q    <= 1'b0;
       err_resp_q     <= 2'd0;
@@ -528,16 +553,18 @@ module bv_lsu #(
       err_overflow_q <= 1'b0;
     end else begin
       st_err_valid_q <= st_err_valid;
+      // A bus reset with nothing outstanding is no error
+      bus_err_q      <= bus_lost && (ld_reads_open || st_wr_valid != 16'd0);
       if (err_take) begin
         err_valid_q    <= 1'b0;
         err_overflow_q <= 1'b0;
       end
       if (err_new && (!err_valid_q || err_take)) begin
         err_valid_q    <= 1'b1;
-        err_write_q    <= !ld_err_valid;
-        err_resp_q     <= ld_err_valid ? ld_err_resp : st_err_resp_q;
+        err_write_q    <= !ld_err_valid && st_err_valid_q;
+        err_resp_q     <= ld_err_valid ? ld_err_resp : st_err_valid_q ? st_err_resp_q : 2'd0;
         err_sel_q      <= !err_sel_q;
-        err_overflow_q <= ld_err_valid && st_err_valid_q;
+        err_overflow_q <= err_count[1];
       end else if (err_valid_q && !err_take && err_new) begin
         err_overflow_q <= 1'b1;
       end
@@ -548,7 +575,8 @@ module bv_lsu #(
     st_err_resp_q <= st_err_resp;
     st_err_addr_q <= st_err_addr;
     if (err_new) begin
-      err_addr_q[!err_sel_q] <= ld_err_valid ? ld_err_addr : st_err_addr_q;
+      // a bus reset reports address 0
+      err_addr_q[!err_sel_q] <= ld_err_valid ? ld_err_addr : st_err_valid_q ? st_err_addr_q : 56'd0;
     end
   end
 

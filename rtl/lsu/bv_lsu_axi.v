@@ -5,7 +5,9 @@
 // the unit is in reset, or after it until every old transaction is finished, the
 // trackers are stale: they send what is queued, complete every owed write burst with
 // all strobes low, take and discard old responses, and hold off new requests, so a
-// response is never matched to a request issued after the unit reset.
+// response is never matched to a request issued after the unit reset. A bus-side
+// reset loses every transaction at once, and the pipes end their own outstanding
+// reads and writes when they see axi_alive fall.
 module bv_lsu_axi (
     input  wire         clk,
     input  wire         axi_rst_n,
@@ -32,6 +34,7 @@ module bv_lsu_axi (
     output wire         b_out_valid,
     output wire [  1:0] b_out_resp,
     output wire         axi_idle,
+    output wire         axi_alive,
     // AXI4 manager
     output wire         axi_arvalid,
     input  wire         axi_arready,
@@ -106,6 +109,7 @@ module bv_lsu_axi (
       writes_q != 5'd16;
   assign w_req_ready = axi_alive_q && !stale && w_free && owed_count_q != 3'd0;
 
+  assign axi_alive = axi_alive_q;
   assign axi_rready = axi_alive_q;
   assign axi_bready = axi_alive_q;
   assign r_out_valid = axi_rvalid && axi_rready && !stale;

@@ -1,5 +1,5 @@
 // Assertions on the ports of bv_lsu: AXI handshakes, nothing lost or duplicated,
-// responses in order within each ID, probe answers and page queue order, reset
+// responses in order within each ID, probe answers and page queue order, resets
 module bv_lsu_chk (
     input logic         clk,
     input logic         rst_n,
@@ -53,8 +53,11 @@ module bv_lsu_chk (
     input logic         pageq_pop,
     input logic         aw_valid,
     input logic         aw_ready,
+    input logic [  7:0] aw_len,
     input logic         b_valid,
-    input logic [ 15:0] st_wr_valid
+    input logic [ 15:0] st_wr_valid,
+    input logic         bus_lost,
+    input logic         ld_reads_open
 );
 
   `include "bv_lsu_defs.vh"
@@ -122,7 +125,9 @@ module bv_lsu_chk (
         tag_live_q[seq_mem_tag] <= 1'b1;
       if (xlt_req_valid && xlt_req_ready) xlt_open_q <= 1'b1;
       else if (xlt_rsp_valid) xlt_open_q <= 1'b0;
-      wr_table_q <= wr_table_q + 5'(aw_valid && aw_ready) - 5'(b_valid);
+      // a bus reset retires the whole table
+      if (bus_lost) wr_table_q <= '0;
+      else wr_table_q <= wr_table_q + 5'(aw_valid && aw_ready) - 5'(b_valid);
       for (int k = 0; k < 3; k++)
       rd_inflight_q[k] <= rd_inflight_q[k] + 3'(lsu_rd_valid[k] && vrf_rd_grant[k]) -
           3'(vrf_rd_valid[k]);
@@ -249,6 +254,30 @@ module bv_lsu_chk (
   assert property (@(posedge clk) disable iff (!rst_n) fence_ready |-> fence_valid);
   fence_once :
   assert property (@(posedge clk) disable iff (!rst_n) fence_ready |=> !fence_ready);
+
+  // W beats only for bursts taken since the last bus reset, each burst exactly as
+  // long as its address says
+  int aw_owed_q[$];
+
+  always_ff @(posedge clk or negedge axi_rst_n) begin
+    if (!axi_rst_n) begin
+      aw_owed_q.delete();
+    end else begin
+      if (axi_wvalid && axi_wready) begin
+        w_after_address : assert (aw_owed_q.size() != 0 && axi_wlast == (aw_owed_q[0] == 1));
+        if (aw_owed_q.size() != 0) begin
+          if (aw_owed_q[0] == 1) void'(aw_owed_q.pop_front());
+          else aw_owed_q[0] = aw_owed_q[0] - 1;
+        end
+      end
+      if (aw_valid && aw_ready) aw_owed_q.push_back(int'(aw_len) + 1);
+    end
+  end
+
+  // A bus reset that loses transactions is reported two edges later
+  bus_reset_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bus_lost && (ld_reads_open || st_wr_valid != 16'd0) |=> ##1 buserr_valid);
 
   // Bus error report held until taken
   buserr_held :

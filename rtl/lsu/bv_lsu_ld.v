@@ -67,6 +67,9 @@ module bv_lsu_ld #(
     input  wire [      4:0] ld_r_id,
     input  wire [    255:0] ld_r_data,
     input  wire [      1:0] ld_r_resp,
+    // bus-side reset
+    input  wire             ld_bus_lost,
+    output wire             ld_reads_open,
     output wire             ld_err_valid,
     output wire [      1:0] ld_err_resp,
     output wire [     55:0] ld_err_addr,
@@ -363,19 +366,44 @@ module bv_lsu_ld #(
   // verilator lint_on UNUSEDSIGNAL
   wire [4:0] fill_id = ld_r_id == LSU_ORD_ID ? ord_entry : ld_r_id;
 
-  bv_lsu_fifo #(
-      .DEPTH(LSU_LRB_ENTRIES),
-      .WIDTH(LSU_LRB_ID_W)
-  ) u_ord (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (ord_push),
-      .push_data (lrb_alloc_id),
-      .pop       (ld_r_valid && ld_r_id == LSU_ORD_ID && lrb_done_valid),
-      .head_valid(ord_valid),
-      .head_data (ord_entry),
-      .count     (ord_count)
-  );
+  // Entries of the ARID 0 reads in issue order. A bus reset loses them all, so the
+  // queue is emptied then.
+  reg [LSU_LRB_ID_W-1:0] ord_entry_q[0:LSU_LRB_ENTRIES-1];
+  reg [LSU_LRB_ID_W-1:0] ord_rd_q;
+  reg [LSU_LRB_ID_W-1:0] ord_wr_q;
+  reg [LSU_LRB_ID_W:0] ord_count_q;
+  wire ord_pop = ld_r_valid && ld_r_id == LSU_ORD_ID && lrb_done_valid;
+
+  assign ord_valid = ord_count_q != 6'd0;
+  assign ord_entry = ord_entry_q[ord_rd_q];
+  assign ord_count = ord_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ord_rd_q    <= 5'd0;
+      ord_wr_q    <= 5'd0;
+      ord_count_q <= 6'd0;
+    end else if (ld_bus_lost) begin
+      ord_rd_q    <= 5'd0;
+      ord_wr_q    <= 5'd0;
+      ord_count_q <= 6'd0;
+    end else begin
+      if (ord_push) begin
+        ord_wr_q <= ord_wr_q + 5'd1;
+      end
+      if (ord_pop) begin
+        ord_rd_q <= ord_rd_q + 5'd1;
+      end
+      ord_count_q <= ord_count_q + {5'd0, ord_push} - {5'd0, ord_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ord_push) begin
+      ord_entry_q[ord_wr_q] <= lrb_alloc_id;
+    end
+  end
+
   assign ld_ar_addr = ag_elem ? {ag_epa[LSU_PA_W-1:5], 5'd0} : {ag_ppn, ag_va[11:5], 5'd0};
   assign ld_ar_len  = ag_elem ? 8'd0 : ag_beats_m1;
 
@@ -412,6 +440,14 @@ module bv_lsu_ld #(
       end
     end else begin
       ld_recv <= 8'd0;
+
+      // Reads lost at a bus reset count as returned. A launch in the same cycle
+      // clears its own counts below.
+      if (ld_bus_lost) begin
+        for (e = 0; e < 8; e = e + 1) begin
+          op_done_q[e] <= op_issued_q[e];
+        end
+      end
 
       // launch
       if (launch_fire) begin
@@ -679,6 +715,7 @@ module bv_lsu_ld #(
       .lrb_fill_id       (fill_id),
       .lrb_fill_data     (ld_r_data),
       .lrb_fill_resp     (ld_r_resp),
+      .lrb_abort         (ld_bus_lost),
       .lrb_done_valid    (lrb_done_valid),
       .lrb_done_id       (lrb_done_id),
       .lrb_done_err      (lrb_done_err),
@@ -751,6 +788,19 @@ module bv_lsu_ld #(
       .dr_cmp_tag      (ld_cmp_tag),
       .dr_idle         (drain_idle)
   );
+
+  // reads the bus still owes
+  reg reads_open;
+  integer o;
+  always @(*) begin
+    reads_open = 1'b0;
+    for (o = 0; o < 8; o = o + 1) begin
+      if (op_valid_q[o] && op_issued_q[o] != op_done_q[o]) begin
+        reads_open = 1'b1;
+      end
+    end
+  end
+  assign ld_reads_open = reads_open;
 
   assign ld_idle = op_valid_q == 8'd0 && lrb_empty && drain_idle && !desc_valid && !mdesc_valid &&
       !eq_valid;

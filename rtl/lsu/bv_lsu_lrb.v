@@ -4,7 +4,8 @@
 // allocated and released in order; beats arrive in any order between entries
 // and are written into a 1R1W RAM at row {entry, beat}. The head entry drains
 // beat by beat through a two-beat output queue once all its beats are in, so a
-// failing read (any beat answered SLVERR or DECERR) is marked on every beat.
+// failing read (any beat answered SLVERR or DECERR) is marked on every beat. An
+// abort (bus-side reset) completes every entry still owed data as failed.
 module bv_lsu_lrb #(
     parameter integer LANES = 4,
     parameter integer ENTRIES = 32,
@@ -28,6 +29,7 @@ module bv_lsu_lrb #(
     input  wire [  ID_W-1:0] lrb_fill_id,
     input  wire [DATA_W-1:0] lrb_fill_data,
     input  wire [       1:0] lrb_fill_resp,
+    input  wire              lrb_abort,
     output wire              lrb_done_valid,
     output wire [  ID_W-1:0] lrb_done_id,
     output wire              lrb_done_err,
@@ -134,6 +136,17 @@ module bv_lsu_lrb #(
           lrb_err_q[lrb_fill_id] <= 1'b1;
           if (!lrb_err_q[lrb_fill_id]) begin
             lrb_resp_q[lrb_fill_id] <= lrb_fill_resp;
+          end
+        end
+      end
+
+      // Reads lost at a bus reset. No fill or read allocation can meet the abort,
+      // because the AXI side is in reset in that cycle.
+      if (lrb_abort) begin
+        for (e = 0; e < ENTRIES; e = e + 1) begin
+          if (lrb_valid_q[e] && lrb_count_q[e] != {1'b0, lrb_beats_m1_q[e]} + 1'b1) begin
+            lrb_count_q[e] <= {1'b0, lrb_beats_m1_q[e]} + 1'b1;
+            lrb_err_q[e]   <= 1'b1;
           end
         end
       end

@@ -1,5 +1,5 @@
 // Assertions on the load reorder buffer: entries allocated and released in order,
-// read data only for allocated reads, no beat beyond the burst
+// read data only for allocated reads, no beat beyond the burst, nothing owed after an abort
 module bv_lsu_lrb_chk #(
     parameter int ENTRIES = 32,
     parameter int ID_W = 5,
@@ -11,6 +11,7 @@ module bv_lsu_lrb_chk #(
     input logic               lrb_alloc_ready,
     input logic               lrb_fill_valid,
     input logic [   ID_W-1:0] lrb_fill_id,
+    input logic               lrb_abort,
     input logic [ENTRIES-1:0] lrb_valid_q,
     input logic [ENTRIES-1:0] lrb_null_q,
     input logic [   BEAT_W:0] lrb_count_q    [ENTRIES],
@@ -20,7 +21,14 @@ module bv_lsu_lrb_chk #(
 );
 
   logic in_order;
+  logic owed;
   int   used;
+
+  always_comb begin
+    owed = 1'b0;
+    for (int k = 0; k < ENTRIES; k++)
+    if (lrb_valid_q[k] && lrb_count_q[k] != {1'b0, lrb_beats_m1_q[k]} + 1'b1) owed = 1'b1;
+  end
 
   always_comb begin
     used = $countones(lrb_valid_q);
@@ -38,6 +46,13 @@ module bv_lsu_lrb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lrb_fill_valid |-> lrb_valid_q[lrb_fill_id] && !lrb_null_q[lrb_fill_id] &&
       lrb_count_q[lrb_fill_id] <= {1'b0, lrb_beats_m1_q[lrb_fill_id]});
+
+  // Abort: alone in its cycle, and no entry is owed data after it
+  abort_without_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lrb_abort |-> !lrb_fill_valid);
+  nothing_owed_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) lrb_abort |=> !owed);
 
 endmodule
 

@@ -81,6 +81,7 @@ module bv_lsu_st #(
     output wire [     31:0] st_w_strb,
     input  wire             st_b_valid,
     input  wire [      1:0] st_b_resp,
+    input  wire             st_bus_lost,
     output wire             st_err_valid,
     output wire [      1:0] st_err_resp,
     output wire [     55:0] st_err_addr,
@@ -123,6 +124,9 @@ module bv_lsu_st #(
   reg [7:0] wr_hi_q[0:15];
   reg [3:0] wr_head_q;
   reg [3:0] wr_tail_q;
+
+  // bursts at the head of the burst queue whose writes a bus reset lost
+  reg [2:0] w_lost_q;
 
   // data reader
   reg [2:0] rd_ptr_q;
@@ -403,8 +407,9 @@ module bv_lsu_st #(
   wire [287:0] beat_head;
   wire [2:0] beat_count;
   wire w_last = w_count_q == w_beats_m1;
+  wire w_lost = w_lost_q != 3'd0;
   wire w_fire = st_w_valid && st_w_ready && !w_elem;
-  wire w_drop = burst_valid && !w_elem && w_skip && beat_valid;
+  wire w_drop = burst_valid && !w_elem && (w_skip || w_lost) && beat_valid;
   wire w_beat_done = w_fire || w_drop;
 
   // Element bursts: the slice j of every field is loaded into the segment buffer,
@@ -426,7 +431,7 @@ module bv_lsu_st #(
   wire w_eadv = burst_valid && w_elem && w_full && w_cur_j < w_target;
   wire w_esend = burst_valid && w_elem && !w_end && w_full && w_cur_j == w_ej;
   wire w_eclose = burst_valid && w_elem && w_end && w_cur_j > w_jlast;
-  wire w_burst_done = (w_beat_done && w_last) || (w_esend && st_w_ready) || w_eclose;
+  wire w_burst_done = (w_beat_done && w_last) || (w_esend && (st_w_ready || w_lost)) || w_eclose;
 
   // Bytes from a faulting segment on, cut from a block segment store's first page
   wire [7:0] w_beat = burst_head[LSU_BU_BEAT_LSB+:8] + {5'd0, w_count_q};
@@ -440,10 +445,11 @@ module bv_lsu_st #(
     end
   end
 
-  assign beat_room  = beat_count < 3'd2;
-  assign st_w_valid = (burst_valid && !w_elem && !w_skip && beat_valid) || w_esend;
-  assign st_w_data  = w_elem ? w_ebytes : beat_head[255:0];
-  assign st_w_strb  = w_elem ? w_estrb : beat_head[287:256] & w_keep;
+  assign beat_room = beat_count < 3'd2;
+  assign st_w_valid = (burst_valid && !w_elem && !w_skip && !w_lost && beat_valid) ||
+      (w_esend && !w_lost);
+  assign st_w_data = w_elem ? w_ebytes : beat_head[255:0];
+  assign st_w_strb = w_elem ? w_estrb : beat_head[287:256] & w_keep;
 
   // Byte offset of the faulting segment k from the stop entry
   wire [LSU_ELEM_W-1:0] cut_k = st_elem_data[LSU_PQ_ELEM_LSB+:LSU_ELEM_W];
@@ -549,6 +555,7 @@ module bv_lsu_st #(
       wr_valid_q      <= 16'd0;
       wr_head_q       <= 4'd0;
       wr_tail_q       <= 4'd0;
+      w_lost_q        <= 3'd0;
       for (e = 0; e < 8; e = e + 1) begin
         op_older_q[e]    <= 8'd0;
         op_pushed_q[e]   <= 3'd0;
@@ -673,6 +680,17 @@ module bv_lsu_st #(
       if (resp_fire) begin
         wr_valid_q[wr_head_q] <= 1'b0;
         wr_head_q             <= wr_head_q + 1'b1;
+      end
+
+      // Writes lost at a bus reset. Every burst queued then has had its address taken
+      // or is dropped anyway, so all of them lose their remaining beats, and every
+      // write waiting for its response retires without one.
+      if (st_bus_lost) begin
+        w_lost_q   <= burst_count[2:0] - {2'd0, w_burst_done};
+        wr_valid_q <= 16'd0;
+        wr_head_q  <= wr_tail_q;
+      end else if (w_burst_done && w_lost) begin
+        w_lost_q <= w_lost_q - 3'd1;
       end
 
       // retire
