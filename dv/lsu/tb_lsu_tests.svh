@@ -1111,7 +1111,10 @@ task automatic t_reset_unit_burst(int seed);
   mem.w_hold = 0;
   @(negedge clk);
   rst_n = 1;
-  // new store and load of the same bytes, the store's data from a group no load writes
+  // A load of other bytes, whose reads must wait until the old ones are answered,
+  // then a store and a load of the same bytes. The store's data is in a group that
+  // no load writes.
+  prog.push_back(op(0, 2, 14, REGION_A + 8192 + 32, 32));
   prog.push_back(op(1, 2, 24, REGION_A + 64, 32));
   prog.push_back(op(0, 2, 28, REGION_A + 64, 32));
   run_prog(20000);
