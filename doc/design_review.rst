@@ -150,3 +150,24 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - The fence covers every request transferred before it, answered or not. Requests
        discarded by a trap count as finished.
      - ``make model`` (dispatch model) and ``top/fence_stores`` pass
+   * - DR-15
+     - ``rst_n`` alone with reads in flight and a write burst half sent. With every AXI
+       ready and valid low during ``rst_n``, old read data and write responses would be
+       matched to new requests after the reset, and the next store's beats would
+       complete the old burst.
+     - high
+     - The AXI trackers run on ``axi_rst_n``. During ``rst_n`` alone they take and drop
+       old responses, finish a burst in progress with its remaining beats at all
+       strobes low, and hold back new requests until nothing old is outstanding. The
+       design already did this (R-4). A bus-side reset alone now ends every
+       outstanding transaction as one bus error, and the unit finishes without
+       ``rst_n``.
+     - ``lsu/reset_unit_burst_63`` (reads in flight and a burst held part way through
+       W: its beats after the two already queued reach memory with no strobe, and a
+       load of other bytes, a store and a load of the stored bytes issued right after
+       the reset are exact), ``lsu/reset_mid_8``, ``lsu/reset_mid_9``,
+       ``top/reset_unit`` and ``top/reset_both`` pass. The bus-side reset alone:
+       ``lsu/bus_reset_read_60``, ``lsu/bus_reset_half_burst_61`` and
+       ``lsu/bus_reset_write_resp_62`` pass, ``top/reset_bus_busy`` and
+       ``top/reset_bus_ar_waiting`` fail (known failures, their reference still
+       expects the lost loads to write)

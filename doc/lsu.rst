@@ -420,9 +420,39 @@ Resets and fence
 ``axi_rst_n``. During and after a unit reset they are stale until every old
 transaction has finished: the requests and beats already in their queues are sent,
 the beats still owed to accepted AWs go out with all strobes low, and R and B
-responses are taken and dropped. New requests wait until the trackers are idle, so an old response
-can never be matched to a new read with the same ID. ``lsu_prb_ready``,
-``lsu_ld_ready`` and ``lsu_st_ready`` rise one cycle after ``rst_n`` deasserts.
+responses are taken and dropped. New requests wait until the trackers are idle, so an
+old response can never be matched to a new read with the same ID, and a new store's
+beats never fill an old burst. ``lsu_prb_ready``, ``lsu_ld_ready`` and
+``lsu_st_ready`` rise one cycle after ``rst_n`` deasserts.
+
+A bus-side reset alone clears the trackers at once, queues and counts included, so
+the pipes have to end what they had outstanding themselves. The trackers' alive flag
+(``axi_alive``) falls with ``axi_rst_n``, and ``bus_up_q`` in the ``rst_n`` domain
+turns its falling edge into ``bus_lost``, high for one cycle. Nothing is taken or
+answered in that cycle, because every tracker ready is low, so the pipes can settle
+all their bookkeeping in it:
+
+* The reorder buffer completes every entry still owed beats and marks it failed, so
+  the drain writes none of its bytes. A kept beat from such a read carries the mark.
+* The load pipe counts every issued read of each op as returned and empties its queue
+  of ARID 0 entries.
+* The store pipe marks every burst in its burst queue as lost (``w_lost_q`` counts
+  them down from the head). A lost burst's beats are taken from the assembler and
+  dropped instead of sent, as for a skipped page.
+* The write table is emptied, which retires every write waiting for a response.
+
+``bv_lsu`` registers one error report (``bus_err_q``) if a read or a write was open,
+and it enters the error latch behind the load and store reports with code 0 and
+address 0. The pipes then finish their ops as usual, and requests that had not been
+issued wait for ``axi_alive`` and go out as they would have. The alive flag rises at
+the first clock edge after ``axi_rst_n`` of ``bv_lsu`` is released, so a request
+waiting in a pipe is taken at the second edge and is on the port from then on.
+
+``axi_rst_n`` can fall at any point of a cycle, while ``bus_up_q`` and the pipe state
+that depends on the trackers' readies are clocked on ``clk``. In simulation the
+trackers' outputs change with the reset and every flop sees a settled value. In
+silicon a flop that samples one of them at the moment the reset asserts can go
+metastable, which is a reset-domain crossing that we have not yet reviewed.
 
 The fence is answered (``fence_ready``, one cycle) when ``fence_valid``,
 ``disp_idle`` and ``seq_idle`` are high and the unit is idle: probe idle, page queue
@@ -600,7 +630,11 @@ so the model can attribute every element to one answer. The bound checkers
 form in element and field order, each element op ended by one SKIP or STOP entry, at
 most two entries for a block form), ``bv_lsu_ld_chk`` and ``bv_lsu_st_chk`` (no read
 or write request without a translated page queue entry or page slot, so nothing at or
-past a fault marker reaches AXI) run in every test.
+past a fault marker reaches AXI) run in every test. For the bus-side reset they also
+check that no reorder buffer entry is owed data after an abort, that no beat of a lost
+burst is sent, that every W beat belongs to an address taken since the last bus reset
+with ``wlast`` on its last beat, that the write table is empty after the reset, and
+that a reset that lost transactions raises ``buserr_valid`` two edges later.
 
 .. list-table::
    :header-rows: 1
@@ -646,6 +680,22 @@ past a fault marker reaches AXI) run in every test.
      - unit and bus resets together with traffic in flight
    * - axi_reset_idle
      - bus-side reset alone while the unit is idle, then traffic
+   * - bus_reset_read_60
+     - bus-side reset alone with reads in flight, one part way through its burst: the
+       bytes of every read open at the reset, or taken and never presented, stay
+       unwritten, all others are written, one report with code 0, the unit idles
+       without ``rst_n``, a read waiting at the release is on AR in the second cycle
+   * - bus_reset_half_burst_61
+     - bus-side reset alone with a write burst part way through W: its other beats are
+       never sent, writes answered before the reset are in memory, lost ones are not,
+       later ones are exact, a write waiting at the release is on AW in the second cycle
+   * - bus_reset_write_resp_62
+     - bus-side reset alone with writes waiting 60 to 120 cycles for their responses,
+       the same checks
+   * - reset_unit_burst_63
+     - DR-15: unit reset alone with reads in flight and a write burst part way through
+       W, then a load of other bytes, a store, and a load of the stored bytes: the old
+       burst ends with strobes low, the new data is exact
    * - strided_basic
      - strided loads and stores at every EEW with positive, negative, zero and
        page-sized strides, masked, with ``vstart`` > 0 and a misaligned element

@@ -407,16 +407,18 @@ Resets
 The resets are sampled on the clock, which keeps running through them, and the two
 reset cover points are the only ones not disabled during reset.
 
-The interface lets the system assert ``axi_rst_n`` alone only while ``bv_idle`` is
-high, and it does not say what becomes of instructions whose transactions a bus reset
-under traffic loses. ``reset_bus_busy`` therefore checks what is specified. It resets
-the bus alone in a copy, with reads and writes outstanding. The AXI valid and ready
-outputs must be low during the reset, and everything the unit sends after it must
-follow the AXI rules of the memory model. Then the unit is reset alone, as the system
-has to, and a new program presented in the first cycle after that reset must match
-the reference model. ``reset_bus_ar_waiting`` does the same after the memory has
-stopped taking read requests, so that one waits at the read address port when the
-reset comes.
+``reset_bus_busy`` resets the bus alone in a copy, with reads and writes outstanding.
+The AXI valid and ready outputs must be low during the reset, and everything the unit
+sends after it must follow the AXI rules of the memory model. Then the unit is reset
+alone and a new program presented in the first cycle after that reset must match the
+reference model. ``reset_bus_ar_waiting`` does the same after the memory has stopped
+taking read requests, so that one waits at the read address port when the reset
+comes. The interface now also specifies the outcome of a bus reset alone under
+traffic (lost reads unwritten, lost writes dropped or retired, one report with code 0,
+the unit idle without ``rst_n``). These two tests still expect every lost load to
+write its bytes, so they fail and are listed as known failures until they check the
+specified outcome. The LSU tests ``bus_reset_read_60``, ``bus_reset_half_burst_61``
+and ``bus_reset_write_resp_62`` check it at the ports of ``bv_lsu``.
 
 Deliberate test bugs in the top-level and unit environment checks
 -----------------------------------------------------------------

@@ -237,11 +237,17 @@ reads.
   512-byte load needs five reads of about 3.2 beats each. The LSU testbench's own copy
   reaches 27.6 to 28.3 B a cycle.
 - Strided and indexed segment loads write their destination slices once per element.
-- A reset of the bus domain alone (`axi_rst_n`) with work in flight is outside the
-  interface, which allows it only with `rst_n` or while `bv_idle` is high. After such a
-  reset the unit stays busy until `rst_n`, because the lost reads never return
-  (`top/reset_bus_busy`, `top/reset_bus_ar_waiting`). The interface does not say what it
-  does.
+- A bus-side reset alone (`axi_rst_n`) with work in flight ends every outstanding
+  transaction as one bus error and the unit finishes without `rst_n`, as the interface
+  specifies. The LSU tests `lsu/bus_reset_read_60`, `lsu/bus_reset_half_burst_61` and
+  `lsu/bus_reset_write_resp_62` check that outcome. The top-level tests
+  `top/reset_bus_busy` and `top/reset_bus_ar_waiting` fail, because their reference
+  still expects the loads whose reads the reset lost to write their bytes (a lost
+  `vle32.v` leaves v8 unwritten, and the `vse32.v` after it stores the old v8).
+- The assertion of `axi_rst_n` is asynchronous, and flops in the `rst_n` domain sample
+  the AXI trackers' readies and alive flag, which change with it. A flop that samples
+  one of them as the reset asserts can go metastable in silicon. Simulation cannot show
+  this, and the reset-domain crossing has not been reviewed.
 - The random ISS stress programs reach only 5 to 8 read requesters of the register file
   in one cycle, because in-order launch and their dependent chains keep units waiting.
   The directed `stress_crowd` reaches 14 or 15 and `stress_shared_read` 12. Every
