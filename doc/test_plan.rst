@@ -427,7 +427,9 @@ To show that the newest checks can fail, we planted one fault for each of them i
 copy of the sources and ran the test on the copy. These are deliberate test bugs and
 none of them is in the product. Each fault was switched on by a plusarg of the copy, so
 one build served all of them, and the same test on the same copy without the plusarg
-passed. The cycle is the testbench's cycle count at the first error line.
+passed. The cycle is the testbench's cycle count at the first error line. For the
+rows of the LSU testbench it is that testbench's simulation time, ten units a cycle,
+counted from the start of the run.
 
 .. list-table::
    :header-rows: 1
@@ -476,6 +478,24 @@ passed. The cycle is the testbench's cycle count at the first error line.
      - "an AXI valid or ready output is high in bus reset" in the testbench, and the
        bound checker of ``bv_lsu`` (``axi_quiet_in_reset``) in the same cycle
      - cycle 223 (seed 1) and 236 (seed 2)
+   * - ``bv_lsu_ld`` never aborts the reorder buffer at a bus-side reset
+     - ``lsu/bus_reset_read_60``, seed 0
+     - "unit not idle 5000 cycles after a bus reset with reads in flight", then the
+       byte classification of the test
+     - time 52415
+   * - ``bv_lsu_st`` sends the remaining beats of a burst lost at a bus-side reset
+     - ``lsu/bus_reset_half_burst_61``, seed 0
+     - the bound checker of ``bv_lsu_st`` (``no_beat_of_lost_burst``)
+     - time 8145
+   * - ``bv_lsu`` reports no error for a bus-side reset
+     - ``lsu/bus_reset_read_60``, seed 0
+     - the bound checker of ``bv_lsu`` (``bus_reset_reported``)
+     - time 485
+   * - ``bv_lsu_axi`` takes new read requests while old ones are still outstanding
+       after a unit reset
+     - ``lsu/reset_unit_burst_63``, seed 0
+     - "hang" in ``run_prog``: the new load's data was dropped as stale
+     - time 200365
 
 A first attempt at ``reset_bus_busy`` planted a read address queue that ignores every
 bus reset after the first. ``reset_bus_busy`` passed with it on seeds 1 and 2, because

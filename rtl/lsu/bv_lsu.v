@@ -537,10 +537,11 @@ module bv_lsu #(
   reg         err_overflow_q;
   reg         bus_err_q;
   wire        err_new = ld_err_valid || st_err_valid_q || bus_err_q;
-  wire [ 1:0] err_count;
+  wire        err_many;
   wire        err_take = err_valid_q && buserr_ready;
 
-  assign err_count = {1'b0, ld_err_valid} + {1'b0, st_err_valid_q} + {1'b0, bus_err_q};
+  // more than one new error in a cycle
+  assign err_many = ld_err_valid ? st_err_valid_q || bus_err_q : st_err_valid_q && bus_err_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -564,7 +565,7 @@ module bv_lsu #(
         err_write_q    <= !ld_err_valid && st_err_valid_q;
         err_resp_q     <= ld_err_valid ? ld_err_resp : st_err_valid_q ? st_err_resp_q : 2'd0;
         err_sel_q      <= !err_sel_q;
-        err_overflow_q <= err_count[1];
+        err_overflow_q <= err_many;
       end else if (err_valid_q && !err_take && err_new) begin
         err_overflow_q <= 1'b1;
       end
