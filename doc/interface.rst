@@ -301,8 +301,8 @@ the standard ones:
      - ``axi_bvalid``, ``axi_bready``, ``axi_bid`` (1), ``axi_bresp`` (2)
 
 Every burst is INCR with 32-byte beats (``AxSIZE`` = 5), ``AxCACHE`` = 0011 and
-``AxPROT`` = 000. Reads use up to 32 IDs, and each read stays inside one aligned
-128-byte block (one to four beats). ARID 1 to 31 have at most one read outstanding
+``AxPROT`` = 000. Reads use up to 32 IDs, and each read is one to four beats long and
+may start at any beat. ARID 1 to 31 have at most one read outstanding
 each. ARID 0 carries the reads of ordered indexed loads and can have up to 32 reads
 outstanding. The subordinate must return the reads of one ID in issue order, as AXI
 requires, and must also perform the ARID 0 reads in issue order (read the memory
@@ -466,8 +466,9 @@ discarded, a write has their strobes low).
      - Reads
      - Writes
    * - Unit-stride, whole-register, mask, fault-only-first (``vle<eew>ff.v``)
-     - The needed beats of each aligned 128-byte block the access covers, one read
-       per block
+     - The needed beats in bursts of up to four, each starting at the first beat not
+       yet read (or taken from the previous load) and ending at the page end at the
+       latest
      - Bursts of the needed beats of each aligned 256-byte block, strobes on the
        active bytes
    * - Unit-stride segment (``vlseg<nf>e<eew>.v``, ``vlseg<nf>e<eew>ff.v``, ``vsseg``)

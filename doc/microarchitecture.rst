@@ -81,8 +81,9 @@ Units
        multiply, min/max, sign injection, classify, compares, merge and every conversion
      - one slice a cycle
    * - ``bv_lsu``
-     - probe with a 16-entry micro-TLB and a 16-entry page queue, load pipe with a
-       32-entry reorder buffer, store pipe with 16 outstanding writes, ordering, fence
+     - probe with a 16-entry micro-TLB and a 16-entry page queue, load and store pipes
+       of 16 micro-ops each, a 32-entry reorder buffer, 16 outstanding writes,
+       ordering, fence
      - 32 bytes a cycle each way
    * - ``bv_ialu``
      - integer and fixed-point lanes: add, logic, shifts, compares into masks,
@@ -302,8 +303,9 @@ stays closed until the core acknowledges the trap.
 Loads and stores
 ----------------
 
-The load pipe splits an access into reads of the needed beats of aligned 128-byte blocks
-and gives each read one of 32 reorder-buffer entries, whose index is the ARID.
+The load pipe splits an access into reads of up to four beats, each starting at the
+first beat still needed and never crossing 4 KB, and gives each read one of 32
+reorder-buffer entries, whose index is the ARID. Each pipe holds 16 micro-ops.
 Responses arrive in any order; the buffer drains in allocation order through the
 aligner, one slice a cycle. The aligner keeps the last beat of a unit-stride load so
 that an unaligned stream reads each beat once. The store pipe reads store data from the

@@ -381,7 +381,7 @@ a write and a read (DECERR) error, then a write and a read error, and last a sin
 read error. The report must show the first error of each group with its physical burst
 address, stay unchanged until it is taken, and carry ``buserr_overflow`` when more
 errors followed. After it is taken no other report may follow. Each failing read is one
-128-byte block of a unit-stride load, and the registers it would have written must keep
+four-beat burst of an aligned unit-stride load, and the registers it would have written must keep
 their old bytes, while the rest of the load is written.
 
 Resets

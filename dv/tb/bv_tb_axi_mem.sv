@@ -116,7 +116,7 @@ module bv_tb_axi_mem
     if (prot != 3'b000) tb_error($sformatf("axi %s: prot %b", channel, prot));
     if ((addr >> 12) != (last_byte >> 12))
       tb_error($sformatf("axi %s: burst at %h len %0d crosses 4 KB", channel, addr, len));
-    if ((addr / block) != (last_byte / block))
+    if (block != 0 && (addr / block) != (last_byte / block))
       tb_error($sformatf(
                "axi %s: burst at %h len %0d leaves its %0d-byte block", channel, addr, len, block));
   endfunction
@@ -252,8 +252,12 @@ module bv_tb_axi_mem
         read_t read;
         longint unsigned base;
         ar_waiting = 0;
+        // A read may start at any beat, so it has no block of its own
         check_burst("ar", axi_araddr, axi_arlen, axi_arsize, axi_arburst, axi_arcache, axi_arprot,
-                    128);
+                    0);
+        if (axi_arlen > 8'd3)
+          tb_error($sformatf(
+                   "axi ar: burst at %h of %0d beats, at most 4", axi_araddr, axi_arlen + 1));
         // ARID 0 carries the ordered stream, which may have several reads outstanding
         if (axi_arid != 0 && reads_by_id[axi_arid].size() != 0)
           tb_error($sformatf("axi ar: id %0d reused while a read is outstanding", axi_arid));

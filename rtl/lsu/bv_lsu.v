@@ -197,22 +197,22 @@ module bv_lsu #(
 
   // Launch order
   wire                ld_launch_ready;
-  wire [         2:0] ld_launch_entry;
+  wire [LSU_OP_W-1:0] ld_launch_entry;
   wire                st_launch_ready;
-  wire [         2:0] st_launch_entry;
+  wire [LSU_OP_W-1:0] st_launch_entry;
   wire                launch_valid;
   wire [LSU_LQ_W-1:0] launch_head;
   wire                ld_elem_launch;
   wire                st_elem_launch;
-  wire [         4:0] launch_count;
+  wire [         5:0] launch_count;
   wire                ld_launch = seq_ld_valid && lsu_ld_ready;
   wire                st_launch = seq_st_valid && lsu_st_ready;
 
-  assign lsu_ld_ready = lsu_alive_q && ld_launch_ready && launch_count != 5'd16;
-  assign lsu_st_ready = lsu_alive_q && st_launch_ready && launch_count != 5'd16;
+  assign lsu_ld_ready = lsu_alive_q && ld_launch_ready && launch_count != LSU_LAUNCH_DEPTH[5:0];
+  assign lsu_st_ready = lsu_alive_q && st_launch_ready && launch_count != LSU_LAUNCH_DEPTH[5:0];
 
   bv_lsu_fifo #(
-      .DEPTH(16),
+      .DEPTH(LSU_LAUNCH_DEPTH),
       .WIDTH(LSU_LQ_W)
   ) u_launch (
       .clk(clk),
@@ -232,7 +232,7 @@ module bv_lsu #(
   wire st_elem_take;
   wire head_elem = launch_head[LSU_LQ_ELEM_BIT];
   wire head_store = launch_head[LSU_LQ_STORE_BIT];
-  wire [2:0] head_entry = launch_head[LSU_LQ_ENTRY_LSB+:3];
+  wire [LSU_OP_W-1:0] head_entry = launch_head[LSU_LQ_ENTRY_LSB+:LSU_OP_W];
   wire dist_fire = pageq_valid && launch_valid && !head_elem;
   wire ld_elem_valid = pageq_valid && launch_valid && head_elem && !head_store;
   wire st_elem_valid = pageq_valid && launch_valid && head_elem && head_store;
@@ -250,52 +250,52 @@ module bv_lsu #(
   end
 
   // Pipes
-  wire [            7:0] ld_live;
-  wire [            7:0] ld_recv;
-  wire [           15:0] ld_piece_valid;
-  wire [16*LSU_PA_W-1:0] ld_piece_lo;
-  wire [16*LSU_PA_W-1:0] ld_piece_hi;
-  wire [            7:0] st_live;
-  wire [            7:0] st_retire;
-  wire [           15:0] st_piece_valid;
-  wire [16*LSU_PA_W-1:0] st_piece_lo;
-  wire [16*LSU_PA_W-1:0] st_piece_hi;
-  wire [           15:0] st_wr_valid;
-  wire [16*LSU_PA_W-1:0] st_wr_lo;
-  wire [16*LSU_PA_W-1:0] st_wr_hi;
-  wire                   st_dist_valid;
-  wire [   LSU_PA_W-1:0] st_dist_lo;
-  wire [   LSU_PA_W-1:0] st_dist_hi;
+  wire [           LSU_OPS-1:0] ld_live;
+  wire [           LSU_OPS-1:0] ld_recv;
+  wire [         2*LSU_OPS-1:0] ld_piece_valid;
+  wire [2*LSU_OPS*LSU_PA_W-1:0] ld_piece_lo;
+  wire [2*LSU_OPS*LSU_PA_W-1:0] ld_piece_hi;
+  wire [           LSU_OPS-1:0] st_live;
+  wire [           LSU_OPS-1:0] st_retire;
+  wire [         2*LSU_OPS-1:0] st_piece_valid;
+  wire [2*LSU_OPS*LSU_PA_W-1:0] st_piece_lo;
+  wire [2*LSU_OPS*LSU_PA_W-1:0] st_piece_hi;
+  wire [                  15:0] st_wr_valid;
+  wire [       16*LSU_PA_W-1:0] st_wr_lo;
+  wire [       16*LSU_PA_W-1:0] st_wr_hi;
+  wire                          st_dist_valid;
+  wire [          LSU_PA_W-1:0] st_dist_lo;
+  wire [          LSU_PA_W-1:0] st_dist_hi;
 
-  wire                   ar_valid;
-  wire                   ar_ready;
-  wire [            4:0] ar_id;
-  wire [           55:0] ar_addr;
-  wire [            7:0] ar_len;
-  wire                   r_valid;
-  wire [            4:0] r_id;
-  wire [          255:0] r_data;
-  wire [            1:0] r_resp;
-  wire                   aw_valid;
-  wire                   aw_ready;
-  wire [           55:0] aw_addr;
-  wire [            7:0] aw_len;
-  wire                   w_valid;
-  wire                   w_ready;
-  wire [          255:0] w_data;
-  wire [           31:0] w_strb;
-  wire                   b_valid;
-  wire [            1:0] b_resp;
-  wire                   axi_idle;
+  wire                          ar_valid;
+  wire                          ar_ready;
+  wire [                   4:0] ar_id;
+  wire [                  55:0] ar_addr;
+  wire [                   7:0] ar_len;
+  wire                          r_valid;
+  wire [                   4:0] r_id;
+  wire [                 255:0] r_data;
+  wire [                   1:0] r_resp;
+  wire                          aw_valid;
+  wire                          aw_ready;
+  wire [                  55:0] aw_addr;
+  wire [                   7:0] aw_len;
+  wire                          w_valid;
+  wire                          w_ready;
+  wire [                 255:0] w_data;
+  wire [                  31:0] w_strb;
+  wire                          b_valid;
+  wire [                   1:0] b_resp;
+  wire                          axi_idle;
 
-  wire                   ld_err_valid;
-  wire [            1:0] ld_err_resp;
-  wire [           55:0] ld_err_addr;
-  wire                   st_err_valid;
-  wire [            1:0] st_err_resp;
-  wire [           55:0] st_err_addr;
-  wire                   ld_idle;
-  wire                   st_idle;
+  wire                          ld_err_valid;
+  wire [                   1:0] ld_err_resp;
+  wire [                  55:0] ld_err_addr;
+  wire                          st_err_valid;
+  wire [                   1:0] st_err_resp;
+  wire [                  55:0] st_err_addr;
+  wire                          ld_idle;
+  wire                          st_idle;
 
   bv_lsu_ld #(
       .UOP_W(UOP_W)

@@ -1,7 +1,8 @@
 // Load/store unit local sizes and encodings
 
-localparam integer LSU_OPS = 8;
-localparam integer LSU_OP_W = 3;
+localparam integer LSU_OPS = 16;
+localparam integer LSU_OP_W = 4;
+localparam integer LSU_LAUNCH_DEPTH = 32;
 localparam integer LSU_LRB_ENTRIES = 32;
 localparam integer LSU_LRB_ID_W = 5;
 localparam [4:0] LSU_ORD_ID = 5'd0;
@@ -40,9 +41,9 @@ localparam integer LSU_ELEM_W = 9;
 
 // launch order entry
 localparam integer LSU_LQ_ENTRY_LSB = 0;
-localparam integer LSU_LQ_STORE_BIT = 3;
-localparam integer LSU_LQ_ELEM_BIT = 4;
-localparam integer LSU_LQ_W = 5;
+localparam integer LSU_LQ_STORE_BIT = 4;
+localparam integer LSU_LQ_ELEM_BIT = 5;
+localparam integer LSU_LQ_W = 6;
 
 // load drain descriptor fields
 localparam integer LSU_DESC_KEPT_BIT = 0;
@@ -71,12 +72,12 @@ localparam integer LSU_EQ_W = 19;
 
 // store burst entry
 localparam integer LSU_BU_ENTRY_LSB = 0;
-localparam integer LSU_BU_DROP_BIT = 3;
-localparam integer LSU_BU_BEATS_LSB = 4;
-localparam integer LSU_BU_ELEM_BIT = 7;
-localparam integer LSU_BU_END_BIT = 8;
-localparam integer LSU_BU_OFF_LSB = 9;
-localparam integer LSU_BU_IDX_LSB = 14;
-localparam integer LSU_BU_FIELD_LSB = 23;
-localparam integer LSU_BU_BEAT_LSB = 26;
-localparam integer LSU_BU_W = 34;
+localparam integer LSU_BU_DROP_BIT = 4;
+localparam integer LSU_BU_BEATS_LSB = 5;
+localparam integer LSU_BU_ELEM_BIT = 8;
+localparam integer LSU_BU_END_BIT = 9;
+localparam integer LSU_BU_OFF_LSB = 10;
+localparam integer LSU_BU_IDX_LSB = 15;
+localparam integer LSU_BU_FIELD_LSB = 24;
+localparam integer LSU_BU_BEAT_LSB = 27;
+localparam integer LSU_BU_W = 35;

@@ -1,9 +1,10 @@
 // Load pipe: op queue, address generator and load reorder buffer
 //
 // Ops enter in program order and wait for their page slots from the page queue.
-// The address generator walks the current op in 128-byte blocks and issues one
-// read per block into the next reorder buffer entry, after checking the block's
-// bytes against the complete ranges of older unacknowledged stores. The last
+// The address generator walks the current op in bursts of up to four beats, each
+// starting at the first beat still needed and ending at the page end at the
+// latest, and issues each burst into the next reorder buffer entry, after checking
+// its bytes against the complete ranges of older unacknowledged stores. The last
 // beat of a load is the kept beat candidate; the next load may take it instead
 // of reading it again unless a store that overlaps the beat was unacknowledged
 // at the read or has its page distributed since. An element op takes one page queue
@@ -22,28 +23,28 @@ module bv_lsu_ld #(
     input  wire [UOP_W-1:0] ld_launch_uop,
     input  wire [      3:0] ld_launch_tag,
     output wire             ld_launch_ready,
-    output wire [      2:0] ld_launch_entry,
+    output wire [      3:0] ld_launch_entry,
     output wire             ld_launch_elem,
     // page slots
     input  wire             ld_dist_valid,
-    input  wire [      2:0] ld_dist_entry,
+    input  wire [      3:0] ld_dist_entry,
     input  wire             ld_dist_page,
     input  wire [      1:0] ld_dist_state,
     input  wire [     43:0] ld_dist_ppn,
     // page queue head of an element form
     input  wire             ld_elem_valid,
-    input  wire [      2:0] ld_elem_entry,
+    input  wire [      3:0] ld_elem_entry,
     // The last flag is implied by a SKIP or STOP entry
     // verilator lint_off UNUSEDSIGNAL
     input  wire [     70:0] ld_elem_data,
     // verilator lint_on UNUSEDSIGNAL
     output wire             ld_elem_take,
     // store side
-    input  wire [      7:0] st_live,
-    input  wire [      7:0] st_retire,
-    input  wire [     15:0] st_piece_valid,
-    input  wire [16*56-1:0] st_piece_lo,
-    input  wire [16*56-1:0] st_piece_hi,
+    input  wire [     15:0] st_live,
+    input  wire [     15:0] st_retire,
+    input  wire [     31:0] st_piece_valid,
+    input  wire [32*56-1:0] st_piece_lo,
+    input  wire [32*56-1:0] st_piece_hi,
     input  wire [     15:0] st_wr_valid,
     input  wire [16*56-1:0] st_wr_lo,
     input  wire [16*56-1:0] st_wr_hi,
@@ -51,11 +52,11 @@ module bv_lsu_ld #(
     input  wire [     55:0] st_dist_lo,
     input  wire [     55:0] st_dist_hi,
     // load side for the store pipe
-    output wire [      7:0] ld_live,
-    output reg  [      7:0] ld_recv,
-    output wire [     15:0] ld_piece_valid,
-    output wire [16*56-1:0] ld_piece_lo,
-    output wire [16*56-1:0] ld_piece_hi,
+    output wire [     15:0] ld_live,
+    output reg  [     15:0] ld_recv,
+    output wire [     31:0] ld_piece_valid,
+    output wire [32*56-1:0] ld_piece_lo,
+    output wire [32*56-1:0] ld_piece_hi,
     // read address
     output wire             ld_ar_valid,
     input  wire             ld_ar_ready,
@@ -101,41 +102,43 @@ module bv_lsu_ld #(
   `include "bv_lsu_defs.vh"
 
   // Op queue
-  reg [7:0] op_valid_q;
-  reg [BV_TAG_W-1:0] op_tag_q[0:7];
-  reg [4:0] op_vd_q[0:7];
-  reg [1:0] op_eew_q[0:7];
-  reg [7:0] op_vm_q;
-  reg [LSU_BYTES_W-1:0] op_lo_q[0:7];
-  reg [LSU_BYTES_W-1:0] op_bytes_q[0:7];
-  reg [11:0] op_start_q[0:7];
-  reg [11:0] op_end_q[0:7];
-  reg [7:0] op_two_q;
-  reg [4:0] op_rot_q[0:7];
-  reg [1:0] op_slot_q[0:15];
-  reg [43:0] op_ppn_q[0:15];
-  reg [7:0] op_older_q[0:7];
-  reg [7:0] op_gen_q;
-  reg [7:0] op_elem_q;
-  reg [7:0] op_ord_q;
-  reg [7:0] op_seg_q;
-  reg [7:0] op_sblk_q;
-  reg [2:0] op_nf_q[0:7];
-  reg [8:0] op_vstart_q[0:7];
-  reg [9:0] op_vlim_q[0:7];
-  reg [1:0] op_flog_q[0:7];
-  reg [7:0] op_range_q;
-  reg [LSU_PA_W-1:0] op_min_q[0:7];
-  reg [LSU_PA_W-1:0] op_max_q[0:7];
-  reg [5:0] op_issued_q[0:7];
-  reg [5:0] op_done_q[0:7];
-  reg [2:0] op_tail_q;
-  reg [2:0] op_recv_q;
+  reg [LSU_OPS-1:0] op_valid_q;
+  reg [BV_TAG_W-1:0] op_tag_q[0:LSU_OPS-1];
+  reg [4:0] op_vd_q[0:LSU_OPS-1];
+  reg [1:0] op_eew_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_vm_q;
+  reg [LSU_BYTES_W-1:0] op_lo_q[0:LSU_OPS-1];
+  reg [LSU_BYTES_W-1:0] op_bytes_q[0:LSU_OPS-1];
+  reg [11:0] op_start_q[0:LSU_OPS-1];
+  reg [11:0] op_end_q[0:LSU_OPS-1];
+  reg [7:0] op_burst_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_two_q;
+  reg [4:0] op_rot_q[0:LSU_OPS-1];
+  reg [1:0] op_slot_q[0:2*LSU_OPS-1];
+  reg [43:0] op_ppn_q[0:2*LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_older_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_gen_q;
+  reg [LSU_OPS-1:0] op_elem_q;
+  reg [LSU_OPS-1:0] op_ord_q;
+  reg [LSU_OPS-1:0] op_seg_q;
+  reg [LSU_OPS-1:0] op_sblk_q;
+  reg [2:0] op_nf_q[0:LSU_OPS-1];
+  reg [8:0] op_vstart_q[0:LSU_OPS-1];
+  reg [9:0] op_vlim_q[0:LSU_OPS-1];
+  reg [1:0] op_flog_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_range_q;
+  reg [LSU_PA_W-1:0] op_min_q[0:LSU_OPS-1];
+  reg [LSU_PA_W-1:0] op_max_q[0:LSU_OPS-1];
+  reg [5:0] op_issued_q[0:LSU_OPS-1];
+  reg [5:0] op_done_q[0:LSU_OPS-1];
+  reg [LSU_OP_W-1:0] op_tail_q;
+  reg [LSU_OP_W-1:0] op_recv_q;
 
   // Address generator
-  reg [2:0] ag_ptr_q;
+  reg [LSU_OP_W-1:0] ag_ptr_q;
   reg ag_first_q;
   reg [12:0] ag_va_q;
+  reg [7:0] ag_last_q;
   reg ag_kept_q;
   reg ag_estart_q;
 
@@ -146,7 +149,7 @@ module bv_lsu_ld #(
   reg [6:0] cand_beat_q;
 
   // Reorder buffer owner of each entry
-  reg [2:0] lrb_owner_q[0:31];
+  reg [LSU_OP_W-1:0] lrb_owner_q[0:LSU_LRB_ENTRIES-1];
 
   // launch fields
   // Indexed data has the element width SEW, the encoded width is the index's
@@ -167,7 +170,16 @@ module bv_lsu_ld #(
   wire [11:0] launch_start = launch_base[11:0] + launch_lo[11:0];
   wire [12:0] launch_stop = {1'b0, launch_start} + launch_bytes;
   wire [12:0] launch_last = launch_stop - 13'd1;
+  wire [7:0] launch_burst = burst_end({1'b0, launch_start[11:5]});
   wire launch_fire = ld_launch_valid && ld_launch_ready;
+
+  // Last beat of a burst from a given beat: four beats, or up to the page end
+  function automatic [7:0] burst_end;
+    input [7:0] first;
+    begin
+      burst_end = first[6:0] > 7'd124 ? {first[7], 7'h7f} : first + 8'd3;
+    end
+  endfunction
 
   // Register count of one segment field: EMUL = LMUL x EEW / SEW (LMUL for indexed)
   // verilator lint_off UNUSEDSIGNAL
@@ -180,18 +192,20 @@ module bv_lsu_ld #(
   assign ld_launch_elem = ld_launch_uop[BV_UOP_MOP_LSB+:2] != BV_MOP_UNIT;
 
   // current op of the address generator
-  wire [2:0] ag_e = ag_ptr_q;
+  wire [LSU_OP_W-1:0] ag_e = ag_ptr_q;
   wire ag_elem = op_elem_q[ag_e];
   wire ag_active = op_valid_q[ag_e] && !op_gen_q[ag_e] && !ag_elem;
   wire ag_eactive = op_valid_q[ag_e] && !op_gen_q[ag_e] && ag_elem;
-  // The address of a request is held as a register past the first one of an op, so
-  // that its page select and range reach the ordering compares without an adder.
+  // The address and last beat of a burst are held as registers (the first burst's
+  // from launch), so that its page select and range reach the ordering compares
+  // without an adder.
   wire [12:0] ag_va = ag_first_q ? {1'b0, op_start_q[ag_e]} : ag_va_q;
   wire ag_page = !ag_first_q && ag_va_q[12];
   wire [1:0] ag_slot = op_slot_q[{ag_e, ag_page}];
   wire [43:0] ag_ppn = op_ppn_q[{ag_e, ag_page}];
   wire [12:0] ag_op_last = {op_two_q[ag_e], op_end_q[ag_e]};
-  wire [12:0] ag_blk_last = {ag_va[12:7], 7'h7f};
+  wire [12:0] ag_blk_last = {ag_first_q ? op_burst_q[ag_e] : ag_last_q, 5'h1f};
+  wire [7:0] ag_next_beat = ag_kept ? ag_va[12:5] + 8'd1 : ag_blk_last[12:5] + 8'd1;
   // An op without bytes at offset 0 wraps its last byte to 0x1fff and ends at once
   wire ag_op_wrap = ag_op_last[12:11] == 2'b11;
   wire ag_req_final = ag_op_last <= ag_blk_last || ag_op_wrap;
@@ -234,7 +248,7 @@ module bv_lsu_ld #(
   wire [LSU_PA_W-1:0] ag_req_hi = ag_elem ? ag_epa_last : {ag_ppn, ag_req_last[11:0]};
 
   // ordering against older stores
-  reg [7:0] ag_st_match;
+  reg [LSU_OPS-1:0] ag_st_match;
   reg ag_wr_match;
   reg cand_conflict;
   wire ag_hazard = |(op_older_q[ag_e] & ag_st_match) || ag_wr_match;
@@ -263,7 +277,7 @@ module bv_lsu_ld #(
   assign ld_elem_take = ag_eread || ag_eend;
 
   // received in order
-  wire [2:0] recv_e = op_recv_q;
+  wire [LSU_OP_W-1:0] recv_e = op_recv_q;
   wire                         recv_fire = op_valid_q[recv_e] && op_gen_q[recv_e] &&
       op_issued_q[recv_e] == op_done_q[recv_e];
 
@@ -282,9 +296,9 @@ module bv_lsu_ld #(
   wire [LSU_PA_W-1:0] cand_hi = {ag_ppn, ag_req_last[11:5], 5'h1f};
   integer s;
   always @(*) begin
-    ag_st_match   = 8'd0;
+    ag_st_match   = {LSU_OPS{1'b0}};
     cand_conflict = 1'b0;
-    for (s = 0; s < 16; s = s + 1) begin
+    for (s = 0; s < 2 * LSU_OPS; s = s + 1) begin
       if (st_piece_valid[s] && overlap(
               st_piece_lo[s*LSU_PA_W+:LSU_PA_W],
               st_piece_hi[s*LSU_PA_W+:LSU_PA_W],
@@ -328,7 +342,7 @@ module bv_lsu_ld #(
   // Pieces for the store pipe, one range per page, or the element range of a strided op
   genvar g;
   generate
-    for (g = 0; g < 8; g = g + 1) begin : g_piece
+    for (g = 0; g < LSU_OPS; g = g + 1) begin : g_piece
       assign ld_piece_valid[2*g] = op_valid_q[g] && (op_elem_q[g] ? op_range_q[g] :
           op_slot_q[2*g] == LSU_SLOT_OK);
       assign ld_piece_lo[2*g*LSU_PA_W+:LSU_PA_W] = op_elem_q[g] ? op_min_q[g] :
@@ -385,33 +399,34 @@ module bv_lsu_ld #(
     if (!rst_n) begin
       cand_beat_q   <= 7'd0;
       cand_ppn_q    <= 44'd0;
-      op_valid_q    <= 8'd0;
-      op_gen_q      <= 8'd0;
-      op_tail_q     <= 3'd0;
-      op_recv_q     <= 3'd0;
-      ag_ptr_q      <= 3'd0;
+      op_valid_q    <= {LSU_OPS{1'b0}};
+      op_gen_q      <= {LSU_OPS{1'b0}};
+      op_tail_q     <= {LSU_OP_W{1'b0}};
+      op_recv_q     <= {LSU_OP_W{1'b0}};
+      ag_ptr_q      <= {LSU_OP_W{1'b0}};
       ag_first_q    <= 1'b1;
       ag_va_q       <= 13'd0;
+      ag_last_q     <= 8'd0;
       ag_kept_q     <= 1'b0;
       ag_estart_q   <= 1'b0;
-      op_elem_q     <= 8'd0;
-      op_ord_q      <= 8'd0;
-      op_seg_q      <= 8'd0;
-      op_sblk_q     <= 8'd0;
-      op_range_q    <= 8'd0;
+      op_elem_q     <= {LSU_OPS{1'b0}};
+      op_ord_q      <= {LSU_OPS{1'b0}};
+      op_seg_q      <= {LSU_OPS{1'b0}};
+      op_sblk_q     <= {LSU_OPS{1'b0}};
+      op_range_q    <= {LSU_OPS{1'b0}};
       cand_valid_q  <= 1'b0;
       cand_usable_q <= 1'b0;
       dist_valid_q  <= 1'b0;
-      ld_recv       <= 8'd0;
-      for (e = 0; e < 8; e = e + 1) begin
-        op_older_q[e] <= 8'd0;
+      ld_recv       <= {LSU_OPS{1'b0}};
+      for (e = 0; e < LSU_OPS; e = e + 1) begin
+        op_older_q[e] <= {LSU_OPS{1'b0}};
         op_issued_q[e] <= 6'd0;
         op_done_q[e] <= 6'd0;
         op_slot_q[2*e] <= LSU_SLOT_PEND;
         op_slot_q[2*e+1] <= LSU_SLOT_PEND;
       end
     end else begin
-      ld_recv <= 8'd0;
+      ld_recv <= {LSU_OPS{1'b0}};
 
       // launch
       if (launch_fire) begin
@@ -427,12 +442,12 @@ module bv_lsu_ld #(
         op_done_q[op_tail_q]         <= 6'd0;
         op_slot_q[{op_tail_q, 1'b0}] <= LSU_SLOT_PEND;
         op_slot_q[{op_tail_q, 1'b1}] <= LSU_SLOT_PEND;
-        op_tail_q                    <= op_tail_q + 3'd1;
+        op_tail_q                    <= op_tail_q + 1'b1;
       end
 
       // older stores retire
-      for (e = 0; e < 8; e = e + 1) begin
-        if (!(launch_fire && op_tail_q == e[2:0])) begin
+      for (e = 0; e < LSU_OPS; e = e + 1) begin
+        if (!(launch_fire && op_tail_q == e[LSU_OP_W-1:0])) begin
           op_older_q[e] <= op_older_q[e] & ~st_retire;
         end
       end
@@ -443,10 +458,11 @@ module bv_lsu_ld #(
       end
 
       // address generator
-      // the next request starts at the next beat or block, unless the op ends here
+      // the next burst starts at the beat after the kept beat or the last burst
       if (ag_step || ag_kept) begin
         ag_first_q <= 1'b0;
-        ag_va_q    <= ag_kept ? {ag_va[12:5] + 8'd1, 5'd0} : {ag_va[12:7] + 6'd1, 7'd0};
+        ag_va_q    <= {ag_next_beat, 5'd0};
+        ag_last_q  <= burst_end(ag_next_beat);
       end
       if (ag_kept) begin
         ag_kept_q <= 1'b1;
@@ -462,12 +478,12 @@ module bv_lsu_ld #(
       end
       if (ag_eend) begin
         op_gen_q[ag_e] <= 1'b1;
-        ag_ptr_q       <= ag_ptr_q + 3'd1;
+        ag_ptr_q       <= ag_ptr_q + 1'b1;
         ag_estart_q    <= 1'b0;
       end
       if (ag_finish) begin
         op_gen_q[ag_e] <= 1'b1;
-        ag_ptr_q       <= ag_ptr_q + 3'd1;
+        ag_ptr_q       <= ag_ptr_q + 1'b1;
         ag_first_q     <= 1'b1;
         ag_kept_q      <= 1'b0;
       end
@@ -497,7 +513,7 @@ module bv_lsu_ld #(
       if (recv_fire) begin
         op_valid_q[recv_e] <= 1'b0;
         ld_recv[recv_e]    <= 1'b1;
-        op_recv_q          <= op_recv_q + 3'd1;
+        op_recv_q          <= op_recv_q + 1'b1;
       end
     end
   end
@@ -513,6 +529,7 @@ module bv_lsu_ld #(
       op_bytes_q[op_tail_q] <= launch_bytes[LSU_BYTES_W-1:0];
       op_start_q[op_tail_q] <= launch_start;
       op_end_q[op_tail_q]   <= launch_last[11:0];
+      op_burst_q[op_tail_q] <= launch_burst;
       op_two_q[op_tail_q]   <= launch_last[12];
       op_rot_q[op_tail_q]   <= launch_base[4:0];
       op_flog_q[op_tail_q]  <= launch_flog;
@@ -752,7 +769,7 @@ module bv_lsu_ld #(
       .dr_idle         (drain_idle)
   );
 
-  assign ld_idle = op_valid_q == 8'd0 && lrb_empty && drain_idle && !desc_valid && !mdesc_valid &&
+  assign ld_idle = op_valid_q == {LSU_OPS{1'b0}} && lrb_empty && drain_idle && !desc_valid && !mdesc_valid &&
       !eq_valid;
 
 endmodule

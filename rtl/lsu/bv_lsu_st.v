@@ -20,34 +20,34 @@ module bv_lsu_st #(
     input  wire [UOP_W-1:0] st_launch_uop,
     input  wire [      3:0] st_launch_tag,
     output wire             st_launch_ready,
-    output wire [      2:0] st_launch_entry,
+    output wire [      3:0] st_launch_entry,
     output wire             st_launch_elem,
     // page slots
     input  wire             st_slot_valid,
-    input  wire [      2:0] st_slot_entry,
+    input  wire [      3:0] st_slot_entry,
     input  wire             st_slot_page,
     input  wire [      1:0] st_slot_state,
     input  wire [     43:0] st_slot_ppn,
     // page queue head of an element form
     input  wire             st_elem_valid,
-    input  wire [      2:0] st_elem_entry,
+    input  wire [      3:0] st_elem_entry,
     // The last flag is implied by a SKIP or STOP entry
     // verilator lint_off UNUSEDSIGNAL
     input  wire [     70:0] st_elem_data,
     // verilator lint_on UNUSEDSIGNAL
     output wire             st_elem_take,
     // load side
-    input  wire [      7:0] ld_live,
-    input  wire [      7:0] ld_recv,
-    input  wire [     15:0] ld_piece_valid,
-    input  wire [16*56-1:0] ld_piece_lo,
-    input  wire [16*56-1:0] ld_piece_hi,
+    input  wire [     15:0] ld_live,
+    input  wire [     15:0] ld_recv,
+    input  wire [     31:0] ld_piece_valid,
+    input  wire [32*56-1:0] ld_piece_lo,
+    input  wire [32*56-1:0] ld_piece_hi,
     // store side for the load pipe
-    output wire [      7:0] st_live,
-    output reg  [      7:0] st_retire,
-    output wire [     15:0] st_piece_valid,
-    output wire [16*56-1:0] st_piece_lo,
-    output wire [16*56-1:0] st_piece_hi,
+    output wire [     15:0] st_live,
+    output reg  [     15:0] st_retire,
+    output wire [     31:0] st_piece_valid,
+    output wire [32*56-1:0] st_piece_lo,
+    output wire [32*56-1:0] st_piece_hi,
     output wire [     15:0] st_wr_valid,
     output wire [16*56-1:0] st_wr_lo,
     output wire [16*56-1:0] st_wr_hi,
@@ -92,30 +92,30 @@ module bv_lsu_st #(
   `include "bv_lsu_defs.vh"
 
   // Op queue
-  reg [7:0] op_valid_q;
-  reg [3:0] op_tag_q[0:7];
-  reg [4:0] op_vd_q[0:7];
-  reg [1:0] op_eew_q[0:7];
-  reg [7:0] op_vm_q;
-  reg [9:0] op_lo_q[0:7];
-  reg [9:0] op_bytes_q[0:7];
-  reg [11:0] op_start_q[0:7];
-  reg [11:0] op_end_q[0:7];
-  reg [7:0] op_two_q;
-  reg [4:0] op_rot_q[0:7];
-  reg [1:0] op_slot_q[0:15];
-  reg [43:0] op_ppn_q[0:15];
-  reg [7:0] op_older_q[0:7];
-  reg [7:0] op_data_done_q;
-  reg [7:0] op_gen_q;
-  reg [2:0] op_pushed_q[0:7];
-  reg [2:0] op_closed_q[0:7];
-  reg [7:0] op_elem_q;
-  reg [7:0] op_range_q;
-  reg [LSU_PA_W-1:0] op_min_q[0:7];
-  reg [LSU_PA_W-1:0] op_max_q[0:7];
-  reg [2:0] op_tail_q;
-  reg [2:0] op_head_q;
+  reg [LSU_OPS-1:0] op_valid_q;
+  reg [3:0] op_tag_q[0:LSU_OPS-1];
+  reg [4:0] op_vd_q[0:LSU_OPS-1];
+  reg [1:0] op_eew_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_vm_q;
+  reg [9:0] op_lo_q[0:LSU_OPS-1];
+  reg [9:0] op_bytes_q[0:LSU_OPS-1];
+  reg [11:0] op_start_q[0:LSU_OPS-1];
+  reg [11:0] op_end_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_two_q;
+  reg [4:0] op_rot_q[0:LSU_OPS-1];
+  reg [1:0] op_slot_q[0:2*LSU_OPS-1];
+  reg [43:0] op_ppn_q[0:2*LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_older_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_data_done_q;
+  reg [LSU_OPS-1:0] op_gen_q;
+  reg [2:0] op_pushed_q[0:LSU_OPS-1];
+  reg [2:0] op_closed_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_elem_q;
+  reg [LSU_OPS-1:0] op_range_q;
+  reg [LSU_PA_W-1:0] op_min_q[0:LSU_OPS-1];
+  reg [LSU_PA_W-1:0] op_max_q[0:LSU_OPS-1];
+  reg [LSU_OP_W-1:0] op_tail_q;
+  reg [LSU_OP_W-1:0] op_head_q;
 
   // write table
   reg [15:0] wr_valid_q;
@@ -125,7 +125,7 @@ module bv_lsu_st #(
   reg [3:0] wr_tail_q;
 
   // data reader
-  reg [2:0] rd_ptr_q;
+  reg [LSU_OP_W-1:0] rd_ptr_q;
   reg rd_active_q;
   reg [3:0] rd_j_q;
   reg [2:0] rd_f_q;
@@ -139,28 +139,28 @@ module bv_lsu_st #(
   reg [3:0] cmp_tag_q;
 
   // assembler
-  reg [2:0] asm_ptr_q;
+  reg [LSU_OP_W-1:0] asm_ptr_q;
   reg asm_active_q;
   reg [4:0] asm_s_q;
   reg [255:0] asm_prev_q;
   reg [31:0] asm_prev_strb_q;
 
   // address generator and write data
-  reg [2:0] aw_ptr_q;
+  reg [LSU_OP_W-1:0] aw_ptr_q;
   reg [9:0] aw_off_q;
   reg [2:0] w_count_q;
   reg w_jv_q;
   reg [4:0] w_j_q;
   reg [3:0] w_cnt_q;
   reg [255:0] w_buf_q[0:7];
-  reg [2:0] op_nf_q[0:7];
-  reg [1:0] op_flog_q[0:7];
-  reg [7:0] op_sblk_q;
-  reg [3:0] op_j0_q[0:7];
-  reg [3:0] op_jlast_q[0:7];
-  reg [7:0] op_cut_valid_q;
-  reg [12:0] op_cut_q[0:7];
-  reg [2:0] sd_ptr_q;
+  reg [2:0] op_nf_q[0:LSU_OPS-1];
+  reg [1:0] op_flog_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_sblk_q;
+  reg [3:0] op_j0_q[0:LSU_OPS-1];
+  reg [3:0] op_jlast_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_cut_valid_q;
+  reg [12:0] op_cut_q[0:LSU_OPS-1];
+  reg [LSU_OP_W-1:0] sd_ptr_q;
 
   // launch fields
   // Indexed data has the element width SEW, the encoded width is the index's
@@ -208,7 +208,7 @@ module bv_lsu_st #(
   endfunction
 
   // Data reader
-  wire [2:0] rd_e = rd_ptr_q;
+  wire [LSU_OP_W-1:0] rd_e = rd_ptr_q;
   wire rd_run = op_valid_q[rd_e] && !op_data_done_q[rd_e];
   // A segment store reads slice j of every field before slice j + 1
   wire [3:0] rd_j = rd_active_q ? rd_j_q : op_j0_q[rd_e];
@@ -236,7 +236,7 @@ module bv_lsu_st #(
   assign st_rd_mask_idx = rd_mask_idx;
 
   // Assembler
-  wire [2:0] asm_e = asm_ptr_q;
+  wire [LSU_OP_W-1:0] asm_e = asm_ptr_q;
   wire [10:0] asm_last_byte = {1'b0, op_lo_q[asm_e]} + {1'b0, op_bytes_q[asm_e]} - 11'd1;
   wire [4:0] asm_jlast = {1'b0, asm_last_byte[8:5]};
   // verilator lint_off UNUSEDSIGNAL
@@ -292,7 +292,7 @@ module bv_lsu_st #(
   end
 
   // Address generator
-  wire [2:0] aw_e = aw_ptr_q;
+  wire [LSU_OP_W-1:0] aw_e = aw_ptr_q;
   wire aw_elem = op_elem_q[aw_e];
   wire aw_run = op_valid_q[aw_e] && !op_gen_q[aw_e] && !aw_elem;
   wire aw_erun = op_valid_q[aw_e] && !op_gen_q[aw_e] && aw_elem;
@@ -308,7 +308,7 @@ module bv_lsu_st #(
   wire [7:0] aw_beats_m1 = aw_req_last[12:5] - aw_va[12:5];
   wire aw_final = aw_req_stop == aw_op_stop;
   wire aw_skip = aw_slot == LSU_SLOT_SKIP || aw_slot == LSU_SLOT_STOP;
-  reg [7:0] aw_ld_match;
+  reg [LSU_OPS-1:0] aw_ld_match;
   wire aw_hazard = |(op_older_q[aw_e] & aw_ld_match);
   wire [4:0] burst_count;
   wire burst_room = burst_count < 5'd4;
@@ -372,8 +372,8 @@ module bv_lsu_st #(
 
   integer l;
   always @(*) begin
-    aw_ld_match = 8'd0;
-    for (l = 0; l < 16; l = l + 1) begin
+    aw_ld_match = {LSU_OPS{1'b0}};
+    for (l = 0; l < 2 * LSU_OPS; l = l + 1) begin
       if (ld_piece_valid[l] && overlap(
               ld_piece_lo[l*LSU_PA_W+:LSU_PA_W],
               ld_piece_hi[l*LSU_PA_W+:LSU_PA_W],
@@ -395,7 +395,7 @@ module bv_lsu_st #(
   wire [LSU_BU_W-1:0] burst_head;
   wire [2:0] w_beats_m1 = burst_head[LSU_BU_BEATS_LSB+:3];
   wire w_skip = burst_head[LSU_BU_DROP_BIT];
-  wire [2:0] w_entry = burst_head[LSU_BU_ENTRY_LSB+:3];
+  wire [LSU_OP_W-1:0] w_entry = burst_head[LSU_BU_ENTRY_LSB+:LSU_OP_W];
   wire w_elem = burst_head[LSU_BU_ELEM_BIT];
   wire w_end = burst_head[LSU_BU_END_BIT];
   wire [4:0] w_off = burst_head[LSU_BU_OFF_LSB+:5];
@@ -462,7 +462,7 @@ module bv_lsu_st #(
   assign st_err_addr  = {wr_lo_q[wr_head_q][LSU_PA_W-1:5], 5'd0};
 
   // Retire in order
-  wire [2:0] ret_e = op_head_q;
+  wire [LSU_OP_W-1:0] ret_e = op_head_q;
   wire              ret_fire = op_valid_q[ret_e] && op_gen_q[ret_e] && op_data_done_q[ret_e] &&
       op_closed_q[ret_e] == op_pushed_q[ret_e] &&
       !(asm_e == ret_e && asm_active_q);
@@ -470,7 +470,7 @@ module bv_lsu_st #(
   // Pieces for the load pipe
   genvar g;
   generate
-    for (g = 0; g < 8; g = g + 1) begin : g_piece
+    for (g = 0; g < LSU_OPS; g = g + 1) begin : g_piece
       assign st_piece_valid[2*g] = op_valid_q[g] && (op_elem_q[g] ? op_range_q[g] :
           op_slot_q[2*g] == LSU_SLOT_OK);
       assign st_piece_lo[2*g*LSU_PA_W+:LSU_PA_W] = op_elem_q[g] ? op_min_q[g] :
@@ -517,47 +517,47 @@ module bv_lsu_st #(
       cmp_tag_q       <= 4'd0;
       rdb_slice_q     <= 6'd0;
       rdb_tag_q       <= 4'd0;
-      op_valid_q      <= 8'd0;
-      op_data_done_q  <= 8'd0;
-      op_gen_q        <= 8'd0;
-      op_tail_q       <= 3'd0;
-      op_head_q       <= 3'd0;
-      rd_ptr_q        <= 3'd0;
+      op_valid_q      <= {LSU_OPS{1'b0}};
+      op_data_done_q  <= {LSU_OPS{1'b0}};
+      op_gen_q        <= {LSU_OPS{1'b0}};
+      op_tail_q       <= {LSU_OP_W{1'b0}};
+      op_head_q       <= {LSU_OP_W{1'b0}};
+      rd_ptr_q        <= {LSU_OP_W{1'b0}};
       rd_active_q     <= 1'b0;
       rd_j_q          <= 4'd0;
       rd_inflight_q   <= 3'd0;
       rdb_valid_q     <= 1'b0;
       cmp_stage_q     <= 1'b0;
       cmp_valid_q     <= 1'b0;
-      asm_ptr_q       <= 3'd0;
+      asm_ptr_q       <= {LSU_OP_W{1'b0}};
       asm_active_q    <= 1'b0;
       asm_s_q         <= 5'd0;
       asm_prev_strb_q <= 32'd0;
-      aw_ptr_q        <= 3'd0;
+      aw_ptr_q        <= {LSU_OP_W{1'b0}};
       aw_off_q        <= 10'd0;
       w_count_q       <= 3'd0;
       w_jv_q          <= 1'b0;
       w_j_q           <= 5'd0;
       w_cnt_q         <= 4'd0;
       rd_f_q          <= 3'd0;
-      op_elem_q       <= 8'd0;
-      op_sblk_q       <= 8'd0;
-      op_cut_valid_q  <= 8'd0;
-      sd_ptr_q        <= 3'd0;
-      op_range_q      <= 8'd0;
-      st_retire       <= 8'd0;
+      op_elem_q       <= {LSU_OPS{1'b0}};
+      op_sblk_q       <= {LSU_OPS{1'b0}};
+      op_cut_valid_q  <= {LSU_OPS{1'b0}};
+      sd_ptr_q        <= {LSU_OP_W{1'b0}};
+      op_range_q      <= {LSU_OPS{1'b0}};
+      st_retire       <= {LSU_OPS{1'b0}};
       wr_valid_q      <= 16'd0;
       wr_head_q       <= 4'd0;
       wr_tail_q       <= 4'd0;
-      for (e = 0; e < 8; e = e + 1) begin
-        op_older_q[e]    <= 8'd0;
+      for (e = 0; e < LSU_OPS; e = e + 1) begin
+        op_older_q[e]    <= {LSU_OPS{1'b0}};
         op_pushed_q[e]   <= 3'd0;
         op_closed_q[e]   <= 3'd0;
         op_slot_q[2*e]   <= LSU_SLOT_PEND;
         op_slot_q[2*e+1] <= LSU_SLOT_PEND;
       end
     end else begin
-      st_retire <= 8'd0;
+      st_retire <= {LSU_OPS{1'b0}};
 
       // launch
       if (launch_fire) begin
@@ -573,10 +573,10 @@ module bv_lsu_st #(
         op_range_q[op_tail_q]        <= 1'b0;
         op_slot_q[{op_tail_q, 1'b0}] <= LSU_SLOT_PEND;
         op_slot_q[{op_tail_q, 1'b1}] <= LSU_SLOT_PEND;
-        op_tail_q                    <= op_tail_q + 3'd1;
+        op_tail_q                    <= op_tail_q + 1'b1;
       end
-      for (e = 0; e < 8; e = e + 1) begin
-        if (!(launch_fire && op_tail_q == e[2:0])) begin
+      for (e = 0; e < LSU_OPS; e = e + 1) begin
+        if (!(launch_fire && op_tail_q == e[LSU_OP_W-1:0])) begin
           op_older_q[e] <= op_older_q[e] & ~ld_recv;
         end
       end
@@ -598,7 +598,7 @@ module bv_lsu_st #(
         rd_j_q      <= rd_field_last ? rd_j + 4'd1 : rd_j;
         if (rd_final) begin
           op_data_done_q[rd_e] <= 1'b1;
-          rd_ptr_q             <= rd_ptr_q + 3'd1;
+          rd_ptr_q             <= rd_ptr_q + 1'b1;
         end
       end
       cmp_stage_q <= rd_fire && rd_final;
@@ -610,14 +610,14 @@ module bv_lsu_st #(
 
       // owner of the source slice at the head
       if (data_pop && data_last) begin
-        sd_ptr_q <= sd_ptr_q + 3'd1;
+        sd_ptr_q <= sd_ptr_q + 1'b1;
       end
 
       // assembler
       if (asm_fire) begin
         if (asm_done_now) begin
           asm_active_q <= 1'b0;
-          asm_ptr_q    <= asm_ptr_q + 3'd1;
+          asm_ptr_q    <= asm_ptr_q + 1'b1;
         end else begin
           asm_active_q <= 1'b1;
           asm_s_q      <= asm_s + 5'd1;
@@ -634,12 +634,12 @@ module bv_lsu_st #(
       end
       if (aw_eend) begin
         op_gen_q[aw_e] <= 1'b1;
-        aw_ptr_q       <= aw_ptr_q + 3'd1;
+        aw_ptr_q       <= aw_ptr_q + 1'b1;
       end
       if (aw_step) begin
         if (aw_final) begin
           op_gen_q[aw_e] <= 1'b1;
-          aw_ptr_q       <= aw_ptr_q + 3'd1;
+          aw_ptr_q       <= aw_ptr_q + 1'b1;
           aw_off_q       <= 10'd0;
         end else begin
           aw_off_q <= aw_req_stop[9:0] - op_start_q[aw_e][9:0];
@@ -679,7 +679,7 @@ module bv_lsu_st #(
       if (ret_fire) begin
         op_valid_q[ret_e] <= 1'b0;
         st_retire[ret_e]  <= 1'b1;
-        op_head_q         <= op_head_q + 3'd1;
+        op_head_q         <= op_head_q + 1'b1;
       end
     end
   end
@@ -844,7 +844,7 @@ module bv_lsu_st #(
       .seg_idle  (seg_idle)
   );
 
-  assign st_idle = op_valid_q == 8'd0 && !data_valid && !beat_valid && !burst_valid && seg_idle &&
+  assign st_idle = op_valid_q == {LSU_OPS{1'b0}} && !data_valid && !beat_valid && !burst_valid && seg_idle &&
       !es_valid &&
       wr_valid_q == 16'd0 && rd_inflight_q == 3'd0 && !rdb_valid_q && !cmp_stage_q && !cmp_valid_q;
 

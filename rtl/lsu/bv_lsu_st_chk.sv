@@ -1,17 +1,17 @@
 // Assertions on the store address generator: no write at or past a fault marker,
 // staged element entries only of the op being written
 module bv_lsu_st_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       st_aw_valid,
-    input logic       aw_elem,
-    input logic       es_valid,
-    input logic [7:0] op_valid_q,
-    input logic [7:0] op_elem_q,
-    input logic [7:0] op_gen_q,
-    input logic [2:0] aw_ptr_q,
-    input logic [1:0] aw_estate,
-    input logic [1:0] aw_slot
+    input logic        clk,
+    input logic        rst_n,
+    input logic        st_aw_valid,
+    input logic        aw_elem,
+    input logic        es_valid,
+    input logic [15:0] op_valid_q,
+    input logic [15:0] op_elem_q,
+    input logic [15:0] op_gen_q,
+    input logic [ 3:0] aw_ptr_q,
+    input logic [ 1:0] aw_estate,
+    input logic [ 1:0] aw_slot
 );
 
   `include "bv_lsu_defs.vh"
