@@ -32,3 +32,57 @@ task automatic t_kept_stream();
                    repeats));
   end_test();
 endtask
+
+// The kept beat carries the error state of its read. Each load A ends one beat into a
+// SLVERR page, so that beat is A's last read and fails. Loads B and C start in it and
+// take it as the kept beat: their bytes there stay unwritten, like every byte of the
+// page, and the beat is read once.
+task automatic t_kept_error();
+  int reads[longint unsigned];
+  begin_test("kept_beat_error", 24);
+  for (int i = 0; i < 6; i++) begin
+    longint unsigned bad = REGION_A + 64'h2000 * i + 64'h1000;
+    int o = 4 * (i + 1);
+    mem.err_page[ppn_of(bad>>12)] = 2'd2;
+    prog.push_back(op(0, 2, 8, bad - 512 + o, 128));
+    prog.push_back(op(0, 2, 16, bad + o, (32 - o) / 4));
+    prog.push_back(op(0, 2, 24, bad + o, 64));
+    prog.push_back(op(0, 2, 2, bad - 256, 32));
+  end
+  fork
+    run_prog(100000);
+    while (prog_idx < prog.size() || ops_completed != ops_issued) begin
+      @(posedge clk);
+      if (axi_arvalid && axi_arready)
+        for (int b = 0; b <= int'(axi_arlen); b++) begin
+          longint unsigned beat = (longint'(axi_araddr) >> 5) + b;
+          reads[beat] = reads.exists(beat) ? reads[beat] + 1 : 1;
+        end
+    end
+  join
+  for (int i = 0; i < 6; i++) begin
+    longint unsigned beat = (ppn_of((REGION_A + 64'h2000 * i + 64'h1000) >> 12) << 12) >> 5;
+    int count = reads.exists(beat) ? reads[beat] : 0;
+    if (count != 1) fail($sformatf("failed kept beat %h read %0d times", beat << 5, count));
+  end
+  if (bus_errors == 0) fail("no bus error reported");
+  end_test();
+endtask
+
+// A fault-only-first load B trimmed on its second page has read and drained beats of
+// its first page when its fault marker ends it. Load C then starts in the last beat of
+// load A, which came before B, and must read that beat again.
+task automatic t_kept_trim();
+  begin_test("kept_beat_trim", 25);
+  for (int i = 0; i < 6; i++) begin
+    longint unsigned x = REGION_A + 1024 * i + 4 * (i + 1);
+    longint unsigned y = REGION_B + 64'h2000 * i + 64'h1000 - 200 + 4 * i;
+    fault_pct[(y>>12)+1]  = 100;
+    fault_kind[(y>>12)+1] = BV_XLT_PAGE_FAULT;
+    prog.push_back(op(0, 2, 8, x, 128));
+    prog.push_back(op(0, 2, 16, y, 128, 0, 1, BV_UMOP_FF));
+    prog.push_back(op(0, 2, 24, x + 512, 8));
+  end
+  run_prog(100000);
+  end_test();
+endtask

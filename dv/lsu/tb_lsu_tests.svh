@@ -884,4 +884,6 @@ task automatic run_tests();
   if (only == "" || only == "t_element_rate") t_element_rate(1, 1);
   if (only == "" || only == "t_copy_rate") t_copy_rate();
   if (only == "" || only == "t_kept_stream") t_kept_stream();
+  if (only == "" || only == "t_kept_error") t_kept_error();
+  if (only == "" || only == "t_kept_trim") t_kept_trim();
 endtask

@@ -489,7 +489,9 @@ module bv_lsu_ld #(
       end
 
       // kept beat candidate
-      if (ld_fence_drop || ag_edesc) begin
+      // Beats that an op ended by a fault marker read before the marker replace
+      // the candidate in the drain.
+      if (ld_fence_drop || ag_edesc || ag_stop) begin
         cand_valid_q <= 1'b0;
       end else if (ag_null) begin
         // a skipped block passes through the drain and replaces the kept beat
