@@ -254,6 +254,7 @@ task automatic test_perf_copy(int unsigned source_offset);
   fill_random(BUF_A, total + 64);
   fill_random(BUF_B, total);
   clear_traffic_stats();
+  u_copy_mon.start();
   for (int unsigned done = 0; done < total; done += 512) begin
     add_vsetvli(32, 8, (total - done) / 4);
     u_core.add(item_vec(enc_vle(32, 8, XA), BUF_A + source_offset + done));
@@ -274,6 +275,7 @@ task automatic test_perf_copy(int unsigned source_offset);
           w_beats,
           write_cycles
           ));
+  u_copy_mon.report({"copy ", suffix});
   print_figure({"copy_", suffix, "_read_bytes_per_cycle"}, read_rate, 28.0);
   print_figure({"copy_", suffix, "_write_bytes_per_cycle"}, write_rate, 28.0);
   if (read_rate < 28.0 || write_rate < 28.0)

@@ -256,6 +256,38 @@ module tb_top;
       .axi_bresp  (axi_bresp)
   );
 
+  // Copy loop accounting, from the LSU's and the sequencer's state
+  bv_tb_copy_mon #(
+      .PIPE_OPS   (16),
+      .LRB_ENTRIES(32)
+  ) u_copy_mon (
+      .clk          (clk),
+      .axi_arvalid  (axi_arvalid),
+      .axi_arready  (axi_arready),
+      .axi_rvalid   (axi_rvalid),
+      .axi_rready   (axi_rready),
+      .axi_rlast    (axi_rlast),
+      .axi_wvalid   (axi_wvalid),
+      .axi_wready   (axi_wready),
+      .axi_wstrb    (axi_wstrb),
+      .mem_read_busy(u_mem.read_busy),
+      .tags_live    (8'(dut.u_seq.seq_live_q)),
+      .tags_total   (8'(dut.u_seq.ALL_TAGS)),
+      .mem_ld_valid (dut.u_lsu.seq_ld_valid),
+      .mem_st_valid (dut.u_lsu.seq_st_valid),
+      .lsu_ld_ready (dut.u_lsu.lsu_ld_ready),
+      .lsu_st_ready (dut.u_lsu.lsu_st_ready),
+      .ld_ops       (dut.u_lsu.u_ld.op_valid_q),
+      .st_ops       (dut.u_lsu.u_st.op_valid_q),
+      .lrb_used     (dut.u_lsu.u_ld.u_lrb.lrb_valid_q),
+      .ag_busy      (dut.u_lsu.u_ld.ag_active || dut.u_lsu.u_ld.ag_eactive),
+      .ag_issue     (dut.u_lsu.u_ld.ag_step || dut.u_lsu.u_ld.ag_kept || dut.u_lsu.u_ld.ag_eread),
+      .ag_page_wait (dut.u_lsu.u_ld.ag_active && dut.u_lsu.u_ld.ag_slot == 2'd0),
+      .ag_order_wait(dut.u_lsu.u_ld.ag_hazard),
+      .ag_desc_wait (!dut.u_lsu.u_ld.ag_room),
+      .ag_lrb_ready (dut.u_lsu.u_ld.lrb_alloc_ready)
+  );
+
   // Port rules around reset and the fence, reset ones from the second edge as in the core model
   bit power_on_edge = 1;
   always @(posedge clk) begin

@@ -4,7 +4,8 @@ TB_BUILD := build/tb
 TB_DUT_F ?= rtl/bv_top_default.f
 TB_MODELS_F ?= rtl/bv_models.f
 TB_SRC := dv/ref/bv_ref_model.sv dv/tb/bv_tb_pkg.sv dv/tb/bv_tb_arb_chk.sv dv/tb/bv_tb_ref.sv \
-  dv/tb/bv_tb_tlb.sv dv/tb/bv_tb_axi_mem.sv dv/tb/bv_tb_core.sv dv/tb/tb_top.sv
+  dv/tb/bv_tb_tlb.sv dv/tb/bv_tb_axi_mem.sv dv/tb/bv_tb_core.sv dv/tb/bv_tb_copy_mon.sv \
+  dv/tb/tb_top.sv
 TB_CHK ?= $(wildcard rtl/*/bv_*_chk.sv)
 TB_DEPS := $(TB_SRC) $(wildcard dv/tb/*.svh) \
   $(wildcard dv/ref/*.svh rtl/include/*.vh rtl/*/*.v rtl/*/*.vh) $(TB_CHK)
