@@ -607,7 +607,7 @@ module bv_lsu_ld #(
   wire desc_valid;
   wire [LSU_DESC_W-1:0] desc_data;
   wire desc_pop;
-  wire [3:0] desc_count;
+  wire [4:0] desc_count;
   wire eq_valid;
   wire [LSU_EQ_W-1:0] eq_data;
   wire eq_pop;
@@ -639,13 +639,15 @@ module bv_lsu_ld #(
   wire mdesc_valid;
   wire [LSU_MDESC_W-1:0] mdesc_data;
   wire mdesc_pop;
-  wire [3:0] mdesc_count;
+  wire [4:0] mdesc_count;
 
-  assign desc_room  = desc_count != 4'd8;
-  assign mdesc_room = mdesc_count != 4'd8;
+  // One descriptor a load, for as many loads as the pipe holds, so the address
+  // generator can use the entries the drain frees while it is still in a load
+  assign desc_room  = desc_count != LSU_OPS[4:0];
+  assign mdesc_room = mdesc_count != LSU_OPS[4:0];
 
   bv_lsu_fifo #(
-      .DEPTH(8),
+      .DEPTH(LSU_OPS),
       .WIDTH(LSU_DESC_W)
   ) u_desc (
       .clk       (clk),
@@ -659,7 +661,7 @@ module bv_lsu_ld #(
   );
 
   bv_lsu_fifo #(
-      .DEPTH(8),
+      .DEPTH(LSU_OPS),
       .WIDTH(LSU_MDESC_W)
   ) u_mdesc (
       .clk       (clk),
