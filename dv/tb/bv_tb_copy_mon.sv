@@ -29,7 +29,15 @@ module bv_tb_copy_mon
     input logic                   ag_page_wait,
     input logic                   ag_order_wait,
     input logic                   ag_desc_wait,
-    input logic                   ag_lrb_ready
+    input logic                   ag_lrb_ready,
+    input logic                   drain_work,
+    input logic                   drain_beat,
+    input logic                   drain_wr_pending,
+    input logic                   drain_wr_allowed,
+    input logic                   drain_wr_grant,
+    input logic                   st_rd_work,
+    input logic                   st_rd_credit,
+    input logic                   st_rd_fire
 );
 
   typedef enum int {
@@ -59,6 +67,14 @@ module bv_tb_copy_mon
     WHY_NO_TAG,
     WHY_NO_OP,
     WHY_LAUNCH,
+    DRAIN_WRITE,
+    DRAIN_PERMISSION,
+    DRAIN_GRANT,
+    DRAIN_DATA,
+    DRAIN_IDLE,
+    ST_READ,
+    ST_CREDIT,
+    ST_PERMISSION,
     COUNTERS
   } counter_e;
 
@@ -133,6 +149,16 @@ module bv_tb_copy_mon
         else total[WHY_NO_OP]++;
       end
 
+      // Load drain and store data reader
+      if (drain_wr_pending && drain_wr_allowed && drain_wr_grant) total[DRAIN_WRITE]++;
+      else if (drain_wr_pending && !drain_wr_allowed) total[DRAIN_PERMISSION]++;
+      else if (drain_wr_pending) total[DRAIN_GRANT]++;
+      else if (drain_work && !drain_beat) total[DRAIN_DATA]++;
+      else if (!drain_work) total[DRAIN_IDLE]++;
+      if (st_rd_fire) total[ST_READ]++;
+      else if (st_rd_work && !st_rd_credit) total[ST_CREDIT]++;
+      else if (st_rd_work) total[ST_PERMISSION]++;
+
       if (r_beat) at_last_r = total;
       if (w_beat && seen_r) at_last_w = total;
     end
@@ -176,6 +202,12 @@ module bv_tb_copy_mon
     $display(
         "accounting %s: no read due, no load to generate: load pipe full %0d, store at the memory queue head %0d, load not launched %0d, all tags in use %0d, no memory op issued %0d",
         name, r[WHY_LD_PIPE_FULL], r[WHY_STORE_AHEAD], r[WHY_LAUNCH], r[WHY_NO_TAG], r[WHY_NO_OP]);
+    $display(
+        "accounting %s: load drain writes %0d, waits for write permission %0d, for a write grant %0d, for reorder buffer data %0d, idle %0d",
+        name, o[DRAIN_WRITE], o[DRAIN_PERMISSION], o[DRAIN_GRANT], o[DRAIN_DATA], o[DRAIN_IDLE]);
+    $display(
+        "accounting %s: store data reads %0d, reader waits for queue room %0d, for read permission or grant %0d",
+        name, o[ST_READ], o[ST_CREDIT], o[ST_PERMISSION]);
   endfunction
 
 endmodule
