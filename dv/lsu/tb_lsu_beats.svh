@@ -2,10 +2,13 @@
 
 // Each load of the stream starts in the last beat of the one before, and no store is
 // in flight, so the kept beat must serve it: every 32-byte beat is read exactly once.
+// The first load reads 17 beats in five bursts, and every later one the 16 beats after
+// its kept beat in four.
 task automatic t_kept_stream();
   int loads = 24;
   longint unsigned first = REGION_A + 4;
   int reads = 0;
+  int bursts = 0;
   int repeats = 0;
   int expected;
   int seen[longint unsigned];
@@ -18,6 +21,7 @@ task automatic t_kept_stream();
     while (prog_idx < prog.size() || ops_completed != ops_issued) begin
       @(posedge clk);
       if (axi_arvalid && axi_arready) begin
+        bursts++;
         for (int b = 0; b <= int'(axi_arlen); b++) begin
           longint unsigned beat = (longint'(axi_araddr) >> 5) + b;
           if (seen.exists(beat)) repeats++;
@@ -30,6 +34,8 @@ task automatic t_kept_stream();
   if (reads != expected || repeats != 0)
     fail($sformatf("%0d beats read for %0d distinct beats, %0d read again", reads, expected,
                    repeats));
+  if (bursts != 4 * loads + 1)
+    fail($sformatf("%0d reads for %0d loads, expected %0d", bursts, loads, 4 * loads + 1));
   end_test();
 endtask
 
