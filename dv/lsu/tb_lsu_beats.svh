@@ -2,13 +2,15 @@
 
 // Each load of the stream starts in the last beat of the one before, and no store is
 // in flight, so the kept beat must serve it: every 32-byte beat is read exactly once.
-// The first load reads 17 beats in five bursts, and every later one the 16 beats after
-// its kept beat in four.
+// Each burst is at most four beats and ends at a page end, so the first load reads 17
+// beats in five bursts and every later one the 16 beats after its kept beat in four,
+// plus one for each page end inside a load.
 task automatic t_kept_stream();
   int loads = 24;
   longint unsigned first = REGION_A + 4;
   int reads = 0;
   int bursts = 0;
+  int expected_bursts = 0;
   int repeats = 0;
   int expected;
   int seen[longint unsigned];
@@ -16,6 +18,19 @@ task automatic t_kept_stream();
   for (int i = 0; i < loads; i++)
     prog.push_back(op(0, 2, 8 * (i % 3) + 8, first + 512 * i, 128));
   expected = int'(((first + 512 * loads - 1) >> 5) - (first >> 5) + 1);
+  for (int i = 0; i < loads; i++) begin
+    longint unsigned beat = (first + 512 * i) >> 5;
+    longint unsigned last = (first + 512 * i + 511) >> 5;
+    if (i > 0) beat++;
+    while (beat <= last) begin
+      longint unsigned page_last = beat | 127;
+      longint unsigned burst_last = beat + 3;
+      if (burst_last > page_last) burst_last = page_last;
+      if (burst_last > last) burst_last = last;
+      expected_bursts++;
+      beat = burst_last + 1;
+    end
+  end
   fork
     run_prog(100000);
     while (prog_idx < prog.size() || ops_completed != ops_issued) begin
@@ -34,8 +49,8 @@ task automatic t_kept_stream();
   if (reads != expected || repeats != 0)
     fail($sformatf("%0d beats read for %0d distinct beats, %0d read again", reads, expected,
                    repeats));
-  if (bursts != 4 * loads + 1)
-    fail($sformatf("%0d reads for %0d loads, expected %0d", bursts, loads, 4 * loads + 1));
+  if (bursts != expected_bursts)
+    fail($sformatf("%0d reads for %0d loads, expected %0d", bursts, loads, expected_bursts));
   end_test();
 endtask
 
