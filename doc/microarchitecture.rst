@@ -69,7 +69,7 @@ Units
        younger entries on a trap
      - one instruction a cycle
    * - ``bv_seq``
-     - ALU and memory queues, sixteen tags, scoreboard, launch, completion and flag
+     - ALU and memory queues, thirty-two tags, scoreboard, launch, completion and flag
        collection
      - one launch per queue a cycle
    * - ``bv_vrf``
@@ -81,8 +81,9 @@ Units
        multiply, min/max, sign injection, classify, compares, merge and every conversion
      - one slice a cycle
    * - ``bv_lsu``
-     - probe with a 16-entry micro-TLB and a 16-entry page queue, load pipe with a
-       32-entry reorder buffer, store pipe with 16 outstanding writes, ordering, fence
+     - probe with a 16-entry micro-TLB and a 16-entry page queue, load and store pipes
+       of 16 micro-ops each, a 32-entry reorder buffer, 16 outstanding writes,
+       ordering, fence
      - 32 bytes a cycle each way
    * - ``bv_ialu``
      - integer and fixed-point lanes: add, logic, shifts, compares into masks,
@@ -169,7 +170,7 @@ vstart, the resolved rounding mode, the scalar operands, the memory fields, and 
 Sequencing and chaining
 -----------------------
 
-``bv_seq`` gives each micro-op one of sixteen tags, allocated in order, so tag age is
+``bv_seq`` gives each micro-op one of thirty-two tags, allocated in order, so tag age is
 program order. The oldest live tag is the head, and the age of any tag is its distance
 from the head. The ALU queue and the memory queue each launch their head in order when
 the target unit can take it, and the two queues launch independently.
@@ -177,7 +178,9 @@ the target unit can take it, and the two queues launch independently.
 The scoreboard keeps two 64-bit sets per live tag: the slices it still has to read, and
 the slices it still has to write. Both start as ``RDSET`` and ``WRSET``. A unit clears
 bits by broadcasting the slices it has finished with, and all of a tag's bits clear when
-it completes. The permissions given to the units follow directly:
+it completes. Each register-file requester names the tag it works on and gets that tag's
+permissions back (a 64-bit row), so the interface does not grow with the tag count. The
+permissions follow directly:
 
 * a tag may read slice *a* when no older tag still has to write *a* (RAW);
 * a tag may write slice *a* when no older tag still has to read or write *a* (WAR and
@@ -302,8 +305,9 @@ stays closed until the core acknowledges the trap.
 Loads and stores
 ----------------
 
-The load pipe splits an access into reads of the needed beats of aligned 128-byte blocks
-and gives each read one of 32 reorder-buffer entries, whose index is the ARID.
+The load pipe splits an access into reads of up to four beats, each starting at the
+first beat still needed and never crossing 4 KB, and gives each read one of 32
+reorder-buffer entries, whose index is the ARID. Each pipe holds 16 micro-ops.
 Responses arrive in any order; the buffer drains in allocation order through the
 aligner, one slice a cycle. The aligner keeps the last beat of a unit-stride load so
 that an unaligned stream reads each beat once. The store pipe reads store data from the

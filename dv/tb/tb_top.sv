@@ -157,12 +157,12 @@ module tb_top;
 
   // Register-file write ports, the only signals watched inside the unit. They are
   // zero-extended to TB_WR_PORTS, so every writer of the build is seen.
-  wire [    TB_WR_PORTS-1:0] vrf_wr_valid = dut.u_vrf.unit_wr_valid;
-  wire [  TB_WR_PORTS*6-1:0] vrf_wr_slice = dut.u_vrf.unit_wr_slice;
-  wire [  TB_WR_PORTS*4-1:0] vrf_wr_tag = dut.u_vrf.unit_wr_tag;
-  wire [TB_WR_PORTS*256-1:0] vrf_wr_data = dut.u_vrf.unit_wr_data;
-  wire [ TB_WR_PORTS*32-1:0] vrf_wr_be = dut.u_vrf.unit_wr_be;
-  wire [    TB_WR_PORTS-1:0] vrf_wr_grant = dut.u_vrf.vrf_wr_grant;
+  wire [         TB_WR_PORTS-1:0] vrf_wr_valid = dut.u_vrf.unit_wr_valid;
+  wire [       TB_WR_PORTS*6-1:0] vrf_wr_slice = dut.u_vrf.unit_wr_slice;
+  wire [TB_WR_PORTS*BV_TAG_W-1:0] vrf_wr_tag = dut.u_vrf.unit_wr_tag;
+  wire [     TB_WR_PORTS*256-1:0] vrf_wr_data = dut.u_vrf.unit_wr_data;
+  wire [      TB_WR_PORTS*32-1:0] vrf_wr_be = dut.u_vrf.unit_wr_be;
+  wire [         TB_WR_PORTS-1:0] vrf_wr_grant = dut.u_vrf.vrf_wr_grant;
 
   bv_tb_core u_core (
       .clk              (clk),
@@ -254,6 +254,46 @@ module tb_top;
       .axi_bready (axi_bready),
       .axi_bid    (axi_bid),
       .axi_bresp  (axi_bresp)
+  );
+
+  // Copy loop accounting, from the LSU's and the sequencer's state
+  bv_tb_copy_mon #(
+      .PIPE_OPS   (16),
+      .LRB_ENTRIES(32)
+  ) u_copy_mon (
+      .clk(clk),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_rvalid(axi_rvalid),
+      .axi_rready(axi_rready),
+      .axi_rlast(axi_rlast),
+      .axi_wvalid(axi_wvalid),
+      .axi_wready(axi_wready),
+      .axi_wstrb(axi_wstrb),
+      .mem_read_busy(u_mem.read_busy),
+      .tags_live(8'(dut.u_seq.seq_live_q)),
+      .tags_total(8'(dut.u_seq.ALL_TAGS)),
+      .mem_ld_valid(dut.u_lsu.seq_ld_valid),
+      .mem_st_valid(dut.u_lsu.seq_st_valid),
+      .lsu_ld_ready(dut.u_lsu.lsu_ld_ready),
+      .lsu_st_ready(dut.u_lsu.lsu_st_ready),
+      .ld_ops(dut.u_lsu.u_ld.op_valid_q),
+      .st_ops(dut.u_lsu.u_st.op_valid_q),
+      .lrb_used(dut.u_lsu.u_ld.u_lrb.lrb_valid_q),
+      .ag_busy(dut.u_lsu.u_ld.ag_active || dut.u_lsu.u_ld.ag_eactive),
+      .ag_issue(dut.u_lsu.u_ld.ag_step || dut.u_lsu.u_ld.ag_kept || dut.u_lsu.u_ld.ag_eread),
+      .ag_page_wait(dut.u_lsu.u_ld.ag_active && dut.u_lsu.u_ld.ag_slot == 2'd0),
+      .ag_order_wait(dut.u_lsu.u_ld.ag_hazard),
+      .ag_desc_wait(!dut.u_lsu.u_ld.ag_room),
+      .ag_lrb_ready(dut.u_lsu.u_ld.lrb_alloc_ready),
+      .drain_work(dut.u_lsu.u_ld.u_drain.desc_valid),
+      .drain_beat(dut.u_lsu.u_ld.u_drain.beat_valid),
+      .drain_wr_pending(dut.u_lsu.u_ld.u_drain.wr_valid_q),
+      .drain_wr_allowed(dut.u_lsu.u_ld.u_drain.dr_wr_valid),
+      .drain_wr_grant(dut.u_lsu.u_ld.u_drain.dr_wr_grant),
+      .st_rd_work(dut.u_lsu.u_st.rd_run),
+      .st_rd_credit(dut.u_lsu.u_st.rd_credit),
+      .st_rd_fire(dut.u_lsu.u_st.rd_fire)
   );
 
   // Port rules around reset and the fence, reset ones from the second edge as in the core model

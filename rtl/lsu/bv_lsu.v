@@ -7,7 +7,8 @@
 // against each other by physical byte ranges, the AXI trackers keep the bus
 // protocol across a unit reset, and bus errors are latched for the system.
 module bv_lsu #(
-    parameter integer UOP_W = 330
+    parameter integer UOP_W = 330,
+    parameter integer TAG_W = 5
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -16,7 +17,7 @@ module bv_lsu #(
     input  wire             disp_prb_valid,
     output wire             lsu_prb_ready,
     input  wire [UOP_W-1:0] disp_prb_uop,
-    input  wire [      3:0] disp_prb_tag,
+    input  wire [TAG_W-1:0] disp_prb_tag,
     output wire             lsu_ans_valid,
     output wire             lsu_ans_fault,
     output wire [      4:0] lsu_ans_cause,
@@ -29,14 +30,16 @@ module bv_lsu #(
     output wire             lsu_ld_ready,
     output wire             lsu_st_ready,
     input  wire [UOP_W-1:0] seq_mem_uop,
-    input  wire [      3:0] seq_mem_tag,
-    input  wire [   1023:0] seq_rd_ok,
-    input  wire [   1023:0] seq_wr_ok,
+    input  wire [TAG_W-1:0] seq_mem_tag,
+    output wire [3*TAG_W-1:0] lsu_rdp_tag,
+    input  wire [    191:0] seq_rdp_ok,
+    output wire [TAG_W-1:0] lsu_wrp_tag,
+    input  wire [     63:0] seq_wrp_ok,
     // register file
     output wire [      2:0] lsu_rd_valid,
     output wire [      2:0] lsu_rd_mask_en,
     output wire [     17:0] lsu_rd_slice,
-    output wire [     11:0] lsu_rd_tag,
+    output wire [3*TAG_W-1:0] lsu_rd_tag,
     output wire [     26:0] lsu_rd_mask_idx,
     input  wire [      2:0] vrf_rd_grant,
     input  wire [      2:0] vrf_rd_valid,
@@ -47,18 +50,18 @@ module bv_lsu #(
     input  wire [     95:0] vrf_rd_mask,
     output wire             lsu_wr_valid,
     output wire [      5:0] lsu_wr_slice,
-    output wire [      3:0] lsu_wr_tag,
+    output wire [TAG_W-1:0] lsu_wr_tag,
     output wire [    255:0] lsu_wr_data,
     output wire [     31:0] lsu_wr_be,
     input  wire             vrf_wr_grant,
     output wire [      1:0] lsu_rdb_valid,
-    output wire [      7:0] lsu_rdb_tag,
+    output wire [2*TAG_W-1:0] lsu_rdb_tag,
     output wire [    127:0] lsu_rdb_slices,
     output wire             lsu_wrb_valid,
-    output wire [      3:0] lsu_wrb_tag,
+    output wire [TAG_W-1:0] lsu_wrb_tag,
     output wire [     63:0] lsu_wrb_slices,
     output wire [      1:0] lsu_cmp_valid,
-    output wire [      7:0] lsu_cmp_tag,
+    output wire [2*TAG_W-1:0] lsu_cmp_tag,
     // translation
     output wire             xlt_req_valid,
     input  wire             xlt_req_ready,
@@ -143,7 +146,8 @@ module bv_lsu #(
   wire                probe_idle;
 
   bv_lsu_probe #(
-      .UOP_W(UOP_W)
+      .UOP_W(UOP_W),
+      .TAG_W(TAG_W)
   ) u_probe (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -165,10 +169,10 @@ module bv_lsu #(
       .xlt_rsp_valid    (xlt_rsp_valid),
       .xlt_rsp_ppn      (xlt_rsp_ppn),
       .xlt_rsp_fault    (xlt_rsp_fault),
-      .seq_rd_ok        (seq_rd_ok),
+      .seq_rdp_ok       (seq_rdp_ok[0+:64]),
       .prb_rd_valid     (lsu_rd_valid[2]),
       .prb_rd_slice     (lsu_rd_slice[12+:6]),
-      .prb_rd_tag       (lsu_rd_tag[8+:4]),
+      .prb_rd_tag       (lsu_rd_tag[2*TAG_W+:TAG_W]),
       .prb_rd_mask_idx  (lsu_rd_mask_idx[18+:9]),
       .prb_rd_grant     (vrf_rd_grant[2]),
       .prb_rd_data_valid(vrf_rd_valid[2]),
@@ -197,22 +201,22 @@ module bv_lsu #(
 
   // Launch order
   wire                ld_launch_ready;
-  wire [         2:0] ld_launch_entry;
+  wire [LSU_OP_W-1:0] ld_launch_entry;
   wire                st_launch_ready;
-  wire [         2:0] st_launch_entry;
+  wire [LSU_OP_W-1:0] st_launch_entry;
   wire                launch_valid;
   wire [LSU_LQ_W-1:0] launch_head;
   wire                ld_elem_launch;
   wire                st_elem_launch;
-  wire [         4:0] launch_count;
+  wire [         5:0] launch_count;
   wire                ld_launch = seq_ld_valid && lsu_ld_ready;
   wire                st_launch = seq_st_valid && lsu_st_ready;
 
-  assign lsu_ld_ready = lsu_alive_q && ld_launch_ready && launch_count != 5'd16;
-  assign lsu_st_ready = lsu_alive_q && st_launch_ready && launch_count != 5'd16;
+  assign lsu_ld_ready = lsu_alive_q && ld_launch_ready && launch_count != LSU_LAUNCH_DEPTH[5:0];
+  assign lsu_st_ready = lsu_alive_q && st_launch_ready && launch_count != LSU_LAUNCH_DEPTH[5:0];
 
   bv_lsu_fifo #(
-      .DEPTH(16),
+      .DEPTH(LSU_LAUNCH_DEPTH),
       .WIDTH(LSU_LQ_W)
   ) u_launch (
       .clk(clk),
@@ -232,7 +236,7 @@ module bv_lsu #(
   wire st_elem_take;
   wire head_elem = launch_head[LSU_LQ_ELEM_BIT];
   wire head_store = launch_head[LSU_LQ_STORE_BIT];
-  wire [2:0] head_entry = launch_head[LSU_LQ_ENTRY_LSB+:3];
+  wire [LSU_OP_W-1:0] head_entry = launch_head[LSU_LQ_ENTRY_LSB+:LSU_OP_W];
   wire dist_fire = pageq_valid && launch_valid && !head_elem;
   wire ld_elem_valid = pageq_valid && launch_valid && head_elem && !head_store;
   wire st_elem_valid = pageq_valid && launch_valid && head_elem && head_store;
@@ -250,60 +254,60 @@ module bv_lsu #(
   end
 
   // Pipes
-  wire [            7:0] ld_live;
-  wire [            7:0] ld_recv;
-  wire [           15:0] ld_piece_valid;
-  wire [16*LSU_PA_W-1:0] ld_piece_lo;
-  wire [16*LSU_PA_W-1:0] ld_piece_hi;
-  wire [            7:0] st_live;
-  wire [            7:0] st_retire;
-  wire [           15:0] st_piece_valid;
-  wire [16*LSU_PA_W-1:0] st_piece_lo;
-  wire [16*LSU_PA_W-1:0] st_piece_hi;
-  wire [           15:0] st_wr_valid;
-  wire [16*LSU_PA_W-1:0] st_wr_lo;
-  wire [16*LSU_PA_W-1:0] st_wr_hi;
-  wire                   st_dist_valid;
-  wire [   LSU_PA_W-1:0] st_dist_lo;
-  wire [   LSU_PA_W-1:0] st_dist_hi;
+  wire [           LSU_OPS-1:0] ld_live;
+  wire [           LSU_OPS-1:0] ld_recv;
+  wire [         2*LSU_OPS-1:0] ld_piece_valid;
+  wire [2*LSU_OPS*LSU_PA_W-1:0] ld_piece_lo;
+  wire [2*LSU_OPS*LSU_PA_W-1:0] ld_piece_hi;
+  wire [           LSU_OPS-1:0] st_live;
+  wire [           LSU_OPS-1:0] st_retire;
+  wire [         2*LSU_OPS-1:0] st_piece_valid;
+  wire [2*LSU_OPS*LSU_PA_W-1:0] st_piece_lo;
+  wire [2*LSU_OPS*LSU_PA_W-1:0] st_piece_hi;
+  wire [                  15:0] st_wr_valid;
+  wire [       16*LSU_PA_W-1:0] st_wr_lo;
+  wire [       16*LSU_PA_W-1:0] st_wr_hi;
+  wire                          st_dist_valid;
+  wire [          LSU_PA_W-1:0] st_dist_lo;
+  wire [          LSU_PA_W-1:0] st_dist_hi;
 
-  wire                   ar_valid;
-  wire                   ar_ready;
-  wire [            4:0] ar_id;
-  wire [           55:0] ar_addr;
-  wire [            7:0] ar_len;
-  wire                   r_valid;
-  wire [            4:0] r_id;
-  wire [          255:0] r_data;
-  wire [            1:0] r_resp;
-  wire                   aw_valid;
-  wire                   aw_ready;
-  wire [           55:0] aw_addr;
-  wire [            7:0] aw_len;
-  wire                   w_valid;
-  wire                   w_ready;
-  wire [          255:0] w_data;
-  wire [           31:0] w_strb;
-  wire                   b_valid;
-  wire [            1:0] b_resp;
-  wire                   axi_idle;
-  wire                   axi_alive;
+  wire                          ar_valid;
+  wire                          ar_ready;
+  wire [                   4:0] ar_id;
+  wire [                  55:0] ar_addr;
+  wire [                   7:0] ar_len;
+  wire                          r_valid;
+  wire [                   4:0] r_id;
+  wire [                 255:0] r_data;
+  wire [                   1:0] r_resp;
+  wire                          aw_valid;
+  wire                          aw_ready;
+  wire [                  55:0] aw_addr;
+  wire [                   7:0] aw_len;
+  wire                          w_valid;
+  wire                          w_ready;
+  wire [                 255:0] w_data;
+  wire [                  31:0] w_strb;
+  wire                          b_valid;
+  wire [                   1:0] b_resp;
+  wire                          axi_idle;
+  wire                          axi_alive;
 
-  wire                   ld_err_valid;
-  wire [            1:0] ld_err_resp;
-  wire [           55:0] ld_err_addr;
-  wire                   st_err_valid;
-  wire [            1:0] st_err_resp;
-  wire [           55:0] st_err_addr;
-  wire                   ld_idle;
-  wire                   st_idle;
-  wire                   ld_reads_open;
+  wire                          ld_err_valid;
+  wire [                   1:0] ld_err_resp;
+  wire [                  55:0] ld_err_addr;
+  wire                          st_err_valid;
+  wire [                   1:0] st_err_resp;
+  wire [                  55:0] st_err_addr;
+  wire                          ld_idle;
+  wire                          st_idle;
+  wire                          ld_reads_open;
 
   // Bus-side reset seen from the unit: one cycle with the trackers in reset after
   // they were up. The trackers take nothing in that cycle, so the pipes can end
   // everything outstanding at once.
-  reg                    bus_up_q;
-  wire                   bus_lost = bus_up_q && !axi_alive;
+  reg                           bus_up_q;
+  wire                          bus_lost = bus_up_q && !axi_alive;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,7 +318,8 @@ module bv_lsu #(
   end
 
   bv_lsu_ld #(
-      .UOP_W(UOP_W)
+      .UOP_W(UOP_W),
+      .TAG_W(TAG_W)
   ) u_ld (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -363,11 +368,11 @@ module bv_lsu #(
       .ld_err_valid    (ld_err_valid),
       .ld_err_resp     (ld_err_resp),
       .ld_err_addr     (ld_err_addr),
-      .seq_rd_ok       (seq_rd_ok),
-      .seq_wr_ok       (seq_wr_ok),
+      .seq_rdp_ok      (seq_rdp_ok[128+:64]),
+      .seq_wrp_ok      (seq_wrp_ok),
       .ld_rd_valid     (lsu_rd_valid[1]),
       .ld_rd_slice     (lsu_rd_slice[6+:6]),
-      .ld_rd_tag       (lsu_rd_tag[4+:4]),
+      .ld_rd_tag       (lsu_rd_tag[TAG_W+:TAG_W]),
       .ld_rd_mask_idx  (lsu_rd_mask_idx[9+:9]),
       .ld_rd_grant     (vrf_rd_grant[1]),
       .ld_rd_data_valid(vrf_rd_valid[1]),
@@ -382,13 +387,14 @@ module bv_lsu #(
       .ld_wrb_tag      (lsu_wrb_tag),
       .ld_wrb_slices   (lsu_wrb_slices),
       .ld_cmp_valid    (lsu_cmp_valid[0]),
-      .ld_cmp_tag      (lsu_cmp_tag[0+:4]),
+      .ld_cmp_tag      (lsu_cmp_tag[0+:TAG_W]),
       .ld_fence_drop   (fence_drop),
       .ld_idle         (ld_idle)
   );
 
   bv_lsu_st #(
-      .UOP_W(UOP_W)
+      .UOP_W(UOP_W),
+      .TAG_W(TAG_W)
   ) u_st (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -423,10 +429,10 @@ module bv_lsu #(
       .st_dist_valid   (st_dist_valid),
       .st_dist_lo      (st_dist_lo),
       .st_dist_hi      (st_dist_hi),
-      .seq_rd_ok       (seq_rd_ok),
+      .seq_rdp_ok      (seq_rdp_ok[64+:64]),
       .st_rd_valid     (lsu_rd_valid[0]),
       .st_rd_slice     (lsu_rd_slice[0+:6]),
-      .st_rd_tag       (lsu_rd_tag[0+:4]),
+      .st_rd_tag       (lsu_rd_tag[0+:TAG_W]),
       .st_rd_mask_en   (lsu_rd_mask_en[0]),
       .st_rd_mask_idx  (lsu_rd_mask_idx[0+:9]),
       .st_rd_grant     (vrf_rd_grant[0]),
@@ -434,10 +440,10 @@ module bv_lsu #(
       .st_rd_data      (vrf_rd_data[0+:256]),
       .st_rd_mask      (vrf_rd_mask[0+:32]),
       .st_rdb_valid    (lsu_rdb_valid[1]),
-      .st_rdb_tag      (lsu_rdb_tag[4+:4]),
+      .st_rdb_tag      (lsu_rdb_tag[TAG_W+:TAG_W]),
       .st_rdb_slices   (lsu_rdb_slices[64+:64]),
       .st_cmp_valid    (lsu_cmp_valid[1]),
-      .st_cmp_tag      (lsu_cmp_tag[4+:4]),
+      .st_cmp_tag      (lsu_cmp_tag[TAG_W+:TAG_W]),
       .st_aw_valid     (aw_valid),
       .st_aw_ready     (aw_ready),
       .st_aw_addr      (aw_addr),
@@ -455,11 +461,15 @@ module bv_lsu #(
       .st_idle         (st_idle)
   );
 
+  // Permission rows: probe, store pipe, load drain. Each names the tag of its own read.
+  assign lsu_rdp_tag = {lsu_rd_tag[TAG_W+:TAG_W], lsu_rd_tag[0+:TAG_W], lsu_rd_tag[2*TAG_W+:TAG_W]};
+  assign lsu_wrp_tag = lsu_wr_tag;
+
   // The load side and probe report their reads at completion only
   assign lsu_rd_mask_en[1] = 1'b1;
   assign lsu_rd_mask_en[2] = 1'b1;
   assign lsu_rdb_valid[0] = 1'b0;
-  assign lsu_rdb_tag[0+:4] = 4'd0;
+  assign lsu_rdb_tag[0+:TAG_W] = {TAG_W{1'b0}};
   assign lsu_rdb_slices[0+:64] = 64'd0;
 
   bv_lsu_axi u_axi (
@@ -555,7 +565,7 @@ module bv_lsu #(
     end else begin
       st_err_valid_q <= st_err_valid;
       // A bus reset with nothing outstanding is no error
-      bus_err_q      <= bus_lost && (ld_reads_open || st_wr_valid != 16'd0);
+      bus_err_q      <= bus_lost && (ld_reads_open || st_wr_valid != {LSU_MAX_WRITES{1'b0}});
       if (err_take) begin
         err_valid_q    <= 1'b0;
         err_overflow_q <= 1'b0;

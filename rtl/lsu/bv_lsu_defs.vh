@@ -1,13 +1,17 @@
 // Load/store unit local sizes and encodings
 
-localparam integer LSU_OPS = 8;
-localparam integer LSU_OP_W = 3;
+localparam integer LSU_OPS = 16;
+localparam integer LSU_OP_W = 4;
+localparam integer LSU_LAUNCH_DEPTH = 32;
 localparam integer LSU_LRB_ENTRIES = 32;
 localparam integer LSU_LRB_ID_W = 5;
 localparam [4:0] LSU_ORD_ID = 5'd0;
 localparam integer LSU_PAGEQ_DEPTH = 16;
 localparam integer LSU_UTLB_ENTRIES = 16;
 localparam integer LSU_MAX_WRITES = 16;
+// store burst queue
+localparam integer LSU_BURSTS = 4;
+localparam integer LSU_BURST_CNT_W = $clog2(LSU_BURSTS) + 1;
 localparam integer LSU_OFF_W = 12;
 localparam integer LSU_BYTES_W = 10;
 
@@ -18,9 +22,9 @@ localparam [1:0] LSU_SLOT_SKIP = 2'd2;
 localparam [1:0] LSU_SLOT_STOP = 2'd3;
 
 // load drain descriptor
-localparam integer LSU_DESC_W = 65;
+localparam integer LSU_DESC_W = 66;
 // load mask descriptor
-localparam integer LSU_MDESC_W = 14;
+localparam integer LSU_MDESC_W = 15;
 localparam integer LSU_MDESC_JLAST_LSB = 0;
 localparam integer LSU_MDESC_J0_LSB = 4;
 localparam integer LSU_MDESC_EEW_LSB = 8;
@@ -40,9 +44,9 @@ localparam integer LSU_ELEM_W = 9;
 
 // launch order entry
 localparam integer LSU_LQ_ENTRY_LSB = 0;
-localparam integer LSU_LQ_STORE_BIT = 3;
-localparam integer LSU_LQ_ELEM_BIT = 4;
-localparam integer LSU_LQ_W = 5;
+localparam integer LSU_LQ_STORE_BIT = 4;
+localparam integer LSU_LQ_ELEM_BIT = 5;
+localparam integer LSU_LQ_W = 6;
 
 // load drain descriptor fields
 localparam integer LSU_DESC_KEPT_BIT = 0;
@@ -53,13 +57,13 @@ localparam integer LSU_DESC_VM_BIT = 26;
 localparam integer LSU_DESC_EEW_LSB = 27;
 localparam integer LSU_DESC_VD_LSB = 29;
 localparam integer LSU_DESC_TAG_LSB = 34;
-localparam integer LSU_DESC_ELEM_BIT = 38;
-localparam integer LSU_DESC_SEG_BIT = 39;
-localparam integer LSU_DESC_FLOG_LSB = 40;
-localparam integer LSU_DESC_SBLK_BIT = 42;
-localparam integer LSU_DESC_NF_LSB = 43;
-localparam integer LSU_DESC_VSTART_LSB = 46;
-localparam integer LSU_DESC_VLIM_LSB = 55;
+localparam integer LSU_DESC_ELEM_BIT = 39;
+localparam integer LSU_DESC_SEG_BIT = 40;
+localparam integer LSU_DESC_FLOG_LSB = 41;
+localparam integer LSU_DESC_SBLK_BIT = 43;
+localparam integer LSU_DESC_NF_LSB = 44;
+localparam integer LSU_DESC_VSTART_LSB = 47;
+localparam integer LSU_DESC_VLIM_LSB = 56;
 
 // load element queue entry
 localparam integer LSU_EQ_LAST_BIT = 0;
@@ -71,12 +75,12 @@ localparam integer LSU_EQ_W = 19;
 
 // store burst entry
 localparam integer LSU_BU_ENTRY_LSB = 0;
-localparam integer LSU_BU_DROP_BIT = 3;
-localparam integer LSU_BU_BEATS_LSB = 4;
-localparam integer LSU_BU_ELEM_BIT = 7;
-localparam integer LSU_BU_END_BIT = 8;
-localparam integer LSU_BU_OFF_LSB = 9;
-localparam integer LSU_BU_IDX_LSB = 14;
-localparam integer LSU_BU_FIELD_LSB = 23;
-localparam integer LSU_BU_BEAT_LSB = 26;
-localparam integer LSU_BU_W = 34;
+localparam integer LSU_BU_DROP_BIT = 4;
+localparam integer LSU_BU_BEATS_LSB = 5;
+localparam integer LSU_BU_ELEM_BIT = 8;
+localparam integer LSU_BU_END_BIT = 9;
+localparam integer LSU_BU_OFF_LSB = 10;
+localparam integer LSU_BU_IDX_LSB = 15;
+localparam integer LSU_BU_FIELD_LSB = 24;
+localparam integer LSU_BU_BEAT_LSB = 27;
+localparam integer LSU_BU_W = 35;

@@ -1,9 +1,10 @@
 // Load pipe: op queue, address generator and load reorder buffer
 //
 // Ops enter in program order and wait for their page slots from the page queue.
-// The address generator walks the current op in 128-byte blocks and issues one
-// read per block into the next reorder buffer entry, after checking the block's
-// bytes against the complete ranges of older unacknowledged stores. The last
+// The address generator walks the current op in bursts of up to four beats, each
+// starting at the first beat still needed and ending at the page end at the
+// latest, and issues each burst into the next reorder buffer entry, after checking
+// its bytes against the complete ranges of older unacknowledged stores. The last
 // beat of a load is the kept beat candidate; the next load may take it instead
 // of reading it again unless a store that overlaps the beat was unacknowledged
 // at the read or has its page distributed since. An element op takes one page queue
@@ -13,37 +14,38 @@
 // count as received, in order, once every read has returned, and the drain writes
 // the register file.
 module bv_lsu_ld #(
-    parameter integer UOP_W = 330
+    parameter integer UOP_W = 330,
+    parameter integer TAG_W = 5
 ) (
     input  wire             clk,
     input  wire             rst_n,
     // launch
     input  wire             ld_launch_valid,
     input  wire [UOP_W-1:0] ld_launch_uop,
-    input  wire [      3:0] ld_launch_tag,
+    input  wire [TAG_W-1:0] ld_launch_tag,
     output wire             ld_launch_ready,
-    output wire [      2:0] ld_launch_entry,
+    output wire [      3:0] ld_launch_entry,
     output wire             ld_launch_elem,
     // page slots
     input  wire             ld_dist_valid,
-    input  wire [      2:0] ld_dist_entry,
+    input  wire [      3:0] ld_dist_entry,
     input  wire             ld_dist_page,
     input  wire [      1:0] ld_dist_state,
     input  wire [     43:0] ld_dist_ppn,
     // page queue head of an element form
     input  wire             ld_elem_valid,
-    input  wire [      2:0] ld_elem_entry,
+    input  wire [      3:0] ld_elem_entry,
     // The last flag is implied by a SKIP or STOP entry
     // verilator lint_off UNUSEDSIGNAL
     input  wire [     70:0] ld_elem_data,
     // verilator lint_on UNUSEDSIGNAL
     output wire             ld_elem_take,
     // store side
-    input  wire [      7:0] st_live,
-    input  wire [      7:0] st_retire,
-    input  wire [     15:0] st_piece_valid,
-    input  wire [16*56-1:0] st_piece_lo,
-    input  wire [16*56-1:0] st_piece_hi,
+    input  wire [     15:0] st_live,
+    input  wire [     15:0] st_retire,
+    input  wire [     31:0] st_piece_valid,
+    input  wire [32*56-1:0] st_piece_lo,
+    input  wire [32*56-1:0] st_piece_hi,
     input  wire [     15:0] st_wr_valid,
     input  wire [16*56-1:0] st_wr_lo,
     input  wire [16*56-1:0] st_wr_hi,
@@ -51,11 +53,11 @@ module bv_lsu_ld #(
     input  wire [     55:0] st_dist_lo,
     input  wire [     55:0] st_dist_hi,
     // load side for the store pipe
-    output wire [      7:0] ld_live,
-    output reg  [      7:0] ld_recv,
-    output wire [     15:0] ld_piece_valid,
-    output wire [16*56-1:0] ld_piece_lo,
-    output wire [16*56-1:0] ld_piece_hi,
+    output wire [     15:0] ld_live,
+    output reg  [     15:0] ld_recv,
+    output wire [     31:0] ld_piece_valid,
+    output wire [32*56-1:0] ld_piece_lo,
+    output wire [32*56-1:0] ld_piece_hi,
     // read address
     output wire             ld_ar_valid,
     input  wire             ld_ar_ready,
@@ -74,26 +76,26 @@ module bv_lsu_ld #(
     output wire [      1:0] ld_err_resp,
     output wire [     55:0] ld_err_addr,
     // register file
-    input  wire [   1023:0] seq_rd_ok,
-    input  wire [   1023:0] seq_wr_ok,
+    input  wire [     63:0] seq_rdp_ok,
+    input  wire [     63:0] seq_wrp_ok,
     output wire             ld_rd_valid,
     output wire [      5:0] ld_rd_slice,
-    output wire [      3:0] ld_rd_tag,
+    output wire [TAG_W-1:0] ld_rd_tag,
     output wire [      8:0] ld_rd_mask_idx,
     input  wire             ld_rd_grant,
     input  wire             ld_rd_data_valid,
     input  wire [     31:0] ld_rd_mask,
     output wire             ld_wr_valid,
     output wire [      5:0] ld_wr_slice,
-    output wire [      3:0] ld_wr_tag,
+    output wire [TAG_W-1:0] ld_wr_tag,
     output wire [    255:0] ld_wr_data,
     output wire [     31:0] ld_wr_be,
     input  wire             ld_wr_grant,
     output wire             ld_wrb_valid,
-    output wire [      3:0] ld_wrb_tag,
+    output wire [TAG_W-1:0] ld_wrb_tag,
     output wire [     63:0] ld_wrb_slices,
     output wire             ld_cmp_valid,
-    output wire [      3:0] ld_cmp_tag,
+    output wire [TAG_W-1:0] ld_cmp_tag,
     // fence
     input  wire             ld_fence_drop,
     output wire             ld_idle
@@ -104,41 +106,43 @@ module bv_lsu_ld #(
   `include "bv_lsu_defs.vh"
 
   // Op queue
-  reg [7:0] op_valid_q;
-  reg [BV_TAG_W-1:0] op_tag_q[0:7];
-  reg [4:0] op_vd_q[0:7];
-  reg [1:0] op_eew_q[0:7];
-  reg [7:0] op_vm_q;
-  reg [LSU_BYTES_W-1:0] op_lo_q[0:7];
-  reg [LSU_BYTES_W-1:0] op_bytes_q[0:7];
-  reg [11:0] op_start_q[0:7];
-  reg [11:0] op_end_q[0:7];
-  reg [7:0] op_two_q;
-  reg [4:0] op_rot_q[0:7];
-  reg [1:0] op_slot_q[0:15];
-  reg [43:0] op_ppn_q[0:15];
-  reg [7:0] op_older_q[0:7];
-  reg [7:0] op_gen_q;
-  reg [7:0] op_elem_q;
-  reg [7:0] op_ord_q;
-  reg [7:0] op_seg_q;
-  reg [7:0] op_sblk_q;
-  reg [2:0] op_nf_q[0:7];
-  reg [8:0] op_vstart_q[0:7];
-  reg [9:0] op_vlim_q[0:7];
-  reg [1:0] op_flog_q[0:7];
-  reg [7:0] op_range_q;
-  reg [LSU_PA_W-1:0] op_min_q[0:7];
-  reg [LSU_PA_W-1:0] op_max_q[0:7];
-  reg [5:0] op_issued_q[0:7];
-  reg [5:0] op_done_q[0:7];
-  reg [2:0] op_tail_q;
-  reg [2:0] op_recv_q;
+  reg [LSU_OPS-1:0] op_valid_q;
+  reg [BV_TAG_W-1:0] op_tag_q[0:LSU_OPS-1];
+  reg [4:0] op_vd_q[0:LSU_OPS-1];
+  reg [1:0] op_eew_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_vm_q;
+  reg [LSU_BYTES_W-1:0] op_lo_q[0:LSU_OPS-1];
+  reg [LSU_BYTES_W-1:0] op_bytes_q[0:LSU_OPS-1];
+  reg [11:0] op_start_q[0:LSU_OPS-1];
+  reg [11:0] op_end_q[0:LSU_OPS-1];
+  reg [7:0] op_burst_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_two_q;
+  reg [4:0] op_rot_q[0:LSU_OPS-1];
+  reg [1:0] op_slot_q[0:2*LSU_OPS-1];
+  reg [43:0] op_ppn_q[0:2*LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_older_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_gen_q;
+  reg [LSU_OPS-1:0] op_elem_q;
+  reg [LSU_OPS-1:0] op_ord_q;
+  reg [LSU_OPS-1:0] op_seg_q;
+  reg [LSU_OPS-1:0] op_sblk_q;
+  reg [2:0] op_nf_q[0:LSU_OPS-1];
+  reg [8:0] op_vstart_q[0:LSU_OPS-1];
+  reg [9:0] op_vlim_q[0:LSU_OPS-1];
+  reg [1:0] op_flog_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_range_q;
+  reg [LSU_PA_W-1:0] op_min_q[0:LSU_OPS-1];
+  reg [LSU_PA_W-1:0] op_max_q[0:LSU_OPS-1];
+  reg [5:0] op_issued_q[0:LSU_OPS-1];
+  reg [5:0] op_done_q[0:LSU_OPS-1];
+  reg [LSU_OP_W-1:0] op_tail_q;
+  reg [LSU_OP_W-1:0] op_recv_q;
 
   // Address generator
-  reg [2:0] ag_ptr_q;
+  reg [LSU_OP_W-1:0] ag_ptr_q;
   reg ag_first_q;
   reg [12:0] ag_va_q;
+  reg [7:0] ag_last_q;
   reg ag_kept_q;
   reg ag_estart_q;
 
@@ -149,7 +153,7 @@ module bv_lsu_ld #(
   reg [6:0] cand_beat_q;
 
   // Reorder buffer owner of each entry
-  reg [2:0] lrb_owner_q[0:31];
+  reg [LSU_OP_W-1:0] lrb_owner_q[0:LSU_LRB_ENTRIES-1];
 
   // launch fields
   // Indexed data has the element width SEW, the encoded width is the index's
@@ -170,7 +174,16 @@ module bv_lsu_ld #(
   wire [11:0] launch_start = launch_base[11:0] + launch_lo[11:0];
   wire [12:0] launch_stop = {1'b0, launch_start} + launch_bytes;
   wire [12:0] launch_last = launch_stop - 13'd1;
+  wire [7:0] launch_burst = burst_end({1'b0, launch_start[11:5]});
   wire launch_fire = ld_launch_valid && ld_launch_ready;
+
+  // Last beat of a burst from a given beat: four beats, or up to the page end
+  function automatic [7:0] burst_end;
+    input [7:0] first;
+    begin
+      burst_end = first[6:0] > 7'd124 ? {first[7], 7'h7f} : first + 8'd3;
+    end
+  endfunction
 
   // Register count of one segment field: EMUL = LMUL x EEW / SEW (LMUL for indexed)
   // verilator lint_off UNUSEDSIGNAL
@@ -183,18 +196,19 @@ module bv_lsu_ld #(
   assign ld_launch_elem = ld_launch_uop[BV_UOP_MOP_LSB+:2] != BV_MOP_UNIT;
 
   // current op of the address generator
-  wire [2:0] ag_e = ag_ptr_q;
+  wire [LSU_OP_W-1:0] ag_e = ag_ptr_q;
   wire ag_elem = op_elem_q[ag_e];
   wire ag_active = op_valid_q[ag_e] && !op_gen_q[ag_e] && !ag_elem;
   wire ag_eactive = op_valid_q[ag_e] && !op_gen_q[ag_e] && ag_elem;
-  // The address of a request is held as a register past the first one of an op, so
-  // that its page select and range reach the ordering compares without an adder.
+  // The address and last beat of a burst are held as registers (the first burst's
+  // from launch), so that its page select and range reach the ordering compares
+  // without an adder.
   wire [12:0] ag_va = ag_first_q ? {1'b0, op_start_q[ag_e]} : ag_va_q;
   wire ag_page = !ag_first_q && ag_va_q[12];
   wire [1:0] ag_slot = op_slot_q[{ag_e, ag_page}];
   wire [43:0] ag_ppn = op_ppn_q[{ag_e, ag_page}];
   wire [12:0] ag_op_last = {op_two_q[ag_e], op_end_q[ag_e]};
-  wire [12:0] ag_blk_last = {ag_va[12:7], 7'h7f};
+  wire [12:0] ag_blk_last = {ag_first_q ? op_burst_q[ag_e] : ag_last_q, 5'h1f};
   // An op without bytes at offset 0 wraps its last byte to 0x1fff and ends at once
   wire ag_op_wrap = ag_op_last[12:11] == 2'b11;
   wire ag_req_final = ag_op_last <= ag_blk_last || ag_op_wrap;
@@ -237,7 +251,7 @@ module bv_lsu_ld #(
   wire [LSU_PA_W-1:0] ag_req_hi = ag_elem ? ag_epa_last : {ag_ppn, ag_req_last[11:0]};
 
   // ordering against older stores
-  reg [7:0] ag_st_match;
+  reg [LSU_OPS-1:0] ag_st_match;
   reg ag_wr_match;
   reg cand_conflict;
   wire ag_hazard = |(op_older_q[ag_e] & ag_st_match) || ag_wr_match;
@@ -254,6 +268,7 @@ module bv_lsu_ld #(
   wire                         ag_read = ag_active && ag_room && ag_slot == LSU_SLOT_OK &&
       !ag_take && lrb_alloc_ready && ld_ar_ready && !ag_hazard;
   wire ag_step = ag_null || ag_read;
+  wire [7:0] ag_next_beat = ag_kept ? ag_va[12:5] + 8'd1 : ag_blk_last[12:5] + 8'd1;
   wire ag_finish = ag_stop || (ag_step && ag_req_final) || (ag_kept && ag_kept_final);
   wire [LSU_BYTES_W-1:0] ag_eff = ag_stop ? ag_off[LSU_BYTES_W-1:0] : op_bytes_q[ag_e];
 
@@ -266,7 +281,7 @@ module bv_lsu_ld #(
   assign ld_elem_take = ag_eread || ag_eend;
 
   // received in order
-  wire [2:0] recv_e = op_recv_q;
+  wire [LSU_OP_W-1:0] recv_e = op_recv_q;
   wire                         recv_fire = op_valid_q[recv_e] && op_gen_q[recv_e] &&
       op_issued_q[recv_e] == op_done_q[recv_e];
 
@@ -285,9 +300,9 @@ module bv_lsu_ld #(
   wire [LSU_PA_W-1:0] cand_hi = {ag_ppn, ag_req_last[11:5], 5'h1f};
   integer s;
   always @(*) begin
-    ag_st_match   = 8'd0;
+    ag_st_match   = {LSU_OPS{1'b0}};
     cand_conflict = 1'b0;
-    for (s = 0; s < 16; s = s + 1) begin
+    for (s = 0; s < 2 * LSU_OPS; s = s + 1) begin
       if (st_piece_valid[s] && overlap(
               st_piece_lo[s*LSU_PA_W+:LSU_PA_W],
               st_piece_hi[s*LSU_PA_W+:LSU_PA_W],
@@ -331,7 +346,7 @@ module bv_lsu_ld #(
   // Pieces for the store pipe, one range per page, or the element range of a strided op
   genvar g;
   generate
-    for (g = 0; g < 8; g = g + 1) begin : g_piece
+    for (g = 0; g < LSU_OPS; g = g + 1) begin : g_piece
       assign ld_piece_valid[2*g] = op_valid_q[g] && (op_elem_q[g] ? op_range_q[g] :
           op_slot_q[2*g] == LSU_SLOT_OK);
       assign ld_piece_lo[2*g*LSU_PA_W+:LSU_PA_W] = op_elem_q[g] ? op_min_q[g] :
@@ -358,13 +373,13 @@ module bv_lsu_ld #(
   assign ld_ar_id = ag_elem && op_ord_q[ag_e] ? LSU_ORD_ID : lrb_alloc_id;
 
   wire ord_push = (ag_read || ag_eread) && ld_ar_id == LSU_ORD_ID;
-  wire [4:0] ord_entry;
+  wire [LSU_LRB_ID_W-1:0] ord_entry;
   // the checker reads the queue state
   // verilator lint_off UNUSEDSIGNAL
   wire ord_valid;
-  wire [5:0] ord_count;
+  wire [LSU_LRB_ID_W:0] ord_count;
   // verilator lint_on UNUSEDSIGNAL
-  wire [4:0] fill_id = ld_r_id == LSU_ORD_ID ? ord_entry : ld_r_id;
+  wire [LSU_LRB_ID_W-1:0] fill_id = ld_r_id == LSU_ORD_ID ? ord_entry : ld_r_id;
 
   // Entries of the ARID 0 reads in issue order. A bus reset loses them all, so the
   // queue is emptied then.
@@ -374,27 +389,28 @@ module bv_lsu_ld #(
   reg [LSU_LRB_ID_W:0] ord_count_q;
   wire ord_pop = ld_r_valid && ld_r_id == LSU_ORD_ID && lrb_done_valid;
 
-  assign ord_valid = ord_count_q != 6'd0;
+  assign ord_valid = ord_count_q != {(LSU_LRB_ID_W + 1) {1'b0}};
   assign ord_entry = ord_entry_q[ord_rd_q];
   assign ord_count = ord_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ord_rd_q    <= 5'd0;
-      ord_wr_q    <= 5'd0;
-      ord_count_q <= 6'd0;
+      ord_rd_q    <= {LSU_LRB_ID_W{1'b0}};
+      ord_wr_q    <= {LSU_LRB_ID_W{1'b0}};
+      ord_count_q <= {(LSU_LRB_ID_W + 1) {1'b0}};
     end else if (ld_bus_lost) begin
-      ord_rd_q    <= 5'd0;
-      ord_wr_q    <= 5'd0;
-      ord_count_q <= 6'd0;
+      ord_rd_q    <= {LSU_LRB_ID_W{1'b0}};
+      ord_wr_q    <= {LSU_LRB_ID_W{1'b0}};
+      ord_count_q <= {(LSU_LRB_ID_W + 1) {1'b0}};
     end else begin
       if (ord_push) begin
-        ord_wr_q <= ord_wr_q + 5'd1;
+        ord_wr_q <= ord_wr_q + 1'b1;
       end
       if (ord_pop) begin
-        ord_rd_q <= ord_rd_q + 5'd1;
+        ord_rd_q <= ord_rd_q + 1'b1;
       end
-      ord_count_q <= ord_count_q + {5'd0, ord_push} - {5'd0, ord_pop};
+      ord_count_q <= ord_count_q + {{LSU_LRB_ID_W{1'b0}}, ord_push} -
+          {{LSU_LRB_ID_W{1'b0}}, ord_pop};
     end
   end
 
@@ -413,38 +429,39 @@ module bv_lsu_ld #(
     if (!rst_n) begin
       cand_beat_q   <= 7'd0;
       cand_ppn_q    <= 44'd0;
-      op_valid_q    <= 8'd0;
-      op_gen_q      <= 8'd0;
-      op_tail_q     <= 3'd0;
-      op_recv_q     <= 3'd0;
-      ag_ptr_q      <= 3'd0;
+      op_valid_q    <= {LSU_OPS{1'b0}};
+      op_gen_q      <= {LSU_OPS{1'b0}};
+      op_tail_q     <= {LSU_OP_W{1'b0}};
+      op_recv_q     <= {LSU_OP_W{1'b0}};
+      ag_ptr_q      <= {LSU_OP_W{1'b0}};
       ag_first_q    <= 1'b1;
       ag_va_q       <= 13'd0;
+      ag_last_q     <= 8'd0;
       ag_kept_q     <= 1'b0;
       ag_estart_q   <= 1'b0;
-      op_elem_q     <= 8'd0;
-      op_ord_q      <= 8'd0;
-      op_seg_q      <= 8'd0;
-      op_sblk_q     <= 8'd0;
-      op_range_q    <= 8'd0;
+      op_elem_q     <= {LSU_OPS{1'b0}};
+      op_ord_q      <= {LSU_OPS{1'b0}};
+      op_seg_q      <= {LSU_OPS{1'b0}};
+      op_sblk_q     <= {LSU_OPS{1'b0}};
+      op_range_q    <= {LSU_OPS{1'b0}};
       cand_valid_q  <= 1'b0;
       cand_usable_q <= 1'b0;
       dist_valid_q  <= 1'b0;
-      ld_recv       <= 8'd0;
-      for (e = 0; e < 8; e = e + 1) begin
-        op_older_q[e] <= 8'd0;
+      ld_recv       <= {LSU_OPS{1'b0}};
+      for (e = 0; e < LSU_OPS; e = e + 1) begin
+        op_older_q[e] <= {LSU_OPS{1'b0}};
         op_issued_q[e] <= 6'd0;
         op_done_q[e] <= 6'd0;
         op_slot_q[2*e] <= LSU_SLOT_PEND;
         op_slot_q[2*e+1] <= LSU_SLOT_PEND;
       end
     end else begin
-      ld_recv <= 8'd0;
+      ld_recv <= {LSU_OPS{1'b0}};
 
       // Reads lost at a bus reset count as returned. A launch in the same cycle
       // clears its own counts below.
       if (ld_bus_lost) begin
-        for (e = 0; e < 8; e = e + 1) begin
+        for (e = 0; e < LSU_OPS; e = e + 1) begin
           op_done_q[e] <= op_issued_q[e];
         end
       end
@@ -463,12 +480,12 @@ module bv_lsu_ld #(
         op_done_q[op_tail_q]         <= 6'd0;
         op_slot_q[{op_tail_q, 1'b0}] <= LSU_SLOT_PEND;
         op_slot_q[{op_tail_q, 1'b1}] <= LSU_SLOT_PEND;
-        op_tail_q                    <= op_tail_q + 3'd1;
+        op_tail_q                    <= op_tail_q + 1'b1;
       end
 
       // older stores retire
-      for (e = 0; e < 8; e = e + 1) begin
-        if (!(launch_fire && op_tail_q == e[2:0])) begin
+      for (e = 0; e < LSU_OPS; e = e + 1) begin
+        if (!(launch_fire && op_tail_q == e[LSU_OP_W-1:0])) begin
           op_older_q[e] <= op_older_q[e] & ~st_retire;
         end
       end
@@ -479,10 +496,11 @@ module bv_lsu_ld #(
       end
 
       // address generator
-      // the next request starts at the next beat or block, unless the op ends here
+      // the next burst starts at the beat after the kept beat or the last burst
       if (ag_step || ag_kept) begin
         ag_first_q <= 1'b0;
-        ag_va_q    <= ag_kept ? {ag_va[12:5] + 8'd1, 5'd0} : {ag_va[12:7] + 6'd1, 7'd0};
+        ag_va_q    <= {ag_next_beat, 5'd0};
+        ag_last_q  <= burst_end(ag_next_beat);
       end
       if (ag_kept) begin
         ag_kept_q <= 1'b1;
@@ -498,18 +516,20 @@ module bv_lsu_ld #(
       end
       if (ag_eend) begin
         op_gen_q[ag_e] <= 1'b1;
-        ag_ptr_q       <= ag_ptr_q + 3'd1;
+        ag_ptr_q       <= ag_ptr_q + 1'b1;
         ag_estart_q    <= 1'b0;
       end
       if (ag_finish) begin
         op_gen_q[ag_e] <= 1'b1;
-        ag_ptr_q       <= ag_ptr_q + 3'd1;
+        ag_ptr_q       <= ag_ptr_q + 1'b1;
         ag_first_q     <= 1'b1;
         ag_kept_q      <= 1'b0;
       end
 
       // kept beat candidate
-      if (ld_fence_drop || ag_edesc) begin
+      // Beats that an op ended by a fault marker read before the marker replace
+      // the candidate in the drain.
+      if (ld_fence_drop || ag_edesc || ag_stop) begin
         cand_valid_q <= 1'b0;
       end else if (ag_null) begin
         // a skipped block passes through the drain and replaces the kept beat
@@ -533,7 +553,7 @@ module bv_lsu_ld #(
       if (recv_fire) begin
         op_valid_q[recv_e] <= 1'b0;
         ld_recv[recv_e]    <= 1'b1;
-        op_recv_q          <= op_recv_q + 3'd1;
+        op_recv_q          <= op_recv_q + 1'b1;
       end
     end
   end
@@ -549,6 +569,7 @@ module bv_lsu_ld #(
       op_bytes_q[op_tail_q] <= launch_bytes[LSU_BYTES_W-1:0];
       op_start_q[op_tail_q] <= launch_start;
       op_end_q[op_tail_q]   <= launch_last[11:0];
+      op_burst_q[op_tail_q] <= launch_burst;
       op_two_q[op_tail_q]   <= launch_last[12];
       op_rot_q[op_tail_q]   <= launch_base[4:0];
       op_flog_q[op_tail_q]  <= launch_flog;
@@ -623,7 +644,7 @@ module bv_lsu_ld #(
   wire desc_valid;
   wire [LSU_DESC_W-1:0] desc_data;
   wire desc_pop;
-  wire [3:0] desc_count;
+  wire [4:0] desc_count;
   wire eq_valid;
   wire [LSU_EQ_W-1:0] eq_data;
   wire eq_pop;
@@ -655,13 +676,15 @@ module bv_lsu_ld #(
   wire mdesc_valid;
   wire [LSU_MDESC_W-1:0] mdesc_data;
   wire mdesc_pop;
-  wire [3:0] mdesc_count;
+  wire [4:0] mdesc_count;
 
-  assign desc_room  = desc_count != 4'd8;
-  assign mdesc_room = mdesc_count != 4'd8;
+  // One descriptor a load, for as many loads as the pipe holds, so the address
+  // generator can use the entries the drain frees while it is still in a load
+  assign desc_room  = desc_count != LSU_OPS[4:0];
+  assign mdesc_room = mdesc_count != LSU_OPS[4:0];
 
   bv_lsu_fifo #(
-      .DEPTH(8),
+      .DEPTH(LSU_OPS),
       .WIDTH(LSU_DESC_W)
   ) u_desc (
       .clk       (clk),
@@ -675,7 +698,7 @@ module bv_lsu_ld #(
   );
 
   bv_lsu_fifo #(
-      .DEPTH(8),
+      .DEPTH(LSU_OPS),
       .WIDTH(LSU_MDESC_W)
   ) u_mdesc (
       .clk       (clk),
@@ -750,7 +773,9 @@ module bv_lsu_ld #(
   // Drain
   wire drain_idle;
 
-  bv_lsu_ld_drain u_drain (
+  bv_lsu_ld_drain #(
+      .TAG_W(TAG_W)
+  ) u_drain (
       .clk             (clk),
       .rst_n           (rst_n),
       .desc_valid      (desc_valid),
@@ -766,8 +791,8 @@ module bv_lsu_ld #(
       .beat_data       (lrb_beat_data),
       .beat_off        (lrb_beat_off),
       .beat_pop        (lrb_beat_pop),
-      .seq_rd_ok       (seq_rd_ok),
-      .seq_wr_ok       (seq_wr_ok),
+      .seq_rdp_ok      (seq_rdp_ok),
+      .seq_wrp_ok      (seq_wrp_ok),
       .dr_rd_valid     (ld_rd_valid),
       .dr_rd_slice     (ld_rd_slice),
       .dr_rd_tag       (ld_rd_tag),
@@ -794,7 +819,7 @@ module bv_lsu_ld #(
   integer o;
   always @(*) begin
     reads_open = 1'b0;
-    for (o = 0; o < 8; o = o + 1) begin
+    for (o = 0; o < LSU_OPS; o = o + 1) begin
       if (op_valid_q[o] && op_issued_q[o] != op_done_q[o]) begin
         reads_open = 1'b1;
       end
@@ -802,7 +827,7 @@ module bv_lsu_ld #(
   end
   assign ld_reads_open = reads_open;
 
-  assign ld_idle = op_valid_q == 8'd0 && lrb_empty && drain_idle && !desc_valid && !mdesc_valid &&
+  assign ld_idle = op_valid_q == {LSU_OPS{1'b0}} && lrb_empty && drain_idle && !desc_valid && !mdesc_valid &&
       !eq_valid;
 
 endmodule

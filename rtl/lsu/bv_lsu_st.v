@@ -11,43 +11,44 @@
 // its last beat is sent, and the write table keeps the range of every write still
 // waiting for its response, for the load pipe to check.
 module bv_lsu_st #(
-    parameter integer UOP_W = 330
+    parameter integer UOP_W = 330,
+    parameter integer TAG_W = 5
 ) (
     input  wire             clk,
     input  wire             rst_n,
     // launch
     input  wire             st_launch_valid,
     input  wire [UOP_W-1:0] st_launch_uop,
-    input  wire [      3:0] st_launch_tag,
+    input  wire [TAG_W-1:0] st_launch_tag,
     output wire             st_launch_ready,
-    output wire [      2:0] st_launch_entry,
+    output wire [      3:0] st_launch_entry,
     output wire             st_launch_elem,
     // page slots
     input  wire             st_slot_valid,
-    input  wire [      2:0] st_slot_entry,
+    input  wire [      3:0] st_slot_entry,
     input  wire             st_slot_page,
     input  wire [      1:0] st_slot_state,
     input  wire [     43:0] st_slot_ppn,
     // page queue head of an element form
     input  wire             st_elem_valid,
-    input  wire [      2:0] st_elem_entry,
+    input  wire [      3:0] st_elem_entry,
     // The last flag is implied by a SKIP or STOP entry
     // verilator lint_off UNUSEDSIGNAL
     input  wire [     70:0] st_elem_data,
     // verilator lint_on UNUSEDSIGNAL
     output wire             st_elem_take,
     // load side
-    input  wire [      7:0] ld_live,
-    input  wire [      7:0] ld_recv,
-    input  wire [     15:0] ld_piece_valid,
-    input  wire [16*56-1:0] ld_piece_lo,
-    input  wire [16*56-1:0] ld_piece_hi,
+    input  wire [     15:0] ld_live,
+    input  wire [     15:0] ld_recv,
+    input  wire [     31:0] ld_piece_valid,
+    input  wire [32*56-1:0] ld_piece_lo,
+    input  wire [32*56-1:0] ld_piece_hi,
     // store side for the load pipe
-    output wire [      7:0] st_live,
-    output reg  [      7:0] st_retire,
-    output wire [     15:0] st_piece_valid,
-    output wire [16*56-1:0] st_piece_lo,
-    output wire [16*56-1:0] st_piece_hi,
+    output wire [     15:0] st_live,
+    output reg  [     15:0] st_retire,
+    output wire [     31:0] st_piece_valid,
+    output wire [32*56-1:0] st_piece_lo,
+    output wire [32*56-1:0] st_piece_hi,
     output wire [     15:0] st_wr_valid,
     output wire [16*56-1:0] st_wr_lo,
     output wire [16*56-1:0] st_wr_hi,
@@ -55,10 +56,10 @@ module bv_lsu_st #(
     output wire [     55:0] st_dist_lo,
     output wire [     55:0] st_dist_hi,
     // register file
-    input  wire [   1023:0] seq_rd_ok,
+    input  wire [     63:0] seq_rdp_ok,
     output wire             st_rd_valid,
     output wire [      5:0] st_rd_slice,
-    output wire [      3:0] st_rd_tag,
+    output wire [TAG_W-1:0] st_rd_tag,
     output wire             st_rd_mask_en,
     output wire [      8:0] st_rd_mask_idx,
     input  wire             st_rd_grant,
@@ -66,10 +67,10 @@ module bv_lsu_st #(
     input  wire [    255:0] st_rd_data,
     input  wire [     31:0] st_rd_mask,
     output wire             st_rdb_valid,
-    output wire [      3:0] st_rdb_tag,
+    output wire [TAG_W-1:0] st_rdb_tag,
     output wire [     63:0] st_rdb_slices,
     output wire             st_cmp_valid,
-    output wire [      3:0] st_cmp_tag,
+    output wire [TAG_W-1:0] st_cmp_tag,
     // write address, data and response
     output wire             st_aw_valid,
     input  wire             st_aw_ready,
@@ -93,30 +94,30 @@ module bv_lsu_st #(
   `include "bv_lsu_defs.vh"
 
   // Op queue
-  reg [7:0] op_valid_q;
-  reg [3:0] op_tag_q[0:7];
-  reg [4:0] op_vd_q[0:7];
-  reg [1:0] op_eew_q[0:7];
-  reg [7:0] op_vm_q;
-  reg [9:0] op_lo_q[0:7];
-  reg [9:0] op_bytes_q[0:7];
-  reg [11:0] op_start_q[0:7];
-  reg [11:0] op_end_q[0:7];
-  reg [7:0] op_two_q;
-  reg [4:0] op_rot_q[0:7];
-  reg [1:0] op_slot_q[0:15];
-  reg [43:0] op_ppn_q[0:15];
-  reg [7:0] op_older_q[0:7];
-  reg [7:0] op_data_done_q;
-  reg [7:0] op_gen_q;
-  reg [2:0] op_pushed_q[0:7];
-  reg [2:0] op_closed_q[0:7];
-  reg [7:0] op_elem_q;
-  reg [7:0] op_range_q;
-  reg [LSU_PA_W-1:0] op_min_q[0:7];
-  reg [LSU_PA_W-1:0] op_max_q[0:7];
-  reg [2:0] op_tail_q;
-  reg [2:0] op_head_q;
+  reg [LSU_OPS-1:0] op_valid_q;
+  reg [BV_TAG_W-1:0] op_tag_q[0:LSU_OPS-1];
+  reg [4:0] op_vd_q[0:LSU_OPS-1];
+  reg [1:0] op_eew_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_vm_q;
+  reg [9:0] op_lo_q[0:LSU_OPS-1];
+  reg [9:0] op_bytes_q[0:LSU_OPS-1];
+  reg [11:0] op_start_q[0:LSU_OPS-1];
+  reg [11:0] op_end_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_two_q;
+  reg [4:0] op_rot_q[0:LSU_OPS-1];
+  reg [1:0] op_slot_q[0:2*LSU_OPS-1];
+  reg [43:0] op_ppn_q[0:2*LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_older_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_data_done_q;
+  reg [LSU_OPS-1:0] op_gen_q;
+  reg [2:0] op_pushed_q[0:LSU_OPS-1];
+  reg [2:0] op_closed_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_elem_q;
+  reg [LSU_OPS-1:0] op_range_q;
+  reg [LSU_PA_W-1:0] op_min_q[0:LSU_OPS-1];
+  reg [LSU_PA_W-1:0] op_max_q[0:LSU_OPS-1];
+  reg [LSU_OP_W-1:0] op_tail_q;
+  reg [LSU_OP_W-1:0] op_head_q;
 
   // write table
   reg [15:0] wr_valid_q;
@@ -126,45 +127,45 @@ module bv_lsu_st #(
   reg [3:0] wr_tail_q;
 
   // bursts at the head of the burst queue whose writes a bus reset lost
-  reg [2:0] w_lost_q;
+  reg [LSU_BURST_CNT_W-1:0] w_lost_q;
 
   // data reader
-  reg [2:0] rd_ptr_q;
+  reg [LSU_OP_W-1:0] rd_ptr_q;
   reg rd_active_q;
   reg [3:0] rd_j_q;
   reg [2:0] rd_f_q;
   reg [2:0] rd_inflight_q;
   reg rdb_valid_q;
-  reg [3:0] rdb_tag_q;
+  reg [BV_TAG_W-1:0] rdb_tag_q;
   reg [5:0] rdb_slice_q;
   reg cmp_stage_q;
-  reg [3:0] cmp_stage_tag_q;
+  reg [BV_TAG_W-1:0] cmp_stage_tag_q;
   reg cmp_valid_q;
-  reg [3:0] cmp_tag_q;
+  reg [BV_TAG_W-1:0] cmp_tag_q;
 
   // assembler
-  reg [2:0] asm_ptr_q;
+  reg [LSU_OP_W-1:0] asm_ptr_q;
   reg asm_active_q;
   reg [4:0] asm_s_q;
   reg [255:0] asm_prev_q;
   reg [31:0] asm_prev_strb_q;
 
   // address generator and write data
-  reg [2:0] aw_ptr_q;
+  reg [LSU_OP_W-1:0] aw_ptr_q;
   reg [9:0] aw_off_q;
   reg [2:0] w_count_q;
   reg w_jv_q;
   reg [4:0] w_j_q;
   reg [3:0] w_cnt_q;
   reg [255:0] w_buf_q[0:7];
-  reg [2:0] op_nf_q[0:7];
-  reg [1:0] op_flog_q[0:7];
-  reg [7:0] op_sblk_q;
-  reg [3:0] op_j0_q[0:7];
-  reg [3:0] op_jlast_q[0:7];
-  reg [7:0] op_cut_valid_q;
-  reg [12:0] op_cut_q[0:7];
-  reg [2:0] sd_ptr_q;
+  reg [2:0] op_nf_q[0:LSU_OPS-1];
+  reg [1:0] op_flog_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_sblk_q;
+  reg [3:0] op_j0_q[0:LSU_OPS-1];
+  reg [3:0] op_jlast_q[0:LSU_OPS-1];
+  reg [LSU_OPS-1:0] op_cut_valid_q;
+  reg [12:0] op_cut_q[0:LSU_OPS-1];
+  reg [LSU_OP_W-1:0] sd_ptr_q;
 
   // launch fields
   // Indexed data has the element width SEW, the encoded width is the index's
@@ -212,7 +213,7 @@ module bv_lsu_st #(
   endfunction
 
   // Data reader
-  wire [2:0] rd_e = rd_ptr_q;
+  wire [LSU_OP_W-1:0] rd_e = rd_ptr_q;
   wire rd_run = op_valid_q[rd_e] && !op_data_done_q[rd_e];
   // A segment store reads slice j of every field before slice j + 1
   wire [3:0] rd_j = rd_active_q ? rd_j_q : op_j0_q[rd_e];
@@ -231,16 +232,16 @@ module bv_lsu_st #(
 
   // Mask bits come from v0, so a masked read also waits for the v0 slice that holds them
   wire [8:0] rd_mask_idx = {rd_j, 5'd0} >> op_eew_q[rd_e];
-  wire rd_mask_ok = op_vm_q[rd_e] || seq_rd_ok[{op_tag_q[rd_e], 5'd0, rd_mask_idx[8]}];
+  wire rd_mask_ok = op_vm_q[rd_e] || seq_rdp_ok[{5'd0, rd_mask_idx[8]}];
 
-  assign st_rd_valid = rd_run && rd_credit && seq_rd_ok[{op_tag_q[rd_e], rd_slice}] && rd_mask_ok;
+  assign st_rd_valid = rd_run && rd_credit && seq_rdp_ok[rd_slice] && rd_mask_ok;
   assign st_rd_slice = rd_slice;
   assign st_rd_tag = op_tag_q[rd_e];
   assign st_rd_mask_en = !op_vm_q[rd_e];
   assign st_rd_mask_idx = rd_mask_idx;
 
   // Assembler
-  wire [2:0] asm_e = asm_ptr_q;
+  wire [LSU_OP_W-1:0] asm_e = asm_ptr_q;
   wire [10:0] asm_last_byte = {1'b0, op_lo_q[asm_e]} + {1'b0, op_bytes_q[asm_e]} - 11'd1;
   wire [4:0] asm_jlast = {1'b0, asm_last_byte[8:5]};
   // verilator lint_off UNUSEDSIGNAL
@@ -296,7 +297,7 @@ module bv_lsu_st #(
   end
 
   // Address generator
-  wire [2:0] aw_e = aw_ptr_q;
+  wire [LSU_OP_W-1:0] aw_e = aw_ptr_q;
   wire aw_elem = op_elem_q[aw_e];
   wire aw_run = op_valid_q[aw_e] && !op_gen_q[aw_e] && !aw_elem;
   wire aw_erun = op_valid_q[aw_e] && !op_gen_q[aw_e] && aw_elem;
@@ -312,10 +313,10 @@ module bv_lsu_st #(
   wire [7:0] aw_beats_m1 = aw_req_last[12:5] - aw_va[12:5];
   wire aw_final = aw_req_stop == aw_op_stop;
   wire aw_skip = aw_slot == LSU_SLOT_SKIP || aw_slot == LSU_SLOT_STOP;
-  reg [7:0] aw_ld_match;
+  reg [LSU_OPS-1:0] aw_ld_match;
   wire aw_hazard = |(op_older_q[aw_e] & aw_ld_match);
-  wire [4:0] burst_count;
-  wire burst_room = burst_count < 5'd4;
+  wire [LSU_BURST_CNT_W-1:0] burst_count;
+  wire burst_room = burst_count != LSU_BURSTS[LSU_BURST_CNT_W-1:0];
   wire resp_room = !wr_valid_q[wr_tail_q];
   // A block segment store on two pages waits for its second page, which may cut the
   // first page's bytes at a faulting segment
@@ -376,8 +377,8 @@ module bv_lsu_st #(
 
   integer l;
   always @(*) begin
-    aw_ld_match = 8'd0;
-    for (l = 0; l < 16; l = l + 1) begin
+    aw_ld_match = {LSU_OPS{1'b0}};
+    for (l = 0; l < 2 * LSU_OPS; l = l + 1) begin
       if (ld_piece_valid[l] && overlap(
               ld_piece_lo[l*LSU_PA_W+:LSU_PA_W],
               ld_piece_hi[l*LSU_PA_W+:LSU_PA_W],
@@ -399,7 +400,7 @@ module bv_lsu_st #(
   wire [LSU_BU_W-1:0] burst_head;
   wire [2:0] w_beats_m1 = burst_head[LSU_BU_BEATS_LSB+:3];
   wire w_skip = burst_head[LSU_BU_DROP_BIT];
-  wire [2:0] w_entry = burst_head[LSU_BU_ENTRY_LSB+:3];
+  wire [LSU_OP_W-1:0] w_entry = burst_head[LSU_BU_ENTRY_LSB+:LSU_OP_W];
   wire w_elem = burst_head[LSU_BU_ELEM_BIT];
   wire w_end = burst_head[LSU_BU_END_BIT];
   wire [4:0] w_off = burst_head[LSU_BU_OFF_LSB+:5];
@@ -407,7 +408,7 @@ module bv_lsu_st #(
   wire [287:0] beat_head;
   wire [2:0] beat_count;
   wire w_last = w_count_q == w_beats_m1;
-  wire w_lost = w_lost_q != 3'd0;
+  wire w_lost = w_lost_q != {LSU_BURST_CNT_W{1'b0}};
   wire w_fire = st_w_valid && st_w_ready && !w_elem;
   wire w_drop = burst_valid && !w_elem && (w_skip || w_lost) && beat_valid;
   wire w_beat_done = w_fire || w_drop;
@@ -468,7 +469,7 @@ module bv_lsu_st #(
   assign st_err_addr  = {wr_lo_q[wr_head_q][LSU_PA_W-1:5], 5'd0};
 
   // Retire in order
-  wire [2:0] ret_e = op_head_q;
+  wire [LSU_OP_W-1:0] ret_e = op_head_q;
   wire              ret_fire = op_valid_q[ret_e] && op_gen_q[ret_e] && op_data_done_q[ret_e] &&
       op_closed_q[ret_e] == op_pushed_q[ret_e] &&
       !(asm_e == ret_e && asm_active_q);
@@ -476,7 +477,7 @@ module bv_lsu_st #(
   // Pieces for the load pipe
   genvar g;
   generate
-    for (g = 0; g < 8; g = g + 1) begin : g_piece
+    for (g = 0; g < LSU_OPS; g = g + 1) begin : g_piece
       assign st_piece_valid[2*g] = op_valid_q[g] && (op_elem_q[g] ? op_range_q[g] :
           op_slot_q[2*g] == LSU_SLOT_OK);
       assign st_piece_lo[2*g*LSU_PA_W+:LSU_PA_W] = op_elem_q[g] ? op_min_q[g] :
@@ -519,52 +520,52 @@ module bv_lsu_st #(
   integer e;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmp_stage_tag_q <= 4'd0;
-      cmp_tag_q       <= 4'd0;
+      cmp_stage_tag_q <= {BV_TAG_W{1'b0}};
+      cmp_tag_q       <= {BV_TAG_W{1'b0}};
       rdb_slice_q     <= 6'd0;
-      rdb_tag_q       <= 4'd0;
-      op_valid_q      <= 8'd0;
-      op_data_done_q  <= 8'd0;
-      op_gen_q        <= 8'd0;
-      op_tail_q       <= 3'd0;
-      op_head_q       <= 3'd0;
-      rd_ptr_q        <= 3'd0;
+      rdb_tag_q       <= {BV_TAG_W{1'b0}};
+      op_valid_q      <= {LSU_OPS{1'b0}};
+      op_data_done_q  <= {LSU_OPS{1'b0}};
+      op_gen_q        <= {LSU_OPS{1'b0}};
+      op_tail_q       <= {LSU_OP_W{1'b0}};
+      op_head_q       <= {LSU_OP_W{1'b0}};
+      rd_ptr_q        <= {LSU_OP_W{1'b0}};
       rd_active_q     <= 1'b0;
       rd_j_q          <= 4'd0;
       rd_inflight_q   <= 3'd0;
       rdb_valid_q     <= 1'b0;
       cmp_stage_q     <= 1'b0;
       cmp_valid_q     <= 1'b0;
-      asm_ptr_q       <= 3'd0;
+      asm_ptr_q       <= {LSU_OP_W{1'b0}};
       asm_active_q    <= 1'b0;
       asm_s_q         <= 5'd0;
       asm_prev_strb_q <= 32'd0;
-      aw_ptr_q        <= 3'd0;
+      aw_ptr_q        <= {LSU_OP_W{1'b0}};
       aw_off_q        <= 10'd0;
       w_count_q       <= 3'd0;
       w_jv_q          <= 1'b0;
       w_j_q           <= 5'd0;
       w_cnt_q         <= 4'd0;
       rd_f_q          <= 3'd0;
-      op_elem_q       <= 8'd0;
-      op_sblk_q       <= 8'd0;
-      op_cut_valid_q  <= 8'd0;
-      sd_ptr_q        <= 3'd0;
-      op_range_q      <= 8'd0;
-      st_retire       <= 8'd0;
+      op_elem_q       <= {LSU_OPS{1'b0}};
+      op_sblk_q       <= {LSU_OPS{1'b0}};
+      op_cut_valid_q  <= {LSU_OPS{1'b0}};
+      sd_ptr_q        <= {LSU_OP_W{1'b0}};
+      op_range_q      <= {LSU_OPS{1'b0}};
+      st_retire       <= {LSU_OPS{1'b0}};
       wr_valid_q      <= 16'd0;
       wr_head_q       <= 4'd0;
       wr_tail_q       <= 4'd0;
-      w_lost_q        <= 3'd0;
-      for (e = 0; e < 8; e = e + 1) begin
-        op_older_q[e]    <= 8'd0;
+      w_lost_q        <= {LSU_BURST_CNT_W{1'b0}};
+      for (e = 0; e < LSU_OPS; e = e + 1) begin
+        op_older_q[e]    <= {LSU_OPS{1'b0}};
         op_pushed_q[e]   <= 3'd0;
         op_closed_q[e]   <= 3'd0;
         op_slot_q[2*e]   <= LSU_SLOT_PEND;
         op_slot_q[2*e+1] <= LSU_SLOT_PEND;
       end
     end else begin
-      st_retire <= 8'd0;
+      st_retire <= {LSU_OPS{1'b0}};
 
       // launch
       if (launch_fire) begin
@@ -580,10 +581,10 @@ module bv_lsu_st #(
         op_range_q[op_tail_q]        <= 1'b0;
         op_slot_q[{op_tail_q, 1'b0}] <= LSU_SLOT_PEND;
         op_slot_q[{op_tail_q, 1'b1}] <= LSU_SLOT_PEND;
-        op_tail_q                    <= op_tail_q + 3'd1;
+        op_tail_q                    <= op_tail_q + 1'b1;
       end
-      for (e = 0; e < 8; e = e + 1) begin
-        if (!(launch_fire && op_tail_q == e[2:0])) begin
+      for (e = 0; e < LSU_OPS; e = e + 1) begin
+        if (!(launch_fire && op_tail_q == e[LSU_OP_W-1:0])) begin
           op_older_q[e] <= op_older_q[e] & ~ld_recv;
         end
       end
@@ -605,7 +606,7 @@ module bv_lsu_st #(
         rd_j_q      <= rd_field_last ? rd_j + 4'd1 : rd_j;
         if (rd_final) begin
           op_data_done_q[rd_e] <= 1'b1;
-          rd_ptr_q             <= rd_ptr_q + 3'd1;
+          rd_ptr_q             <= rd_ptr_q + 1'b1;
         end
       end
       cmp_stage_q <= rd_fire && rd_final;
@@ -617,14 +618,14 @@ module bv_lsu_st #(
 
       // owner of the source slice at the head
       if (data_pop && data_last) begin
-        sd_ptr_q <= sd_ptr_q + 3'd1;
+        sd_ptr_q <= sd_ptr_q + 1'b1;
       end
 
       // assembler
       if (asm_fire) begin
         if (asm_done_now) begin
           asm_active_q <= 1'b0;
-          asm_ptr_q    <= asm_ptr_q + 3'd1;
+          asm_ptr_q    <= asm_ptr_q + 1'b1;
         end else begin
           asm_active_q <= 1'b1;
           asm_s_q      <= asm_s + 5'd1;
@@ -641,12 +642,12 @@ module bv_lsu_st #(
       end
       if (aw_eend) begin
         op_gen_q[aw_e] <= 1'b1;
-        aw_ptr_q       <= aw_ptr_q + 3'd1;
+        aw_ptr_q       <= aw_ptr_q + 1'b1;
       end
       if (aw_step) begin
         if (aw_final) begin
           op_gen_q[aw_e] <= 1'b1;
-          aw_ptr_q       <= aw_ptr_q + 3'd1;
+          aw_ptr_q       <= aw_ptr_q + 1'b1;
           aw_off_q       <= 10'd0;
         end else begin
           aw_off_q <= aw_req_stop[9:0] - op_start_q[aw_e][9:0];
@@ -686,18 +687,18 @@ module bv_lsu_st #(
       // or is dropped anyway, so all of them lose their remaining beats, and every
       // write waiting for its response retires without one.
       if (st_bus_lost) begin
-        w_lost_q   <= burst_count[2:0] - {2'd0, w_burst_done};
-        wr_valid_q <= 16'd0;
+        w_lost_q   <= burst_count - {{(LSU_BURST_CNT_W - 1) {1'b0}}, w_burst_done};
+        wr_valid_q <= {LSU_MAX_WRITES{1'b0}};
         wr_head_q  <= wr_tail_q;
       end else if (w_burst_done && w_lost) begin
-        w_lost_q <= w_lost_q - 3'd1;
+        w_lost_q <= w_lost_q - 1'b1;
       end
 
       // retire
       if (ret_fire) begin
         op_valid_q[ret_e] <= 1'b0;
         st_retire[ret_e]  <= 1'b1;
-        op_head_q         <= op_head_q + 3'd1;
+        op_head_q         <= op_head_q + 1'b1;
       end
     end
   end
@@ -816,7 +817,7 @@ module bv_lsu_st #(
   };
 
   bv_lsu_fifo #(
-      .DEPTH(4),
+      .DEPTH(LSU_BURSTS),
       .WIDTH(LSU_BU_W)
   ) u_burst (
       .clk       (clk),
@@ -826,9 +827,8 @@ module bv_lsu_st #(
       .pop       (w_burst_done),
       .head_valid(burst_valid),
       .head_data (burst_head),
-      .count     (burst_count[2:0])
+      .count     (burst_count)
   );
-  assign burst_count[4:3] = 2'd0;
 
   // Interleaver of block segment stores, between the source slices and the assembler
   wire [4:0] sd_first = {1'b0, op_lo_q[sd_ptr_q][8:5]};
@@ -862,7 +862,7 @@ module bv_lsu_st #(
       .seg_idle  (seg_idle)
   );
 
-  assign st_idle = op_valid_q == 8'd0 && !data_valid && !beat_valid && !burst_valid && seg_idle &&
+  assign st_idle = op_valid_q == {LSU_OPS{1'b0}} && !data_valid && !beat_valid && !burst_valid && seg_idle &&
       !es_valid &&
       wr_valid_q == 16'd0 && rd_inflight_q == 3'd0 && !rdb_valid_q && !cmp_stage_q && !cmp_valid_q;
 
