@@ -94,6 +94,41 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - vill is checked only by instructions that depend on vtype. vmsbf, vmsif and vmsof
        are illegal with a nonzero vstart.
      - ``top/dr10`` and ``disp`` pass
+   * - DR-11
+     - In the e32 m8 copy the in-order memory queue launches each store right behind its
+       load, and the store holds a store pipe entry from launch to its last write beat.
+       With eight entries a pipe at most eight iterations were in flight, as with sixteen
+       tags, so thirty-two tags alone left the copy at 26 to 28 B a cycle.
+     - high
+     - The load and store pipes hold sixteen micro-ops each (half the tags).
+     - ``top/perf_copy`` and ``top/perf_copy_unaligned``, seeds 1 to 4: the pipes hold
+       about 12 loads and 14.5 stores on average, and their cycle accounting puts no
+       idle read-channel cycle down to a full pipe. The copy still misses 28 B a cycle
+       (see the known issues of the README)
+   * - DR-12
+     - Source 0x10004 with the kept beat read five pieces of the aligned 128-byte blocks
+       (3, 4, 4, 4 and 1 beats), so 32 reorder buffer entries held 6.4 loads and were
+       full in 63% of the cycles.
+     - high
+     - Unit-stride, whole-register, mask and unit-stride segment reads are bursts of up
+       to four beats from the first beat still needed, split only at 4 KB, so a 512-byte
+       load that starts in the kept beat takes four entries.
+     - ``lsu/kept_beat_stream`` passes (five reads for the first unaligned 512-byte load,
+       four for each later one, every beat read once). ``top/perf_copy_unaligned`` reads
+       26.5 to 28.2 B a cycle over seeds 1 to 4, against 26.6 on seed 1 before
+   * - DR-14
+     - Copy from 0x10004, the one-beat read of 0x10200 fails (SLVERR, or lost at a bus
+       reset). The next load was split without that beat and wrote 28 stale bytes of it
+       into v8.
+     - medium
+     - The drain keeps the failing flag of the kept beat with its data, so a load that
+       takes a failed beat leaves those bytes unwritten. The error is reported once, by
+       the read. The same case worked through a trimmed fault-only-first load showed
+       that a load ended by a fault marker kept the candidate after draining beats of
+       its own. It now drops the candidate.
+     - ``lsu/kept_beat_error`` passes, and fails when the drain drops the kept beat's
+       flag. ``lsu/kept_beat_trim`` passes, and fails without the candidate drop (each
+       fault planted in a copy of the RTL)
    * - R-1
      - Requests carry no privilege or address space. A kernel vs8r.v fills a micro-TLB
        entry for a supervisor page, sret needs no sfence.vma, and a user vle32.v from

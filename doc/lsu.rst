@@ -27,7 +27,7 @@ element (one field of a segment) at a time.
                        v
                   page queue (16) --> distributor --> page slots of each op
                                                          |              |
-   launch (memory queue) --> load pipe (8 ops)      store pipe (8 ops)
+   launch (memory queue) --> load pipe (16 ops)     store pipe (16 ops)
                                AG -> AR               data reads <- bv_vrf
                                reorder buffer (32)    beat assembly, AG -> AW, W
                                drain -> bv_vrf        responses (16)
@@ -159,7 +159,7 @@ Page distribution
 -----------------
 
 The memory queue of ``bv_seq`` launches instructions in program order into the load
-pipe or the store pipe, and the unit records the launch order in a 16-entry queue.
+pipe or the store pipe, and the unit records the launch order in a 32-entry queue.
 The distributor pairs the head of the page queue with the oldest launched
 instruction that still needs pages and writes the entry into that instruction's page
 slot (one slot per page). Because both queues are in program order, every older
@@ -201,23 +201,36 @@ older instruction of the other kind between its lowest and highest byte.
 Load pipe
 ---------
 
+Each pipe holds up to 16 instructions, half the sequencer's tags. In a copy loop the
+memory queue launches every store right behind its load, and a store stays in its
+pipe until its last write beat, so the store pipe bounds the loop iterations in
+flight as much as the tags do.
+
 The address generator works on one load at a time. It walks the instruction's bytes
-in 128-byte aligned blocks and issues one AXI read per block for the beats the
-instruction needs (one to four beats, never across 4 KB). Each read takes the next
+in bursts of up to four beats. Each burst starts at the first beat the load still
+needs and ends four beats later, at the instruction's last beat or at the end of the
+page, whichever comes first, so no burst crosses 4 KB. An aligned 512-byte load
+takes four reads, and so does an unaligned one that starts in the kept beat (see
+below). For example, a load of 0x10204 to 0x10403 that takes the kept beat 0x10200
+reads 0x10220 to 0x1029f, 0x102a0 to 0x1031f, 0x10320 to 0x1039f and 0x103a0 to
+0x1041f. An unaligned load that reads its first beat needs 17 beats and five reads.
+Each read takes the next
 entry of the load reorder buffer, and the entry index is the ARID. A read is issued
 only when no older store that is not fully acknowledged overlaps the bytes the load
-needs from the block. The compare uses the read's physical address against two sets
+needs from the burst. The compare uses the read's physical address against two sets
 of ranges: the complete physical ranges of older stores still in the store pipe,
 which are known because their page slots were filled first, and the byte range of
 every write in the store pipe's write table (see Store pipe). The write table is
 compared without regard to age, because a younger store never sends a write that
 overlaps a load still waiting for its data.
 
-The generator keeps the address of its next request in a register rather than as an
-offset from the start of the load. The first request of a load takes the start
-address directly. The page select, the byte range of the request and the kept-beat
-compare therefore need no adder before the ordering compares, which lie on the path
-into the reorder buffer allocation.
+The generator keeps the address and the last beat of its next request in registers
+rather than as an offset from the start of the load. The first request of a load
+takes the start address directly and a last beat computed at launch. The page
+select, the byte range of the request and the kept-beat compare therefore need no
+adder before the ordering compares, which lie on the path into the reorder buffer
+allocation. With 16 instructions in each pipe a load's read is compared with 32 store
+ranges (two pages each) and 16 writes, and a store's write with 32 load ranges.
 
 The reorder buffer holds 32 entries of four 256-bit beats in a 1R1W RAM
 (``bv_ram_1r1w``, four ``fakeregfile_128x64`` macros in synthesis). Beats are
@@ -316,7 +329,15 @@ so the rule is:
   that overlaps the beat makes it unusable. Its range is registered first, so it
   takes effect one cycle later, and in that cycle a load that would take the beat
   reads it from memory instead;
-* a fence drops the candidate.
+* a fence drops the candidate;
+* an element load drops it, and so does a load ended by a fault marker (a trimmed
+  fault-only-first load, for example), because the beats it read before the marker
+  pass through the drain after the candidate and replace it there.
+
+The kept beat carries the error state of its read. The drain keeps the failing flag
+of the last beat with its data, so a load that takes a beat whose read was answered
+SLVERR or DECERR leaves the bytes from that beat unwritten, like the load that read
+it. The error itself is reported once, when the read completes.
 
 Because loads are received in order, a load that took the kept beat is received only
 after the load whose read filled the beat, so a younger store cannot overwrite those
@@ -632,7 +653,14 @@ past a fault marker reaches AXI) run in every test.
        that needs the written bytes from that beat
    * - kept_beat_stream
      - 24 back-to-back unaligned 512-byte loads, no store: every 32-byte beat is read
-       from memory exactly once
+       from memory exactly once, in five bursts for the first load and four for each
+       later one (one more where a load crosses a page)
+   * - kept_beat_error
+     - loads that end one beat into a SLVERR page, then loads that start in that beat:
+       the failed kept beat is read once and its bytes stay unwritten
+   * - kept_beat_trim
+     - a fault-only-first load trimmed on its second page between a load and the next
+       load that starts in its last beat
    * - page_queue_full
      - model counterexample: more pages in flight than the page queue holds, behind a
        slow overlapping store
@@ -694,8 +722,8 @@ past a fault marker reaches AXI) run in every test.
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
 
-``make test-lsu`` runs the 41 tests with four seeds (0, 6, 8 and 10), 164 runs in
-all, and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
+``make test-lsu`` runs the 43 tests with four seeds (0, 6, 8 and 10), 172 runs in
+all. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.
 ``indexed_order`` fails when the ordered-load rule is removed, and the three segment
@@ -712,11 +740,8 @@ the kept-beat rule, and ``late_write_load`` fails when it is left out of the loa
 ordering check.
 
 The copy test returns due reads in the order they became due and measures from the
-first read beat to the last write beat, as the requirements do. It gives 27.6 to
-28.3 B a cycle each way over the four seeds, against the target of 28 and the
-ceiling of 28.8 that 10% read-channel stalls leave. The load reorder buffer is full
-in about half of the cycles: an unaligned 512-byte load needs five reads of 3.2
-beats on average, and entries wait for older ones under random latency.
+first read beat to the last write beat, as the requirements do. Its testbench has 16
+tags, so it does not show the copy of the whole unit (see Known issues).
 
 The element forms are measured by ``make test-lsu`` from the first read request to
 the last register write. A ``vlse32`` at LMUL 8 with a 64-byte stride reaches 0.49
@@ -742,12 +767,13 @@ they used before.
 Known issues
 ------------
 
-* The copy rate at the unit is 27.6 to 28.3 B a cycle depending on the seed, so it
-  misses the target of 28 on three of four seeds. At the top level, with write
-  responses 40 to 60 cycles late as well, the copy runs at 26.94 B a cycle read and
-  26.52 write aligned, and 26.61 and 26.28 unaligned (``make test-top``,
-  ``perf_copy`` and ``perf_copy_unaligned``, seed 1). Over seeds 1 to 4 the aligned
-  copy reads 26.0 to 26.9 B a cycle.
+* The copy misses 28 B a cycle. At the top level (``make test-top``, ``perf_copy``
+  and ``perf_copy_unaligned``, seeds 1 to 4) it reads 26.29 to 27.14 B a cycle aligned
+  and 26.51 to 28.16 unaligned, and writes 25.75 to 26.51 and 25.94 to 27.48. The
+  tests' cycle accounting shows the reorder buffer full in about 70% of the cycles
+  with only about 16 reads in flight. The other entries hold data answered ahead of
+  an older read, which the in-order drain cannot take yet, and the drain waits for
+  reorder buffer data in 13 to 18% of the cycles.
 * A strided or indexed segment load writes its destination slices once per element,
   so a younger instruction that reads them waits for the load's completion.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not

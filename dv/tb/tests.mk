@@ -32,7 +32,8 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   rand_int_1:1 rand_int_2:1 rand_int_3:1 rand_fp_1:1 rand_fp_2:1 rand_fp_3:1 \
   rand_mem_1:1 rand_mem_2:1 rand_mem_3:1 rand_mix_1:1 rand_mix_2:1 rand_mix_3:1 \
   rand_mem_4:1 rand_mem_5:1 rand_mem_6:1 rand_mix_4:1 rand_mix_5:1 \
-  perf_vfmacc:1 perf_copy:1 perf_copy_unaligned:1 \
+  perf_vfmacc:1 perf_copy:1 perf_copy_unaligned:1 perf_copy:2 perf_copy_unaligned:2 \
+  perf_copy:3 perf_copy_unaligned:3 perf_copy:4 perf_copy_unaligned:4 \
   fault_copy:1 fault_copy:2 fault_load_fmacc_store:3 fault_random:4 fault_random:5 \
   dr1:1 dr2:1 dr6:1 dr7:1 dr8:1 dr10:1 vl0_vstart:1 slverr:1 fence_stores:1 \
   reset_unit:1 reset_unit:2 reset_both:3 reset_bus:1 reset_bus_busy:1 reset_bus_busy:2 \

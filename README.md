@@ -133,8 +133,8 @@ average is given beside it as the figure with fill.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dependent vfmacc.vv chain at LMUL 8, SEW 32 | at least 7.2 FMAs a cycle | 7.82 | `make test-top` (`perf_vfmacc`) |
-| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 26.94 read, 26.52 write on seed 1 (26.0 to 26.9 read over seeds 1 to 4) (missed) | `make test-top` (`perf_copy`) |
-| The same copy, unaligned source | at least 28 B a cycle each way | 26.61 read, 26.28 write (missed) | `make test-top` (`perf_copy_unaligned`) |
+| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 26.29 to 27.14 read, 25.75 to 26.51 write over seeds 1 to 4 (missed) | `make test-top` (`perf_copy`) |
+| The same copy, unaligned source | at least 28 B a cycle each way | 26.51 to 28.16 read, 25.94 to 27.48 write over seeds 1 to 4 (missed) | `make test-top` (`perf_copy_unaligned`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory (LSU testbench) | reported, no target | 0.49 elements a cycle | `make test-lsu` (`strided_rate`) |
 | vluxei32 gather of 32 elements, same memory (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`gather_rate`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | 0.49 elements a cycle | `make test-top` (`perf_vlse32`) |
@@ -225,17 +225,13 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 reason. The failing tests are also listed in `dv/known_failures.txt`, which `make test`
 reads.
 
-- Copy bandwidth below target: 26.94 B a cycle read and 26.52 write aligned, 26.61 and
-  26.28 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`), after two
-  attempts. The figure depends on the memory model's random latencies and stalls: the
-  aligned copy has read 26.0 to 28.0 B a cycle over seeds 1 to 4 in the last two
-  releases, and a testbench change that added one process once moved seed 1 from 27.59
-  to 26.62 with the same RTL. In the aligned copy all 16 tags are in use in 62% of the
-  cycles and the load address generator has no load to work on in 67%, so loads are not
-  launched far enough ahead to cover the read latency (13 reads in flight on average). In the
-  unaligned copy the load reorder buffer is full in 63% of the cycles, because a
-  512-byte load needs five reads of about 3.2 beats each. The LSU testbench's own copy
-  reaches 27.6 to 28.3 B a cycle.
+- Copy bandwidth below target with 32 tags, pipes of 16 micro-ops and four-beat
+  bursts: 26.29 to 27.14 B a cycle read and 25.75 to 26.51 write aligned, 26.51 to
+  28.16 and 25.94 to 27.48 unaligned over seeds 1 to 4, against 28 (`top/perf_copy`,
+  `top/perf_copy_unaligned`, seeds 1 to 4), after three attempts. The tests' cycle
+  accounting shows the load reorder buffer full in about 70% of the cycles with only
+  about 16 reads in flight: the other entries hold data that the memory answered ahead
+  of an older read and that the in-order drain cannot take yet.
 - Strided and indexed segment loads write their destination slices once per element.
 - A reset of the bus domain alone (`axi_rst_n`) with work in flight is outside the
   interface, which allows it only with `rst_n` or while `bv_idle` is high. After such a
