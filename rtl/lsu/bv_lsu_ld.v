@@ -206,7 +206,6 @@ module bv_lsu_ld #(
   wire [43:0] ag_ppn = op_ppn_q[{ag_e, ag_page}];
   wire [12:0] ag_op_last = {op_two_q[ag_e], op_end_q[ag_e]};
   wire [12:0] ag_blk_last = {ag_first_q ? op_burst_q[ag_e] : ag_last_q, 5'h1f};
-  wire [7:0] ag_next_beat = ag_kept ? ag_va[12:5] + 8'd1 : ag_blk_last[12:5] + 8'd1;
   // An op without bytes at offset 0 wraps its last byte to 0x1fff and ends at once
   wire ag_op_wrap = ag_op_last[12:11] == 2'b11;
   wire ag_req_final = ag_op_last <= ag_blk_last || ag_op_wrap;
@@ -266,6 +265,7 @@ module bv_lsu_ld #(
   wire                         ag_read = ag_active && ag_room && ag_slot == LSU_SLOT_OK &&
       !ag_take && lrb_alloc_ready && ld_ar_ready && !ag_hazard;
   wire ag_step = ag_null || ag_read;
+  wire [7:0] ag_next_beat = ag_kept ? ag_va[12:5] + 8'd1 : ag_blk_last[12:5] + 8'd1;
   wire ag_finish = ag_stop || (ag_step && ag_req_final) || (ag_kept && ag_kept_final);
   wire [LSU_BYTES_W-1:0] ag_eff = ag_stop ? ag_off[LSU_BYTES_W-1:0] : op_bytes_q[ag_e];
 
