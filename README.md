@@ -54,9 +54,11 @@ for one clock near 400 MHz on ASAP7.
 - bv_lsu: unit-stride, strided, indexed (ordered and unordered) and segment loads and
   stores at every EEW (masked and unmasked), fault-only-first loads including segment
   ones, unit-stride segment loads and stores moved in blocks (loads deinterleaved one
-  destination slice a cycle, stores interleaved one write beat a cycle), ordered indexed loads pipelined on ARID 0, whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight
-  reordered into element order, 16 outstanding writes, load/store ordering by physical
-  byte ranges, a fence handshake with micro-TLB flush, and bus-error reporting.
+  destination slice a cycle, stores interleaved one write beat a cycle), ordered indexed loads pipelined on ARID 0, whole-register and mask accesses, a 16-entry micro-TLB, load and
+  store pipes of 16 micro-ops each, block loads read in bursts of up to four beats on
+  ARID 0, 32 reads in flight reordered into element order, 16 outstanding writes,
+  load/store ordering by physical byte ranges, a fence handshake with micro-TLB flush,
+  and bus-error reporting.
 - Build options that remove FP64, FP16/BF16 and the dot-product extension.
 - Top-level stress tests of the register-file arbitration and unit overlap: random
   programs that keep every unit busy at LMUL 1 to 8 with chains between units
@@ -133,17 +135,17 @@ average is given beside it as the figure with fill.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dependent vfmacc.vv chain at LMUL 8, SEW 32 | at least 7.2 FMAs a cycle | 7.82 | `make test-top` (`perf_vfmacc`) |
-| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 26.94 read, 26.52 write on seed 1 (26.0 to 26.9 read over seeds 1 to 4) (missed) | `make test-top` (`perf_copy`) |
-| The same copy, unaligned source | at least 28 B a cycle each way | 26.61 read, 26.28 write (missed) | `make test-top` (`perf_copy_unaligned`) |
+| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 28.63 to 28.76 read, 28.63 to 28.76 write over seeds 1 to 4 | `make test-top` (`perf_copy`) |
+| The same copy, unaligned source | at least 28 B a cycle each way | 28.57 to 28.87 read, 28.58 to 28.90 write over seeds 1 to 4 | `make test-top` (`perf_copy_unaligned`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory (LSU testbench) | reported, no target | 0.49 elements a cycle | `make test-lsu` (`strided_rate`) |
 | vluxei32 gather of 32 elements, same memory (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`gather_rate`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | 0.49 elements a cycle | `make test-top` (`perf_vlse32`) |
 | vluxei32 gather at LMUL 8 over 64 KB, same memory as the copy | reported, no target | 0.23 elements a cycle | `make test-top` (`perf_vluxei32`) |
-| vloxei32 ordered gather at LMUL 8, same memory as the copy | reported, no target | 0.23 elements a cycle (4.37 cycles an element) | `make test-top` (`perf_vloxei32`) |
+| vloxei32 ordered gather at LMUL 8, same memory as the copy | reported, no target | 0.23 elements a cycle (4.36 cycles an element) | `make test-top` (`perf_vloxei32`) |
 | vloxei32 ordered gather of 32 elements (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`ordered_gather_rate`) |
-| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 26.26 and 26.01 B a cycle (vlseg4e8), 15.88 and 26.77 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
+| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 28.85 and 28.44 B a cycle (vlseg4e8), 18.29 and 26.26 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
 | vsseg4e32 at EMUL 2 (LSU testbench) | reported, no target | 0.96 to 0.98 source slices a cycle | `make test-lsu` (`segment_store_rate`) |
-| vlseg4e32 at EMUL 2 (LSU testbench) | one destination slice a cycle in the drain | 0.72 to 0.73 destination slices a cycle, one memory latency included | `make test-lsu` (`segment_rate`) |
+| vlseg4e32 at EMUL 2 (LSU testbench) | one destination slice a cycle in the drain | 0.72 to 0.74 destination slices a cycle, one memory latency included | `make test-lsu` (`segment_rate`) |
 | vfredusum, vfwredusum at LMUL 8 (bv_perm testbench) | one source slice a cycle | 16 source slices read in 16 cycles at every SEW, 73 cycles from the launch handshake to completion | `make test-perm` (`fred_rate`) |
 | vredsum at LMUL 8, back to back | one source slice a cycle | 1.00 at every SEW (16.0 cycles an instruction; 17.4 with fill) | `make test-top` (`perf_perm_ired`) |
 | vfredusum and vfredmax at LMUL 8, back to back | one source slice a cycle | 1.00 each at every SEW (16.0 cycles an instruction; 20.1 and 17.5 with fill) | `make test-top` (`perf_perm_fred`) |
@@ -225,17 +227,6 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 reason. The failing tests are also listed in `dv/known_failures.txt`, which `make test`
 reads.
 
-- Copy bandwidth below target: 26.94 B a cycle read and 26.52 write aligned, 26.61 and
-  26.28 unaligned, against 28 (`top/perf_copy`, `top/perf_copy_unaligned`), after two
-  attempts. The figure depends on the memory model's random latencies and stalls: the
-  aligned copy has read 26.0 to 28.0 B a cycle over seeds 1 to 4 in the last two
-  releases, and a testbench change that added one process once moved seed 1 from 27.59
-  to 26.62 with the same RTL. In the aligned copy all 16 tags are in use in 62% of the
-  cycles and the load address generator has no load to work on in 67%, so loads are not
-  launched far enough ahead to cover the read latency (13 reads in flight on average). In the
-  unaligned copy the load reorder buffer is full in 63% of the cycles, because a
-  512-byte load needs five reads of about 3.2 beats each. The LSU testbench's own copy
-  reaches 27.6 to 28.3 B a cycle.
 - Strided and indexed segment loads write their destination slices once per element.
 - A bus-side reset alone (`axi_rst_n`) with work in flight ends every outstanding
   transaction as one bus error and the unit finishes without `rst_n`, as the interface
