@@ -633,8 +633,9 @@ counts as acknowledged for the fence and for the ordering of later loads.
 
 One bus error is reported for the reset if at least one transaction was lost. It is
 held on the bus-error port like any other, with ``buserr_resp`` = 0,
-``buserr_write`` = 0 and ``buserr_addr`` = 0, and ``buserr_valid`` rises at the second
-rising edge of ``clk`` after ``axi_rst_n`` falls. If an earlier error is still held, or
+``buserr_write`` = 0 and ``buserr_addr`` = 0, and ``buserr_valid`` rises at the fourth
+rising edge of ``clk`` after ``axi_rst_n`` falls (the fifth if ``axi_rst_n`` falls
+within the setup window of the first). If an earlier error is still held, or
 a read or write error is reported in the same cycle, the reset sets
 ``buserr_overflow`` instead. No error is reported for a reset while ``bv_idle`` is high,
 nor for transactions already abandoned by an earlier ``rst_n``. If transactions are
@@ -651,8 +652,9 @@ register group except the 128 bytes of the unanswered read, once its last two re
 have been issued and answered after the release.
 
 The trackers leave reset at the second rising edge of ``clk`` that samples
-``axi_rst_n`` high. ``axi_rready`` and ``axi_bready`` are high from the next edge, a
-request waiting in the unit is taken at the edge after that, and it is presented on AR
+``axi_rst_n`` high. ``axi_rready`` and ``axi_bready`` are high from the next edge. The
+unit sees the trackers leave reset through a two-stage synchronizer, so a request
+waiting in the unit is taken at the third edge after that, and it is presented on AR
 or AW from then on. The subordinate may raise ``axi_arready``, ``axi_awready`` and
 ``axi_wready`` in the first cycle after its own reset. Nothing of the old transactions
 is matched to new ones: the unit expects no response for a lost transaction, so the

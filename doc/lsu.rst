@@ -453,10 +453,15 @@ beats never fill an old burst. ``lsu_prb_ready``, ``lsu_ld_ready`` and
 
 A bus-side reset alone clears the trackers at once, queues and counts included, so
 the pipes have to end what they had outstanding themselves. The trackers' alive flag
-(``axi_alive``) falls with ``axi_rst_n``, and ``bus_up_q`` in the ``rst_n`` domain
-turns its falling edge into ``bus_lost``, high for one cycle. Nothing is taken or
-answered in that cycle, because every tracker ready is low, so the pipes can settle
-all their bookkeeping in it:
+(``axi_alive``) falls with ``axi_rst_n``, asynchronously. We bring it into the
+``rst_n`` domain through a two-stage synchronizer (``bv_bit_sync``), and ``bus_up_q``
+turns the falling edge of the synchronized copy (``bus_alive``) into ``bus_lost``,
+high for one cycle from the second clock edge after ``axi_rst_n`` falls. The
+trackers take a request only while both ``axi_alive`` and ``bus_alive`` are high, so
+nothing is taken between the reset and ``bus_lost``, nor in the ``bus_lost`` cycle
+even when the trackers have already left reset. The interconnect returns nothing for
+the lost transactions, so nothing is answered either, and the pipes can settle all
+their bookkeeping in that cycle:
 
 * The reorder buffer completes every entry still owed beats and marks it failed, so
   the drain writes none of its bytes. A kept beat from such a read carries the mark.
@@ -470,15 +475,17 @@ all their bookkeeping in it:
 ``bv_lsu`` registers one error report (``bus_err_q``) if a read or a write was open,
 and it enters the error latch behind the load and store reports with code 0 and
 address 0. The pipes then finish their ops as usual, and requests that had not been
-issued wait for ``axi_alive`` and go out as they would have. The alive flag rises at
-the first clock edge after ``axi_rst_n`` of ``bv_lsu`` is released, so a request
-waiting in a pipe is taken at the second edge and is on the port from then on.
+issued wait for ``bus_alive`` and go out as they would have. The alive flag rises at
+the first clock edge after ``axi_rst_n`` of ``bv_lsu`` is released and ``bus_alive``
+two edges later, so a request waiting in a pipe is taken at the fourth edge and is on
+the port from then on.
 
-``axi_rst_n`` can fall at any point of a cycle, while ``bus_up_q`` and the pipe state
-that depends on the trackers' readies are clocked on ``clk``. In simulation the
-trackers' outputs change with the reset and every flop sees a settled value. In
-silicon a flop that samples one of them at the moment the reset asserts can go
-metastable, which is a reset-domain crossing that we have not yet reviewed.
+The synchronizer covers the alive flag, which every pipe acts on at once. The
+trackers' readies, ``r_out_valid``, ``b_out_valid`` and ``axi_idle`` still change with
+``axi_rst_n`` and are sampled by ``rst_n`` flops in the same cycle. A flop that
+samples one of them at the moment the reset asserts can go metastable in silicon,
+and two flops of one pipe can then resolve differently. That part of the reset-domain
+crossing has not been reviewed.
 
 The fence is answered (``fence_ready``, one cycle) when ``fence_valid``,
 ``disp_idle`` and ``seq_idle`` are high and the unit is idle: probe idle, page queue

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+rtl/lsu
 rtl/lib/bv_ram_1r1w.v
+rtl/lib/bv_bit_sync.v
 rtl/lsu/bv_lsu_fifo.v
 rtl/lsu/bv_lsu_lrb.v
 rtl/lsu/bv_lsu_utlb.v

@@ -303,17 +303,26 @@ module bv_lsu #(
   wire                          st_idle;
   wire                          ld_reads_open;
 
-  // Bus-side reset seen from the unit: one cycle with the trackers in reset after
-  // they were up. The trackers take nothing in that cycle, so the pipes can end
-  // everything outstanding at once.
+  // Bus-side reset seen from the unit. axi_alive falls asynchronously with axi_rst_n,
+  // so it crosses through a synchronizer, and the trackers take requests only while the
+  // synchronized copy is high. A request is then never taken between the release and
+  // the cycle in which the pipes end what the reset lost.
+  wire                          bus_alive;
   reg                           bus_up_q;
-  wire                          bus_lost = bus_up_q && !axi_alive;
+  wire                          bus_lost = bus_up_q && !bus_alive;
+
+  bv_bit_sync u_bus_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .sync_in (axi_alive),
+      .sync_out(bus_alive)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bus_up_q <= 1'b0;
     end else begin
-      bus_up_q <= axi_alive;
+      bus_up_q <= bus_alive;
     end
   end
 
@@ -476,6 +485,7 @@ module bv_lsu #(
       .clk         (clk),
       .axi_rst_n   (axi_rst_n),
       .lsu_alive   (lsu_alive_q),
+      .bus_alive   (bus_alive),
       .ar_req_valid(ar_valid),
       .ar_req_ready(ar_ready),
       .ar_req_id   (ar_id),

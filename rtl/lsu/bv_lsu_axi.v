@@ -7,11 +7,12 @@
 // all strobes low, take and discard old responses, and hold off new requests, so a
 // response is never matched to a request issued after the unit reset. A bus-side
 // reset loses every transaction at once, and the pipes end their own outstanding
-// reads and writes when they see axi_alive fall.
+// reads and writes when their synchronized copy of axi_alive (bus_alive) falls.
 module bv_lsu_axi (
     input  wire         clk,
     input  wire         axi_rst_n,
     input  wire         lsu_alive,
+    input  wire         bus_alive,
     // read requests from the load pipe
     input  wire         ar_req_valid,
     output wire         ar_req_ready,
@@ -104,10 +105,11 @@ module bv_lsu_axi (
   wire       r_done = axi_rvalid && axi_rready && axi_rlast;
   wire       b_done = axi_bvalid && axi_bready;
 
-  assign ar_req_ready = axi_alive_q && !stale && ar_free;
-  assign aw_req_ready = axi_alive_q && !stale && aw_free && owed_count_q != 3'd4 &&
+  // New requests wait for the unit's synchronized copy of axi_alive as well
+  assign ar_req_ready = axi_alive_q && bus_alive && !stale && ar_free;
+  assign aw_req_ready = axi_alive_q && bus_alive && !stale && aw_free && owed_count_q != 3'd4 &&
       writes_q != 5'd16;
-  assign w_req_ready = axi_alive_q && !stale && w_free && owed_count_q != 3'd0;
+  assign w_req_ready = axi_alive_q && bus_alive && !stale && w_free && owed_count_q != 3'd0;
 
   assign axi_alive = axi_alive_q;
   assign axi_rready = axi_alive_q;

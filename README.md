@@ -235,10 +235,11 @@ reads.
   `top/reset_bus_busy` and `top/reset_bus_ar_waiting` fail, because their reference
   still expects the loads whose reads the reset lost to write their bytes (a lost
   `vle32.v` leaves v8 unwritten, and the `vse32.v` after it stores the old v8).
-- The assertion of `axi_rst_n` is asynchronous, and flops in the `rst_n` domain sample
-  the AXI trackers' readies and alive flag, which change with it. A flop that samples
-  one of them as the reset asserts can go metastable in silicon. Simulation cannot show
-  this, and the reset-domain crossing has not been reviewed.
+- The assertion of `axi_rst_n` is asynchronous. The trackers' alive flag reaches the
+  `rst_n` domain through a synchronizer, but the trackers' readies, response valids and
+  idle flag still change with the reset and are sampled by `rst_n` flops. A flop that
+  samples one of them as the reset asserts can go metastable in silicon. Simulation
+  cannot show this, and that part of the reset-domain crossing has not been reviewed.
 - The random ISS stress programs reach only 5 to 8 read requesters of the register file
   in one cycle, because in-order launch and their dependent chains keep units waiting.
   The directed `stress_crowd` reaches 14 or 15 and `stress_shared_read` 12. Every
