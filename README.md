@@ -54,11 +54,9 @@ for one clock near 400 MHz on ASAP7.
 - bv_lsu: unit-stride, strided, indexed (ordered and unordered) and segment loads and
   stores at every EEW (masked and unmasked), fault-only-first loads including segment
   ones, unit-stride segment loads and stores moved in blocks (loads deinterleaved one
-  destination slice a cycle, stores interleaved one write beat a cycle), ordered indexed loads pipelined on ARID 0, whole-register and mask accesses, a 16-entry micro-TLB, load and
-  store pipes of 16 micro-ops each, block loads read in bursts of up to four beats on
-  ARID 0, 32 reads in flight reordered into element order, 16 outstanding writes,
-  load/store ordering by physical byte ranges, a fence handshake with micro-TLB flush,
-  and bus-error reporting.
+  destination slice a cycle, stores interleaved one write beat a cycle), ordered indexed loads pipelined on ARID 0, whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight
+  reordered into element order, 16 outstanding writes, load/store ordering by physical
+  byte ranges, a fence handshake with micro-TLB flush, and bus-error reporting.
 - Build options that remove FP64, FP16/BF16 and the dot-product extension.
 - Top-level stress tests of the register-file arbitration and unit overlap: random
   programs that keep every unit busy at LMUL 1 to 8 with chains between units
@@ -135,17 +133,17 @@ average is given beside it as the figure with fill.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dependent vfmacc.vv chain at LMUL 8, SEW 32 | at least 7.2 FMAs a cycle | 7.82 | `make test-top` (`perf_vfmacc`) |
-| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 28.63 to 28.76 read, 28.63 to 28.76 write over seeds 1 to 4 | `make test-top` (`perf_copy`) |
-| The same copy, unaligned source | at least 28 B a cycle each way | 28.57 to 28.87 read, 28.58 to 28.90 write over seeds 1 to 4 | `make test-top` (`perf_copy_unaligned`) |
+| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 26.29 to 27.14 read, 25.75 to 26.51 write over seeds 1 to 4 (missed) | `make test-top` (`perf_copy`) |
+| The same copy, unaligned source | at least 28 B a cycle each way | 26.51 to 28.16 read, 25.94 to 27.48 write over seeds 1 to 4 (missed) | `make test-top` (`perf_copy_unaligned`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory (LSU testbench) | reported, no target | 0.49 elements a cycle | `make test-lsu` (`strided_rate`) |
 | vluxei32 gather of 32 elements, same memory (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`gather_rate`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | 0.49 elements a cycle | `make test-top` (`perf_vlse32`) |
 | vluxei32 gather at LMUL 8 over 64 KB, same memory as the copy | reported, no target | 0.23 elements a cycle | `make test-top` (`perf_vluxei32`) |
-| vloxei32 ordered gather at LMUL 8, same memory as the copy | reported, no target | 0.23 elements a cycle (4.36 cycles an element) | `make test-top` (`perf_vloxei32`) |
+| vloxei32 ordered gather at LMUL 8, same memory as the copy | reported, no target | 0.23 elements a cycle (4.37 cycles an element) | `make test-top` (`perf_vloxei32`) |
 | vloxei32 ordered gather of 32 elements (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`ordered_gather_rate`) |
-| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 28.85 and 28.44 B a cycle (vlseg4e8), 18.29 and 26.26 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
+| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 26.26 and 26.01 B a cycle (vlseg4e8), 15.88 and 26.77 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
 | vsseg4e32 at EMUL 2 (LSU testbench) | reported, no target | 0.96 to 0.98 source slices a cycle | `make test-lsu` (`segment_store_rate`) |
-| vlseg4e32 at EMUL 2 (LSU testbench) | one destination slice a cycle in the drain | 0.72 to 0.74 destination slices a cycle, one memory latency included | `make test-lsu` (`segment_rate`) |
+| vlseg4e32 at EMUL 2 (LSU testbench) | one destination slice a cycle in the drain | 0.72 to 0.73 destination slices a cycle, one memory latency included | `make test-lsu` (`segment_rate`) |
 | vfredusum, vfwredusum at LMUL 8 (bv_perm testbench) | one source slice a cycle | 16 source slices read in 16 cycles at every SEW, 73 cycles from the launch handshake to completion | `make test-perm` (`fred_rate`) |
 | vredsum at LMUL 8, back to back | one source slice a cycle | 1.00 at every SEW (16.0 cycles an instruction; 17.4 with fill) | `make test-top` (`perf_perm_ired`) |
 | vfredusum and vfredmax at LMUL 8, back to back | one source slice a cycle | 1.00 each at every SEW (16.0 cycles an instruction; 20.1 and 17.5 with fill) | `make test-top` (`perf_perm_fred`) |
@@ -227,6 +225,13 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 reason. The failing tests are also listed in `dv/known_failures.txt`, which `make test`
 reads.
 
+- Copy bandwidth below target with 32 tags, pipes of 16 micro-ops and four-beat
+  bursts: 26.29 to 27.14 B a cycle read and 25.75 to 26.51 write aligned, 26.51 to
+  28.16 and 25.94 to 27.48 unaligned over seeds 1 to 4, against 28 (`top/perf_copy`,
+  `top/perf_copy_unaligned`, seeds 1 to 4), after three attempts. The tests' cycle
+  accounting shows the load reorder buffer full in about 70% of the cycles with only
+  about 16 reads in flight: the other entries hold data that the memory answered ahead
+  of an older read and that the in-order drain cannot take yet.
 - Strided and indexed segment loads write their destination slices once per element.
 - A reset of the bus domain alone (`axi_rst_n`) with work in flight is outside the
   interface, which allows it only with `rst_n` or while `bv_idle` is high. After such a
