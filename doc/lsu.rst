@@ -773,7 +773,11 @@ Known issues
   tests' cycle accounting shows the reorder buffer full in about 70% of the cycles
   with only about 16 reads in flight. The other entries hold data answered ahead of
   an older read, which the in-order drain cannot take yet, and the drain waits for
-  reorder buffer data in 13 to 18% of the cycles.
+  reorder buffer data in 13 to 18% of the cycles. With the block-form reads on ARID 0,
+  answered in issue order, the same runs gave 28.57 to 28.87 B a cycle, but see the
+  next item.
+* After a reset of the bus domain alone, reads issued later on ARID 0 are paired with
+  the queued entries of the lost ARID 0 reads.
 * A strided or indexed segment load writes its destination slices once per element,
   so a younger instruction that reads them waits for the load's completion.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not

@@ -231,7 +231,18 @@ reads.
   `top/perf_copy_unaligned`, seeds 1 to 4), after three attempts. The tests' cycle
   accounting shows the load reorder buffer full in about 70% of the cycles with only
   about 16 reads in flight: the other entries hold data that the memory answered ahead
-  of an older read and that the in-order drain cannot take yet.
+  of an older read and that the in-order drain cannot take yet. Issuing the block-form
+  reads on ARID 0, which the memory answers in issue order, gave 28.57 to 28.87 B a
+  cycle read and write on the same eight runs and passed 229 of the other 233 runs of
+  `make test-top`, but it is not in this design: the other four fail as the next item
+  says.
+- After a reset of the bus domain alone with ARID 0 reads in flight, reads issued
+  later on ARID 0 are paired with the entries of the lost ones, so their data lands in
+  the wrong reorder buffer entries. Only ordered indexed loads (and entry 0) read on
+  ARID 0 now, and no test resets the bus under them. With the block-form reads on ARID 0
+  as well, `top/reset_bus_busy` and `top/reset_bus_ar_waiting` wrote wrong register data
+  in this way. Such a reset is outside the interface, which allows it only with `rst_n`
+  or while `bv_idle` is high.
 - Strided and indexed segment loads write their destination slices once per element.
 - A reset of the bus domain alone (`axi_rst_n`) with work in flight is outside the
   interface, which allows it only with `rst_n` or while `bv_idle` is high. After such a
