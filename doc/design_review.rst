@@ -94,6 +94,28 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - vill is checked only by instructions that depend on vtype. vmsbf, vmsif and vmsof
        are illegal with a nonzero vstart.
      - ``top/dr10`` and ``disp`` pass
+   * - DR-11
+     - In the e32 m8 copy the in-order memory queue launches each store right behind its
+       load, and the store holds a store pipe entry from launch to its last write beat.
+       With eight entries a pipe at most eight iterations were in flight, as with sixteen
+       tags, so thirty-two tags alone left the copy at 26 to 28 B a cycle.
+     - high
+     - The load and store pipes hold sixteen micro-ops each (half the tags).
+     - ``top/perf_copy`` and ``top/perf_copy_unaligned``, seeds 1 to 4: the pipes hold
+       about 12 loads and 14.5 stores on average, and their cycle accounting puts no
+       idle read-channel cycle down to a full pipe. The copy still misses 28 B a cycle
+       (see the known issues of the README)
+   * - DR-12
+     - Source 0x10004 with the kept beat read five pieces of the aligned 128-byte blocks
+       (3, 4, 4, 4 and 1 beats), so 32 reorder buffer entries held 6.4 loads and were
+       full in 63% of the cycles.
+     - high
+     - Unit-stride, whole-register, mask and unit-stride segment reads are bursts of up
+       to four beats from the first beat still needed, split only at 4 KB, so a 512-byte
+       load that starts in the kept beat takes four entries.
+     - ``lsu/kept_beat_stream`` passes (five reads for the first unaligned 512-byte load,
+       four for each later one, every beat read once). ``top/perf_copy_unaligned`` reads
+       26.5 to 28.2 B a cycle over seeds 1 to 4, against 26.6 on seed 1 before
    * - DR-13
      - ``vse32 v8, (a0)`` then ``vle32 v16, (a0)``. A store left the load/store compare at
        its last write beat, before its write response, so the load issued in the next
@@ -104,15 +126,20 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - ``top/dr13`` (vse32/vle32 and vs8r.v/vl8re32.v, aligned and not, every write
        response 60 cycles late), ``top/fence_stores`` and ``top/r3_strided_store`` pass
    * - DR-14
-     - A copy from 0x10004 whose one-beat read of 0x10200 fails. The next load was
-       split without that beat, since it takes the kept beat, and wrote 28 stale bytes
-       of it into v8.
+     - Copy from 0x10004, the one-beat read of 0x10200 fails (SLVERR, or lost at a bus
+       reset). The next load was split without that beat and wrote 28 stale bytes of it
+       into v8.
      - medium
-     - The kept beat carries the error state of its read. A load that takes a failed
-       beat leaves those bytes unwritten, and the error is reported once, for the read.
-     - ``top/dr14`` (SLVERR and DECERR on the shared beat of an unaligned vle32 stream)
-       passes. The same loss at a bus reset is not tested, because the interface
-       allows ``axi_rst_n`` alone only while the unit is idle.
+     - The drain keeps the failing flag of the kept beat with its data, so a load that
+       takes a failed beat leaves those bytes unwritten. The error is reported once, by
+       the read. The same case worked through a trimmed fault-only-first load showed
+       that a load ended by a fault marker kept the candidate after draining beats of
+       its own. It now drops the candidate.
+     - ``top/dr14`` (SLVERR and DECERR on the shared beat of an unaligned vle32 stream),
+       ``top/reset_bus_kept_beat`` (the kept beat's read lost at a bus reset) and
+       ``lsu/kept_beat_error`` pass, the last failing when the drain drops the kept beat's
+       flag. ``lsu/kept_beat_trim`` passes, and fails without the candidate drop (each
+       fault planted in a copy of the RTL)
    * - R-1
      - Requests carry no privilege or address space. A kernel vs8r.v fills a micro-TLB
        entry for a supervisor page, sret needs no sfence.vma, and a user vle32.v from
@@ -169,3 +196,24 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - The fence covers every request transferred before it, answered or not. Requests
        discarded by a trap count as finished.
      - ``make model`` (dispatch model) and ``top/fence_stores`` pass
+   * - DR-15
+     - ``rst_n`` alone with reads in flight and a write burst half sent. With every AXI
+       ready and valid low during ``rst_n``, old read data and write responses would be
+       matched to new requests after the reset, and the next store's beats would
+       complete the old burst.
+     - high
+     - The AXI trackers run on ``axi_rst_n``. During ``rst_n`` alone they take and drop
+       old responses, finish a burst in progress with its remaining beats at all
+       strobes low, and hold back new requests until nothing old is outstanding. The
+       design already did this (R-4). A bus-side reset alone now ends every
+       outstanding transaction as one bus error, and the unit finishes without
+       ``rst_n``.
+     - ``lsu/reset_unit_burst_63`` (reads in flight and a burst held part way through
+       W: its beats after the two already queued reach memory with no strobe, and a
+       load of other bytes, a store and a load of the stored bytes issued right after
+       the reset are exact), ``lsu/reset_mid_8``, ``lsu/reset_mid_9``,
+       ``top/reset_unit`` and ``top/reset_both`` pass. The bus-side reset alone:
+       ``lsu/bus_reset_read_60``, ``lsu/bus_reset_half_burst_61`` and
+       ``lsu/bus_reset_write_resp_62`` pass, ``top/reset_bus_busy`` and
+       ``top/reset_bus_ar_waiting`` fail (known failures, their reference still
+       expects the lost loads to write)

@@ -440,7 +440,7 @@ a write and a read (DECERR) error, then a write and a read error, and last a sin
 read error. The report must show the first error of each group with its physical burst
 address, stay unchanged until it is taken, and carry ``buserr_overflow`` when more
 errors followed. After it is taken no other report may follow. Each failing read is one
-128-byte block of a unit-stride load, and the registers it would have written must keep
+four-beat burst of an aligned unit-stride load, and the registers it would have written must keep
 their old bytes, while the rest of the load is written.
 
 Resets
@@ -466,16 +466,18 @@ Resets
 The resets are sampled on the clock, which keeps running through them, and the two
 reset cover points are the only ones not disabled during reset.
 
-The interface lets the system assert ``axi_rst_n`` alone only while ``bv_idle`` is
-high, and it does not say what becomes of instructions whose transactions a bus reset
-under traffic loses. ``reset_bus_busy`` therefore checks what is specified. It resets
-the bus alone in a copy, with reads and writes outstanding. The AXI valid and ready
-outputs must be low during the reset, and everything the unit sends after it must
-follow the AXI rules of the memory model. Then the unit is reset alone, as the system
-has to, and a new program presented in the first cycle after that reset must match
-the reference model. ``reset_bus_ar_waiting`` does the same after the memory has
-stopped taking read requests, so that one waits at the read address port when the
-reset comes.
+``reset_bus_busy`` resets the bus alone in a copy, with reads and writes outstanding.
+The AXI valid and ready outputs must be low during the reset, and everything the unit
+sends after it must follow the AXI rules of the memory model. Then the unit is reset
+alone and a new program presented in the first cycle after that reset must match the
+reference model. ``reset_bus_ar_waiting`` does the same after the memory has stopped
+taking read requests, so that one waits at the read address port when the reset
+comes. The interface now also specifies the outcome of a bus reset alone under
+traffic (lost reads unwritten, lost writes dropped or retired, one report with code 0,
+the unit idle without ``rst_n``). These two tests still expect every lost load to
+write its bytes, so they fail and are listed as known failures until they check the
+specified outcome. The LSU tests ``bus_reset_read_60``, ``bus_reset_half_burst_61``
+and ``bus_reset_write_resp_62`` check it at the ports of ``bv_lsu``.
 
 Deliberate test bugs in the top-level and unit environment checks
 -----------------------------------------------------------------
@@ -484,7 +486,9 @@ To show that the newest checks can fail, we planted one fault for each of them i
 copy of the sources and ran the test on the copy. These are deliberate test bugs and
 none of them is in the product. Each fault was switched on by a plusarg of the copy, so
 one build served all of them, and the same test on the same copy without the plusarg
-passed. The cycle is the testbench's cycle count at the first error line.
+passed. The cycle is the testbench's cycle count at the first error line. For the
+rows of the LSU testbench it is that testbench's simulation time, ten units a cycle,
+counted from the start of the run.
 
 .. list-table::
    :header-rows: 1
@@ -533,6 +537,24 @@ passed. The cycle is the testbench's cycle count at the first error line.
      - "an AXI valid or ready output is high in bus reset" in the testbench, and the
        bound checker of ``bv_lsu`` (``axi_quiet_in_reset``) in the same cycle
      - cycle 223 (seed 1) and 236 (seed 2)
+   * - ``bv_lsu_ld`` never aborts the reorder buffer at a bus-side reset
+     - ``lsu/bus_reset_read_60``, seed 0
+     - "unit not idle 5000 cycles after a bus reset with reads in flight", then the
+       byte classification of the test
+     - time 52415
+   * - ``bv_lsu_st`` sends the remaining beats of a burst lost at a bus-side reset
+     - ``lsu/bus_reset_half_burst_61``, seed 0
+     - the bound checker of ``bv_lsu_st`` (``no_beat_of_lost_burst``)
+     - time 8145
+   * - ``bv_lsu`` reports no error for a bus-side reset
+     - ``lsu/bus_reset_read_60``, seed 0
+     - the bound checker of ``bv_lsu`` (``bus_reset_reported``)
+     - time 485
+   * - ``bv_lsu_axi`` takes new read requests while old ones are still outstanding
+       after a unit reset
+     - ``lsu/reset_unit_burst_63``, seed 0
+     - "hang" in ``run_prog``: the new load's data was dropped as stale
+     - time 200365
 
 A first attempt at ``reset_bus_busy`` planted a read address queue that ignores every
 bus reset after the first. ``reset_bus_busy`` passed with it on seeds 1 and 2, because

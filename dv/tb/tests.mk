@@ -4,7 +4,8 @@ TB_BUILD := build/tb
 TB_DUT_F ?= rtl/bv_top_default.f
 TB_MODELS_F ?= rtl/bv_models.f
 TB_SRC := dv/ref/bv_ref_model.sv dv/tb/bv_tb_pkg.sv dv/tb/bv_tb_arb_chk.sv dv/tb/bv_tb_ref.sv \
-  dv/tb/bv_tb_tlb.sv dv/tb/bv_tb_axi_mem.sv dv/tb/bv_tb_core.sv dv/tb/tb_top.sv
+  dv/tb/bv_tb_tlb.sv dv/tb/bv_tb_axi_mem.sv dv/tb/bv_tb_core.sv dv/tb/bv_tb_copy_mon.sv \
+  dv/tb/tb_top.sv
 TB_CHK ?= $(wildcard rtl/*/bv_*_chk.sv)
 TB_DEPS := $(TB_SRC) $(wildcard dv/tb/*.svh) \
   $(wildcard dv/ref/*.svh rtl/include/*.vh rtl/*/*.v rtl/*/*.vh) $(TB_CHK)
@@ -31,7 +32,8 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   rand_int_1:1 rand_int_2:1 rand_int_3:1 rand_fp_1:1 rand_fp_2:1 rand_fp_3:1 \
   rand_mem_1:1 rand_mem_2:1 rand_mem_3:1 rand_mix_1:1 rand_mix_2:1 rand_mix_3:1 \
   rand_mem_4:1 rand_mem_5:1 rand_mem_6:1 rand_mix_4:1 rand_mix_5:1 \
-  perf_vfmacc:1 perf_copy:1 perf_copy_unaligned:1 \
+  perf_vfmacc:1 perf_copy:1 perf_copy_unaligned:1 perf_copy:2 perf_copy_unaligned:2 \
+  perf_copy:3 perf_copy_unaligned:3 perf_copy:4 perf_copy_unaligned:4 \
   fault_copy:1 fault_copy:2 fault_load_fmacc_store:3 fault_random:4 fault_random:5 \
   dr1:1 dr2:1 dr6:1 dr7:1 dr8:1 dr10:1 vl0_vstart:1 slverr:1 fence_stores:1 \
   reset_unit:1 reset_unit:2 reset_both:3 reset_bus:1 reset_bus_busy:1 reset_bus_busy:2 \

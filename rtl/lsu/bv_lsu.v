@@ -201,22 +201,22 @@ module bv_lsu #(
 
   // Launch order
   wire                ld_launch_ready;
-  wire [         2:0] ld_launch_entry;
+  wire [LSU_OP_W-1:0] ld_launch_entry;
   wire                st_launch_ready;
-  wire [         2:0] st_launch_entry;
+  wire [LSU_OP_W-1:0] st_launch_entry;
   wire                launch_valid;
   wire [LSU_LQ_W-1:0] launch_head;
   wire                ld_elem_launch;
   wire                st_elem_launch;
-  wire [         4:0] launch_count;
+  wire [         5:0] launch_count;
   wire                ld_launch = seq_ld_valid && lsu_ld_ready;
   wire                st_launch = seq_st_valid && lsu_st_ready;
 
-  assign lsu_ld_ready = lsu_alive_q && ld_launch_ready && launch_count != 5'd16;
-  assign lsu_st_ready = lsu_alive_q && st_launch_ready && launch_count != 5'd16;
+  assign lsu_ld_ready = lsu_alive_q && ld_launch_ready && launch_count != LSU_LAUNCH_DEPTH[5:0];
+  assign lsu_st_ready = lsu_alive_q && st_launch_ready && launch_count != LSU_LAUNCH_DEPTH[5:0];
 
   bv_lsu_fifo #(
-      .DEPTH(16),
+      .DEPTH(LSU_LAUNCH_DEPTH),
       .WIDTH(LSU_LQ_W)
   ) u_launch (
       .clk(clk),
@@ -236,7 +236,7 @@ module bv_lsu #(
   wire st_elem_take;
   wire head_elem = launch_head[LSU_LQ_ELEM_BIT];
   wire head_store = launch_head[LSU_LQ_STORE_BIT];
-  wire [2:0] head_entry = launch_head[LSU_LQ_ENTRY_LSB+:3];
+  wire [LSU_OP_W-1:0] head_entry = launch_head[LSU_LQ_ENTRY_LSB+:LSU_OP_W];
   wire dist_fire = pageq_valid && launch_valid && !head_elem;
   wire ld_elem_valid = pageq_valid && launch_valid && head_elem && !head_store;
   wire st_elem_valid = pageq_valid && launch_valid && head_elem && head_store;
@@ -254,52 +254,77 @@ module bv_lsu #(
   end
 
   // Pipes
-  wire [            7:0] ld_live;
-  wire [            7:0] ld_recv;
-  wire [           15:0] ld_piece_valid;
-  wire [16*LSU_PA_W-1:0] ld_piece_lo;
-  wire [16*LSU_PA_W-1:0] ld_piece_hi;
-  wire [            7:0] st_live;
-  wire [            7:0] st_retire;
-  wire [           15:0] st_piece_valid;
-  wire [16*LSU_PA_W-1:0] st_piece_lo;
-  wire [16*LSU_PA_W-1:0] st_piece_hi;
-  wire [           15:0] st_wr_valid;
-  wire [16*LSU_PA_W-1:0] st_wr_lo;
-  wire [16*LSU_PA_W-1:0] st_wr_hi;
-  wire                   st_dist_valid;
-  wire [   LSU_PA_W-1:0] st_dist_lo;
-  wire [   LSU_PA_W-1:0] st_dist_hi;
+  wire [           LSU_OPS-1:0] ld_live;
+  wire [           LSU_OPS-1:0] ld_recv;
+  wire [         2*LSU_OPS-1:0] ld_piece_valid;
+  wire [2*LSU_OPS*LSU_PA_W-1:0] ld_piece_lo;
+  wire [2*LSU_OPS*LSU_PA_W-1:0] ld_piece_hi;
+  wire [           LSU_OPS-1:0] st_live;
+  wire [           LSU_OPS-1:0] st_retire;
+  wire [         2*LSU_OPS-1:0] st_piece_valid;
+  wire [2*LSU_OPS*LSU_PA_W-1:0] st_piece_lo;
+  wire [2*LSU_OPS*LSU_PA_W-1:0] st_piece_hi;
+  wire [                  15:0] st_wr_valid;
+  wire [       16*LSU_PA_W-1:0] st_wr_lo;
+  wire [       16*LSU_PA_W-1:0] st_wr_hi;
+  wire                          st_dist_valid;
+  wire [          LSU_PA_W-1:0] st_dist_lo;
+  wire [          LSU_PA_W-1:0] st_dist_hi;
 
-  wire                   ar_valid;
-  wire                   ar_ready;
-  wire [            4:0] ar_id;
-  wire [           55:0] ar_addr;
-  wire [            7:0] ar_len;
-  wire                   r_valid;
-  wire [            4:0] r_id;
-  wire [          255:0] r_data;
-  wire [            1:0] r_resp;
-  wire                   aw_valid;
-  wire                   aw_ready;
-  wire [           55:0] aw_addr;
-  wire [            7:0] aw_len;
-  wire                   w_valid;
-  wire                   w_ready;
-  wire [          255:0] w_data;
-  wire [           31:0] w_strb;
-  wire                   b_valid;
-  wire [            1:0] b_resp;
-  wire                   axi_idle;
+  wire                          ar_valid;
+  wire                          ar_ready;
+  wire [                   4:0] ar_id;
+  wire [                  55:0] ar_addr;
+  wire [                   7:0] ar_len;
+  wire                          r_valid;
+  wire [                   4:0] r_id;
+  wire [                 255:0] r_data;
+  wire [                   1:0] r_resp;
+  wire                          aw_valid;
+  wire                          aw_ready;
+  wire [                  55:0] aw_addr;
+  wire [                   7:0] aw_len;
+  wire                          w_valid;
+  wire                          w_ready;
+  wire [                 255:0] w_data;
+  wire [                  31:0] w_strb;
+  wire                          b_valid;
+  wire [                   1:0] b_resp;
+  wire                          axi_idle;
+  wire                          axi_alive;
 
-  wire                   ld_err_valid;
-  wire [            1:0] ld_err_resp;
-  wire [           55:0] ld_err_addr;
-  wire                   st_err_valid;
-  wire [            1:0] st_err_resp;
-  wire [           55:0] st_err_addr;
-  wire                   ld_idle;
-  wire                   st_idle;
+  wire                          ld_err_valid;
+  wire [                   1:0] ld_err_resp;
+  wire [                  55:0] ld_err_addr;
+  wire                          st_err_valid;
+  wire [                   1:0] st_err_resp;
+  wire [                  55:0] st_err_addr;
+  wire                          ld_idle;
+  wire                          st_idle;
+  wire                          ld_reads_open;
+
+  // Bus-side reset seen from the unit. axi_alive falls asynchronously with axi_rst_n,
+  // so it crosses through a synchronizer, and the trackers take requests only while the
+  // synchronized copy is high. A request is then never taken between the release and
+  // the cycle in which the pipes end what the reset lost.
+  wire                          bus_alive;
+  reg                           bus_up_q;
+  wire                          bus_lost = bus_up_q && !bus_alive;
+
+  bv_bit_sync u_bus_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .sync_in (axi_alive),
+      .sync_out(bus_alive)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_up_q <= 1'b0;
+    end else begin
+      bus_up_q <= bus_alive;
+    end
+  end
 
   bv_lsu_ld #(
       .UOP_W(UOP_W),
@@ -347,6 +372,8 @@ module bv_lsu #(
       .ld_r_id         (r_id),
       .ld_r_data       (r_data),
       .ld_r_resp       (r_resp),
+      .ld_bus_lost     (bus_lost),
+      .ld_reads_open   (ld_reads_open),
       .ld_err_valid    (ld_err_valid),
       .ld_err_resp     (ld_err_resp),
       .ld_err_addr     (ld_err_addr),
@@ -436,6 +463,7 @@ module bv_lsu #(
       .st_w_strb       (w_strb),
       .st_b_valid      (b_valid),
       .st_b_resp       (b_resp),
+      .st_bus_lost     (bus_lost),
       .st_err_valid    (st_err_valid),
       .st_err_resp     (st_err_resp),
       .st_err_addr     (st_err_addr),
@@ -457,6 +485,7 @@ module bv_lsu #(
       .clk         (clk),
       .axi_rst_n   (axi_rst_n),
       .lsu_alive   (lsu_alive_q),
+      .bus_alive   (bus_alive),
       .ar_req_valid(ar_valid),
       .ar_req_ready(ar_ready),
       .ar_req_id   (ar_id),
@@ -477,6 +506,7 @@ module bv_lsu #(
       .b_out_valid (b_valid),
       .b_out_resp  (b_resp),
       .axi_idle    (axi_idle),
+      .axi_alive   (axi_alive),
       .axi_arvalid (axi_arvalid),
       .axi_arready (axi_arready),
       .axi_arid    (axi_arid),
@@ -522,15 +552,21 @@ module bv_lsu #(
   reg         err_valid_q;
   reg         err_write_q;
   reg  [ 1:0] err_resp_q;
-  reg  [55:0] err_addr_q                               [0:1];
+  reg  [55:0] err_addr_q                                            [0:1];
   reg         err_sel_q;
   reg         err_overflow_q;
-  wire        err_new = ld_err_valid || st_err_valid_q;
+  reg         bus_err_q;
+  wire        err_new = ld_err_valid || st_err_valid_q || bus_err_q;
+  wire        err_many;
   wire        err_take = err_valid_q && buserr_ready;
+
+  // more than one new error in a cycle
+  assign err_many = ld_err_valid ? st_err_valid_q || bus_err_q : st_err_valid_q && bus_err_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_err_valid_q <= 1'b0;
+      bus_err_q      <= 1'b0;
       err_valid_q    <= 1'b0;
       err_write_q    <= 1'b0;
       err_resp_q     <= 2'd0;
@@ -538,16 +574,18 @@ module bv_lsu #(
       err_overflow_q <= 1'b0;
     end else begin
       st_err_valid_q <= st_err_valid;
+      // A bus reset with nothing outstanding is no error
+      bus_err_q      <= bus_lost && (ld_reads_open || st_wr_valid != {LSU_MAX_WRITES{1'b0}});
       if (err_take) begin
         err_valid_q    <= 1'b0;
         err_overflow_q <= 1'b0;
       end
       if (err_new && (!err_valid_q || err_take)) begin
         err_valid_q    <= 1'b1;
-        err_write_q    <= !ld_err_valid;
-        err_resp_q     <= ld_err_valid ? ld_err_resp : st_err_resp_q;
+        err_write_q    <= !ld_err_valid && st_err_valid_q;
+        err_resp_q     <= ld_err_valid ? ld_err_resp : st_err_valid_q ? st_err_resp_q : 2'd0;
         err_sel_q      <= !err_sel_q;
-        err_overflow_q <= ld_err_valid && st_err_valid_q;
+        err_overflow_q <= err_many;
       end else if (err_valid_q && !err_take && err_new) begin
         err_overflow_q <= 1'b1;
       end
@@ -558,7 +596,8 @@ module bv_lsu #(
     st_err_resp_q <= st_err_resp;
     st_err_addr_q <= st_err_addr;
     if (err_new) begin
-      err_addr_q[!err_sel_q] <= ld_err_valid ? ld_err_addr : st_err_addr_q;
+      // a bus reset reports address 0
+      err_addr_q[!err_sel_q] <= ld_err_valid ? ld_err_addr : st_err_valid_q ? st_err_addr_q : 56'd0;
     end
   end
 

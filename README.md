@@ -140,8 +140,8 @@ average is given beside it as the figure with fill.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dependent vfmacc.vv chain at LMUL 8, SEW 32 | at least 7.2 FMAs a cycle | 7.82 | `make test-top` (`perf_vfmacc`) |
-| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 27.22 read, 26.77 write on seed 1 (26.97 to 28.14 read and 26.54 to 27.69 write over seeds 1 to 4) (missed) | `make test-top` (`perf_copy`) |
-| The same copy, unaligned source | at least 28 B a cycle each way | 27.54 read, 27.28 write on seed 1 (27.08 and 26.73 on seed 2) (missed) | `make test-top` (`perf_copy_unaligned`) |
+| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 26.29 to 27.14 read, 25.75 to 26.51 write over seeds 1 to 4 (missed) | `make test-top` (`perf_copy`) |
+| The same copy, unaligned source | at least 28 B a cycle each way | 26.51 to 28.16 read, 25.94 to 27.48 write over seeds 1 to 4 (missed) | `make test-top` (`perf_copy_unaligned`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory (LSU testbench) | reported, no target | 0.49 elements a cycle | `make test-lsu` (`strided_rate`) |
 | vluxei32 gather of 32 elements, same memory (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`gather_rate`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | 0.49 elements a cycle | `make test-top` (`perf_vlse32`) |
@@ -232,23 +232,33 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 reason. The failing tests are also listed in `dv/known_failures.txt`, which `make test`
 reads.
 
-- Copy bandwidth below target with thirty-two tags: 27.22 B a cycle read and 26.77 write
-  aligned on seed 1 (26.97 to 28.14 read and 26.54 to 27.69 write over seeds 1 to 4),
-  27.54 and 27.28 unaligned on seed 1 (27.08 and 26.73 on seed 2), against 28
-  (`top/perf_copy`, `top/perf_copy_unaligned`). With sixteen tags the same tests gave
-  26.94 and 26.52 aligned and 26.61 and 26.28 unaligned on seed 1. The load and store
-  pipes still hold eight micro-ops each. A store keeps its entry from launch to its last
-  write beat and the memory queue launches in order, so by that reasoning (not measured)
-  at most eight copy iterations are in flight whatever the tag count. The unaligned copy
-  still splits a 512-byte load into five reads of about 3.2 beats. The figure depends on the memory model's random latencies and
-  stalls, and a testbench change that added one process once moved seed 1 from 27.59 to
-  26.62 with the same RTL. The LSU testbench's own copy reaches 27.6 to 28.3 B a cycle.
+- Copy bandwidth below target with 32 tags, pipes of 16 micro-ops and four-beat
+  bursts: 26.29 to 27.14 B a cycle read and 25.75 to 26.51 write aligned, 26.51 to
+  28.16 and 25.94 to 27.48 unaligned over seeds 1 to 4, against 28 (`top/perf_copy`,
+  `top/perf_copy_unaligned`, seeds 1 to 4), after three attempts. The tests' cycle
+  accounting shows the load reorder buffer full in about 70% of the cycles with only
+  about 16 reads in flight: the other entries hold data that the memory answered ahead
+  of an older read and that the in-order drain cannot take yet. Issuing the block-form
+  reads on ARID 0, which the memory answers in issue order, gave 28.57 to 28.87 B a
+  cycle read and write on the same eight runs and passed 229 of the other 233 runs of
+  `make test-top`, but it is not in this design. In the other four, among them
+  `top/reset_bus_busy` and `top/reset_bus_ar_waiting`, reads issued on ARID 0 after a
+  bus-side reset were paired with the entries of the lost ARID 0 reads and wrote wrong
+  register data. The bus-side reset now empties the queue of ARID 0 entries, and the
+  block-form reads on ARID 0 have not been run with that change.
 - Strided and indexed segment loads write their destination slices once per element.
-- A reset of the bus domain alone (`axi_rst_n`) with work in flight is outside the
-  interface, which allows it only with `rst_n` or while `bv_idle` is high. After such a
-  reset the unit stays busy until `rst_n`, because the lost reads never return
-  (`top/reset_bus_busy`, `top/reset_bus_ar_waiting`). The interface does not say what it
-  does.
+- A bus-side reset alone (`axi_rst_n`) with work in flight ends every outstanding
+  transaction as one bus error and the unit finishes without `rst_n`, as the interface
+  specifies. The LSU tests `lsu/bus_reset_read_60`, `lsu/bus_reset_half_burst_61` and
+  `lsu/bus_reset_write_resp_62` check that outcome. The top-level tests
+  `top/reset_bus_busy` and `top/reset_bus_ar_waiting` fail, because their reference
+  still expects the loads whose reads the reset lost to write their bytes (a lost
+  `vle32.v` leaves v8 unwritten, and the `vse32.v` after it stores the old v8).
+- The assertion of `axi_rst_n` is asynchronous. The trackers' alive flag reaches the
+  `rst_n` domain through a synchronizer, but the trackers' readies, response valids and
+  idle flag still change with the reset and are sampled by `rst_n` flops. A flop that
+  samples one of them as the reset asserts can go metastable in silicon. Simulation
+  cannot show this, and that part of the reset-domain crossing has not been reviewed.
 - The random ISS stress programs reach only 5 to 8 read requesters of the register file
   in one cycle, because in-order launch and their dependent chains keep units waiting.
   The directed `stress_crowd` reaches 14 or 15 and `stress_shared_read` 12. Every
