@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# Runs the SymbiYosys proofs (proofs) or the planted faults (faults) and prints one
-# PASS or FAIL line per property or fault. Every run that does not end in PASS (a
-# counterexample, a failed induction, an error or a time-out) fails its properties.
+# Runs the SymbiYosys proofs (proofs), the planted faults (faults) or both (all) and
+# prints one PASS or FAIL line per property or fault. Every proof run that does not end
+# in PASS (a counterexample, a failed induction, an error or a time-out) fails its
+# properties, and a fault passes only when its own property fails.
 set -u
 
 mode=${1:-proofs}
@@ -9,10 +10,19 @@ out=${FORMAL_OUT:-build/formal}
 jobs=${FORMAL_JOBS:-$(nproc)}
 limit=${FORMAL_TIMEOUT:-600}
 mkdir -p "$out"
+case $mode in
+  proofs | faults | all) ;;
+  *)
+    echo "FAIL formal/mode (unknown mode $mode)"
+    echo "formal: 0 passed, 1 failed"
+    exit 1
+    ;;
+esac
 
 seq_sb_props="sb_raw_safe sb_war_waw_safe sb_pend_shrink sb_progress sb_cmp_empty sb_pend_match
   sb_ok_exact sb_pool sb_age_order"
-lrb_props="lrb_alloc_order lrb_release_order lrb_fill_live lrb_count_bound lrb_data lrb_off lrb_empty"
+lrb_props="lrb_alloc_order lrb_release_order lrb_count_bound lrb_fill_live lrb_done lrb_data lrb_off
+  lrb_empty lrb_progress lrb_inv_pointers lrb_inv_entries lrb_inv_order lrb_inv_track"
 slices=32
 
 # One sby run: <sby file> <task> <work dir>; leaves <work dir>.status
@@ -31,14 +41,16 @@ report() {
   echo "$1 formal/$2"
 }
 
-if [ "$mode" = proofs ]; then
-  start=$(date +%s)
+start=$(date +%s)
+
+if [ "$mode" = proofs ] || [ "$mode" = all ]; then
   rm -rf "$out/seq_sb" "$out/lrb"
   mkdir -p "$out/seq_sb" "$out/lrb"
 
-  # The reorder buffer's proof is the longest run, so it starts first. Scoreboard slice 0
-  # also proves the pool lemmas, and slices 1 to 31 assume them.
+  # The reorder buffer's proofs are the longest runs, so they start first. Scoreboard
+  # slice 0 also proves the pool lemmas, and slices 1 to 31 assume them.
   {
+    echo "formal/bv_lsu_lrb.sby prove_e8 $out/lrb/prove_e8"
     echo "formal/bv_lsu_lrb.sby prove $out/lrb/prove"
     echo "formal/bv_seq_sb.sby env $out/seq_sb/s0"
     for s in $(seq 1 $((slices - 1))); do
@@ -52,12 +64,18 @@ if [ "$mode" = proofs ]; then
   for p in $seq_sb_props; do
     if [ "$runs" -eq "$slices" ] && [ "$bad_runs" -eq 0 ]; then report PASS "$p"; else report FAIL "$p"; fi
   done
+  lrb_status=PASS
+  for run in prove prove_e8; do
+    [ "$(cat "$out/lrb/$run.status" 2>/dev/null)" = PASS ] || lrb_status=FAIL
+  done
   for p in $lrb_props; do
-    report "$(cat "$out/lrb/prove.status" 2>/dev/null || echo FAIL)" "$p"
+    report "$lrb_status" "$p"
   done
   [ "$bad_runs" -eq 0 ] || grep -h "failed assertion\|DONE" "$out"/seq_sb/*.log | sort -u | head -20
-  echo "formal run time: $(($(date +%s) - start)) s"
-else
+  [ "$lrb_status" = PASS ] || grep -h "failed assertion\|DONE" "$out"/lrb/*.log | sort -u | head -20
+fi
+
+if [ "$mode" = faults ] || [ "$mode" = all ]; then
   # Each fault must make its own property fail
   rm -rf "$out/faults"
   mkdir -p "$out/faults"
@@ -85,5 +103,6 @@ else
   done <"$out/faults/list"
 fi
 
+echo "formal run time: $(($(date +%s) - start)) s"
 echo "formal: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
