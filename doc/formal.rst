@@ -4,16 +4,22 @@ Formal proofs
 Two blocks are proved with SymbiYosys at two lanes and VLEN 128: the sequencer
 scoreboard ``bv_seq_sb`` (16 tags, 32 slices, three read broadcast ports, two write
 broadcast ports and three completion ports, as in ``bv_top``) and the load reorder
-buffer ``bv_lsu_lrb`` (32 entries of four 128-bit beats, RAM through the
-``fakeregfile_128x64`` model). The harnesses are in ``formal/``. ``make formal`` runs
-every proof and prints one ``PASS formal/<property>`` or ``FAIL formal/<property>``
-line each, then ``formal: N passed, M failed``. A run that ends in a counterexample, a
-failed induction step, an error or a time-out fails all the properties it carries.
+buffer ``bv_lsu_lrb`` (128-bit beats, at 4 and 8 entries of four beats). Both proofs are
+unbounded. The harnesses are in ``formal/``. ``make formal`` runs every proof and every
+planted fault and prints one ``PASS formal/<property>`` or ``FAIL formal/<property>``
+line for each property and one ``PASS formal/fault_<name>`` or ``FAIL
+formal/fault_<name>`` line for each fault, then ``formal: N passed, M failed``. A proof
+run that ends in a counterexample, a failed induction step, an error or a time-out fails
+all the properties it carries. ``make formal-proofs`` and ``make formal-faults`` run
+one half each.
 
 Every property is one expression. The proofs take it as an immediate assertion, and
-the same expression is a concurrent assertion when the harness runs in Verilator
-(``make formal-sim``, 200,000 cycles of random legal traffic with resets, all 32
-slices checked every cycle).
+the same expression is a concurrent assertion when the harness runs in Verilator.
+``make formal-sim`` runs three harnesses that way and prints ``formal-sim: N passed, M
+failed``: the scoreboard (200,000 cycles of random legal traffic with resets, all 32
+slices checked every cycle) and the reorder buffer at 4 entries of four beats and at the
+product's 32 entries of four beats (500,000 cycles each). A harness that does not build,
+stops on an assertion or misses a stimulus goal fails.
 
 Scoreboard
 ----------
@@ -71,12 +77,15 @@ ten minutes, which is why the proof is split by slice.
 Load reorder buffer
 -------------------
 
-The harness allocates only when ``lrb_alloc_ready`` is high, sends exactly one read
-beat per allocated beat of a non-null entry (in beat order within an entry, in any
-order between entries, with any response), and pops only a valid beat. Each
-allocated beat gets a sequence number in allocation order. One beat, chosen freely by
-the solver, is tracked: its sequence number, the data filled into it and whether its
-entry is null or saw an error.
+The harness drives ``bv_lsu_lrb`` the way the load pipe does. It allocates only when
+``lrb_alloc_ready`` is high, sends exactly one read beat per allocated beat of a non-null
+entry (in beat order within an entry, in any order between entries, with any response)
+and pops only a valid beat. Reset may come at any cycle. The harness keeps a reference
+copy of every entry (burst length, beats filled, null and error state, first error
+code, address) and gives each allocated beat a sequence number in allocation order. One
+beat, chosen freely by the solver, is tracked: its sequence number, the data filled into
+it and whether its entry is null or saw an error. A release is seen as a valid bit that
+falls, and the reference head follows in the next cycle.
 
 .. list-table::
    :header-rows: 1
@@ -84,32 +93,110 @@ entry is null or saw an error.
    * - Property
      - Meaning
    * - ``lrb_alloc_order``
-     - an allocation takes the entry after the last one allocated
+     - an allocation takes the entry after the last one allocated, and
+       ``lrb_alloc_ready`` is low only while every entry is held
    * - ``lrb_release_order``
-     - one entry at a time is released, and it is the oldest
+     - at most one entry is released in a cycle, and it is the oldest
    * - ``lrb_count_bound``
-     - the valid entries are exactly the allocated, unreleased ones (none lost or
-       duplicated), and the output never runs ahead of allocation
+     - every valid entry was allocated and not yet released (with
+       ``lrb_release_order``, none is lost or duplicated), at most all entries are
+       held, and the output never runs ahead of allocation
    * - ``lrb_fill_live``
      - every fill is counted against its own entry
+   * - ``lrb_done``
+     - ``lrb_done_valid`` comes exactly with the last beat of an entry, with the error
+       state and first error code of all its beats, and ``lrb_done_addr`` gives that
+       entry's address in the next cycle
    * - ``lrb_data``
      - the tracked beat leaves at its place in allocation order with its own data
    * - ``lrb_off``
      - a null entry or one with an error response is marked on every beat
    * - ``lrb_empty``
-     - ``lrb_empty`` only when nothing is allocated and no beat waits at the output
+     - ``lrb_empty`` exactly when nothing is allocated and no beat waits at the output
+   * - ``lrb_progress``
+     - a head entry that holds all its beats is released within ``BEATS`` cycles (four)
+       in which every valid output beat is popped
+   * - ``lrb_inv_pointers``, ``lrb_inv_entries``, ``lrb_inv_order``, ``lrb_inv_track``
+     - lemmas: the pointers and every live entry match the reference, the drain beat
+       stays inside the head entry, sequence numbers run on from entry to entry, the
+       read stage and output queue hold the beats just ahead of the head entry, and the
+       tracked beat holds its data in the RAM row, the read stage or the queue slot
+       that its sequence number gives
 
-This proof is bounded: BMC to a depth of 10 cycles with bitwuzla, about 15 s of processor
-time. With yices the same depth took over three minutes, and each step past nine cost
-several more, because the 16 Kbit RAM and 128-bit data are solved as arrays. The bound does
-not yet reach a wrap of the 32 entries. Deeper BMC and an induction proof are not done.
+The proof is k-induction with smtbmc and bitwuzla at depth 4, at two sizes: 4 entries
+of four beats (the product's burst length) and 8 entries of four beats (a three-bit
+entry index). The lemmas make the properties inductive at that depth. Because the
+proof is unbounded it covers every state reachable from reset, so the buffer is full
+and the head, tail, drain beat and output queue pointers wrap as often as any trace
+wants. The RAM is the flop branch of ``bv_ram_1r1w`` at these sizes, and the script
+maps it and the harness's arrays to flops (``memory_map``). The 4-entry run takes 23 s
+and the 8-entry run 84 s of processor time.
+
+The earlier proof was BMC to a depth of 10 cycles at 32 entries, which never filled the
+buffer or wrapped a pointer. The two wrap faults below show what that missed: both pass
+that harness at that depth (run by hand on the previous harness, BMC with bitwuzla),
+and both fail the current one.
+
+In Verilator (``make formal-sim``) the stimulus runs in phases of 50 to 450 cycles,
+some with a slow consumer, late read data or little allocation, so that the buffer
+fills and drains again. About one beat in ten is null, and one read beat in twenty
+each answers SLVERR, DECERR and EXOKAY. The testbench counts the cycles with every entry
+valid, the wraps of the tail and head pointers, the tracked beats checked at the output,
+the error beats and the resets, and fails if the first four are under 1,000 or either
+of the last two is zero. The product's size uses the macro branch of the RAM wrapper,
+and the harness reads the tracked row from the ``fakeregfile_128x64`` models there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cycles with the buffer full
+     - Tail wraps
+     - Head wraps
+     - Tracked beats checked
+     - Error beats
+     - Resets
+   * - ``formal/sim_lrb_4x4``
+     - 344,934
+     - 15,517
+     - 15,498
+     - 7,040
+     - 13,853
+     - 20
+   * - ``formal/sim_lrb_32x4``
+     - 311,836
+     - 2,394
+     - 2,372
+     - 3,110
+     - 17,385
+     - 25
+
+The simulation fails on planted faults as well. We built the 4-entry run by hand on
+the fault copies of ``lrb_row``, ``lrb_err``, ``lrb_tail_wrap`` and ``lrb_head_wrap``.
+Each stopped at its first failing assertion without a ``PASS`` line (``lrb_inv_track``,
+``lrb_inv_track``, ``lrb_alloc_order`` and ``lrb_inv_pointers``), and with the error
+limit raised, each fault's own property failed too. The other faults were not run in
+simulation.
+
+The bound of ``lrb_progress`` is exact for four beats: once the head entry is complete
+and the output is not stalled, the RAM is read every cycle, because the output queue
+and the read stage together never hold more than two beats. A bound of three fails.
 
 Planted faults
 --------------
 
-``make formal-faults`` applies each fault of ``formal/faults.txt`` to a copy of the RTL
-under ``build/formal/faults`` and runs BMC on it. A fault passes when its own property
-fails.
+``make formal`` (and ``make formal-faults`` alone) applies each fault of
+``formal/faults.txt`` to a copy of the RTL under ``build/formal/faults`` and runs BMC on
+it. A fault passes when its own property fails. The scoreboard faults run with yices
+and ``--keep-going`` to depth 6 (``wrap`` to 22). Each reorder buffer fault runs at 4
+entries of four beats to depth 14 with bitwuzla, with every assertion but its own
+property removed (``chformal``), so the run must find a trace that breaks that
+property itself and stops at the first one.
+
+Depth 14 takes both pointers of the 4-entry buffer through at least two full wraps. From
+reset a null one-beat entry can be allocated in every cycle and is read and released in
+the next, so the tail and the head each move one entry a cycle and come back to entry 0
+after 4 and after 8 allocations.
 
 .. list-table::
    :header-rows: 1
@@ -159,6 +246,12 @@ fails.
    * - ``lrb_idle``
      - empty ignores the output queue
      - ``lrb_empty``
+   * - ``lrb_tail_wrap``
+     - the tail pointer wraps to entry 1 instead of entry 0
+     - ``lrb_alloc_order``
+   * - ``lrb_head_wrap``
+     - the head pointer wraps to entry 1 instead of entry 0
+     - ``lrb_release_order``
 
 Equivalent mutants
 ------------------
@@ -250,6 +343,15 @@ Left out
 
 The proofs cover the scoreboard and the reorder buffer alone. ``bv_seq`` around the
 scoreboard (queues, launch, completion channel) is checked only by its bound checker
-in simulation. The error address and response outputs of the reorder buffer
-(``lrb_done_*``) are not checked, and the reorder buffer harness has no Verilator run
-yet.
+in simulation.
+
+The reorder buffer is proved at 4 and 8 entries, not at the product's 32. The entry
+count only sets the width of the entry index and the wrap point of the pointers, and
+the 32-entry buffer with its macro RAM runs only in ``make formal-sim``. The macro branch
+of the RAM wrapper and the ``fakeregfile_128x64`` model are outside the proofs. The
+harness sends read beats in order within an entry and never sends a beat for a null
+entry or past the end of a burst, as AXI requires of the memory. Those rules
+are assumed in the proof and asserted (``lrb_env``) in simulation, so a fill that breaks
+them is not covered. ``lrb_done_addr`` is checked only in the cycle after a completion,
+the only cycle in which the port is defined. The bound checker
+``bv_lsu_lrb_chk`` is not part of the proof.

@@ -107,7 +107,8 @@ failure.
 | `make coverage` | After `make test-top`: RTL line and branch coverage of the top-level tests (Verilator's points, reported by lcov, testbench and checkers left out) and the test plan's cover points (`doc/test_plan.rst`, `dv/tb/bv_tb_cover.sv`) |
 | `make mutants` | Runs each one-line fault of `dv/mutants.tsv` against the test and seed of its row, or proves it equivalent at the unit's ports |
 | `make model` | Murphi models of the dispatch handshake and the LSU pipes (outside CI) |
-| `make formal`, `make formal-sim` | SymbiYosys proofs of the scoreboard and the load reorder buffer at two lanes and VLEN 128, and the scoreboard properties run as SVA in Verilator |
+| `make formal` | SymbiYosys proofs of the scoreboard and the load reorder buffer at two lanes and VLEN 128, both unbounded (k-induction; the buffer at 4 and 8 entries of four beats), then the planted faults of `formal/faults.txt`, each of which must make its own property fail; prints `formal: N passed, M failed` |
+| `make formal-sim` | The same properties as concurrent SVA in Verilator on random legal traffic: the scoreboard, and the reorder buffer at 4 and at 32 entries with the buffer filled and both pointers wrapped thousands of times; prints `formal-sim: N passed, M failed` |
 | `make synth`, `make pnr` | ASAP7 synthesis and place-and-route with the OpenROAD flow (outside CI) |
 | `make synth-<unit>` | One unit (or a bv_perm submodule such as `bv_perm_red`) synthesized and timed at the slow corner before placement (outside CI) |
 | `make stim` | Rebuilds the test programs' stimulus from the reference ISS |
@@ -287,6 +288,10 @@ reads.
   (`nproc` 4) took 40.6 minutes. This is within
   CI's two-hour limit. The mutant copies now reuse the unit testbenches' cached objects;
   the top-level tests are the largest part.
+- The load reorder buffer is proved at 4 and 8 entries of four beats, not at the
+  product's 32 entries with its macro RAM, which run only in `make formal-sim`. The
+  proof assumes that read beats come in order within a burst and never for a null
+  entry or past a burst's end.
 - The LSU order model takes 116 s on a quiet machine and 272 s at a load average of
   30, near the 300 s limit of `make model`.
 - The top-level testbench matches each register-file write to its micro-op by tag and
