@@ -9,6 +9,8 @@ lrb_err fault
 lrb_idle fault
 lrb_tail_wrap fault
 lrb_head_wrap fault
+lrb_abort_err fault
+lrb_abort_fill fault
 
 [options]
 proof: mode prove
@@ -33,6 +35,8 @@ lrb_err: chformal -assert -remove c:* c:lrb_off %d
 lrb_idle: chformal -assert -remove c:* c:lrb_empty %d
 lrb_tail_wrap: chformal -assert -remove c:* c:lrb_alloc_order %d
 lrb_head_wrap: chformal -assert -remove c:* c:lrb_release_order %d
+lrb_abort_err: chformal -assert -remove c:* c:lrb_off %d
+lrb_abort_fill: chformal -assert -remove c:* c:lrb_abort %d
 
 [files]
 proof: rtl/lib/bv_ram_1r1w.v
@@ -63,4 +67,10 @@ lrb_tail_wrap: build/formal/faults/bv_lsu_lrb/lrb_tail_wrap/bv_lsu_lrb.v
 lrb_head_wrap: build/formal/faults/bv_lsu_lrb/lrb_head_wrap/bv_ram_1r1w.v
 lrb_head_wrap: build/formal/faults/bv_lsu_lrb/lrb_head_wrap/bv_lsu_fifo.v
 lrb_head_wrap: build/formal/faults/bv_lsu_lrb/lrb_head_wrap/bv_lsu_lrb.v
+lrb_abort_err: build/formal/faults/bv_lsu_lrb/lrb_abort_err/bv_ram_1r1w.v
+lrb_abort_err: build/formal/faults/bv_lsu_lrb/lrb_abort_err/bv_lsu_fifo.v
+lrb_abort_err: build/formal/faults/bv_lsu_lrb/lrb_abort_err/bv_lsu_lrb.v
+lrb_abort_fill: build/formal/faults/bv_lsu_lrb/lrb_abort_fill/bv_ram_1r1w.v
+lrb_abort_fill: build/formal/faults/bv_lsu_lrb/lrb_abort_fill/bv_lsu_fifo.v
+lrb_abort_fill: build/formal/faults/bv_lsu_lrb/lrb_abort_fill/bv_lsu_lrb.v
 formal/bv_lsu_lrb_formal.sv

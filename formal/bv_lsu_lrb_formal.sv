@@ -19,6 +19,7 @@ module bv_lsu_lrb_formal #(
     input  logic [   ID_W-1:0] fill_id,
     input  logic [ DATA_W-1:0] fill_data,
     input  logic [        1:0] fill_resp,
+    input  logic               abort,
     input  logic               beat_pop,
     input  logic               track_start,
     input  logic [ BEAT_W-1:0] track_beat,
@@ -77,7 +78,7 @@ module bv_lsu_lrb_formal #(
       .lrb_fill_id       (fill_id),
       .lrb_fill_data     (fill_data),
       .lrb_fill_resp     (fill_resp),
-      .lrb_abort         (1'b0),
+      .lrb_abort         (abort),
       .lrb_done_valid    (done_valid),
       .lrb_done_id       (done_id),
       .lrb_done_err      (done_err),
@@ -149,6 +150,7 @@ module bv_lsu_lrb_formal #(
   logic              done_seen_q;
   logic [  ID_W-1:0] done_seen_id_q;
   logic [       3:0] head_wait_q;
+  logic              abort_seen_q;
 
   wire               fill_err = fill_resp == 2'd2 || fill_resp == 2'd3;
   wire               track_fill = track_held_q && fill_valid && fill_id == track_id_q;
@@ -174,6 +176,7 @@ module bv_lsu_lrb_formal #(
       track_data_q   <= '0;
       track_off_q    <= 1'b0;
       done_seen_q    <= 1'b0;
+      abort_seen_q   <= 1'b0;
       done_seen_id_q <= '0;
       head_wait_q    <= '0;
       for (int e = 0; e < ENTRIES; e++) begin
@@ -207,6 +210,19 @@ module bv_lsu_lrb_formal #(
         if (fill_err) begin
           ref_err_q[fill_id] <= 1'b1;
           if (!ref_err_q[fill_id]) ref_resp_q[fill_id] <= fill_resp;
+        end
+      end
+
+      // A bus reset completes every read still owed beats as failed
+      if (abort) begin
+        for (int e = 0; e < ENTRIES; e++) begin
+          if (ref_wait[e]) begin
+            ref_fills_q[e] <= {1'b0, ref_beats_m1_q[e]} + 1'b1;
+            ref_err_q[e]   <= 1'b1;
+          end
+        end
+        if (track_held_q && ref_wait[track_id_q]) begin
+          track_off_q <= 1'b1;
         end
       end
 
@@ -245,6 +261,7 @@ module bv_lsu_lrb_formal #(
 
       done_seen_q    <= done_valid;
       done_seen_id_q <= done_id;
+      abort_seen_q   <= abort;
 
       // Cycles that a full head entry has waited for its release with no output stall
       if (!head_full || (beat_valid && !beat_pop)) begin
@@ -256,7 +273,8 @@ module bv_lsu_lrb_formal #(
   end
 
   // Environment: allocate only when ready, one AXI beat per allocated beat of a non-null
-  // entry, and pop only a valid beat
+  // entry, and pop only a valid beat. A bus reset meets no read beat and no allocation
+  // of a read, because the AXI side is in reset in that cycle.
   logic env_ok;
 
   assign env_alloc_ready = alloc_ready;
@@ -265,7 +283,7 @@ module bv_lsu_lrb_formal #(
 
   always_comb begin
     env_ok = (!alloc_valid || alloc_ready) && (!fill_valid || ref_wait[fill_id]) &&
-        (!beat_pop || beat_valid);
+        (!beat_pop || beat_valid) && (!abort || (!fill_valid && (!alloc_valid || alloc_null)));
   end
 
 `ifdef FORMAL
@@ -321,6 +339,18 @@ module bv_lsu_lrb_formal #(
 
   // A null entry or one with an error response is marked on every beat
   `BV_PROVE(lrb_off, !track_out || beat_off == track_off_q)
+
+  // After a bus reset no entry is owed a beat
+  logic owed;
+
+  always_comb begin
+    owed = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (valid_q[e] && dut.lrb_count_q[e] != {1'b0, dut.lrb_beats_m1_q[e]} + 1'b1) owed = 1'b1;
+    end
+  end
+
+  `BV_PROVE(lrb_abort, !abort_seen_q || !owed)
 
   // Empty exactly when nothing is allocated or waiting at the output
   `BV_PROVE(lrb_empty, empty == (ref_count_q == '0 && !beat_valid))
@@ -432,8 +462,7 @@ module bv_lsu_lrb_formal #(
         if (!track_held_q || !valid_q[track_id_q] ||
             track_seq_q != ref_seq_q[track_id_q] + SEQ_W'(track_beat_q) ||
             track_beat_q > ref_beats_m1_q[track_id_q] ||
-            (!ref_null_q[track_id_q] &&
-             track_filled_q != (ref_fills_q[track_id_q] > {1'b0, track_beat_q})) ||
+            (!track_off_q && track_filled_q != (ref_fills_q[track_id_q] > {1'b0, track_beat_q})) ||
             (track_filled_q && track_row != track_data_q))
           inv_track = 1'b0;
       end

@@ -22,7 +22,7 @@ esac
 seq_sb_props="sb_raw_safe sb_war_waw_safe sb_pend_shrink sb_progress sb_cmp_empty sb_pend_match
   sb_ok_exact sb_pool sb_age_order"
 lrb_props="lrb_alloc_order lrb_release_order lrb_count_bound lrb_fill_live lrb_done lrb_data lrb_off
-  lrb_empty lrb_progress lrb_inv_pointers lrb_inv_entries lrb_inv_order lrb_inv_track"
+  lrb_abort lrb_empty lrb_progress lrb_inv_pointers lrb_inv_entries lrb_inv_order lrb_inv_track"
 slices=32
 
 # One sby run: <sby file> <task> <work dir>; leaves <work dir>.status

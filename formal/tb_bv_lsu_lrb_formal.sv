@@ -24,6 +24,7 @@ module tb_bv_lsu_lrb_formal;
   logic [   ID_W-1:0] fill_id;
   logic [ DATA_W-1:0] fill_data;
   logic [        1:0] fill_resp;
+  logic               abort;
   logic               beat_pop;
   logic               track_start;
   logic [ BEAT_W-1:0] track_beat;
@@ -103,6 +104,13 @@ module tb_bv_lsu_lrb_formal;
       default: fill_resp = 2'd0;
     endcase
 
+    // A bus reset takes no read beat or read allocation in its cycle
+    abort = rnd(2000) == 0;
+    if (abort) begin
+      fill_valid  = 1'b0;
+      alloc_valid = alloc_valid && alloc_null;
+    end
+
     beat_pop = env_beat_valid && rnd(100) < pop_pct;
     track_start = rnd(3) == 0;
     track_beat = BEAT_W'(rnd(BEATS));
@@ -114,12 +122,14 @@ module tb_bv_lsu_lrb_formal;
   int checked_beats;
   int error_fills;
   int resets;
+  int aborts;
   logic [ID_W-1:0] last_tail;
   logic [ID_W-1:0] last_head;
 
   initial begin
     alloc_valid = 1'b0;
     fill_valid = 1'b0;
+    abort = 1'b0;
     beat_pop = 1'b0;
     track_start = 1'b0;
     phase_left = 0;
@@ -129,6 +139,7 @@ module tb_bv_lsu_lrb_formal;
     checked_beats = 0;
     error_fills = 0;
     resets = 0;
+    aborts = 0;
     last_tail = '0;
     last_head = '0;
     repeat (3) @(posedge clk);
@@ -152,13 +163,14 @@ module tb_bv_lsu_lrb_formal;
       if (rst_n && u_harness.dut.lrb_valid_q == '1) full_cycles++;
       if (rst_n && u_harness.track_out) checked_beats++;
       if (rst_n && fill_valid && fill_resp[1]) error_fills++;
+      if (rst_n && abort && env_wait != '0) aborts++;
     end
     $display("entries %0d, beats %0d, cycles %0d, full %0d, tail wraps %0d, head wraps %0d",
              ENTRIES, BEATS, CYCLES, full_cycles, tail_wraps, head_wraps);
-    $display("tracked beats checked %0d, error beats %0d, resets %0d", checked_beats, error_fills,
-             resets);
+    $display("tracked beats checked %0d, error beats %0d, resets %0d, aborts of owed reads %0d",
+             checked_beats, error_fills, resets, aborts);
     if (full_cycles < 1000 || tail_wraps < 1000 || head_wraps < 1000 || checked_beats < 1000 ||
-        error_fills == 0 || resets == 0) begin
+        error_fills == 0 || resets == 0 || aborts < 10) begin
       $display("FAIL formal/sim_lrb_%0dx%0d (stimulus did not reach every case)", ENTRIES, BEATS);
       $fatal(1);
     end
