@@ -80,7 +80,9 @@ Load reorder buffer
 The harness drives ``bv_lsu_lrb`` the way the load pipe does. It allocates only when
 ``lrb_alloc_ready`` is high, sends exactly one read beat per allocated beat of a non-null
 entry (in beat order within an entry, in any order between entries, with any response)
-and pops only a valid beat. Reset may come at any cycle. The harness keeps a reference
+and pops only a valid beat. A bus reset (``lrb_abort``) may come in any cycle without a
+read beat or an allocation of a non-null entry, since the AXI side is in reset then.
+Reset may come at any cycle. The harness keeps a reference
 copy of every entry (burst length, beats filled, null and error state, first error
 code, address) and gives each allocated beat a sequence number in allocation order. One
 beat, chosen freely by the solver, is tracked: its sequence number, the data filled into
@@ -111,6 +113,9 @@ falls, and the reference head follows in the next cycle.
      - the tracked beat leaves at its place in allocation order with its own data
    * - ``lrb_off``
      - a null entry or one with an error response is marked on every beat
+   * - ``lrb_abort``
+     - in the cycle after a bus reset no valid entry is owed a beat (every entry that
+       was owed one is complete and, through ``lrb_off``, marked failed on every beat)
    * - ``lrb_empty``
      - ``lrb_empty`` exactly when nothing is allocated and no beat waits at the output
    * - ``lrb_progress``
@@ -134,16 +139,18 @@ and the 8-entry run 84 s of processor time.
 
 The earlier proof was BMC to a depth of 10 cycles at 32 entries, which never filled the
 buffer or wrapped a pointer. The two wrap faults below show what that missed: both pass
-that harness at that depth (run by hand on the previous harness, BMC with bitwuzla),
-and both fail the current one.
+that harness at that depth (run by hand on the previous harness and the RTL before the
+bus-reset input, BMC with bitwuzla), and both fail the current one.
 
 In Verilator (``make formal-sim``) the stimulus runs in phases of 50 to 450 cycles,
 some with a slow consumer, late read data or little allocation, so that the buffer
 fills and drains again. About one beat in ten is null, and one read beat in twenty
-each answers SLVERR, DECERR and EXOKAY. The testbench counts the cycles with every entry
-valid, the wraps of the tail and head pointers, the tracked beats checked at the output,
-the error beats and the resets, and fails if the first four are under 1,000 or either
-of the last two is zero. The product's size uses the macro branch of the RAM wrapper,
+each answers SLVERR, DECERR and EXOKAY. About one cycle in 2,000 is a bus reset. The
+testbench counts the cycles with every entry valid, the wraps of the tail and head
+pointers, the tracked beats checked at the output, the error beats, the resets and the
+bus resets that met reads still owed beats. It fails if any of the first four is under
+1,000, if there is no error beat or reset, or if fewer than 10 bus resets met owed
+reads. The product's size uses the macro branch of the RAM wrapper,
 and the harness reads the tracked row from the ``fakeregfile_128x64`` models there.
 
 .. list-table::
@@ -156,20 +163,23 @@ and the harness reads the tracked row from the ``fakeregfile_128x64`` models the
      - Tracked beats checked
      - Error beats
      - Resets
+     - Bus resets with owed reads
    * - ``formal/sim_lrb_4x4``
-     - 344,934
-     - 15,517
-     - 15,498
-     - 7,040
-     - 13,853
-     - 20
+     - 338,881
+     - 16,252
+     - 16,229
+     - 7,285
+     - 14,623
+     - 26
+     - 155
    * - ``formal/sim_lrb_32x4``
-     - 311,836
-     - 2,394
-     - 2,372
-     - 3,110
-     - 17,385
-     - 25
+     - 312,024
+     - 2,442
+     - 2,425
+     - 3,037
+     - 16,978
+     - 17
+     - 174
 
 The simulation fails on planted faults as well. We built the 4-entry run by hand on
 the fault copies of ``lrb_row``, ``lrb_err``, ``lrb_tail_wrap`` and ``lrb_head_wrap``.
@@ -180,7 +190,8 @@ simulation.
 
 The bound of ``lrb_progress`` is exact for four beats: once the head entry is complete
 and the output is not stalled, the RAM is read every cycle, because the output queue
-and the read stage together never hold more than two beats. A bound of three fails.
+and the read stage together never hold more than two beats. A bound of three fails in
+BMC.
 
 Planted faults
 --------------
@@ -252,6 +263,12 @@ after 4 and after 8 allocations.
    * - ``lrb_head_wrap``
      - the head pointer wraps to entry 1 instead of entry 0
      - ``lrb_release_order``
+   * - ``lrb_abort_err``
+     - a bus reset completes the entries owed beats without marking them failed
+     - ``lrb_off``
+   * - ``lrb_abort_fill``
+     - a bus reset marks the entries owed beats failed but leaves them waiting
+     - ``lrb_abort``
 
 Equivalent mutants
 ------------------
@@ -350,8 +367,9 @@ count only sets the width of the entry index and the wrap point of the pointers,
 the 32-entry buffer with its macro RAM runs only in ``make formal-sim``. The macro branch
 of the RAM wrapper and the ``fakeregfile_128x64`` model are outside the proofs. The
 harness sends read beats in order within an entry and never sends a beat for a null
-entry or past the end of a burst, as AXI requires of the memory. Those rules
-are assumed in the proof and asserted (``lrb_env``) in simulation, so a fill that breaks
-them is not covered. ``lrb_done_addr`` is checked only in the cycle after a completion,
+entry or past the end of a burst, as AXI requires of the memory, and a bus reset meets
+no read beat and no allocation of a read. Those rules are assumed in the proof and
+asserted (``lrb_env``) in simulation, so a fill or abort that breaks them is not
+covered. ``lrb_done_addr`` is checked only in the cycle after a completion,
 the only cycle in which the port is defined. The bound checker
 ``bv_lsu_lrb_chk`` is not part of the proof.

@@ -291,7 +291,8 @@ reads.
 - The load reorder buffer is proved at 4 and 8 entries of four beats, not at the
   product's 32 entries with its macro RAM, which run only in `make formal-sim`. The
   proof assumes that read beats come in order within a burst and never for a null
-  entry or past a burst's end.
+  entry or past a burst's end, and that a bus reset meets no read beat or read
+  allocation in its cycle.
 - The LSU order model takes 116 s on a quiet machine and 272 s at a load average of
   30, near the 300 s limit of `make model`.
 - The top-level testbench matches each register-file write to its micro-op by tag and
