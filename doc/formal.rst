@@ -134,8 +134,9 @@ entry index). The lemmas make the properties inductive at that depth. Because th
 proof is unbounded it covers every state reachable from reset, so the buffer is full
 and the head, tail, drain beat and output queue pointers wrap as often as any trace
 wants. The RAM is the flop branch of ``bv_ram_1r1w`` at these sizes, and the script
-maps it and the harness's arrays to flops (``memory_map``). The 4-entry run takes 23 s
-and the 8-entry run 84 s of processor time.
+maps it and the harness's arrays to flops (``memory_map``). The 4-entry run took 26 s
+and the 8-entry run 72 s of processor time in ``make formal`` on the loaded build
+machine.
 
 The earlier proof was BMC to a depth of 10 cycles at 32 entries, which never filled the
 buffer or wrapped a pointer. The two wrap faults below show what that missed: both pass
@@ -181,12 +182,11 @@ and the harness reads the tracked row from the ``fakeregfile_128x64`` models the
      - 17
      - 174
 
-The simulation fails on planted faults as well. We built the 4-entry run by hand on
-the fault copies of ``lrb_row``, ``lrb_err``, ``lrb_tail_wrap`` and ``lrb_head_wrap``.
-Each stopped at its first failing assertion without a ``PASS`` line (``lrb_inv_track``,
-``lrb_inv_track``, ``lrb_alloc_order`` and ``lrb_inv_pointers``), and with the error
-limit raised, each fault's own property failed too. The other faults were not run in
-simulation.
+The simulation fails on planted faults as well. We built the 4-entry run by hand on the
+copy of each of the ten reorder buffer faults below. Every run stopped at its first
+failing assertion without a ``PASS`` line, often at a lemma (``lrb_row`` and ``lrb_err``
+stop at ``lrb_inv_track``, for example). With the error limit raised, each fault's own
+property failed too. This check is not part of ``make formal-sim``.
 
 The bound of ``lrb_progress`` is exact for four beats: once the head entry is complete
 and the output is not stalled, the RAM is read every cycle, because the output queue
