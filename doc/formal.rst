@@ -207,7 +207,8 @@ property itself and stops at the first one.
 Depth 14 takes both pointers of the 4-entry buffer through at least two full wraps. From
 reset a null one-beat entry can be allocated in every cycle and is read and released in
 the next, so the tail and the head each move one entry a cycle and come back to entry 0
-after 4 and after 8 allocations.
+after 4 and after 8 allocations. ``lrb_tail_wrap`` fails at step 5 and ``lrb_head_wrap``
+at step 8. Each reorder buffer fault takes 1 to 3 s of processor time.
 
 .. list-table::
    :header-rows: 1
