@@ -82,12 +82,12 @@ The harness drives ``bv_lsu_lrb`` the way the load pipe does. It allocates only 
 entry (in beat order within an entry, in any order between entries, with any response)
 and pops only a valid beat. A bus reset (``lrb_abort``) may come in any cycle without a
 read beat or an allocation of a non-null entry, since the AXI side is in reset then.
-Reset may come at any cycle. The harness keeps a reference
-copy of every entry (burst length, beats filled, null and error state, first error
-code, address) and gives each allocated beat a sequence number in allocation order. One
-beat, chosen freely by the solver, is tracked: its sequence number, the data filled into
-it and whether its entry is null or saw an error. A release is seen as a valid bit that
-falls, and the reference head follows in the next cycle.
+Reset may come at any cycle. The harness keeps a reference copy of every entry (burst
+length, beats filled, null and error state, first error code, address) and gives each
+allocated beat a sequence number in allocation order. One beat, chosen freely by the
+solver, is tracked: its sequence number, the data filled into it and whether its entry
+is null or saw an error. A release is seen as a valid bit that falls, and the reference
+head follows in the next cycle.
 
 .. list-table::
    :header-rows: 1
@@ -145,14 +145,14 @@ bus-reset input, BMC with bitwuzla), and both fail the current one.
 
 In Verilator (``make formal-sim``) the stimulus runs in phases of 50 to 450 cycles,
 some with a slow consumer, late read data or little allocation, so that the buffer
-fills and drains again. About one beat in ten is null, and one read beat in twenty
+fills and drains again. About one entry in ten is null, and one read beat in twenty
 each answers SLVERR, DECERR and EXOKAY. About one cycle in 2,000 is a bus reset. The
 testbench counts the cycles with every entry valid, the wraps of the tail and head
 pointers, the tracked beats checked at the output, the error beats, the resets and the
 bus resets that met reads still owed beats. It fails if any of the first four is under
 1,000, if there is no error beat or reset, or if fewer than 10 bus resets met owed
-reads. The product's size uses the macro branch of the RAM wrapper,
-and the harness reads the tracked row from the ``fakeregfile_128x64`` models there.
+reads. The product's size uses the macro branch of the RAM wrapper, and the harness
+reads the tracked row from the ``fakeregfile_128x64`` models there.
 
 .. list-table::
    :header-rows: 1
@@ -371,6 +371,6 @@ harness sends read beats in order within an entry and never sends a beat for a n
 entry or past the end of a burst, as AXI requires of the memory, and a bus reset meets
 no read beat and no allocation of a read. Those rules are assumed in the proof and
 asserted (``lrb_env``) in simulation, so a fill or abort that breaks them is not
-covered. ``lrb_done_addr`` is checked only in the cycle after a completion,
-the only cycle in which the port is defined. The bound checker
-``bv_lsu_lrb_chk`` is not part of the proof.
+covered. ``lrb_done_addr`` is checked only in the cycle after a completion, the only
+cycle in which the port is defined. The bound checker ``bv_lsu_lrb_chk`` is not part of
+the proof.
