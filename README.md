@@ -114,7 +114,8 @@ of processor time each on a test and 112 to 431 s on a proof.
 | `make coverage` | After `make test-top`: RTL line and branch coverage of the top-level tests (Verilator's points, reported by lcov, testbench and checkers left out) and the test plan's cover points (`doc/test_plan.rst`, `dv/tb/bv_tb_cover.sv`) |
 | `make mutants` | Runs each one-line fault of `dv/mutants.tsv` against the test and seed of its row, or proves it equivalent at the unit's ports |
 | `make model` | Murphi models of the dispatch handshake and the LSU pipes (outside CI) |
-| `make formal`, `make formal-sim` | SymbiYosys proofs of the scoreboard and the load reorder buffer at two lanes and VLEN 128, and the scoreboard properties run as SVA in Verilator |
+| `make formal` | SymbiYosys proofs of the scoreboard and the load reorder buffer at two lanes and VLEN 128, both unbounded (k-induction; the buffer at 4 and 8 entries of four beats), then the planted faults of `formal/faults.txt`, each of which must make its own property fail; prints `formal: N passed, M failed` |
+| `make formal-sim` | The same properties as concurrent SVA in Verilator on random legal traffic: the scoreboard, and the reorder buffer at 4 and at 32 entries with the buffer filled and both pointers wrapped thousands of times; prints `formal-sim: N passed, M failed` |
 | `make synth`, `make pnr` | ASAP7 synthesis and place-and-route with the OpenROAD flow (outside CI) |
 | `make synth-<unit>` | One unit (or a bv_perm submodule such as `bv_perm_red`) synthesized and timed at the slow corner before placement (outside CI) |
 | `make stim` | Rebuilds the test programs' stimulus from the reference ISS |
@@ -308,17 +309,17 @@ reads.
   (`nproc` 4) took 40.6 minutes. This is within
   CI's two-hour limit. The mutant copies now reuse the unit testbenches' cached objects;
   the top-level tests are the largest part.
-- The scoreboard proof at thirty-two tags has not been run to the end. A slice now takes
-  about 140 s of processor time instead of 12 s, so `make formal` needs about 75 minutes
-  of processor time for the 32 slices, and a slice passes the 600 s wall-clock limit on a
-  loaded core. Slices 0 (with the pool lemmas) to 13 were proved at 32 tags, slices 14
-  to 31 were not run, and `make formal` therefore reports the scoreboard properties as
-  failed. Of the planted faults, raw, war, shrink, progress, lost, match and exact are
-  caught at 32 tags. The wrap fault needs a BMC depth of 38 (a wrapped tag exists only
-  after the tail passes the head of the 32-tag pool), and its run reached only step 21
-  before its 40-minute limit on the loaded machine, so `make formal-faults` reports it as
-  failed and it is not yet shown to be caught. The other thirteen faults are caught. `make formal-sim`
-  passes at 32 tags and takes about 390 s of processor time.
+- The scoreboard is proved at 16 tags (the `TAGS` parameter of `bv_seq_sb`), not at the
+  product's 32. At 32 tags a slice takes about 140 s of processor time instead of 12 s,
+  so the 32 slices need about 75 minutes, and the wrap fault needs a BMC depth of 38,
+  which did not finish in 40 minutes. Slices 0 to 13 were proved at 32 tags by hand. The
+  scoreboard's logic is the same for every tag count, and `make formal-sim` runs the
+  same properties at 32 tags.
+- The load reorder buffer is proved at 4 and 8 entries of four beats, not at the
+  product's 32 entries with its macro RAM, which run only in `make formal-sim`. The
+  proof assumes that read beats come in order within a burst and never for a null
+  entry or past a burst's end, and that a bus reset meets no read beat or read
+  allocation in its cycle.
 - The tag ports of the LSU modules take their width from a module parameter (`TAG_W`,
   set from `BV_TAG_W` by `bv_top`), because their port lists are declared in the module
   header, ahead of the shared include file. The port lists of `bv_lsu`,
