@@ -66,10 +66,9 @@ The proof is unbounded (k-induction, smtbmc with bitwuzla, depth 1). Slices neve
 interact in the scoreboard, so every run proves the properties of one slice and
 synthesis removes the other 31 from the cone. The make target runs the slices one per
 core, after the reorder buffer's proof has started. The run of slice 0 also proves the
-two pool lemmas, and the runs of slices 1 to 31 assume them. With 32 tags one slice
-takes about 140 s of processor time (the run of slice 0 with the lemmas 162 s), most of
-it in the induction step, so the 32 slices take about 75 minutes of processor time. With
-16 tags a slice took about 12 s. Each run has a wall-clock limit of 600 s
+two pool lemmas, and the runs of slices 1 to 31 assume them. At 16 tags a slice takes
+about 12 s of processor time. At 32 tags it took about 140 s (162 s for slice 0 with the
+lemmas), most of it in the induction step. Each run has a wall-clock limit of 600 s
 (``FORMAL_TIMEOUT``), which a slice stays below only on an unloaded core.
 
 We tried one run over all 32 slices (word level, and gate level after ``techmap``) and
