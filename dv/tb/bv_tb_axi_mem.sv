@@ -3,6 +3,7 @@ module bv_tb_axi_mem
   import bv_tb_pkg::*;
 (
     input  logic         clk,
+    input  logic         rst_n,
     input  logic         axi_rst_n,
     input  logic         axi_arvalid,
     output logic         axi_arready,
@@ -51,6 +52,7 @@ module bv_tb_axi_mem
     logic [255:0] data[4];
     logic [1:0] resp[4];
     int log_index;
+    int unsigned epoch;
   } read_t;
 
   typedef struct {
@@ -58,12 +60,14 @@ module bv_tb_axi_mem
     int unsigned beats;
     int unsigned beats_seen;
     logic [1:0] resp;
+    int unsigned epoch;
   } write_t;
 
   typedef struct {
     logic [255:0] data;
     logic [31:0] strb;
     logic last;
+    int unsigned epoch;
   } wbeat_t;
 
   typedef struct {
@@ -76,6 +80,7 @@ module bv_tb_axi_mem
     logic [1:0] resp;
     longint unsigned ready_cycle;
     commit_t beats[$];
+    int unsigned epoch;
   } bresp_t;
 
   read_t reads_by_id[32][$];
@@ -94,6 +99,82 @@ module bv_tb_axi_mem
   bit hold_b;
 
   initial hold_b = 0;
+
+  // Unit resets. A request belongs to the unit's epoch in which its valid rose; one that
+  // rose in reset or in the two cycles after it was queued before the reset. Requests of
+  // a new epoch must wait until nothing of an older one is outstanding, and after a reset
+  // only the two beats already queued may carry strobes into an old burst.
+  int unsigned unit_epoch;
+  int unsigned unit_high_cycles;
+  int unsigned late_strobed_beats;
+  int unsigned ar_epoch;
+  int unsigned aw_epoch;
+  bit aw_waiting;
+
+  initial begin
+    unit_epoch = 0;
+    unit_high_cycles = 0;
+    late_strobed_beats = 0;
+  end
+
+  always @(negedge rst_n) begin
+    unit_epoch++;
+    late_strobed_beats = 0;
+  end
+
+  function automatic int unsigned request_epoch();
+    return rst_n && unit_high_cycles > 2 ? unit_epoch : unit_epoch - 1;
+  endfunction
+
+  function automatic bit old_outstanding();
+    for (int i = 0; i < 32; i++)
+    foreach (reads_by_id[i][k]) if (reads_by_id[i][k].epoch < unit_epoch) return 1;
+    foreach (writes_addr[k]) if (writes_addr[k].epoch < unit_epoch) return 1;
+    foreach (bresp_queue[k]) if (bresp_queue[k].epoch < unit_epoch) return 1;
+    return 0;
+  endfunction
+
+  // What a bus reset took away: reads owed data, write bursts not fully taken, writes
+  // owed their response, and addresses waiting at the ports. The tests work out the
+  // outcome from this list.
+  typedef struct {
+    bit write;
+    longint unsigned addr;
+    int unsigned beats;
+    int unsigned beats_done;
+    bit at_port;
+    bit sent;
+  } lost_t;
+
+  lost_t lost[$];
+  int unsigned busy_bus_resets;
+  bit in_bus_reset;
+
+  initial begin
+    busy_bus_resets = 0;
+    in_bus_reset = 0;
+  end
+
+  function automatic void record_lost();
+    int unsigned count = lost.size();
+    for (int i = 0; i < 32; i++)
+    foreach (reads_by_id[i][k])
+    lost.push_back('{0, reads_by_id[i][k].addr, reads_by_id[i][k].beats,
+                     reads_by_id[i][k].next_beat, 0, 0});
+    foreach (writes_addr[k])
+    lost.push_back('{1, writes_addr[k].addr, writes_addr[k].beats, writes_addr[k].beats_seen, 0, 0});
+    foreach (bresp_queue[k])
+    foreach (bresp_queue[k].beats[b])
+    lost.push_back('{1, bresp_queue[k].beats[b].addr, 1, 1, 0, 1});
+    // Write beats taken ahead of their address belong to no known block
+    if (writes_data.size() != 0) begin
+      int unsigned early_beats = writes_data.size();
+      lost.push_back('{1, 0, 0, early_beats, 0, 0});
+    end
+    if (ar_hold === 1'b1) lost.push_back('{0, ar_addr_q, ar_len_q + 1, 0, 1, 0});
+    if (aw_hold === 1'b1) lost.push_back('{1, aw_addr_q, aw_len_q + 1, 0, 1, 0});
+    if (lost.size() != count) busy_bus_resets++;
+  endfunction
 
   // Manager-side stability checks
   logic ar_hold, aw_hold, w_hold;
@@ -166,10 +247,26 @@ module bv_tb_axi_mem
                  write.beats,
                  write.addr
                  ));
+      if (beat.epoch < write.epoch)
+        tb_error($sformatf(
+                 "axi w: a beat taken before the unit reset went into the burst at %h issued after it",
+                 write.addr
+                 ));
+      if (beat.epoch > write.epoch && beat.strb != 0) begin
+        late_strobed_beats++;
+        if (late_strobed_beats > 2)
+          tb_error($sformatf(
+                   "axi w: beat %0d of the burst at %h, issued before the unit reset, has strobes %h after it",
+                   write.beats_seen,
+                   write.addr,
+                   beat.strb
+                   ));
+      end
       writes_addr[0] = write;
       if (write.beats_seen == write.beats) begin
         bresp_t response;
         response.resp = write.resp;
+        response.epoch = write.epoch;
         response.ready_cycle = cycle + $urandom_range(b_lat_min, b_lat_max);
         response.beats = write_pending;
         write_pending.delete();
@@ -197,8 +294,13 @@ module bv_tb_axi_mem
 
   localparam logic [1:0] BV_AXI_RESP_OKAY_TB = 2'd0;
 
+  always @(posedge clk) unit_high_cycles = rst_n ? unit_high_cycles + 1 : 0;
+
   always @(posedge clk or negedge axi_rst_n) begin
     if (!axi_rst_n) begin
+      if (!in_bus_reset) record_lost();
+      in_bus_reset = 1;
+      aw_waiting = 0;
       axi_arready <= 1'b0;
       axi_rvalid <= 1'b0;
       axi_rid <= '0;
@@ -222,6 +324,7 @@ module bv_tb_axi_mem
       bresp_queue.delete();
       writes_outstanding = 0;
     end else begin
+      in_bus_reset = 0;
       // Valid and payload stability on the manager side
       if (ar_hold && (!axi_arvalid || axi_arid != ar_id_q || axi_araddr != ar_addr_q ||
                       axi_arlen != ar_len_q))
@@ -247,6 +350,7 @@ module bv_tb_axi_mem
       if (axi_arvalid && !ar_waiting) begin
         ar_waiting = 1;
         ar_first_cycle = cycle;
+        ar_epoch = request_epoch();
       end
       if (axi_arvalid && axi_arready) begin
         read_t read;
@@ -275,6 +379,12 @@ module bv_tb_axi_mem
           end
         end
         read.log_index = -1;
+        read.epoch = ar_epoch;
+        if (read.epoch == unit_epoch && old_outstanding())
+          tb_error($sformatf(
+                   "axi ar: read at %h issued while a transaction from before the unit reset is outstanding",
+                   axi_araddr
+                   ));
         if (read_log_on) begin
           read.log_index = read_log.size();
           read_log.push_back('{axi_araddr, read.beats, ar_first_cycle, 0, axi_arid});
@@ -326,8 +436,18 @@ module bv_tb_axi_mem
       end
 
       // Write address and data
+      if (axi_awvalid && !aw_waiting) begin
+        aw_waiting = 1;
+        aw_epoch   = request_epoch();
+      end
       if (axi_awvalid && axi_awready) begin
         write_t write;
+        aw_waiting = 0;
+        if (aw_epoch == unit_epoch && old_outstanding())
+          tb_error($sformatf(
+                   "axi aw: write at %h issued while a transaction from before the unit reset is outstanding",
+                   axi_awaddr
+                   ));
         check_burst("aw", axi_awaddr, axi_awlen, axi_awsize, axi_awburst, axi_awcache, axi_awprot,
                     256);
         if (axi_awid != 0) tb_error($sformatf("axi aw: id %0d, expected 0", axi_awid));
@@ -338,6 +458,7 @@ module bv_tb_axi_mem
         write.beats = axi_awlen + 1;
         write.beats_seen = 0;
         write.resp = BV_AXI_RESP_OKAY_TB;
+        write.epoch = aw_epoch;
         writes_addr.push_back(write);
       end
       if (axi_wvalid && axi_wready) begin
@@ -345,6 +466,7 @@ module bv_tb_axi_mem
         beat.data = axi_wdata;
         beat.strb = axi_wstrb;
         beat.last = axi_wlast;
+        beat.epoch = unit_epoch;
         writes_data.push_back(beat);
       end
       match_writes();

@@ -148,6 +148,9 @@ module bv_tb_core
   logic [7:0] store_early[longint unsigned][$];
   bit touched_va[longint unsigned];
 
+  // Bytes of write bursts that a bus reset may have dropped before they were sent
+  bit store_may_skip[longint unsigned];
+
   // Final-state results
   int unsigned final_mismatches;
 
@@ -1083,7 +1086,7 @@ module bv_tb_core
              early_writes[i].uop
              ));
     foreach (store_expect[pa])
-    if (store_expect[pa].size() != 0)
+    if (store_expect[pa].size() != 0 && !store_may_skip.exists(pa))
       tb_error($sformatf("store to pa %h never written (%0d bytes)", pa, store_expect[pa].size()));
     foreach (store_early[pa])
     if (store_early[pa].size() != 0) tb_error($sformatf("write to pa %h that no store makes", pa));

@@ -220,6 +220,7 @@ module tb_top;
 
   bv_tb_axi_mem u_mem (
       .clk        (clk),
+      .rst_n      (rst_n),
       .axi_rst_n  (axi_rst_n),
       .axi_arvalid(axi_arvalid),
       .axi_arready(axi_arready),
