@@ -397,26 +397,81 @@ Resets
    * - Core reset with work in flight
      - ``reset_unit``, ``reset_both``
      - ``cover_reset_core_busy``
+   * - Core reset alone with reads outstanding and a write burst half sent (DR-15)
+     - ``reset_unit``
+     - ``cover_reset_core_busy``
    * - Bus reset with the core reset high and work in flight
      - ``reset_bus_busy`` (``reset_bus`` resets the bus while the unit is idle)
      - ``cover_reset_bus_busy``
    * - Bus reset with a read request held at the read address port
      - ``reset_bus_ar_waiting``
      - ``cover_reset_bus_busy``
+   * - Bus reset during a read burst while an older load drains
+     - ``reset_bus_drain``
+     - ``cover_reset_bus_busy``
+   * - Bus reset with a write burst half sent
+     - ``reset_bus_write``
+     - ``cover_reset_bus_busy``
+   * - Bus reset while a fence waits for write responses
+     - ``reset_bus_fence``
+     - ``cover_reset_bus_busy``
+   * - Bus reset while a store waits for an older load to the same bytes
+     - ``reset_bus_store_held``
+     - ``cover_reset_bus_busy``
+   * - Bus reset while a trimmed fault-only-first load or a fault waits to be answered
+     - ``reset_bus_ff``, ``reset_bus_trap``
+     - ``cover_reset_bus_busy``
+   * - Bus reset while the read of a kept beat is outstanding
+     - ``reset_bus_kept_beat``
+     - ``cover_reset_bus_busy``
+   * - Requests waiting through a bus reset, first request after it
+     - ``reset_bus_first_cycle``
+     - ``cover_reset_bus_busy``
+   * - Core and bus resets overlapping, in both orders
+     - ``reset_overlap_bus_first``, ``reset_overlap_unit_first``
+     - ``cover_reset_core_busy``, ``cover_reset_bus_busy``
 
 The resets are sampled on the clock, which keeps running through them, and the two
 reset cover points are the only ones not disabled during reset.
 
-The interface lets the system assert ``axi_rst_n`` alone only while ``bv_idle`` is
-high, and it does not say what becomes of instructions whose transactions a bus reset
-under traffic loses. ``reset_bus_busy`` therefore checks what is specified. It resets
-the bus alone in a copy, with reads and writes outstanding. The AXI valid and ready
-outputs must be low during the reset, and everything the unit sends after it must
-follow the AXI rules of the memory model. Then the unit is reset alone, as the system
-has to, and a new program presented in the first cycle after that reset must match
-the reference model. ``reset_bus_ar_waiting`` does the same after the memory has
-stopped taking read requests, so that one waits at the read address port when the
-reset comes.
+Each bus reset test runs a program whose loads write every register byte at most once
+and whose stores write every memory byte at most once, and resets the bus when the
+traffic is in the state the test names. The memory model keeps a list of what the reset
+took from it: reads still owed beats, writes not fully taken or owed their response,
+and addresses waiting at the ports. The unit must finish the program and reach
+``bv_idle`` without ``rst_n``. Everything the reset did not touch is compared with the
+reference model as usual, and the rest is checked against the interface specification
+as follows.
+
+* A load byte that no read served, other than a read the reset took away, keeps its old
+  value. Where a finished read and a lost one both cover its beat (a kept beat that the
+  next load may read again), either value is allowed.
+* A write beat that was not taken before the reset is never sent after it. Memory keeps
+  either the old or the new value of every byte of a lost write. The first two writes
+  that had sent nothing may have been lost in the unit's queues, so each of them is
+  either missing or sent whole.
+* Exactly one bus error is reported, with code 0, address 0, no overflow and not a
+  write, and ``buserr_valid`` is first sampled high at the third edge after
+  ``axi_rst_n`` falls. A bus reset of an idle unit (``reset_bus``) reports none.
+
+``reset_bus_busy`` and ``reset_bus_ar_waiting`` reset the bus in a copy loop through
+v8, so a load byte that keeps its old value is stored by the next store. The test
+follows this through the loop: each byte of the target must hold a value that v8 could
+have held when its store read it.
+
+``reset_bus_first_cycle`` holds the bus in reset for 60 cycles while new loads and a
+store reach the unit. The trackers leave reset at the second edge that samples
+``axi_rst_n`` high, so ``axi_rready`` must be sampled high at the fourth edge and the
+first waiting read request at the fifth. The memory answers with no latency, so the
+first read's data returns while the next requests go out.
+
+The memory model also checks the unit reset alone. A request whose valid rises after
+the unit has left reset must wait until nothing from before the reset is outstanding,
+and a burst from before the reset may carry at most the two beats already queued with
+strobes set after it. ``reset_unit`` resets the unit with reads outstanding and a write
+burst half sent, and its new program starts with a store that needs no load, so that
+the store's beats would meet the old burst. No bus error may be reported for
+transactions that a unit reset abandoned.
 
 Deliberate test bugs in the top-level and unit environment checks
 -----------------------------------------------------------------

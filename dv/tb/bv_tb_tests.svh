@@ -502,13 +502,21 @@ endtask
 // After a unit reset the old copy is abandoned: a new program starts in the first cycle
 // after the reset, and the bytes of the abandoned stores take the unit's values
 task automatic restart_after_unit_reset(longint unsigned abandoned_base,
-                                        longint unsigned abandoned_bytes);
+                                        longint unsigned abandoned_bytes, bit store_first = 0);
   longint unsigned latency;
   longint unsigned release_cycle;
+  int unsigned reports = u_core.bus_errors.size();
   u_core.unit_reset_state();
   u_core.forget_store_checks();
   u_core.ignore_writes = 1;
   u_core.program_items.delete();
+
+  // A store that needs no load goes first, so its beats meet whatever is left of an old burst
+  if (store_first) begin
+    add_vsetvli(32, 8, 128);
+    u_core.add(item_vec(enc_opv(6'b010111, 3'b011, 16, 0, 7)));
+    u_core.add(item_vec(enc_vse(32, 16, XB), BUF_D + 2048));
+  end
 
   // Nothing of the old copy is architectural now
   fill_random(BUF_C, 2048);
@@ -532,6 +540,10 @@ task automatic restart_after_unit_reset(longint unsigned abandoned_base,
   wait_quiet();
   u_core.adopt_memory(abandoned_base, abandoned_bytes);
   finish_with_dump();
+
+  // Transactions abandoned by the unit reset report no bus error
+  if (u_core.bus_errors.size() != reports || buserr_valid)
+    tb_error("a bus-error report after the unit reset");
 endtask
 
 // Reset in the middle of a copy, then a request in the first cycle after reset
@@ -550,13 +562,30 @@ task automatic test_reset_traffic(bit unit, bit bus);
     run_part();
   join_none
   wait_cycles($urandom_range(300, 900));
+
+  // DR-15: the unit reset alone comes with reads outstanding and a write burst half sent
+  if (unit && !bus) begin
+    int unsigned count = 0;
+    w_ready_pct = 30;
+    while (!(u_mem.any_read_outstanding() && u_mem.writes_addr.size() != 0 &&
+             u_mem.writes_addr[0].beats_seen != 0 &&
+             u_mem.writes_addr[0].beats_seen < u_mem.writes_addr[0].beats) && count < 20000) begin
+      @(posedge clk);
+      count++;
+    end
+    if (count >= 20000) tb_error("no write burst half sent with reads outstanding");
+    tb_note($sformatf("unit reset with beat %0d of %0d of the burst at %h sent",
+                      u_mem.writes_addr[0].beats_seen, u_mem.writes_addr[0].beats,
+                      u_mem.writes_addr[0].addr));
+  end
   if (!u_core.running) tb_error("copy finished before the reset");
   fork
     pulse_resets(unit, bus, $urandom_range(2, 8));
   join_none
   wait (!rst_n);
   wait (!u_core.running);
-  restart_after_unit_reset(BUF_B, 16384);
+  w_ready_pct = 100;
+  restart_after_unit_reset(BUF_B, 16384, unit && !bus);
 endtask
 
 // Bus reset alone while idle, then a load in the first cycle after it
@@ -575,6 +604,9 @@ task automatic test_reset_bus();
   u_core.add(item_vec(enc_vse(64, 8, XB), BUF_B));
   wait (axi_rst_n);
   finish_with_dump();
+
+  // A bus reset of an idle unit reports no bus error
+  if (u_core.bus_errors.size() != 0 || buserr_valid) tb_error("a bus-error report after an idle bus reset");
 endtask
 
 // DR-10: a whole-register load in the first cycle after reset, while vtype has vill
@@ -672,6 +704,7 @@ task automatic test_random_mix(int unsigned count);
 endtask
 
 `include "bv_tb_tests_cover.svh"
+`include "bv_tb_tests_busreset.svh"
 `include "bv_tb_tests_dot.svh"
 `include "bv_tb_tests_trim.svh"
 `include "bv_tb_tests_perm.svh"
@@ -708,6 +741,16 @@ task automatic run_test(string name);
     "reset_bus": test_reset_bus();
     "reset_bus_busy": test_reset_bus_busy();
     "reset_bus_ar_waiting": test_reset_bus_busy(1'b1);
+    "reset_bus_drain": test_reset_bus_drain();
+    "reset_bus_write": test_reset_bus_write();
+    "reset_bus_fence": test_reset_bus_fence();
+    "reset_bus_store_held": test_reset_bus_store_held();
+    "reset_bus_ff": test_reset_bus_answer(1'b0);
+    "reset_bus_trap": test_reset_bus_answer(1'b1);
+    "reset_bus_kept_beat": test_reset_bus_kept_beat();
+    "reset_bus_first_cycle": test_reset_bus_first_cycle();
+    "reset_overlap_bus_first": test_reset_overlap(1'b0);
+    "reset_overlap_unit_first": test_reset_overlap(1'b1);
     "bus_error_overflow": test_bus_error_overflow();
     "random_mix": test_random_mix(300);
     "vertex_loop": test_vertex_loop();

@@ -35,7 +35,12 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   fault_copy:1 fault_copy:2 fault_load_fmacc_store:3 fault_random:4 fault_random:5 \
   dr1:1 dr2:1 dr6:1 dr7:1 dr8:1 dr10:1 vl0_vstart:1 slverr:1 fence_stores:1 \
   reset_unit:1 reset_unit:2 reset_both:3 reset_bus:1 reset_bus_busy:1 reset_bus_busy:2 \
-  reset_bus_ar_waiting:1 reset_bus_ar_waiting:2 \
+  reset_bus_ar_waiting:1 reset_bus_ar_waiting:2 reset_bus_drain:1 reset_bus_drain:2 \
+  reset_bus_write:1 reset_bus_write:2 reset_bus_fence:1 reset_bus_fence:2 \
+  reset_bus_store_held:1 reset_bus_store_held:2 reset_bus_ff:1 reset_bus_ff:2 \
+  reset_bus_trap:1 reset_bus_trap:2 reset_bus_kept_beat:1 reset_bus_kept_beat:2 \
+  reset_bus_first_cycle:1 reset_bus_first_cycle:2 reset_overlap_bus_first:1 \
+  reset_overlap_bus_first:2 reset_overlap_unit_first:1 reset_overlap_unit_first:2 \
   bus_error_overflow:1 random_mix:1 random_mix:2 random_mix:3 \
   vertex_loop:1 dot4_cancel:1 dot4_frm:1 dot4_frm:2 dot4_vstart:1 dot4_vstart:2 \
   dot_random:1 dot_random:2 dot_random:3 \
