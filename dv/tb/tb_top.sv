@@ -257,12 +257,24 @@ module tb_top;
       .axi_bresp  (axi_bresp)
   );
 
-  // Port rules around reset and the fence, reset ones from the second edge as in the core model
+  // Port rules around reset and the fence, reset ones from the second edge as in the core model.
+  // The AXI trackers leave reset at the second edge that samples axi_rst_n high, so the
+  // edges after the release see the ready outputs low up to the third and the valid
+  // outputs low up to the fourth.
   bit power_on_edge = 1;
+  int unsigned axi_release_edges = 0;
   always @(posedge clk) begin
     if (!axi_rst_n && !power_on_edge &&
         (axi_arvalid || axi_rready || axi_awvalid || axi_wvalid || axi_bready))
       tb_error("an AXI valid or ready output is high in bus reset");
+    if (!axi_rst_n) axi_release_edges = 0;
+    else if (axi_release_edges < 5) axi_release_edges++;
+    if (axi_rst_n && axi_release_edges <= 3 && (axi_rready || axi_bready))
+      tb_error($sformatf("axi_rready or axi_bready high at edge %0d after the bus reset ended",
+                         axi_release_edges));
+    if (axi_rst_n && axi_release_edges <= 4 && (axi_arvalid || axi_awvalid || axi_wvalid))
+      tb_error($sformatf("an AXI valid output high at edge %0d after the bus reset ended",
+                         axi_release_edges));
     if (!rst_n && !power_on_edge && xlt_req_valid) tb_error("xlt_req_valid is high in reset");
     power_on_edge = 0;
     if (fence_valid && fence_ready && !u_mem.quiet_at_fence())
