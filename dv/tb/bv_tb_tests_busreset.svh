@@ -31,6 +31,7 @@ int unsigned phase_busy_resets;
 bit pending_byte[int unsigned][int unsigned];
 bit lost_write_beat[longint unsigned];
 bit lost_unknown_beats;
+bit queued_writes_possible;
 
 // The state that the phase's loads and stores start from. Every register byte is written
 // by at most one load of the phase and every memory byte by at most one store.
@@ -42,6 +43,7 @@ function automatic void start_phase();
   pending_byte.delete();
   lost_write_beat.delete();
   lost_unknown_beats = 0;
+  queued_writes_possible = 1;
   phase_reads = port_reads.size();
   phase_lost = u_mem.lost.size();
   phase_reports = u_core.bus_errors.size();
@@ -133,7 +135,7 @@ task automatic note_bus_reset();
   // The unit's write queues may have held up to two more writes that never reached the
   // port. They are the first blocks of the tracked stores that no beat was sent for, and
   // each of them is either lost whole or sent whole after the reset.
-  begin
+  if (queued_writes_possible) begin
     int unsigned unstarted = 0;
     foreach (tracked_stores[i]) begin
       longint unsigned block = tracked_stores[i].va & ~64'hff;
@@ -446,7 +448,9 @@ task automatic test_reset_bus_fence();
   finish_bus_reset_phase();
 endtask
 
-// The bus resets while a store to the bytes of an older load waits for the load's data
+// The bus resets while a store to the bytes of an older load waits for the load's data.
+// The store may not be issued before that data returns, so it cannot have been lost in
+// the write queues and must reach memory after the reset.
 task automatic test_reset_bus_store_held();
   bit early_write = 0;
   int unsigned answered;
@@ -474,6 +478,7 @@ task automatic test_reset_bus_store_held();
     early_write = 1;
   if (early_write) tb_error("the store was written before the older load read its bytes");
   if (!u_mem.any_read_outstanding()) tb_error("the load's reads returned before the reset");
+  queued_writes_possible = 0;
   bus_reset_now($urandom_range(2, 8));
   wait fork;
   finish_bus_reset_phase();
