@@ -94,6 +94,17 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - vill is checked only by instructions that depend on vtype. vmsbf, vmsif and vmsof
        are illegal with a nonzero vstart.
      - ``top/dr10`` and ``disp`` pass
+   * - DR-15
+     - The plan drove every AXI ready and valid low during ``rst_n``. After a unit reset
+       alone the interconnect, which is not reset, could return old read data and write
+       responses to new requests, and a write burst half sent would be completed by the
+       beats of the next store.
+     - high
+     - The AXI trackers run on ``axi_rst_n``. During a unit reset alone they take and drop
+       the old responses, finish a burst in progress with its remaining beats' strobes
+       low, and hold new requests until nothing old is outstanding.
+     - ``top/reset_unit`` (seeds 1 and 2: reads outstanding and a write burst half sent
+       at the reset, a store first after it) passes
    * - R-1
      - Requests carry no privilege or address space. A kernel vs8r.v fills a micro-TLB
        entry for a supervisor page, sret needs no sfence.vma, and a user vle32.v from

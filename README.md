@@ -69,6 +69,11 @@ for one clock near 400 MHz on ASAP7.
   class, inactive faulting elements, trap windows and resets, and coverage tests
   (`cov_*`) of misaligned accesses, reserved encodings and bus-error bursts. Any ISS
   program also runs as `slow_<name>`, with backpressure on every port.
+- Top-level tests of the bus-side reset alone in mid-traffic (`reset_bus_*`: read
+  bursts, half-sent write bursts, a waiting fence, a store held behind a load, a pending
+  trap or trim answer, a kept beat, requests waiting through the reset) and of the two
+  resets overlapping in both orders (`reset_overlap_*`). Each checks the lost bytes
+  against the interface's outcome and everything else against the reference model.
 
 The interface is specified in `doc/interface.rst`, the design in
 `doc/microarchitecture.rst` and the instruction set in `doc/isa.rst` and
@@ -237,11 +242,14 @@ reads.
   512-byte load needs five reads of about 3.2 beats each. The LSU testbench's own copy
   reaches 27.6 to 28.3 B a cycle.
 - Strided and indexed segment loads write their destination slices once per element.
-- A reset of the bus domain alone (`axi_rst_n`) with work in flight is outside the
-  interface, which allows it only with `rst_n` or while `bv_idle` is high. After such a
-  reset the unit stays busy until `rst_n`, because the lost reads never return
-  (`top/reset_bus_busy`, `top/reset_bus_ar_waiting`). The interface does not say what it
-  does.
+- The bus-side reset tests (`top/reset_bus_*`, `top/reset_overlap_*`) see only what
+  reached the AXI ports. A write that the unit's AXI queues held but had not presented
+  when `axi_rst_n` fell is lost by the specification, so the tests let the first two
+  blocks of the stores that had sent nothing be either lost whole or sent whole, and a
+  unit that dropped one of them wrongly would pass (`top/reset_bus_store_held`, whose
+  store may not be issued yet, allows no such loss). The overflow flag of a bus reset
+  that meets a held report, and the completion of instructions while `axi_rst_n` is
+  still low, are not tested.
 - The random ISS stress programs reach only 5 to 8 read requesters of the register file
   in one cycle, because in-order launch and their dependent chains keep units waiting.
   The directed `stress_crowd` reaches 14 or 15 and `stress_shared_read` 12. Every
