@@ -434,8 +434,9 @@ Resets
 The resets are sampled on the clock, which keeps running through them, and the two
 reset cover points are the only ones not disabled during reset.
 
-Each bus reset test runs a program whose loads write every register byte at most once
-and whose stores write every memory byte at most once, and resets the bus when the
+Apart from the copy loops described below, each bus reset test runs a program whose
+loads write every register byte at most once and whose stores write every memory byte
+at most once, and resets the bus when the
 traffic is in the state the test names. The memory model keeps a list of what the reset
 took from it: reads still owed beats, writes not fully taken or owed their response,
 and addresses waiting at the ports. The unit must finish the program and reach
@@ -533,7 +534,10 @@ passed. The cycle is the testbench's cycle count at the first error line.
 A first attempt at ``reset_bus_busy`` planted a read address queue that ignores every
 bus reset after the first. ``reset_bus_busy`` passed with it on seeds 1 and 2, because
 no read request waited in that queue when the bus reset came. ``reset_bus_ar_waiting``
-was added for this case, and it reports the same fault (last row of the table).
+was added for this case, and it reports the same fault (last row of the table). These
+two rows were run on ``reset_bus_busy`` and ``reset_bus_ar_waiting`` as they were before
+they expected the unit to finish without a unit reset, and they have not been run
+again since.
 
 Edges of vstart, vl and the trap window
 ---------------------------------------

@@ -662,8 +662,9 @@ task automatic test_reset_overlap(bit unit_first);
   fork
     run_part();
   join_none
-  `BV_WAIT_FOR(u_mem.any_read_outstanding() && u_mem.writes_outstanding != 0 &&
-               port_reads.size() > 20, 20000, "reads and writes outstanding")
+  wait_cycles($urandom_range(200, 600));
+  `BV_WAIT_FOR(u_mem.any_read_outstanding() && u_mem.writes_outstanding != 0, 20000,
+               "reads and writes outstanding")
   tb_note($sformatf("%s reset first, gap %0d, hold %0d, released %s", unit_first ? "unit" : "bus",
                     gap, hold, same_order ? "in the same order" : "in reverse order"));
   fork
@@ -695,6 +696,8 @@ endtask
 // byte whose write the reset took away may also keep its old value in memory.
 function automatic void check_copy_outcome(int unsigned iterations);
   logic [7:0] held[512][$];
+  int unsigned kept = 0;
+  int unsigned either = 0;
   for (int b = 0; b < 512; b++) held[b] = '{phase_vreg[8+b/64][8*(b%64)+:8]};
   for (int unsigned i = 0; i < iterations; i++) begin
     for (int b = 0; b < 512; b++) begin
@@ -706,8 +709,11 @@ function automatic void check_copy_outcome(int unsigned iterations);
       bit allowed = 0;
       case (read_outcome(va_to_pa(source)))
         OUTCOME_NEW: held[b] = '{loaded};
-        OUTCOME_EITHER: held[b].push_back(loaded);
-        default: ;
+        OUTCOME_EITHER: begin
+          held[b].push_back(loaded);
+          either++;
+        end
+        default: kept++;
       endcase
       foreach (held[b][k]) allowed |= seen == held[b][k];
       if ((lost_write_beat.exists(pa & ~64'h1f) || lost_unknown_beats) && seen == phase_mem[pa])
@@ -725,6 +731,7 @@ function automatic void check_copy_outcome(int unsigned iterations);
       u_core.model.write_byte(target, seen);
     end
   end
+  tb_note($sformatf("copy after the bus reset: %0d load bytes kept, %0d either", kept, either));
   for (int b = 0; b < 512; b++) begin
     logic [7:0] seen = u_core.dumped_vreg(8 + b / 64)[8*(b%64)+:8];
     bit allowed = 0;
