@@ -436,10 +436,9 @@ reset cover points are the only ones not disabled during reset.
 
 Apart from the copy loops described below, each bus reset test runs a program whose
 loads write every register byte at most once and whose stores write every memory byte
-at most once, and resets the bus when the
-traffic is in the state the test names. The memory model keeps a list of what the reset
-took from it: reads still owed beats, writes not fully taken or owed their response,
-and addresses waiting at the ports. The unit must finish the program and reach
+at most once, and resets the bus when the traffic is in the state the test names. The
+memory model keeps a list of what the reset took from it: reads still owed beats,
+writes not fully taken or owed their response, and addresses waiting at the ports. The unit must finish the program and reach
 ``bv_idle`` without ``rst_n``. Everything the reset did not touch is compared with the
 reference model as usual, and the rest is checked against the interface specification
 as follows.
@@ -474,6 +473,9 @@ burst half sent, and its new program starts with a store that needs no load, so 
 the store's beats would meet the old burst. No bus error may be reported for
 transactions that a unit reset abandoned.
 
+The LSU tests ``bus_reset_read_60``, ``bus_reset_half_burst_61`` and
+``bus_reset_write_resp_62`` check the same outcome at the ports of ``bv_lsu``.
+
 Deliberate test bugs in the top-level and unit environment checks
 -----------------------------------------------------------------
 
@@ -481,7 +483,9 @@ To show that the newest checks can fail, we planted one fault for each of them i
 copy of the sources and ran the test on the copy. These are deliberate test bugs and
 none of them is in the product. Each fault was switched on by a plusarg of the copy, so
 one build served all of them, and the same test on the same copy without the plusarg
-passed. The cycle is the testbench's cycle count at the first error line.
+passed. The cycle is the testbench's cycle count at the first error line. For the
+rows of the LSU testbench it is that testbench's simulation time, ten units a cycle,
+counted from the start of the run.
 
 .. list-table::
    :header-rows: 1
@@ -530,6 +534,24 @@ passed. The cycle is the testbench's cycle count at the first error line.
      - "an AXI valid or ready output is high in bus reset" in the testbench, and the
        bound checker of ``bv_lsu`` (``axi_quiet_in_reset``) in the same cycle
      - cycle 223 (seed 1) and 236 (seed 2)
+   * - ``bv_lsu_ld`` never aborts the reorder buffer at a bus-side reset
+     - ``lsu/bus_reset_read_60``, seed 0
+     - "unit not idle 5000 cycles after a bus reset with reads in flight", then the
+       byte classification of the test
+     - time 52415
+   * - ``bv_lsu_st`` sends the remaining beats of a burst lost at a bus-side reset
+     - ``lsu/bus_reset_half_burst_61``, seed 0
+     - the bound checker of ``bv_lsu_st`` (``no_beat_of_lost_burst``)
+     - time 8145
+   * - ``bv_lsu`` reports no error for a bus-side reset
+     - ``lsu/bus_reset_read_60``, seed 0
+     - the bound checker of ``bv_lsu`` (``bus_reset_reported``)
+     - time 485
+   * - ``bv_lsu_axi`` takes new read requests while old ones are still outstanding
+       after a unit reset
+     - ``lsu/reset_unit_burst_63``, seed 0
+     - "hang" in ``run_prog``: the new load's data was dropped as stale
+     - time 200365
 
 A first attempt at ``reset_bus_busy`` planted a read address queue that ignores every
 bus reset after the first. ``reset_bus_busy`` passed with it on seeds 1 and 2, because

@@ -250,6 +250,10 @@ reads.
   store may not be issued yet, allows no such loss). The overflow flag of a bus reset
   that meets a held report, and the completion of instructions while `axi_rst_n` is
   still low, are not tested.
+- The assertion of `axi_rst_n` is asynchronous, and flops in the `rst_n` domain sample
+  the AXI trackers' readies and alive flag, which change with it. A flop that samples
+  one of them as the reset asserts can go metastable in silicon. Simulation cannot show
+  this, and the reset-domain crossing has not been reviewed.
 - The random ISS stress programs reach only 5 to 8 read requesters of the register file
   in one cycle, because in-order launch and their dependent chains keep units waiting.
   The directed `stress_crowd` reaches 14 or 15 and `stress_shared_read` 12. Every
