@@ -468,7 +468,7 @@ first read's data returns while the next requests go out.
 ``reset_overlap_bus_first`` and ``reset_overlap_unit_first`` draw the gap between the
 two assertions and the order of the releases from the seed. Seeds 1 and 2 release the
 resets in the reverse order of their assertion and seed 4 in the same order. A new
-program starts while both resets are still asserted.
+program is presented from the first cycle after the unit reset ends.
 
 The memory model also checks the unit reset alone. A request whose valid rises after
 the unit has left reset must wait until nothing from before the reset is outstanding,
