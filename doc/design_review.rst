@@ -212,8 +212,9 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
        W: its beats after the two already queued reach memory with no strobe, and a
        load of other bytes, a store and a load of the stored bytes issued right after
        the reset are exact), ``lsu/reset_mid_8``, ``lsu/reset_mid_9``,
-       ``top/reset_unit`` and ``top/reset_both`` pass. The bus-side reset alone:
-       ``lsu/bus_reset_read_60``, ``lsu/bus_reset_half_burst_61`` and
-       ``lsu/bus_reset_write_resp_62`` pass, ``top/reset_bus_busy`` and
-       ``top/reset_bus_ar_waiting`` fail (known failures, their reference still
-       expects the lost loads to write)
+       ``top/reset_unit`` (seeds 1 and 2: reads outstanding and a write burst half sent
+       at the reset, then a store first) and ``top/reset_both`` pass. The bus-side reset
+       alone: ``lsu/bus_reset_read_60``, ``lsu/bus_reset_half_burst_61`` and
+       ``lsu/bus_reset_write_resp_62`` pass, and so do ``top/reset_bus_busy``,
+       ``top/reset_bus_ar_waiting``, the other ``top/reset_bus_*`` tests and
+       ``top/reset_overlap_bus_first`` and ``top/reset_overlap_unit_first``

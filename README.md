@@ -69,6 +69,11 @@ for one clock near 400 MHz on ASAP7.
   class, inactive faulting elements, trap windows and resets, and coverage tests
   (`cov_*`) of misaligned accesses, reserved encodings and bus-error bursts. Any ISS
   program also runs as `slow_<name>`, with backpressure on every port.
+- Top-level tests of the bus-side reset alone in mid-traffic (`reset_bus_*`: read
+  bursts, half-sent write bursts, a waiting fence, a store held behind a load, a pending
+  trap or trim answer, a kept beat, requests waiting through the reset) and of the two
+  resets overlapping in both orders (`reset_overlap_*`). Each checks the lost bytes
+  against the interface's outcome and everything else against the reference model.
 
 The interface is specified in `doc/interface.rst`, the design in
 `doc/microarchitecture.rst` and the instruction set in `doc/isa.rst` and
@@ -248,13 +253,14 @@ reads.
   register data. The bus-side reset now empties the queue of ARID 0 entries, and the
   block-form reads on ARID 0 have not been run with that change.
 - Strided and indexed segment loads write their destination slices once per element.
-- A bus-side reset alone (`axi_rst_n`) with work in flight ends every outstanding
-  transaction as one bus error and the unit finishes without `rst_n`, as the interface
-  specifies. The LSU tests `lsu/bus_reset_read_60`, `lsu/bus_reset_half_burst_61` and
-  `lsu/bus_reset_write_resp_62` check that outcome. The top-level tests
-  `top/reset_bus_busy` and `top/reset_bus_ar_waiting` fail, because their reference
-  still expects the loads whose reads the reset lost to write their bytes (a lost
-  `vle32.v` leaves v8 unwritten, and the `vse32.v` after it stores the old v8).
+- The bus-side reset tests (`top/reset_bus_*`, `top/reset_overlap_*`) see only what
+  reached the AXI ports. A write that the unit's AXI queues held but had not presented
+  when `axi_rst_n` fell is lost by the specification, so the tests let the first two
+  blocks of the stores that had sent nothing be either lost whole or sent whole, and a
+  unit that dropped one of them wrongly would pass (`top/reset_bus_store_held`, whose
+  store may not be issued yet, allows no such loss). The overflow flag of a bus reset
+  that meets a held report, and the completion of instructions while `axi_rst_n` is
+  still low, are not tested.
 - The assertion of `axi_rst_n` is asynchronous. The trackers' alive flag reaches the
   `rst_n` domain through a synchronizer, but the trackers' readies, response valids and
   idle flag still change with the reset and are sampled by `rst_n` flops. A flop that
