@@ -2,10 +2,12 @@ Implementation
 ==============
 
 The vector unit is taken to layout on ASAP7 with the stock OpenROAD flow scripts. We
-place and route it unit by unit, because the whole unit is well past the size that the
-flow routes in an hour. Every unit is built from the same configuration
-(``syn/config.mk``) and the same constraints (``syn/bv.sdc``), and ``DESIGN_NAME``
-selects the unit. The whole default build is synthesized and timed before placement.
+place and route it in pieces, because the whole unit is well past the size that the
+flow routes in an hour. A piece is a unit that fits in about 40,000 cells, or one
+sub-block of a larger unit built with the parameters its unit gives it. Every piece is
+built from the same configuration (``syn/config.mk``) and the same constraints
+(``syn/bv.sdc``), and ``DESIGN_NICKNAME`` selects the piece. The whole default build is
+synthesized and timed before placement.
 
 Targets
 -------
@@ -17,10 +19,13 @@ Targets
    * - Target
      - What it runs
    * - ``make pnr``
-     - Each unit of ``PNR_UNITS`` (``bv_vrf bv_seq bv_fma bv_disp bv_lsu``) in turn,
-       then ``scripts/pnr_check.sh`` over all of them.
-   * - ``make -C syn pnr-bv_seq``
-     - One unit and its check.
+     - Each piece of ``PNR_UNITS`` (see Layout pieces) in turn, then
+       ``scripts/pnr_check.sh`` over all of them.
+   * - ``make -C syn pnr-bv_fma_slot32``
+     - One piece and its check.
+   * - ``make -C syn rest``
+     - What the pieces of each unit leave out, synthesized for its cell count only
+       (see Layout pieces).
    * - ``make synth``
      - Synthesis of the default build (``bv_top`` from ``rtl/bv_top_default.f``) at
        2.5 ns, unit by unit, timed whole at the slow corner before placement (see
@@ -35,17 +40,87 @@ Targets
        read and 7 write broadcasts, 8 completion ports).
 
 The results go to ``build/orfs`` (``WORK`` overrides it), under ``results``,
-``reports`` and ``logs`` of ``asap7/<unit>/base``. A unit normally runs to the
-``finish`` step. A unit whose ``PNR_STAGE_<unit>`` is ``grt`` stops after global
+``reports`` and ``logs`` of ``asap7/<piece>/base``. A piece normally runs to the
+``finish`` step. A piece whose ``PNR_STAGE_<piece>`` is ``grt`` stops after global
 routing, and its check then fails with "stopped after global route".
 
-``scripts/pnr_check.sh`` prints one line per unit with the cell count, the standard-cell
+``scripts/pnr_check.sh`` prints one line per piece with the cell count, the standard-cell
 area, the worst slack and the total negative slack for setup and hold at both corners, the
 router violations and the nets left without wires. It exits non-zero when any slack or
 total is negative, when the router leaves a violation or an unrouted net, or when a report
 it reads is missing or cannot be parsed. Its figures come from ``6_bv_summary.rpt``,
 which ``syn/corner_report.tcl`` writes after the final report, and from the last
 violation count in ``5_2_route.log``.
+
+Layout pieces
+-------------
+
+The flow routes about 30,000 cells in an hour and needs 9 to 12 GB for 30,000 to 40,000
+cells in detailed route, so we keep every piece below about 40,000 cells. ``bv_disp``
+fits and is laid out whole. Every larger unit is laid out as its sub-blocks, and a
+sub-block that the unit repeats (a lane, an FMA slot, a dot tree, a register-file bank)
+is laid out once. Each piece is synthesized first to check its size.
+
+A piece is named by ``DESIGN_NICKNAME``, which also names its folders in the flow. In
+``syn/config.mk`` an entry ``PIECE_<piece>`` gives the module and the parameters that
+the unit gives that instance, as the unit's elaboration resolves them. For example
+``PIECE_bv_fma_slot32 = bv_fma_slot CW 32 HAS_D 0`` is the FP32 slot that every FMA
+lane holds, and ``bv_ialu_queue`` is the shared ``bv_uop_queue`` with the integer
+unit's three requesters and 112-bit issue word. A piece without an entry is the module
+of that name with its defaults, and it reads the sources of the unit named in the piece
+(``rtl/ialu`` for ``bv_ialu_lane``) and ``rtl/lib``. ``PNR_UNITS`` in ``syn/Makefile``
+lists the pieces.
+
+.. list-table:: Pieces by unit
+   :header-rows: 1
+   :widths: 15 60 25
+
+   * - Unit
+     - Pieces (instances in the unit)
+     - Left out
+   * - ``bv_disp``
+     - ``bv_disp`` (whole unit)
+     - nothing
+   * - ``bv_fma``
+     - ``bv_fma_slot`` (FP64 slot, 4), ``bv_fma_slot32`` (4), ``bv_fma_slot16`` (8),
+       ``bv_fma_queue``, ``bv_fma_wbuf``, ``bv_fma_route`` (2), ``bv_fma_decode``
+     - top level of ``bv_fma`` and of ``bv_fma_lane``
+   * - ``bv_ialu``
+     - ``bv_ialu_lane`` (4), ``bv_ialu_queue``, ``bv_ialu_wbuf``, ``bv_ialu_route`` (2),
+       ``bv_ialu_decode``
+     - top level of ``bv_ialu``
+   * - ``bv_imul``
+     - ``bv_imul_lane`` (4), ``bv_imul_div`` (4), ``bv_imul_queue``, ``bv_imul_wbuf``,
+       ``bv_imul_route`` (2), ``bv_imul_decode``
+     - top level of ``bv_imul``
+   * - ``bv_fdiv``
+     - ``bv_fdiv_lane`` (4), ``bv_fdiv_queue``, ``bv_fdiv_wbuf``
+     - top level of ``bv_fdiv``
+   * - ``bv_dot``
+     - ``bv_dot_tree`` (4), ``bv_dot_wb``, ``bv_dot_queue``
+     - top level of ``bv_dot``
+   * - ``bv_perm``
+     - ``bv_perm_fadd`` (FP64 adder, 11), ``bv_perm_fadd32`` (8), ``bv_perm_red``,
+       ``bv_perm_mask``, ``bv_perm_compress``, ``bv_perm_gather_pass``,
+       ``bv_perm_slide``, ``bv_perm_elem``, ``bv_perm_dec``, ``bv_perm_queue``,
+       ``bv_perm_wbuf``
+     - top level of ``bv_perm`` and of ``bv_perm_fred``, ``bv_perm_span`` (2)
+   * - ``bv_vrf``
+     - ``bv_vrf_bank`` (8)
+     - arbitration and crossbars
+   * - ``bv_seq``, ``bv_lsu``
+     - not chosen yet
+     - the whole unit
+
+Operand routers and decoders have no registers and no clock port. They are timed
+against a virtual clock of the same period with the same port budgets, so a path from
+an input to an output has 1,200 ps.
+
+The logic in the right-hand column is in no piece. The flow cannot place a design that
+holds a black box, so a unit cannot be laid out with its pieces left out. ``make -C syn
+rest`` synthesizes each unit with its pieces as black boxes (``REST_<piece>`` in
+``syn/config.mk`` lists them), which gives the size of what is left out but no layout.
+Laying it out needs the routed pieces as macros, from the flow's abstract views.
 
 Configuration
 -------------

@@ -1,14 +1,14 @@
 #!/usr/bin/env bash
-# Sign-off table of the OpenROAD runs: pnr_check.sh WORK_HOME UNIT...
-# Exits non-zero when a unit misses a figure or a report it needs is missing.
+# Sign-off table of the layout pieces: pnr_check.sh WORK_HOME PIECE...
+# Exits non-zero when a piece misses a figure or a report it needs is missing.
 set -u
 
 work=$1
 shift
 status=0
-columns="%-8s %7s %9s %14s %14s %14s %14s %5s %8s %s\n"
+columns="%-20s %7s %9s %14s %14s %14s %14s %5s %8s %s\n"
 
-printf "$columns" unit cells area_um2 "WC setup ws/tns" "WC hold ws/tns" \
+printf "$columns" piece cells area_um2 "WC setup ws/tns" "WC hold ws/tns" \
   "BC setup ws/tns" "BC hold ws/tns" drc unrouted result
 
 for unit in "$@"; do
@@ -17,7 +17,7 @@ for unit in "$@"; do
   problems=()
 
   # Summary written by syn/corner_report.tcl
-  # A unit that stopped after global routing shows its figures from there.
+  # A piece that stopped after global routing shows its figures from there.
   declare -A fig=()
   if [[ ! -s $summary && -s ${summary/6_bv/5_1_bv} ]]; then
     summary=${summary/6_bv/5_1_bv}

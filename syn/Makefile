@@ -1,7 +1,18 @@
 # Implementation on ASAP7 with the OpenROAD flow
 ROOT := $(abspath ..)
 NUM_CORES ?= 4
-PNR_UNITS ?= bv_vrf bv_seq bv_fma bv_disp bv_lsu
+# Layout pieces of at most about 40,000 cells, by unit (syn/config.mk gives each
+# its module and parameters)
+PNR_UNITS ?= bv_disp \
+  bv_fma_slot bv_fma_slot32 bv_fma_slot16 bv_fma_queue bv_fma_wbuf bv_fma_route \
+  bv_fma_decode \
+  bv_ialu_lane bv_ialu_queue bv_ialu_wbuf bv_ialu_route bv_ialu_decode \
+  bv_imul_lane bv_imul_div bv_imul_queue bv_imul_wbuf bv_imul_route bv_imul_decode \
+  bv_fdiv_lane bv_fdiv_queue bv_fdiv_wbuf \
+  bv_dot_tree bv_dot_wb bv_dot_queue \
+  bv_perm_fadd bv_perm_fadd32 bv_perm_red bv_perm_mask bv_perm_compress \
+  bv_perm_gather_pass bv_perm_slide bv_perm_elem bv_perm_dec bv_perm_queue bv_perm_wbuf \
+  bv_vrf_bank
 WORK ?= $(ROOT)/build/orfs
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
@@ -13,7 +24,7 @@ PNR_STAGE ?= finish
 PNR_STAGE_bv_vrf ?= grt
 stage = $(or $(PNR_STAGE_$(1)),$(PNR_STAGE))
 
-.PHONY: synth pnr $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: synth pnr
 
 # Whole default build, bottom up
 # Yosys does not finish bv_top in one piece on this machine (over 2 hours in opt),
@@ -57,13 +68,13 @@ $(TOP_NETLIST): $(ROOT)/rtl/bv_top_default.f $(wildcard $(ROOT)/rtl/*/*.v) $(SYN
 	$(TOP_BLOCKS) clean_synth
 	$(TOP_BLOCKS) $@
 
-# One unit, timed at the slow corner before placement (make synth-bv_perm), on the
+# One unit or piece, timed at the slow corner before placement (make synth-bv_perm), on the
 # synthesized netlist as the whole build is. A floorplan with the synthesis buffers
 # removed leaves wide multiplexer selects unbuffered, which puts nanoseconds of slew
 # on every queue read, so that netlist is not timed.
 synth-%:
-	$(FLOW) DESIGN_NAME=$* clean_synth
-	$(FLOW) DESIGN_NAME=$* synth
+	$(FLOW) DESIGN_NICKNAME=$* clean_synth
+	$(FLOW) DESIGN_NICKNAME=$* synth
 	cat $(WORK)/reports/asap7/$*/base/1_bv_synth_timing.rpt
 
 # A submodule of bv_perm alone (make synth-bv_perm_red), timed at the slow corner
@@ -75,13 +86,23 @@ synth-bv_perm_%:
 	LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM DESIGN=bv_perm_$* \
 	  RESULTS=$(WORK)/results/asap7/bv_perm_$*/base sta -no_splash -exit $(ROOT)/syn/perm_groups.tcl
 
-# Units one by one, then one table for all of them
+# Pieces one by one, then one table for all of them
 pnr:
 	@status=0; \
-	$(foreach unit,$(PNR_UNITS),$(FLOW) DESIGN_NAME=$(unit) $(call stage,$(unit)) || status=1;) \
+	$(foreach unit,$(PNR_UNITS),$(FLOW) DESIGN_NICKNAME=$(unit) $(call stage,$(unit)) || status=1;) \
 	bash $(ROOT)/scripts/pnr_check.sh $(WORK) $(PNR_UNITS) || status=1; \
 	exit $$status
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	$(FLOW) DESIGN_NAME=$* $(call stage,$*)
+pnr-%:
+	$(FLOW) DESIGN_NICKNAME=$* $(call stage,$*)
 	bash $(ROOT)/scripts/pnr_check.sh $(WORK) $*
+
+# What no piece covers, synthesized with the pieces as black boxes (cells only)
+REST_UNITS ?= bv_fma_rest bv_fma_lane_rest bv_ialu_rest bv_imul_rest bv_fdiv_rest \
+  bv_dot_rest bv_perm_rest bv_perm_fred_rest bv_vrf_rest
+rest: $(addprefix rest-,$(REST_UNITS))
+rest-%:
+	$(FLOW) DESIGN_NICKNAME=$* clean_synth
+	$(FLOW) DESIGN_NICKNAME=$* $(call unit_netlist,$*)
+	@awk '/cells$$/ { cells = $$1 } END { print "$*", cells }' \
+	  $(WORK)/reports/asap7/$*/base/synth_stat.txt

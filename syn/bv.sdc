@@ -3,7 +3,14 @@ set clk_period 2500
 set io_max 625
 set io_min 50
 
-create_clock -name clk -period $clk_period [get_ports clk]
+# A piece without registers (an operand router or a decoder) has no clock port, so
+# its ports are timed against a virtual clock of the same period
+set clock_port [get_ports -quiet clk]
+if {[llength $clock_port]} {
+  create_clock -name clk -period $clk_period $clock_port
+} else {
+  create_clock -name clk -period $clk_period
+}
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Port budgets
@@ -14,11 +21,12 @@ set_clock_uncertainty 50 [get_clocks clk]
 # it every input arrives a whole tree delay early once the clock is propagated,
 # and hold repair buffers thousands of paths that meet hold at the top level.
 set clock_reference [lindex [all_registers -clock_pins] 0]
-set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -reference_pin $clock_reference -max $io_max $inputs
-set_input_delay -clock clk -reference_pin $clock_reference -min $io_min $inputs
-set_output_delay -clock clk -reference_pin $clock_reference -max $io_max [all_outputs]
-set_output_delay -clock clk -reference_pin $clock_reference -min $io_min [all_outputs]
+set reference [expr {[llength $clock_reference] ? [list -reference_pin $clock_reference] : {}}]
+set inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
+set_input_delay -clock clk {*}$reference -max $io_max $inputs
+set_input_delay -clock clk {*}$reference -min $io_min $inputs
+set_output_delay -clock clk {*}$reference -max $io_max [all_outputs]
+set_output_delay -clock clk {*}$reference -min $io_min [all_outputs]
 
 # At the top level the reset pins feed only the reset synchronizers, which assert
 # asynchronously and release through two flops, so these paths are not timed.

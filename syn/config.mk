@@ -1,8 +1,64 @@
 # OpenROAD flow configuration shared by every unit, DESIGN_NAME selects the unit
 export PLATFORM = asap7
+export FLOW_VARIANT ?= base
+
+# Layout pieces
+# A unit past about 40,000 cells is laid out as pieces, each a sub-block built with
+# the parameters its unit gives it. DESIGN_NICKNAME names the piece and the flow's
+# folders, and an entry here gives its module and parameters. A piece without an
+# entry is the module of the same name with its defaults.
+PIECE_bv_fma_slot32 = bv_fma_slot CW 32 HAS_D 0
+PIECE_bv_fma_slot16 = bv_fma_slot CW 16 HAS_S 0 HAS_D 0
+PIECE_bv_fma_queue = bv_uop_queue NREQ 3 REQ_DEPTH 6 STEP_W 5 DATA_W 129 MASK_REQ 1
+PIECE_bv_fma_wbuf = bv_wr_buf DEPTH 8 STAT_W 5
+PIECE_bv_ialu_queue = bv_uop_queue NREQ 3 REQ_DEPTH 6 STEP_W 4 DATA_W 112 MASK_REQ 1
+PIECE_bv_ialu_wbuf = bv_wr_buf DEPTH 8 STAT_W 1
+PIECE_bv_imul_queue = bv_uop_queue NREQ 3 REQ_DEPTH 6 STEP_W 4 DATA_W 101 MASK_REQ 1
+PIECE_bv_imul_wbuf = bv_wr_buf DEPTH 12 STAT_W 1
+PIECE_bv_fdiv_queue = bv_uop_queue NREQ 2 REQ_DEPTH 2 STEP_W 5 DATA_W 103 MASK_REQ 1
+PIECE_bv_fdiv_wbuf = bv_wr_buf DEPTH 2 STAT_W 5
+PIECE_bv_dot_queue = bv_uop_queue NREQ 2 REQ_DEPTH 6 STEP_W 5 DATA_W 27 MASK_REQ 2
+PIECE_bv_perm_queue = bv_uop_queue NREQ 3 REQ_DEPTH 6 STEP_W 1 MASK_REQ 1 DATA_W 243 \
+  RELEASE 1 PASSES 1 PASS_W 4 RUN_REQ 4
+PIECE_bv_perm_wbuf = bv_wr_buf DEPTH 8 STAT_W 70 NOWR 1
+PIECE_bv_perm_red = bv_perm_red META_W 11
+PIECE_bv_perm_fadd = bv_perm_fadd HAS_D 1 TAG_W 7
+PIECE_bv_perm_fadd32 = bv_perm_fadd HAS_D 0 TAG_W 7
+
+# What the pieces of a unit leave out (make -C syn rest-bv_fma_rest) is the unit with
+# those pieces as black boxes. It is synthesized for its cell count only, because the
+# flow cannot place a black box.
+PIECE_bv_fma_rest = bv_fma
+PIECE_bv_fma_lane_rest = bv_fma_lane
+PIECE_bv_ialu_rest = bv_ialu
+PIECE_bv_imul_rest = bv_imul
+PIECE_bv_fdiv_rest = bv_fdiv
+PIECE_bv_dot_rest = bv_dot
+PIECE_bv_perm_rest = bv_perm
+PIECE_bv_perm_fred_rest = bv_perm_fred META_W 11
+PIECE_bv_vrf_rest = bv_vrf NRD 19 NWR 7
+REST_bv_fma_rest = bv_fma_lane bv_fma_decode bv_fma_route bv_uop_queue bv_wr_buf
+REST_bv_fma_lane_rest = bv_fma_slot
+REST_bv_ialu_rest = bv_ialu_lane bv_ialu_decode bv_ialu_route bv_uop_queue bv_wr_buf
+REST_bv_imul_rest = bv_imul_lane bv_imul_div bv_imul_decode bv_imul_route bv_uop_queue \
+  bv_wr_buf
+REST_bv_fdiv_rest = bv_fdiv_lane bv_uop_queue bv_wr_buf
+REST_bv_dot_rest = bv_dot_tree bv_dot_wb bv_uop_queue
+REST_bv_perm_rest = bv_perm_fred bv_perm_red bv_perm_mask bv_perm_compress \
+  bv_perm_gather_pass bv_perm_slide bv_perm_elem bv_perm_dec bv_uop_queue bv_wr_buf
+REST_bv_perm_fred_rest = bv_perm_fadd
+REST_bv_vrf_rest = bv_vrf_bank
+
+ifdef DESIGN_NICKNAME
+export SYNTH_BLACKBOXES ?= $(REST_$(DESIGN_NICKNAME))
+export DESIGN_NAME ?= $(or $(firstword $(PIECE_$(DESIGN_NICKNAME))),$(DESIGN_NICKNAME))
+ifneq ($(PIECE_$(DESIGN_NICKNAME)),)
+export VERILOG_TOP_PARAMS ?= $(wordlist 2,$(words $(PIECE_$(DESIGN_NICKNAME))),$(PIECE_$(DESIGN_NICKNAME)))
+endif
+else
 export DESIGN_NAME ?= bv_top
 export DESIGN_NICKNAME = $(DESIGN_NAME)
-export FLOW_VARIANT ?= base
+endif
 
 BV_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
@@ -15,7 +71,7 @@ export VERILOG_FILES = $(addprefix $(BV_ROOT)/,$(shell grep -E '^[^-+/#].*\.v$$'
 export VERILOG_INCLUDE_DIRS = $(addprefix $(BV_ROOT)/,$(shell sed -n 's/^+incdir+//p' $(BV_FILELIST)))
 else
 # A bv_perm submodule (for example bv_perm_red) is timed alone from rtl/perm
-BV_UNIT_DIR = $(BV_ROOT)/rtl/$(firstword $(subst _, ,$(patsubst bv_%,%,$(DESIGN_NAME))))
+BV_UNIT_DIR = $(BV_ROOT)/rtl/$(firstword $(subst _, ,$(patsubst bv_%,%,$(DESIGN_NICKNAME))))
 export VERILOG_FILES = $(sort $(wildcard $(BV_UNIT_DIR)/*.v $(BV_ROOT)/rtl/lib/*.v))
 export VERILOG_INCLUDE_DIRS = $(BV_ROOT)/rtl/include $(BV_UNIT_DIR)
 endif
@@ -34,7 +90,9 @@ export SDC_FILE = $(BV_ROOT)/syn/bv.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
-export SYNTH_HIERARCHICAL ?= 1
+# A unit with black boxes is synthesized flat, because Yosys has no size for a black
+# box when it decides which hierarchy to keep
+export SYNTH_HIERARCHICAL ?= $(if $(SYNTH_BLACKBOXES),0,1)
 
 # Corners
 export CORNER = WC
