@@ -73,54 +73,59 @@ lists the pieces.
 
 .. list-table:: Pieces by unit
    :header-rows: 1
-   :widths: 15 60 25
+   :widths: 15 55 30
 
    * - Unit
-     - Pieces (instances in the unit)
-     - Left out
+     - Sub-block pieces (instances in the unit)
+     - Remainder pieces
    * - ``bv_disp``
-     - ``bv_disp`` (whole unit)
-     - nothing
+     - none, laid out whole
+     -
    * - ``bv_fma``
      - ``bv_fma_slot`` (FP64 slot, 4), ``bv_fma_slot32`` (4), ``bv_fma_slot16`` (8),
        ``bv_fma_queue``, ``bv_fma_wbuf``, ``bv_fma_route`` (2), ``bv_fma_decode``
-     - top level of ``bv_fma`` and of ``bv_fma_lane``
+     - ``bv_fma_lane_rest`` (4), ``bv_fma_rest``
    * - ``bv_ialu``
      - ``bv_ialu_lane`` (4), ``bv_ialu_queue``, ``bv_ialu_wbuf``, ``bv_ialu_route`` (2),
        ``bv_ialu_decode``
-     - top level of ``bv_ialu``
+     - ``bv_ialu_rest``
    * - ``bv_imul``
      - ``bv_imul_lane`` (4), ``bv_imul_div`` (4), ``bv_imul_queue``, ``bv_imul_wbuf``,
        ``bv_imul_route`` (2), ``bv_imul_decode``
-     - top level of ``bv_imul``
+     - ``bv_imul_rest``
    * - ``bv_fdiv``
      - ``bv_fdiv_lane`` (4), ``bv_fdiv_queue``, ``bv_fdiv_wbuf``
-     - top level of ``bv_fdiv``
+     - ``bv_fdiv_rest``
    * - ``bv_dot``
      - ``bv_dot_tree`` (4), ``bv_dot_wb``, ``bv_dot_queue``
-     - top level of ``bv_dot``
+     - ``bv_dot_rest``
    * - ``bv_perm``
      - ``bv_perm_fadd`` (FP64 adder, 11), ``bv_perm_fadd32`` (8), ``bv_perm_red``,
        ``bv_perm_mask``, ``bv_perm_compress``, ``bv_perm_gather_pass``,
        ``bv_perm_slide``, ``bv_perm_elem``, ``bv_perm_dec``, ``bv_perm_queue``,
        ``bv_perm_wbuf``
-     - top level of ``bv_perm`` and of ``bv_perm_fred``, ``bv_perm_span`` (2)
+     - ``bv_perm_fred_rest``, ``bv_perm_rest``
    * - ``bv_vrf``
      - ``bv_vrf_bank`` (8)
-     - arbitration and crossbars
+     - ``bv_vrf_rest`` (arbitration and crossbars)
    * - ``bv_seq``, ``bv_lsu``
-     - not chosen yet
-     - the whole unit
+     - not split yet
+     -
+
+What the sub-block pieces of a unit leave out (its own top level, the lane glue of
+``bv_fma_lane``, the tree control of ``bv_perm_fred``, the arbitration and crossbars of
+``bv_vrf``) is laid out as a remainder piece. The flow cannot place a design that holds
+a black box, so the remainder is the unit with the modules of ``REST_<piece>`` as black
+boxes (``SYNTH_BLACKBOXES``), and ``syn/cut_blocks.tcl``, which the flow runs right
+after it reads the RTL (``SYNTH_CANONICALIZE_TCL``), removes those instances and turns
+their pins into ports of the remainder. Those ports carry the same budgets as any
+other. In ``bv_fdiv_rest``, for example, the issue fields that the unit sends to each
+lane leave through ports named after the lane's pins (``g_lane[0].u_lane.lane_start``),
+and the lane results come back through input ports.
 
 Operand routers and decoders have no registers and no clock port. They are timed
 against a virtual clock of the same period with the same port budgets, so a path from
 an input to an output has 1,200 ps.
-
-The logic in the right-hand column is in no piece. The flow cannot place a design that
-holds a black box, so a unit cannot be laid out with its pieces left out. ``make -C syn
-rest`` synthesizes each unit with its pieces as black boxes (``REST_<piece>`` in
-``syn/config.mk`` lists them), which gives the size of what is left out but no layout.
-Laying it out needs the routed pieces as macros, from the flow's abstract views.
 
 Configuration
 -------------

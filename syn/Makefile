@@ -3,16 +3,19 @@ ROOT := $(abspath ..)
 NUM_CORES ?= 4
 # Layout pieces of at most about 40,000 cells, by unit (syn/config.mk gives each
 # its module and parameters)
+# bv_seq and bv_lsu are not split yet.
 PNR_UNITS ?= bv_disp \
   bv_fma_slot bv_fma_slot32 bv_fma_slot16 bv_fma_queue bv_fma_wbuf bv_fma_route \
-  bv_fma_decode \
-  bv_ialu_lane bv_ialu_queue bv_ialu_wbuf bv_ialu_route bv_ialu_decode \
+  bv_fma_decode bv_fma_lane_rest bv_fma_rest \
+  bv_ialu_lane bv_ialu_queue bv_ialu_wbuf bv_ialu_route bv_ialu_decode bv_ialu_rest \
   bv_imul_lane bv_imul_div bv_imul_queue bv_imul_wbuf bv_imul_route bv_imul_decode \
-  bv_fdiv_lane bv_fdiv_queue bv_fdiv_wbuf \
-  bv_dot_tree bv_dot_wb bv_dot_queue \
+  bv_imul_rest \
+  bv_fdiv_lane bv_fdiv_queue bv_fdiv_wbuf bv_fdiv_rest \
+  bv_dot_tree bv_dot_wb bv_dot_queue bv_dot_rest \
   bv_perm_fadd bv_perm_fadd32 bv_perm_red bv_perm_mask bv_perm_compress \
   bv_perm_gather_pass bv_perm_slide bv_perm_elem bv_perm_dec bv_perm_queue bv_perm_wbuf \
-  bv_vrf_bank
+  bv_perm_fred_rest bv_perm_rest \
+  bv_vrf_bank bv_vrf_rest
 WORK ?= $(ROOT)/build/orfs
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
@@ -97,12 +100,3 @@ pnr-%:
 	$(FLOW) DESIGN_NICKNAME=$* $(call stage,$*)
 	bash $(ROOT)/scripts/pnr_check.sh $(WORK) $*
 
-# What no piece covers, synthesized with the pieces as black boxes (cells only)
-REST_UNITS ?= bv_fma_rest bv_fma_lane_rest bv_ialu_rest bv_imul_rest bv_fdiv_rest \
-  bv_dot_rest bv_perm_rest bv_perm_fred_rest bv_vrf_rest
-rest: $(addprefix rest-,$(REST_UNITS))
-rest-%:
-	$(FLOW) DESIGN_NICKNAME=$* clean_synth
-	$(FLOW) DESIGN_NICKNAME=$* $(call unit_netlist,$*)
-	@awk '/cells$$/ { cells = $$1 } END { print "$*", cells }' \
-	  $(WORK)/reports/asap7/$*/base/synth_stat.txt

@@ -25,9 +25,10 @@ PIECE_bv_perm_red = bv_perm_red META_W 11
 PIECE_bv_perm_fadd = bv_perm_fadd HAS_D 1 TAG_W 7
 PIECE_bv_perm_fadd32 = bv_perm_fadd HAS_D 0 TAG_W 7
 
-# What the pieces of a unit leave out (make -C syn rest-bv_fma_rest) is the unit with
-# those pieces as black boxes. It is synthesized for its cell count only, because the
-# flow cannot place a black box.
+# What the other pieces of a unit leave out is a piece of its own (a remainder, such as
+# bv_fdiv_rest). It is the unit with the modules of REST_<piece> as black boxes, and
+# syn/cut_blocks.tcl turns their pins into ports before synthesis, because the flow
+# cannot place a black box.
 PIECE_bv_fma_rest = bv_fma
 PIECE_bv_fma_lane_rest = bv_fma_lane
 PIECE_bv_ialu_rest = bv_ialu
@@ -50,7 +51,10 @@ REST_bv_perm_fred_rest = bv_perm_fadd
 REST_bv_vrf_rest = bv_vrf_bank
 
 ifdef DESIGN_NICKNAME
+ifneq ($(REST_$(DESIGN_NICKNAME)),)
 export SYNTH_BLACKBOXES ?= $(REST_$(DESIGN_NICKNAME))
+export SYNTH_CANONICALIZE_TCL = $(abspath $(dir $(DESIGN_CONFIG)))/cut_blocks.tcl
+endif
 export DESIGN_NAME ?= $(or $(firstword $(PIECE_$(DESIGN_NICKNAME))),$(DESIGN_NICKNAME))
 ifneq ($(PIECE_$(DESIGN_NICKNAME)),)
 export VERILOG_TOP_PARAMS ?= $(wordlist 2,$(words $(PIECE_$(DESIGN_NICKNAME))),$(PIECE_$(DESIGN_NICKNAME)))
@@ -90,9 +94,7 @@ export SDC_FILE = $(BV_ROOT)/syn/bv.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
-# A unit with black boxes is synthesized flat, because Yosys has no size for a black
-# box when it decides which hierarchy to keep
-export SYNTH_HIERARCHICAL ?= $(if $(SYNTH_BLACKBOXES),0,1)
+export SYNTH_HIERARCHICAL ?= 1
 
 # Corners
 export CORNER = WC
