@@ -23,9 +23,6 @@ Targets
        ``scripts/pnr_check.sh`` over all of them.
    * - ``make -C syn pnr-bv_fma_slot32``
      - One piece and its check.
-   * - ``make -C syn rest``
-     - What the pieces of each unit leave out, synthesized for its cell count only
-       (see Layout pieces).
    * - ``make synth``
      - Synthesis of the default build (``bv_top`` from ``rtl/bv_top_default.f``) at
        2.5 ns, unit by unit, timed whole at the slow corner before placement (see
@@ -34,7 +31,7 @@ Targets
        20 worst paths with their start and end points, and the worst path into each unit
        in full.
    * - ``make synth-bv_disp``
-     - Synthesis of one unit (here ``bv_disp``) from its own folder, timed on the
+     - Synthesis of one unit or piece (here ``bv_disp``) from its own folder, timed on the
        synthesized netlist with the 625 ps port budgets. ``bv_vrf`` and ``bv_seq`` are
        built with the ports of the default build (19 read and 7 write requesters, 8
        read and 7 write broadcasts, 8 completion ports).

@@ -216,8 +216,73 @@ out beside other work. A third run on the RTL of commit edf6c57 (the same bv_seq
 threads) passed global route with 76,286 cells in 9,923.4 um2, setup slack 557.0 ps
 and hold slack 30.8 ps at the slow corner, setup 1,081.3 ps and hold 5.0 ps at the fast
 corner. Its detailed route was stopped at 10% with no violation, when it passed the
-14 GB we allowed it beside other work. The other units have not been placed and routed
-(see known issues).
+14 GB we allowed it beside other work.
+
+### Layout pieces
+
+The flow routes about 30,000 cells in an hour, so every unit past about 40,000 cells is
+laid out in pieces (see Layout pieces in `doc/implementation.rst`). A sub-block piece is
+one sub-block built with the parameters that its unit gives it, laid out once however
+often the unit repeats it. A remainder piece (`_rest`) is the unit with those sub-blocks
+cut out and their pins turned into ports. `make pnr` runs every piece of `PNR_UNITS` and
+prints one line for each (`scripts/pnr_check.sh`). The cells and the setup slack at the
+slow corner before placement come from the flow's synthesis step (`make -C syn
+synth-<piece>`) on the RTL of commit 78a25c1.
+
+| Piece | Stands for (instances in the unit) | Module and parameters | Cells | Setup slack before placement (ps) | Layout |
+|---|---|---|---|---|---|
+| bv_disp | bv_disp (whole) | defaults | 27,602 |  | passed on the RTL of 1bceed5 (see above), not run again |
+| bv_fma_slot | bv_fma, FP64 slot (4) | bv_fma_slot defaults | 36,116 | 607.9 | not run |
+| bv_fma_slot32 | bv_fma, FP32 slot (4) | bv_fma_slot CW 32, HAS_D 0 | 13,084 | 815.1 | not run |
+| bv_fma_slot16 | bv_fma, FP16 slot (8) | bv_fma_slot CW 16, HAS_S 0, HAS_D 0 | 4,843 | 957.4 | not run |
+| bv_fma_queue | bv_fma, unit queue | bv_uop_queue NREQ 3, REQ_DEPTH 6, STEP_W 5, DATA_W 129, MASK_REQ 1 | 40,373 | 668.9 | not run |
+| bv_fma_wbuf | bv_fma, write buffer | bv_wr_buf DEPTH 8, STAT_W 5 | 14,887 | 783.7 | not run |
+| bv_fma_route | bv_fma, operand router (2) | bv_fma_route | 953 | 979.0 | not run |
+| bv_fma_decode | bv_fma, decoder | bv_fma_decode | 120 | 941.0 | not run |
+| bv_ialu_lane | bv_ialu, lane (4) | bv_ialu_lane | 10,455 | 769.3 | not run |
+| bv_ialu_queue | bv_ialu, unit queue | bv_uop_queue NREQ 3, REQ_DEPTH 6, STEP_W 4, DATA_W 112, MASK_REQ 1 | 40,078 | 668.9 | not run |
+| bv_ialu_wbuf | bv_ialu, write buffer | bv_wr_buf DEPTH 8, STAT_W 1 | 14,713 | 692.2 | not run |
+| bv_ialu_route | bv_ialu, operand router (2) | bv_ialu_route | 1,967 | 829.0 | not run |
+| bv_ialu_decode | bv_ialu, decoder | bv_ialu_decode | 137 | 972.7 | not run |
+| bv_imul_lane | bv_imul, multiply lane (4) | bv_imul_lane | 41,101 | 844.3 | not run |
+| bv_imul_div | bv_imul, divide lane (4) | bv_imul_div | 9,925 | 375.4 | not run |
+| bv_imul_queue | bv_imul, unit queue | bv_uop_queue NREQ 3, REQ_DEPTH 6, STEP_W 4, DATA_W 101, MASK_REQ 1 | 39,915 | 668.9 | not run |
+| bv_imul_wbuf | bv_imul, write buffer | bv_wr_buf DEPTH 12, STAT_W 1 | 21,762 | 715.4 | not run |
+| bv_imul_route | bv_imul, operand router (2) | bv_imul_route | 869 | 966.4 | not run |
+| bv_imul_decode | bv_imul, decoder | bv_imul_decode | 219 | 898.6 | not run |
+| bv_fdiv_lane | bv_fdiv, lane (4) | bv_fdiv_lane | 8,783 | 1,456.7 | not run |
+| bv_fdiv_queue | bv_fdiv, unit queue | bv_uop_queue NREQ 2, REQ_DEPTH 2, STEP_W 5, DATA_W 103, MASK_REQ 1 | 15,560 | 691.0 | not run |
+| bv_fdiv_wbuf | bv_fdiv, write buffer | bv_wr_buf DEPTH 2, STAT_W 5 | 5,083 | 723.6 | not run |
+| bv_dot_tree | bv_dot, dot tree (4) | bv_dot_tree | 31,958 | 502.4 | not run |
+| bv_dot_wb | bv_dot, result stage and write buffer | bv_dot_wb | 18,166 | 760.0 | not run |
+| bv_dot_queue | bv_dot, unit queue | bv_uop_queue NREQ 2, REQ_DEPTH 6, STEP_W 5, DATA_W 27, MASK_REQ 2 | 25,980 | 679.5 | not run |
+| bv_perm_fadd | bv_perm, FP64 tree adder (11) | bv_perm_fadd HAS_D 1, TAG_W 7 | 5,198 | 994.2 | not run |
+| bv_perm_fadd32 | bv_perm, FP32 tree adder (8) | bv_perm_fadd HAS_D 0, TAG_W 7 | 2,917 | 1,064.8 | not run |
+| bv_perm_red | bv_perm, integer reduction | bv_perm_red META_W 11 | 30,583 | 588.7 | not run |
+| bv_perm_mask | bv_perm, mask unit | bv_perm_mask | 9,715 | 924.0 | not run |
+| bv_perm_compress | bv_perm, vcompress | bv_perm_compress |  |  | not run |
+| bv_perm_gather_pass | bv_perm, vrgather | bv_perm_gather_pass |  |  | not run |
+| bv_perm_slide | bv_perm, slides | bv_perm_slide |  |  | not run |
+| bv_perm_elem | bv_perm, element moves | bv_perm_elem |  |  | not run |
+| bv_perm_dec | bv_perm, decoder | bv_perm_dec UOP_W 330 |  |  | not run |
+| bv_perm_queue | bv_perm, unit queue | bv_uop_queue NREQ 3, REQ_DEPTH 6, STEP_W 1, MASK_REQ 1, DATA_W 243, RELEASE 1, PASSES 1, PASS_W 4, RUN_REQ 4 | 39,239 | 688.6 | not run |
+| bv_perm_wbuf | bv_perm, write buffer | bv_wr_buf DEPTH 8, STAT_W 70, NOWR 1 | 17,802 | 737.0 | not run |
+| bv_vrf_bank | bv_vrf, bank (8) | bv_vrf_bank |  |  | not run |
+| bv_fma_lane_rest | bv_fma, lane glue (4) | bv_fma_lane without its slots | 1,173 | 553.6 | not run |
+| bv_fma_rest | bv_fma, top level | bv_fma without lanes, queue, write buffer, routers, decoder | 23,705 |  | not run |
+| bv_ialu_rest | bv_ialu, top level | bv_ialu without lanes, queue, write buffer, routers, decoder | 16,087 | 553.6 | not run |
+| bv_imul_rest | bv_imul, top level | bv_imul without lanes, dividers, queue, write buffer, routers, decoder | 11,203 | 724.0 | not run |
+| bv_fdiv_rest | bv_fdiv, top level | bv_fdiv without lanes, queue, write buffer | 6,232 | 639.4 | not run |
+| bv_dot_rest | bv_dot, top level and matrix latch | bv_dot without trees, result stage, queue | 13,371 | 751.1 | not run |
+| bv_perm_fred_rest | bv_perm, FP tree control | bv_perm_fred META_W 11 without adders | 19,684 | 798.6 | not run |
+| bv_perm_rest | bv_perm, top level | bv_perm without its sub-block pieces |  |  | not run |
+| bv_vrf_rest | bv_vrf, arbitration and crossbars | bv_vrf NRD 19, NWR 7 without banks |  |  | not run |
+
+Pieces routed so far, each on the RTL of the commit given, with hold repaired to a 5 ps
+margin. Slacks are in picoseconds and every total negative slack is zero.
+
+| Piece | RTL commit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Router violations | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
 
 ## Known issues
 
@@ -271,11 +336,22 @@ reads.
 - The figures before placement have no buffer tree on high-fanout nets. The paths from
   the reset synchronizers are reported on their own line of `make synth` and left out of
   its figure, because they are timed after placement.
-- `make pnr` has passed bv_disp only. bv_seq passed global route with positive setup and
-  hold slack at both corners in three runs, but its detailed route needed more than 14 GB
-  each time and was stopped (after three attempts). Most units are far past the 30,000 cells the flow routes in an hour (bv_fma
-  315k, bv_perm 299k, bv_imul 272k, bv_lsu 265k, bv_vrf 223k, bv_dot 180k, bv_ialu
-  114k), so a reduced-size configuration or register-file macros are needed.
+- `make pnr` does not pass yet. It lists 46 pieces (see Layout pieces above), and only
+  bv_disp (on older RTL) has been routed. The others have not been run, because a piece of 30,000
+  to 40,000 cells takes 1 to 1.5 hours and 9 to 12 GB in detailed route and only one runs
+  at a time beside other work. bv_seq passed global route with positive setup and hold
+  slack at both corners in three runs, but its detailed route needed more than 14 GB each
+  time and was stopped (after three attempts).
+- bv_seq and bv_lsu are in no layout piece, so `make pnr` does not cover them. Their RTL
+  is changing (thirty-two tags, new LSU pipes), and they are split once it settles. At
+  the default build's ports bv_seq had 66,957 cells and bv_lsu 264,581 (`make synth`).
+- bv_imul_lane has 41,101 cells, a little past the 40,000 that a piece should keep to.
+- The pieces are checked one by one. A path that crosses from one piece into another is
+  checked on each side against the quarter-period port budget, and as a whole only
+  before placement (`make synth`). The ports that a remainder piece gets for the pins of
+  its removed sub-blocks carry the same budgets. Pieces without registers (operand
+  routers and decoders) are timed against a virtual clock, so an input-to-output path
+  gets 1,200 ps, which is not the time it has inside its unit.
 - `make ci` misses its half-hour aim on two cores, after three attempts. A fresh-clone
   `.ci/run` with an empty HOME, pinned to two cores (`taskset`, `nproc` 2) of the shared
   machine while another CI run and a whole-build synthesis used the other six, took 70.3
