@@ -2,8 +2,7 @@
 ROOT := $(abspath ..)
 NUM_CORES ?= 4
 # Layout pieces of at most about 40,000 cells, by unit (syn/config.mk gives each
-# its module and parameters)
-# bv_seq and bv_lsu are not split yet.
+# its module and parameters). bv_seq and bv_lsu are not split yet.
 PNR_UNITS ?= bv_disp \
   bv_fma_slot bv_fma_slot32 bv_fma_slot16 bv_fma_queue bv_fma_wbuf bv_fma_route \
   bv_fma_decode bv_fma_lane_rest bv_fma_rest \
@@ -71,10 +70,10 @@ $(TOP_NETLIST): $(ROOT)/rtl/bv_top_default.f $(wildcard $(ROOT)/rtl/*/*.v) $(SYN
 	$(TOP_BLOCKS) clean_synth
 	$(TOP_BLOCKS) $@
 
-# One unit or piece, timed at the slow corner before placement (make synth-bv_perm), on the
-# synthesized netlist as the whole build is. A floorplan with the synthesis buffers
-# removed leaves wide multiplexer selects unbuffered, which puts nanoseconds of slew
-# on every queue read, so that netlist is not timed.
+# One unit or piece, timed at the slow corner before placement (make synth-bv_perm),
+# on the synthesized netlist as the whole build is. A floorplan with the synthesis
+# buffers removed leaves wide multiplexer selects unbuffered, which puts nanoseconds of
+# slew on every queue read, so that netlist is not timed.
 synth-%:
 	$(FLOW) DESIGN_NICKNAME=$* clean_synth
 	$(FLOW) DESIGN_NICKNAME=$* synth
@@ -99,4 +98,3 @@ pnr:
 pnr-%:
 	$(FLOW) DESIGN_NICKNAME=$* $(call stage,$*)
 	bash $(ROOT)/scripts/pnr_check.sh $(WORK) $*
-

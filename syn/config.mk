@@ -1,4 +1,4 @@
-# OpenROAD flow configuration shared by every unit, DESIGN_NAME selects the unit
+# OpenROAD flow configuration shared by every unit and layout piece
 export PLATFORM = asap7
 export FLOW_VARIANT ?= base
 
