@@ -63,7 +63,10 @@ A piece is named by ``DESIGN_NICKNAME``, which also names its folders in the flo
 the unit gives that instance, as the unit's elaboration resolves them. For example
 ``PIECE_bv_fma_slot32 = bv_fma_slot CW 32 HAS_D 0`` is the FP32 slot that every FMA
 lane holds, and ``bv_ialu_queue`` is the shared ``bv_uop_queue`` with the integer
-unit's three requesters and 112-bit issue word. A piece without an entry is the module
+unit's three requesters and 112-bit issue word. These values are copied from the
+elaborated unit, so they must follow any change of the unit that moves them (a wider
+tag, for example, widens ``META_W`` and the queues' ``DATA_W``). A piece without an
+entry is the module
 of that name with its defaults, and it reads the sources of the unit named in the piece
 (``rtl/ialu`` for ``bv_ialu_lane``) and ``rtl/lib``. ``PNR_UNITS`` in ``syn/Makefile``
 lists the pieces.
