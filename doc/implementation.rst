@@ -65,7 +65,7 @@ the unit gives that instance, as the unit's elaboration resolves them. For examp
 lane holds, and ``bv_ialu_queue`` is the shared ``bv_uop_queue`` with the integer
 unit's three requesters and 112-bit issue word. These values are copied from the
 elaborated unit, so they must follow any change of the unit that moves them (a wider
-tag, for example, widens ``META_W`` and the queues' ``DATA_W``). A piece without an
+tag, for example, widens ``META_W`` of ``bv_perm_red``). A piece without an
 entry is the module
 of that name with its defaults, and it reads the sources of the unit named in the piece
 (``rtl/ialu`` for ``bv_ialu_lane``) and ``rtl/lib``. ``PNR_UNITS`` in ``syn/Makefile``
