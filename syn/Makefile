@@ -19,11 +19,13 @@ WORK ?= $(ROOT)/build/orfs
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
 
-# Last flow step per unit
-# The register file is too large to detail-route in about an hour, so it stops
-# after global routing and its check fails.
+# Last flow step per piece
+# The register file's arbitration and crossbars have no sub-blocks to split them by
+# and are too large to detail-route in about an hour, so they stop after global
+# routing and their check fails.
 PNR_STAGE ?= finish
 PNR_STAGE_bv_vrf ?= grt
+PNR_STAGE_bv_vrf_rest ?= grt
 stage = $(or $(PNR_STAGE_$(1)),$(PNR_STAGE))
 
 .PHONY: synth pnr
