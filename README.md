@@ -346,6 +346,10 @@ reads.
   is changing (thirty-two tags, new LSU pipes), and they are split once it settles. At
   the default build's ports bv_seq had 66,957 cells and bv_lsu 264,581 (`make synth`).
 - bv_imul_lane has 41,101 cells, a little past the 40,000 that a piece should keep to.
+- bv_vrf_rest, the register file's arbitration and read and write crossbars for 19 read
+  and 7 write requesters, has 139,873 cells. bv_vrf has no sub-block but its banks to
+  split it by, so `make pnr` stops it after global routing and its check fails. Laying
+  it out needs the crossbars as sub-blocks in the RTL.
 - The pieces are checked one by one. A path that crosses from one piece into another is
   checked on each side against the quarter-period port budget, and as a whole only
   before placement (`make synth`). The ports that a remainder piece gets for the pins of
