@@ -231,8 +231,8 @@ synth-<piece>`) on the RTL of commit 78a25c1.
 
 | Piece | Stands for (instances in the unit) | Module and parameters | Cells | Setup slack before placement (ps) | Layout |
 |---|---|---|---|---|---|
-| bv_disp | bv_disp (whole) | defaults | 27,602 |  | passed on the RTL of 1bceed5 (see above), not run again |
-| bv_fma_slot | bv_fma, FP64 slot (4) | bv_fma_slot defaults | 36,116 | 607.9 | not run |
+| bv_disp | bv_disp (whole) | defaults | 27,602 | 903.8 | passed on the RTL of 1bceed5 (see above), not run again |
+| bv_fma_slot | bv_fma, FP64 slot (4) | bv_fma_slot defaults | 36,116 | 607.9 | detailed route not finished (below) |
 | bv_fma_slot32 | bv_fma, FP32 slot (4) | bv_fma_slot CW 32, HAS_D 0 | 13,084 | 815.1 | not run |
 | bv_fma_slot16 | bv_fma, FP16 slot (8) | bv_fma_slot CW 16, HAS_S 0, HAS_D 0 | 4,843 | 957.4 | not run |
 | bv_fma_queue | bv_fma, unit queue | bv_uop_queue NREQ 3, REQ_DEPTH 6, STEP_W 5, DATA_W 129, MASK_REQ 1 | 40,373 | 668.9 | not run |
@@ -250,7 +250,7 @@ synth-<piece>`) on the RTL of commit 78a25c1.
 | bv_imul_wbuf | bv_imul, write buffer | bv_wr_buf DEPTH 12, STAT_W 1 | 21,762 | 715.4 | not run |
 | bv_imul_route | bv_imul, operand router (2) | bv_imul_route | 869 | 966.4 | not run |
 | bv_imul_decode | bv_imul, decoder | bv_imul_decode | 219 | 898.6 | not run |
-| bv_fdiv_lane | bv_fdiv, lane (4) | bv_fdiv_lane | 8,783 | 1,456.7 | not run |
+| bv_fdiv_lane | bv_fdiv, lane (4) | bv_fdiv_lane | 8,783 | 1,456.7 | detailed route not finished (below) |
 | bv_fdiv_queue | bv_fdiv, unit queue | bv_uop_queue NREQ 2, REQ_DEPTH 2, STEP_W 5, DATA_W 103, MASK_REQ 1 | 15,560 | 691.0 | not run |
 | bv_fdiv_wbuf | bv_fdiv, write buffer | bv_wr_buf DEPTH 2, STAT_W 5 | 5,083 | 723.6 | not run |
 | bv_dot_tree | bv_dot, dot tree (4) | bv_dot_tree | 31,958 | 502.4 | not run |
@@ -260,29 +260,39 @@ synth-<piece>`) on the RTL of commit 78a25c1.
 | bv_perm_fadd32 | bv_perm, FP32 tree adder (8) | bv_perm_fadd HAS_D 0, TAG_W 7 | 2,917 | 1,064.8 | not run |
 | bv_perm_red | bv_perm, integer reduction | bv_perm_red META_W 11 | 30,583 | 588.7 | not run |
 | bv_perm_mask | bv_perm, mask unit | bv_perm_mask | 9,715 | 924.0 | not run |
-| bv_perm_compress | bv_perm, vcompress | bv_perm_compress |  |  | not run |
-| bv_perm_gather_pass | bv_perm, vrgather | bv_perm_gather_pass |  |  | not run |
-| bv_perm_slide | bv_perm, slides | bv_perm_slide |  |  | not run |
-| bv_perm_elem | bv_perm, element moves | bv_perm_elem |  |  | not run |
-| bv_perm_dec | bv_perm, decoder | bv_perm_dec UOP_W 330 |  |  | not run |
+| bv_perm_compress | bv_perm, vcompress | bv_perm_compress | 19,522 | 337.1 | not run |
+| bv_perm_gather_pass | bv_perm, vrgather | bv_perm_gather_pass | 32,409 | 572.2 | not run |
+| bv_perm_slide | bv_perm, slides | bv_perm_slide | 10,779 | 619.7 | not run |
+| bv_perm_elem | bv_perm, element moves | bv_perm_elem | 12,461 | -162.4 | not run |
+| bv_perm_dec | bv_perm, decoder | bv_perm_dec UOP_W 330 | 1,049 | 16.4 | not run |
 | bv_perm_queue | bv_perm, unit queue | bv_uop_queue NREQ 3, REQ_DEPTH 6, STEP_W 1, MASK_REQ 1, DATA_W 243, RELEASE 1, PASSES 1, PASS_W 4, RUN_REQ 4 | 39,239 | 688.6 | not run |
 | bv_perm_wbuf | bv_perm, write buffer | bv_wr_buf DEPTH 8, STAT_W 70, NOWR 1 | 17,802 | 737.0 | not run |
 | bv_vrf_bank | bv_vrf, bank (8) | bv_vrf_bank |  |  | not run |
-| bv_fma_lane_rest | bv_fma, lane glue (4) | bv_fma_lane without its slots | 1,173 | 553.6 | not run |
-| bv_fma_rest | bv_fma, top level | bv_fma without lanes, queue, write buffer, routers, decoder | 23,705 |  | not run |
-| bv_ialu_rest | bv_ialu, top level | bv_ialu without lanes, queue, write buffer, routers, decoder | 16,087 | 553.6 | not run |
+| bv_fma_lane_rest | bv_fma, lane glue (4) | bv_fma_lane without its slots | 1,165 | 1,063.2 | not run |
+| bv_fma_rest | bv_fma, top level | bv_fma without lanes, queue, write buffer, routers, decoder | 23,705 | 621.8 | not run |
+| bv_ialu_rest | bv_ialu, top level | bv_ialu without lanes, queue, write buffer, routers, decoder | 16,075 | 647.1 | not run |
 | bv_imul_rest | bv_imul, top level | bv_imul without lanes, dividers, queue, write buffer, routers, decoder | 11,203 | 724.0 | not run |
 | bv_fdiv_rest | bv_fdiv, top level | bv_fdiv without lanes, queue, write buffer | 6,232 | 639.4 | not run |
 | bv_dot_rest | bv_dot, top level and matrix latch | bv_dot without trees, result stage, queue | 13,371 | 751.1 | not run |
 | bv_perm_fred_rest | bv_perm, FP tree control | bv_perm_fred META_W 11 without adders | 19,684 | 798.6 | not run |
-| bv_perm_rest | bv_perm, top level | bv_perm without its sub-block pieces |  |  | not run |
-| bv_vrf_rest | bv_vrf, arbitration and crossbars | bv_vrf NRD 19, NWR 7 without banks |  |  | not run |
+| bv_perm_rest | bv_perm, top level | bv_perm without its sub-block pieces | 32,420 | 574.1 | not run |
+| bv_vrf_rest | bv_vrf, arbitration and crossbars | bv_vrf NRD 19, NWR 7 without banks | 139,873 | 645.7 | not run, too large (see known issues) |
 
-Pieces routed so far, each on the RTL of the commit given, with hold repaired to a 5 ps
-margin. Slacks are in picoseconds and every total negative slack is zero.
+No piece has finished detailed routing on the RTL of commit 78a25c1 yet. Two were
+routing at the time of writing (`make -C syn pnr-<piece>`, two threads each), and both
+met setup and hold at both corners after global routing, on global-route parasitics,
+with hold repaired to a 5 ps margin (slacks in picoseconds, every total negative slack
+zero):
 
-| Piece | RTL commit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Router violations | Unrouted nets | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
+| Piece | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Detailed route at the time of writing |
+|---|---|---|---|---|---|---|---|
+| bv_fdiv_lane | 8,612 | 1,111.1 | 1,051.0 | 36.1 | 1,581.9 | 5.1 | third iteration, 318 violations left after the second, 2.8 GB |
+| bv_fma_slot | 37,677 | 4,572.9 | 173.1 | 25.8 | 1,027.3 | 6.2 | first iteration, 20% done |
+
+The operand routers and decoders of bv_perm miss their budgets already before
+placement: bv_perm_elem by 162.4 ps (from `sew` through the element move to `data`)
+and bv_perm_dec keeps only 16.4 ps, because a piece without registers gets 1,200 ps from
+input to output (see known issues).
 
 ## Known issues
 
@@ -337,7 +347,8 @@ reads.
   the reset synchronizers are reported on their own line of `make synth` and left out of
   its figure, because they are timed after placement.
 - `make pnr` does not pass yet. It lists 46 pieces (see Layout pieces above), and only
-  bv_disp (on older RTL) has been routed. The others have not been run, because a piece of 30,000
+  bv_disp (on older RTL) has been routed. bv_fdiv_lane and bv_fma_slot were in detailed
+  route, and bv_vrf_bank was not synthesized. The others have not been run, because a piece of 30,000
   to 40,000 cells takes 1 to 1.5 hours and 9 to 12 GB in detailed route and only one runs
   at a time beside other work. bv_seq passed global route with positive setup and hold
   slack at both corners in three runs, but its detailed route needed more than 14 GB each
@@ -355,7 +366,10 @@ reads.
   before placement (`make synth`). The ports that a remainder piece gets for the pins of
   its removed sub-blocks carry the same budgets. Pieces without registers (operand
   routers and decoders) are timed against a virtual clock, so an input-to-output path
-  gets 1,200 ps, which is not the time it has inside its unit.
+  gets 1,200 ps, which is not the time it has inside its unit. bv_perm_elem misses it by
+  162.4 ps before placement and bv_perm_dec keeps 16.4 ps. bv_perm_elem's inputs come
+  from registers of bv_perm (`cur_sew`, the step and operand buffers), so it may get its
+  own input budget with that reason; this has not been done or checked.
 - `make ci` misses its half-hour aim on two cores, after three attempts. A fresh-clone
   `.ci/run` with an empty HOME, pinned to two cores (`taskset`, `nproc` 2) of the shared
   machine while another CI run and a whole-build synthesis used the other six, took 70.3
