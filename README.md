@@ -279,10 +279,10 @@ synth-<piece>`) on the RTL of commit 78a25c1.
 | bv_vrf_rest | bv_vrf, arbitration and crossbars | bv_vrf NRD 19, NWR 7 without banks | 139,873 | 645.7 | not run, too large (see known issues) |
 
 No piece has finished detailed routing on the RTL of commit 78a25c1 yet. Two were
-routing at the time of writing (`make -C syn pnr-<piece>`, two threads each), and both
-met setup and hold at both corners after global routing, on global-route parasitics,
-with hold repaired to a 5 ps margin (slacks in picoseconds, every total negative slack
-zero):
+routing at the time of writing (`make pnr` with `PNR_UNITS` set to the piece, two
+threads each). Both met setup and hold at both corners after global routing, on
+global-route parasitics, with hold repaired to a 5 ps margin (slacks in picoseconds,
+every total negative slack zero):
 
 | Piece | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Detailed route at the time of writing |
 |---|---|---|---|---|---|---|---|
