@@ -510,7 +510,7 @@ as follows.
   that had sent nothing may have been lost in the unit's queues, so each of them is
   either missing or sent whole.
 * Exactly one bus error is reported, with code 0, address 0, no overflow and not a
-  write, and ``buserr_valid`` is first sampled high at the third edge after
+  write, and ``buserr_valid`` is first sampled high at the fifth edge after
   ``axi_rst_n`` falls. A bus reset of an idle unit (``reset_bus``) reports none.
 
 ``reset_bus_busy`` and ``reset_bus_ar_waiting`` reset the bus in a copy loop through
@@ -520,8 +520,9 @@ have held when its store read it.
 
 ``reset_bus_first_cycle`` holds the bus in reset for 60 cycles while new loads and a
 store reach the unit. The trackers leave reset at the second edge that samples
-``axi_rst_n`` high, so ``axi_rready`` must be sampled high at the fourth edge and the
-first waiting read request at the fifth. The memory answers with no latency, so the
+``axi_rst_n`` high, so ``axi_rready`` must be sampled high at the fourth edge. The unit
+sees the trackers through a two-stage synchronizer, so the first waiting read request
+must be sampled at the seventh. The memory answers with no latency, so the
 first read's data returns while the next requests go out.
 
 ``reset_overlap_bus_first`` and ``reset_overlap_unit_first`` draw the gap between the

@@ -261,8 +261,8 @@ always @(posedge clk) begin
 end
 
 // One bus error (code 0, address 0) is reported for a bus reset that took transactions
-// away, and none for one that found the ports quiet. Its valid rises at the second edge
-// after the fall, so the third edge is the first to sample it high.
+// away, and none for one that found the ports quiet. Its valid rises at the fourth edge
+// after the fall, so the fifth edge is the first to sample it high.
 task automatic check_reset_reports();
   int unsigned wanted = u_mem.busy_bus_resets - phase_busy_resets;
   int unsigned taken;
@@ -287,9 +287,9 @@ task automatic check_reset_reports();
   if (taken != wanted)
     tb_error($sformatf(
              "%0d bus-error reports after %0d bus resets with transactions lost", taken, wanted));
-  if (wanted != 0 && report_edges != 3)
+  if (wanted != 0 && report_edges != 5)
     tb_error($sformatf(
-             "buserr_valid first sampled high at edge %0d after the bus reset fell, expected 3",
+             "buserr_valid first sampled high at edge %0d after the bus reset fell, expected 5",
              report_edges));
 endtask
 
@@ -574,9 +574,9 @@ task automatic test_reset_bus_kept_beat();
 endtask
 
 // Loads and a store wait through a bus reset that took reads and writes away. The
-// trackers leave reset at the second edge that samples axi_rst_n high, take read data from
-// the third and present the first waiting request from the fourth, so the fifth edge is
-// the first to sample it. The memory answers with no latency, so the first read's data
+// trackers leave reset at the second edge that samples axi_rst_n high and take read data
+// from the third. The unit sees them through a two-stage synchronizer and presents the
+// first waiting request from the sixth, so the seventh edge is the first to sample it. The memory answers with no latency, so the first read's data
 // returns while the next requests go out.
 task automatic test_reset_bus_first_cycle();
   int unsigned edges = 0;
@@ -630,9 +630,9 @@ task automatic test_reset_bus_first_cycle();
     if (first_rready != 4)
       tb_error($sformatf("axi_rready first sampled high at edge %0d after the release, expected 4",
                          first_rready));
-    if (first_ar != 5)
+    if (first_ar != 7)
       tb_error($sformatf(
-               "the waiting read request first sampled at edge %0d after the release, expected 5",
+               "the waiting read request first sampled at edge %0d after the release, expected 7",
                first_ar));
   end else begin
     tb_error("the bus reset ended before the new loads were answered");
