@@ -740,8 +740,9 @@ the kept-beat rule, and ``late_write_load`` fails when it is left out of the loa
 ordering check.
 
 The copy test returns due reads in the order they became due and measures from the
-first read beat to the last write beat, as the requirements do. Its testbench has 16
-tags, so it does not show the copy of the whole unit (see Known issues).
+first read beat to the last write beat, as the requirements do. It gives 27.5 to
+28.1 B a cycle each way over the four seeds. Its testbench has 16 tags, so the copy
+of the whole unit is measured at the top level (see Known issues).
 
 The element forms are measured by ``make test-lsu`` from the first read request to
 the last register write. A ``vlse32`` at LMUL 8 with a 64-byte stride reaches 0.49

@@ -141,9 +141,9 @@ average is given beside it as the figure with fill.
 | vluxei32 gather at LMUL 8 over 64 KB, same memory as the copy | reported, no target | 0.23 elements a cycle | `make test-top` (`perf_vluxei32`) |
 | vloxei32 ordered gather at LMUL 8, same memory as the copy | reported, no target | 0.23 elements a cycle (4.37 cycles an element) | `make test-top` (`perf_vloxei32`) |
 | vloxei32 ordered gather of 32 elements (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`ordered_gather_rate`) |
-| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 26.26 and 26.01 B a cycle (vlseg4e8), 15.88 and 26.77 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
+| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 27.13 and 25.76 B a cycle (vlseg4e8), 18.29 and 29.47 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
 | vsseg4e32 at EMUL 2 (LSU testbench) | reported, no target | 0.96 to 0.98 source slices a cycle | `make test-lsu` (`segment_store_rate`) |
-| vlseg4e32 at EMUL 2 (LSU testbench) | one destination slice a cycle in the drain | 0.72 to 0.73 destination slices a cycle, one memory latency included | `make test-lsu` (`segment_rate`) |
+| vlseg4e32 at EMUL 2 (LSU testbench) | one destination slice a cycle in the drain | 0.72 to 0.74 destination slices a cycle, one memory latency included | `make test-lsu` (`segment_rate`) |
 | vfredusum, vfwredusum at LMUL 8 (bv_perm testbench) | one source slice a cycle | 16 source slices read in 16 cycles at every SEW, 73 cycles from the launch handshake to completion | `make test-perm` (`fred_rate`) |
 | vredsum at LMUL 8, back to back | one source slice a cycle | 1.00 at every SEW (16.0 cycles an instruction; 17.4 with fill) | `make test-top` (`perf_perm_ired`) |
 | vfredusum and vfredmax at LMUL 8, back to back | one source slice a cycle | 1.00 each at every SEW (16.0 cycles an instruction; 20.1 and 17.5 with fill) | `make test-top` (`perf_perm_fred`) |
