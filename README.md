@@ -54,8 +54,9 @@ for one clock near 400 MHz on ASAP7.
 - bv_lsu: unit-stride, strided, indexed (ordered and unordered) and segment loads and
   stores at every EEW (masked and unmasked), fault-only-first loads including segment
   ones, unit-stride segment loads and stores moved in blocks (loads deinterleaved one
-  destination slice a cycle, stores interleaved one write beat a cycle), ordered indexed loads pipelined on ARID 0, whole-register and mask accesses, a 16-entry micro-TLB, 32 reads in flight
-  reordered into element order, 16 outstanding writes, load/store ordering by physical
+  destination slice a cycle, stores interleaved one write beat a cycle), ordered indexed loads pipelined on ARID 0, whole-register and mask accesses, a 16-entry micro-TLB, load and
+  store pipes of 16 micro-ops each, block loads read in bursts of up to four beats from
+  the first beat still needed, 32 reads in flight reordered into element order, 16 outstanding writes, load/store ordering by physical
   byte ranges, a fence handshake with micro-TLB flush, and bus-error reporting.
 - Build options that remove FP64, FP16/BF16 and the dot-product extension.
 - Top-level stress tests of the register-file arbitration and unit overlap: random
