@@ -250,7 +250,7 @@ synth-<piece>`) on the RTL of commit 78a25c1.
 | bv_imul_wbuf | bv_imul, write buffer | bv_wr_buf DEPTH 12, STAT_W 1 | 21,762 | 715.4 | not run |
 | bv_imul_route | bv_imul, operand router (2) | bv_imul_route | 869 | 966.4 | not run |
 | bv_imul_decode | bv_imul, decoder | bv_imul_decode | 219 | 898.6 | not run |
-| bv_fdiv_lane | bv_fdiv, lane (4) | bv_fdiv_lane | 8,783 | 1,456.7 | detailed route not finished (below) |
+| bv_fdiv_lane | bv_fdiv, lane (4) | bv_fdiv_lane | 8,783 | 1,456.7 | pass (below) |
 | bv_fdiv_queue | bv_fdiv, unit queue | bv_uop_queue NREQ 2, REQ_DEPTH 2, STEP_W 5, DATA_W 103, MASK_REQ 1 | 15,560 | 691.0 | not run |
 | bv_fdiv_wbuf | bv_fdiv, write buffer | bv_wr_buf DEPTH 2, STAT_W 5 | 5,083 | 723.6 | not run |
 | bv_dot_tree | bv_dot, dot tree (4) | bv_dot_tree | 31,958 | 502.4 | not run |
@@ -278,16 +278,15 @@ synth-<piece>`) on the RTL of commit 78a25c1.
 | bv_perm_rest | bv_perm, top level | bv_perm without its sub-block pieces | 32,420 | 574.1 | not run |
 | bv_vrf_rest | bv_vrf, arbitration and crossbars | bv_vrf NRD 19, NWR 7 without banks | 139,873 | 645.7 | not run, too large (see known issues) |
 
-No piece has finished detailed routing on the RTL of commit 78a25c1 yet. Two were
-routing at the time of writing (`make pnr` with `PNR_UNITS` set to the piece, two
-threads each). Both met setup and hold at both corners after global routing, on
-global-route parasitics, with hold repaired to a 5 ps margin (slacks in picoseconds,
-every total negative slack zero):
-
-| Piece | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Detailed route at the time of writing |
-|---|---|---|---|---|---|---|---|
-| bv_fdiv_lane | 8,612 | 1,111.1 | 1,051.0 | 36.1 | 1,581.9 | 5.1 | third iteration, 318 violations left after the second, 2.8 GB |
-| bv_fma_slot | 37,677 | 4,572.9 | 173.1 | 25.8 | 1,027.3 | 6.2 | first iteration, 20% done |
+bv_fdiv_lane passes `make pnr` (`PNR_UNITS=bv_fdiv_lane`, two threads) on the RTL of
+commit 78a25c1: 8,612 cells in 1,111.1 um2, no router violation and no unrouted net,
+setup slack 1,073.5 ps and hold slack 37.9 ps at the slow corner, setup 1,602.4 ps and
+hold 3.7 ps at the fast corner, every total negative slack zero. Its detailed route
+took 2 h 5 min of wall time on the loaded machine and peaked at 3.0 GB. bv_fma_slot was
+still in detailed route (first iteration, 20% done) at the time of writing. After
+global routing, on global-route parasitics, it had 37,677 cells in 4,572.9 um2, setup
+slack 173.1 ps and hold slack 25.8 ps at the slow corner, setup 1,027.3 ps and hold
+6.2 ps at the fast corner.
 
 The operand routers and decoders of bv_perm miss their budgets already before
 placement: bv_perm_elem by 162.4 ps (from `sew` through the element move to `data`)
@@ -347,8 +346,8 @@ reads.
   the reset synchronizers are reported on their own line of `make synth` and left out of
   its figure, because they are timed after placement.
 - `make pnr` does not pass yet. It lists 46 pieces (see Layout pieces above), and only
-  bv_disp (on older RTL) has been routed. bv_fdiv_lane and bv_fma_slot were in detailed
-  route, and bv_vrf_bank was not synthesized. The others have not been run, because a piece of 30,000
+  bv_disp (on older RTL) and bv_fdiv_lane pass. bv_fma_slot was in detailed route, and
+  bv_vrf_bank was not synthesized. The others have not been run, because a piece of 30,000
   to 40,000 cells takes 1 to 1.5 hours and 9 to 12 GB in detailed route and only one runs
   at a time beside other work. bv_seq passed global route with positive setup and hold
   slack at both corners in three runs, but its detailed route needed more than 14 GB each
