@@ -278,7 +278,7 @@ synth-<piece>`) on the RTL of commit 78a25c1.
 | bv_perm_rest | bv_perm, top level | bv_perm without its sub-block pieces | 32,420 | 574.1 | not run |
 | bv_vrf_rest | bv_vrf, arbitration and crossbars | bv_vrf NRD 19, NWR 7 without banks | 139,873 | 645.7 | not run, too large (see known issues) |
 
-bv_fdiv_lane passes `make pnr` (`PNR_UNITS=bv_fdiv_lane`, two threads) on the RTL of
+bv_fdiv_lane passes `make -C syn pnr-bv_fdiv_lane` (two threads) on the RTL of
 commit 78a25c1: 8,612 cells in 1,111.1 um2, no router violation and no unrouted net,
 setup slack 1,073.5 ps and hold slack 37.9 ps at the slow corner, setup 1,602.4 ps and
 hold 3.7 ps at the fast corner, every total negative slack zero. Its detailed route
@@ -288,7 +288,7 @@ global routing, on global-route parasitics, it had 37,677 cells in 4,572.9 um2, 
 slack 173.1 ps and hold slack 25.8 ps at the slow corner, setup 1,027.3 ps and hold
 6.2 ps at the fast corner.
 
-The operand routers and decoders of bv_perm miss their budgets already before
+Two pieces of bv_perm without registers miss their budgets already before
 placement: bv_perm_elem by 162.4 ps (from `sew` through the element move to `data`)
 and bv_perm_dec keeps only 16.4 ps, because a piece without registers gets 1,200 ps from
 input to output (see known issues).
