@@ -17,7 +17,7 @@ TB_VFLAGS := --cc --exe --main --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno
 # many minutes to optimize, and it uses only a few percent of the simulation time. It is
 # compiled like Verilator's cold code, unoptimized and with the matching header.
 TB_OPT ?= -O1
-tb_compile = big=$$(ls -S $(1)/Vtb_top___024root__*.cpp | grep -v Slow | head -n 1); \
+tb_compile = big=$$(ls -S $(1)/Vtb_top_*.cpp | grep -v Slow | head -n 1); \
   big=$$(basename $$big .cpp); \
   $(MAKE) --no-print-directory -C $(1) -f Vtb_top.mk -j 2 OPT_FAST=$(TB_OPT) \
     "--eval=$$big.o: override OPT_FAST =" \
