@@ -101,10 +101,10 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
        tags, so thirty-two tags alone left the copy at 26 to 28 B a cycle.
      - high
      - The load and store pipes hold sixteen micro-ops each (half the tags).
-     - ``top/perf_copy`` and ``top/perf_copy_unaligned``, seeds 1 to 4: the pipes hold
-       about 12 loads and 14.5 stores on average, and their cycle accounting puts no
-       idle read-channel cycle down to a full pipe. The copy still misses 28 B a cycle
-       (see the known issues of the README)
+     - ``top/perf_copy`` and ``top/perf_copy_unaligned``, seeds 1 to 4, pass: 28.57 to
+       28.87 B a cycle read and write. The pipes hold about 14 loads and 14 stores on
+       average, and the cycle accounting puts no idle read-channel cycle down to a full
+       pipe
    * - DR-12
      - Source 0x10004 with the kept beat read five pieces of the aligned 128-byte blocks
        (3, 4, 4, 4 and 1 beats), so 32 reorder buffer entries held 6.4 loads and were
@@ -112,10 +112,12 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - high
      - Unit-stride, whole-register, mask and unit-stride segment reads are bursts of up
        to four beats from the first beat still needed, split only at 4 KB, so a 512-byte
-       load that starts in the kept beat takes four entries.
+       load that starts in the kept beat takes four entries. With that alone the
+       entries filled with data answered ahead of older reads, so these reads are also
+       issued on ARID 0 and come back in order.
      - ``lsu/kept_beat_stream`` passes (five reads for the first unaligned 512-byte load,
-       four for each later one, every beat read once). ``top/perf_copy_unaligned`` reads
-       26.5 to 28.2 B a cycle over seeds 1 to 4, against 26.6 on seed 1 before
+       four for each later one, every beat read once). ``top/perf_copy_unaligned``
+       passes on seeds 1 to 4 (28.57 to 28.87 B a cycle read)
    * - DR-13
      - ``vse32 v8, (a0)`` then ``vle32 v16, (a0)``. A store left the load/store compare at
        its last write beat, before its write response, so the load issued in the next

@@ -305,9 +305,11 @@ the standard ones:
 
 Every burst is INCR with 32-byte beats (``AxSIZE`` = 5), ``AxCACHE`` = 0011 and
 ``AxPROT`` = 000. Reads use up to 32 IDs, and each read is one to four beats long and
-may start at any beat. ARID 1 to 31 have at most one read outstanding
-each. ARID 0 carries the reads of ordered indexed loads and can have up to 32 reads
-outstanding. The subordinate must return the reads of one ID in issue order, as AXI
+may start at any beat. ARID 0 carries the reads of unit-stride, whole-register, mask
+and unit-stride segment loads and of ordered indexed loads, and can have up to 32 reads
+outstanding. The other reads (strided, unordered indexed and the remaining segment
+loads) use the index of their reorder buffer entry, so ARID 1 to 31 have at most one
+read outstanding each. The subordinate must return the reads of one ID in issue order, as AXI
 requires, and must also perform the ARID 0 reads in issue order (read the memory
 bytes of each before those of the next), which AXI guarantees for device regions and
 which this interface requires of every region. Read data may return in any order

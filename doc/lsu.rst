@@ -214,8 +214,12 @@ takes four reads, and so does an unaligned one that starts in the kept beat (see
 below). For example, a load of 0x10204 to 0x10403 that takes the kept beat 0x10200
 reads 0x10220 to 0x1029f, 0x102a0 to 0x1031f, 0x10320 to 0x1039f and 0x103a0 to
 0x1041f. An unaligned load that reads its first beat needs 17 beats and five reads.
-Each read takes the next
-entry of the load reorder buffer, and the entry index is the ARID. A read is issued
+Each read takes the next entry of the load reorder buffer and is issued on ARID 0,
+which the subordinate answers in issue order. The drain takes the beats in order
+anyway. With the entry index as ARID, as element reads use it, a read answered ahead
+of an older one holds its entry until the older one has returned, and in the copy
+loop about half of the 32 entries held such data while the read channel waited for
+reads that could not be issued. A read is issued
 only when no older store that is not fully acknowledged overlaps the bytes the load
 needs from the burst. The compare uses the read's physical address against two sets
 of ranges: the complete physical ranges of older stores still in the store pipe,
@@ -307,7 +311,8 @@ answer in issue order, so memory is read in element order although reads with ot
 IDs are answered out of order. It issues one read a cycle while reorder buffer
 entries are free, with up to 32 reads in flight, like the unordered form. Because
 the ARID is not the entry index for these reads, every read issued on ARID 0 (the
-ordered ones and the reads of entry 0) pushes its entry into a 32-entry queue, and
+ordered ones, the block-form reads and the element reads of entry 0) pushes its entry
+into a 32-entry queue, and
 ARID 0 data is written to the entry at the head of that queue, which is popped with
 the entry's last beat. An ordered indexed store needs nothing of the kind, because
 every write goes out on AWID 0 in element order anyway.
@@ -625,11 +630,7 @@ Sizes
    * - micro-TLB
      - 16 entries, fully associative
    * - load and store pipes
-     - 16 instructions each
-   * - launch order queue
-     - 32 entries
-   * - load drain descriptor queues
-     - 16 entries each
+     - 8 instructions each
    * - load reorder buffer
      - 32 entries x 4 beats x 256 bits (32 Kbit RAM)
    * - write table (writes awaiting a response)
@@ -784,7 +785,7 @@ that a reset that lost transactions raises ``buserr_valid`` two edges later.
        60 cycles of read latency and 10% read-channel stalls
 
 ``make test-lsu`` runs the 43 tests with four seeds (0, 6, 8 and 10), 172 runs in
-all. Seeds 6, 8 and 10 are in the list because each found a fault in the
+all, and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.
 ``indexed_order`` fails when the ordered-load rule is removed, and the three segment
@@ -801,9 +802,13 @@ the kept-beat rule, and ``late_write_load`` fails when it is left out of the loa
 ordering check.
 
 The copy test returns due reads in the order they became due and measures from the
-first read beat to the last write beat, as the requirements do. It gives 27.5 to
-28.1 B a cycle each way over the four seeds. Its testbench has 16 tags, so the copy
-of the whole unit is measured at the top level (see Known issues).
+first read beat to the last write beat, as the requirements do. It gives 27.7 to
+28.2 B a cycle each way over the four seeds. Its testbench has 16 tags, so the copy
+of the whole unit is measured at the top level (``make test-top``, ``perf_copy`` and
+``perf_copy_unaligned``, seeds 1 to 4): 28.63 to 28.76 B a cycle read and write
+aligned, 28.57 to 28.87 read and 28.58 to 28.90 write unaligned, against the target
+of 28 and the ceiling of about 28.8 that 10% read-channel stalls leave. The tests'
+cycle accounting puts nearly every idle read-channel cycle down to those stalls.
 
 The element forms are measured by ``make test-lsu`` from the first read request to
 the last register write. A ``vlse32`` at LMUL 8 with a 64-byte stride reaches 0.49
@@ -829,17 +834,6 @@ they used before.
 Known issues
 ------------
 
-* The copy misses 28 B a cycle. At the top level (``make test-top``, ``perf_copy``
-  and ``perf_copy_unaligned``, seeds 1 to 4) it reads 26.29 to 27.14 B a cycle aligned
-  and 26.51 to 28.16 unaligned, and writes 25.75 to 26.51 and 25.94 to 27.48. The
-  tests' cycle accounting shows the reorder buffer full in about 70% of the cycles
-  with only about 16 reads in flight. The other entries hold data answered ahead of
-  an older read, which the in-order drain cannot take yet, and the drain waits for
-  reorder buffer data in 13 to 18% of the cycles. With the block-form reads on ARID 0,
-  answered in issue order, the same runs gave 28.57 to 28.87 B a cycle. That version
-  was run before the bus-side reset emptied the queue of ARID 0 entries, and after a
-  bus-side reset its new ARID 0 reads were paired with the entries of the lost ones.
-  It has not been run with the emptied queue.
 * A strided or indexed segment load writes its destination slices once per element,
   so a younger instruction that reads them waits for the load's completion.
 * A masked instruction's probe reads v0 in up to 16 chunks, and its rate is not

@@ -316,7 +316,9 @@ Loads and stores
 
 The load pipe splits an access into reads of up to four beats, each starting at the
 first beat still needed and never crossing 4 KB, and gives each read one of 32
-reorder-buffer entries, whose index is the ARID. Each pipe holds 16 micro-ops.
+reorder-buffer entries. These reads, and those of ordered indexed loads, are issued on
+ARID 0, which the subordinate answers in issue order, and the other element reads use
+their entry index as ARID. Each pipe holds 16 micro-ops.
 Responses arrive in any order; the buffer drains in allocation order through the
 aligner, one slice a cycle. The aligner keeps the last beat of a unit-stride load so
 that an unaligned stream reads each beat once. The store pipe reads store data from the

@@ -360,7 +360,7 @@ Ordering rules of the interface
      - ``r3_strided_store``, ``mem_indexed``, ``rand_mem_1`` to ``rand_mem_6``
      - none (line coverage only)
    * - Read data out of order between IDs, in order on ARID 0
-     - ``r5_vloxei_order``, ``r5_vloxei_pairs``, ``perf_copy``
+     - ``r5_vloxei_order``, ``r5_vloxei_pairs``, ``perf_vlse32``, ``perf_copy``
      - ``cover_read_out_of_order``, ``cover_lrb_full``
    * - A fence waits for the work before it, and a micro-TLB flush
      - ``fence_stores``, ``kept_beat_fence``

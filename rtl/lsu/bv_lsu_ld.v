@@ -370,7 +370,9 @@ module bv_lsu_ld #(
   // An ordered indexed load reads on ARID 0, which the subordinate answers (and, for a
   // device, performs) in issue order. Reorder buffer entry 0 reads on ARID 0 as well,
   // so every ARID 0 read queues its entry, and ARID 0 data goes to the oldest one.
-  assign ld_ar_id = ag_elem && op_ord_q[ag_e] ? LSU_ORD_ID : lrb_alloc_id;
+  // Block forms read on ARID 0 too. Their beats drain in order, so data answered ahead
+  // of an older read would only hold entries that later reads need.
+  assign ld_ar_id = !ag_elem || op_ord_q[ag_e] ? LSU_ORD_ID : lrb_alloc_id;
 
   wire ord_push = (ag_read || ag_eread) && ld_ar_id == LSU_ORD_ID;
   wire [LSU_LRB_ID_W-1:0] ord_entry;

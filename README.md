@@ -55,9 +55,10 @@ for one clock near 400 MHz on ASAP7.
   stores at every EEW (masked and unmasked), fault-only-first loads including segment
   ones, unit-stride segment loads and stores moved in blocks (loads deinterleaved one
   destination slice a cycle, stores interleaved one write beat a cycle), ordered indexed loads pipelined on ARID 0, whole-register and mask accesses, a 16-entry micro-TLB, load and
-  store pipes of 16 micro-ops each, block loads read in bursts of up to four beats from
-  the first beat still needed, 32 reads in flight reordered into element order, 16 outstanding writes, load/store ordering by physical
-  byte ranges, a fence handshake with micro-TLB flush, and bus-error reporting.
+  store pipes of 16 micro-ops each, block loads read in bursts of up to four beats on
+  ARID 0, 32 reads in flight reordered into element order, 16 outstanding writes,
+  load/store ordering by physical byte ranges, a fence handshake with micro-TLB flush,
+  and bus-error reporting.
 - Build options that remove FP64, FP16/BF16 and the dot-product extension.
 - Top-level stress tests of the register-file arbitration and unit overlap: random
   programs that keep every unit busy at LMUL 1 to 8 with chains between units
@@ -147,15 +148,15 @@ average is given beside it as the figure with fill.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dependent vfmacc.vv chain at LMUL 8, SEW 32 | at least 7.2 FMAs a cycle | 7.82 | `make test-top` (`perf_vfmacc`) |
-| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 26.29 to 27.14 read, 25.75 to 26.51 write over seeds 1 to 4 (missed) | `make test-top` (`perf_copy`) |
-| The same copy, unaligned source | at least 28 B a cycle each way | 26.51 to 28.16 read, 25.94 to 27.48 write over seeds 1 to 4 (missed) | `make test-top` (`perf_copy_unaligned`) |
+| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 28.63 to 28.76 read, 28.63 to 28.76 write over seeds 1 to 4 | `make test-top` (`perf_copy`) |
+| The same copy, unaligned source | at least 28 B a cycle each way | 28.57 to 28.87 read, 28.58 to 28.90 write over seeds 1 to 4 | `make test-top` (`perf_copy_unaligned`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory (LSU testbench) | reported, no target | 0.49 elements a cycle | `make test-lsu` (`strided_rate`) |
 | vluxei32 gather of 32 elements, same memory (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`gather_rate`) |
 | vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | 0.49 elements a cycle | `make test-top` (`perf_vlse32`) |
 | vluxei32 gather at LMUL 8 over 64 KB, same memory as the copy | reported, no target | 0.23 elements a cycle | `make test-top` (`perf_vluxei32`) |
-| vloxei32 ordered gather at LMUL 8, same memory as the copy | reported, no target | 0.23 elements a cycle (4.37 cycles an element) | `make test-top` (`perf_vloxei32`) |
+| vloxei32 ordered gather at LMUL 8, same memory as the copy | reported, no target | 0.23 elements a cycle (4.36 cycles an element) | `make test-top` (`perf_vloxei32`) |
 | vloxei32 ordered gather of 32 elements (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`ordered_gather_rate`) |
-| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 27.13 and 25.76 B a cycle (vlseg4e8), 18.29 and 29.47 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
+| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 28.85 and 28.44 B a cycle (vlseg4e8), 18.29 and 26.26 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
 | vsseg4e32 at EMUL 2 (LSU testbench) | reported, no target | 0.96 to 0.98 source slices a cycle | `make test-lsu` (`segment_store_rate`) |
 | vlseg4e32 at EMUL 2 (LSU testbench) | one destination slice a cycle in the drain | 0.72 to 0.74 destination slices a cycle, one memory latency included | `make test-lsu` (`segment_rate`) |
 | vfredusum, vfwredusum at LMUL 8 (bv_perm testbench) | one source slice a cycle | 16 source slices read in 16 cycles at every SEW, 73 cycles from the launch handshake to completion | `make test-perm` (`fred_rate`) |
@@ -264,7 +265,7 @@ synth-<piece>`) on the RTL of commit 78a25c1.
 | bv_imul_wbuf | bv_imul, write buffer | bv_wr_buf DEPTH 12, STAT_W 1 | 21,762 | 715.4 | not run |
 | bv_imul_route | bv_imul, operand router (2) | bv_imul_route | 869 | 966.4 | not run |
 | bv_imul_decode | bv_imul, decoder | bv_imul_decode | 219 | 898.6 | not run |
-| bv_fdiv_lane | bv_fdiv, lane (4) | bv_fdiv_lane | 8,783 | 1,456.7 | pass (below) |
+| bv_fdiv_lane | bv_fdiv, lane (4) | bv_fdiv_lane | 8,783 | 1,456.7 | detailed route not finished (below) |
 | bv_fdiv_queue | bv_fdiv, unit queue | bv_uop_queue NREQ 2, REQ_DEPTH 2, STEP_W 5, DATA_W 103, MASK_REQ 1 | 15,560 | 691.0 | not run |
 | bv_fdiv_wbuf | bv_fdiv, write buffer | bv_wr_buf DEPTH 2, STAT_W 5 | 5,083 | 723.6 | not run |
 | bv_dot_tree | bv_dot, dot tree (4) | bv_dot_tree | 31,958 | 502.4 | not run |
@@ -292,17 +293,18 @@ synth-<piece>`) on the RTL of commit 78a25c1.
 | bv_perm_rest | bv_perm, top level | bv_perm without its sub-block pieces | 32,420 | 574.1 | not run |
 | bv_vrf_rest | bv_vrf, arbitration and crossbars | bv_vrf NRD 19, NWR 7 without banks | 139,873 | 645.7 | not run, too large (see known issues) |
 
-bv_fdiv_lane passes `make -C syn pnr-bv_fdiv_lane` (two threads) on the RTL of
-commit 78a25c1: 8,612 cells in 1,111.1 um2, no router violation and no unrouted net,
-setup slack 1,073.5 ps and hold slack 37.9 ps at the slow corner, setup 1,602.4 ps and
-hold 3.7 ps at the fast corner, every total negative slack zero. Its detailed route
-took 2 h 5 min of wall time on the loaded machine and peaked at 3.0 GB. bv_fma_slot was
-still in detailed route (first iteration, 20% done) at the time of writing. After
-global routing, on global-route parasitics, it had 37,677 cells in 4,572.9 um2, setup
-slack 173.1 ps and hold slack 25.8 ps at the slow corner, setup 1,027.3 ps and hold
-6.2 ps at the fast corner.
+No piece has finished detailed routing on the RTL of commit 78a25c1 yet. Two were
+routing at the time of writing (`make pnr` with `PNR_UNITS` set to the piece, two
+threads each). Both met setup and hold at both corners after global routing, on
+global-route parasitics, with hold repaired to a 5 ps margin (slacks in picoseconds,
+every total negative slack zero):
 
-Two pieces of bv_perm without registers miss their budgets already before
+| Piece | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Detailed route at the time of writing |
+|---|---|---|---|---|---|---|---|
+| bv_fdiv_lane | 8,612 | 1,111.1 | 1,051.0 | 36.1 | 1,581.9 | 5.1 | third iteration, 318 violations left after the second, 2.8 GB |
+| bv_fma_slot | 37,677 | 4,572.9 | 173.1 | 25.8 | 1,027.3 | 6.2 | first iteration, 20% done |
+
+The operand routers and decoders of bv_perm miss their budgets already before
 placement: bv_perm_elem by 162.4 ps (from `sew` through the element move to `data`)
 and bv_perm_dec keeps only 16.4 ps, because a piece without registers gets 1,200 ps from
 input to output (see known issues).
@@ -313,20 +315,6 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 reason. The failing tests are also listed in `dv/known_failures.txt`, which `make test`
 reads.
 
-- Copy bandwidth below target with 32 tags, pipes of 16 micro-ops and four-beat
-  bursts: 26.29 to 27.14 B a cycle read and 25.75 to 26.51 write aligned, 26.51 to
-  28.16 and 25.94 to 27.48 unaligned over seeds 1 to 4, against 28 (`top/perf_copy`,
-  `top/perf_copy_unaligned`, seeds 1 to 4), after three attempts. The tests' cycle
-  accounting shows the load reorder buffer full in about 70% of the cycles with only
-  about 16 reads in flight: the other entries hold data that the memory answered ahead
-  of an older read and that the in-order drain cannot take yet. Issuing the block-form
-  reads on ARID 0, which the memory answers in issue order, gave 28.57 to 28.87 B a
-  cycle read and write on the same eight runs and passed 229 of the other 233 runs of
-  `make test-top`, but it is not in this design. In the other four, among them
-  `top/reset_bus_busy` and `top/reset_bus_ar_waiting`, reads issued on ARID 0 after a
-  bus-side reset were paired with the entries of the lost ARID 0 reads and wrote wrong
-  register data. The bus-side reset now empties the queue of ARID 0 entries, and the
-  block-form reads on ARID 0 have not been run with that change.
 - Strided and indexed segment loads write their destination slices once per element.
 - The bus-side reset tests (`top/reset_bus_*`, `top/reset_overlap_*`) see only what
   reached the AXI ports. A write that the unit's AXI queues held but had not presented
@@ -375,8 +363,8 @@ reads.
   the reset synchronizers are reported on their own line of `make synth` and left out of
   its figure, because they are timed after placement.
 - `make pnr` does not pass yet. It lists 46 pieces (see Layout pieces above), and only
-  bv_disp (on older RTL) and bv_fdiv_lane pass. bv_fma_slot was in detailed route, and
-  bv_vrf_bank was not synthesized. The others have not been run, because a piece of 30,000
+  bv_disp (on older RTL) has been routed. bv_fdiv_lane and bv_fma_slot were in detailed
+  route, and bv_vrf_bank was not synthesized. The others have not been run, because a piece of 30,000
   to 40,000 cells takes 1 to 1.5 hours and 9 to 12 GB in detailed route and only one runs
   at a time beside other work. bv_seq passed global route with positive setup and hold
   slack at both corners in three runs, but its detailed route needed more than 14 GB each
