@@ -630,7 +630,11 @@ Sizes
    * - micro-TLB
      - 16 entries, fully associative
    * - load and store pipes
-     - 8 instructions each
+     - 16 instructions each
+   * - launch order queue
+     - 32 entries
+   * - load drain descriptor queues
+     - 16 entries each
    * - load reorder buffer
      - 32 entries x 4 beats x 256 bits (32 Kbit RAM)
    * - write table (writes awaiting a response)

@@ -54,11 +54,13 @@ for one clock near 400 MHz on ASAP7.
 - bv_lsu: unit-stride, strided, indexed (ordered and unordered) and segment loads and
   stores at every EEW (masked and unmasked), fault-only-first loads including segment
   ones, unit-stride segment loads and stores moved in blocks (loads deinterleaved one
-  destination slice a cycle, stores interleaved one write beat a cycle), ordered indexed loads pipelined on ARID 0, whole-register and mask accesses, a 16-entry micro-TLB, load and
-  store pipes of 16 micro-ops each, block loads read in bursts of up to four beats on
-  ARID 0, 32 reads in flight reordered into element order, 16 outstanding writes,
-  load/store ordering by physical byte ranges, a fence handshake with micro-TLB flush,
-  and bus-error reporting.
+  destination slice a cycle, stores interleaved one write beat a cycle), whole-register
+  and mask accesses, a 16-entry micro-TLB, load and store pipes of 16 micro-ops each,
+  block loads read on ARID 0 in bursts of up to four beats from the first beat still
+  needed, ordered indexed loads pipelined on ARID 0, 32 reads in flight reordered into
+  element order, 16 outstanding writes, load/store ordering by physical byte ranges, a
+  fence handshake with micro-TLB flush, bus-error reporting, and a bus-side reset that
+  ends every outstanding transaction as one bus error while the unit runs on.
 - Build options that remove FP64, FP16/BF16 and the dot-product extension.
 - Top-level stress tests of the register-file arbitration and unit overlap: random
   programs that keep every unit busy at LMUL 1 to 8 with chains between units
@@ -265,7 +267,7 @@ synth-<piece>`) on the RTL of commit 78a25c1.
 | bv_imul_wbuf | bv_imul, write buffer | bv_wr_buf DEPTH 12, STAT_W 1 | 21,762 | 715.4 | not run |
 | bv_imul_route | bv_imul, operand router (2) | bv_imul_route | 869 | 966.4 | not run |
 | bv_imul_decode | bv_imul, decoder | bv_imul_decode | 219 | 898.6 | not run |
-| bv_fdiv_lane | bv_fdiv, lane (4) | bv_fdiv_lane | 8,783 | 1,456.7 | detailed route not finished (below) |
+| bv_fdiv_lane | bv_fdiv, lane (4) | bv_fdiv_lane | 8,783 | 1,456.7 | pass (below) |
 | bv_fdiv_queue | bv_fdiv, unit queue | bv_uop_queue NREQ 2, REQ_DEPTH 2, STEP_W 5, DATA_W 103, MASK_REQ 1 | 15,560 | 691.0 | not run |
 | bv_fdiv_wbuf | bv_fdiv, write buffer | bv_wr_buf DEPTH 2, STAT_W 5 | 5,083 | 723.6 | not run |
 | bv_dot_tree | bv_dot, dot tree (4) | bv_dot_tree | 31,958 | 502.4 | not run |
@@ -293,18 +295,17 @@ synth-<piece>`) on the RTL of commit 78a25c1.
 | bv_perm_rest | bv_perm, top level | bv_perm without its sub-block pieces | 32,420 | 574.1 | not run |
 | bv_vrf_rest | bv_vrf, arbitration and crossbars | bv_vrf NRD 19, NWR 7 without banks | 139,873 | 645.7 | not run, too large (see known issues) |
 
-No piece has finished detailed routing on the RTL of commit 78a25c1 yet. Two were
-routing at the time of writing (`make pnr` with `PNR_UNITS` set to the piece, two
-threads each). Both met setup and hold at both corners after global routing, on
-global-route parasitics, with hold repaired to a 5 ps margin (slacks in picoseconds,
-every total negative slack zero):
+bv_fdiv_lane passes `make -C syn pnr-bv_fdiv_lane` (two threads) on the RTL of
+commit 78a25c1: 8,612 cells in 1,111.1 um2, no router violation and no unrouted net,
+setup slack 1,073.5 ps and hold slack 37.9 ps at the slow corner, setup 1,602.4 ps and
+hold 3.7 ps at the fast corner, every total negative slack zero. Its detailed route
+took 2 h 5 min of wall time on the loaded machine and peaked at 3.0 GB. bv_fma_slot was
+still in detailed route (first iteration, 20% done) at the time of writing. After
+global routing, on global-route parasitics, it had 37,677 cells in 4,572.9 um2, setup
+slack 173.1 ps and hold slack 25.8 ps at the slow corner, setup 1,027.3 ps and hold
+6.2 ps at the fast corner.
 
-| Piece | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Detailed route at the time of writing |
-|---|---|---|---|---|---|---|---|
-| bv_fdiv_lane | 8,612 | 1,111.1 | 1,051.0 | 36.1 | 1,581.9 | 5.1 | third iteration, 318 violations left after the second, 2.8 GB |
-| bv_fma_slot | 37,677 | 4,572.9 | 173.1 | 25.8 | 1,027.3 | 6.2 | first iteration, 20% done |
-
-The operand routers and decoders of bv_perm miss their budgets already before
+Two pieces of bv_perm without registers miss their budgets already before
 placement: bv_perm_elem by 162.4 ps (from `sew` through the element move to `data`)
 and bv_perm_dec keeps only 16.4 ps, because a piece without registers gets 1,200 ps from
 input to output (see known issues).
@@ -363,8 +364,8 @@ reads.
   the reset synchronizers are reported on their own line of `make synth` and left out of
   its figure, because they are timed after placement.
 - `make pnr` does not pass yet. It lists 46 pieces (see Layout pieces above), and only
-  bv_disp (on older RTL) has been routed. bv_fdiv_lane and bv_fma_slot were in detailed
-  route, and bv_vrf_bank was not synthesized. The others have not been run, because a piece of 30,000
+  bv_disp (on older RTL) and bv_fdiv_lane pass. bv_fma_slot was in detailed route, and
+  bv_vrf_bank was not synthesized. The others have not been run, because a piece of 30,000
   to 40,000 cells takes 1 to 1.5 hours and 9 to 12 GB in detailed route and only one runs
   at a time beside other work. bv_seq passed global route with positive setup and hold
   slack at both corners in three runs, but its detailed route needed more than 14 GB each
