@@ -216,7 +216,7 @@ placement.
 | bv_perm_red (integer reduction tree), before the micro-op overlap | | 612 ps | `make synth-bv_perm_red` |
 | bv_perm_mask (population count, prefix OR) | 9,715 | 924 ps (prefix OR to the mask result register 927 ps, population count 950 ps) | `make synth-bv_perm_mask` |
 | bv_perm_fred (FP adder and compare-select trees), before the micro-op overlap | 98,136 | 805 ps | `make synth-bv_perm_fred` |
-| bv_lsu, with the element store stage | 264,323 | 520.3 ps (probe's field address add; store pipe 568.1, load pipe 633.3, AXI trackers 682.0, page queue 730.7 ps); 588.6 ps in the same flow on the RTL before the element store stage | `make synth-bv_lsu` |
+| bv_lsu, with the element store stage, before the sixteen-op pipes, four-beat bursts and bus-side reset of this release (not measured again) | 264,323 | 520.3 ps (probe's field address add; store pipe 568.1, load pipe 633.3, AXI trackers 682.0, page queue 730.7 ps); 588.6 ps in the same flow on the RTL before the element store stage | `make synth-bv_lsu` |
 
 Place and route (`make pnr PNR_UNITS=bv_disp`, two threads) passes bv_disp on the RTL
 of commit 1bceed5 (before the two-EEW source rule): 29,407 cells in 3,801.9 um2, no
@@ -360,6 +360,19 @@ reads.
   read pointer through the first vcompress step's selection slice and element count into
   the reservation count. The whole build was not synthesized again after that change or
   after the bv_fma wide-add fix (a change of operand selection in its decode).
+- The whole build has not been synthesized with thirty-two tags, the sixteen-op LSU
+  pipes and the bus-side reset (`make synth` figures above are from commit 7152a7e), and
+  `make synth-bv_lsu` has not been run on this release's LSU, whose load/store ordering
+  compares cover twice as many page ranges as before. Its logic step alone took more than
+  70 minutes on the loaded machine and was stopped. The doubled compares are an open
+  timing risk.
+- The synthesized netlist has not been simulated. The requirements ask that it pass one
+  top-level test and, started from unknown values in Icarus, leave reset with every
+  control output known. No make target does this yet.
+- Several LSU ports and signals still carry literal widths for slices, physical
+  addresses and page numbers, and not every complex module's opening comment is cut to
+  its purpose and operation yet (the LSU load pipe, drain, store pipe and probe run past
+  ten lines).
 - The figures before placement have no buffer tree on high-fanout nets. The paths from
   the reset synchronizers are reported on their own line of `make synth` and left out of
   its figure, because they are timed after placement.
