@@ -1,18 +1,10 @@
 // Load pipe: op queue, address generator and load reorder buffer
 //
-// Ops enter in program order and wait for their page slots from the page queue.
-// The address generator walks the current op in bursts of up to four beats, each
-// starting at the first beat still needed and ending at the page end at the
-// latest, and issues each burst into the next reorder buffer entry, after checking
-// its bytes against the complete ranges of older unacknowledged stores. The last
-// beat of a load is the kept beat candidate; the next load may take it instead
-// of reading it again unless a store that overlaps the beat was unacknowledged
-// at the read or has its page distributed since. An element op takes one page queue
-// entry a cycle and reads the beat of each element, with the element index and
-// offset queued beside the reorder buffer for the drain. Stores that have left
-// the store pipe are checked through its table of writes awaiting a response. Ops
-// count as received, in order, once every read has returned, and the drain writes
-// the register file.
+// The address generator walks each op in program order, in bursts of up to four beats
+// from the first beat still needed, or one beat per element for the element forms, and
+// issues every read into the next reorder buffer entry once its bytes clear the ranges
+// of older unacknowledged stores. The last beat of a load can be kept for the next load,
+// and the drain writes the register file in op order.
 module bv_lsu_ld #(
     parameter integer UOP_W = 330,
     parameter integer TAG_W = 5

@@ -1,17 +1,10 @@
 // Load drain: aligner from reorder buffer beats to register slices
 //
-// Ops drain in order, one destination slice a cycle. Slice j of an op with the
-// base address rotated by rot bytes takes its low part from beat j and its high
-// part from beat j+1 (beats counted from the base address's beat), so in steady
-// state every new beat completes one slice. The last beat popped stays in the
-// previous-beat register; it is the kept beat that the next load may start in.
-// Masked ops read their mask bits from v0 ahead of the data on their own port.
-// An element op takes one element a cycle from the element queue and its beat,
-// gathers the elements of one destination slice and writes it when the next
-// element falls in a later slice or the op ends. A unit-stride segment op collects
-// NFIELDS aligned slices of its byte stream (one group, holding the same elements of
-// every field) and hands the group to the field stage, which writes one field slice a
-// cycle while the next group is collected.
+// Ops drain in order, one destination slice a cycle, each slice formed from two
+// neighbouring beats so that every new beat completes one slice in steady state. The last
+// beat popped stays in the previous-beat register as the kept beat. Element ops gather
+// their elements slice by slice, and unit-stride segment ops hand each collected group of
+// fields to the field stage.
 module bv_lsu_ld_drain #(
     parameter integer TAG_W = 5
 ) (

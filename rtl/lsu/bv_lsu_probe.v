@@ -1,13 +1,9 @@
 // Probe engine: checks and translates every page of a memory op before its answer
 //
-// The probe takes one op at a time in program order. For a block form (unit-stride,
-// whole-register, mask) it finds the first active element of each of its one or two
-// pages from vstart, reading v0 in 32-bit chunks for a masked op, and pushes one page
-// queue entry per page: a translation, a skip or a stop marker. For an element form
-// (strided, indexed) it walks the active elements one a cycle and pushes one entry per
-// element with its physical address, looking up the micro-TLB only when the page
-// changes, and ends the op with a skip or stop entry. Indexed ops read their index
-// group one slice at a time on the mask port. The answer leaves with the last entry.
+// Ops are probed one at a time in program order. A block form pushes one page queue entry
+// per page (a translation, a skip or a stop marker), and an element form walks its active
+// elements one a cycle and pushes one entry per element, looking up the micro-TLB only
+// when the page changes. The answer leaves with the last entry.
 module bv_lsu_probe #(
     parameter integer UOP_W = 330,
     parameter integer TAG_W = 5

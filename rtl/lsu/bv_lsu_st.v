@@ -1,15 +1,10 @@
 // Store pipe: op queue, data reads, beat assembly and AXI writes
 //
-// Ops enter in program order. The data reader fetches each source slice once
-// the sequencer allows it, the assembler rotates slices into memory beats with
-// strobes, and the address generator splits the op into 256-byte aligned bursts,
-// each checked against the complete ranges of older loads that have not received
-// their data. Bursts on a page without active elements, or past a fault, are
-// dropped with their beats. An element op takes one page queue entry a cycle and
-// writes each element as a single beat, moved out of its source slice in the W
-// stage. Writes use one ID, so responses return in order. An op retires once
-// its last beat is sent, and the write table keeps the range of every write still
-// waiting for its response, for the load pipe to check.
+// Source slices are read under the sequencer's permissions and rotated into beats with
+// strobes, and each op is written in aligned bursts of up to 256 bytes (one beat per
+// element for the element forms) once its bytes clear the ranges of older loads still
+// owed data. Writes use one ID, so responses return in order, and the write table keeps
+// every write still waiting for its response for the load pipe to check.
 module bv_lsu_st #(
     parameter integer UOP_W = 330,
     parameter integer TAG_W = 5
