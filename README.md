@@ -370,9 +370,7 @@ reads.
   top-level test and, started from unknown values in Icarus, leave reset with every
   control output known. No make target does this yet.
 - Several LSU ports and signals still carry literal widths for slices, physical
-  addresses and page numbers, and not every complex module's opening comment is cut to
-  its purpose and operation yet (the LSU load pipe, drain, store pipe and probe run past
-  ten lines).
+  addresses and page numbers.
 - The figures before placement have no buffer tree on high-fanout nets. The paths from
   the reset synchronizers are reported on their own line of `make synth` and left out of
   its figure, because they are timed after placement.
