@@ -68,8 +68,10 @@ synthesis removes the other 31 from the cone. The make target runs the slices on
 core, after the reorder buffer's proof has started. The run of slice 0 also proves the
 two pool lemmas, and the runs of slices 1 to 31 assume them. At 16 tags a slice takes
 about 12 s of processor time. At 32 tags it took about 140 s (162 s for slice 0 with the
-lemmas), most of it in the induction step. Each run has a wall-clock limit of 600 s
-(``FORMAL_TIMEOUT``), which a slice stays below only on an unloaded core.
+lemmas), most of it in the induction step. Each run has a wall-clock limit of 1,800 s
+(``FORMAL_TIMEOUT``). The reorder buffer's proof at 8 entries takes about 75 s of
+processor time alone, but it ran past 600 s of wall time once beside the mutants and
+the coverage build, so the limit leaves room for a loaded machine.
 
 We tried one run over all 32 slices (word level, and gate level after ``techmap``) and
 a run with the slice index as a free constant. Neither finished its induction step in

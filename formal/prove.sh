@@ -8,7 +8,7 @@ set -u
 mode=${1:-proofs}
 out=${FORMAL_OUT:-build/formal}
 jobs=${FORMAL_JOBS:-$(nproc)}
-limit=${FORMAL_TIMEOUT:-600}
+limit=${FORMAL_TIMEOUT:-1800}
 mkdir -p "$out"
 case $mode in
   proofs | faults | all) ;;

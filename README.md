@@ -176,7 +176,7 @@ average is given beside it as the figure with fill.
 | bv_fma, LMUL 8 vfmacc.vv stream in its own testbench | one slice a cycle | 0.960 (1.0 in steady state) | `make test-fma` |
 | bv_dot, back-to-back vftrv4 at LMUL 8 | one vertex a cycle | 1.000 | `make test-dot` |
 | bv_imul, dependent vmul.vv at e32 m8 | one slice a cycle | 1.000 | `make test-imul` |
-| RTL line and branch coverage of the top-level tests | at least 90% each | lines 99.8% (5,801 of 5,814), branches 97.3% (5,997 of 6,165) | `make coverage` |
+| RTL line and branch coverage of the top-level tests | at least 90% each | lines 99.8% (5,860 of 5,873), branches 97.3% (6,015 of 6,183) | `make coverage` |
 | Test plan cover points reached by the top-level tests | every point | 43 of 43 | `make coverage` |
 | Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
 | LSU pipeline model, with the write table and a fence | no error, no deadlock | 375,662 states, no error | `make model` |
@@ -299,8 +299,10 @@ bv_fdiv_lane passes `make -C syn pnr-bv_fdiv_lane` (two threads) on the RTL of
 commit 78a25c1: 8,612 cells in 1,111.1 um2, no router violation and no unrouted net,
 setup slack 1,073.5 ps and hold slack 37.9 ps at the slow corner, setup 1,602.4 ps and
 hold 3.7 ps at the fast corner, every total negative slack zero. Its detailed route
-took 2 h 5 min of wall time on the loaded machine and peaked at 3.0 GB. bv_fma_slot was
-still in detailed route (first iteration, 20% done) at the time of writing. After
+took 2 h 5 min of wall time on the loaded machine and peaked at 3.0 GB. bv_fma_slot (`make
+pnr PNR_UNITS=bv_fma_slot`, two threads, same RTL) was still in its third detailed-route
+iteration after 3 h 40 min and 9.9 GB, with 9,951 violations after the first iteration
+and 1,747 after the second, and was stopped unfinished. After
 global routing, on global-route parasitics, it had 37,677 cells in 4,572.9 um2, setup
 slack 173.1 ps and hold slack 25.8 ps at the slow corner, setup 1,027.3 ps and hold
 6.2 ps at the fast corner.
@@ -375,7 +377,7 @@ reads.
   the reset synchronizers are reported on their own line of `make synth` and left out of
   its figure, because they are timed after placement.
 - `make pnr` does not pass yet. It lists 46 pieces (see Layout pieces above), and only
-  bv_disp (on older RTL) and bv_fdiv_lane pass. bv_fma_slot was in detailed route, and
+  bv_disp (on older RTL) and bv_fdiv_lane pass. bv_fma_slot did not finish detailed route, and
   bv_vrf_bank was not synthesized. The others have not been run, because a piece of 30,000
   to 40,000 cells takes 1 to 1.5 hours and 9 to 12 GB in detailed route and only one runs
   at a time beside other work. bv_seq passed global route with positive setup and hold
@@ -399,16 +401,18 @@ reads.
   from registers of bv_perm (`cur_sew`, the step and operand buffers), so it may get its
   own input budget with that reason; this has not been done or checked.
 - `make ci` misses its half-hour aim on two cores, after three attempts. A fresh-clone
-  `.ci/run` with an empty HOME, pinned to two cores (`taskset`, `nproc` 2) of the shared
-  machine while another CI run and a whole-build synthesis used the other six, took 70.3
-  minutes and 128.7 minutes of processor time: lint and elab 4.3 minutes of wall time,
-  test 34.5 (63.9 of processor time), mutants, formal, coverage and formal-sim 31.3. On
-  the same loaded machine the tree before the 53 top-level tests added in this release
-  took 65.4 minutes and 127.9 processor minutes, against 30.8 and 61.2 on a quieter
-  machine, so most of the rise comes from the load. A run of this release on four cores
-  (`nproc` 4) took 40.6 minutes. This is within
-  CI's two-hour limit. The mutant copies now reuse the unit testbenches' cached objects;
-  the top-level tests are the largest part.
+  `.ci/run` of this release with an empty HOME on all eight cores of the shared machine
+  (`nproc` 8), while a place-and-route run and a synthesis used about three of them, took
+  40 minutes and about 226 minutes of processor time: lint and elab 2.1 minutes of wall
+  time, test 11.7 (71 of processor time), mutants, formal, coverage and formal-sim 22.4
+  (117 of processor time, of which the mutants take 95). In that run the reorder buffer's
+  8-entry proof ran past its 600 s wall-clock limit beside the mutants (it takes 75 s
+  alone), so the limit was raised to 1,800 s and `make formal` was run again on its own.
+  The last release took 70.3 minutes on two cores of a loaded machine and 128.7 minutes
+  of processor time. This release was not run on two cores. At 226 processor minutes it
+  would need close to two hours there, near CI's limit: the mutants take 95 processor
+  minutes (the new eqy proofs of bv_imul, bv_fdiv and `rtl/lib` about 18 of them), and
+  the top-level model with thirty-two tags is larger.
 - The scoreboard is proved at 16 tags (the `TAGS` parameter of `bv_seq_sb`), not at the
   product's 32. At 32 tags a slice takes about 140 s of processor time instead of 12 s,
   so the 32 slices need about 75 minutes, and the wrap fault needs a BMC depth of 38,
