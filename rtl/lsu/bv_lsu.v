@@ -191,6 +191,7 @@ module bv_lsu #(
   ) u_pageq (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (1'b0),
       .push      (pageq_push),
       .push_data (pageq_push_data),
       .pop       (pageq_pop),
@@ -221,6 +222,7 @@ module bv_lsu #(
   ) u_launch (
       .clk(clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .push(ld_launch || st_launch),
       .push_data (st_launch ? {st_elem_launch, 1'b1, st_launch_entry} :
           {ld_elem_launch, 1'b0, ld_launch_entry}),

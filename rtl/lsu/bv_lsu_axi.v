@@ -180,6 +180,7 @@ module bv_lsu_axi (
   ) u_ar (
       .clk       (clk),
       .rst_n     (axi_rst_n),
+      .flush     (1'b0),
       .push      (ar_take),
       .push_data ({ar_req_id, ar_req_addr, ar_req_len}),
       .pop       (axi_arvalid && axi_arready),
@@ -194,6 +195,7 @@ module bv_lsu_axi (
   ) u_aw (
       .clk       (clk),
       .rst_n     (axi_rst_n),
+      .flush     (1'b0),
       .push      (aw_take),
       .push_data ({aw_req_addr, aw_req_len}),
       .pop       (axi_awvalid && axi_awready),
@@ -208,6 +210,7 @@ module bv_lsu_axi (
   ) u_w (
       .clk       (clk),
       .rst_n     (axi_rst_n),
+      .flush     (1'b0),
       .push      (w_load),
       .push_data ({w_take ? w_req_data : 256'd0, w_take ? w_req_strb : 32'd0, owed_head_last}),
       .pop       (axi_wvalid && axi_wready),

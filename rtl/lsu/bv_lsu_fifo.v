@@ -1,10 +1,11 @@
-// Flop FIFO of the load/store unit, power-of-two depth
+// Flop FIFO of the load/store unit, power-of-two depth, with a synchronous flush
 module bv_lsu_fifo #(
     parameter integer DEPTH = 4,
     parameter integer WIDTH = 8
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
+    input  wire                   flush,
     input  wire                   push,
     input  wire [      WIDTH-1:0] push_data,
     input  wire                   pop,
@@ -27,6 +28,10 @@ module bv_lsu_fifo #(
   // Pointers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fifo_rd_q    <= {PTR_W{1'b0}};
+      fifo_wr_q    <= {PTR_W{1'b0}};
+      fifo_count_q <= {(PTR_W + 1) {1'b0}};
+    end else if (flush) begin
       fifo_rd_q    <= {PTR_W{1'b0}};
       fifo_wr_q    <= {PTR_W{1'b0}};
       fifo_count_q <= {(PTR_W + 1) {1'b0}};

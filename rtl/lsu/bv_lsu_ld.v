@@ -377,42 +377,20 @@ module bv_lsu_ld #(
 
   // Entries of the ARID 0 reads in issue order. A bus reset loses them all, so the
   // queue is emptied then.
-  reg [LSU_LRB_ID_W-1:0] ord_entry_q[0:LSU_LRB_ENTRIES-1];
-  reg [LSU_LRB_ID_W-1:0] ord_rd_q;
-  reg [LSU_LRB_ID_W-1:0] ord_wr_q;
-  reg [LSU_LRB_ID_W:0] ord_count_q;
-  wire ord_pop = ld_r_valid && ld_r_id == LSU_ORD_ID && lrb_done_valid;
-
-  assign ord_valid = ord_count_q != {(LSU_LRB_ID_W + 1) {1'b0}};
-  assign ord_entry = ord_entry_q[ord_rd_q];
-  assign ord_count = ord_count_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ord_rd_q    <= {LSU_LRB_ID_W{1'b0}};
-      ord_wr_q    <= {LSU_LRB_ID_W{1'b0}};
-      ord_count_q <= {(LSU_LRB_ID_W + 1) {1'b0}};
-    end else if (ld_bus_lost) begin
-      ord_rd_q    <= {LSU_LRB_ID_W{1'b0}};
-      ord_wr_q    <= {LSU_LRB_ID_W{1'b0}};
-      ord_count_q <= {(LSU_LRB_ID_W + 1) {1'b0}};
-    end else begin
-      if (ord_push) begin
-        ord_wr_q <= ord_wr_q + 1'b1;
-      end
-      if (ord_pop) begin
-        ord_rd_q <= ord_rd_q + 1'b1;
-      end
-      ord_count_q <= ord_count_q + {{LSU_LRB_ID_W{1'b0}}, ord_push} -
-          {{LSU_LRB_ID_W{1'b0}}, ord_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ord_push) begin
-      ord_entry_q[ord_wr_q] <= lrb_alloc_id;
-    end
-  end
+  bv_lsu_fifo #(
+      .DEPTH(LSU_LRB_ENTRIES),
+      .WIDTH(LSU_LRB_ID_W)
+  ) u_ord (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (ld_bus_lost),
+      .push      (ord_push),
+      .push_data (lrb_alloc_id),
+      .pop       (ld_r_valid && ld_r_id == LSU_ORD_ID && lrb_done_valid),
+      .head_valid(ord_valid),
+      .head_data (ord_entry),
+      .count     (ord_count)
+  );
 
   assign ld_ar_addr = ag_elem ? {ag_epa[LSU_PA_W-1:5], 5'd0} : {ag_ppn, ag_va[11:5], 5'd0};
   assign ld_ar_len  = ag_elem ? 8'd0 : ag_beats_m1;
@@ -659,6 +637,7 @@ module bv_lsu_ld #(
   ) u_eq (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (1'b0),
       .push      (ag_eread || ag_eend),
       .push_data (eq_push_data),
       .pop       (eq_pop),
@@ -683,6 +662,7 @@ module bv_lsu_ld #(
   ) u_desc (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (1'b0),
       .push      (ag_finish || ag_edesc),
       .push_data (desc_push_data),
       .pop       (desc_pop),
@@ -697,6 +677,7 @@ module bv_lsu_ld #(
   ) u_mdesc (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (1'b0),
       .push      (mdesc_push),
       .push_data (mdesc_push_data),
       .pop       (mdesc_pop),

@@ -477,6 +477,7 @@ module bv_lsu_ld_drain #(
   ) u_mask (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (1'b0),
       .push      (dr_rd_data_valid),
       .push_data (dr_rd_mask),
       .pop       (mask_pop),

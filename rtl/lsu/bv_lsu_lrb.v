@@ -195,6 +195,7 @@ module bv_lsu_lrb #(
   ) u_out (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (1'b0),
       .push      (lrb_out_push),
       .push_data ({lrb_rd_off_q, lrb_ram_data}),
       .pop       (lrb_beat_pop),

@@ -358,6 +358,7 @@ module bv_lsu_st #(
   ) u_elem_stage (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (1'b0),
       .push      (st_elem_take),
       .push_data ({take_last, st_elem_data}),
       .pop       (aw_ewrite || aw_eend),
@@ -760,6 +761,7 @@ module bv_lsu_st #(
   ) u_rd_last (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (1'b0),
       .push      (rd_fire),
       .push_data (rd_final),
       .pop       (st_rd_data_valid),
@@ -774,6 +776,7 @@ module bv_lsu_st #(
   ) u_data (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (1'b0),
       .push      (st_rd_data_valid),
       .push_data ({data_last_in, st_rd_mask, st_rd_data}),
       .pop       (data_pop),
@@ -789,6 +792,7 @@ module bv_lsu_st #(
   ) u_beat (
       .clk(clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .push(asm_fire && asm_emit),
       .push_data (asm_elem ? {32'd0, data_head[255:0]} : {asm_strb_wide[31:0], asm_beat_wide[255:0]}),
       .pop(w_beat_done || w_eload),
@@ -817,6 +821,7 @@ module bv_lsu_st #(
   ) u_burst (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (1'b0),
       .push      (aw_push),
       .push_data (burst_push_data),
       .pop       (w_burst_done),
