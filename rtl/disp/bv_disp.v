@@ -456,8 +456,10 @@ module bv_disp (
   always @(posedge clk) begin
     if (s1_adv) begin
       disp_insn_s2 <= insn_s1;
-      disp_result_s2 <= dec_cfg ? {{(BV_XLEN - BV_VL_W) {1'b0}}, cfg_new_vl} :
-          (dec_noop ? dec_noop_result : {BV_XLEN{1'b0}});
+      // An illegal instruction returns no result
+      disp_result_s2 <= illegal_s1 ? {BV_XLEN{1'b0}} :
+          (dec_cfg ? {{(BV_XLEN - BV_VL_W) {1'b0}}, cfg_new_vl} :
+          (dec_noop ? dec_noop_result : {BV_XLEN{1'b0}}));
       disp_vl_valid_s2 <= dec_cfg && !illegal_s1;
       disp_vl_s2 <= cfg_new_vl;
       disp_vtype_s2 <= cfg_new_vtype;
