@@ -579,7 +579,9 @@ The table gives the outcome wherever two requests can meet on one address or res
        may take those bytes from the earlier read instead of reading memory again. It
        never does so when a store older than it wrote any byte of that beat after the
        beat was read, or was still unacknowledged when the beat was read. A fence drops
-       the kept beat. When the read of the beat was answered SLVERR or DECERR, a load
+       the kept beat, and so does a bus-side reset, so a load whose reads are issued
+       after the reset reads memory (see Bus-side reset alone for a load that took the
+       beat before it). When the read of the beat was answered SLVERR or DECERR, a load
        that takes the beat leaves its bytes of that beat unwritten. The error is
        reported once, for the failing read.
    * - Register-file requests of one bank (inside the unit)
@@ -648,8 +650,10 @@ way. The table gives the outcome for each kind.
        presented on AR, and one presented on AR but not yet taken)
      - The read fails as a whole, as if one of its beats had been answered SLVERR. None
        of its bytes are written to the register file, including beats that arrived
-       before the reset, and the destination keeps its old bytes there. A later load
-       that would have taken the kept beat of this read leaves those bytes unwritten
+       before the reset, and the destination keeps its old bytes there. The reset drops
+       the kept beat, so a load whose reads are issued after the reset reads that beat
+       from memory. A load that took the kept beat of this read before the reset, or at
+       an edge where the queues can still take a request, leaves those bytes unwritten
        too.
    * - A write whose address was taken but not all of whose beats were transferred on
        W

@@ -334,7 +334,8 @@ so the rule is:
   that overlaps the beat makes it unusable. Its range is registered first, so it
   takes effect one cycle later, and in that cycle a load that would take the beat
   reads it from memory instead;
-* a fence drops the candidate;
+* a fence drops the candidate, and so does a bus-side reset, because the read that
+  filled the beat may be lost. No load takes the candidate in the ``bus_lost`` cycle;
 * an element load drops it, and so does a load ended by a fault marker (a trimmed
   fault-only-first load, for example), because the beats it read before the marker
   pass through the drain after the candidate and replace it there.
@@ -490,9 +491,11 @@ returns nothing for the lost transactions, so nothing is answered either, and th
 pipes can settle all their bookkeeping in that cycle:
 
 * The reorder buffer completes every entry still owed beats and marks it failed, so
-  the drain writes none of its bytes. A kept beat from such a read carries the mark.
-* The load pipe counts every issued read of each op as returned and empties its queue
-  of ARID 0 entries.
+  the drain writes none of its bytes. A load that took such a read's last beat as the
+  kept beat before ``bus_lost`` leaves those bytes unwritten too.
+* The load pipe counts every issued read of each op as returned, empties its queue
+  of ARID 0 entries and drops the kept beat candidate, so a load that reaches that
+  beat later reads it from memory.
 * The store pipe marks every burst in its burst queue as lost (``w_lost_q`` counts
   them down from the head). A lost burst's beats are taken from the assembler and
   dropped instead of sent, as for a skipped page.
@@ -781,6 +784,10 @@ that a reset that lost transactions raises ``buserr_valid`` two edges later.
    * - kept_beat_trim
      - a fault-only-first load trimmed on its second page between a load and the next
        load that starts in its last beat
+   * - kept_beat_bus_reset
+     - a bus-side reset while the read of an unaligned load's last beat is the only one
+       open, then a load that starts in that beat: it reads the beat again and writes
+       memory's bytes
    * - page_queue_full
      - model counterexample: more pages in flight than the page queue holds, behind a
        slow overlapping store
@@ -858,7 +865,7 @@ that a reset that lost transactions raises ``buserr_valid`` two edges later.
      - ``vle32``/``vse32`` copy of 512-byte blocks from an unaligned source with 40 to
        60 cycles of read latency and 10% read-channel stalls
 
-``make test-lsu`` runs the 43 tests with four seeds (0, 6, 8 and 10), 172 runs in
+``make test-lsu`` runs the 48 tests with four seeds (0, 6, 8 and 10), 192 runs in
 all, and all pass. Seeds 6, 8 and 10 are in the list because each found a fault in the
 drain of a load that takes the kept beat. The kept-beat test fails when the kept-beat
 rule is removed, and five tests fail when the store-after-load check is removed.
@@ -871,6 +878,8 @@ removed, and when the interleaver ignores the mask (each planted in a copy of th
 RTL and run with seed 0).
 ``kept_beat_stream`` fails when the kept beat is never usable (row 19 of the mutant
 table), which costs only bandwidth.
+``kept_beat_bus_reset`` fails when the bus-side reset leaves the candidate in place
+(run with seed 0 on a copy of the RTL).
 With seeds 0 and 6, ``kept_beat_late_write`` fails when the write table is left out of
 the kept-beat rule, and ``late_write_load`` fails when it is left out of the load's
 ordering check.

@@ -878,6 +878,7 @@ module tb_lsu;
     mem.b_lat_min    = 0;
     mem.due_order    = 0;
     mem.w_hold       = 0;
+    mem.hold_read    = 0;
     loose_loads      = 0;
     ppn_salt         = 64'h3a5;
     fault_pct.delete();

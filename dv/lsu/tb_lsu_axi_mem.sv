@@ -38,6 +38,9 @@ module tb_lsu_axi_mem (
   int unsigned b_lat_max = 8;
   bit due_order = 0;
   bit w_hold = 0;
+  // With hold_read set, a read that covers hold_beat is never answered
+  bit hold_read = 0;
+  longint unsigned hold_beat = 0;
 
   // Memory and error pages
   byte unsigned mem[longint unsigned];
@@ -88,6 +91,10 @@ module tb_lsu_axi_mem (
     longint unsigned p = a >> 12;
     if (err_page.exists(p)) return err_page[p];
     return 2'd0;
+  endfunction
+
+  function automatic bit held(read_t r);
+    return hold_read && hold_beat >= r.addr && hold_beat < r.addr + 32 * r.beats;
   endfunction
 
   function automatic logic [255:0] beat_data(longint unsigned a);
@@ -153,7 +160,7 @@ module tb_lsu_axi_mem (
           foreach (reads[i]) begin
             automatic bit oldest = 1;
             for (int j = 0; j < i; j++) if (reads[j].id == reads[i].id) oldest = 0;
-            if (reads[i].due <= cycle && oldest) due.push_back(i);
+            if (reads[i].due <= cycle && oldest && !held(reads[i])) due.push_back(i);
           end
           if (due.size() > 0) cur = due[$urandom_range(due.size()-1)];
           // with due_order the read that became due first goes first

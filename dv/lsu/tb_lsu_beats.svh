@@ -107,3 +107,91 @@ task automatic t_kept_trim();
   run_prog(100000);
   end_test();
 endtask
+
+// The bus resets while the read of a load's last beat is the only transaction
+// outstanding. After the unit has recovered, and with no fence, a load that starts
+// right after the first one's last byte, in that beat, must read the beat from memory,
+// because the reset dropped the kept beat. The first load keeps its old bytes wherever
+// the lost read would have served it.
+task automatic t_kept_bus_reset();
+  logic [255:0] vrf_before[64];
+  begin_test("kept_beat_bus_reset", 26);
+  loose_loads = 1;
+  for (int i = 0; i < 6; i++) begin
+    int o = 8 + $urandom_range(15);
+    int vl = 40 + $urandom_range(150);
+    int first = ops.size();
+    int second;
+    int cycles = 0;
+    int n_ar;
+    bit reread = 0;
+    longint unsigned base = REGION_A + 1024 * i + o;
+    longint unsigned held_lo = 0;
+    longint unsigned held_hi = 0;
+    if ((o + vl) % 32 == 0) vl--;
+    mem.hold_beat = pa_of(base + vl - 1) & ~64'd31;
+    mem.hold_read = 1;
+    for (int s = 0; s < 64; s++) vrf_before[s] = vrf[s];
+    prog.push_back(op(0, 0, 8, base, vl));
+
+    // the held read alone on the bus, every other read of the load answered
+    while (cycles < 20000 && !(prog_idx == prog.size() && mem.reads.size() == 1 &&
+                               mem.held(mem.reads[0]))) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (cycles >= 20000) begin
+      fail("the read of the last beat never was the only one outstanding");
+      break;
+    end
+    held_lo = mem.reads[0].addr;
+    held_hi = mem.reads[0].addr + 32 * mem.reads[0].beats;
+    repeat (5) @(negedge clk);
+    axi_rst_n = 0;
+    @(negedge clk);
+    axi_rst_n = 1;
+    mem.hold_read = 0;
+    wait_idle_after_reset("a bus reset with the last read of a load open");
+    if (bus_reset_reports != i + 1)
+      fail($sformatf("%0d bus reset reports after %0d resets", bus_reset_reports, i + 1));
+
+    // the first load: bytes of the lost read keep their old values, the rest are written
+    for (int g = 0; g < vl; g++) begin
+      longint unsigned pa = pa_of(base + longint'(g));
+      int slice = field_slice(ops[first].it, 0, g);
+      bit lost = pa >= held_lo && pa < held_hi;
+      if (ops[first].got_be[slice][g%32] == lost) begin
+        fail($sformatf("first load byte %0d at %h %s", g, pa, lost ? "written" : "not written"));
+        break;
+      end
+      if (lost) begin
+        if (vrf[slice][(g%32)*8+:8] !== vrf_before[slice][(g%32)*8+:8])
+          fail($sformatf("first load byte %0d lost but changed", g));
+        ref_vrf[slice][(g%32)*8+:8] = vrf[slice][(g%32)*8+:8];
+      end
+    end
+
+    repeat (20) @(posedge clk);
+    n_ar = ar_log.size();
+    second = ops.size();
+    prog.push_back(op(0, 0, 16, base + vl, 40));
+    run_prog(20000);
+    for (int j = n_ar; j < ar_log.size(); j++)
+    if (mem.hold_beat >= ar_log[j] && mem.hold_beat < ar_log[j] + 32 * (ar_len_log[j] + 1))
+      reread = 1;
+    if (!reread) fail($sformatf("beat %h not read again after the bus reset", mem.hold_beat));
+
+    // the second load: every byte written with memory's value
+    for (int g = 0; g < 40; g++) begin
+      longint unsigned pa = pa_of(base + longint'(vl + g));
+      int slice = field_slice(ops[second].it, 0, g);
+      if (!ops[second].got_be[slice][g%32] || vrf[slice][(g%32)*8+:8] !== mem.rd_byte(pa)) begin
+        fail($sformatf("second load byte %0d at %h is %h, memory holds %h (%s)", g, pa,
+                       vrf[slice][(g%32)*8+:8], mem.rd_byte(pa),
+                       ops[second].got_be[slice][g%32] ? "written" : "not written"));
+        break;
+      end
+    end
+  end
+  end_test();
+endtask

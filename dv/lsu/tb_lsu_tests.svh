@@ -1194,4 +1194,5 @@ task automatic run_tests();
   if (only == "" || only == "t_kept_stream") t_kept_stream();
   if (only == "" || only == "t_kept_error") t_kept_error();
   if (only == "" || only == "t_kept_trim") t_kept_trim();
+  if (only == "" || only == "t_kept_bus_reset") t_kept_bus_reset();
 endtask

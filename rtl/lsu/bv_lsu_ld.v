@@ -295,11 +295,12 @@ module bv_lsu_ld #(
   // A store range distributed by the store pipe is registered before the kept-beat
   // check, to keep the store's own ordering compare out of this path. A take waits in
   // the cycle the registered range overlaps the candidate, before it is marked unusable.
+  // A take waits in the bus reset cycle as well, which drops the candidate.
   reg dist_valid_q;
   reg [LSU_PA_W-1:0] dist_lo_q;
   reg [LSU_PA_W-1:0] dist_hi_q;
   wire dist_hit;
-  wire                         ag_take = ag_first_q && cand_valid_q &&
+  wire                         ag_take = ag_first_q && cand_valid_q && !ld_bus_lost &&
       cand_usable_q && cand_ppn_q == ag_ppn && cand_beat_q == ag_va[11:5] && !dist_hit;
 
   // descriptors to the drain
@@ -581,8 +582,9 @@ module bv_lsu_ld #(
 
       // kept beat candidate
       // Beats that an op ended by a fault marker read before the marker replace
-      // the candidate in the drain.
-      if (ld_fence_drop || ag_edesc || ag_stop) begin
+      // the candidate in the drain. A bus reset drops it like a fence, because the
+      // read that fills it may be among the lost ones.
+      if (ld_fence_drop || ld_bus_lost || ag_edesc || ag_stop) begin
         cand_valid_q <= 1'b0;
       end else if (ag_null) begin
         // a skipped block passes through the drain and replaces the kept beat
