@@ -883,6 +883,50 @@ task automatic perm_rate_move(string name, logic [31:0] insn, real slices, int c
   print_reported($sformatf("%s_e32_m1_cycles", name), cycles_m1);
 endtask
 
+// Back-to-back vcompress at LMUL 8 and VLMAX with one selection mask in v16. The rate is
+// reported only, because a mask that leaves a partial last slice or spans two slices costs
+// a cycle an instruction.
+task automatic perm_compress_mask_rate(string name, int sew, logic [511:0] mask);
+  real cycles;
+  real average;
+  add_fence();
+  run_part();
+  for (int b = 0; b < 64; b += 8) u_core.preload(FRED_MASK + b, mask[b*8+:64]);
+  u_core.add(item_vec(enc_vlre(1, 8, 16, XA), FRED_MASK));
+  add_fence();
+  run_part();
+  perm_stream_steady(sew, 8, enc_opv(PERM_F6_COMPRESS, PERM_MVV, 24, 8, 16), 12, cycles, average);
+  tb_note($sformatf("vcompress e%0d %s (%0d of %0d selected): %0.2f cycles back to back (%0.2f with fill)",
+                    sew, name, $countones(mask), 4096 / sew, cycles, average));
+  print_reported($sformatf("vcompress_e%0d_m8_%s_cycles", sew, name), cycles);
+  print_reported($sformatf("vcompress_e%0d_m8_%s_cycles_with_fill", sew, name), average);
+endtask
+
+// A random mask of the given number of set bits among the first count
+function automatic logic [511:0] perm_random_mask(int count, int set);
+  logic [511:0] mask = '0;
+  for (int i = 0; i < count; i++) mask[i] = 1'b1;
+  while ($countones(mask) > set) mask[$urandom_range(0, count - 1)] = 1'b0;
+  return mask;
+endfunction
+
+task automatic perm_compress_masks();
+  logic [511:0] ones128 = {384'd0, {128{1'b1}}};
+  logic [511:0] random512;
+  for (int w = 0; w < 16; w++) random512[w*32+:32] = $urandom;
+  perm_compress_mask_rate("all_ones", 32, ones128);
+  perm_compress_mask_rate("all_but_bit0", 32, ones128 & ~512'd1);
+  perm_compress_mask_rate("elements_28_to_127", 32, ones128 & ~((512'd1 << 28) - 1));
+  perm_compress_mask_rate("elements_0_to_99", 32, (512'd1 << 100) - 1);
+  for (int k = 0; k < 4; k++)
+  perm_compress_mask_rate($sformatf("random_%0d", k), 32, perm_random_mask(128, $urandom_range(
+                          65, 127)));
+  perm_compress_mask_rate("all_ones", 8, '1);
+  perm_compress_mask_rate("all_but_bit0", 8, ~512'd1);
+  perm_compress_mask_rate("random", 8, random512);
+  perm_compress_mask_rate("random", 64, random512 & {448'd0, {64{1'b1}}});
+endtask
+
 task automatic test_perf_perm_move(string which);
   real rate;
   real rate_up;
@@ -906,7 +950,10 @@ task automatic test_perf_perm_move(string which);
       // Every destination slice takes a pass over the whole source group
       perm_rate_move("vrgather_vv", enc_opv(PERM_F6_RGATHER, PERM_IVV, 24, 8, 16), 256.0, 4, rate);
     end
-    default: perm_rate_move("vcompress", enc_opv(PERM_F6_COMPRESS, PERM_MVV, 24, 8, 16), 16.0, 8, rate);
+    default: begin
+      perm_rate_move("vcompress", enc_opv(PERM_F6_COMPRESS, PERM_MVV, 24, 8, 16), 16.0, 8, rate);
+      perm_compress_masks();
+    end
   endcase
   if (rate < 1.0) tb_error($sformatf("%s at %0.2f slices a cycle, target 1", which, rate));
   finish_with_dump();
