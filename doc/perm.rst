@@ -194,7 +194,9 @@ vcompress
 requester 0 and streams the ``vs2`` slices below vl on requester 1, one a step.
 The first step may run in the cycle that the last mask slice leaves the queue,
 because that slice goes straight to ``bv_perm_compress`` as well as into its
-buffer, so a ``vcompress`` behind another loses no cycle.
+buffer, so a ``vcompress`` with a mask of one slice behind another loses no cycle.
+A mask of two slices (SEW 8 at LMUL 8 with vl above 256) takes one cycle more for
+its first slice.
 ``bv_perm_compress`` packs the selected elements of the slice to the bottom by
 their prefix count and appends them behind the elements still pending from
 earlier slices (at most one slice less one element). The elements of a step below
@@ -205,9 +207,11 @@ fill a destination slice it is written with every byte enabled and the rest
 moves down. After the last source slice the remaining elements, if any, are
 written with byte enables for them alone, so every element from the count of
 selected bits on keeps its value. Their byte enables are formed in the cycle after the
-step, from the registered count. That last write is held in a register and
-enters the write buffer in the next cycle with room, while the next micro-op
-already runs. A step of the next micro-op that writes waits for it.
+step, from the registered count. When the last source slice also fills a
+destination slice, the remainder is a second write of that step. It waits in a
+register until the write buffer has room, and the first step of the next
+micro-op waits for it, which costs one cycle. The preload of the next mask
+still runs in that cycle.
 
 FP reductions
 -------------
@@ -785,6 +789,8 @@ fill and the drain of the pipelines (the dispatch, the first reads, the tree lat
 and the last completion) cancel. The average over the longer stream, fill and drain
 included, is printed beside it, and so is the same stream at LMUL 1. A rate below its
 target fails the test. ``vfredosum`` is timed over one stream of four instructions.
+``perf_perm_compress`` also times ``vcompress`` at LMUL 8 under other selection
+masks with *n* = 12, and reports those rates without failing.
 
 =====================================  =================  ======================  ======================
 figure                                 target             measured                test
@@ -807,7 +813,24 @@ at e32, LMUL 8                                            cycles; 17.2 and 17.1
                                        a cycle            258.4 with fill)
 ``vcompress.vm`` at e32, LMUL 8        1 slice a cycle    1.00 (16.0 cycles;      ``perf_perm_compress``
                                                           17.1 with fill, 3.5
-                                                          at LMUL 1)
+                                                          at LMUL 1), sparse
+                                                          random mask
+``vcompress.vm`` at LMUL 8, n = 12     1 slice a cycle    e32: 1.00 (16.0         ``perf_perm_compress``
+                                                          cycles) with all ones
+                                                          or elements 0 to 99,
+                                                          0.94 (17.0) with
+                                                          every element but 0,
+                                                          elements 28 to 127
+                                                          or random masks of
+                                                          74 to 100 selected
+                                                          elements.
+                                                          e8: 0.94 (17.0) with
+                                                          all ones, every
+                                                          element but 0 or a
+                                                          random mask. e64:
+                                                          1.00 (16.0) with a
+                                                          random mask of 35
+                                                          selected elements
 =====================================  =================  ======================  ======================
 
 The six-cycle target of ``vfredosum`` is one element per latency of the FMA slot (the

@@ -50,7 +50,8 @@ for one clock near 400 MHz on ASAP7.
   vfredmax through a pipelined FP adder tree and compare-select tree that take one
   source slice a cycle), mask logic, vcpop, vfirst,
   vmsbf/vmsif/vmsof, viota, vid and the scalar moves. Its micro-ops overlap, so slides,
-  gathers, vcompress and reductions of one kind follow each other without a gap.
+  gathers and reductions of one kind follow each other without a gap, and vcompress with
+  a gap of at most one cycle (see known issues).
 - bv_lsu: unit-stride, strided, indexed (ordered and unordered) and segment loads and
   stores at every EEW (masked and unmasked), fault-only-first loads including segment
   ones, unit-stride segment loads and stores moved in blocks (loads deinterleaved one
@@ -188,7 +189,8 @@ includes it.
 | vfredosum at LMUL 8 | one element per adder latency | 5.05, 5.10 and 5.20 cycles an element at SEW 16, 32 and 64 (five-cycle adder) | `make test-top` (`perf_perm_fredosum`) |
 | vslidedown.vx and vslideup.vx at e32 LMUL 8, back to back | one destination slice a cycle | 1.00 and 1.00 (16.0 cycles an instruction; 17.19 and 17.12 with fill) | `make test-top` (`perf_perm_slide`) |
 | vrgather.vv at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (256.0 cycles an instruction; 258.4 with fill) | `make test-top` (`perf_perm_gather`) |
-| vcompress.vm at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (16.0 cycles an instruction; 17.12 with fill) | `make test-top` (`perf_perm_compress`) |
+| vcompress.vm at e32 LMUL 8, back to back, sparse random mask (random bits 0 to 6 of each 32-bit word) | one source slice a cycle | 1.00 (16.0 cycles an instruction; 17.12 with fill) | `make test-top` (`perf_perm_compress`) |
+| vcompress.vm at LMUL 8, back to back, other masks (n = 12) | one source slice a cycle | e32: 1.00 (16.0 cycles an instruction) with all ones and with elements 0 to 99 set, 0.94 (17.0) with every element but 0, with elements 28 to 127 and with four random masks of 74 to 100 set bits. e8: 0.94 (17.0) with all ones, with every element but 0 and with a random mask. e64: 1.00 (16.0) with a random mask of 35 set bits | `make test-top` (`perf_perm_compress`) |
 | Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.963 | `make test-top` (`vertex_loop`) |
 | vfdot4 accuracy of the reference model on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
 | vfdot4 accuracy of bv_dot's RTL on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product, and bit for bit with the reference model | no violation; 0 of 105,000 groups (5,000 more with special operands) differ from the model | `make test-dot-accuracy` |
@@ -466,6 +468,12 @@ reads.
   and bv_ialu in one build, and bv_vrf, bv_imul, bv_dot and bv_fma alone with the RTL of
   commit 0ae0df2 around them (their modules are unchanged since). The cycle count of
   `gate_all` changes with Verilator's random seed, so it is not compared between builds.
+- Back-to-back vcompress misses one source slice a cycle for some selection masks: at
+  LMUL 8 it takes 17.0 cycles an instruction instead of 16.0 (`make test-top`,
+  `perf_perm_compress`, see Measured results). When the last source slice fills a
+  destination slice and leaves a remainder, the remainder waits in its register and
+  the next micro-op's first step waits for it. A selection mask of two slices (SEW 8 at
+  LMUL 8 with vl above 256) takes a preload cycle of its own. The two costs overlap.
 - The port check that no read and write of the same bytes are outstanding together
   works on whole beats, so only `axi_b_bunch` and `axi_r_bunch` use it. Elsewhere the
   order is checked through the data. No test has seen the unit refuse a read beat or a
