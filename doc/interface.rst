@@ -211,7 +211,8 @@ Bus error
      - out
      - 1
      - An AXI read or write answered SLVERR or DECERR. The first error is held until it
-       is taken.
+       is taken. It rises at the second rising edge of ``clk`` after the edge that
+       transfers the last beat of the failing read or the failing write response.
    * - ``buserr_ready``
      - in
      - 1
@@ -432,23 +433,30 @@ Completion and flags
 Each micro-op (one per accepted vector instruction that does work) sends one pulse on
 ``cmpl_valid`` when it finishes, with the floating-point flags and the saturation flag
 it raised. The order of these pulses is free. Discarded instructions send none.
+``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m`` and ``vfirst.m``, a memory instruction that
+traps and a fault-only-first load trimmed at *k* = ``vstart`` may send one pulse or
+none, and such a pulse carries no flags.
 
 Fence
 ~~~~~
 
 The fence orders the unit's work against the core. The core raises ``fence_valid`` and
 sends no dispatch request until ``fence_ready``. The unit answers when every request
-transferred before the fence has finished: answered, executed, every write acknowledged
-on B, every read returned, and every completion pulse sent. Requests still in the
-dispatch queue count, whether answered or not; requests discarded by a trap count as
-finished. With ``fence_flush_tlb`` set, the micro-TLB is emptied in the cycle of
-``fence_ready``, so every later access translates again.
+transferred before the fence has finished: answered (its response transferred),
+executed, every write acknowledged on B, every read returned, and every completion
+pulse sent. The core keeps taking responses while it waits for ``fence_ready``.
+Requests still in the dispatch queue count, whether answered or not; requests
+discarded by a trap count as finished. With ``fence_flush_tlb`` set, the micro-TLB is
+emptied in the cycle of ``fence_ready``, so every later access translates again.
 
 The core must use the fence:
 
-* before a scalar load or store that must be ordered after vector memory accesses, and
+* before a scalar load or store that must be ordered after vector memory accesses,
   before a vector memory access that must be ordered after scalar stores that may still
-  be in the core's store buffer (the core drains its own buffer first);
+  be in the core's store buffer (the core drains its own buffer first), and before a
+  vector memory access that must be ordered after scalar loads (for example after
+  acquiring data that another master wrote), because without a fence a unit-stride
+  load may take the last beat of the previous one instead of reading memory;
 * before every read or write of ``fflags``, ``fcsr``, ``vxsat`` and ``vcsr``, so that
   the flags of older instructions are all reported first;
 * with ``fence_flush_tlb``, around ``sfence.vma`` and on every change of effective
@@ -481,8 +489,8 @@ discarded, a write has their strobes low).
    * - Unit-stride segment (``vlseg<nf>e<eew>.v``, ``vlseg<nf>e<eew>ff.v``, ``vsseg``)
      - As unit-stride, over the bytes of segments [vstart, vl), or up to the end of
        the first page when the second page faults
-     - One single-beat write per field of each active segment, strobes on that
-       field's bytes only, in element and field order
+     - As unit-stride, over the bytes of segments [vstart, vl): bursts of the needed
+       beats of each aligned 256-byte block, strobes on the bytes of active segments
    * - Strided, indexed, and their segment forms
      - One single-beat read per field of each active segment, of the beat that holds
        it, in element and field order
