@@ -147,7 +147,9 @@ instruction word) in any of these cases. The check happens before anything is wr
 * A destination group overlaps a source group with a different EEW, other than in the
   cases RVV 1.0 allows: a narrower destination (including a mask) that starts at the
   first register of the source, or a wider destination whose last registers hold a
-  source with EMUL >= 1.
+  source with EMUL >= 1. The destination of a reduction is one register and may
+  overlap any source, as RVV 1.0 allows (``vwredsum.vs v9, v8, v16`` at SEW 32 and
+  LMUL 2 is legal).
 * The destination overlaps a source it must not overlap: ``vslideup``, ``vslide1up``,
   ``vfslide1up``, ``vrgather``, ``vrgatherei16``, ``vcompress``, ``viota``, ``vmsbf``,
   ``vmsif`` and ``vmsof`` (their vector sources), indexed segment loads (the index
