@@ -248,7 +248,8 @@ Translation
    * - ``xlt_req_valid``
      - out
      - 1
-     - The unit asks for the translation of one virtual page.
+     - The unit asks for the translation of one virtual page. Not gated with ``rst_n``
+       (see Reset).
    * - ``xlt_req_ready``
      - in
      - 1
@@ -265,7 +266,8 @@ Translation
      - in
      - 1
      - The answer, one cycle pulse, in request order, at least one cycle after the
-       request. Never backpressured.
+       request. Never backpressured. Every request taken is answered, also across a
+       reset of the unit alone (see Reset).
    * - ``xlt_rsp_ppn``
      - in
      - 44
@@ -509,9 +511,10 @@ Translation protocol
 --------------------
 
 The unit asks for one page at a time: after a request it waits for the answer before it
-sends the next. The TLB may answer differently for the same page from one request to the
-next. Every answer is used exactly once: the unit keeps each translation it needs for
-the execution of an instruction and never translates that page again for the same
+sends the next, also when the answer is owed from before a reset of the unit alone (see
+Reset). The TLB may answer differently for the same page from one request to the next.
+Every answer to a request sent since the last reset is used exactly once: the unit
+keeps each translation it needs for the execution of an instruction and never translates that page again for the same
 instruction, so a changed answer can only affect a later instruction. The one
 exception is an indexed access that leaves a page and comes back to it after the
 page's micro-TLB entry was replaced: the page is translated again, and every element
@@ -622,6 +625,23 @@ strobes low, and the responses of old transactions are taken and discarded. New 
 requests wait until no old transaction is outstanding, so a response is never matched
 to the wrong request, and the beats of a new store never join an old burst. No bus error
 is reported for the abandoned transactions.
+
+The TLB belongs to the core and stays up through ``rst_n`` alone, so it answers every
+request that it has taken, also one taken before the reset. The unit takes that answer
+and drops it, sends no translation request before it has arrived, and holds ``bv_idle``
+low while it is owed. A flag that ``rst_n`` alone does not reset records a request taken
+and not yet answered. It is reset, through a two-stage synchronizer, when a rising edge
+of ``clk`` samples ``rst_n`` and ``axi_rst_n`` low together, because the unit takes the
+two together as a reset of the TLB as well. A TLB must therefore not answer a request
+taken before both resets were low together, and a system that holds both low together
+(as at power-on) resets its TLB with them and keeps them low together for at least two
+cycles of ``clk``.
+
+``xlt_req_valid`` is not gated with ``rst_n`` like the other valid outputs of the unit.
+It comes from registers that the unit's internal reset clears on a clock edge, so it
+changes only at clock edges and falls at that edge rather than with ``rst_n``, and the
+TLB and the flag see the same transfers. A request taken before that edge is owed like
+any other, and one not yet taken is withdrawn.
 
 Bus-side reset alone
 ~~~~~~~~~~~~~~~~~~~~

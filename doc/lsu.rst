@@ -473,6 +473,16 @@ old response can never be matched to a new read with the same ID, and a new stor
 beats never fill an old burst. ``lsu_prb_ready``, ``lsu_ld_ready`` and
 ``lsu_st_ready`` rise one cycle after ``rst_n`` deasserts.
 
+The TLB stays up through a unit reset and answers what it took before it, so the
+probe keeps one flag out of the ``rst_n`` domain. ``xlt_owed_q`` is set when the TLB
+takes a request and cleared by the next answer. While it is set, ``xlt_req_valid`` and
+``prb_idle`` are held low. Only ``PS_XWAIT`` takes an answer (and fills the micro-TLB),
+and the probe reaches that state only through a request of its own, so an answer owed
+from before a reset arrives in another state and is dropped. The flag is reset by
+``xlt_rst_n``, which ``bv_top`` makes with a ``bv_rst_sync_both`` from
+``rst_n | axi_rst_n``, so it is cleared only when both resets are low together, and
+only at a clock edge.
+
 A bus-side reset alone drops the trackers' bus outputs at once and clears their
 queues and counts two edges later, so the pipes have to end what they had outstanding
 themselves. The trackers' alive flag (``axi_alive``) falls with ``axi_rst_n``,
@@ -719,7 +729,8 @@ The unit has its own testbench in ``dv/lsu`` (``make test-lsu``). It drives the 
 ports with a behavioural dispatch and sequencer (tags, RDSET/WRSET permissions with
 the scoreboard rules, launch from an in-order memory queue), a register file with
 random grants and the two-cycle read latency, a translation port that can fault on
-any request and whose mapping can change, and an AXI memory with random latency,
+any request, whose mapping can change and whose walk goes on through a unit reset
+alone, and an AXI memory with random latency,
 out-of-order and interleaved read IDs (reads of one ID in issue order), SLVERR and
 DECERR pages and backpressure on every channel. Writes become visible in memory with their response, so reads race
 with them. A reference model applies every instruction in program order when it is
@@ -733,7 +744,8 @@ translation model answers a page it was asked for again with the same fault stat
 so the model can attribute every element to one answer. The bound checkers
 ``bv_lsu_chk``, ``bv_lsu_lrb_chk``, ``bv_lsu_probe_chk`` (page queue entries of each
 form in element and field order, each element op ended by one SKIP or STOP entry, at
-most two entries for a block form), ``bv_lsu_ld_chk``, ``bv_lsu_st_chk`` (no read
+most two entries for a block form, only the answers to the probe's own requests
+taken), ``bv_lsu_ld_chk``, ``bv_lsu_st_chk`` (no read
 or write request without a translated page queue entry or page slot, so nothing at or
 past a fault marker reaches AXI) and ``bv_lsu_st_rd_chk`` (a refused read request held
 unchanged, its permission visible whenever the port names its tag, the port naming the

@@ -507,6 +507,11 @@ Resets
    * - Core reset alone with reads outstanding and a write burst half sent (DR-15)
      - ``reset_unit``
      - ``cover_reset_core_busy``
+   * - Core reset alone during a translation walk, answered after the release, with
+       new loads and a store to other pages (odd seeds) or nothing sent until the answer
+       (even seeds)
+     - ``reset_unit_xlt_owed``
+     - ``cover_reset_core_busy``
    * - Bus reset with the core reset high and work in flight
      - ``reset_bus_busy`` (``reset_bus`` resets the bus while the unit is idle)
      - ``cover_reset_bus_busy``

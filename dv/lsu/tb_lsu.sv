@@ -14,6 +14,9 @@ module tb_lsu;
   always #5 clk = ~clk;
   logic             rst_n;
   logic             axi_rst_n;
+  // The TLB and the unit's record of an owed answer reset only with both sides
+  logic             xlt_rst_n;
+  assign xlt_rst_n = rst_n || axi_rst_n;
 
   // ---------------------------------------------------------------------------
   // DUT ports
@@ -338,6 +341,7 @@ module tb_lsu;
   longint unsigned shadow_at_probe[longint unsigned];
   int xlt_due;
   bit xlt_busy;
+  bit xlt_abandoned;
   longint unsigned xlt_vpn_q;
   bit xlt_store_q;
 
@@ -349,15 +353,19 @@ module tb_lsu;
     return {vpn[51:0], 11'd0, store};
   endfunction
 
+  // A walk keeps going through a reset of the unit alone, and its answer, which
+  // belongs to no op of the test any more, is sent after the release
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!xlt_rst_n) begin
       xlt_rsp_valid <= 0;
       xlt_busy      <= 0;
       xlt_req_ready <= 0;
     end else begin
       xlt_rsp_valid <= 0;
+      if (!rst_n && xlt_busy) xlt_abandoned = 1;
       if (xlt_req_valid && xlt_req_ready) begin
         if (xlt_busy) fail("second translation request outstanding");
+        xlt_abandoned = 0;
         xlt_busy <= 1;
         xlt_vpn_q <= xlt_req_vpn;
         xlt_store_q <= xlt_req_store;
@@ -377,8 +385,10 @@ module tb_lsu;
           xlt_rsp_valid <= 1;
           xlt_rsp_ppn   <= r.ppn[43:0];
           xlt_rsp_fault <= r.fault;
-          window.push_back(r);
-          if (r.fault == 0) shadow[shadow_key(r.vpn, r.store)] = r.ppn;
+          if (!xlt_abandoned) begin
+            window.push_back(r);
+            if (r.fault == 0) shadow[shadow_key(r.vpn, r.store)] = r.ppn;
+          end
           xlt_busy <= 0;
         end else begin
           xlt_due <= xlt_due - 1;

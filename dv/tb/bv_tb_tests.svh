@@ -882,6 +882,7 @@ task automatic run_test(string name);
     "dr14": test_dr14(6);
     "trap_bus_reset": test_trap_bus_reset(4);
     "trap_unit_reset": test_trap_unit_reset();
+    "reset_unit_xlt_owed": test_reset_unit_xlt_owed();
     "scalar_move_vstart": test_scalar_move_vstart();
     "gatherei16_dest": test_gatherei16_dest();
     "edge_random_fault": test_edge_random("fault", 400);

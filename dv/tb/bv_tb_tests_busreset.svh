@@ -1,4 +1,5 @@
-// Top-level tests of the bus-side reset under traffic and of its overlap with the unit reset
+// Top-level tests of the bus-side reset under traffic, of its overlap with the unit reset,
+// and of the unit reset during a translation walk
 
 // Load bytes whose outcome a bus reset decides: address, first register, byte count
 typedef struct {
@@ -828,6 +829,100 @@ task automatic test_reset_bus_busy(bit ar_waiting = 1'b0);
   check_reset_reports();
   check_copy_outcome(32);
   final_check(0);
+endtask
+
+// rst_n alone while the TLB walks for the page of a vle32.v (page A, 60 to 100 cycles).
+// The walk goes on through the reset and is answered after the release. In odd seeds the
+// core sends whole-register loads from page C and a vse32.v to page B at the release, and
+// none of their translation requests may go out before the answer of page A has arrived.
+// In even seeds the core waits for that answer, and bv_idle must stay low until it comes.
+// Every access must reach its own page's frame, as the reference model checks.
+task automatic test_reset_unit_xlt_owed();
+  longint unsigned page_a = BUF_A + 4096 * $urandom_range(1, 7);
+  longint unsigned page_b = BUF_B + 4096 * $urandom_range(1, 7);
+  longint unsigned page_c = BUF_C + 4096 * $urandom_range(1, 7);
+  int unsigned across = u_tlb.answers_across_reset;
+  bit wait_for_answer = seed % 2 == 0;
+  bit started = !wait_for_answer;
+  longint unsigned release_at;
+  longint unsigned answer_at = 0;
+  longint unsigned request_at = 0;
+  scramble_pages = 1;
+  u_core.add_zero_prologue();
+  fill_random(page_a, 4096);
+  fill_random(page_b, 4096);
+  fill_random(page_c, 4096);
+  run_part();
+  wait_quiet();
+
+  // The load whose walk the reset meets
+  xlt_ready_pct = 100;
+  xlt_lat_min = 60;
+  xlt_lat_max = 100;
+  add_vsetvli(32, 1, 16);
+  u_core.add(item_vec(enc_vle(32, 8, XA), page_a + 64 * $urandom_range(0, 60)));
+  fork
+    run_part();
+  join_none
+  `BV_WAIT_FOR(u_tlb.walks.size() != 0 && u_tlb.request_vpn == page_a >> 12, 2000,
+               "the walk of page A")
+  wait_cycles($urandom_range(1, 10));
+  fork
+    pulse_resets(1, 0, $urandom_range(1, 4));
+  join_none
+  wait (!rst_n);
+  wait (!u_core.running);
+  xlt_lat_min = 1;
+  xlt_lat_max = 4;
+  u_core.check_flags_at_reset();
+  u_core.model_fflags = u_core.dut_fflags;
+  u_core.model_vxsat = u_core.dut_vxsat;
+  u_core.unit_reset_state();
+  u_core.program_items.delete();
+
+  // Loads from page C, a store to page B, and page A again
+  u_core.add(item_vec(enc_vlre(8, 32, 16, XA), page_c + 64 * $urandom_range(0, 8)));
+  u_core.add(item_vec(enc_vlre(1, 32, 9, XA), page_c + 2048));
+  add_vsetvli(32, 1, 16);
+  u_core.add(item_vec(enc_vse(32, 16 + $urandom_range(0, 7), XB),
+                      page_b + 64 * $urandom_range(0, 60)));
+  u_core.add(item_vec(enc_vle(32, 10, XA), page_a + 64 * $urandom_range(0, 60)));
+  if (!wait_for_answer) begin
+    fork
+      run_part();
+    join_none
+  end
+  wait (rst_n);
+  release_at = cycle;
+  if (u_tlb.walks.size() == 0) tb_error("the walk of page A ended before the reset did");
+
+  // Sampled between edges, so a transfer is seen before the edge that takes it
+  for (int unsigned n = 0; n < 2000 && (answer_at == 0 || request_at == 0); n++) begin
+    @(negedge clk);
+    if (answer_at == 0) begin
+      if (bv_idle) tb_error("bv_idle is high while the answer of page A is owed");
+      if (xlt_rsp_valid) answer_at = cycle;
+    end
+    if (request_at == 0 && xlt_req_valid && xlt_req_ready) request_at = cycle;
+    if (answer_at != 0 && !started) begin
+      // Nothing else is in flight, so the unit goes idle once the answer is taken
+      @(negedge clk);
+      if (!bv_idle) tb_error("bv_idle is low after the answer of page A");
+      started = 1;
+      fork
+        run_part();
+      join_none
+    end
+  end
+  tb_note($sformatf("answer of page A %0d cycles, next request %0d cycles after the release",
+                    answer_at - release_at, request_at - release_at));
+  if (answer_at == 0 || request_at == 0) tb_error("no answer of page A or no later request");
+  else if (request_at <= answer_at)
+    tb_error("a translation request went out while page A's answer was owed");
+  if (u_tlb.answers_across_reset != across + 1)
+    tb_error("the walk of page A was not answered after the reset");
+  wait fork;
+  finish_with_dump();
 endtask
 
 `undef BV_WAIT_FOR

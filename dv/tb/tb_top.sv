@@ -218,6 +218,7 @@ module tb_top;
   bv_tb_tlb u_tlb (
       .clk          (clk),
       .rst_n        (rst_n),
+      .axi_rst_n    (axi_rst_n),
       .xlt_req_valid(xlt_req_valid),
       .xlt_req_ready(xlt_req_ready),
       .xlt_req_vpn  (xlt_req_vpn),
@@ -312,6 +313,7 @@ module tb_top;
   // outputs low up to the fourth.
   bit power_on_edge = 1;
   int unsigned axi_release_edges = 0;
+  int unsigned unit_low_edges = 0;
   always @(posedge clk) begin
     if (!axi_rst_n && !power_on_edge &&
         (axi_arvalid || axi_rready || axi_awvalid || axi_wvalid || axi_bready))
@@ -324,7 +326,11 @@ module tb_top;
     if (axi_rst_n && axi_release_edges <= 4 && (axi_arvalid || axi_awvalid || axi_wvalid))
       tb_error($sformatf("an AXI valid output high at edge %0d after the bus reset ended",
                          axi_release_edges));
-    if (!rst_n && !power_on_edge && xlt_req_valid) tb_error("xlt_req_valid is high in reset");
+    // xlt_req_valid falls on the edge at which the unit's reset asserts
+    if (!rst_n) unit_low_edges++;
+    else unit_low_edges = 0;
+    if (unit_low_edges > 2 && !power_on_edge && xlt_req_valid)
+      tb_error("xlt_req_valid is high in reset");
     power_on_edge = 0;
     if (fence_valid && fence_ready && !u_mem.quiet_at_fence())
       tb_error("fence answered with AXI transactions outstanding");

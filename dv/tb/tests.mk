@@ -43,7 +43,8 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   reset_bus_trap:1 reset_bus_trap:2 reset_bus_kept_beat:1 reset_bus_kept_beat:2 \
   reset_bus_first_cycle:1 reset_bus_first_cycle:2 reset_overlap_bus_first:1 \
   reset_overlap_bus_first:2 reset_overlap_bus_first:4 reset_overlap_unit_first:1 \
-  reset_overlap_unit_first:2 reset_overlap_unit_first:4 \
+  reset_overlap_unit_first:2 reset_overlap_unit_first:4 reset_unit_xlt_owed:1 \
+  reset_unit_xlt_owed:2 reset_unit_xlt_owed:3 reset_unit_xlt_owed:4 \
   bus_error_overflow:1 random_mix:1 random_mix:2 random_mix:3 \
   vertex_loop:1 dot4_cancel:1 dot4_frm:1 dot4_frm:2 dot4_vstart:1 dot4_vstart:2 \
   dot_random:1 dot_random:2 dot_random:3 \

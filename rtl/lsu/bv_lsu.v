@@ -13,6 +13,7 @@ module bv_lsu #(
     clk,
     rst_n,
     axi_rst_n,
+    xlt_rst_n,
     disp_prb_valid,
     lsu_prb_ready,
     disp_prb_uop,
@@ -116,6 +117,7 @@ module bv_lsu #(
   input wire clk;
   input wire rst_n;
   input wire axi_rst_n;
+  input wire xlt_rst_n;
 
   // probe
   input wire disp_prb_valid;
@@ -258,6 +260,7 @@ module bv_lsu #(
   ) u_probe (
       .clk              (clk),
       .rst_n            (rst_n),
+      .xlt_rst_n        (xlt_rst_n),
       .prb_alive        (lsu_alive_q),
       .disp_prb_valid   (disp_prb_valid),
       .lsu_prb_ready    (lsu_prb_ready),

@@ -6,6 +6,7 @@ module bv_lsu_chk #(
     input logic               clk,
     input logic               rst_n,
     input logic               axi_rst_n,
+    input logic               xlt_rst_n,
     input logic               disp_prb_valid,
     input logic               lsu_prb_ready,
     input logic               lsu_ans_valid,
@@ -49,6 +50,7 @@ module bv_lsu_chk #(
     input logic               fence_ready,
     input logic               buserr_valid,
     input logic               buserr_ready,
+    input logic               lsu_idle,
     input logic               pageq_push,
     input logic [       70:0] pageq_push_data,
     input logic [        4:0] pageq_count,
@@ -76,6 +78,17 @@ module bv_lsu_chk #(
   logic                  xlt_open_q;
   logic [           2:0] rd_inflight_q[3];
   logic [           4:0] wr_table_q;
+
+  // A translation request stays open across a reset of the unit alone
+  always_ff @(posedge clk or negedge xlt_rst_n) begin
+    if (!xlt_rst_n) begin
+      xlt_open_q <= 1'b0;
+    end else if (xlt_req_valid && xlt_req_ready) begin
+      xlt_open_q <= 1'b1;
+    end else if (xlt_rsp_valid) begin
+      xlt_open_q <= 1'b0;
+    end
+  end
 
   // Write data may go out before its address, so each burst's beat count is
   // matched with its AW length whichever comes first
@@ -114,7 +127,6 @@ module bv_lsu_chk #(
     if (!rst_n) begin
       prb_open_q <= 1'b0;
       tag_live_q <= '0;
-      xlt_open_q <= 1'b0;
       wr_table_q <= '0;
       for (int k = 0; k < 3; k++) begin
         rd_inflight_q[k] <= '0;
@@ -125,8 +137,6 @@ module bv_lsu_chk #(
       for (int p = 0; p < 2; p++) if (lsu_cmp_valid[p]) tag_live_q[lsu_cmp_tag[p*TAG_W+:TAG_W]] <= 1'b0;
       if ((seq_ld_valid && lsu_ld_ready) || (seq_st_valid && lsu_st_ready))
         tag_live_q[seq_mem_tag] <= 1'b1;
-      if (xlt_req_valid && xlt_req_ready) xlt_open_q <= 1'b1;
-      else if (xlt_rsp_valid) xlt_open_q <= 1'b0;
       // a bus reset retires the whole table
       if (bus_lost) wr_table_q <= '0;
       else wr_table_q <= wr_table_q + 5'(aw_valid && aw_ready) - 5'(b_valid);
@@ -217,12 +227,15 @@ module bv_lsu_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       &lsu_cmp_valid |-> lsu_cmp_tag[0+:TAG_W] != lsu_cmp_tag[TAG_W+:TAG_W]);
 
-  // Translation: one request at a time, every answer expected
+  // Translation: one request at a time, also across a reset of the unit alone, every
+  // answer expected, and never idle while one is owed
   xlt_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !xlt_rst_n)
       xlt_req_valid && xlt_req_ready |-> !xlt_open_q);
   xlt_known :
-  assert property (@(posedge clk) disable iff (!rst_n) xlt_rsp_valid |-> xlt_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !xlt_rst_n) xlt_rsp_valid |-> xlt_open_q);
+  xlt_owed_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || !xlt_rst_n) xlt_open_q |-> !lsu_idle);
 
   // Register file reads: data only for granted requests
   for (genvar k = 0; k < 3; k++) begin : g_rd

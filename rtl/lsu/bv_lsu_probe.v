@@ -10,6 +10,7 @@ module bv_lsu_probe #(
 ) (
     clk,
     rst_n,
+    xlt_rst_n,
     prb_alive,
     disp_prb_valid,
     lsu_prb_ready,
@@ -50,6 +51,7 @@ module bv_lsu_probe #(
 
   input wire clk;
   input wire rst_n;
+  input wire xlt_rst_n;
   input wire prb_alive;
 
   // probe request and answer
@@ -112,6 +114,7 @@ module bv_lsu_probe #(
   localparam [4:0] PS_FADDR = 5'd16;
 
   reg [4:0] ps_q;
+  reg xlt_owed_q;
 
   // op
   reg [BV_TAG_W-1:0] p_tag_q;
@@ -382,6 +385,7 @@ module bv_lsu_probe #(
   // An unmasked, aligned op starts its first lookup in the plan cycle
   wire                 plan_look = ps_q == PS_PLAN && p_vm_q && !p_misaligned && !p_elem_q;
   wire                 look_start = (ps_q == PS_PAGE && page_active) || plan_look || e_look;
+  wire                 xlt_take = ps_q == PS_XWAIT && xlt_rsp_valid;
   wire                 result_valid;
   wire                 result_hit;
   wire [LSU_PPN_W-1:0] result_ppn;
@@ -395,14 +399,16 @@ module bv_lsu_probe #(
       .result_valid(result_valid),
       .result_hit  (result_hit),
       .result_ppn  (result_ppn),
-      .fill_valid  (ps_q == PS_XWAIT && xlt_rsp_valid && xlt_rsp_fault == BV_XLT_OK),
+      .fill_valid  (xlt_take && xlt_rsp_fault == BV_XLT_OK),
       .fill_vpn    (page_vpn),
       .fill_store  (p_store_q),
       .fill_ppn    (xlt_rsp_ppn),
       .flush       (prb_flush)
   );
 
-  assign xlt_req_valid = ps_q == PS_XREQ;
+  // A request waits while an answer is owed, which after a reset of the unit alone
+  // may belong to a request of before the reset. Only the wait state takes an answer.
+  assign xlt_req_valid = ps_q == PS_XREQ && !xlt_owed_q;
   assign xlt_req_vpn   = page_vpn;
   assign xlt_req_store = p_store_q;
 
@@ -416,7 +422,7 @@ module bv_lsu_probe #(
       {3'd0, fault_k_q[8:0], 12'd0, push_state_q, push_ppn_q, push_last_q || push_stop};
 
   assign lsu_prb_ready = ps_q == PS_IDLE && prb_alive;
-  assign prb_idle = ps_q == PS_IDLE;
+  assign prb_idle = ps_q == PS_IDLE && !xlt_owed_q;
 
   wire [BV_CAUSE_W-1:0] cause_page = p_store_q ? BV_CAUSE_STORE_PAGE : BV_CAUSE_LOAD_PAGE;
   wire [BV_CAUSE_W-1:0] cause_access = p_store_q ? BV_CAUSE_STORE_ACCESS : BV_CAUSE_LOAD_ACCESS;
@@ -580,7 +586,7 @@ module bv_lsu_probe #(
 
         PS_XREQ: begin
           e_fill_q <= e_fill_sel;
-          if (xlt_req_ready) begin
+          if (xlt_req_valid && xlt_req_ready) begin
             ps_q <= PS_XWAIT;
           end
         end
@@ -751,6 +757,18 @@ module bv_lsu_probe #(
           push_ppn_q <= xlt_rsp_ppn;
         end
       end
+    end
+  end
+
+  // Translation owed. The TLB answers every request that it takes, also across a reset
+  // of the unit alone, so the flag is reset only with both sides, as the TLB is.
+  always @(posedge clk or negedge xlt_rst_n) begin
+    if (!xlt_rst_n) begin
+      xlt_owed_q <= 1'b0;
+    end else if (xlt_req_valid && xlt_req_ready) begin
+      xlt_owed_q <= 1'b1;
+    end else if (xlt_rsp_valid) begin
+      xlt_owed_q <= 1'b0;
     end
   end
 

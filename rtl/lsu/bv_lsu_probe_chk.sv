@@ -2,6 +2,7 @@
 module bv_lsu_probe_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic        xlt_rst_n,
     input logic        prb_fire,
     input logic        p_elem_q,
     input logic [ 1:0] p_eew_q,
@@ -9,7 +10,11 @@ module bv_lsu_probe_chk (
     input logic [63:0] e_faddr_q,
     input logic [ 2:0] e_field_q,
     input logic        pageq_push,
-    input logic [70:0] pageq_push_data
+    input logic [70:0] pageq_push_data,
+    input logic        xlt_req_valid,
+    input logic        xlt_req_ready,
+    input logic        xlt_rsp_valid,
+    input logic        xlt_take
 );
 
   `include "bv_lsu_defs.vh"
@@ -18,6 +23,8 @@ module bv_lsu_probe_chk (
   logic [8:0] chk_idx_q;
   logic [2:0] chk_field_q;
   logic [1:0] chk_count_q;
+  logic [1:0] chk_xlt_open_q;
+  logic [1:0] chk_xlt_own_q;
 
   wire  [1:0] push_state = pageq_push_data[LSU_PQ_STATE_LSB+:2];
   wire        push_last = pageq_push_data[LSU_PQ_LAST_BIT];
@@ -40,6 +47,34 @@ module bv_lsu_probe_chk (
       if (chk_count_q != 2'd3) chk_count_q <= chk_count_q + 2'd1;
     end
   end
+
+  // Translation requests open at the TLB, and those of them sent since the probe's
+  // reset. Answers come in request order, so one is the probe's own only when no
+  // older request is open.
+  wire xlt_fire = xlt_req_valid && xlt_req_ready;
+  wire xlt_own_answer = xlt_rsp_valid && chk_xlt_own_q != 2'd0 && chk_xlt_own_q == chk_xlt_open_q;
+
+  always @(posedge clk or negedge xlt_rst_n) begin
+    if (!xlt_rst_n) begin
+      chk_xlt_open_q <= 2'd0;
+    end else begin
+      chk_xlt_open_q <= chk_xlt_open_q + 2'(xlt_fire) - 2'(xlt_rsp_valid);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_xlt_own_q <= 2'd0;
+    end else begin
+      chk_xlt_own_q <= chk_xlt_own_q + 2'(xlt_fire) - 2'(xlt_own_answer);
+    end
+  end
+
+  // The probe and the micro-TLB take exactly the answers to the probe's own requests
+  xlt_take_own :
+  assert property (@(posedge clk) disable iff (!rst_n) xlt_take |-> xlt_own_answer);
+  xlt_own_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) xlt_own_answer |-> xlt_take);
 
   // Element forms: elements and their fields in increasing order, ended by a SKIP or
   // STOP entry

@@ -82,8 +82,12 @@ module bv_top (
   `include "bv_uop.vh"
 
   input wire clk;
+  // Both resets also reach a synchronizer as data, for the record of an owed
+  // translation answer
+  /* verilator lint_off SYNCASYNCNET */
   input wire rst_n;
   input wire axi_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Dispatch request
   input wire disp_req_valid;
@@ -202,6 +206,7 @@ module bv_top (
 
   wire rst_core_n;
   wire rst_axi_n;
+  wire rst_xlt_n;
 
   // Dispatch to sequencer and probe
   wire disp_iss_valid;
@@ -424,6 +429,14 @@ module bv_top (
       .clk        (clk),
       .rst_async_n(axi_rst_n),
       .rst_sync_n (rst_axi_n)
+  );
+
+  // The record of an owed translation answer is reset only when both resets are low
+  // together, as the TLB is, and then on a clock edge
+  bv_rst_sync_both u_rst_sync_xlt (
+      .clk        (clk),
+      .rst_async_n(rst_n | axi_rst_n),
+      .rst_sync_n (rst_xlt_n)
   );
 
   bv_disp u_disp (
@@ -780,6 +793,7 @@ module bv_top (
       .clk            (clk),
       .rst_n          (rst_core_n),
       .axi_rst_n      (rst_axi_n),
+      .xlt_rst_n      (rst_xlt_n),
       .disp_prb_valid (disp_prb_valid),
       .lsu_prb_ready  (lsu_prb_ready),
       .disp_prb_uop   (disp_prb_uop),

@@ -85,6 +85,8 @@ for one clock near 400 MHz on ASAP7.
   trap or trim answer, a kept beat, requests waiting through the reset) and of the two
   resets overlapping in both orders (`reset_overlap_*`). Each checks the lost bytes
   against the interface's outcome and everything else against the reference model.
+  A unit reset alone falls during a translation walk that the TLB answers after the
+  release (`reset_unit_xlt_owed`).
 - Top-level tests of the AXI response paths. Write responses and read data are held
   until 16 writes or 32 reads wait, then returned back to back (`axi_b_bunch`,
   `axi_r_bunch`). The bus-side reset falls around the last read beat or write response
