@@ -125,6 +125,21 @@ module bv_tb_core
   } buserr_t;
   buserr_t bus_errors[$];
 
+  // Responses as the unit gave them, kept while rsp_log_on is set
+  typedef struct {
+    int unsigned index;
+    logic [1:0] status;
+    logic [4:0] cause;
+    logic [63:0] tval;
+    logic [8:0] vstart;
+    logic [63:0] result;
+    logic vl_valid;
+    logic [9:0] vl;
+    logic [63:0] vtype;
+  } rsp_seen_t;
+  rsp_seen_t rsp_log[$];
+  bit rsp_log_on;
+
   // Flags of each micro-op, {vxsat, fflags}. The model's flags take those of a micro-op
   // when it completes, so the flags of micro-ops abandoned by a unit reset never reach
   // them. Completions are matched to micro-ops in issue order, as the writes are.
@@ -187,6 +202,7 @@ module bv_tb_core
     last_fault_cause = 0;
     follow_iss = 1;
     buserr_hold = 0;
+    rsp_log_on = 0;
     trim_injected = 0;
     model = new();
     disp_req_valid = 1'b0;
@@ -396,6 +412,19 @@ module bv_tb_core
                                          logic [8:0] vstart, logic [63:0] result, logic vl_valid,
                                          logic [9:0] vl, logic [63:0] vtype);
     string where = item_text(index, item);
+
+    // An illegal instruction writes no vl and returns no result, whatever the model says
+    if (status == BV_RSP_ILLEGAL && (cause != BV_CAUSE_ILLEGAL_INSN || tval != 64'(item.insn) ||
+                                     vstart != 0 || result != 0 || vl_valid))
+      tb_error($sformatf(
+               "%s: illegal with cause %0d tval %h vstart %0d result %h vl_valid %0d",
+               where,
+               cause,
+               tval,
+               vstart,
+               result,
+               vl_valid
+               ));
     if (status != wanted.status) begin
       tb_error($sformatf(
                "%s: status %0d, model %0d (cause %0d tval %h vstart %0d)",
@@ -421,7 +450,7 @@ module bv_tb_core
       tb_error($sformatf("%s: fault vstart %0d, model %0d", where, vstart, wanted.vstart));
     if (status != BV_RSP_FAULT && vstart != 0)
       tb_error($sformatf("%s: vstart %0d on a response that is not a fault", where, vstart));
-    if (status == BV_RSP_ACCEPT && result != (wanted.has_result ? wanted.result : 64'd0))
+    if (result != (wanted.has_result ? wanted.result : 64'd0))
       tb_error($sformatf("%s: result %h, model %h", where, result, wanted.result));
     if (vl_valid != wanted.vl_valid)
       tb_error($sformatf("%s: vl_valid %0d, model %0d", where, vl_valid, wanted.vl_valid));
@@ -845,6 +874,10 @@ module bv_tb_core
                     disp_rsp_vtype
                     ));
           responses++;
+          if (rsp_log_on)
+            rsp_log.push_back('{sent.index, disp_rsp_status, disp_rsp_cause, disp_rsp_tval,
+                                disp_rsp_vstart, disp_rsp_result, disp_rsp_vl_valid, disp_rsp_vl,
+                                disp_rsp_vtype});
           last_rsp_cycle = cycle;
           model.execute(sent.item.insn, sent.item.op1, sent.item.op2, sent.item.frm, sent.item.vxrm,
                         sent.item.vstart, wanted);

@@ -775,6 +775,7 @@ endtask
 `include "bv_tb_tests_edge.svh"
 `include "bv_tb_tests_gate.svh"
 `include "bv_tb_tests_axi.svh"
+`include "bv_tb_tests_illegal.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -904,6 +905,7 @@ task automatic run_test(string name);
     "seg_store_vstart": test_seg_store_vstart();
     "reset_bus_twice": test_reset_bus_twice();
     "reset_bus_bunch": test_reset_bus_bunch();
+    "illegal_result": test_illegal_result();
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages
