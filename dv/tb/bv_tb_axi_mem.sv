@@ -99,10 +99,20 @@ module bv_tb_axi_mem
   bit hold_b;
   bit hold_r;
 
+  // Test hook: a read that covers one of these beats (physical address) is not answered
+  bit hold_read_at[longint unsigned];
+
   initial begin
     hold_b = 0;
     hold_r = 0;
   end
+
+  function automatic bit read_held(read_t read);
+    longint unsigned first = read.addr & ~longint'(BEAT_BYTES - 1);
+    for (int k = 0; k < read.beats; k++)
+    if (hold_read_at.exists(first + k * BEAT_BYTES)) return 1;
+    return 0;
+  endfunction
 
   // Unit resets. A request belongs to the unit's epoch in which its valid rose; one that
   // rose in reset or in the two cycles after it was queued before the reset. Requests of
@@ -421,7 +431,8 @@ module bv_tb_axi_mem
         if (!read_busy && !hold_r) begin
           automatic int unsigned candidates[$];
           for (int i = 0; i < 32; i++)
-          if (reads_by_id[i].size() != 0 && reads_by_id[i][0].ready_cycle <= cycle)
+          if (reads_by_id[i].size() != 0 && reads_by_id[i][0].ready_cycle <= cycle &&
+              (hold_read_at.size() == 0 || !read_held(reads_by_id[i][0])))
             candidates.push_back(i);
           if (candidates.size() != 0) begin
             read_cur_id = candidates[$urandom_range(0, candidates.size()-1)];

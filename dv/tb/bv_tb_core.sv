@@ -1179,6 +1179,15 @@ module bv_tb_core
     for (int b = 0; b < 64; b++) if (bytes[b]) excused_pa[va_to_pa(DUMP_BASE+64*r+b)] = 1;
   endfunction
 
+  // Every register byte is checked again from here on
+  function automatic void clear_vreg_excuses();
+    for (int r = 0; r < 32; r++) begin
+      for (int b = 0; b < 64; b++)
+      if (excused_vreg[r][b]) excused_pa.delete(va_to_pa(DUMP_BASE + 64 * r + b));
+      excused_vreg[r] = '0;
+    end
+  endfunction
+
   function automatic logic [511:0] dumped_vreg(int r);
     logic [511:0] value;
     for (int b = 0; b < 64; b++) value[8*b+:8] = vmem_read(DUMP_BASE + 64 * r + b);

@@ -776,6 +776,7 @@ endtask
 `include "bv_tb_tests_gate.svh"
 `include "bv_tb_tests_axi.svh"
 `include "bv_tb_tests_illegal.svh"
+`include "bv_tb_tests_kept.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -906,6 +907,7 @@ task automatic run_test(string name);
     "reset_bus_twice": test_reset_bus_twice();
     "reset_bus_bunch": test_reset_bus_bunch();
     "illegal_result": test_illegal_result();
+    "reset_bus_kept_drop": test_reset_bus_kept_drop(6);
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages
