@@ -99,12 +99,17 @@ module bv_tb_axi_mem
   bit hold_b;
   bit hold_r;
 
-  // Test hook: a read that covers one of these beats (physical address) is not answered
+  // Test hooks: a read that covers one of these beats (physical address) is not answered,
+  // and reads on ID 0 wait a random extra latency from this range
   bit hold_read_at[longint unsigned];
+  int unsigned id0_delay_min;
+  int unsigned id0_delay_max;
 
   initial begin
     hold_b = 0;
     hold_r = 0;
+    id0_delay_min = 0;
+    id0_delay_max = 0;
   end
 
   function automatic bit read_held(read_t read);
@@ -386,6 +391,8 @@ module bv_tb_axi_mem
         read.beats = axi_arlen + 1;
         read.next_beat = 0;
         read.ready_cycle = cycle + $urandom_range(axi_lat_min, axi_lat_max);
+        if (axi_arid == 0 && id0_delay_max != 0)
+          read.ready_cycle += $urandom_range(id0_delay_min, id0_delay_max);
         base = axi_araddr & ~longint'(BEAT_BYTES - 1);
         for (int k = 0; k < 4; k++) begin
           read.data[k] = read_beat(base + k * BEAT_BYTES);

@@ -777,6 +777,7 @@ endtask
 `include "bv_tb_tests_axi.svh"
 `include "bv_tb_tests_illegal.svh"
 `include "bv_tb_tests_kept.svh"
+`include "bv_tb_tests_arid0.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -908,6 +909,8 @@ task automatic run_test(string name);
     "reset_bus_bunch": test_reset_bus_bunch();
     "illegal_result": test_illegal_result();
     "reset_bus_kept_drop": test_reset_bus_kept_drop(6);
+    "arid0_strided": test_arid0_strided(4);
+    "arid0_pair": test_arid0_pair(24);
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages

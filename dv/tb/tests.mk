@@ -94,7 +94,8 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   reset_bus_held_report:2 page_edge_overlap:1 page_edge_overlap:2 seg_store_vstart:1 \
   seg_store_vstart:2 reset_bus_twice:1 reset_bus_twice:2 reset_bus_bunch:1 reset_bus_bunch:2 \
   illegal_result:1 illegal_result:2 reset_bus_kept_drop:1 reset_bus_kept_drop:2 \
-  reset_bus_kept_drop:3 gate_all:1
+  reset_bus_kept_drop:3 arid0_strided:1 arid0_strided:2 arid0_pair:1 arid0_pair:2 \
+  gate_all:1
 
 tb_stim = $(TB_CASES)/$(patsubst slow_%,%,$(patsubst fault_%,%,$(1))).stim
 
