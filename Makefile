@@ -79,7 +79,7 @@ filelists:
 	      echo "+incdir+rtl/fma"; echo "+incdir+rtl/lsu"; echo "+incdir+rtl/dot"; \
 	      echo "+incdir+rtl/ialu"; } | awk '!seen[$$0]++'; \
 	    d=$$(make -s --no-print-directory print-define-$$b); [ -n "$$d" ] && echo "$$d"; \
-	    echo rtl/lib/bv_rst_sync.v; \
+	    echo rtl/lib/bv_rst_sync_both.v; \
 	    grep -h -E '\.v$$' $(UNIT_LISTS) | awk '!seen[$$0]++'; \
 	    echo rtl/top/bv_top.v; } > rtl/$(TOP)_$$b.f; \
 	done

@@ -52,8 +52,9 @@ set_input_delay -clock clk {*}$reference -min $io_min $inputs
 set_output_delay -clock clk {*}$reference -max $out_max [all_outputs]
 set_output_delay -clock clk {*}$reference -min $io_min [all_outputs]
 
-# At the top level the reset pins feed only the reset synchronizers, which assert
-# asynchronously and release through two flops, so these paths are not timed.
+# At the top level the reset pins feed the reset synchronizers, which sample them
+# through two flops, and the port gates, which close as soon as a reset falls and open
+# only after the synchronized reset has released, so these paths are not timed.
 if {[current_design] == "bv_top"} {
   set_false_path -from [get_ports {rst_n axi_rst_n}]
 }

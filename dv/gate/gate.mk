@@ -43,7 +43,7 @@ GATE_TB_SRC = $(if $(filter bv_vrf,$(GATE_UNITS)),$(filter-out dv/tb/bv_tb_arb_c
 # One object per C++ file, because Verilator otherwise groups the files of a large model
 # and the testbench's largest file is then compiled optimized inside a group
 GATE_VFLAGS = $(filter-out --top-module tb_top,$(TB_VFLAGS)) --top-module tb_top \
-  +define+BV_TB_GATE --output-groups 0
+  +define+BV_TB_GATE $(if $(GATE_WHOLE),+define+BV_TB_GATE_WHOLE) --output-groups 0
 
 .PHONY: gate gate-netlists gate-ports gate-reset gate-test
 

@@ -863,10 +863,9 @@ function automatic int aw_index(longint unsigned pa);
   return -1;
 endfunction
 
-// Pulse axi_rst_n alone between two clock edges. The unit sees the trackers leave
-// reset through a two-stage synchronizer, so a request waiting at the unit when the bus
-// comes back must be taken in the third cycle after the trackers leave reset and be on
-// the port in the fourth.
+// Pulse axi_rst_n alone between two clock edges. The trackers raise their alive flag at
+// the first edge after the release, so a request waiting at the unit when the bus comes
+// back must be taken at the second edge and be on the port in the second cycle.
 task automatic bus_reset_pulse(int cycles, bit read_port);
   bit waiting;
   axi_rst_n = 0;
@@ -875,11 +874,9 @@ task automatic bus_reset_pulse(int cycles, bit read_port);
   mem.w_hold = 0;
   @(negedge clk);
   axi_rst_n = 1;
-  repeat (3) begin
-    @(negedge clk);
-    if (axi_arvalid || axi_awvalid || axi_wvalid)
-      fail("AXI request valid before the unit sees the trackers leave reset");
-  end
+  @(negedge clk);
+  if (axi_arvalid || axi_awvalid || axi_wvalid)
+    fail("AXI request valid in the first cycle after the bus reset");
   waiting = read_port ? dut.ar_valid : dut.aw_valid;
   @(negedge clk);
   if (!waiting)
@@ -887,7 +884,7 @@ task automatic bus_reset_pulse(int cycles, bit read_port);
                    ops_completed, ops_issued, prog_idx, prog.size(), dut.u_st.op_valid_q,
                    dut.u_st.burst_count));
   else if (read_port ? !(axi_arvalid && axi_arready) : !(axi_awvalid && axi_awready))
-    fail("request waiting at the release not on the port in the fourth cycle");
+    fail("request waiting at the release not on the port in the second cycle");
   mem.ready_pct = 80;
 endtask
 

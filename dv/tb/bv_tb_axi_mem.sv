@@ -106,8 +106,9 @@ module bv_tb_axi_mem
 
   // Unit resets. A request belongs to the unit's epoch in which its valid rose; one that
   // rose in reset or in the two cycles after it was queued before the reset. Requests of
-  // a new epoch must wait until nothing of an older one is outstanding, and after a reset
-  // only the two beats already queued may carry strobes into an old burst.
+  // a new epoch must wait until nothing of an older one is outstanding. After a reset only
+  // the two beats already queued and the two that the trackers can take before the unit's
+  // synchronized reset asserts may carry strobes into an old burst.
   int unsigned unit_epoch;
   int unsigned unit_high_cycles;
   int unsigned late_strobed_beats;
@@ -258,7 +259,7 @@ module bv_tb_axi_mem
                  ));
       if (beat.epoch > write.epoch && beat.strb != 0) begin
         late_strobed_beats++;
-        if (late_strobed_beats > 2)
+        if (late_strobed_beats > 4)
           tb_error($sformatf(
                    "axi w: beat %0d of the burst at %h, issued before the unit reset, has strobes %h after it",
                    write.beats_seen,

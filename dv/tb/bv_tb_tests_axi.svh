@@ -635,7 +635,7 @@ endtask
 // of its own or by the overflow flag of the one before when that is still held. A reset
 // that only met requests inside the unit's queues may be reported or not.
 task automatic test_reset_bus_twice();
-  int unsigned first_hold = $urandom_range(1, 4);
+  int unsigned first_hold = $urandom_range(2, 4);
   int unsigned gap = $urandom_range(0, 8);
   int unsigned second_hold = $urandom_range(2, 6);
   int unsigned busy;

@@ -586,13 +586,11 @@ task automatic test_reset_bus_kept_beat();
 endtask
 
 // Loads and a store wait through a bus reset that took reads and writes away. The
-// trackers leave reset at the second edge that samples axi_rst_n high, and their queues
-// and response registers, through their own two-stage synchronizer, two edges later, so
-// they take read data from the fifth and the sixth edge is the first to sample rready.
-// The unit sees the trackers through a two-stage synchronizer and presents the first
-// waiting request from the sixth, so the seventh edge is the first to sample it. The
-// memory answers with no latency, so the first read's data returns while the next
-// requests go out.
+// trackers leave reset at the second edge that samples axi_rst_n high and raise rready
+// at the third, so the fourth edge is the first to sample it. They take the first waiting
+// request at the fourth edge and present it from then on, so the fifth is the first to
+// sample it. The memory answers with no latency, so the first read's data returns while
+// the next requests go out.
 task automatic test_reset_bus_first_cycle();
   int unsigned edges = 0;
   int unsigned first_ar = 0;
@@ -642,12 +640,12 @@ task automatic test_reset_bus_first_cycle();
             first_ar,
             first_aw
             ));
-    if (first_rready != 6)
-      tb_error($sformatf("axi_rready first sampled high at edge %0d after the release, expected 6",
+    if (first_rready != 4)
+      tb_error($sformatf("axi_rready first sampled high at edge %0d after the release, expected 4",
                          first_rready));
-    if (first_ar != 7)
+    if (first_ar != 5)
       tb_error($sformatf(
-               "the waiting read request first sampled at edge %0d after the release, expected 7",
+               "the waiting read request first sampled at edge %0d after the release, expected 5",
                first_ar));
   end else begin
     tb_error("the bus reset ended before the new loads were answered");

@@ -471,7 +471,7 @@ task automatic test_edge_reset_random(bit bus);
                                           delay));
   tb_note($sformatf("reset %0d cycles into the program", delay));
   fork
-    pulse_resets(1, bus, $urandom_range(1, 8));
+    pulse_resets(1, bus, $urandom_range(2, 8));
   join_none
   wait (!rst_n);
   wait (!u_core.running);

@@ -309,9 +309,11 @@ module tb_top;
   // Port rules around reset and the fence, reset ones from the second edge as in the core model.
   // The AXI trackers leave reset at the second edge that samples axi_rst_n high, so the
   // edges after the release see the ready outputs low up to the third and the valid
-  // outputs low up to the fourth.
+  // outputs low up to the fourth. xlt_req_valid has no gate on rst_n and falls with the
+  // unit's synchronized reset, so it is low from the third edge that samples rst_n low.
   bit power_on_edge = 1;
   int unsigned axi_release_edges = 0;
+  int unsigned unit_reset_edges = 0;
   always @(posedge clk) begin
     if (!axi_rst_n && !power_on_edge &&
         (axi_arvalid || axi_rready || axi_awvalid || axi_wvalid || axi_bready))
@@ -324,7 +326,9 @@ module tb_top;
     if (axi_rst_n && axi_release_edges <= 4 && (axi_arvalid || axi_awvalid || axi_wvalid))
       tb_error($sformatf("an AXI valid output high at edge %0d after the bus reset ended",
                          axi_release_edges));
-    if (!rst_n && !power_on_edge && xlt_req_valid) tb_error("xlt_req_valid is high in reset");
+    if (rst_n) unit_reset_edges = 0;
+    else if (unit_reset_edges < 3) unit_reset_edges++;
+    if (unit_reset_edges == 3 && xlt_req_valid) tb_error("xlt_req_valid is high in reset");
     power_on_edge = 0;
     if (fence_valid && fence_ready && !u_mem.quiet_at_fence())
       tb_error("fence answered with AXI transactions outstanding");
@@ -422,11 +426,25 @@ module tb_top;
     void'($urandom(seed));
     $display("test %s seed %0d", test_name, seed);
 
-    // Power-on reset, both domains, with a falling edge for the asynchronous flops
+    // Power-on reset, both domains. The reset synchronizers start from random values and
+    // pass the reset on only at the second edge, and until then the units run from their
+    // random state, which the bound checkers would check. The testbench holds the
+    // synchronized resets low over those edges instead. The netlist of the whole bv_top
+    // has no checkers and keeps none of these names.
+`ifndef BV_TB_GATE_WHOLE
+    force dut.rst_core_n = 1'b0;
+    force dut.rst_axi_n = 1'b0;
+`endif
     #0.1;
     rst_n = 1'b0;
     axi_rst_n = 1'b0;
-    repeat (5) @(posedge clk);
+    repeat (2) @(posedge clk);
+    #0.1;
+`ifndef BV_TB_GATE_WHOLE
+    release dut.rst_core_n;
+    release dut.rst_axi_n;
+`endif
+    repeat (3) @(posedge clk);
     #0.6;
     rst_n = 1'b1;
     axi_rst_n = 1'b1;

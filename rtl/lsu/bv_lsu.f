@@ -1,8 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/lsu
 rtl/lib/bv_ram_1r1w.v
-rtl/lib/bv_bit_sync.v
-rtl/lib/bv_rst_sync_both.v
 rtl/lsu/bv_lsu_fifo.v
 rtl/lsu/bv_lsu_lrb.v
 rtl/lsu/bv_lsu_utlb.v

@@ -413,26 +413,18 @@ module bv_lsu #(
   wire [                  TAG_W-1:0] st_rdp_tag;
   wire                               ld_reads_open;
 
-  // Bus-side reset seen from the unit. axi_alive falls asynchronously with axi_rst_n,
-  // so it crosses through a synchronizer, and the trackers take requests only while the
-  // synchronized copy is high. A request is then never taken between the release and
-  // the cycle in which the pipes end what the reset lost.
-  wire                               bus_alive;
+  // Bus-side reset seen from the unit. Both resets assert and release on clock edges, so
+  // the trackers' alive flag is an ordinary signal here. The trackers take no request
+  // while it is low, so none is taken before the cycle in which the pipes end what the
+  // reset lost.
   reg                                bus_up_q;
-  wire                               bus_lost = bus_up_q && !bus_alive;
-
-  bv_bit_sync u_bus_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .sync_in (axi_alive),
-      .sync_out(bus_alive)
-  );
+  wire                               bus_lost = bus_up_q && !axi_alive;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bus_up_q <= 1'b0;
     end else begin
-      bus_up_q <= bus_alive;
+      bus_up_q <= axi_alive;
     end
   end
 
@@ -597,7 +589,6 @@ module bv_lsu #(
       .clk         (clk),
       .axi_rst_n   (axi_rst_n),
       .lsu_alive   (lsu_alive_q),
-      .bus_alive   (bus_alive),
       .ar_req_valid(ar_valid),
       .ar_req_ready(ar_ready),
       .ar_req_id   (ar_id),

@@ -5,15 +5,14 @@
 // the unit is in reset, or after it until every old transaction is finished, the
 // trackers are stale: they send what is queued, complete every owed write burst with
 // all strobes low, take and discard old responses, and hold off new requests, so a
-// response is never matched to a request issued after the unit reset. A bus-side
-// reset drops the bus outputs at once and clears the queues two edges later, and the
-// pipes end their own outstanding reads and writes when their synchronized copy of
-// axi_alive (bus_alive) falls.
+// response is never matched to a request issued after the unit reset. Read beats and
+// write responses reach the pipes through two register stages, and a bus-side reset
+// clears everything here, so the pipes end their own outstanding reads and writes when
+// axi_alive falls.
 module bv_lsu_axi (
     clk,
     axi_rst_n,
     lsu_alive,
-    bus_alive,
     ar_req_valid,
     ar_req_ready,
     ar_req_id,
@@ -76,7 +75,6 @@ module bv_lsu_axi (
   input wire clk;
   input wire axi_rst_n;
   input wire lsu_alive;
-  input wire bus_alive;
 
   // read requests from the load pipe
   input wire ar_req_valid;
@@ -142,20 +140,7 @@ module bv_lsu_axi (
   // verilator lint_on UNUSEDSIGNAL
   input wire [BV_AXI_RESP_W-1:0] axi_bresp;
 
-  // Tracker reset
-  // The queues, counters and response registers are reset by a synchronized copy of
-  // axi_rst_n, so everything that the unit samples from them changes only at clock edges.
-  // The copy asserts two edges after axi_rst_n and is released two edges after it, when
-  // the unit's copy of axi_alive lets a new request in.
-  wire queue_rst_n;
-
-  bv_rst_sync_both u_queue_rst (
-      .clk        (clk),
-      .rst_async_n(axi_rst_n),
-      .rst_sync_n (queue_rst_n)
-  );
-
-  // Bus side alive, reset straight by axi_rst_n so that the bus outputs drop with it
+  // Bus side alive. The bus outputs and the requests from the pipes wait for it.
   reg axi_alive_q;
 
   always @(posedge clk or negedge axi_rst_n) begin
@@ -166,7 +151,6 @@ module bv_lsu_axi (
     end
   end
 
-  reg queue_alive_q;
   reg stale_q;
   reg [LSU_READS_CNT_W-1:0] reads_q;
   reg [LSU_WRITES_CNT_W-1:0] writes_q;
@@ -178,13 +162,22 @@ module bv_lsu_axi (
   reg [2:0] owed_count_q;
   reg [BV_AXI_LEN_W-1:0] owed_beat_q;
 
-  // responses, registered before the unit sees them
-  reg r_valid_q;
-  reg [LSU_LRB_ID_W-1:0] r_id_q;
-  reg [BV_SLICE_W-1:0] r_data_q;
-  reg [BV_AXI_RESP_W-1:0] r_resp_q;
-  reg b_valid_q;
-  reg [BV_AXI_RESP_W-1:0] b_resp_q;
+  // Responses, registered twice before the unit sees them. axi_rst_n comes from a
+  // synchronizer and asserts two edges after the bus's own reset, while the bus inputs
+  // may change at any time in those two cycles. What the first stage catches then is
+  // cleared with the second before a pipe can see it.
+  reg r_valid_s1_q;
+  reg [LSU_LRB_ID_W-1:0] r_id_s1_q;
+  reg [BV_SLICE_W-1:0] r_data_s1_q;
+  reg [BV_AXI_RESP_W-1:0] r_resp_s1_q;
+  reg b_valid_s1_q;
+  reg [BV_AXI_RESP_W-1:0] b_resp_s1_q;
+  reg r_valid_s2_q;
+  reg [LSU_LRB_ID_W-1:0] r_id_s2_q;
+  reg [BV_SLICE_W-1:0] r_data_s2_q;
+  reg [BV_AXI_RESP_W-1:0] r_resp_s2_q;
+  reg b_valid_s2_q;
+  reg [BV_AXI_RESP_W-1:0] b_resp_s2_q;
 
   // request queues
   wire [1:0] ar_count;
@@ -211,16 +204,14 @@ module bv_lsu_axi (
       writes_q == {LSU_WRITES_CNT_W{1'b0}} && owed_count_q == 3'd0 && !ar_head_valid &&
       !aw_head_valid && !w_head_valid;
 
-  // New requests wait for the unit's synchronized copy of axi_alive as well
-  assign ar_req_ready = queue_alive_q && bus_alive && !stale && ar_free;
-  assign aw_req_ready = queue_alive_q && bus_alive && !stale && aw_free && owed_count_q != 3'd4 &&
+  assign ar_req_ready = axi_alive_q && !stale && ar_free;
+  assign aw_req_ready = axi_alive_q && !stale && aw_free && owed_count_q != 3'd4 &&
       writes_q != LSU_MAX_WRITES[LSU_WRITES_CNT_W-1:0];
-  assign w_req_ready = queue_alive_q && bus_alive && !stale && w_free && owed_count_q != 3'd0;
+  assign w_req_ready = axi_alive_q && !stale && w_free && owed_count_q != 3'd0;
 
   assign axi_alive = axi_alive_q;
-  // Responses wait for the response registers to leave reset as well
-  assign axi_rready = axi_alive_q && queue_alive_q;
-  assign axi_bready = axi_alive_q && queue_alive_q;
+  assign axi_rready = axi_alive_q;
+  assign axi_bready = axi_alive_q;
   assign axi_arvalid = ar_head_valid && axi_alive_q;
   assign axi_awvalid = aw_head_valid && axi_alive_q;
   assign axi_wvalid = w_head_valid && axi_alive_q;
@@ -236,12 +227,12 @@ module bv_lsu_axi (
   assign axi_arlen = axi_arvalid ? ar_head_len : {BV_AXI_LEN_W{1'b0}};
   assign axi_awlen = axi_awvalid ? aw_head_len : {BV_AXI_LEN_W{1'b0}};
   assign axi_wlast = axi_wvalid && w_head_last;
-  assign r_out_valid = r_valid_q;
-  assign r_out_id = r_id_q;
-  assign r_out_data = r_data_q;
-  assign r_out_resp = r_resp_q;
-  assign b_out_valid = b_valid_q;
-  assign b_out_resp = b_resp_q;
+  assign r_out_valid = r_valid_s2_q;
+  assign r_out_id = r_id_s2_q;
+  assign r_out_data = r_data_s2_q;
+  assign r_out_resp = r_resp_s2_q;
+  assign b_out_valid = b_valid_s2_q;
+  assign b_out_resp = b_resp_s2_q;
 
   assign axi_arsize = 3'd5;
   assign axi_arburst = 2'd1;
@@ -253,33 +244,36 @@ module bv_lsu_axi (
   assign axi_awcache = 4'b0011;
   assign axi_awprot = 3'b000;
 
-  assign axi_idle = queues_empty && !stale_q && !r_valid_q && !b_valid_q;
+  assign axi_idle = queues_empty && !stale_q && !r_valid_s1_q && !r_valid_s2_q && !b_valid_s1_q &&
+      !b_valid_s2_q;
 
   integer i;
-  always @(posedge clk or negedge queue_rst_n) begin
-    if (!queue_rst_n) begin
-      queue_alive_q <= 1'b0;
-      stale_q       <= 1'b0;
-      reads_q       <= {LSU_READS_CNT_W{1'b0}};
-      writes_q      <= {LSU_WRITES_CNT_W{1'b0}};
-      owed_rd_q     <= 2'd0;
-      owed_wr_q     <= 2'd0;
-      owed_count_q  <= 3'd0;
-      owed_beat_q   <= {BV_AXI_LEN_W{1'b0}};
-      r_valid_q     <= 1'b0;
-      b_valid_q     <= 1'b0;
+  always @(posedge clk or negedge axi_rst_n) begin
+    if (!axi_rst_n) begin
+      stale_q      <= 1'b0;
+      reads_q      <= {LSU_READS_CNT_W{1'b0}};
+      writes_q     <= {LSU_WRITES_CNT_W{1'b0}};
+      owed_rd_q    <= 2'd0;
+      owed_wr_q    <= 2'd0;
+      owed_count_q <= 3'd0;
+      owed_beat_q  <= {BV_AXI_LEN_W{1'b0}};
+      r_valid_s1_q <= 1'b0;
+      b_valid_s1_q <= 1'b0;
+      r_valid_s2_q <= 1'b0;
+      b_valid_s2_q <= 1'b0;
       for (i = 0; i < 4; i = i + 1) begin
         owed_len_q[i] <= {BV_AXI_LEN_W{1'b0}};
       end
     end else begin
-      queue_alive_q <= 1'b1;
-
       // stale until every old transaction is finished
       stale_q <= !lsu_alive || (stale_q && !queues_empty);
 
-      // An old response is dropped here, so the stale flag travels with it
-      r_valid_q <= r_take && !stale;
-      b_valid_q <= b_done && !stale;
+      // An old response is dropped here, so the stale flag travels with it. One still in
+      // the first stage when the unit resets is dropped as it moves on.
+      r_valid_s1_q <= r_take && !stale;
+      b_valid_s1_q <= b_done && !stale;
+      r_valid_s2_q <= r_valid_s1_q && !stale;
+      b_valid_s2_q <= b_valid_s1_q && !stale;
 
       reads_q <= reads_q + {{(LSU_READS_CNT_W - 1) {1'b0}}, ar_take} -
           {{(LSU_READS_CNT_W - 1) {1'b0}}, r_done};
@@ -304,12 +298,20 @@ module bv_lsu_axi (
 
   always @(posedge clk) begin
     if (r_take) begin
-      r_id_q   <= axi_rid;
-      r_data_q <= axi_rdata;
-      r_resp_q <= axi_rresp;
+      r_id_s1_q   <= axi_rid;
+      r_data_s1_q <= axi_rdata;
+      r_resp_s1_q <= axi_rresp;
     end
     if (b_done) begin
-      b_resp_q <= axi_bresp;
+      b_resp_s1_q <= axi_bresp;
+    end
+    if (r_valid_s1_q) begin
+      r_id_s2_q   <= r_id_s1_q;
+      r_data_s2_q <= r_data_s1_q;
+      r_resp_s2_q <= r_resp_s1_q;
+    end
+    if (b_valid_s1_q) begin
+      b_resp_s2_q <= b_resp_s1_q;
     end
   end
 
@@ -318,7 +320,7 @@ module bv_lsu_axi (
       .WIDTH(LSU_LRB_ID_W + LSU_PA_W + BV_AXI_LEN_W)
   ) u_ar (
       .clk       (clk),
-      .rst_n     (queue_rst_n),
+      .rst_n     (axi_rst_n),
       .flush     (1'b0),
       .push      (ar_take),
       .push_data ({ar_req_id, ar_req_addr, ar_req_len}),
@@ -333,7 +335,7 @@ module bv_lsu_axi (
       .WIDTH(LSU_PA_W + BV_AXI_LEN_W)
   ) u_aw (
       .clk       (clk),
-      .rst_n     (queue_rst_n),
+      .rst_n     (axi_rst_n),
       .flush     (1'b0),
       .push      (aw_take),
       .push_data ({aw_req_addr, aw_req_len}),
@@ -355,7 +357,7 @@ module bv_lsu_axi (
       .WIDTH(BV_SLICE_W + BV_SLICE_BYTES + 1)
   ) u_w (
       .clk       (clk),
-      .rst_n     (queue_rst_n),
+      .rst_n     (axi_rst_n),
       .flush     (1'b0),
       .push      (w_load),
       .push_data (w_push_data),

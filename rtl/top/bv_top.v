@@ -203,6 +203,18 @@ module bv_top (
   wire rst_core_n;
   wire rst_axi_n;
 
+  // Port valids and readies before the reset gates
+  wire disp_req_ready_ungated;
+  wire disp_rsp_valid_ungated;
+  wire cmpl_valid_ungated;
+  wire fence_ready_ungated;
+  wire buserr_valid_ungated;
+  wire axi_arvalid_ungated;
+  wire axi_rready_ungated;
+  wire axi_awvalid_ungated;
+  wire axi_wvalid_ungated;
+  wire axi_bready_ungated;
+
   // Dispatch to sequencer and probe
   wire disp_iss_valid;
   wire seq_iss_ready;
@@ -414,30 +426,49 @@ module bv_top (
 
   assign bv_idle = disp_idle & seq_idle & lsu_idle;
 
-  bv_rst_sync u_rst_sync_core (
+  // Reset synchronizers
+  bv_rst_sync_both u_rst_sync_core (
       .clk        (clk),
       .rst_async_n(rst_n),
       .rst_sync_n (rst_core_n)
   );
 
-  bv_rst_sync u_rst_sync_axi (
+  bv_rst_sync_both u_rst_sync_axi (
       .clk        (clk),
       .rst_async_n(axi_rst_n),
       .rst_sync_n (rst_axi_n)
   );
 
+  // Port gates
+  // The internal resets assert two edges after their inputs, so each port is closed by
+  // its raw reset input at once and stays closed until its logic leaves reset.
+  // xlt_req_valid is left out: the TLB must see the handshake that the probe sees.
+  wire core_ports_open = rst_n && rst_core_n;
+  wire bus_ports_open = axi_rst_n && rst_axi_n;
+
+  assign disp_req_ready = core_ports_open && disp_req_ready_ungated;
+  assign disp_rsp_valid = core_ports_open && disp_rsp_valid_ungated;
+  assign cmpl_valid = core_ports_open && cmpl_valid_ungated;
+  assign fence_ready = core_ports_open && fence_ready_ungated;
+  assign buserr_valid = core_ports_open && buserr_valid_ungated;
+  assign axi_arvalid = bus_ports_open && axi_arvalid_ungated;
+  assign axi_rready = bus_ports_open && axi_rready_ungated;
+  assign axi_awvalid = bus_ports_open && axi_awvalid_ungated;
+  assign axi_wvalid = bus_ports_open && axi_wvalid_ungated;
+  assign axi_bready = bus_ports_open && axi_bready_ungated;
+
   bv_disp u_disp (
       .clk              (clk),
       .rst_n            (rst_core_n),
       .disp_req_valid   (disp_req_valid),
-      .disp_req_ready   (disp_req_ready),
+      .disp_req_ready   (disp_req_ready_ungated),
       .disp_req_insn    (disp_req_insn),
       .disp_req_rs1     (disp_req_rs1),
       .disp_req_rs2     (disp_req_rs2),
       .disp_req_frm     (disp_req_frm),
       .disp_req_vxrm    (disp_req_vxrm),
       .disp_req_vstart  (disp_req_vstart),
-      .disp_rsp_valid   (disp_rsp_valid),
+      .disp_rsp_valid   (disp_rsp_valid_ungated),
       .disp_rsp_ready   (disp_rsp_ready),
       .disp_rsp_status  (disp_rsp_status),
       .disp_rsp_cause   (disp_rsp_cause),
@@ -505,7 +536,7 @@ module bv_top (
       .seq_rdp_ok     (seq_rdp_ok),
       .seq_wrp_ok     (seq_wrp_ok),
       .seq_head_tag   (seq_head_tag),
-      .cmpl_valid     (cmpl_valid),
+      .cmpl_valid     (cmpl_valid_ungated),
       .cmpl_fflags    (cmpl_fflags),
       .cmpl_vxsat     (cmpl_vxsat),
       .seq_idle       (seq_idle)
@@ -830,7 +861,7 @@ module bv_top (
       .xlt_rsp_valid  (xlt_rsp_valid),
       .xlt_rsp_ppn    (xlt_rsp_ppn),
       .xlt_rsp_fault  (xlt_rsp_fault),
-      .axi_arvalid    (axi_arvalid),
+      .axi_arvalid    (axi_arvalid_ungated),
       .axi_arready    (axi_arready),
       .axi_arid       (axi_arid),
       .axi_araddr     (axi_araddr),
@@ -840,12 +871,12 @@ module bv_top (
       .axi_arcache    (axi_arcache),
       .axi_arprot     (axi_arprot),
       .axi_rvalid     (axi_rvalid),
-      .axi_rready     (axi_rready),
+      .axi_rready     (axi_rready_ungated),
       .axi_rid        (axi_rid),
       .axi_rdata      (axi_rdata),
       .axi_rresp      (axi_rresp),
       .axi_rlast      (axi_rlast),
-      .axi_awvalid    (axi_awvalid),
+      .axi_awvalid    (axi_awvalid_ungated),
       .axi_awready    (axi_awready),
       .axi_awid       (axi_awid),
       .axi_awaddr     (axi_awaddr),
@@ -854,21 +885,21 @@ module bv_top (
       .axi_awburst    (axi_awburst),
       .axi_awcache    (axi_awcache),
       .axi_awprot     (axi_awprot),
-      .axi_wvalid     (axi_wvalid),
+      .axi_wvalid     (axi_wvalid_ungated),
       .axi_wready     (axi_wready),
       .axi_wdata      (axi_wdata),
       .axi_wstrb      (axi_wstrb),
       .axi_wlast      (axi_wlast),
       .axi_bvalid     (axi_bvalid),
-      .axi_bready     (axi_bready),
+      .axi_bready     (axi_bready_ungated),
       .axi_bid        (axi_bid),
       .axi_bresp      (axi_bresp),
       .fence_valid    (fence_valid),
       .fence_flush_tlb(fence_flush_tlb),
-      .fence_ready    (fence_ready),
+      .fence_ready    (fence_ready_ungated),
       .disp_idle      (disp_idle),
       .seq_idle       (seq_idle),
-      .buserr_valid   (buserr_valid),
+      .buserr_valid   (buserr_valid_ungated),
       .buserr_ready   (buserr_ready),
       .buserr_write   (buserr_write),
       .buserr_resp    (buserr_resp),
