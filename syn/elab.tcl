@@ -12,3 +12,4 @@ flatten
 opt_clean
 check -assert
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+source syn/crossing.tcl

@@ -1,0 +1,89 @@
+# Reset-domain crossing check of the flattened bv_top, sourced by elab.tcl
+
+set ff_types {$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$sdffce,$dffsr,$dffsre}
+set ff_stop "-$ff_types,\$memwr_v2"
+set ff_async "+\$aldff,\$aldffe\[ALOAD\]:+\$adff,\$adffe\[ARST\]:+\$dffsr,\$dffsre\[SET,CLR\]"
+set ff_sinks "+$ff_types\[D,EN,SRST\]:+\$memwr_v2\[EN,ADDR,DATA\]"
+
+proc crossing_count {selection} {
+  set handle [file tempfile path]
+  close $handle
+  tee -q -o $path select -count {*}$selection
+  set handle [open $path]
+  set count [lindex [read $handle] 0]
+  close $handle
+  file delete $path
+  return $count
+}
+
+# A clocked read port would be a state element that the cones below walk through
+if {[crossing_count {t:$memrd_v2 r:CLK_ENABLE=1 %i}] != 0} {
+  error "crossing: clocked memory read ports are not handled"
+}
+
+select -set ffs t:\$dff t:\$dffe t:\$adff t:\$adffe t:\$aldff t:\$aldffe t:\$sdff t:\$sdffe \
+  t:\$sdffce t:\$dffsr t:\$dffsre %u %u %u %u %u %u %u %u %u %u
+
+# Nets that each reset changes asynchronously: the reset input, then the outputs of the
+# flops whose asynchronous reset or load it reaches through logic. Their logic cones end
+# at the next flop.
+foreach {domain port} {core rst_n bus axi_rst_n} {
+  select -set async_$domain w:$port
+  set last 0
+  while 1 {
+    select -set cone_$domain @async_$domain %co*:$ff_stop
+    select -set async_$domain @async_$domain @cone_$domain %co1:$ff_async @ffs %i \
+      %co1:+$ff_types\[Q\] w:* %i %u
+    set count [crossing_count @async_$domain]
+    if {$count == $last} break
+    set last $count
+  }
+}
+
+# Domains. The AXI trackers (u_lsu.u_axi) run on axi_rst_n and the rest on rst_n. The
+# synchronizer chains (sync_q) sample their reset input by design and are left out.
+select -set state @ffs t:\$memwr_v2 %u c:*.sync_q %d
+select -set state_bus @state c:*u_lsu.u_axi.* %i @state r:MEMID=*u_lsu.u_axi.* %i %u
+select -set state_core @state @state_bus %d
+if {[crossing_count @state_bus] == 0 || [crossing_count @state_core] == 0} {
+  error "crossing: a reset domain has no flops"
+}
+
+# Report: every flop or memory write port of one domain with a net of the other reset in
+# the cone of its data or enable inputs
+set build [file rootname [file tail $::env(ELAB_F)]]
+set failed 0
+foreach {from to label} {
+  core bus "flops of the axi_rst_n domain that see rst_n change asynchronously"
+  bus core "flops of the rst_n domain that see axi_rst_n change asynchronously"
+} {
+  select -set hits @cone_$from %co1:$ff_sinks @state_$to %i
+  set handle [file tempfile path]
+  close $handle
+  tee -q -o $path dump @hits
+  set handle [open $path]
+  set dump [read $handle]
+  close $handle
+  file delete $path
+  set names {}
+  foreach {- type name} [regexp -all -inline -line {^\s*cell (\S+) (\S+)$} $dump] {
+    if {$type == {$memwr_v2}} {
+      continue
+    }
+    lappend names [regsub {^\$driver\$} $name {}]
+  }
+  foreach {- memory} [regexp -all -inline -line {parameter \\MEMID "[\\]*([^"]+)"} $dump] {
+    lappend names "$memory (memory write)"
+  }
+  set names [lsort -unique $names]
+  puts "crossing ($build): $label: [llength $names]"
+  foreach name $names {
+    puts "  $name"
+  }
+  if {[llength $names] != 0} {
+    set failed 1
+  }
+}
+if {$failed} {
+  error "crossing: reset-domain crossing found"
+}
