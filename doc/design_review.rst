@@ -220,3 +220,32 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
        ``lsu/bus_reset_write_resp_62`` pass, and so do ``top/reset_bus_busy``,
        ``top/reset_bus_ar_waiting``, the other ``top/reset_bus_*`` tests and
        ``top/reset_overlap_bus_first`` and ``top/reset_overlap_unit_first``
+   * - DR-17
+     - Port outputs gated with the raw reset alone open as soon as the input rises, two
+       edges before the synchronized reset releases the logic behind them, so a request
+       taken in that cycle is lost and the core waits for it forever. A pulse shorter
+       than the synchronizer reopens the gate before the internal reset asserts.
+     - high
+     - Both resets assert and release through synchronizers on a clock edge. Each port's
+       valid and ready outputs are gated with the AND of the reset input and the
+       internal reset. The interface specification gives the shortest pulse (three
+       rising edges, two if the reset falls a setup time before the first) and the edge
+       at which each port first accepts after each reset.
+     - ``top/dr10`` (a request in the first cycle after ``rst_n``) and
+       ``top/reset_bus_first_cycle`` (``axi_rready`` and a waiting read request at the
+       first edges the specification allows after ``axi_rst_n``) pass
+   * - DR-18
+     - ``axi_rst_n`` falls just before an edge while the last beat of a read is on R. The
+       handshake changes within the cycle, so the reorder buffer's write enable and the
+       ARID 0 queue's pop can capture different values, and 32 stale bytes drain into
+       the destination. B has the same exposure for the write table.
+     - high
+     - Read beats and write responses pass through two tracker registers, and the
+       synchronized bus reset clears what the first caught at the last two edges before
+       it asserts before any flop of the ``rst_n`` domain sees it. ``make elab`` lists every flop of either domain that
+       sees a net the other reset changes asynchronously, and fails unless there is
+       none.
+     - ``top/reset_bus_edges`` (seeds 1 and 2, the reset at every offset from the cycle
+       before a last read beat or write response to three edges after it) passes, and
+       the crossing report of ``make elab`` is empty on every build. Simulation cannot
+       show the capture itself.

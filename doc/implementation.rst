@@ -416,8 +416,10 @@ them paths that meet hold at the top level. With the reference pin, 13 remained.
    * - Exception
      - Reason
    * - ``set_false_path -from {rst_n axi_rst_n}`` on ``bv_top`` only
-     - These pins drive only the reset synchronizers, which assert asynchronously and
-       release through two registers. The synchronized resets are timed as usual.
+     - These pins drive the reset synchronizers, which sample them through two
+       registers, and the gates of the port valids and readies, which follow them at
+       any time in the cycle and open only after the synchronized reset has released.
+       The synchronized resets are timed as usual.
    * - Maximum input delay 400 ps and maximum output delay 150 ps on ``bv_perm_elem``
      - Every input comes from a register of ``bv_perm`` (the current micro-op, the
        step's one-hot selects, the operand buffers and the viota count), and every

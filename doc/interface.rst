@@ -33,15 +33,15 @@ Clock and reset
    * - ``rst_n``
      - in
      - 1
-     - Unit reset, active low. Asserts asynchronously, deasserts through a two-stage
-       synchronizer.
+     - Unit reset, active low. It may fall at any time and is held low across at least
+       three rising edges of ``clk`` (see Reset).
    * - ``axi_rst_n``
      - in
      - 1
      - Bus-side reset, active low, tied to the interconnect's reset. It resets only the
        trackers of AXI transactions, and ends every outstanding transaction as a bus
-       error (see Reset). Asserts asynchronously, deasserts through a two-stage
-       synchronizer.
+       error. It may fall at any time and is held low across at least three rising
+       edges of ``clk`` (see Reset).
 
 Dispatch request
 ~~~~~~~~~~~~~~~~
@@ -606,22 +606,64 @@ holds. At EEW 8 that is 32 writes of each of two slices, or 64 writes of one ban
 Reset
 -----
 
-While ``rst_n`` is low every valid and ready output of the unit is low, except the AXI
-channels, which follow ``axi_rst_n`` as below. No port takes a transfer while the logic
-behind it is in reset. After ``rst_n`` deasserts (two clock edges after the
-synchronizer sees it high), vl is 0, vtype has ``vill`` set, the dispatch queue, the
-sequencer and the micro-TLB are empty, and the flags channel is quiet. The vector
-registers are not reset and read as unknown until written. The request channel may be
-taken in the first cycle after reset ends.
+Each reset enters the unit through a two-stage synchronizer that asserts and releases
+the internal reset on a rising edge of ``clk``. The logic behind ``rst_n`` or
+``axi_rst_n`` is in reset from just after the second edge that samples its reset low
+until just after the second edge that samples it high. The clock must run while a reset
+is low, and a reset must stay low across at least three rising edges, so that its
+synchronizer samples it low twice. Two edges are enough if it falls at least a setup time
+before the first of them.
+
+The valid and ready outputs of each port are gated with its reset input and with the
+internal reset. A port closes as soon as its reset falls and opens only once the logic
+behind it has left reset, so no port takes a transfer while that logic is in reset. While
+``rst_n`` is low every valid and ready output of the unit is low, except the AXI
+channels, which follow ``axi_rst_n`` as below, and ``xlt_req_valid``, which has no gate
+and falls with the internal reset, after the second edge that samples ``rst_n`` low.
+
+After ``rst_n`` vl is 0, vtype has ``vill`` set, the dispatch queue, the sequencer and
+the micro-TLB are empty, and the flags channel is quiet. The vector registers are not
+reset and read as unknown until written. The table gives the first transfers after each
+reset, counting the rising edges of ``clk`` that sample the reset high. After both resets
+together, each port follows its own column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - After ``rst_n``
+     - After ``axi_rst_n``
+   * - Dispatch request
+     - ``disp_req_ready`` can first be high after the third rising edge of ``clk`` that
+       samples ``rst_n`` high, so a request can be taken at the fourth edge.
+     - Not reset.
+   * - Fence
+     - ``fence_ready`` can first be high after the fifth edge, or after the third when
+       ``axi_rst_n`` was released with ``rst_n``. After ``rst_n`` alone it also waits
+       until no AXI transaction from before the reset is outstanding.
+     - Not reset.
+   * - AXI R and B
+     - Not reset.
+     - ``axi_rready`` and ``axi_bready`` are high after the third edge, so a read beat
+       or a write response can be transferred at the fourth.
+   * - AXI AR, AW and W
+     - Not reset. New requests wait as described below.
+     - A request waiting in the unit is taken by the trackers at the fourth edge and is
+       presented after it, so it can be transferred at the fifth.
 
 ``rst_n`` alone (the interconnect stays up) abandons every instruction in flight. The
+unit runs on until its internal reset asserts, so at the first two rising edges after
+``rst_n`` falls (up to the third if it falls within the setup window of the first) the
+load and store pipes can still hand requests and write beats to the AXI trackers. The
 AXI trackers, which run on ``axi_rst_n``, finish what the interconnect is owed: the
-addresses and write beats already queued for the AXI ports (up to two per channel) are
-sent, a write burst in progress is completed with its remaining beats sent with all
-strobes low, and the responses of old transactions are taken and discarded. New AXI
-requests wait until no old transaction is outstanding, so a response is never matched
-to the wrong request, and the beats of a new store never join an old burst. No bus error
-is reported for the abandoned transactions.
+addresses and write beats queued for the AXI ports by then (up to two per channel, and
+one more per channel at each of those edges) are sent, a write burst in progress is
+completed with its remaining beats sent with all strobes low, and the responses of old
+transactions are taken and discarded. Each byte of a store abandoned by the reset
+therefore holds its old or its new value in memory. New AXI requests wait until no old
+transaction is outstanding, so a response is never matched to the wrong request, and
+the beats of a new store never join an old burst. No bus error is reported for the
+abandoned transactions.
 
 Bus-side reset alone
 ~~~~~~~~~~~~~~~~~~~~
@@ -633,11 +675,13 @@ and ``axi_bready`` are low. Every transaction that is outstanding when ``axi_rst
 falls is lost, and the unit ends each of them as if it had been answered with a bus
 error. A transaction is outstanding from the cycle the unit's AXI queues take it, which
 can be before it is presented on the port, until its last read beat or its write
-response is transferred. The queues see ``axi_rst_n`` through a two-stage
-synchronizer, so they can still take a request at the first and second rising edges of
-``clk`` after ``axi_rst_n`` falls (up to the third if it falls within the setup window
-of the first). Such a request is never presented on the port and is lost in the same
-way. The table gives the outcome for each kind.
+response is transferred. The trackers see ``axi_rst_n`` through its synchronizer, so
+they can still take a request at the first and second rising edges of ``clk`` after
+``axi_rst_n`` falls (up to the third if it falls within the setup window of the first).
+Such a request is never presented on the port and is lost in the same way. A read beat
+or write response transferred before ``axi_rst_n`` falls counts, and one presented
+after it is not transferred, because ``axi_rready`` and ``axi_bready`` fall with
+``axi_rst_n``. The table gives the outcome for each kind.
 
 .. list-table::
    :header-rows: 1
@@ -685,17 +729,13 @@ register group except the 128 bytes of the unanswered read, once its last two re
 have been issued and answered after the release.
 
 The trackers leave reset at the second rising edge of ``clk`` that samples
-``axi_rst_n`` high. Their queues and response registers see the release through a
-two-stage synchronizer of their own, and ``axi_rready`` and ``axi_bready`` wait for them,
-so that no response is taken while the registers behind the port are in reset. They
-are high from the third edge after the trackers leave reset. The unit sees the trackers
-leave reset through another two-stage synchronizer, so a request waiting in the unit is
-taken at the fourth edge after they leave reset, and it is presented on AR or AW from
-then on. The subordinate may raise ``axi_arready``, ``axi_awready`` and
-``axi_wready`` in the first cycle after its own reset. Nothing of the old transactions
-is matched to new ones: the unit expects no response for a lost transaction, so the
-interconnect must return none after the reset, and read IDs are handed out again from
-the state of the reorder buffer as usual.
+``axi_rst_n`` high and raise ``axi_rready`` and ``axi_bready`` at the third. A request
+waiting in the unit is taken at the fourth edge and is presented on AR or AW from then
+on (see the table in Reset). The subordinate may raise ``axi_arready``,
+``axi_awready`` and ``axi_wready`` in the first cycle after its own reset. Nothing of
+the old transactions is matched to new ones: the unit expects no response for a lost
+transaction, so the interconnect must return none after the reset, and read IDs are
+handed out again from the state of the reorder buffer as usual.
 
 ``rst_n`` and ``axi_rst_n`` together reset everything, and nothing is owed afterwards.
 

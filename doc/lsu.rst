@@ -473,21 +473,25 @@ old response can never be matched to a new read with the same ID, and a new stor
 beats never fill an old burst. ``lsu_prb_ready``, ``lsu_ld_ready`` and
 ``lsu_st_ready`` rise one cycle after ``rst_n`` deasserts.
 
-A bus-side reset alone drops the trackers' bus outputs at once and clears their
-queues and counts two edges later, so the pipes have to end what they had outstanding
-themselves. The trackers' alive flag (``axi_alive``) falls with ``axi_rst_n``,
-asynchronously, and holds ``axi_arvalid``, ``axi_awvalid``, ``axi_wvalid``,
-``axi_rready`` and ``axi_bready`` low. We bring it into the ``rst_n`` domain through a
-two-stage synchronizer (``bv_bit_sync``), and ``bus_up_q`` turns the falling edge of
-the synchronized copy (``bus_alive``) into ``bus_lost``, high for one cycle from the
-second clock edge after ``axi_rst_n`` falls. The queues, the counts and the response
-registers are reset by a second two-stage copy of ``axi_rst_n`` (``queue_rst_n``), so
-they also change at the second edge. The trackers take a request only while their
-queues are out of reset and ``bus_alive`` is high. They can therefore still take a
-request or two between the reset and ``bus_lost``, which is lost with the queues like
-any other outstanding one, but none in the ``bus_lost`` cycle. The interconnect
-returns nothing for the lost transactions, so nothing is answered either, and the
-pipes can settle all their bookkeeping in that cycle:
+Both resets reach ``bv_lsu`` from the synchronizers in ``bv_top``, which assert and
+release them on clock edges, so every signal between the pipes and the trackers changes
+only at an edge and is timed like any other path. ``bv_top`` closes the ports as soon as
+a reset input falls, while the logic behind them runs on for two more edges. In those
+two edges after ``rst_n`` falls the pipes can still hand the trackers requests and
+write beats. The trackers take them whole, because ``lsu_alive_q`` and the pipes'
+request registers only change at edges, and send them like the ones already queued.
+When ``lsu_alive_q`` falls the trackers turn stale, so a write burst started in those
+edges is completed with beats whose strobes are low.
+
+A bus-side reset alone clears the trackers, queues and counts included, so the pipes
+have to end what they had outstanding themselves. The trackers' alive flag
+(``axi_alive``) falls with the reset of ``bv_lsu_axi`` and holds ``axi_arvalid``,
+``axi_awvalid``, ``axi_wvalid``, ``axi_rready`` and ``axi_bready`` low. ``bus_up_q``
+turns its falling edge into ``bus_lost``, high for one cycle from the edge at which the
+reset asserts. The trackers take no request while ``axi_alive`` is low, so none is taken
+in the ``bus_lost`` cycle. The interconnect returns nothing for the lost transactions,
+and the response stages are empty, so nothing is answered either, and the pipes can
+settle all their bookkeeping in that cycle:
 
 * The reorder buffer completes every entry still owed beats and marks it failed, so
   the drain writes none of its bytes. A kept beat from such a read carries the mark.
@@ -501,34 +505,30 @@ pipes can settle all their bookkeeping in that cycle:
 ``bv_lsu`` registers one error report (``bus_err_q``) if a read or a write was open,
 and it enters the error latch behind the load and store reports with code 0 and
 address 0. The pipes then finish their ops as usual, and requests that had not been
-issued wait for ``bus_alive`` and go out as they would have. The alive flag rises at
-the first clock edge after ``axi_rst_n`` of ``bv_lsu`` is released and ``bus_alive``
-two edges later, so a request waiting in a pipe is taken at the fourth edge and is on
-the port from then on. ``queue_rst_n`` is released at the second edge and the queues'
-own alive flag (``queue_alive_q``) rises at the third, together with ``axi_rready`` and
-``axi_bready``, which wait for it so that no response is taken into a register that is
-still in reset.
+issued wait for ``axi_alive`` and go out as they would have. The alive flag rises at
+the first clock edge after the reset of ``bv_lsu_axi`` is released, together with
+``axi_rready`` and ``axi_bready``, so a request waiting in a pipe is taken at the second
+edge and is on the port from then on.
 
-Everything the pipes sample from the trackers comes from flops reset by
-``queue_rst_n``, which changes only at clock edges, so an assertion of ``axi_rst_n``
-reaches no ``rst_n`` flop in the cycle in which it happens. This is why R beats and
-B responses are registered in the trackers (``r_valid_q``, ``b_valid_q``) before the
-pipes see them, one cycle later than at the port, and why ``axi_idle`` is formed from
-the queue counts rather than from the bus valids. The stale flag is sampled with each
-response, so an old response that was taken just before the trackers became fresh is
-still dropped. The ``queue_rst_n`` chain (``bv_rst_sync_both``) has no reset of its
-own, because it carries the reset. It reads low from the second edge that samples
-``axi_rst_n`` low whatever it held at power-up. It is released two edges after
-``axi_rst_n``, so the queues are ready in the cycle in which ``bus_alive`` rises and a
-waiting request is taken at the same edge as with a single synchronizer.
+The bus inputs are a different matter. The subordinates are reset with the interconnect
+as soon as ``axi_rst_n`` falls, so R and B can change at any time in the two cycles
+before the trackers' reset asserts, and a register that samples them there can catch a
+beat half taken, with its valid and its data from different moments. R beats and B
+responses therefore pass through two register stages (``r_valid_s1_q``,
+``r_valid_s2_q`` and their payload, and the same for B) before the pipes see them,
+two cycles after the port. Whatever the first stage catches in those two cycles is
+cleared with the second stage when the reset asserts, before any pipe register samples
+it, and its transaction is lost like any other outstanding one. The stale flag is
+sampled with each response as it enters the first stage, so an old response that was
+taken just before the trackers became fresh is still dropped, and again as it moves to
+the second, so a response still in the first stage when ``rst_n`` asserts never
+reaches the pipes after their reset.
 
-The trackers' own flops still sample signals that change with the reset: the bus
-inputs (the subordinates are reset with the interconnect) and the bus valids and
-readies, which ``axi_alive`` forces low. The response registers and the queue pointers
-can go metastable at the edge where the reset asserts. They then have one clock
-period to resolve before a pipe samples them, and every value they can resolve to is
-an outcome that the interface allows (a response taken just before the reset, or a
-request that the queues took and lose), but they are one flop, not two.
+The queue counts and the read and write counts sample the bus handshakes in the same
+two cycles, and the pipes see them one edge later as the trackers' readies and through
+``axi_idle``. Each of those is one bit, and either value is an outcome that the interface
+allows (a request taken and lost, or left for after the reset), but a count that goes
+metastable has one clock period to resolve rather than a second flop.
 
 The fence is answered (``fence_ready``, one cycle) when ``fence_valid``,
 ``disp_idle`` and ``seq_idle`` are high and the unit is idle: probe idle, page queue

@@ -331,8 +331,16 @@ Reset and build options
 -----------------------
 
 ``rst_n`` resets the unit and ``axi_rst_n`` resets the AXI transaction trackers, each
-through its own synchronizer. The rules for each, and for an access right after reset,
-are in the interface specification. FP64, FP16/BF16 and the dot-product extension each
+through its own synchronizer (``bv_rst_sync_both``), which asserts and releases the
+internal reset on a clock edge. Every path between the two domains is then an ordinary
+timed path. ``bv_top`` gates the valid and ready outputs of each port with the reset
+input and the internal reset, so a port closes as soon as its reset falls and opens when
+the logic behind it leaves reset. The AXI trackers pass read beats and write responses
+through two register stages, so that nothing they catch from the bus in the two cycles
+before their reset asserts reaches the load and store pipes. ``make elab`` checks the
+crossing: no flop of either domain may have a net that the other reset changes
+asynchronously in the cone of its data or enable inputs. The rules for each reset, and
+for an access right after it, are in the interface specification. FP64, FP16/BF16 and the dot-product extension each
 come out of the build when ``BV_NO_FP64``, ``BV_NO_FP16`` or ``BV_NO_DOT`` is defined;
 the file lists ``rtl/bv_top_no_fp64.f``, ``rtl/bv_top_no_fp16.f`` and
 ``rtl/bv_top_no_dot.f`` set them. A removed feature's instructions are illegal and its

@@ -584,18 +584,19 @@ have held when its store read it.
 
 ``reset_bus_first_cycle`` holds the bus in reset for 60 cycles while new loads and a
 store reach the unit. The trackers leave reset at the second edge that samples
-``axi_rst_n`` high, so ``axi_rready`` must be sampled high at the fourth edge. The unit
-sees the trackers through a two-stage synchronizer, so the first waiting read request
-must be sampled at the seventh. The memory answers with no latency, so the
+``axi_rst_n`` high and raise ``axi_rready`` at the third, so it must be first sampled
+high at the fourth edge. They take the first waiting read request at the fourth edge,
+so it must be first sampled at the fifth. The memory answers with no latency, so the
 first read's data returns while the next requests go out.
 
 ``reset_bus_edges`` runs ten phases, each with one 128-byte ``vle32`` or ``vse32``
 whose transaction is the only one on the bus. The bus reset falls 0.3 ns after the edge
 that transfers the last read beat or the write response, or after one of the three
 edges that follow, or in the cycle before that transfer, with the beat or the response
-valid and ready. The trackers register read beats and write responses, and those
-registers reset from a two-stage copy of ``axi_rst_n``, so a transfer in the cycles
-before the reset is still in flight inside the unit. When the transfer came first,
+valid and ready. The trackers pass read beats and write responses through two
+registers, which their synchronized reset clears two edges after ``axi_rst_n`` falls,
+so a transfer in the cycles before the reset is still in flight inside the unit. When
+the transfer came first,
 nothing is lost: every byte of the load must be written, the store stands (a load
 after the reset reads it back), and no bus error may be reported. When the reset came
 first, the transaction is lost as the table above says and one report is expected.
@@ -632,8 +633,9 @@ program is presented from the first cycle after the unit reset ends.
 
 The memory model also checks the unit reset alone. A request whose valid rises after
 the unit has left reset must wait until nothing from before the reset is outstanding,
-and a burst from before the reset may carry at most the two beats already queued with
-strobes set after it. ``reset_unit`` resets the unit with reads outstanding and a write
+and a burst from before the reset may carry at most four beats with strobes set after
+it: the two already queued and two that the trackers can take before the unit's
+synchronized reset asserts. ``reset_unit`` resets the unit with reads outstanding and a write
 burst half sent, and its new program starts with a store that needs no load, so that
 the store's beats would meet the old burst. No bus error may be reported for
 transactions that a unit reset abandoned.

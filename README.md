@@ -136,7 +136,7 @@ of processor time each on a test and 112 to 431 s on a proof.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build (default, no FP64, no FP16, no dot) |
-| `make elab` | Yosys reads each build and checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads each build and checks for latches, loops, undriven and multiply driven nets, and lists every flop of one reset domain that sees a net the other reset changes asynchronously (there must be none) |
 | `make test` | Unit testbenches and the top-level testbench, the latter also built for each trimmed build (`test-top-no_fp64`, `test-top-no_fp16`, `test-top-no_dot`); prints the measured figures and `test: N passed, M failed` |
 | `make coverage` | After `make test-top`: RTL line and branch coverage of the top-level tests (Verilator's points, reported by lcov, testbench and checkers left out) and the test plan's cover points (`doc/test_plan.rst`, `dv/tb/bv_tb_cover.sv`) |
 | `make mutants` | Runs each one-line fault of `dv/mutants.tsv` against the test and seed of its row, or proves it equivalent at the unit's ports |
@@ -164,24 +164,24 @@ Every figure is in clock cycles and names the target that measured it. The top-l
 figures come from the top-level testbench with the unit's real AXI, translation and
 dispatch traffic. A back-to-back rate is the cycle count of a stream of 2n instructions
 less that of a stream of n, so that the pipeline's fill and drain cancel; the whole-stream
-average is given beside it as the figure with fill. The AXI trackers register read
-beats and write responses, which adds one cycle of latency, and every memory figure
-includes it.
+average is given beside it as the figure with fill. The AXI trackers pass read beats and
+write responses through two registers, which adds two cycles of latency, and every memory
+figure includes it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Dependent vfmacc.vv chain at LMUL 8, SEW 32 | at least 7.2 FMAs a cycle | 7.82 | `make test-top` (`perf_vfmacc`) |
-| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 28.38 to 29.23 read, 28.40 to 29.23 write over seeds 1 to 4 | `make test-top` (`perf_copy`) |
-| The same copy, unaligned source | at least 28 B a cycle each way | 28.27 to 28.78 read, 28.28 to 28.79 write over seeds 1 to 4 | `make test-top` (`perf_copy_unaligned`) |
-| vlse32 at LMUL 8, 64-byte stride, same memory (LSU testbench) | reported, no target | 0.48 to 0.49 elements a cycle | `make test-lsu` (`strided_rate`) |
+| vle32/vse32 copy, aligned, latency 40 to 60, 10% R stalls | at least 28 B a cycle each way | 28.56 to 28.67 read, 28.56 to 28.68 write over seeds 1 to 4 | `make test-top` (`perf_copy`) |
+| The same copy, unaligned source | at least 28 B a cycle each way | 28.72 to 29.09 read, 28.74 to 29.10 write over seeds 1 to 4 | `make test-top` (`perf_copy_unaligned`) |
+| vlse32 at LMUL 8, 64-byte stride, same memory (LSU testbench) | reported, no target | 0.48 elements a cycle | `make test-lsu` (`strided_rate`) |
 | vluxei32 gather of 32 elements, same memory (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`gather_rate`) |
-| vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | 0.49 elements a cycle | `make test-top` (`perf_vlse32`) |
+| vlse32 at LMUL 8, 64-byte stride, same memory as the copy | reported, no target | 0.48 elements a cycle | `make test-top` (`perf_vlse32`) |
 | vluxei32 gather at LMUL 8 over 64 KB, same memory as the copy | reported, no target | 0.23 elements a cycle | `make test-top` (`perf_vluxei32`) |
-| vloxei32 ordered gather at LMUL 8, same memory as the copy | reported, no target | 0.23 elements a cycle (4.38 cycles an element) | `make test-top` (`perf_vloxei32`) |
+| vloxei32 ordered gather at LMUL 8, same memory as the copy | reported, no target | 0.23 elements a cycle (4.36 cycles an element) | `make test-top` (`perf_vloxei32`) |
 | vloxei32 ordered gather of 32 elements (LSU testbench) | reported, no target | 0.23 to 0.25 elements a cycle | `make test-lsu` (`ordered_gather_rate`) |
-| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 28.44 and 27.58 B a cycle (vlseg4e8), 17.36 and 26.26 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
-| vsseg4e32 at EMUL 2 (LSU testbench) | reported, no target | 0.96 to 0.98 source slices a cycle | `make test-lsu` (`segment_store_rate`) |
-| vlseg4e32 at EMUL 2 (LSU testbench) | one destination slice a cycle in the drain | 0.72 to 0.76 destination slices a cycle, one memory latency included | `make test-lsu` (`segment_rate`) |
+| vlseg4e8 and vlseg2e32 at LMUL 1 and 2, same memory as the copy | reported, no target | 28.44 and 27.68 B a cycle (vlseg4e8), 17.36 and 29.05 (vlseg2e32) | `make test-top` (`perf_vlseg`) |
+| vsseg4e32 at EMUL 2 (LSU testbench) | reported, no target | 0.97 to 0.98 source slices a cycle | `make test-lsu` (`segment_store_rate`) |
+| vlseg4e32 at EMUL 2 (LSU testbench) | one destination slice a cycle in the drain | 0.71 to 0.76 destination slices a cycle, one memory latency included | `make test-lsu` (`segment_rate`) |
 | vfredusum, vfwredusum at LMUL 8 (bv_perm testbench) | one source slice a cycle | 16 source slices read in 16 cycles at every SEW, 73 cycles from the launch handshake to completion | `make test-perm` (`fred_rate`) |
 | vredsum at LMUL 8, back to back | one source slice a cycle | 1.00 at every SEW (16.0 cycles an instruction; 17.4 with fill) | `make test-top` (`perf_perm_ired`) |
 | vfredusum and vfredmax at LMUL 8, back to back | one source slice a cycle | 1.00 each at every SEW (16.0 cycles an instruction; 20.1 and 17.5 with fill) | `make test-top` (`perf_perm_fred`) |
@@ -189,7 +189,7 @@ includes it.
 | vslidedown.vx and vslideup.vx at e32 LMUL 8, back to back | one destination slice a cycle | 1.00 and 1.00 (16.0 cycles an instruction; 17.19 and 17.12 with fill) | `make test-top` (`perf_perm_slide`) |
 | vrgather.vv at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (256.0 cycles an instruction; 258.4 with fill) | `make test-top` (`perf_perm_gather`) |
 | vcompress.vm at e32 LMUL 8, back to back | one source slice a cycle | 1.00 (16.0 cycles an instruction; 17.12 with fill) | `make test-top` (`perf_perm_compress`) |
-| Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.963 | `make test-top` (`vertex_loop`) |
+| Load, vftrv4, store loop over 4,096 vertices, same memory | at least 0.85 vertices a cycle | 0.966 | `make test-top` (`vertex_loop`) |
 | vfdot4 accuracy of the reference model on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product | no violation | `make test-ref-fp` |
 | vfdot4 accuracy of bv_dot's RTL on 100,000 random and adversarial groups | within half an ulp plus 2^-93 of the largest product, and bit for bit with the reference model | no violation; 0 of 105,000 groups (5,000 more with special operands) differ from the model | `make test-dot-accuracy` |
 | vfdot4 cancellation case (2, -2, 1, 0) | exactly 1 | exactly 1 in FP32, FP16 and BF16 | `make test-top` (`dot4_cancel`) |
@@ -354,7 +354,9 @@ bv_perm_dec and bv_ialu_route, 87e9595. Of this release's runs, bv_fma_lane_rest
 bv_fdiv_rest and bv_perm_fadd are on the RTL of commit 0ae0df2, bv_fma_slot16 on 5bccaac, bv_perm_elem on 7f14356
 (after its element step was given one-hot selects, see below) and bv_perm_fadd32 on
 e2d84a0, and bv_lsu_axi on 5bccaac with a hold buffer cap of its own (see known
-issues). None of these modules changed after those commits. Every one has no router
+issues). None of these modules changed after those commits except bv_lsu_axi, which
+has since taken its second response stage and lost its own reset synchronizer and has
+not been laid out again. Every one has no router
 violation, no unrouted net and a zero total negative slack at both corners. bv_imul_div,
 which keeps only 375.4 ps before placement, keeps 102.7 ps with the wires in, so it is
 left as it is. Its detailed route took 1 h 43 min and 3.4 GB. Hold is repaired to a
@@ -405,16 +407,16 @@ reads.
   after the reset be either lost whole or sent whole, and a unit that dropped one of
   them wrongly would pass (`top/reset_bus_store_held`, whose
   store may not be issued yet, allows no such loss).
-- The assertion of `axi_rst_n` is asynchronous. Everything the pipes sample from the
-  AXI trackers comes from flops reset by a two-stage copy of `axi_rst_n`, but those
-  flops (the response registers and the queue pointers) themselves sample the bus inputs
-  and the bus valids and readies, which change with the reset. They get one clock
-  period, not a second flop, to resolve before a pipe samples them. Simulation cannot
-  show this.
-- The assertion of `rst_n` reaches the AXI trackers unsynchronized. The pipes' request
-  valids and the unit's alive flag fall with it and are sampled by the trackers' queues
-  in the same cycle, so a queue that samples them as `rst_n` asserts could take a
-  corrupted request and send it during `rst_n` alone. This crossing has not been fixed.
+- The bus inputs change with `axi_rst_n` in the two cycles before the trackers'
+  synchronized reset asserts. Read beats and write responses pass through two registers,
+  so what the first catches there is cleared before the pipes see it, but the queue
+  counts and the read and write counts sample the bus handshakes directly, and the
+  pipes see the readies and the idle flag formed from them one edge later. Either value
+  of each is an outcome that the interface allows, but a count that goes metastable has
+  one clock period to resolve, not a second flop. If `axi_rst_n` falls within the setup
+  window of an edge, the synchronizer can take it one edge late, and a beat that the
+  first register catches at that edge, when R or B changes in the same window, reaches
+  the pipes. Simulation cannot show either.
 - The random ISS stress programs reach only 5 to 8 read requesters of the register file
   in one cycle, because in-order launch and their dependent chains keep units waiting.
   The directed `stress_crowd` reaches 14 or 15 and `stress_shared_read` 12. Every
@@ -482,7 +484,8 @@ reads.
   bv_disp (on older RTL), bv_fdiv_lane, the three decoders of bv_fma, bv_ialu and
   bv_imul, the operand routers of bv_fma, bv_ialu and bv_imul, bv_imul_div,
   bv_perm_dec, bv_fma_lane_rest, bv_fdiv_rest, bv_perm_fadd, bv_perm_fadd32,
-  bv_perm_elem, bv_lsu_axi and bv_fma_slot16. bv_fma_slot did not finish detailed
+  bv_perm_elem, bv_lsu_axi (on the RTL before its second response stage) and
+  bv_fma_slot16. bv_fma_slot did not finish detailed
   route in its one attempt. bv_perm_compress (337.1 ps before placement, 61.4 ps at
   the slow corner after global route, 17,203 violations after the first detailed-route
   iteration) was stopped by the kernel for lack of memory (7.6 GB) in detailed route
