@@ -82,12 +82,8 @@ module bv_top (
   `include "bv_uop.vh"
 
   input wire clk;
-  // Both resets also reach a synchronizer as data, for the record of an owed
-  // translation answer
-  /* verilator lint_off SYNCASYNCNET */
   input wire rst_n;
   input wire axi_rst_n;
-  /* verilator lint_on SYNCASYNCNET */
 
   // Dispatch request
   input wire disp_req_valid;
