@@ -686,14 +686,10 @@ and not yet answered. It is reset, through a two-stage synchronizer, when a risi
 of ``clk`` samples ``rst_n`` and ``axi_rst_n`` low together, because the unit takes the
 two together as a reset of the TLB as well. A TLB must therefore not answer a request
 taken before both resets were low together, and a system that holds both low together
-(as at power-on) resets its TLB with them and keeps them low together for at least two
-cycles of ``clk``.
-
-``xlt_req_valid`` is not gated with ``rst_n`` like the other valid outputs of the unit.
-It comes from registers that the unit's internal reset clears on a clock edge, so it
-changes only at clock edges and falls at that edge rather than with ``rst_n``, and the
-TLB and the flag see the same transfers. A request taken before that edge is owed like
-any other, and one not yet taken is withdrawn.
+(as at power-on) resets its TLB with them and keeps them low together across at least
+three rising edges of ``clk``. Because ``xlt_req_valid`` changes only at clock edges, the
+TLB and the flag see the same transfers. A request taken before the internal reset
+asserts is owed like any other, and one not yet taken is withdrawn.
 
 Bus-side reset alone
 ~~~~~~~~~~~~~~~~~~~~
