@@ -55,17 +55,6 @@ function automatic void track_load(longint unsigned va, int unsigned bytes, int 
   tracked_loads.push_back('{va, bytes, first_reg});
 endfunction
 
-// A load presented after the reset may take a kept beat whose read the reset took away, so
-// all of its bytes wait for the outcome check
-function automatic void track_load_after_reset(longint unsigned va, int unsigned bytes,
-                                               int first_reg);
-  tracked_loads.push_back('{va, bytes, first_reg});
-  for (int unsigned b = 0; b < bytes; b++) begin
-    pending_byte[first_reg+b/64][b%64] = 1;
-    u_core.excuse_vreg(first_reg + b / 64, 64'd1 << (b % 64));
-  end
-endfunction
-
 function automatic void track_store(longint unsigned va, int unsigned bytes);
   tracked_stores.push_back('{va, bytes});
   for (longint unsigned b = 0; b < bytes; b++) phase_mem[va_to_pa(va+b)] = vmem_read(va + b);
@@ -576,10 +565,10 @@ task automatic test_reset_bus_kept_beat();
   bus_reset_now($urandom_range(2, 8));
   wait fork;
 
-  // The stream goes on without a fence, from the last beat of the last load
+  // The stream goes on without a fence, from the last beat of the last load. The reset
+  // dropped the kept beat, so these loads hold memory's bytes like any other.
   for (int n = 0; n < 2; n++) begin
     u_core.add(item_vec(enc_vle(32, 28 + n, XA), first + 64 * (loads + n)));
-    track_load_after_reset(first + 64 * (loads + n), 64, 28 + n);
   end
   add_fence();
   run_part();
