@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through it and reported only faults they could show. A second reading of
-the plan against the requirements added the cases marked R. The table keeps each failing
+the plan against the requirements added the cases marked R, and later reviews of the
+changes to the plan (thirty-two tags and the bus-side reset, then ARID 0 reads and
+reset assertion) added DR-11 to DR-18. The table keeps each failing
 case, its severity, the fix, and the tests or runs that cover it, with their result on
 the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1`` test of
 ``make test-top`` and ``lsu/kept_beat_store`` a test of ``make test-lsu``.
@@ -220,6 +222,21 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
        ``lsu/bus_reset_write_resp_62`` pass, and so do ``top/reset_bus_busy``,
        ``top/reset_bus_ar_waiting``, the other ``top/reset_bus_*`` tests and
        ``top/reset_overlap_bus_first`` and ``top/reset_overlap_unit_first``
+   * - DR-16
+     - The plan had only block reads push their entry into the ARID 0 queue, but an
+       element read that takes entry 0 is issued on ARID 0 as well. A ``vlse32`` at e32
+       m8 (128 one-beat reads) would leave entry 0 owed forever, and a short ``vlse32``
+       followed by a ``vle32`` would pair the element beat with the block read's entry.
+     - high
+     - Every read issued on ARID 0, whatever its kind, pushes its entry into the queue,
+       each ARID 0 beat goes to the entry at its head, and the last beat pops it. The
+       design already did this, and the plan was corrected.
+     - ``top/arid0_strided`` (``vlse32`` of 33 to 128 elements, one beat each, ARID 0
+       answered 100 to 300 cycles late) and ``top/arid0_pair`` (a short ``vlse32``
+       followed at once by a ``vle32``, 24 rounds) pass on seeds 1 to 3. Each fails on a
+       planted fault in a copy of the testbench's memory model (a block read answered
+       ahead of an older element read on ARID 0, or each element read answered with the
+       previous one's data)
    * - DR-17
      - Port outputs gated with the raw reset alone open as soon as the input rises, two
        edges before the synchronized reset releases the logic behind them, so a request
