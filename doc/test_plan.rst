@@ -24,6 +24,9 @@ order, as it does register-file writes, and compares the flags of each pulse wit
 reference model's flags for that micro-op. The model's accrued flags take a micro-op's
 flags only when it completes, so after a unit reset they hold exactly the flags of the
 micro-ops that completed before it, and the flags reported by then must equal them.
+Every response is compared with the reference model, scalar result included, and every
+illegal-instruction response must carry cause 2, the instruction word as tval, vstart 0,
+result 0 and no vl.
 
 Each table names a feature or case, the tests that exercise it and the cover point that
 shows it happened in the run. A cover point fires on a single cycle, so it shows that
@@ -72,7 +75,8 @@ that operands were read as soon as their producer wrote them.
      - ``cover_lsu_load_refused``, ``cover_lsu_store_refused``,
        ``cover_ordered_index_load``
    * - vsetvl family and illegal encodings (``bv_disp``)
-     - ``vsetvl_edges``, ``illegal_vill``, ``gatherei16_overlap``, ``perm_edges``
+     - ``vsetvl_edges``, ``illegal_vill``, ``illegal_result``, ``gatherei16_overlap``,
+       ``perm_edges``
      - ``cover_illegal``
    * - Tags, launch queues and register-file ports (``bv_seq``, ``bv_vrf``)
      - ``perf_copy``, ``copy_stream``, ``random_mix``, ``rand_mix_1`` to
@@ -337,6 +341,9 @@ fix. The cover points show that the condition behind each case came up in the ru
    * - DR-14
      - ``dr14``
      - ``cover_bus_error_read``
+   * - DR-16
+     - ``arid0_strided``, ``arid0_pair``
+     - ``cover_ordered_index_load``
    * - R-1
      - ``fence_stores``
      - ``cover_fence_flush_tlb``
@@ -535,6 +542,10 @@ Resets
      - ``cover_reset_bus_busy``
    * - Bus reset while the read of a kept beat is outstanding
      - ``reset_bus_kept_beat``
+     - ``cover_reset_bus_busy``
+   * - Bus reset while only the read of an unaligned load's last beat is outstanding,
+       then, without a fence, a load that starts in that beat (it must read memory)
+     - ``reset_bus_kept_drop``
      - ``cover_reset_bus_busy``
    * - Requests waiting through a bus reset, first request after it
      - ``reset_bus_first_cycle``
