@@ -343,7 +343,7 @@ fix. The cover points show that the condition behind each case came up in the ru
      - ``cover_bus_error_read``
    * - DR-16
      - ``arid0_strided``, ``arid0_pair``
-     - ``cover_ordered_index_load``
+     - none (both tests require element reads on ARID 0 themselves)
    * - R-1
      - ``fence_stores``
      - ``cover_fence_flush_tlb``
