@@ -16,13 +16,14 @@ endfunction
 
 // An unaligned vle8.v at e8 LMUL 8 (vl 40 to 190, starting 8 to 23 bytes into a beat)
 // gets every read answered but the one that holds its last beat. While that read is the
-// only transaction outstanding, axi_rst_n is low for one cycle. The read fails whole, so
-// the bytes of v8 that it covers keep their old values, and one bus error is reported.
-// Once the error is taken and the unit is idle, twenty cycles later and with no fence,
-// vle8.v v16 at vl 40 starts at the byte after the first load's last byte, inside that
-// beat. The bus reset dropped the kept beat, so this load reads memory again, and every
-// byte of v16 holds memory's bytes. Each round starts from freshly loaded v8 to v23, and
-// odd rounds take vl from 120 up, so that the load needs more than one read.
+// only transaction outstanding, axi_rst_n is low for three cycles, the shortest pulse the
+// interface allows. The read fails whole, so the bytes of v8 that it covers keep their
+// old values, and one bus error is reported. Once the error is taken and the unit is
+// idle, twenty cycles later and with no fence, vle8.v v16 at vl 40 starts at the byte
+// after the first load's last byte, inside that beat. The bus reset dropped the kept
+// beat, so this load reads memory again, and every byte of v16 holds memory's bytes.
+// Each round starts from freshly loaded v8 to v23, and odd rounds take vl from 120 up,
+// so that the load needs more than one read.
 task automatic test_reset_bus_kept_drop(int unsigned rounds);
   bus_reset_prologue();
   for (int round = 0; round < rounds; round++) begin
@@ -80,7 +81,7 @@ task automatic test_reset_bus_kept_drop(int unsigned rounds);
     end
     wait_cycles($urandom_range(0, 20));
     reset_cycle = cycle;
-    bus_reset_now(1);
+    bus_reset_now(3);
     u_mem.hold_read_at.delete();
 
     // The reset took exactly that read, and its bytes of v8 keep their old values
