@@ -259,9 +259,9 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
      - high
      - Read beats and write responses pass through two tracker registers, and the
        synchronized bus reset clears what the first caught at the last two edges before
-       it asserts before any flop of the ``rst_n`` domain sees it. ``make elab`` lists every flop of either domain that
-       sees a net the other reset changes asynchronously, and fails unless there is
-       none.
+       it asserts before any flop of the ``rst_n`` domain sees it. ``make elab`` lists
+       every flop that one reset alone does not reset and that sees a net this reset
+       changes asynchronously, and fails unless there is none.
      - ``top/reset_bus_edges`` (seeds 1 and 2, the reset at every offset from the cycle
        before a last read beat or write response to three edges after it) passes, and
        the crossing report of ``make elab`` is empty on every build. Simulation cannot

@@ -338,9 +338,12 @@ input and the internal reset, so a port closes as soon as its reset falls and op
 the logic behind it leaves reset. The AXI trackers pass read beats and write responses
 through two register stages, so that nothing they catch from the bus in the two cycles
 before their reset asserts reaches the load and store pipes. ``make elab`` checks the
-crossing: no flop of either domain may have a net that the other reset changes
-asynchronously in the cone of its data or enable inputs. The rules for each reset, and
-for an access right after it, are in the interface specification. FP64, FP16/BF16 and the dot-product extension each
+crossing: a flop that one reset alone does not reset (a flop of the other domain, the
+owed-translation flag, or a flop without a reset) may not have a net that this reset
+changes asynchronously in the cone of its data or enable inputs. The rules for each
+reset, and for an access right after it, are in the interface specification.
+
+FP64, FP16/BF16 and the dot-product extension each
 come out of the build when ``BV_NO_FP64``, ``BV_NO_FP16`` or ``BV_NO_DOT`` is defined;
 the file lists ``rtl/bv_top_no_fp64.f``, ``rtl/bv_top_no_fp16.f`` and
 ``rtl/bv_top_no_dot.f`` set them. A removed feature's instructions are illegal and its

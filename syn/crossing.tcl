@@ -40,24 +40,29 @@ foreach {domain port} {core rst_n bus axi_rst_n} {
   }
 }
 
-# Domains. The AXI trackers (u_lsu.u_axi) run on axi_rst_n and the rest on rst_n. The
+# Domains, by the internal reset that reaches each flop's asynchronous reset. Every flop
+# that one reset alone does not reset (the other domain, the owed-translation flag, flops
+# and memory write ports without a reset) may see that reset only at clock edges. The
 # synchronizer chains (sync_q) sample their reset input by design and are left out.
 select -set state @ffs t:\$memwr_v2 %u c:*.sync_q %d
-select -set state_bus @state c:*u_lsu.u_axi.* %i @state r:MEMID=*u_lsu.u_axi.* %i %u
-select -set state_core @state @state_bus %d
-if {[crossing_count @state_bus] == 0 || [crossing_count @state_core] == 0} {
-  error "crossing: a reset domain has no flops"
+foreach {domain sync} {core u_rst_sync_core bus u_rst_sync_axi} {
+  select -set reset_$domain c:*$sync.sync_q %co1:+$ff_types\[Q\] w:* %i %co*:$ff_stop \
+    %co1:$ff_async @state %i
+  if {[crossing_count @reset_$domain] == 0} {
+    error "crossing: $sync resets no flop"
+  }
+  select -set state_$domain @state @reset_$domain %d
 }
 
-# Report: every flop or memory write port of one domain with a net of the other reset in
-# the cone of its data or enable inputs
+# Report: every flop or memory write port that a reset alone does not reset, with a net
+# that this reset changes asynchronously in the cone of its data or enable inputs
 set build [file rootname [file tail $::env(ELAB_F)]]
 set failed 0
-foreach {from to label} {
-  core bus "flops of the axi_rst_n domain that see rst_n change asynchronously"
-  bus core "flops of the rst_n domain that see axi_rst_n change asynchronously"
+foreach {domain label} {
+  core "flops that rst_n alone does not reset and that see it change asynchronously"
+  bus "flops that axi_rst_n alone does not reset and that see it change asynchronously"
 } {
-  select -set hits @cone_$from %co1:$ff_sinks @state_$to %i
+  select -set hits @cone_$domain %co1:$ff_sinks @state_$domain %i
   set handle [file tempfile path]
   close $handle
   tee -q -o $path dump @hits
