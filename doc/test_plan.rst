@@ -553,6 +553,19 @@ Resets
        are being answered back to back
      - ``reset_bus_bunch``
      - ``cover_reset_bus_busy``
+   * - Core reset alone falling at every cycle offset from four before to four after a
+       read request, a write request or a beat in the middle of a write burst
+     - ``reset_unit_ar_sweep``, ``reset_unit_aw_sweep``, ``reset_unit_w_sweep``
+     - ``cover_reset_core_busy``
+   * - A request, a fence and the AXI ports in the first cycle that each allows after
+       the core reset, the bus reset and both, at the shortest pulse (DR-17)
+     - ``reset_first_access_unit``, ``reset_first_access_bus``,
+       ``reset_first_access_both``
+     - ``cover_reset_core_busy``, ``cover_reset_bus_busy``
+   * - Bus reset falling at every offset from two cycles before to two after the last
+       beat of a unit-stride or a strided read, or a write response (DR-18)
+     - ``reset_bus_last_edge``
+     - ``cover_reset_bus_busy``
 
 The resets are sampled on the clock, which keeps running through them, and the two
 reset cover points are the only ones not disabled during reset.
@@ -637,6 +650,55 @@ strobes set after it. ``reset_unit`` resets the unit with reads outstanding and 
 burst half sent, and its new program starts with a store that needs no load, so that
 the store's beats would meet the old burst. No bus error may be reported for
 transactions that a unit reset abandoned.
+
+A request whose valid rises while a transaction from before the unit reset is still
+outstanding counts as one the unit had queued before the reset, because a new one
+would have to wait. The memory model allows at most two such requests a channel to be
+taken after the reset, and it marks the write bytes of old bursts, so the store checker
+can check the stores after the reset byte by byte while those of the abandoned work
+drain unchecked.
+
+The sweep tests (``reset_unit_ar_sweep``, ``reset_unit_aw_sweep`` and
+``reset_unit_w_sweep``) run nine rounds each. A round starts two loads or two stores of
+512 bytes, and the memory lets one of their read requests, write requests or write
+beats (drawn from the seed) wait at the port and then takes it at a known edge. ``rst_n``
+falls in the cycle that ends four edges before that edge in the first round and four
+edges after it in the last, at a random point of the cycle or 40 ps before the edge,
+and stays low for one to four edges. The waiting transfer must still be taken at its
+edge, because the trackers send what they had queued. After the reset the core sends
+a store of ``vid.v`` data to an unaligned address before anything else, then a load of
+fresh data and its store, and loads every register again. Every byte of these is
+checked against the model, each of their beats must be read or written exactly once
+and each old read or write at most once, and the bytes of the abandoned stores may hold
+either value.
+
+``reset_first_access_unit``, ``reset_first_access_bus`` and ``reset_first_access_both``
+pulse their resets for one edge, the shortest pulse, in four rounds of loads and stores.
+With ``rst_n`` the core holds a request (even rounds) or a fence (odd rounds) across the
+reset. ``disp_req_ready`` must not be sampled high before the third edge after the
+release, the request must be taken and answered, and the fence must be answered exactly
+once (the unit takes the request at the fourth edge, and after ``rst_n`` alone answers
+the fence once the old AXI transactions have drained). With ``rst_n`` alone the memory
+returns the old read data and write responses from the first cycle after the release,
+and the new work that follows is checked as in the sweep tests. With ``axi_rst_n``
+alone, further reads and writes of a load and of three stores wait in the unit behind
+a read and a write request held at the ports. ``axi_rready`` and ``axi_bready`` must be
+first sampled high at the sixth edge after the release and never refuse a response
+afterwards, the waiting read and write requests must be first sampled at the seventh,
+and the memory, answering with no latency from then on, must see the first read beat
+taken at the eighth. The byte outcomes and the report are checked as in the other bus
+reset tests.
+
+``reset_bus_last_edge`` runs thirty phases: a four-beat unit-stride read on ARID 0, a
+one-element strided read and a four-beat write, each with ``axi_rst_n`` falling in the
+cycle that ends two edges before to two edges after the transfer of the last read beat
+or the write response, once 40 ps before that edge and once at a random point. The
+memory holds the data or the response and releases it so that each beat is taken at a
+known edge, which the test checks for the beats before the fall. A transaction whose
+last transfer came before the fall must not be lost: every byte of the load is written
+and the store is read back. One whose last transfer came after it is lost: every byte
+of the load keeps its old value, the store's bytes may hold either value, and one bus
+error is reported at the fifth edge after the fall.
 
 The LSU tests ``bus_reset_read_60``, ``bus_reset_half_burst_61`` and
 ``bus_reset_write_resp_62`` check the same outcome at the ports of ``bv_lsu``.
@@ -773,9 +835,35 @@ counted from the start of the run.
      - ``lsu/basic``, seed 0
      - the bound checker of ``bv_lsu_st_rd`` (``rd_port_tag``)
      - time 215
+   * - Memory model: a burst from before a unit reset ends one beat early when its
+       next-to-last beat has no strobes, so its last beat opens the next burst (with the
+       model's own ``wlast`` check off)
+     - ``top/reset_unit_w_sweep`` and ``top/reset_unit_aw_sweep``, seeds 1 and 2,
+       ``top/reset_first_access_unit``, seed 1
+     - "store to pa ... model ..." for the first store after the reset
+     - cycles 233 and 231, 225 and 224, 249
+   * - Memory model: the first read after a unit reset returns the data of the last read
+       taken before it
+     - ``top/reset_unit_ar_sweep``, seeds 1 and 2
+     - register write compared with the model (the load after the reset)
+     - cycles 243 and 239
+   * - Stimulus: a transaction whose last transfer falls in the cycle of the bus reset
+       is expected to have ended
+     - ``top/reset_bus_last_edge``, seeds 1 and 2
+     - "the transaction was outstanding at the reset", then the byte outcomes
+     - cycles 1073 and 1104
+   * - Stimulus: the first request after ``rst_n`` and the response readies after
+       ``axi_rst_n`` are expected one edge later and one edge earlier
+     - ``top/reset_first_access_unit``, ``top/reset_first_access_both`` and
+       ``top/reset_first_access_bus``, seed 1
+     - "disp_req_ready sampled high at edge 4", and "rready and bready first sampled
+       high at edges 6 and 6"
+     - cycles 270, 270 and 265
 
 The two faults of ``bv_lsu_st_rd`` were planted as edits of the copy's RTL rather than
-by a plusarg, one copy each.
+by a plusarg, one copy each, and so were the faults of the memory model and the
+stimulus of the reset sweep, first-access and last-edge tests, one copy for the
+memory model's write fault, one for its read fault and one for the stimulus.
 
 A first attempt at ``reset_bus_busy`` planted a read address queue that ignores every
 bus reset after the first. ``reset_bus_busy`` passed with it on seeds 1 and 2, because

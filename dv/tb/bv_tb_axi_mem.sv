@@ -99,9 +99,18 @@ module bv_tb_axi_mem
   bit hold_b;
   bit hold_r;
 
+  // Test hooks: the number of AR, AW and W transfers still taken, or -1 for no limit. The
+  // ready output falls in the cycle after the last one allowed.
+  int ar_budget;
+  int aw_budget;
+  int w_budget;
+
   initial begin
     hold_b = 0;
     hold_r = 0;
+    ar_budget = -1;
+    aw_budget = -1;
+    w_budget = -1;
   end
 
   // Unit resets. A request belongs to the unit's epoch in which its valid rose; one that
@@ -115,19 +124,30 @@ module bv_tb_axi_mem
   int unsigned aw_epoch;
   bit aw_waiting;
 
+  // Addresses queued before the last unit reset and taken after it, at most two a channel
+  localparam int unsigned OLD_QUEUED_MAX = 2;
+  int unsigned late_old_reads;
+  int unsigned late_old_writes;
+
   initial begin
     unit_epoch = 0;
     unit_high_cycles = 0;
     late_strobed_beats = 0;
+    late_old_reads = 0;
+    late_old_writes = 0;
   end
 
   always @(negedge rst_n) begin
     unit_epoch++;
     late_strobed_beats = 0;
+    late_old_reads = 0;
+    late_old_writes = 0;
   end
 
+  // A request that rises while a transaction of an older epoch is outstanding was queued
+  // before the reset as well, since a new one would have to wait
   function automatic int unsigned request_epoch();
-    return rst_n && unit_high_cycles > 2 ? unit_epoch : unit_epoch - 1;
+    return rst_n && unit_high_cycles > 2 && !old_outstanding() ? unit_epoch : unit_epoch - 1;
   endfunction
 
   function automatic bit old_outstanding();
@@ -231,7 +251,8 @@ module bv_tb_axi_mem
       commit.data = beat.data;
       commit.strb = beat.strb;
       for (int b = 0; b < BEAT_BYTES; b++)
-      if (beat.strb[b]) observed_writes.push_back('{beat_addr + b, beat.data[8*b+:8]});
+      if (beat.strb[b])
+        observed_writes.push_back('{beat_addr + b, beat.data[8*b+:8], write.epoch < unit_epoch});
       if (beat.strb != 0) begin
         if (w_first_cycle == 0) w_first_cycle = cycle;
         w_last_cycle = cycle;
@@ -393,13 +414,18 @@ module bv_tb_axi_mem
                    "axi ar: read at %h issued while a transaction from before the unit reset is outstanding",
                    axi_araddr
                    ));
+        if (read.epoch < unit_epoch && ++late_old_reads > OLD_QUEUED_MAX)
+          tb_error($sformatf(
+                   "axi ar: read at %h is the %0d-th request from before the unit reset taken after it",
+                   axi_araddr, late_old_reads));
         if (read_log_on) begin
           read.log_index = read_log.size();
           read_log.push_back('{axi_araddr, read.beats, ar_first_cycle, 0, axi_arid});
         end
         if (read.beats <= 4) reads_by_id[axi_arid].push_back(read);
+        if (ar_budget > 0) ar_budget--;
       end
-      axi_arready <= chance(ar_ready_pct);
+      axi_arready <= chance(ar_ready_pct) && ar_budget != 0;
 
       // Read data, whole bursts, any order between IDs
       if (axi_rvalid && axi_rready) begin
@@ -456,6 +482,10 @@ module bv_tb_axi_mem
                    "axi aw: write at %h issued while a transaction from before the unit reset is outstanding",
                    axi_awaddr
                    ));
+        if (aw_epoch < unit_epoch && ++late_old_writes > OLD_QUEUED_MAX)
+          tb_error($sformatf(
+                   "axi aw: write at %h is the %0d-th request from before the unit reset taken after it",
+                   axi_awaddr, late_old_writes));
         check_burst("aw", axi_awaddr, axi_awlen, axi_awsize, axi_awburst, axi_awcache, axi_awprot,
                     256);
         if (axi_awid != 0) tb_error($sformatf("axi aw: id %0d, expected 0", axi_awid));
@@ -468,6 +498,7 @@ module bv_tb_axi_mem
         write.resp = BV_AXI_RESP_OKAY_TB;
         write.epoch = aw_epoch;
         writes_addr.push_back(write);
+        if (aw_budget > 0) aw_budget--;
       end
       if (axi_wvalid && axi_wready) begin
         wbeat_t beat;
@@ -476,10 +507,11 @@ module bv_tb_axi_mem
         beat.last = axi_wlast;
         beat.epoch = unit_epoch;
         writes_data.push_back(beat);
+        if (w_budget > 0) w_budget--;
       end
       match_writes();
-      axi_awready <= chance(aw_ready_pct);
-      axi_wready  <= chance(w_ready_pct);
+      axi_awready <= chance(aw_ready_pct) && aw_budget != 0;
+      axi_wready  <= chance(w_ready_pct) && w_budget != 0;
 
       // Write responses in order
       if (axi_bvalid && axi_bready) begin

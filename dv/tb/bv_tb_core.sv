@@ -630,7 +630,7 @@ module bv_tb_core
   always @(posedge clk) begin
     while (observed_writes.size() != 0) begin
       automatic byte_write_t write = observed_writes.pop_front();
-      if (!ignore_writes) observe_store_byte(write.pa, write.data);
+      if (!ignore_writes && !write.old) observe_store_byte(write.pa, write.data);
     end
   end
 

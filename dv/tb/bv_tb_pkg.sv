@@ -170,10 +170,12 @@ package bv_tb_pkg;
   // so that a write by another agent during the read is seen by later beats only
   bit read_sample_late;
 
-  // Bytes taken from write beats, drained by the store checker
+  // Bytes taken from write beats, drained by the store checker. OLD marks a burst issued
+  // before the last unit reset.
   typedef struct {
     longint unsigned pa;
     logic [7:0] data;
+    bit old;
   } byte_write_t;
   byte_write_t observed_writes[$];
 

@@ -775,6 +775,7 @@ endtask
 `include "bv_tb_tests_edge.svh"
 `include "bv_tb_tests_gate.svh"
 `include "bv_tb_tests_axi.svh"
+`include "bv_tb_tests_reset.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -904,6 +905,13 @@ task automatic run_test(string name);
     "seg_store_vstart": test_seg_store_vstart();
     "reset_bus_twice": test_reset_bus_twice();
     "reset_bus_bunch": test_reset_bus_bunch();
+    "reset_unit_ar_sweep": test_reset_unit_sweep(SWEEP_AR);
+    "reset_unit_aw_sweep": test_reset_unit_sweep(SWEEP_AW);
+    "reset_unit_w_sweep": test_reset_unit_sweep(SWEEP_W);
+    "reset_first_access_unit": test_reset_first_access(1, 0);
+    "reset_first_access_bus": test_reset_first_access(0, 1);
+    "reset_first_access_both": test_reset_first_access(1, 1);
+    "reset_bus_last_edge": test_reset_bus_last_edge();
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages

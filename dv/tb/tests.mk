@@ -93,6 +93,10 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   axi_b_bunch:1 axi_b_bunch:2 axi_r_bunch:1 reset_bus_edges:1 reset_bus_held_report:1 \
   reset_bus_held_report:2 page_edge_overlap:1 page_edge_overlap:2 seg_store_vstart:1 \
   seg_store_vstart:2 reset_bus_twice:1 reset_bus_twice:2 reset_bus_bunch:1 reset_bus_bunch:2 \
+  reset_unit_ar_sweep:1 reset_unit_ar_sweep:2 reset_unit_aw_sweep:1 reset_unit_aw_sweep:2 \
+  reset_unit_w_sweep:1 reset_unit_w_sweep:2 reset_first_access_unit:1 reset_first_access_unit:2 \
+  reset_first_access_bus:1 reset_first_access_bus:2 reset_first_access_both:1 \
+  reset_first_access_both:2 reset_bus_last_edge:1 reset_bus_last_edge:2 \
   gate_all:1
 
 tb_stim = $(TB_CASES)/$(patsubst slow_%,%,$(patsubst fault_%,%,$(1))).stim

@@ -85,6 +85,11 @@ for one clock near 400 MHz on ASAP7.
   trap or trim answer, a kept beat, requests waiting through the reset) and of the two
   resets overlapping in both orders (`reset_overlap_*`). Each checks the lost bytes
   against the interface's outcome and everything else against the reference model.
+  The unit reset alone falls at every cycle offset around a read request, a write
+  request and a beat of a write burst (`reset_unit_ar_sweep`, `reset_unit_aw_sweep`,
+  `reset_unit_w_sweep`), the bus reset at every offset around the last read beat or the
+  write response (`reset_bus_last_edge`), and each port is used in the first cycle it
+  allows after each reset at the shortest pulse (`reset_first_access_*`).
 - Top-level tests of the AXI response paths. Write responses and read data are held
   until 16 writes or 32 reads wait, then returned back to back (`axi_b_bunch`,
   `axi_r_bunch`). The bus-side reset falls around the last read beat or write response
