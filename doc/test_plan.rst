@@ -566,6 +566,10 @@ Resets
        beat of a unit-stride or a strided read, or a write response (DR-18)
      - ``reset_bus_last_edge``
      - ``cover_reset_bus_busy``
+   * - Core reset alone at a random point of a translation walk, with accesses to fresh
+       pages after it
+     - ``reset_xlt_random``
+     - ``cover_reset_core_busy``
 
 The resets are sampled on the clock, which keeps running through them, and the two
 reset cover points are the only ones not disabled during reset.
@@ -699,6 +703,20 @@ last transfer came before the fall must not be lost: every byte of the load is w
 and the store is read back. One whose last transfer came after it is lost: every byte
 of the load keeps its old value, the store's bytes may hold either value, and one bus
 error is reported at the fifth edge after the fall.
+
+``reset_xlt_random`` runs twelve rounds with scrambled pages. In each, a load to a new
+page needs a translation that the TLB walks for 8 to 120 cycles, and ``rst_n`` falls at
+a random point of that walk (or, in a quarter of the rounds, just before the edge that
+would take the request) for one to four edges. After the reset the core sends three to
+six accesses (unit-stride loads and stores that may cross a page, whole-register loads
+and strided loads over three pages) to fresh pages, each of which may fault for its
+kind of access, and sometimes one to the first page again. In half of the rounds they
+are sent at the release, in the other half after the owed answer. The test watches the
+translation port: no request may be taken while an answer is owed, ``bv_idle`` must stay
+low until the owed answer arrives, and the answers and the data of every access are
+checked against the reference model, so an access that used another page's answer
+shows as a wrong fault or wrong bytes. At least half of the rounds must have the answer
+owed at the release.
 
 The LSU tests ``bus_reset_read_60``, ``bus_reset_half_burst_61`` and
 ``bus_reset_write_resp_62`` check the same outcome at the ports of ``bv_lsu``.

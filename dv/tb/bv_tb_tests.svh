@@ -912,6 +912,7 @@ task automatic run_test(string name);
     "reset_first_access_bus": test_reset_first_access(0, 1);
     "reset_first_access_both": test_reset_first_access(1, 1);
     "reset_bus_last_edge": test_reset_bus_last_edge();
+    "reset_xlt_random": test_reset_xlt_random(12);
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages

@@ -34,17 +34,51 @@ longint unsigned edge_r_transfers[$];
 longint unsigned edge_b_transfers[$];
 bit edge_transfer_watch;
 
+// Translation requests taken and not yet answered, seen at the port. A TLB is reset with
+// the unit only at an edge that samples both resets low. With XLT_ORDER_WATCH set, a
+// request taken while an answer is owed is an error.
+int unsigned xlt_open;
+longint unsigned xlt_take_edge;
+longint unsigned xlt_take_vpn;
+longint unsigned xlt_answer_edge;
+bit xlt_order_watch;
+
 initial begin
   sweep_edge = 0;
   sweep_transfer_edge = 0;
   sweep_kind = SWEEP_AR;
   sweep_watch = 0;
   edge_transfer_watch = 0;
+  xlt_open = 0;
+  xlt_take_edge = 0;
+  xlt_take_vpn = 0;
+  xlt_answer_edge = 0;
+  xlt_order_watch = 0;
 end
 
 always @(posedge clk) begin
   bit transfer;
   sweep_edge++;
+  if (!rst_n && !axi_rst_n) begin
+    xlt_open = 0;
+  end else begin
+    if (xlt_rsp_valid) begin
+      if (xlt_open == 0) tb_error("xlt: an answer with no request owed");
+      else xlt_open--;
+      xlt_answer_edge = sweep_edge;
+    end
+    if (xlt_req_valid && xlt_req_ready) begin
+      if (xlt_order_watch && xlt_open != 0)
+        tb_error($sformatf(
+                 "xlt: request for vpn %h taken while the answer to vpn %h is owed",
+                 xlt_req_vpn,
+                 xlt_take_vpn
+                 ));
+      xlt_open++;
+      xlt_take_edge = sweep_edge;
+      xlt_take_vpn  = xlt_req_vpn;
+    end
+  end
   if (edge_transfer_watch && axi_rvalid && axi_rready) edge_r_transfers.push_back(sweep_edge);
   if (edge_transfer_watch && axi_bvalid && axi_bready) edge_b_transfers.push_back(sweep_edge);
   case (sweep_kind)
@@ -828,4 +862,198 @@ task automatic test_reset_bus_last_edge();
       end
     end
   end
+endtask
+
+// One access of the program after the reset, to pages of its own: a unit-stride load or
+// store that may cross into the next page, a whole-register load, or a strided load
+// that touches three pages. Each page may fault for its kind of access.
+function automatic void xlt_random_access(longint unsigned page, bit may_fault);
+  int unsigned choice = $urandom_range(0, 3);
+  bit store = choice == 1;
+  int pages = choice == 3 ? 3 : 2;
+  fill_random(page, 4096 * pages);
+  for (int p = 0; p < pages; p++) begin
+    longint unsigned vpn = (page >> 12) + p;
+    if (may_fault && $urandom_range(0, 3) == 0) begin
+      if (store) fault_store[vpn] = $urandom_range(1, 2);
+      else fault_load[vpn] = $urandom_range(1, 2);
+    end
+  end
+  case (choice)
+    0: begin
+      add_vsetvli(32, 2, $urandom_range(1, 32));
+      u_core.add(item_vec(
+                 enc_vle(32, 8 * $urandom_range(1, 3), XA), page + 4096 - 4 * $urandom_range(1, 40)
+                 ));
+    end
+    1: begin
+      add_vsetvli(32, 2, $urandom_range(1, 32));
+      u_core.add(item_vec(
+                 enc_vse(32, 8 * $urandom_range(0, 3), XB), page + 4096 - 4 * $urandom_range(1, 40)
+                 ));
+    end
+    2:
+    u_core.add(item_vec(
+               enc_vlre(2, 32, 8 * $urandom_range(1, 3), XA), page + 64 * $urandom_range(0, 60)));
+    default: begin
+      add_vsetvli(32, 1, 3);
+      u_core.add(
+          item_vec(
+          enc_vlse(32, 8 * $urandom_range(1, 3), XA, XB), page + 4 * $urandom_range(0, 1000), 4096
+          ));
+    end
+  endcase
+endfunction
+
+// Section Reset, translation port: rst_n alone falls, at a random point, while the TLB
+// walks for the page of a memory instruction (or just before the edge that takes the
+// request), and stays low for one to four cycles. The TLB answers after its walk. The
+// unit must drop that answer, send no request before it arrives, and keep bv_idle low
+// until then. The accesses after the reset go to fresh pages with their own faults,
+// sent at the release or after the answer, and each must reach its own frame with its
+// own permission, as the reference model checks.
+task automatic test_reset_xlt_random(int unsigned rounds);
+  int unsigned owed_at_reset = 0;
+  int unsigned before_take = 0;
+  scramble_pages = 1;
+  u_core.add_zero_prologue();
+  fill_random(BUF_D, 2048);
+  u_core.add(item_vec(enc_vlre(8, 64, 8, XA), BUF_D));
+  u_core.add(item_vec(enc_vlre(8, 64, 16, XA), BUF_D + 512));
+  u_core.add(item_vec(enc_vlre(8, 64, 24, XA), BUF_D + 1024));
+  add_fence();
+  run_part();
+  wait_quiet();
+  xlt_order_watch = 1;
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned base = FAR_BASE + 64'h10_0000 * round;
+    longint unsigned page_a = base;
+    longint unsigned vpn_a = page_a >> 12;
+    int unsigned walk_min = $urandom_range(8, 60);
+    int unsigned walk_max = walk_min + $urandom_range(0, 60);
+    int unsigned hold = $urandom_range(RESET_PULSE_MIN > 1 ? RESET_PULSE_MIN : 1, 4);
+    bit fall_before_take = $urandom_range(0, 3) == 0;
+    bit at_release = $urandom_range(0, 1);
+    bit owed;
+    bit idle_seen;
+    longint unsigned fall_edge;
+    longint unsigned release_edge;
+    int unsigned count;
+
+    // The access whose walk the reset meets
+    fill_random(page_a, 8192);
+    if ($urandom_range(0, 2) == 0) fault_load[vpn_a] = $urandom_range(1, 2);
+    xlt_ready_pct = 100;
+    xlt_lat_min   = walk_min;
+    xlt_lat_max   = walk_max;
+    add_vsetvli(32, 2, 32);
+    u_core.add(item_vec(enc_vle(32, 8, XA), page_a + 64 * $urandom_range(0, 60)));
+    fork
+      run_part();
+    join_none
+    count = 0;
+    if (fall_before_take) begin
+      // Seen between edges, so the next edge takes it
+      do begin
+        @(negedge clk);
+        count++;
+      end while (!(xlt_req_valid && xlt_req_vpn == vpn_a) && count < 5000);
+      fall_edge = edge_now() + 1;
+    end else begin
+      do begin
+        @(negedge clk);
+        count++;
+      end while (!(xlt_open != 0 && xlt_take_vpn == vpn_a) && count < 5000);
+      fall_edge = edge_now() + $urandom_range(1, walk_min - 1);
+    end
+    if (count >= 5000) begin
+      tb_error($sformatf("round %0d: the translation of page %h was never asked for", round, page_a
+               ));
+      return;
+    end
+    xlt_lat_min = 1;
+    xlt_lat_max = 30;
+    // Called half a cycle before an edge, so the fall comes in the last 1.15 ns of that
+    // cycle
+    fork
+      reset_before_edge(1, 0, fall_edge, random_fall_lead() / 2, hold);
+    join_none
+    wait (!rst_n);
+    wait (!u_core.running);
+    u_core.check_flags_at_reset();
+    u_core.model_fflags = u_core.dut_fflags;
+    u_core.model_vxsat  = u_core.dut_vxsat;
+    u_core.unit_reset_state();
+    u_core.program_items.delete();
+    repair_page(vpn_a);
+
+    // Fresh pages, and sometimes page A again with a fault status of its own
+    for (int n = 0; n < $urandom_range(3, 6); n++) xlt_random_access(base + 64'h4000 * (n + 1), 1);
+    if ($urandom_range(0, 1) == 0) xlt_random_access(page_a, 1);
+    add_fence();
+    if (at_release) begin
+      fork
+        run_part();
+      join_none
+    end
+    wait (rst_n);
+    @(posedge clk);
+    owed = xlt_open != 0 && xlt_take_vpn == vpn_a;
+    release_edge = edge_now();
+    if (owed) begin
+      owed_at_reset++;
+      if (fall_before_take) before_take++;
+    end
+
+    // bv_idle stays low until the owed answer
+    count = 0;
+    idle_seen = 0;
+    while (xlt_open != 0 && count < 5000) begin
+      if (bv_idle && !idle_seen) begin
+        tb_error($sformatf("round %0d: bv_idle high while a translation is owed", round));
+        idle_seen = 1;
+      end
+      @(posedge clk);
+      #0.1;
+      count++;
+    end
+    if (xlt_open != 0)
+      tb_error($sformatf("round %0d: the translation owed at the reset was never answered", round));
+    tb_note($sformatf(
+            "round %0d: rst_n fell before edge %0d, %s the request of page A (edge %0d), held %0d; answer %0s, edge %0d; new work sent %s",
+            round,
+            fall_edge,
+            pick(
+                fall_before_take, "at", "after"
+            ),
+            xlt_take_edge,
+            hold,
+            pick(
+                owed, "owed at the release", "not owed at the release"
+            ),
+            xlt_answer_edge,
+            pick(
+                at_release, "at the release", "after the answer"
+            )
+            ));
+    if (!at_release) begin
+      fork
+        run_part();
+      join_none
+    end
+    wait fork;
+    finish_with_dump();
+    u_core.program_items.delete();
+  end
+  xlt_order_watch = 0;
+  tb_note($sformatf(
+          "%0d of %0d rounds had the answer owed at the release, %0d of them with the fall before the taking edge",
+          owed_at_reset,
+          rounds,
+          before_take
+          ));
+  if (owed_at_reset < rounds / 2)
+    tb_error($sformatf(
+             "only %0d of %0d rounds had a translation owed at the release", owed_at_reset, rounds
+             ));
 endtask

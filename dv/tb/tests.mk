@@ -96,7 +96,8 @@ TOP_TESTS ?= smoke:1 vsetvl_edges:1 illegal_vill:1 load_fmacc_store:1 copy:1 who
   reset_unit_ar_sweep:1 reset_unit_ar_sweep:2 reset_unit_aw_sweep:1 reset_unit_aw_sweep:2 \
   reset_unit_w_sweep:1 reset_unit_w_sweep:2 reset_first_access_unit:1 reset_first_access_unit:2 \
   reset_first_access_bus:1 reset_first_access_bus:2 reset_first_access_both:1 \
-  reset_first_access_both:2 reset_bus_last_edge:1 reset_bus_last_edge:2 \
+  reset_first_access_both:2 reset_bus_last_edge:1 reset_bus_last_edge:2 reset_xlt_random:1 \
+  reset_xlt_random:2 \
   gate_all:1
 
 tb_stim = $(TB_CASES)/$(patsubst slow_%,%,$(patsubst fault_%,%,$(1))).stim

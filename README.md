@@ -87,7 +87,8 @@ for one clock near 400 MHz on ASAP7.
   against the interface's outcome and everything else against the reference model.
   The unit reset alone falls at every cycle offset around a read request, a write
   request and a beat of a write burst (`reset_unit_ar_sweep`, `reset_unit_aw_sweep`,
-  `reset_unit_w_sweep`), the bus reset at every offset around the last read beat or the
+  `reset_unit_w_sweep`) and at a random point of a translation walk
+  (`reset_xlt_random`), the bus reset at every offset around the last read beat or the
   write response (`reset_bus_last_edge`), and each port is used in the first cycle it
   allows after each reset at the shortest pulse (`reset_first_access_*`).
 - Top-level tests of the AXI response paths. Write responses and read data are held
@@ -403,6 +404,10 @@ reason. The failing tests are also listed in `dv/known_failures.txt`, which `mak
 reads.
 
 - Strided and indexed segment loads write their destination slices once per element.
+- `top/reset_xlt_random` fails. The TLB model drops its walk when `rst_n` falls alone,
+  so the answer owed from before the reset never comes, and the probe sends the next
+  translation request without waiting for that answer. The Reset section of the
+  interface specification says nothing about the translation port.
 - The bus-side reset tests (`top/reset_bus_*`, `top/reset_overlap_*`) see only what
   reached the AXI ports. A write that the unit's AXI queues held but had not presented
   when `axi_rst_n` fell, or took in the two cycles after, is lost by the specification,
