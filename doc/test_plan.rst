@@ -673,8 +673,8 @@ edge, because the trackers send what they had queued. After the reset the core s
 a store of ``vid.v`` data to an unaligned address before anything else, then a load of
 fresh data and its store, and loads every register again. Every byte of these is
 checked against the model, each of their beats must be read or written exactly once
-and each old read or write at most once, and the bytes of the abandoned stores may hold
-either value.
+and each old read or write at most once, and each byte of the area of the abandoned
+stores must hold its old value or the value that its store writes.
 
 ``reset_first_access_unit``, ``reset_first_access_bus`` and ``reset_first_access_both``
 pulse their resets for one edge, the shortest pulse, in four rounds of loads and stores.

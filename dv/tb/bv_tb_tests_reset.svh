@@ -216,6 +216,61 @@ function automatic void restart_program(longint unsigned area, bit fence_first =
   restart_writes = port_writes.size();
 endfunction
 
+// The old target area before a round, and the bytes that the round's abandoned stores
+// would write there
+logic [7:0] old_target_before[longint unsigned];
+logic [7:0] old_target_stored[longint unsigned];
+
+function automatic void start_old_stores(longint unsigned area);
+  old_target_before.delete();
+  old_target_stored.delete();
+  for (longint unsigned b = 0; b < 4096; b++)
+  old_target_before[area+SWEEP_OLD_TARGET+b] = vmem_read(area + SWEEP_OLD_TARGET + b);
+endfunction
+
+// A store of the old work: register group FIRST_REG as the model holds it now, or with
+// FROM_VA the bytes found there (the data of a load before it)
+function automatic void note_old_store(longint unsigned va, int unsigned bytes, int first_reg,
+                                       longint unsigned from_va = 0);
+  for (int unsigned b = 0; b < bytes; b++)
+  old_target_stored[va+b] = from_va != 0 ? vmem_read(from_va + b) :
+      u_core.model.get_vreg(first_reg + b / 64) [8*(b%64)+:8];
+endfunction
+
+// Each byte of the old target area holds its old value or the value an abandoned store
+// writes to it, then the model takes what memory holds
+function automatic void check_old_stores(longint unsigned area);
+  int unsigned wrong = 0;
+  int unsigned stored = 0;
+  for (longint unsigned b = 0; b < 4096; b++) begin
+    longint unsigned va = area + SWEEP_OLD_TARGET + b;
+    logic [7:0] seen = vmem_read(va);
+    bit allowed = seen == old_target_before[va];
+    if (old_target_stored.exists(va) && seen == old_target_stored[va] && !allowed) stored++;
+    if (old_target_stored.exists(va)) allowed |= seen == old_target_stored[va];
+    if (!allowed) begin
+      if (wrong < 4)
+        tb_error($sformatf(
+                 "va %h after the abandoned stores: %h, old %h%s",
+                 va,
+                 seen,
+                 old_target_before[va],
+                 old_target_stored.exists(
+                     va
+                 ) ? $sformatf(
+                     ", stored %h", old_target_stored[va]
+                 ) : ", no store"
+                 ));
+      wrong++;
+    end
+  end
+  if (wrong != 0) tb_error($sformatf("%0d bytes of the abandoned stores' area wrong", wrong));
+  tb_note(
+      $sformatf(
+      "%0d of %0d bytes of the abandoned stores reached memory", stored, old_target_stored.size()));
+  u_core.adopt_memory(area + SWEEP_OLD_TARGET, 4096);
+endfunction
+
 // Each old read and write went out at most once, each beat of the new work exactly once,
 // and the registers and memory match the model
 task automatic restart_check(longint unsigned area, int unsigned reads_mark,
@@ -229,7 +284,7 @@ task automatic restart_check(longint unsigned area, int unsigned reads_mark,
                     restart_writes, 1);
   check_beat_counts("load after the reset", 0, restart_new_source, 512, restart_reads, 1);
   check_beat_counts("store after the reset", 1, restart_new_target, 512, restart_writes, 1);
-  u_core.adopt_memory(area + SWEEP_OLD_TARGET, 4096);
+  check_old_stores(area);
   finish_with_dump();
   u_core.program_items.delete();
 endtask
@@ -273,6 +328,7 @@ task automatic test_reset_unit_sweep(sweep_kind_e kind);
     int unsigned writes_mark = port_writes.size();
     bit at_port;
     fill_random(area, SWEEP_AREA);
+    start_old_stores(area);
 
     // Old traffic with the chosen transfer held back
     case (kind)
@@ -285,12 +341,14 @@ task automatic test_reset_unit_sweep(sweep_kind_e kind);
         u_core.add(item_vec(enc_vle(32, 16, XA), area + SWEEP_OLD_SOURCE + 1024));
       end
       SWEEP_AW: begin
+        longint unsigned target = area + SWEEP_OLD_TARGET + 4 * $urandom_range(0, 7);
         nth = $urandom_range(1, 4);
         u_mem.aw_budget = nth - 1;
         add_vsetvli(32, 8, 128);
-        u_core.add(item_vec(enc_vse(32, 8, XB), area + SWEEP_OLD_TARGET + 4 * $urandom_range(0, 7)
-                   ));
+        u_core.add(item_vec(enc_vse(32, 8, XB), target));
         u_core.add(item_vec(enc_vse(32, 16, XB), area + SWEEP_OLD_TARGET + 1024));
+        note_old_store(target, 512, 8);
+        note_old_store(area + SWEEP_OLD_TARGET + 1024, 512, 16);
       end
       default: begin
         // The first burst has at least three beats, and one of its later beats waits
@@ -300,6 +358,8 @@ task automatic test_reset_unit_sweep(sweep_kind_e kind);
         add_vsetvli(32, 8, 128);
         u_core.add(item_vec(enc_vse(32, 8, XB), area + SWEEP_OLD_TARGET + 32 * skip));
         u_core.add(item_vec(enc_vse(32, 16, XB), area + SWEEP_OLD_TARGET + 1024));
+        note_old_store(area + SWEEP_OLD_TARGET + 32 * skip, 512, 8);
+        note_old_store(area + SWEEP_OLD_TARGET + 1024, 512, 16);
       end
     endcase
     add_fence();
@@ -521,6 +581,9 @@ endfunction
 // read and write responses held back so that they are owed at the reset
 task automatic first_access_traffic(longint unsigned area);
   fill_random(area, SWEEP_AREA);
+  start_old_stores(area);
+  note_old_store(area + SWEEP_OLD_TARGET, 512, 16);
+  note_old_store(area + SWEEP_OLD_TARGET + 1024, 512, 8, area + SWEEP_OLD_SOURCE);
   add_vsetvli(32, 8, 128);
   u_core.add(item_vec(enc_vle(32, 8, XA), area + SWEEP_OLD_SOURCE));
   u_core.add(item_vec(enc_vse(32, 16, XB), area + SWEEP_OLD_TARGET));
