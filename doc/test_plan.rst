@@ -657,8 +657,9 @@ transactions that a unit reset abandoned.
 
 A request whose valid rises while a transaction from before the unit reset is still
 outstanding counts as one the unit had queued before the reset, because a new one
-would have to wait. The memory model allows at most two such requests a channel to be
-taken after the reset, and it marks the write bytes of old bursts, so the store checker
+would have to wait. The memory model allows at most four requests a channel from before
+the reset to be taken after it (two queued and one at each of the two edges before the
+unit's synchronized reset asserts), and it marks the write bytes of old bursts, so the store checker
 can check the stores after the reset byte by byte while those of the abandoned work
 drain unchecked.
 
@@ -668,7 +669,7 @@ The sweep tests (``reset_unit_ar_sweep``, ``reset_unit_aw_sweep`` and
 beats (drawn from the seed) wait at the port and then takes it at a known edge. ``rst_n``
 falls in the cycle that ends four edges before that edge in the first round and four
 edges after it in the last, at a random point of the cycle or 40 ps before the edge,
-and stays low for one to four edges. The waiting transfer must still be taken at its
+and stays low for three to six edges. The waiting transfer must still be taken at its
 edge, because the trackers send what they had queued. After the reset the core sends
 a store of ``vid.v`` data to an unaligned address before anything else, then a load of
 fresh data and its store, and loads every register again. Every byte of these is
@@ -677,21 +678,22 @@ and each old read or write at most once, and each byte of the area of the abando
 stores must hold its old value or the value that its store writes.
 
 ``reset_first_access_unit``, ``reset_first_access_bus`` and ``reset_first_access_both``
-pulse their resets for one edge, the shortest pulse, in four rounds of loads and stores.
-With ``rst_n`` the core holds a request (even rounds) or a fence (odd rounds) across the
-reset. ``disp_req_ready`` must not be sampled high before the third edge after the
-release, the request must be taken and answered, and the fence must be answered exactly
-once (the unit takes the request at the fourth edge, and after ``rst_n`` alone answers
-the fence once the old AXI transactions have drained). With ``rst_n`` alone the memory
-returns the old read data and write responses from the first cycle after the release,
-and the new work that follows is checked as in the sweep tests. With ``axi_rst_n``
-alone, further reads and writes of a load and of three stores wait in the unit behind
-a read and a write request held at the ports. ``axi_rready`` and ``axi_bready`` must be
-first sampled high at the sixth edge after the release and never refuse a response
-afterwards, the waiting read and write requests must be first sampled at the seventh,
-and the memory, answering with no latency from then on, must see the first read beat
-taken at the eighth. The byte outcomes and the report are checked as in the other bus
-reset tests.
+hold their resets low across three edges, the shortest pulse, in four rounds of loads
+and stores. Edges are counted from the first one that samples the reset high. With
+``rst_n`` the core holds a request (even rounds) or a fence (odd rounds) across the
+reset. ``disp_req_ready`` must not be sampled high before the fourth edge, the request
+must be taken and answered, and the fence must be answered exactly once, not before the
+sixth edge after ``rst_n`` alone and not before the fourth after both resets (after
+``rst_n`` alone the unit answers it once the old AXI transactions have drained). With
+``rst_n`` alone the memory returns the old read data and write responses from the
+first cycle after the release, and the new work that follows is checked as in the
+sweep tests. With ``axi_rst_n`` alone, further reads and writes of a load and of three
+stores wait in the unit behind a read and a write request held at the ports.
+``axi_rready`` and ``axi_bready`` must be first sampled high at the fourth edge and
+never refuse a response afterwards, the waiting read and write requests must be first
+sampled at the fifth, and the memory, answering with no latency from then on, must see
+the first read beat taken at the sixth. The byte outcomes and the report are checked
+as in the other bus reset tests.
 
 ``reset_bus_last_edge`` runs thirty phases: a four-beat unit-stride read on ARID 0, a
 one-element strided read and a four-beat write, each with ``axi_rst_n`` falling in the
@@ -707,7 +709,7 @@ error is reported at the fifth edge after the fall.
 ``reset_xlt_random`` runs twelve rounds with scrambled pages. In each, a load to a new
 page needs a translation that the TLB walks for 8 to 120 cycles, and ``rst_n`` falls at
 a random point of that walk (or, in a quarter of the rounds, just before the edge that
-would take the request) for one to four edges. After the reset the core sends three to
+would take the request) for three or four edges. After the reset the core sends three to
 six accesses (unit-stride loads and stores that may cross a page, whole-register loads
 and strided loads over three pages) to fresh pages, each of which may fault for its
 kind of access, and sometimes one to the first page again. In half of the rounds they

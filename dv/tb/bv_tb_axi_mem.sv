@@ -124,8 +124,9 @@ module bv_tb_axi_mem
   int unsigned aw_epoch;
   bit aw_waiting;
 
-  // Addresses queued before the last unit reset and taken after it, at most two a channel
-  localparam int unsigned OLD_QUEUED_MAX = 2;
+  // Addresses queued before the last unit reset and taken after it: two a channel, and one
+  // more at each of the two edges before the unit's synchronized reset asserts
+  localparam int unsigned OLD_QUEUED_MAX = 4;
   int unsigned late_old_reads;
   int unsigned late_old_writes;
 

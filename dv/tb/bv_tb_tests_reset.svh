@@ -3,7 +3,7 @@
 
 // Shortest reset pulse that the specification allows, in rising edges of clk that sample
 // the input low
-localparam int unsigned RESET_PULSE_MIN = 1;
+localparam int unsigned RESET_PULSE_MIN = 3;
 
 localparam longint unsigned SWEEP_BASE = 64'h0080_0000;
 localparam longint unsigned SWEEP_AREA = 64'h1_0000;
@@ -453,7 +453,8 @@ task automatic watch_first_edges(int unsigned edges);
     if (disp_req_ready && first_edges.disp_ready == 0) first_edges.disp_ready = edge_index;
     if (disp_req_valid && disp_req_ready && first_edges.disp_take == 0)
       first_edges.disp_take = edge_index;
-    if (fence_ready) begin
+    // Pulses before the first request after the reset answer the fence held across it
+    if (fence_ready && first_edges.disp_take == 0) begin
       if (first_edges.fence_ready == 0) first_edges.fence_ready = edge_index;
       first_edges.fences++;
     end
@@ -488,14 +489,17 @@ endfunction
 // The first edge at which the dispatch port may take a request after rst_n rises, and the
 // edges after axi_rst_n rises at which the response readies are first sampled high and a
 // waiting request is first presented (Reset)
-localparam int unsigned UNIT_FIRST_EDGE = 3;
-localparam int unsigned BUS_READY_EDGE = 6;
-localparam int unsigned BUS_REQUEST_EDGE = 7;
+localparam int unsigned UNIT_FIRST_EDGE = 4;
+localparam int unsigned FENCE_FIRST_EDGE = 6;
+localparam int unsigned FENCE_FIRST_EDGE_BOTH = 4;
+localparam int unsigned BUS_READY_EDGE = 4;
+localparam int unsigned BUS_REQUEST_EDGE = 5;
 
 // The dispatch port and the fence after rst_n: nothing is taken or answered before the
 // first edge that the specification allows, and a request or fence held across the
 // reset is answered exactly once
-function automatic void check_unit_first_edges(string what, bit fence_first);
+function automatic void check_unit_first_edges(string what, bit fence_first, bit bus);
+  int unsigned fence_edge = bus ? FENCE_FIRST_EDGE_BOTH : FENCE_FIRST_EDGE;
   if (first_edges.disp_ready != 0 && first_edges.disp_ready < UNIT_FIRST_EDGE)
     tb_error($sformatf(
              "%s: disp_req_ready sampled high at edge %0d after rst_n rose, first allowed %0d",
@@ -506,13 +510,18 @@ function automatic void check_unit_first_edges(string what, bit fence_first);
   if (fence_first) begin
     if (first_edges.fence_ready == 0)
       tb_error($sformatf("%s: the fence held across the reset was not answered", what));
-    else if (first_edges.fence_ready < UNIT_FIRST_EDGE)
+    else if (first_edges.fence_ready < fence_edge)
       tb_error($sformatf(
                "%s: fence_ready sampled high at edge %0d after rst_n rose, first allowed %0d",
                what,
                first_edges.fence_ready,
-               UNIT_FIRST_EDGE
+               fence_edge
                ));
+    if (first_edges.fences > 1)
+      tb_error(
+          $sformatf(
+          "%s: %0d fence_ready pulses for the fence held across the reset", what, first_edges.fences
+          ));
   end else begin
     if (first_edges.disp_take == 0)
       tb_error($sformatf("%s: the request held across the reset was not taken", what));
@@ -638,7 +647,7 @@ task automatic first_access_unit_round(longint unsigned area, bit bus, bit fence
   u_mem.hold_b = 0;
   watch_first_edges(60);
   note_first_edges(what);
-  check_unit_first_edges(what, fence_first);
+  check_unit_first_edges(what, fence_first, bus);
   if (bus) check_bus_first_edges(what, 0, 0);
   wait fork;
   restart_check(area, reads_mark, writes_mark);
@@ -994,7 +1003,7 @@ task automatic test_reset_xlt_random(int unsigned rounds);
     longint unsigned vpn_a = page_a >> 12;
     int unsigned walk_min = $urandom_range(8, 60);
     int unsigned walk_max = walk_min + $urandom_range(0, 60);
-    int unsigned hold = $urandom_range(RESET_PULSE_MIN > 1 ? RESET_PULSE_MIN : 1, 4);
+    int unsigned hold = $urandom_range(RESET_PULSE_MIN, 4);
     bit fall_before_take = $urandom_range(0, 3) == 0;
     bit at_release = $urandom_range(0, 1);
     bit owed;
