@@ -861,29 +861,30 @@ counted from the start of the run.
      - ``top/reset_unit_w_sweep`` and ``top/reset_unit_aw_sweep``, seeds 1 and 2,
        ``top/reset_first_access_unit``, seed 1
      - "store to pa ... model ..." for the first store after the reset
-     - cycles 233 and 231, 225 and 224, 249
+     - cycles 235 and 231, 235 and 227, 251
    * - Memory model: the first read after a unit reset returns the data of the last read
        taken before it
      - ``top/reset_unit_ar_sweep``, seeds 1 and 2
      - register write compared with the model (the load after the reset)
-     - cycles 243 and 239
+     - cycle 244 for both
    * - Stimulus: a transaction whose last transfer falls in the cycle of the bus reset
        is expected to have ended
      - ``top/reset_bus_last_edge``, seeds 1 and 2
      - "the transaction was outstanding at the reset", then the byte outcomes
-     - cycles 1073 and 1104
+     - cycles 1109 and 1074
    * - Stimulus: the first request after ``rst_n`` and the response readies after
        ``axi_rst_n`` are expected one edge later and one edge earlier
      - ``top/reset_first_access_unit``, ``top/reset_first_access_both`` and
        ``top/reset_first_access_bus``, seed 1
      - "disp_req_ready sampled high at edge 4", and "rready and bready first sampled
-       high at edges 6 and 6"
-     - cycles 270, 270 and 265
+       high at edges 4 and 4"
+     - cycles 272, 272 and 267
 
 The two faults of ``bv_lsu_st_rd`` were planted as edits of the copy's RTL rather than
 by a plusarg, one copy each, and so were the faults of the memory model and the
 stimulus of the reset sweep, first-access and last-edge tests, one copy for the
-memory model's write fault, one for its read fault and one for the stimulus.
+memory model's write fault, one for its read fault and one for the stimulus. These
+were run with the RTL whose resets assert and release on a clock edge.
 
 A first attempt at ``reset_bus_busy`` planted a read address queue that ignores every
 bus reset after the first. ``reset_bus_busy`` passed with it on seeds 1 and 2, because
