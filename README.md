@@ -404,6 +404,11 @@ reason. The failing tests are also listed in `dv/known_failures.txt`, which `mak
 reads.
 
 - Strided and indexed segment loads write their destination slices once per element.
+- `top/reset_first_access_bus` and `top/reset_first_access_both` fail. They expect
+  `axi_rready` and `axi_bready` first sampled high at the fourth edge after `axi_rst_n`
+  rises and a waiting request at the fifth, with resets that assert on a clock edge,
+  and this RTL raises the readies at the sixth edge and presents the request at the
+  seventh.
 - `top/reset_xlt_random` fails. The TLB model drops its walk when `rst_n` falls alone,
   so the answer owed from before the reset never comes, and the probe sends the next
   translation request without waiting for that answer. The Reset section of the
