@@ -1,5 +1,5 @@
-// Top-level tests of resets at every cycle offset around AXI transfers and of the first
-// access after each reset
+// Top-level tests of resets at every cycle offset around AXI transfers, of the first
+// access after each reset and of a unit reset during a translation walk
 
 // Shortest reset pulse that the specification allows, in rising edges of clk that sample
 // the input low
