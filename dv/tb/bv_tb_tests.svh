@@ -778,6 +778,7 @@ endtask
 `include "bv_tb_tests_illegal.svh"
 `include "bv_tb_tests_kept.svh"
 `include "bv_tb_tests_arid0.svh"
+`include "bv_tb_tests_reset.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -912,6 +913,14 @@ task automatic run_test(string name);
     "reset_bus_kept_drop": test_reset_bus_kept_drop(6);
     "arid0_strided": test_arid0_strided(4);
     "arid0_pair": test_arid0_pair(24);
+    "reset_unit_ar_sweep": test_reset_unit_sweep(SWEEP_AR);
+    "reset_unit_aw_sweep": test_reset_unit_sweep(SWEEP_AW);
+    "reset_unit_w_sweep": test_reset_unit_sweep(SWEEP_W);
+    "reset_first_access_unit": test_reset_first_access(1, 0);
+    "reset_first_access_bus": test_reset_first_access(0, 1);
+    "reset_first_access_both": test_reset_first_access(1, 1);
+    "reset_bus_last_edge": test_reset_bus_last_edge();
+    "reset_xlt_random": test_reset_xlt_random(12);
     default: begin
       // Any other name runs the ISS program of that name, if there is one
       // and fault_<name> runs it with faults injected on three random pages
