@@ -651,9 +651,10 @@ together, each port follows its own column.
        samples ``rst_n`` high, so a request can be taken at the fourth edge.
      - Not reset.
    * - Fence
-     - ``fence_ready`` can first be high after the fifth edge, or after the third when
-       ``axi_rst_n`` was released with ``rst_n``. After ``rst_n`` alone it also waits
-       until no AXI transaction from before the reset is outstanding.
+     - ``fence_ready`` can first be high after the fifth edge when ``axi_rst_n`` stayed
+       high or was released earlier, and after the third when ``axi_rst_n`` was low as
+       well and is released at the same edge. After ``rst_n`` alone it also waits until
+       no AXI transaction from before the reset is outstanding.
      - Not reset.
    * - AXI R and B
      - Not reset.
@@ -670,7 +671,8 @@ unit runs on until its internal reset asserts, so at the first two rising edges 
 load and store pipes can still hand requests and write beats to the AXI trackers. The
 AXI trackers, which run on ``axi_rst_n``, finish what the interconnect is owed: the
 addresses and write beats queued for the AXI ports by then (up to two per channel, and
-one more per channel at each of those edges) are sent, a write burst in progress is
+one more per channel at each of those edges, so at most four per channel, or five when
+``rst_n`` falls within the setup window) are sent, a write burst in progress is
 completed with its remaining beats sent with all strobes low, and the responses of old
 transactions are taken and discarded. Each byte of a store abandoned by the reset
 therefore holds its old or its new value in memory. New AXI requests wait until no old
