@@ -248,9 +248,12 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
        internal reset. The interface specification gives the shortest pulse (three
        rising edges, two if the reset falls a setup time before the first) and the edge
        at which each port first accepts after each reset.
-     - ``top/dr10`` (a request in the first cycle after ``rst_n``) and
+     - ``top/dr10`` (a request in the first cycle after ``rst_n``),
        ``top/reset_bus_first_cycle`` (``axi_rready`` and a waiting read request at the
-       first edges the specification allows after ``axi_rst_n``) pass
+       first edges the specification allows after ``axi_rst_n``) and
+       ``top/reset_first_access_unit``, ``_bus`` and ``_both`` (the shortest pulse of
+       each reset, then a request, a fence, read data and write responses at the first
+       edge each port allows) pass
    * - DR-18
      - ``axi_rst_n`` falls just before an edge while the last beat of a read is on R. The
        handshake changes within the cycle, so the reorder buffer's write enable and the
@@ -263,6 +266,10 @@ the current design. Tests are named as suite/test, so ``top/dr1`` is the ``dr1``
        every flop that one reset alone does not reset and that sees a net this reset
        changes asynchronously, and fails unless there is none.
      - ``top/reset_bus_edges`` (seeds 1 and 2, the reset at every offset from the cycle
-       before a last read beat or write response to three edges after it) passes, and
-       the crossing report of ``make elab`` is empty on every build. Simulation cannot
-       show the capture itself.
+       before a last read beat or write response to three edges after it) and
+       ``top/reset_bus_last_edge`` (two edges before to two after the last read beat
+       of a block or element read or a write response, 40 ps before the edge and at a
+       random point) pass. ``top/reset_unit_ar_sweep``, ``_aw_sweep`` and
+       ``_w_sweep`` put ``rst_n`` at every offset around a read request, a write request
+       and a beat of a write burst and pass. The crossing report of ``make elab`` is
+       empty on every build. Simulation cannot show the capture itself.
