@@ -249,10 +249,11 @@ placement.
 | bv_lsu, with the element store stage, before the sixteen-op pipes, four-beat bursts and bus-side reset of this release (not measured again) | 264,323 | 520.3 ps (probe's field address add; store pipe 568.1, load pipe 633.3, AXI trackers 682.0, page queue 730.7 ps); 588.6 ps in the same flow on the RTL before the element store stage | `make synth-bv_lsu` |
 
 Place and route (`make pnr PNR_UNITS=bv_disp`, two threads) passes bv_disp on the RTL
-of commit 1bceed5 (before the two-EEW source rule): 29,407 cells in 3,801.9 um2, no
-router violation and no unrouted net, setup slack 445.1 ps and hold slack 39.1 ps at the
-slow corner, setup 1,150.0 ps and hold 2.6 ps at the fast corner. Hold is repaired to a
-5 ps margin. Its detailed route took 1 h 20 min and 8.6 GB. bv_seq, with the default
+of commit 466a470, which is this release's bv_disp: 28,270 cells in 3,673.3 um2, no
+router violation and no unrouted net, setup slack 363.0 ps and hold slack 38.4 ps at the
+slow corner, setup 1,146.8 ps and hold 8.2 ps at the fast corner. Hold is repaired to a
+10 ps margin. Its detailed route took 1 h 18 min and 8.2 GB, after a first attempt was
+stopped by the kernel for lack of memory beside other runs. bv_seq, with the default
 build's ports, on the RTL of commit 5839238 (`make pnr PNR_UNITS=bv_seq`, two threads),
 passed placement, clock tree synthesis and global route with 76,050 cells in 9,899.2 um2,
 setup slack 652.8 ps and hold slack 47.3 ps at the slow corner, setup 1,076.5 ps and hold
@@ -277,25 +278,26 @@ slow corner before placement come from the flow's synthesis step (`make -C syn
 synth-<piece>`) on the RTL of commit 78a25c1. The remainder rows were measured again on
 the RTL of commit 50f4142, after their feedthrough ports were removed (see Layout pieces
 in `doc/implementation.rst`). The bv_seq rows come from the RTL of commit 0ac9506, the
-rows of bv_lsu_st_rest, bv_perm_elem and bv_perm_rest from this release's RTL, and the
-other bv_lsu rows from the RTL before this release's store-pipe change.
+rows of bv_disp, bv_lsu_axi, bv_lsu_probe, bv_lsu_st_rest, bv_perm_elem and bv_perm_rest
+from this release's RTL, and the other bv_lsu rows from the RTL before this release's
+store-pipe change.
 
 | Piece | Stands for (instances in the unit) | Module and parameters | Cells | Setup slack before placement (ps) | Layout |
 |---|---|---|---|---|---|
-| bv_disp | bv_disp (whole) | defaults | 27,602 | 903.8 | passed on the RTL of 1bceed5 (see above), not run again |
+| bv_disp | bv_disp (whole) | defaults | 25,689 | 841.8 | pass (see above) |
 | bv_fma_slot | bv_fma, FP64 slot (4) | bv_fma_slot defaults | 36,116 | 607.9 | detailed route not finished (below) |
 | bv_fma_slot32 | bv_fma, FP32 slot (4) | bv_fma_slot CW 32, HAS_D 0 | 13,084 | 815.1 | not run |
 | bv_fma_slot16 | bv_fma, FP16 slot (8) | bv_fma_slot CW 16, HAS_S 0, HAS_D 0 | 4,843 | 957.4 | pass (below) |
 | bv_fma_queue | bv_fma, unit queue | bv_uop_queue NREQ 3, REQ_DEPTH 6, STEP_W 5, DATA_W 129, MASK_REQ 1 | 40,373 | 668.9 | not run |
-| bv_fma_wbuf | bv_fma, write buffer | bv_wr_buf DEPTH 8, STAT_W 5 | 14,887 | 783.7 | not run |
+| bv_fma_wbuf | bv_fma, write buffer | bv_wr_buf DEPTH 8, STAT_W 5 | 14,887 | 783.7 | pass (below) |
 | bv_fma_route | bv_fma, operand router (2) | bv_fma_route | 953 | 979.0 | pass (below) |
 | bv_fma_decode | bv_fma, decoder | bv_fma_decode | 120 | 941.0 | pass (below) |
-| bv_ialu_lane | bv_ialu, lane (4) | bv_ialu_lane | 10,455 | 769.3 | not run |
+| bv_ialu_lane | bv_ialu, lane (4) | bv_ialu_lane | 10,455 | 769.3 | pass (below) |
 | bv_ialu_queue | bv_ialu, unit queue | bv_uop_queue NREQ 3, REQ_DEPTH 6, STEP_W 4, DATA_W 112, MASK_REQ 1 | 40,078 | 668.9 | not run |
-| bv_ialu_wbuf | bv_ialu, write buffer | bv_wr_buf DEPTH 8, STAT_W 1 | 14,713 | 692.2 | not run |
+| bv_ialu_wbuf | bv_ialu, write buffer | bv_wr_buf DEPTH 8, STAT_W 1 | 14,713 | 692.2 | pass (below) |
 | bv_ialu_route | bv_ialu, operand router (2) | bv_ialu_route | 1,967 | 829.0 | pass (below) |
 | bv_ialu_decode | bv_ialu, decoder | bv_ialu_decode | 137 | 972.7 | pass (below) |
-| bv_imul_quarter | bv_imul, quarter multiplier (16) | bv_imul_quarter | 7,950 | 917.9 | not run |
+| bv_imul_quarter | bv_imul, quarter multiplier (16) | bv_imul_quarter | 7,950 | 917.9 | pass (below) |
 | bv_imul_lane_rest | bv_imul, product sum and result stage (4) | bv_imul_lane without its quarters | 12,600 | 826.6 | not run |
 | bv_imul_div | bv_imul, divide lane (4) | bv_imul_div | 9,925 | 375.4 | pass (below) |
 | bv_imul_queue | bv_imul, unit queue | bv_uop_queue NREQ 3, REQ_DEPTH 6, STEP_W 4, DATA_W 101, MASK_REQ 1 | 39,915 | 668.9 | not run |
@@ -303,15 +305,15 @@ other bv_lsu rows from the RTL before this release's store-pipe change.
 | bv_imul_route | bv_imul, operand router (2) | bv_imul_route | 869 | 966.4 | pass (below) |
 | bv_imul_decode | bv_imul, decoder | bv_imul_decode | 219 | 898.6 | pass (below) |
 | bv_fdiv_lane | bv_fdiv, lane (4) | bv_fdiv_lane | 8,783 | 1,456.7 | pass (below) |
-| bv_fdiv_queue | bv_fdiv, unit queue | bv_uop_queue NREQ 2, REQ_DEPTH 2, STEP_W 5, DATA_W 103, MASK_REQ 1 | 15,560 | 691.0 | not run |
-| bv_fdiv_wbuf | bv_fdiv, write buffer | bv_wr_buf DEPTH 2, STAT_W 5 | 5,083 | 723.6 | not run |
+| bv_fdiv_queue | bv_fdiv, unit queue | bv_uop_queue NREQ 2, REQ_DEPTH 2, STEP_W 5, DATA_W 103, MASK_REQ 1 | 15,560 | 691.0 | pass (below) |
+| bv_fdiv_wbuf | bv_fdiv, write buffer | bv_wr_buf DEPTH 2, STAT_W 5 | 5,083 | 723.6 | pass (below) |
 | bv_dot_tree | bv_dot, dot tree (4) | bv_dot_tree | 31,958 | 502.4 | not run |
 | bv_dot_wb | bv_dot, result stage and write buffer | bv_dot_wb | 18,166 | 760.0 | not run |
 | bv_dot_queue | bv_dot, unit queue | bv_uop_queue NREQ 2, REQ_DEPTH 6, STEP_W 5, DATA_W 27, MASK_REQ 2 | 25,980 | 679.5 | not run |
 | bv_perm_fadd | bv_perm, FP64 tree adder (11) | bv_perm_fadd HAS_D 1, TAG_W 7 | 5,198 | 994.2 | pass (below) |
 | bv_perm_fadd32 | bv_perm, FP32 tree adder (8) | bv_perm_fadd HAS_D 0, TAG_W 7 | 2,917 | 1,064.8 | pass (below) |
 | bv_perm_red | bv_perm, integer reduction | bv_perm_red META_W 11 | 30,583 | 588.7 | not run |
-| bv_perm_mask | bv_perm, mask unit | bv_perm_mask | 9,715 | 924.0 | not run |
+| bv_perm_mask | bv_perm, mask unit | bv_perm_mask | 9,715 | 924.0 | pass (below) |
 | bv_perm_compress | bv_perm, vcompress | bv_perm_compress | 19,522 | 337.1 | not run |
 | bv_perm_gather_pass | bv_perm, vrgather | bv_perm_gather_pass | 32,409 | 572.2 | not run |
 | bv_perm_slide | bv_perm, slides | bv_perm_slide | 10,779 | 619.7 | not run |
@@ -324,25 +326,25 @@ other bv_lsu rows from the RTL before this release's store-pipe change.
 | bv_fma_lane_rest | bv_fma, lane glue (4) | bv_fma_lane without its slots | 1,153 | 1,063.2 | pass (below) |
 | bv_fma_rest | bv_fma, top level | bv_fma without lanes, queue, write buffer, routers, decoder | 20,113 | 609.5 | not run |
 | bv_ialu_rest | bv_ialu, top level | bv_ialu without lanes, queue, write buffer, routers, decoder | 12,485 | 642.1 | not run |
-| bv_imul_rest | bv_imul, top level | bv_imul without lanes, dividers, queue, write buffer, routers, decoder | 7,675 | 724.0 | not run |
+| bv_imul_rest | bv_imul, top level | bv_imul without lanes, dividers, queue, write buffer, routers, decoder | 7,675 | 724.0 | detailed route stopped for lack of memory (see known issues) |
 | bv_fdiv_rest | bv_fdiv, top level | bv_fdiv without lanes, queue, write buffer | 2,697 | 630.9 | pass (below) |
 | bv_dot_rest | bv_dot, top level and matrix latch | bv_dot without trees, result stage, queue | 9,991 | 751.1 | not run |
 | bv_perm_fred_rest | bv_perm, FP tree control | bv_perm_fred META_W 11 without adders | 18,767 | 798.6 | not run |
 | bv_perm_rest | bv_perm, top level | bv_perm without its sub-block pieces | 28,832 | 620.0 | not run |
-| bv_vrf_rest | bv_vrf, arbitration and request fields | bv_vrf NRD 19, NWR 7 without columns and mask groups | 8,272 | 638.8 | not run |
+| bv_vrf_rest | bv_vrf, arbitration and request fields | bv_vrf NRD 19, NWR 7 without columns and mask groups | 8,272 | 638.8 | pass (below) |
 | bv_seq_queue | bv_seq, ALU and memory queue (2) | bv_seq_queue DEPTH 8, WIDTH 335 | 12,844 | 1,462.1 | not run |
 | bv_seq_perm_rd | bv_seq, read permission array of a scoreboard half with its 19 lookups (2) | bv_seq_perm TAGS 32, TAG_W 5, SLICES 32, PORTS 19 | 32,730 | 907.8 | not run |
 | bv_seq_perm_wr | bv_seq, write permission array of a scoreboard half with its 7 lookups (2) | bv_seq_perm TAGS 32, TAG_W 5, SLICES 32, PORTS 7 | 13,622 | 908.8 | not run |
 | bv_seq_older | bv_seq, older-tag scan of a scoreboard half (4) | bv_seq_older TAGS 32, TAG_W 5, SLICES 32, 17% utilization | 5,461 | 614.0 | not run at 17% (stopped at pin placement at 45%) |
 | bv_seq_sb_rest | bv_seq, scoreboard half (2) | bv_seq_sb TAGS 32, LANES 4, VLEN 256, NRDB 8, NWRB 7, NCMP 8, NRDP 19, NWRP 7 without older-tag scans and permission arrays | 24,044 | 1,388.6 | not run |
-| bv_seq_rest | bv_seq, tag pool, flags and launch | bv_seq NRDB 8, NWRB 7, NCMP 8, NRDP 19, NWRP 7 without scoreboard halves and queues, 12% utilization | 5,664 | 1,015.0 | not run |
-| bv_lsu_probe | bv_lsu, probe and micro-TLB | bv_lsu_probe UOP_W 330, TAG_W 5 | 22,718 | 556.7 | not run |
+| bv_seq_rest | bv_seq, tag pool, flags and launch | bv_seq NRDB 8, NWRB 7, NCMP 8, NRDP 19, NWRP 7 without scoreboard halves and queues, 12% utilization | 5,664 | 1,015.0 | pass (below) |
+| bv_lsu_probe | bv_lsu, probe and micro-TLB | bv_lsu_probe UOP_W 330, TAG_W 5 | 23,098 | 605.3 | in detailed route when this release was made |
 | bv_lsu_ld_drain | bv_lsu, load drain | bv_lsu_ld_drain TAG_W 5 | 53,345 | 112.6 | not run, too large (see known issues) |
 | bv_lsu_lrb | bv_lsu, load reorder buffer with its macros | bv_lsu_lrb LANES 4, ENTRIES 32, BEATS 4, ADDR_W 56 | 15,207 | 649.5 | not run |
 | bv_lsu_ld_rest | bv_lsu, load pipe | bv_lsu_ld UOP_W 330, TAG_W 5 without drain and reorder buffer | 84,627 | 144.5 | not run, too large (see known issues) |
 | bv_lsu_st_seg | bv_lsu, segment store interleaver | bv_lsu_st_seg | 39,484 | 897.0 | not run |
 | bv_lsu_st_rest | bv_lsu, store pipe | bv_lsu_st UOP_W 330, TAG_W 5 without interleaver | 91,707 | 75.3 | not run, too large (see known issues) |
-| bv_lsu_axi | bv_lsu, AXI trackers | bv_lsu_axi, own hold buffer cap | 4,434 | 1,087.3 | pass (below) |
+| bv_lsu_axi | bv_lsu, AXI trackers | bv_lsu_axi, own hold buffer cap | 5,966 | 1,065.2 | pass (below) |
 | bv_lsu_rest | bv_lsu, page queue, launch order, bus errors, fence | bv_lsu TAG_W 5 without probe, pipes and trackers | 21,502 | 1,011.8 | not run |
 
 bv_fdiv_lane passes `make -C syn pnr-bv_fdiv_lane` (two threads) on the RTL of
@@ -357,20 +359,22 @@ global routing, on global-route parasitics, it had 37,677 cells in 4,572.9 um2, 
 slack 173.1 ps and hold slack 25.8 ps at the slow corner, setup 1,027.3 ps and hold
 6.2 ps at the fast corner.
 
-Fifteen more pieces pass `make -C syn pnr-<piece>` (two or three threads each, beside
+Twenty-four more pieces pass `make -C syn pnr-<piece>` (two or three threads each, beside
 synthesis runs and tests). The first eight are on the RTL of commit ba31c73 or, for
-bv_perm_dec and bv_ialu_route, 87e9595. Of this release's runs, bv_fma_lane_rest,
-bv_fdiv_rest and bv_perm_fadd are on the RTL of commit 0ae0df2, bv_fma_slot16 on 5bccaac, bv_perm_elem on 7f14356
+bv_perm_dec and bv_ialu_route, 87e9595. bv_fma_lane_rest, bv_fdiv_rest and bv_perm_fadd
+are on the RTL of commit 0ae0df2, bv_fma_slot16 on 5bccaac, bv_perm_elem on 7f14356
 (after its element step was given one-hot selects, see below) and bv_perm_fadd32 on
-e2d84a0, and bv_lsu_axi on 5bccaac with a hold buffer cap of its own (see known
-issues). None of these modules changed after those commits except bv_lsu_axi, which
-has since taken its second response stage and lost its own reset synchronizer and has
-not been laid out again. Every one has no router
-violation, no unrouted net and a zero total negative slack at both corners. bv_imul_div,
-which keeps only 375.4 ps before placement, keeps 102.7 ps with the wires in, so it is
-left as it is. Its detailed route took 1 h 43 min and 3.4 GB. Hold is repaired to a
-10 ps margin for bv_perm_fadd32, bv_fma_slot16 and bv_lsu_axi. The others were repaired
-to 5 ps and were not run again.
+e2d84a0. bv_lsu_axi, with a hold buffer cap of its own (see known issues), is on the
+RTL of commit 0facdce, which has this release's two response stages and reset. bv_fdiv_wbuf,
+bv_imul_quarter, bv_seq_rest, bv_vrf_rest, bv_perm_mask, bv_ialu_lane, bv_fdiv_queue,
+bv_ialu_wbuf and bv_fma_wbuf were laid out for the first time in this release, on the
+RTL of commit c87bc18, and their detailed routes took 4 to 45 minutes and 2.3 to 4.9 GB.
+None of these modules changed after those commits. Every one has no router violation,
+no unrouted net and a zero total negative slack at both corners. bv_imul_div, which
+keeps only 375.4 ps before placement, keeps 102.7 ps with the wires in, so it is left
+as it is. Its detailed route took 1 h 43 min and 3.4 GB. Hold is repaired to a 10 ps
+margin for bv_perm_fadd32, bv_fma_slot16, bv_lsu_axi and the pieces first laid out in
+this release. The others were repaired to 5 ps and were not run again.
 
 | Piece | Cells | Area (um2) | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|---|
@@ -387,8 +391,17 @@ to 5 ps and were not run again.
 | bv_perm_fadd | 5,360 | 706.8 | 722.7 / 14.1 | 1,325.7 / 3.4 |
 | bv_perm_elem | 6,949 | 741.2 | 249.4 / 169.6 | 1,124.0 / 108.6 |
 | bv_perm_fadd32 | 3,177 | 416.9 | 837.7 / 31.9 | 1,383.4 / 4.4 |
-| bv_lsu_axi | 6,973 | 934.8 | 1,000.0 / 21.4 | 1,106.9 / 7.4 |
+| bv_lsu_axi | 8,225 | 1,128.6 | 949.9 / 25.1 | 1,082.4 / 8.0 |
 | bv_fma_slot16 | 5,012 | 631.4 | 767.2 / 19.4 | 1,343.1 / 6.7 |
+| bv_fdiv_wbuf | 4,518 | 577.7 | 771.4 / 32.8 | 1,002.4 / 9.5 |
+| bv_imul_quarter | 8,077 | 1,034.7 | 719.7 / 58.5 | 1,306.5 / 8.6 |
+| bv_seq_rest | 4,217 | 496.0 | 830.7 / 50.0 | 1,035.3 / 7.7 |
+| bv_vrf_rest | 9,133 | 1,026.4 | 200.6 / 17.1 | 708.9 / 9.6 |
+| bv_perm_mask | 10,900 | 1,153.2 | 417.8 / 43.2 | 1,161.3 / 8.9 |
+| bv_ialu_lane | 9,942 | 1,075.9 | 418.5 / 25.4 | 1,173.4 / 8.8 |
+| bv_fdiv_queue | 15,135 | 1,895.1 | 739.5 / 27.1 | 986.3 / 6.9 |
+| bv_ialu_wbuf | 15,427 | 2,067.1 | 695.2 / 36.2 | 1,016.6 / 6.0 |
+| bv_fma_wbuf | 15,648 | 2,098.7 | 799.0 / 33.5 | 1,048.9 / 7.4 |
 
 bv_perm_elem and bv_perm_dec sit between registers of bv_perm and get port budgets of
 their own in `syn/bv.sdc` (400 ps in and 150 ps out, and 625 ps in and 150 ps out), taken
@@ -495,24 +508,27 @@ reads.
 - The figures before placement have no buffer tree on high-fanout nets. The paths from
   the reset synchronizers are reported on their own line of `make synth` and left out of
   its figure, because they are timed after placement.
-- `make pnr` does not pass. It lists 62 pieces (see Layout pieces above), and 17 pass:
-  bv_disp (on older RTL), bv_fdiv_lane, the three decoders of bv_fma, bv_ialu and
-  bv_imul, the operand routers of bv_fma, bv_ialu and bv_imul, bv_imul_div,
-  bv_perm_dec, bv_fma_lane_rest, bv_fdiv_rest, bv_perm_fadd, bv_perm_fadd32,
-  bv_perm_elem, bv_lsu_axi (on the RTL before its second response stage) and
-  bv_fma_slot16. bv_fma_slot did not finish detailed
+- `make pnr` does not pass. It lists 62 pieces (see Layout pieces above), and 26 pass:
+  bv_disp, bv_fdiv_lane, the three decoders of bv_fma, bv_ialu and bv_imul, the operand
+  routers of bv_fma, bv_ialu and bv_imul, bv_imul_div, bv_perm_dec, bv_fma_lane_rest,
+  bv_fdiv_rest, bv_perm_fadd, bv_perm_fadd32, bv_perm_elem, bv_lsu_axi, bv_fma_slot16,
+  bv_fdiv_wbuf, bv_imul_quarter, bv_seq_rest, bv_vrf_rest, bv_perm_mask, bv_ialu_lane,
+  bv_fdiv_queue, bv_ialu_wbuf and bv_fma_wbuf. bv_fma_slot did not finish detailed
   route in its one attempt. bv_perm_compress (337.1 ps before placement, 61.4 ps at
   the slow corner after global route, 17,203 violations after the first detailed-route
   iteration) was stopped by the kernel for lack of memory (7.6 GB) in detailed route
-  after 3 h 40 min, beside a whole-build timing run, and was not run again.
-  bv_seq_older stopped at pin placement at 45% utilization and has not been run at its
-  own 17%. The other 42 pieces have not been run (bv_fdiv_wbuf was in detailed route
-  when this release was made): a piece of 10,000 cells took one to two hours of wall
-  time beside other work, and one of 30,000 to 40,000 cells needs 9 to 12 GB in
-  detailed route, so the whole list needs several days of this machine. The layout has
-  had its two attempts for this release and stands at these figures. bv_seq whole
-  passed global route with positive setup and hold slack at both corners in three
-  runs, but its detailed route needed more than 14 GB each time and was stopped.
+  after 3 h 40 min, beside a whole-build timing run, and was not run again. bv_imul_rest
+  (5% utilization, so a large die for its 12,012 cells) reached 9.0 GB at 20% of its
+  first detailed-route iteration and was stopped by the kernel for lack of memory beside
+  other runs; after global route it had 590.2 ps of setup and 32.3 ps of hold slack at
+  the slow corner. bv_seq_older stopped at pin placement at 45% utilization and has not
+  been run at its own 17%. bv_lsu_probe, bv_perm_slide and the pieces after them in the
+  two runs of this release were still in the flow when it was made, and the other
+  pieces have not been run: one of 30,000 to 40,000 cells needs 9 to 12 GB in detailed
+  route, so the whole list needs more than a day of this machine. The layout has had
+  its two attempts for this release and stands at these figures. bv_seq whole passed
+  global route with positive setup and hold slack at both corners in three runs, but
+  its detailed route needed more than 14 GB each time and was stopped.
 - Every register with a load enable holds its value through a multiplexer loop (ASAP7
   has no enable flop), and that loop meets hold by only 1 to 2 ps at the fast corner
   before repair, because the 50 ps clock uncertainty also applies to hold. A piece made
