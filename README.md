@@ -144,7 +144,7 @@ of processor time each on a test and 112 to 431 s on a proof.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build (default, no FP64, no FP16, no dot) |
-| `make elab` | Yosys reads each build and checks for latches, loops, undriven and multiply driven nets, and lists every flop of one reset domain that sees a net the other reset changes asynchronously (there must be none) |
+| `make elab` | Yosys reads each build and checks for latches, loops, undriven and multiply driven nets, and lists every flop that one reset alone does not reset and that sees a net this reset changes asynchronously (there must be none) |
 | `make test` | Unit testbenches and the top-level testbench, the latter also built for each trimmed build (`test-top-no_fp64`, `test-top-no_fp16`, `test-top-no_dot`); prints the measured figures and `test: N passed, M failed` |
 | `make coverage` | After `make test-top`: RTL line and branch coverage of the top-level tests (Verilator's points, reported by lcov, testbench and checkers left out) and the test plan's cover points (`doc/test_plan.rst`, `dv/tb/bv_tb_cover.sv`) |
 | `make mutants` | Runs each one-line fault of `dv/mutants.tsv` against the test and seed of its row, or proves it equivalent at the unit's ports |
