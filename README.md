@@ -210,14 +210,14 @@ figure includes it.
 | Test plan cover points reached by the top-level tests | every point | 43 of 43 | `make coverage` |
 | Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
 | LSU pipeline model, with the write table and a fence | no error, no deadlock | 375,662 states, no error | `make model` |
-| Whole default build, synthesized unit by unit and timed whole before placement, slow corner, on this release's RTL (commit d902d1c; bv_disp, bv_vrf, bv_fma, bv_ialu, bv_imul, bv_fdiv and bv_dot synthesized from commit 0ae0df2, whose modules are the same) | near 400 MHz on ASAP7, with about 500 ps left for wires | 1,963,454 cells; worst data-path setup slack 256.8 ps, total negative slack 0. The 500 ps margin is missed in bv_perm, bv_lsu, bv_fma, bv_fdiv and bv_ialu (see known issues) | `make synth` |
+| Whole default build, synthesized unit by unit and timed whole before placement, slow corner, on this release's RTL (commit 3513f52; the eight units other than bv_disp and bv_lsu synthesized from commit c87bc18, whose modules are the same) | near 400 MHz on ASAP7, with about 500 ps left for wires | 1,961,532 cells; worst data-path setup slack 256.8 ps, total negative slack 0. The 500 ps margin is missed in bv_perm, bv_lsu, bv_fma, bv_fdiv and bv_ialu (see known issues) | `make synth` |
 
 The same `make synth` run gives each unit's cells and its worst setup slack in the
 whole build, with the real connections between units.
 
 | Unit | Cells | Worst setup slack in the whole build |
 |---|---|---|
-| bv_disp | 27,603 | 903.8 ps |
+| bv_disp | 25,689 | 841.8 ps |
 | bv_seq | 191,740 | 1,485.1 ps |
 | bv_vrf | 224,202 | 835.5 ps |
 | bv_fma | 307,856 | 421.8 ps |
@@ -226,7 +226,7 @@ whole build, with the real connections between units.
 | bv_fdiv | 52,203 | 467.1 ps |
 | bv_perm | 284,938 | 256.8 ps |
 | bv_dot | 174,676 | 607.1 ps |
-| bv_lsu | 323,741 | 296.1 ps |
+| bv_lsu | 323,725 | 266.0 ps |
 
 Units synthesized alone and timed at the slow corner before placement, at 2.5 ns. Each
 port carries a quarter-period budget. About 500 ps must be left for wires after
@@ -466,13 +466,13 @@ reads.
   that request now leaves from registers). The worst path is inside bv_perm, from the
   front end's `pre_hi` register into the write buffer's reservation count (256.8 ps;
   bv_perm alone kept 391.8 ps in `make synth-bv_perm` on the RTL of commit ba31c73, so the split or
-  the element step's selects may have cost up to 135 ps). bv_lsu's worst path (296.1 ps)
+  the element step's selects may have cost up to 135 ps). bv_lsu's worst path (266.0 ps)
   starts in bv_fma's write buffer (`wb_rd`) and ends at the reorder buffer's head
   pointer, and bv_fma (421.8 ps), bv_fdiv (467.1 ps) and bv_ialu (486.3 ps) are limited
   by paths from one unit queue's `busy` flag into another unit's read-broadcast pending
   bits (`rdb_pend`), across bv_vrf. These cross-unit paths need a register stage on the
   read broadcast or the write grant, which has not been made. Synthesis took 4 to 83 minutes a unit, and the whole
-  build has been synthesized twice, so the misses stand at these figures.
+  build has been synthesized three times, so the misses stand at these figures.
 - The reset check from unknown state (`make gate-reset`) fails on the whole netlist of
   this release (bv_top and all ten units, 1,963,454 cells): `bv_idle` stays unknown in
   199 of the 200 cycles after reset, and every other control output is known. With the
