@@ -206,7 +206,7 @@ figure includes it.
 | bv_fma, LMUL 8 vfmacc.vv stream in its own testbench | one slice a cycle | 0.960 (1.0 in steady state) | `make test-fma` |
 | bv_dot, back-to-back vftrv4 at LMUL 8 | one vertex a cycle | 1.000 | `make test-dot` |
 | bv_imul, dependent vmul.vv at e32 m8 | one slice a cycle | 1.000 | `make test-imul` |
-| RTL line and branch coverage of the top-level tests | at least 90% each | lines 99.8% (6,006 of 6,019), branches 96.4% (6,132 of 6,360) | `make coverage` |
+| RTL line and branch coverage of the top-level tests | at least 90% each | lines 99.8% (6,012 of 6,025), branches 96.4% (6,136 of 6,364) | `make coverage` |
 | Test plan cover points reached by the top-level tests | every point | 43 of 43 | `make coverage` |
 | Dispatch handshake model | no error, no deadlock | 1,786,224 states, no error | `make model` |
 | LSU pipeline model, with the write table and a fence | no error, no deadlock | 375,662 states, no error | `make model` |
@@ -584,11 +584,12 @@ reads.
   suites (5.6 to 5.8 minutes each) and the LSU testbench (6.3 minutes). In formal the
   32 scoreboard slices take 18 to 25 s each and the wrap fault 181 s, and in formal-sim
   the scoreboard run at 32 tags takes 316 s. The eqy proofs are the largest mutant rows.
-- A fresh-clone `.ci/run` of this release's RTL and tests (empty HOME, empty compiler
-  cache) on all eight cores of the shared machine, beside synthesis and layout runs,
-  passed in 43 minutes of wall time and 180 minutes of processor time (lint and elab
-  9.3, test 75.3, mutants, formal, coverage and formal-sim 95.6). On two cores that
-  processor time alone is about 90 minutes, so the half-hour aim is missed there.
+- A fresh-clone `.ci/run` of this release's RTL and tests (commit 9be7584, empty HOME,
+  empty compiler cache) on all eight cores of the shared machine, beside synthesis,
+  layout and gate-level runs, passed in 22.8 minutes of wall time and 106 minutes of
+  processor time (lint and elab 5.5, test 46.4, mutants, formal, coverage and
+  formal-sim 54.2). On two cores that processor time alone is about 53 minutes, so the
+  half-hour aim is missed there.
 - In the two-core run mutant row 55 had no verdict, so `make ci` failed: the kernel stopped its
   eqy SAT run for lack of memory (3.4 GB resident) while other jobs filled the machine.
   Run alone, the row is proved in 480 s of processor time. `make mutants` sizes its
