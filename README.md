@@ -584,7 +584,7 @@ reads.
   suites (5.6 to 5.8 minutes each) and the LSU testbench (6.3 minutes). In formal the
   32 scoreboard slices take 18 to 25 s each and the wrap fault 181 s, and in formal-sim
   the scoreboard run at 32 tags takes 316 s. The eqy proofs are the largest mutant rows.
-- A fresh-clone `.ci/run` of this release's RTL and tests (commit 9be7584, empty HOME,
+- A fresh-clone `.ci/run` of this release's RTL and tests (commit b923109, empty HOME,
   empty compiler cache) on all eight cores of the shared machine, beside synthesis,
   layout and gate-level runs, passed in 22.8 minutes of wall time and 106 minutes of
   processor time (lint and elab 5.5, test 46.4, mutants, formal, coverage and
