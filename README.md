@@ -316,11 +316,11 @@ store-pipe change.
 | bv_perm_mask | bv_perm, mask unit | bv_perm_mask | 9,715 | 924.0 | pass (below) |
 | bv_perm_compress | bv_perm, vcompress | bv_perm_compress | 19,522 | 337.1 | not run |
 | bv_perm_gather_pass | bv_perm, vrgather | bv_perm_gather_pass | 32,409 | 572.2 | not run |
-| bv_perm_slide | bv_perm, slides | bv_perm_slide | 10,779 | 619.7 | not run |
+| bv_perm_slide | bv_perm, slides | bv_perm_slide | 10,779 | 619.7 | detailed route stopped for lack of memory (see known issues) |
 | bv_perm_elem | bv_perm, element moves | bv_perm_elem, own port budgets | 6,025 | 643.3 | pass (below) |
 | bv_perm_dec | bv_perm, decoder | bv_perm_dec UOP_W 330, own output budget | 1,151 | 686.0 | pass (below) |
 | bv_perm_queue | bv_perm, unit queue | bv_uop_queue NREQ 3, REQ_DEPTH 6, STEP_W 1, MASK_REQ 1, DATA_W 243, RELEASE 1, PASSES 1, PASS_W 4, RUN_REQ 4 | 39,239 | 688.6 | not run |
-| bv_perm_wbuf | bv_perm, write buffer | bv_wr_buf DEPTH 8, STAT_W 70, NOWR 1 | 17,802 | 737.0 | not run |
+| bv_perm_wbuf | bv_perm, write buffer | bv_wr_buf DEPTH 8, STAT_W 70, NOWR 1 | 17,802 | 737.0 | in detailed route when this release was made |
 | bv_vrf_column | bv_vrf, 32-bit column of every bank word and both crossbars (8) | bv_vrf_column NRD 19, NWR 7 | 21,773 | 1,397.6 | not run |
 | bv_vrf_mask | bv_vrf, mask return for ten read ports (2) | bv_vrf_mask NRD 10 | 21,148 | 1,242.7 | not run |
 | bv_fma_lane_rest | bv_fma, lane glue (4) | bv_fma_lane without its slots | 1,153 | 1,063.2 | pass (below) |
@@ -328,7 +328,7 @@ store-pipe change.
 | bv_ialu_rest | bv_ialu, top level | bv_ialu without lanes, queue, write buffer, routers, decoder | 12,485 | 642.1 | not run |
 | bv_imul_rest | bv_imul, top level | bv_imul without lanes, dividers, queue, write buffer, routers, decoder | 7,675 | 724.0 | detailed route stopped for lack of memory (see known issues) |
 | bv_fdiv_rest | bv_fdiv, top level | bv_fdiv without lanes, queue, write buffer | 2,697 | 630.9 | pass (below) |
-| bv_dot_rest | bv_dot, top level and matrix latch | bv_dot without trees, result stage, queue | 9,991 | 751.1 | not run |
+| bv_dot_rest | bv_dot, top level and matrix latch | bv_dot without trees, result stage, queue | 9,991 | 751.1 | in detailed route when this release was made |
 | bv_perm_fred_rest | bv_perm, FP tree control | bv_perm_fred META_W 11 without adders | 18,767 | 798.6 | not run |
 | bv_perm_rest | bv_perm, top level | bv_perm without its sub-block pieces | 28,832 | 620.0 | not run |
 | bv_vrf_rest | bv_vrf, arbitration and request fields | bv_vrf NRD 19, NWR 7 without columns and mask groups | 8,272 | 638.8 | pass (below) |
@@ -338,14 +338,14 @@ store-pipe change.
 | bv_seq_older | bv_seq, older-tag scan of a scoreboard half (4) | bv_seq_older TAGS 32, TAG_W 5, SLICES 32, 17% utilization | 5,461 | 614.0 | not run at 17% (stopped at pin placement at 45%) |
 | bv_seq_sb_rest | bv_seq, scoreboard half (2) | bv_seq_sb TAGS 32, LANES 4, VLEN 256, NRDB 8, NWRB 7, NCMP 8, NRDP 19, NWRP 7 without older-tag scans and permission arrays | 24,044 | 1,388.6 | not run |
 | bv_seq_rest | bv_seq, tag pool, flags and launch | bv_seq NRDB 8, NWRB 7, NCMP 8, NRDP 19, NWRP 7 without scoreboard halves and queues, 12% utilization | 5,664 | 1,015.0 | pass (below) |
-| bv_lsu_probe | bv_lsu, probe and micro-TLB | bv_lsu_probe UOP_W 330, TAG_W 5 | 23,098 | 605.3 | in detailed route when this release was made |
+| bv_lsu_probe | bv_lsu, probe and micro-TLB | bv_lsu_probe UOP_W 330, TAG_W 5 | 23,098 | 605.3 | detailed route stopped for lack of memory (see known issues) |
 | bv_lsu_ld_drain | bv_lsu, load drain | bv_lsu_ld_drain TAG_W 5 | 53,345 | 112.6 | not run, too large (see known issues) |
 | bv_lsu_lrb | bv_lsu, load reorder buffer with its macros | bv_lsu_lrb LANES 4, ENTRIES 32, BEATS 4, ADDR_W 56 | 15,207 | 649.5 | not run |
 | bv_lsu_ld_rest | bv_lsu, load pipe | bv_lsu_ld UOP_W 330, TAG_W 5 without drain and reorder buffer | 84,627 | 144.5 | not run, too large (see known issues) |
 | bv_lsu_st_seg | bv_lsu, segment store interleaver | bv_lsu_st_seg | 39,484 | 897.0 | not run |
 | bv_lsu_st_rest | bv_lsu, store pipe | bv_lsu_st UOP_W 330, TAG_W 5 without interleaver | 91,707 | 75.3 | not run, too large (see known issues) |
 | bv_lsu_axi | bv_lsu, AXI trackers | bv_lsu_axi, own hold buffer cap | 5,966 | 1,065.2 | pass (below) |
-| bv_lsu_rest | bv_lsu, page queue, launch order, bus errors, fence | bv_lsu TAG_W 5 without probe, pipes and trackers | 21,502 | 1,011.8 | not run |
+| bv_lsu_rest | bv_lsu, page queue, launch order, bus errors, fence | bv_lsu TAG_W 5 without probe, pipes and trackers | 21,502 | 1,011.8 | in detailed route when this release was made |
 
 bv_fdiv_lane passes `make -C syn pnr-bv_fdiv_lane` (two threads) on the RTL of
 commit 78a25c1: 8,612 cells in 1,111.1 um2, no router violation and no unrouted net,
@@ -517,15 +517,17 @@ reads.
   route in its one attempt. bv_perm_compress (337.1 ps before placement, 61.4 ps at
   the slow corner after global route, 17,203 violations after the first detailed-route
   iteration) was stopped by the kernel for lack of memory (7.6 GB) in detailed route
-  after 3 h 40 min, beside a whole-build timing run, and was not run again. bv_imul_rest
-  (5% utilization, so a large die for its 12,012 cells) reached 9.0 GB at 20% of its
-  first detailed-route iteration and was stopped by the kernel for lack of memory beside
-  other runs; after global route it had 590.2 ps of setup and 32.3 ps of hold slack at
-  the slow corner. bv_seq_older stopped at pin placement at 45% utilization and has not
-  been run at its own 17%. bv_lsu_probe, bv_perm_slide and the pieces after them in the
-  two runs of this release were still in the flow when it was made, and the other
-  pieces have not been run: one of 30,000 to 40,000 cells needs 9 to 12 GB in detailed
-  route, so the whole list needs more than a day of this machine. The layout has had
+  after 3 h 40 min, beside a whole-build timing run, and was not run again. Three
+  pieces were stopped by the kernel for lack of memory in their first detailed-route
+  iteration, beside the CI run and synthesis, and have not been run again. After global
+  route they had, at the slow corner: bv_imul_rest (5% utilization, so a large die for
+  its 12,012 cells, 9.0 GB when stopped) 590.2 ps of setup and 32.3 ps of hold slack,
+  bv_perm_slide 156.1 ps and 143.4 ps, and bv_lsu_probe (this release's RTL) 291.3 ps
+  and 33.3 ps. bv_seq_older stopped at pin placement at 45% utilization and has not
+  been run at its own 17%. bv_dot_rest, bv_perm_wbuf and bv_lsu_rest were in detailed
+  route when this release was made, and the other pieces have not been run: one of
+  30,000 to 40,000 cells needs 9 to 12 GB in detailed route, so the whole list needs
+  more than a day of this machine. The layout has had
   its two attempts for this release and stands at these figures. bv_seq whole passed
   global route with positive setup and hold slack at both corners in three runs, but
   its detailed route needed more than 14 GB each time and was stopped.
