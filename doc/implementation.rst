@@ -1166,22 +1166,13 @@ run gives no verdict.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The netlists of this release come from two whole-build syntheses (``make synth``).
-``bv_disp``, ``bv_vrf``, ``bv_fma``, ``bv_ialu``, ``bv_imul``, ``bv_fdiv`` and
-``bv_dot`` were synthesized from the RTL of commit 0ae0df2, which is their RTL in this
-release. ``bv_seq``, ``bv_perm`` and ``bv_lsu``, and ``bv_top``'s own netlist, were
-synthesized from f3880e8. That commit still had a split of the load pipe which was
-later taken out, so ``bv_lsu`` was synthesized again from d902d1c, the release's RTL,
-together with ``bv_top``. The runs of the first table used the f3880e8 netlists and the
-RTL of 5bccaac (``bv_top`` unchanged since 0ae0df2). With the final ``bv_lsu`` netlist
-(323,741 cells) ``gate_all`` passes at seeds 1 and 2 (783 and 728 cycles), but the reset
-check on the whole netlist (1,963,454 cells) fails: ``bv_idle`` is unknown in 199 of
-the 200 cycles after reset. A probe of the LSU's idle terms traced it to the load
-reorder buffer's ``lrb_empty``; why it stays unknown in this netlist has not been
-found. The runs of the second table used the netlists of 0ae0df2 (``bv_seq``'s
-among them, which this release has replaced), the RTL of 0ae0df2 for everything kept
-as RTL, and a ``bv_top`` netlist synthesized on its own from 0ae0df2 for the port list. Every run set
-``GATE_WORK`` (and ``GATE_TOP_WORK``) to the folder of its synthesis.
+The netlists of this release come from one whole-build synthesis (``make synth``) of
+the RTL of commit 3513f52. ``bv_disp``, ``bv_lsu`` and ``bv_top``'s own netlist were
+synthesized from that commit, and the other eight units from c87bc18, whose modules are
+the same. The RTL kept around a partial netlist is that of 9be7584, which differs from
+3513f52 only in documents and tests. The second table lists the runs of earlier releases
+on netlists whose units are unchanged in this one, each with the RTL of its own
+release around it.
 
 .. list-table:: Gate-level runs with this release's netlists (``make gate``)
    :header-rows: 1
@@ -1192,22 +1183,26 @@ as RTL, and a ``bv_top`` netlist synthesized on its own from 0ae0df2 for the por
    * - ``bv_top``
      - ports (``make gate-ports``)
      - all 75 match
-   * - The whole netlist with the f3880e8 ``bv_lsu``: ``bv_top`` and all ten units (the
-       default ``GATE_UNITS``), 1,968,569 cells
+   * - The whole netlist: ``bv_top`` and all ten units (the default ``GATE_UNITS``),
+       1,961,532 cells
      - reset from X (``make gate-reset``)
      - passes, 6,800 output samples known over 200 cycles
-   * - ``bv_lsu`` of f3880e8, 328,856 cells, the rest RTL
+   * - ``bv_disp`` and ``bv_lsu`` together, 349,414 cells, the rest RTL
      - ``gate_all`` seeds 1 and 2 (``make gate-test``)
-     - passes, 783 and 728 cycles
-   * - ``bv_seq``, 191,740 cells, the rest RTL
+     - passes, 786 and 711 cycles
+   * - ``bv_seq`` and ``bv_perm`` of f3880e8 (191,740 and 284,938 cells), each alone, the
+       rest RTL of 5bccaac
+     - ``gate_all`` seeds 1 and 2
+     - passes, 764 and 728 cycles each
+   * - ``bv_fdiv`` and ``bv_ialu`` of 0ae0df2 together with the ``bv_disp`` of that
+       commit, the rest RTL of 5bccaac
      - ``gate_all`` seeds 1 and 2
      - passes, 764 and 728 cycles
-   * - ``bv_perm``, 284,938 cells, the rest RTL
-     - ``gate_all`` seeds 1 and 2
-     - passes, 764 and 728 cycles
-   * - ``bv_disp``, ``bv_fdiv`` and ``bv_ialu`` together, 185,094 cells, the rest RTL
-     - ``gate_all`` seeds 1 and 2
-     - passes, 764 and 728 cycles
+
+The reset check on the whole netlist of the previous release failed, with ``bv_idle``
+unknown in 199 of the 200 cycles after reset, traced to the load reorder buffer's
+``lrb_empty``. Its cause was not found. On this release's netlist, whose resets assert
+through synchronizers on a clock edge, the same check passes.
 
 .. list-table:: Gate-level runs on the RTL of 0ae0df2 (``make gate``)
    :header-rows: 1
@@ -1247,10 +1242,9 @@ as RTL, and a ``bv_top`` netlist synthesized on its own from 0ae0df2 for the por
      - passes, 764 and 728 cycles
 
 ``gate_all`` has not run on the whole netlist, because its Verilator build would not
-fit (see below). It has run on every unit's netlist of this release with the rest of
-the design as RTL: on eight of them alone (five with the RTL of 0ae0df2 around them,
-``bv_disp`` at seed 1 only) and on ``bv_disp``, ``bv_fdiv`` and ``bv_ialu`` in one
-build. The cycle count of a run also changes with the
+fit (see below). On the ``bv_disp`` and ``bv_lsu`` netlists of this release it ran with
+the rest of the design as RTL, and on the other eight units' netlists in earlier
+releases, with the RTL of those releases around them. The cycle count of a run also changes with the
 simulator's random seed (``+verilator+seed``) at the same test seed: with the
 ``bv_lsu`` netlist ``gate_all`` seed 1 took 783, 755, 783 and 751 cycles at
 simulator seeds 1 to 4, and with the ``bv_seq`` netlist 764, 752 and 764 at seeds 1

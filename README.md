@@ -473,23 +473,16 @@ reads.
   bits (`rdb_pend`), across bv_vrf. These cross-unit paths need a register stage on the
   read broadcast or the write grant, which has not been made. Synthesis took 4 to 83 minutes a unit, and the whole
   build has been synthesized three times, so the misses stand at these figures.
-- The reset check from unknown state (`make gate-reset`) fails on the whole netlist of
-  this release (bv_top and all ten units, 1,963,454 cells): `bv_idle` stays unknown in
-  199 of the 200 cycles after reset, and every other control output is known. With the
-  bv_lsu netlist of the load-pipe split that was taken out (commit f3880e8, the same
-  store pipe) the check passed on the whole netlist (1,968,569 cells), and with the
-  bv_lsu netlist left out it passes on the other nine units (1,641,854 cells). Probing
-  the netlist's idle terms shows the unknown in the load reorder buffer's empty flag
-  (`lrb_empty` of `bv_lsu_lrb`, formed from its valid bits, its read stage and its
-  output count), while every other idle term of the LSU is known. Whether a flop there
-  misses the reset or Icarus cannot resolve the unknowns of this netlist's logic has not
-  been found, and this check must pass before the release is taped out.
 - `gate_all` has not run on the whole netlist, whose Verilator build would need about
-  30 GB. `make gate-test` (seeds 1 and 2) passes with each unit's netlist of this release
-  and the rest of the design as RTL: bv_lsu, bv_seq and bv_perm alone, bv_disp, bv_fdiv
-  and bv_ialu in one build, and bv_vrf, bv_imul, bv_dot and bv_fma alone with the RTL of
-  commit 0ae0df2 around them (their modules are unchanged since). The cycle count of
-  `gate_all` changes with Verilator's random seed, so it is not compared between builds.
+  30 GB. `make gate-test` (seeds 1 and 2) passes with this release's `bv_disp` and
+  `bv_lsu` netlists in one build and the rest of the design as RTL. The other eight
+  units' netlists passed it in earlier releases, with the RTL of those releases around
+  them, and their modules have not changed since (see Gate-level results in
+  `doc/implementation.rst`). The reset check from unknown state (`make gate-reset`)
+  passes on this release's whole netlist (1,961,532 cells). It failed on the previous
+  release's, with `bv_idle` unknown after reset, and that cause was not found. The
+  cycle count of `gate_all` changes with Verilator's random seed, so it is not compared
+  between builds.
 - Back-to-back vcompress misses one source slice a cycle for some selection masks: at
   LMUL 8 it takes 17.0 cycles an instruction instead of 16.0 (`make test-top`,
   `perf_perm_compress`, see Measured results). When the last source slice fills a
