@@ -278,7 +278,7 @@ slow corner before placement come from the flow's synthesis step (`make -C syn
 synth-<piece>`) on the RTL of commit 78a25c1. The remainder rows were measured again on
 the RTL of commit 50f4142, after their feedthrough ports were removed (see Layout pieces
 in `doc/implementation.rst`). The bv_seq rows come from the RTL of commit 0ac9506, the
-rows of bv_disp, bv_lsu_axi, bv_lsu_probe, bv_lsu_st_rest, bv_perm_elem and bv_perm_rest
+rows of bv_disp, bv_lsu_axi, bv_lsu_probe, bv_lsu_rest, bv_lsu_st_rest, bv_perm_elem and bv_perm_rest
 from this release's RTL, and the other bv_lsu rows from the RTL before this release's
 store-pipe change.
 
@@ -320,7 +320,7 @@ store-pipe change.
 | bv_perm_elem | bv_perm, element moves | bv_perm_elem, own port budgets | 6,025 | 643.3 | pass (below) |
 | bv_perm_dec | bv_perm, decoder | bv_perm_dec UOP_W 330, own output budget | 1,151 | 686.0 | pass (below) |
 | bv_perm_queue | bv_perm, unit queue | bv_uop_queue NREQ 3, REQ_DEPTH 6, STEP_W 1, MASK_REQ 1, DATA_W 243, RELEASE 1, PASSES 1, PASS_W 4, RUN_REQ 4 | 39,239 | 688.6 | not run |
-| bv_perm_wbuf | bv_perm, write buffer | bv_wr_buf DEPTH 8, STAT_W 70, NOWR 1 | 17,802 | 737.0 | in detailed route when this release was made |
+| bv_perm_wbuf | bv_perm, write buffer | bv_wr_buf DEPTH 8, STAT_W 70, NOWR 1 | 17,802 | 737.0 | pass (below) |
 | bv_vrf_column | bv_vrf, 32-bit column of every bank word and both crossbars (8) | bv_vrf_column NRD 19, NWR 7 | 21,773 | 1,397.6 | not run |
 | bv_vrf_mask | bv_vrf, mask return for ten read ports (2) | bv_vrf_mask NRD 10 | 21,148 | 1,242.7 | not run |
 | bv_fma_lane_rest | bv_fma, lane glue (4) | bv_fma_lane without its slots | 1,153 | 1,063.2 | pass (below) |
@@ -328,7 +328,7 @@ store-pipe change.
 | bv_ialu_rest | bv_ialu, top level | bv_ialu without lanes, queue, write buffer, routers, decoder | 12,485 | 642.1 | not run |
 | bv_imul_rest | bv_imul, top level | bv_imul without lanes, dividers, queue, write buffer, routers, decoder | 7,675 | 724.0 | detailed route stopped for lack of memory (see known issues) |
 | bv_fdiv_rest | bv_fdiv, top level | bv_fdiv without lanes, queue, write buffer | 2,697 | 630.9 | pass (below) |
-| bv_dot_rest | bv_dot, top level and matrix latch | bv_dot without trees, result stage, queue | 9,991 | 751.1 | in detailed route when this release was made |
+| bv_dot_rest | bv_dot, top level and matrix latch | bv_dot without trees, result stage, queue | 9,991 | 751.1 | pass (below) |
 | bv_perm_fred_rest | bv_perm, FP tree control | bv_perm_fred META_W 11 without adders | 18,767 | 798.6 | not run |
 | bv_perm_rest | bv_perm, top level | bv_perm without its sub-block pieces | 28,832 | 620.0 | not run |
 | bv_vrf_rest | bv_vrf, arbitration and request fields | bv_vrf NRD 19, NWR 7 without columns and mask groups | 8,272 | 638.8 | pass (below) |
@@ -345,7 +345,7 @@ store-pipe change.
 | bv_lsu_st_seg | bv_lsu, segment store interleaver | bv_lsu_st_seg | 39,484 | 897.0 | not run |
 | bv_lsu_st_rest | bv_lsu, store pipe | bv_lsu_st UOP_W 330, TAG_W 5 without interleaver | 91,707 | 75.3 | not run, too large (see known issues) |
 | bv_lsu_axi | bv_lsu, AXI trackers | bv_lsu_axi, own hold buffer cap | 5,966 | 1,065.2 | pass (below) |
-| bv_lsu_rest | bv_lsu, page queue, launch order, bus errors, fence | bv_lsu TAG_W 5 without probe, pipes and trackers | 21,502 | 1,011.8 | in detailed route when this release was made |
+| bv_lsu_rest | bv_lsu, page queue, launch order, bus errors, fence | bv_lsu TAG_W 5 without probe, pipes and trackers | 2,089 | 1,081.1 | pass (below) |
 
 bv_fdiv_lane passes `make -C syn pnr-bv_fdiv_lane` (two threads) on the RTL of
 commit 78a25c1: 8,612 cells in 1,111.1 um2, no router violation and no unrouted net,
@@ -359,16 +359,17 @@ global routing, on global-route parasitics, it had 37,677 cells in 4,572.9 um2, 
 slack 173.1 ps and hold slack 25.8 ps at the slow corner, setup 1,027.3 ps and hold
 6.2 ps at the fast corner.
 
-Twenty-four more pieces pass `make -C syn pnr-<piece>` (two or three threads each, beside
+Twenty-seven more pieces pass `make -C syn pnr-<piece>` (two or three threads each, beside
 synthesis runs and tests). The first eight are on the RTL of commit ba31c73 or, for
 bv_perm_dec and bv_ialu_route, 87e9595. bv_fma_lane_rest, bv_fdiv_rest and bv_perm_fadd
 are on the RTL of commit 0ae0df2, bv_fma_slot16 on 5bccaac, bv_perm_elem on 7f14356
 (after its element step was given one-hot selects, see below) and bv_perm_fadd32 on
-e2d84a0. bv_lsu_axi, with a hold buffer cap of its own (see known issues), is on the
-RTL of commit 0facdce, which has this release's two response stages and reset. bv_fdiv_wbuf,
-bv_imul_quarter, bv_seq_rest, bv_vrf_rest, bv_perm_mask, bv_ialu_lane, bv_fdiv_queue,
-bv_ialu_wbuf and bv_fma_wbuf were laid out for the first time in this release, on the
-RTL of commit c87bc18, and their detailed routes took 4 to 45 minutes and 2.3 to 4.9 GB.
+e2d84a0. bv_lsu_axi, with a hold buffer cap of its own (see known issues), and
+bv_lsu_rest are on the RTL of commit 0facdce, which has this release's two response
+stages and reset. bv_fdiv_wbuf, bv_imul_quarter, bv_seq_rest, bv_vrf_rest, bv_perm_mask,
+bv_ialu_lane, bv_fdiv_queue, bv_ialu_wbuf, bv_fma_wbuf, bv_dot_rest and bv_perm_wbuf
+were laid out for the first time in this release, on the RTL of commit c87bc18. The
+detailed routes of this release's runs took 4 to 45 minutes and 2.3 to 5.7 GB.
 None of these modules changed after those commits. Every one has no router violation,
 no unrouted net and a zero total negative slack at both corners. bv_imul_div, which
 keeps only 375.4 ps before placement, keeps 102.7 ps with the wires in, so it is left
@@ -402,6 +403,9 @@ this release. The others were repaired to 5 ps and were not run again.
 | bv_fdiv_queue | 15,135 | 1,895.1 | 739.5 / 27.1 | 986.3 / 6.9 |
 | bv_ialu_wbuf | 15,427 | 2,067.1 | 695.2 / 36.2 | 1,016.6 / 6.0 |
 | bv_fma_wbuf | 15,648 | 2,098.7 | 799.0 / 33.5 | 1,048.9 / 7.4 |
+| bv_dot_rest | 13,134 | 1,772.1 | 572.4 / 28.5 | 903.7 / 10.2 |
+| bv_perm_wbuf | 19,518 | 2,612.6 | 711.8 / 36.7 | 1,042.0 / 4.2 |
+| bv_lsu_rest | 9,633 | 1,290.8 | 977.5 / 18.4 | 1,107.1 / 6.5 |
 
 bv_perm_elem and bv_perm_dec sit between registers of bv_perm and get port budgets of
 their own in `syn/bv.sdc` (400 ps in and 150 ps out, and 625 ps in and 150 ps out), taken
@@ -501,12 +505,13 @@ reads.
 - The figures before placement have no buffer tree on high-fanout nets. The paths from
   the reset synchronizers are reported on their own line of `make synth` and left out of
   its figure, because they are timed after placement.
-- `make pnr` does not pass. It lists 62 pieces (see Layout pieces above), and 26 pass:
+- `make pnr` does not pass. It lists 62 pieces (see Layout pieces above), and 29 pass:
   bv_disp, bv_fdiv_lane, the three decoders of bv_fma, bv_ialu and bv_imul, the operand
   routers of bv_fma, bv_ialu and bv_imul, bv_imul_div, bv_perm_dec, bv_fma_lane_rest,
   bv_fdiv_rest, bv_perm_fadd, bv_perm_fadd32, bv_perm_elem, bv_lsu_axi, bv_fma_slot16,
   bv_fdiv_wbuf, bv_imul_quarter, bv_seq_rest, bv_vrf_rest, bv_perm_mask, bv_ialu_lane,
-  bv_fdiv_queue, bv_ialu_wbuf and bv_fma_wbuf. bv_fma_slot did not finish detailed
+  bv_fdiv_queue, bv_ialu_wbuf, bv_fma_wbuf, bv_dot_rest, bv_perm_wbuf and bv_lsu_rest.
+  bv_fma_slot did not finish detailed
   route in its one attempt. bv_perm_compress (337.1 ps before placement, 61.4 ps at
   the slow corner after global route, 17,203 violations after the first detailed-route
   iteration) was stopped by the kernel for lack of memory (7.6 GB) in detailed route
@@ -517,8 +522,7 @@ reads.
   its 12,012 cells, 9.0 GB when stopped) 590.2 ps of setup and 32.3 ps of hold slack,
   bv_perm_slide 156.1 ps and 143.4 ps, and bv_lsu_probe (this release's RTL) 291.3 ps
   and 33.3 ps. bv_seq_older stopped at pin placement at 45% utilization and has not
-  been run at its own 17%. bv_dot_rest, bv_perm_wbuf and bv_lsu_rest were in detailed
-  route when this release was made, and the other pieces have not been run: one of
+  been run at its own 17%. The other pieces have not been run: one of
   30,000 to 40,000 cells needs 9 to 12 GB in detailed route, so the whole list needs
   more than a day of this machine. The layout has had
   its two attempts for this release and stands at these figures. bv_seq whole passed
