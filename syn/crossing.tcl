@@ -5,15 +5,20 @@ set ff_stop "-$ff_types,\$memwr_v2"
 set ff_async "+\$aldff,\$aldffe\[ALOAD\]:+\$adff,\$adffe\[ARST\]:+\$dffsr,\$dffsre\[SET,CLR\]"
 set ff_sinks "+$ff_types\[D,EN,SRST\]:+\$memwr_v2\[EN,ADDR,DATA\]"
 
-proc crossing_count {selection} {
+# Text that a Yosys command prints
+proc crossing_output {args} {
   set handle [file tempfile path]
   close $handle
-  tee -q -o $path select -count {*}$selection
+  tee -q -o $path {*}$args
   set handle [open $path]
-  set count [lindex [read $handle] 0]
+  set text [read $handle]
   close $handle
   file delete $path
-  return $count
+  return $text
+}
+
+proc crossing_count {selection} {
+  return [lindex [crossing_output select -count {*}$selection] 0]
 }
 
 # A clocked read port would be a state element that the cones below walk through
@@ -63,13 +68,7 @@ foreach {domain label} {
   bus "flops that axi_rst_n alone does not reset and that see it change asynchronously"
 } {
   select -set hits @cone_$domain %co1:$ff_sinks @state_$domain %i
-  set handle [file tempfile path]
-  close $handle
-  tee -q -o $path dump @hits
-  set handle [open $path]
-  set dump [read $handle]
-  close $handle
-  file delete $path
+  set dump [crossing_output dump @hits]
   set names {}
   foreach {- type name} [regexp -all -inline -line {^\s*cell (\S+) (\S+)$} $dump] {
     if {$type == {$memwr_v2}} {
