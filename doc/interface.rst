@@ -211,7 +211,7 @@ Bus error
      - out
      - 1
      - An AXI read or write answered SLVERR or DECERR. The first error is held until it
-       is taken. It rises at the second rising edge of ``clk`` after the edge that
+       is taken. It rises at the third rising edge of ``clk`` after the edge that
        transfers the last beat of the failing read or the failing write response.
    * - ``buserr_ready``
      - in

@@ -456,10 +456,11 @@ A read or write answered SLVERR or DECERR does not stop the unit. A failing read
 bytes are not written to the register file, and every transaction still completes.
 The first error is held on ``buserr_*`` with its physical address until
 ``buserr_ready``. An error arriving while one is held sets ``buserr_overflow``.
-The AXI trackers register the read beat or write response, each pipe registers its
-error report from it in the next cycle (the load pipe with the reorder buffer entry
-whose address it reports), and the held report is one more register. The interface
-specification (section Bus error) gives the resulting timing of ``buserr_valid``.
+The AXI trackers pass the read beat or write response through two registers, each
+pipe registers its error report from it in the next cycle (the load pipe with the
+reorder buffer entry whose address it reports), and the held report is one more
+register. The interface specification (section Bus error) gives the resulting timing
+of ``buserr_valid``.
 The held address alternates between two registers, and ``buserr_ready`` moves only
 the select between them.
 
