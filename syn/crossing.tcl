@@ -26,8 +26,11 @@ if {[crossing_count {t:$memrd_v2 r:CLK_ENABLE=1 %i}] != 0} {
   error "crossing: clocked memory read ports are not handled"
 }
 
-select -set ffs t:\$dff t:\$dffe t:\$adff t:\$adffe t:\$aldff t:\$aldffe t:\$sdff t:\$sdffe \
-  t:\$sdffce t:\$dffsr t:\$dffsre %u %u %u %u %u %u %u %u %u %u
+set ff_list [split $ff_types ,]
+select -set ffs t:[lindex $ff_list 0]
+foreach type [lrange $ff_list 1 end] {
+  select -set ffs @ffs t:$type %u
+}
 
 # Nets that each reset changes asynchronously: the reset input, then the outputs of the
 # flops whose asynchronous reset or load it reaches through logic. Their logic cones end
